@@ -32,7 +32,7 @@ localparam MFB_STAT_FRAC = 4;
 localparam MFB_RECIP_W = 25;
 localparam MFB_RECIP_SHIFT = 24;
 localparam MFB_MAD_SCALE = 1518;
-localparam MFB_MAD_SCALE_SHIFT = 6;
+localparam MFB_MAD_SCALE_SHIFT = 10;
 localparam MFB_CLIPK_W = 4;
 localparam MFB_SHIFT_W = 4;
 localparam MFB_FLOOR_W = 16;
@@ -117,11 +117,10 @@ localparam MFB_LH_BEAM_LSB = 72;
 localparam MFB_LH_CLOSED_LSB = 80;
 localparam MFB_LH_DISCARD_LSB = 96;
 localparam MFB_LH_EARLY_LSB = 112;
-localparam MFB_LH_MISSING_LSB = 128;
-localparam MFB_LH_GAP_BIT = 144;
-localparam MFB_LH_BREAK_BIT = 145;
-localparam MFB_LH_FLUSH_BIT = 146;
-localparam MFB_LH_CBANK_BIT = 147;
+localparam MFB_LH_GAP_BIT = 128;
+localparam MFB_LH_BREAK_BIT = 129;
+localparam MFB_LH_FLUSH_BIT = 130;
+localparam MFB_LH_CBANK_BIT = 131;
 
 // Top-K sort key: S/N, then lower ToA, lower trial, lower level
 localparam MFB_KEY_W = MFB_SNR_W + MFB_TOA_W + MFB_TRIAL_W + MFB_LEVEL_W;

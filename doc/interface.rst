@@ -1,0 +1,515 @@
+Murray-MFB interface specification
+==================================
+
+Murray-MFB takes blocks of dedispersed samples on a 64-bit AXI4-Stream, keeps the state of every series in external
+memory, and returns one sorted candidate list per beam and block set on an AXI4 memory ring, with the brightest
+candidates repeated as triggers on a second stream. This document gives everything that can be seen at the ports and
+registers. A model built from it alone must reproduce every list record, trigger and counter bit for bit.
+
+Both builds share one source tree and have the same ports and formats. They differ in the sizes below.
+
+============================== ========= ========
+size                           large     small
+============================== ========= ========
+beams (``MFB_BEAMS``)          8         2
+trials per beam                1,024     16
+block length in raw samples    1,024     256
+levels                         6         4
+templates                      8         4
+taps                           32        16
+tau states (level samples)     0, 1, 2, 4 0, 2
+kept clusters per list (K)     16        4
+open clusters                  64        64
+carried clusters per beam      64        64
+============================== ========= ========
+
+Template k has width ``w = k & 1`` (FWHM 1 or 1.41 level samples) and tau state ``s = k >> 1``, so templates 0 and 1
+are the unscattered ones.
+
+Ports
+-----
+
+Every port is synchronous to ``clk``. ``rst_n`` is active low and asynchronous, and it is also the ARESETn of all five
+bus interfaces.
+
+=================== ========= ==============================================================================
+port group          direction description
+=================== ========= ==============================================================================
+``clk``             in        the single clock (384 MHz target)
+``rst_n``           in        active-low asynchronous reset
+``s_axis_*``        in        series blocks: ``tdata[63:0]``, ``tuser[15:0]``, ``tvalid``, ``tlast``, ``tready``
+``m_axi_ctx_*``     out       AXI4 master, 128-bit data, 64-bit address, all five channels, ID width
+                              ``AXI_ID_W`` (parameter, default 4)
+``m_axi_ring_*``    out       AXI4 master, 128-bit data, 64-bit address, write channels only
+``m_axis_trig_*``   out       triggers: ``tdata[63:0]``, ``tvalid``, ``tlast``, ``tready``
+``s_axil_*``        in        AXI4-Lite slave, 12-bit address, 32-bit data
+``irq``             out       level interrupt, high while any enabled status bit is set
+=================== ========= ==============================================================================
+
+The AXI masters use INCR bursts of 16-byte beats (``arsize``/``awsize`` = 4) with all byte strobes set, one ID value
+(zero), and never cross a 4 KB boundary. The cache, protection, QoS and lock signals are not present and should be
+tied to their defaults by the integrator.
+
+Reset
+~~~~~
+
+While ``rst_n`` is low and for two clocks after it rises, every ``ready`` and ``valid`` output is low, so no port
+accepts a transfer and no AXI request is issued. Reset returns every register to its reset value, clears every
+counter, both coefficient banks, the open clusters and the carry store, and abandons any transaction in flight.
+Because ``rst_n`` is the ARESETn of the buses, the interconnect and the memories behind the masters must be reset
+with the block. A context record whose writeback was cut by the reset is detected as torn and treated as absent.
+There is only one clock domain, so there is no partial reset.
+
+Input stream
+------------
+
+A block is one header beat followed by ``block/4`` data beats. ``tuser[0]`` marks the header beat.
+
+============ ===================================================================================
+beat         content
+============ ===================================================================================
+header       ``tdata`` is the 64-bit sample index of the block's first raw sample.
+             ``tuser[3:1]`` beam, ``tuser[13:4]`` trial, ``tuser[14]`` first block after a restart
+             of the dedisperser, ``tuser[15]`` reserved (ignored). ``tlast`` is ignored.
+data         four 16-bit signed samples, sample ``4n`` in ``tdata[15:0]`` up to sample ``4n+3`` in
+             ``tdata[63:48]``. ``tuser[15:1]`` is ignored. ``tlast`` marks the last data beat.
+============ ===================================================================================
+
+A series is one (beam, trial) pair, numbered ``series = beam * trials_max + trial`` where ``trials_max`` is the
+build's trial count.
+
+Framing
+~~~~~~~
+
+A header beat always ends the current block and starts a new one, and none of the cases below ever stalls the stream.
+
+* A block whose header names a beam at or above ``ACTIVE.beams`` or a trial at or above ``ACTIVE.trials`` is
+  discarded with its data beats and counted in ``CNT_RANGE``. It does not touch the block-set state.
+* A block that ends before ``block/4`` data beats (by a ``tlast`` on an earlier data beat, or by the next header) is
+  short. It is counted in ``CNT_SHORT`` and completed with zero samples, which are marked as padding (see the
+  normalizer). Its series' next block is then a gap.
+* Data beats after the ``block/4``-th and before the next header are discarded, and the block is counted once in
+  ``CNT_LONG``. Data beats with no accepted block in progress (after reset or after a complete block) are discarded
+  and each run of them is counted once in ``CNT_LONG``. The data beats of a range-discarded block are not counted
+  again.
+* ``tlast`` on the last data beat is expected but not required.
+
+Block sets
+~~~~~~~~~~
+
+The dedisperser sends, for each beam and block period, the beam's active trials in ascending order starting at
+trial 0, with nothing from another beam in between. This is a block set. Its index is the sample index of its first
+header, and every block of the set carries that same index.
+
+The ingest keeps the open block set (beam, index, last trial). An accepted header with beam ``b``, trial ``t`` and
+index ``i`` continues the open set when ``b`` is the open beam, ``t`` is above the last trial and ``i`` equals the
+set's index. A jump over trials (``t`` above the last trial plus one) keeps the set open and adds the skipped trials
+to ``CNT_MISSING``. Any other header closes the open set, counts one order error in ``CNT_ORDER`` and adds the open
+set's remaining trials up to ``ACTIVE.trials - 1`` to ``CNT_MISSING``. A header that opens a set at a trial above 0
+counts one order error (once per header) and adds ``t`` missing trials, and the set's list is flagged ``break``.
+A set whose last trial ``ACTIVE.trials - 1`` has arrived closes after that block. When the stream stops, an open set
+that has not reached its last trial is closed by the flush described under Control.
+
+Block sets of different beams may follow each other in any order. ``ACTIVE`` may only be changed while the block is
+idle.
+
+Slot order
+~~~~~~~~~~
+
+Level 0 is the raw samples. Level L sample p is the sum of level L-1 samples 2p and 2p+1, which is the exact integer
+sum of raw samples ``p * 2^L`` to ``(p + 1) * 2^L - 1``, held in ``16 + L`` bits. A level sample is padding when any of
+its raw samples is. The block is processed in post-order: raw sample j, then, for L = 1 upwards while
+``(j + 1)`` is a multiple of ``2^L``, level L sample ``(j + 1) / 2^L - 1``. A series-block is 2,016 slots in the large
+build and 480 in the small one. Candidates leave the peak detector in the order of the slot that confirms them (see
+Peaks), and that order is visible in the clustering.
+
+Numeric formats
+---------------
+
+================================ ====== ====== ==============================================================
+quantity                         bits   frac   notes
+================================ ====== ====== ==============================================================
+raw sample                       16     0      signed
+level L sample                   16+L   0      signed
+baseline B, sigma S              32     4      B signed, S unsigned, level-sample units
+reciprocal R                     25     \-     ``floor(2^24 / S)``
+normalized sample                16     8      signed, saturating
+coefficient                      12     11     signed
+group delay gd                   9      4      unsigned, level samples
+filter output, S/N               20     8      signed, saturating
+time fraction                    5      4      signed, -8 to 8 sixteenths of a level sample
+time of arrival (ToA)            68     4      unsigned, raw samples, wraps modulo 2^68
+tau estimate ``tau8``            8      3      signed, log2 of tau in raw samples
+================================ ====== ====== ==============================================================
+
+``>>>`` below is an arithmetic shift right (floor), ``sat_n`` clamps to the n-bit signed range, and all arithmetic is
+exact unless a width is given.
+
+Continuity
+----------
+
+Each series' context record holds the expected index of its next block and a continuity bit. When the record of a
+new block is loaded the block gets one verdict:
+
+* seed, when the record is absent (see Context records) or the header has the first-block flag;
+* gap, when the continuity bit is clear or the expected index differs from the header's index;
+* continuous otherwise.
+
+A gap is counted in ``CNT_GAP``, raises ``IRQ_STATUS.gap``, clears the filter history and the peak look-back, and keeps
+the normalizer statistics. Every candidate stamped in a gap block carries the gap flag, and so does its list. A seed
+block replaces the statistics, outputs zero normalized samples and emits no candidate. After the block the record
+holds ``index + block`` as the expected index, and its continuity bit is set unless the block was short.
+
+Normalizer
+----------
+
+For every series and level the record holds the baseline B, sigma S and reciprocal R left by the previous block.
+The block's threshold bank gives the clip factor ``k`` (``CLIPK``), the smoothing shift ``a`` (``SHIFT``) and the
+floor ``F = max(FLOOR, 1)``.
+
+Scaling
+~~~~~~~
+
+Level sample x of a block that is not a seed block becomes
+
+``y = sat_16((((x << 4) - B) * R) >>> 16)``
+
+and a padding sample becomes 0. Every sample of a seed block becomes 0. The current block is always scaled by the
+statistics that were loaded with it, so nothing is buffered.
+
+Statistics
+~~~~~~~~~~
+
+The level's ``N_L = block >> L`` samples give 32 strided samples ``x_i`` at positions ``i * N_L / 32``, and
+``X_i = x_i << 4``. In a block that is not a seed block, the clip limits are ``lo = B - k * S`` and ``hi = B + k * S``.
+With ``n_hi`` the number of ``X_i > hi`` and ``n_lo`` the number of ``X_i < lo``, the sort input is
+``c_i = min(max(X_i, lo), hi)``, except that ``c_i = X_i`` when ``k = 0``, when ``n_hi > 16`` or ``n_lo > 16`` (so a
+baseline step is followed rather than clipped away), and in a seed block.
+
+``c`` sorted ascending gives ``s_0`` to ``s_31``, and the median is ``m = (s_15 + s_16) >>> 1``. The deviations
+``e_i = |c_i - m|`` sorted ascending give ``u_0`` to ``u_31``, ``MAD = (u_15 + u_16) >> 1``, and
+``sigma = (MAD * 1518) >> 10``, which is 1.4826 times the MAD.
+
+The update is
+
+* seed block: ``B' = m`` and ``S' = max(sigma, F)``;
+* otherwise: ``B' = B + ((m - B) >>> a)`` and ``S' = max(S + ((sigma - S) >>> a), F)``, with the differences signed;
+
+and ``R' = floor(2^24 / S')``. A short block keeps the loaded B, S and R, except that a short seed block stores
+``B' = 0``, ``S' = F`` and its reciprocal. The new values are written back with the record and first used by the
+series' next block.
+
+Filter bank
+-----------
+
+Coefficient bank b holds 12-bit coefficients ``c_raw[k][j]`` for template k and tap j, and a group delay ``gd[k]``.
+For the unscattered templates (k = 0, 1) the filter uses ``c[j] = c_raw[j]`` for ``j < taps/2``,
+``c[j] = c_raw[taps - 2 - j]`` for ``taps/2 <= j <= taps - 2`` and ``c[taps - 1] = 0``, so their upper taps are ignored.
+The other templates use ``c = c_raw``.
+
+Every level of every series has a history of the previous ``taps - 1`` normalized samples. With ``x[t]`` the current
+normalized sample and ``x[t - j]`` the earlier ones, template k gives
+
+``y_k[t] = sat_20((sum over j of c[k][j] * x[t - j]) >>> 11)``
+
+which is S/N in Q8. The history runs on across blocks. It is cleared to zero at the start of a gap or seed block, and
+the bank used is the block set's bank. The selected value is ``S[t] = max_k y_k[t]``, and the winning template is the
+lowest k that reaches it.
+
+Peaks
+-----
+
+Each level of a series is a sequence of selected values that runs on across continuous blocks. The sequence restarts
+at a gap block, at a seed block and at the block after a seed block. Level sample n is a peak when samples n - 1 and
+n + 1 belong to the same run, ``S[n-1] < S[n] >= S[n+1]``, ``S[n]`` is above (strictly greater than) the detection
+threshold ``DET`` of sample n's own block set, and sample n is not in a seed block. The peak is confirmed by the slot
+of sample n + 1. When n is the last sample of a block, the confirming slot is the first level-L slot of the next block,
+and the peak keeps the threshold verdict and group delay of its own block.
+
+Let k* be the winning template at n. The time fraction is fitted to k*'s own outputs ``a = y_k*[n-1]``, ``b = S[n]``
+and ``c = y_k*[n+1]``. With ``num = c - a`` and ``den = 2 (2b - a - c)``, which is never negative, the fraction is 0 if
+``den = 0`` and otherwise ``sign(num) * ((q + 1) >> 1)`` with ``q = floor(32 |num| / den)``, so it is rounded to the
+nearest sixteenth of a level sample, halves away from zero.
+
+The tau state is ``s* = k* >> 1``. When ``s* = 0``, ``tau8 = 0``. Otherwise
+``tau8 = 8 (L + log2 tau(s*)) + r``, where ``tau(s)`` is the state's tau in level samples and ``r`` refines it. In the
+large build, when ``s* = 2`` (tau 2, the interior state), ``r`` is the same parabola over the best width's outputs at
+sample n for tau 1, 2 and 4 (templates ``k* - 2``, ``k*``, ``k* + 2``), with ``q = floor(16 |num| / den)`` and
+``r = sign(num) * ((q + 1) >> 1)``, which is -4 to 4 eighths of an octave. In every other case ``r = 0``.
+
+The candidate carries its level L, its offset (n's position in the confirming block, which is -1 when the peak was
+confirmed by the next block), the fraction, k*, ``S[n]`` as its S/N, ``gd[k*]`` from n's own bank, ``s*`` and
+``tau8``. ``CNT_CAND`` counts every candidate.
+
+Time of arrival
+---------------
+
+With I the header index of the block in which the candidate was confirmed, the time of arrival in sixteenths of a raw
+sample is
+
+``toa = (I << 4) + (((16 * offset) + frac) << L) - G``, with ``G = (gd << L) - 8 (2^L - 1)``
+
+modulo 2^68. The second term of G moves the stamp from a level sample's first raw sample to its centre. Time comes
+only from block headers. The integer time used by the clustering is ``toa[35:4]`` as a 32-bit number, and time
+differences are taken modulo 2^32 as signed numbers.
+
+Clustering
+----------
+
+Candidates are clustered per beam and block set in the order in which they were confirmed. Each series-block also
+produces a start event before its first candidate and an end event after its last one. The table holds up to 64 open
+clusters at indices 0 to 63.
+
+An entry holds its best member (by the sort key below), its member count (saturating at 65,535), the lowest and
+highest member trial, the lowest and highest member level, the lowest and highest member integer time, and a
+frontier. The frontier is its highest member trial T in the current set and, for trials T and T - 1, the lowest and
+highest integer time of the members in that trial (a trial with no member has no extent). An entry that was carried
+from the previous block set also has a box: its trial range and time range as they were when it was carried. Its last
+trial is the larger of T and the box's highest trial.
+
+Link rule
+~~~~~~~~~
+
+With ``D = LINK`` raw samples from the set's threshold bank, a candidate with trial t, level l and integer time x
+links to an entry when its level is within one of the entry's level range and either
+
+* the frontier has an extent ``[lo, hi]`` for a trial within one of t, with ``x - lo >= -D`` and ``x - hi <= D``; or
+* the entry is carried, t lies within one of the box's trial range, and x lies within D of the box's time range in
+  the same sense.
+
+A candidate that links no entry opens a new one at the lowest free index. When none is free, the entry with the
+lowest last trial (lowest index on a tie) is first closed early, flagged ``forced`` and counted in ``CNT_EARLY``. A
+candidate that links one or more entries merges them all into the lowest-index one, which takes the best of all
+best members, the sum of the counts, the union of the ranges and, for each frontier trial, the union of the extents.
+The others are freed. A carried entry that takes part in a merge passes its box and its carried flag to the result,
+and when two carried entries merge, the box is their union.
+
+Closing and carrying
+~~~~~~~~~~~~~~~~~~~~
+
+The carry horizon of an entry is ``D + ((taps - 1) << min(level_hi + 1, levels - 1))`` raw samples, and the block
+end is the set's index plus the block length (low 32 bits). An entry is near the block end when
+``block_end - time_hi <= horizon`` as a signed 32-bit difference.
+
+* At the end event of trial t, every entry whose last trial is below t is swept.
+* At the close of a block set, every remaining entry is swept.
+
+A swept entry that was not carried and is near the block end goes to the beam's carry store, unless the store already
+holds 64 entries of that beam, in which case the entry closes with the ``forced`` flag and is counted in
+``CNT_CARRY_FULL``. A swept carried entry always closes, because an entry is carried at most once. If it is near the
+block end again it gets the ``forced`` flag and is counted in ``CNT_FORCED``. Every other swept entry closes normally.
+Entries swept together are handled in index order, and each closed entry is handed to top-K.
+
+When a block set of a beam opens, the beam's carried entries are loaded into the table in the order they were stored,
+with empty frontiers, and the beam's carry store is emptied. A carried cluster is reported in the list of the block
+set in which it closes.
+
+A block set closes after the end event of its last trial, before the start event of a block that opens another set,
+or at a flush. A flush closes every open entry instead of carrying it, and then for every beam that still has carried
+entries produces one extra list (flagged ``flush``) in which all of them close.
+
+Top-K and lists
+---------------
+
+Each closed cluster has a sort key. A higher S/N comes first, then a lower ToA, then a lower trial, then a lower level
+(all of the best member), which makes every key unique. Each block set's list keeps the K best clusters closed into
+it, sorted best first, and counts the rest as discarded in the list header and in ``CNT_DISCARD``. A list is written
+even when it holds no cluster.
+
+A list is a header record followed by its candidate records, each 32 bytes, stored as four little-endian 64-bit words
+(word 0 at the lowest address). Fields that are not listed read as zero.
+
+List header record:
+
+====== ======= ==================================================================================
+word   bits    field
+====== ======= ==================================================================================
+0      63:0    block-set index (sample index of the set's first header)
+1      7:0     number of candidate records that follow
+1      10:8    beam
+1      31:16   clusters closed into this list (saturating)
+1      47:32   clusters discarded by top-K (saturating)
+1      63:48   forced closes in this list's set (saturating)
+2      0       gap: some block of the set had a gap verdict
+2      1       break: the set was opened by an order break
+2      2       flush: the list was produced by a flush
+2      3       the bank the set used
+3      63:56   record type 0x01
+====== ======= ==================================================================================
+
+Candidate record:
+
+====== ======= ==================================================================================
+word   bits    field
+====== ======= ==================================================================================
+0      63:0    ToA, integer raw samples (``toa[67:4]``)
+1      3:0     ToA fraction (``toa[3:0]``)
+1      23:4    S/N, Q8
+1      26:24   level
+1      29:27   template
+1      31:30   tau state
+1      39:32   ``tau8``
+1      49:40   trial
+1      52:50   beam
+1      56      gap flag of the best member's block
+1      57      carried: the cluster was carried from the previous block set
+1      58      forced: the cluster was closed early
+2      15:0    member count
+2      25:16   lowest member trial
+2      35:26   highest member trial
+2      38:36   lowest member level
+2      41:39   highest member level
+3      31:0    ``time_hi - time_lo`` of the members, integer raw samples
+3      63:56   record type 0x02
+====== ======= ==================================================================================
+
+Ring
+~~~~
+
+The ring holds ``RING_SIZE`` records of 32 bytes from ``RING_BASE``. Head and tail are record indices with a wrap bit
+in bit 20, so the fill is ``head - tail`` taken over the 21-bit value with the wrap. A list of n candidates is written
+only if ``1 + n`` records are free. Its records go to consecutive indices from the head, wrapping at ``RING_SIZE``, and
+the head advances by ``1 + n`` after the last write response of the list, so software never sees a record before it
+has landed. A list that does not fit is not written at all. It is counted in ``CNT_LIST_DROP``, its candidates in
+``CNT_CAND_DROP``, and ``IRQ_STATUS.list_drop`` is raised. A write error response is counted in ``CNT_RING_ERR`` and
+raises ``IRQ_STATUS.error``, and the head still advances.
+
+Triggers
+~~~~~~~~
+
+Every record of a list with S/N at or above ``TRIG`` of the list's bank becomes one trigger of two beats, word 0 of the
+record and then word 1 with ``tlast``. This holds whether or not the list fits in the ring. Triggers queue in a FIFO
+of 16 triggers, in list order. A trigger that does not fit whole is dropped and counted in ``CNT_TRIG_DROP``, and
+``IRQ_STATUS.trig_drop`` is raised. A stalled trigger stream never blocks the ring and a full ring never blocks the
+triggers.
+
+Context records
+---------------
+
+Series s has a 1,024-byte record at ``CTX_BASE + 1024 s``, read and written as one burst of 64 beats. Beat 0 and beat
+63 frame the record, and the units own fixed beats in between.
+
+============ ============ ==========================================================================
+beats        owner        content
+============ ============ ==========================================================================
+0            ctx          ``[15:0]`` series, ``[31:16]`` epoch, ``[47:32]`` sequence, ``[127:112]`` 0x4D46
+1            time         ``[63:0]`` expected index of the next block, ``[64]`` continuity bit
+2 + L        norm         level L: ``[31:0]`` B, ``[63:32]`` S, ``[88:64]`` R
+8 to 31      fir          level L from beat ``8 + L * hb`` with ``hb = ceil(16 (taps - 1) / 128)``: history
+                          sample h (h = 1 the most recent) in bits ``16 (h - 1)`` up of the concatenated beats
+32 to 55     peak         level L from beat ``32 + L * pb``: look-back of the level (outputs of the last two
+                          samples, restart and pending state)
+63           ctx          ``[15:0]`` series, ``[47:32]`` sequence, ``[127:112]`` 0x4D46
+============ ============ ==========================================================================
+
+A record is absent when its magic, series number or epoch differs from what is expected, when the sequence numbers
+of beats 0 and 63 differ (a writeback torn by reset), or when any read beat returned an error response. An absent
+record is counted in ``CNT_CTX_ABSENT`` and the block becomes a seed block. Read and write error responses are also
+counted in ``CNT_CTX_ERR`` and raise ``IRQ_STATUS.error``. Each writeback stores the previous sequence number plus
+one, or 0 when the record was absent. Unused bits are written as zero.
+
+A record is never fetched while the same series is active, in the pipeline, retiring, waiting for its writeback, or
+written without a write response. With one active series every block therefore waits for the previous block's
+writeback response before its fetch. This keeps the order of the series' blocks in memory without forwarding.
+
+Registers
+---------
+
+Registers are 32 bits wide at 4-byte aligned addresses. Writes with partial strobes update only the strobed bytes.
+A read or write of an unmapped address returns SLVERR (reads return zero). A write refused by its rule below returns
+SLVERR and changes nothing. Reads have no side effects. The write and read channels are independent and the order
+between a read and a write in the same clock is free.
+
+"Idle" below means ``STATUS.idle`` is set.
+
+========= ================ ====== ============ =======================================================================
+address   name             access reset        fields
+========= ================ ====== ============ =======================================================================
+0x000     ``ID``           RO     build        ``[31:16]`` 0x4D46, ``[15:8]`` 1 for the large build, ``[7:0]`` 1
+0x004     ``SIZE0``        RO     build        ``[7:0]`` beams, ``[23:8]`` trials, ``[31:24]`` levels
+0x008     ``SIZE1``        RO     build        ``[15:0]`` block length, ``[23:16]`` templates, ``[31:24]`` taps
+0x00C     ``SIZE2``        RO     build        ``[7:0]`` K, ``[15:8]`` open clusters, ``[23:16]`` tau states,
+                                               ``[31:24]`` carried clusters per beam
+0x010     ``CTRL``         RW     0            ``[0]`` enable; ``[1]`` swap request (write 1, reads the pending bit);
+                                               ``[4]`` write 1 to clear every counter (reads 0)
+0x014     ``STATUS``       RO     0x1          ``[0]`` idle, ``[1]`` bank for new block sets, ``[2]`` swap pending,
+                                               ``[3]`` enabled
+0x018     ``EPOCH``        RW     0            ``[15:0]`` epoch; writable only while idle
+0x01C     ``ACTIVE``       RW     build        ``[3:0]`` active beams (1 to beams), ``[26:16]`` trials per beam
+                                               (1 to trials); writable only while idle, out-of-range refused
+0x020     ``CTX_BASE_LO``  RW     0            ``[31:10]`` bits 31:10 of the context base; writable only while idle
+0x024     ``CTX_BASE_HI``  RW     0            bits 63:32 of the context base; writable only while idle
+0x028     ``RING_BASE_LO`` RW     0            ``[31:5]`` bits 31:5 of the ring base; writable only while idle
+0x02C     ``RING_BASE_HI`` RW     0            bits 63:32 of the ring base; writable only while idle
+0x030     ``RING_SIZE``    RW     0            ``[20:0]`` records, 0 or 2 to 2^20; writable only while idle
+0x034     ``RING_HEAD``    RO     0            ``[20:0]`` head index with the wrap in bit 20
+0x038     ``RING_TAIL``    RW     0            ``[20:0]`` tail index with the wrap in bit 20
+0x03C     ``IRQ_ENABLE``   RW     0            one bit per status bit
+0x040     ``IRQ_STATUS``   W1C    0            ``[0]`` list written, ``[1]`` list_drop, ``[2]`` trig_drop,
+                                               ``[3]`` error, ``[4]`` gap, ``[5]`` idle reached
+0x080     ``DET0``         RW     0x00A00      bank 0 detection threshold, ``[19:0]`` signed Q8 (10.0)
+0x084     ``TRIG0``        RW     0x01400      bank 0 trigger threshold, ``[19:0]`` signed Q8 (20.0)
+0x088     ``LINK0``        RW     16           bank 0 time link, ``[15:0]`` raw samples
+0x08C     ``CLIPK0``       RW     3            bank 0 clip factor, ``[3:0]``
+0x090     ``SHIFT0``       RW     3            bank 0 smoothing shift, ``[3:0]``
+0x094     ``FLOOR0``       RW     16           bank 0 sigma floor, ``[15:0]`` Q4 level units
+0x0A0     ``DET1`` ...     RW     as bank 0    bank 1, the same six registers at 0x0A0 to 0x0B4
+0x100     ``CNT_BLOCK``    RO     0            series-blocks processed
+0x104     ``CNT_GAP``      RO     0            gap verdicts
+0x108     ``CNT_SHORT``    RO     0            short blocks
+0x10C     ``CNT_LONG``     RO     0            long blocks and runs of stray data beats
+0x110     ``CNT_RANGE``    RO     0            blocks discarded for an out-of-range beam or trial
+0x114     ``CNT_ORDER``    RO     0            order errors
+0x118     ``CNT_MISSING``  RO     0            missing trials
+0x11C     ``CNT_CTX_ERR``  RO     0            context AXI error responses
+0x120     ``CNT_CTX_ABSENT`` RO   0            records treated as absent
+0x124     ``CNT_CAND``     RO     0            candidates
+0x128     ``CNT_EARLY``    RO     0            early closes of a full table
+0x12C     ``CNT_CARRY_FULL`` RO   0            closes for a full carry store
+0x130     ``CNT_FORCED``   RO     0            carried entries forced closed
+0x134     ``CNT_DISCARD``  RO     0            clusters discarded by top-K
+0x138     ``CNT_LIST``     RO     0            lists written to the ring
+0x13C     ``CNT_LIST_DROP`` RO    0            lists dropped for a full ring
+0x140     ``CNT_CAND_DROP`` RO    0            candidates in dropped lists
+0x144     ``CNT_TRIG``     RO     0            triggers sent
+0x148     ``CNT_TRIG_DROP`` RO    0            triggers dropped
+0x14C     ``CNT_RING_ERR`` RO     0            ring write error responses
+0x400     ``GD[k]``        RW     0            group delay of template k in the inactive bank at 0x400 + 4k,
+                                               ``[8:0]``
+0x800     ``COEF[k][j]``   RW     0            tap j of template k in the inactive bank at 0x800 + 4 (32k + j),
+                                               ``[11:0]`` (reads zero-extended)
+========= ================ ====== ============ =======================================================================
+
+Counters are 32 bits and saturate. ``GD`` and ``COEF`` addresses beyond the build's templates and taps return SLVERR.
+
+Banks and swaps
+~~~~~~~~~~~~~~~
+
+There are two threshold banks (``DET0`` to ``FLOOR0`` and ``DET1`` to ``FLOOR1``) and two coefficient banks. Each block
+set uses the bank that ``STATUS[1]`` showed when it opened, and every unit uses that bank for the whole set. The other
+bank is inactive. A write to the inactive threshold bank or to the coefficient window (which always addresses the
+inactive coefficient bank) is accepted while no swap is pending. A write to the active threshold bank is refused,
+except while idle.
+
+Writing 1 to ``CTRL[1]`` requests a swap. While idle it takes effect at once. Otherwise it is pending, and the next
+block set to open uses the other bank. The swap stays pending, and writes to either bank are
+refused, until every block set that used the old bank has sent its list and its triggers. A second request while one
+is pending is ignored. A write is checked against the state at the clock edge on which it is accepted.
+
+Control
+~~~~~~~
+
+Setting ``CTRL.enable`` starts the block. Clearing it lets the current block finish. The ingest keeps accepting that
+block's data beats. If a header beat arrives first, the block ends short as usual and the header beat is not accepted
+until the block is enabled again. After that ``tready`` stays low. Once the pipeline, the writebacks and the back end
+have drained, the clustering is flushed (the open set closes and every carried entry is reported in a flush list),
+and when those lists and their triggers are out, ``STATUS.idle`` rises and ``IRQ_STATUS.idle`` is raised. Setting
+enable again clears idle. Changing ``ACTIVE``, ``EPOCH``, the bases or the ring size needs idle. Writing the ring base
+or size sets head and tail to 0.
+
+Software moves the tail by writing ``RING_TAIL``. A tail write is accepted when it moves the tail forward by no more
+than the current fill, and refused otherwise. A tail write and a head advance in the same clock both take effect, and
+the check uses the head before the advance.
+
+``IRQ_STATUS`` bits are set by their events and cleared by writing 1. An event in the same clock as the clearing write
+leaves the bit set. ``irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``.
