@@ -8,20 +8,20 @@ registers. A model built from it alone must reproduce every list record, trigger
 
 Both builds share one source tree and have the same ports and formats. They differ in the sizes below.
 
-============================== ========= ========
-size                           large     small
-============================== ========= ========
-beams (``MFB_BEAMS``)          8         2
-trials per beam                1,024     16
-block length in raw samples    1,024     256
-levels                         6         4
-templates                      8         4
-taps                           32        16
+============================== ========== ========
+size                           large      small
+============================== ========== ========
+beams (``MFB_BEAMS``)          8          2
+trials per beam                1,024      16
+block length in raw samples    1,024      256
+levels                         6          4
+templates                      8          4
+taps                           32         16
 tau states (level samples)     0, 1, 2, 4 0, 2
-kept clusters per list (K)     16        4
-open clusters                  64        64
-carried clusters per beam      64        64
-============================== ========= ========
+kept clusters per list (K)     16         4
+open clusters                  64         64
+carried clusters per beam      64         64
+============================== ========== ========
 
 Template k has width ``w = k & 1`` (FWHM 1 or 1.41 level samples) and tau state ``s = k >> 1``, so templates 0 and 1
 are the unscattered ones.
@@ -422,63 +422,63 @@ between a read and a write in the same clock is free.
 
 "Idle" below means ``STATUS.idle`` is set.
 
-========= ================ ====== ============ =======================================================================
-address   name             access reset        fields
-========= ================ ====== ============ =======================================================================
-0x000     ``ID``           RO     build        ``[31:16]`` 0x4D46, ``[15:8]`` 1 for the large build, ``[7:0]`` 1
-0x004     ``SIZE0``        RO     build        ``[7:0]`` beams, ``[23:8]`` trials, ``[31:24]`` levels
-0x008     ``SIZE1``        RO     build        ``[15:0]`` block length, ``[23:16]`` templates, ``[31:24]`` taps
-0x00C     ``SIZE2``        RO     build        ``[7:0]`` K, ``[15:8]`` open clusters, ``[23:16]`` tau states,
-                                               ``[31:24]`` carried clusters per beam
-0x010     ``CTRL``         RW     0            ``[0]`` enable; ``[1]`` swap request (write 1, reads the pending bit);
-                                               ``[4]`` write 1 to clear every counter (reads 0)
-0x014     ``STATUS``       RO     0x1          ``[0]`` idle, ``[1]`` bank for new block sets, ``[2]`` swap pending,
-                                               ``[3]`` enabled
-0x018     ``EPOCH``        RW     0            ``[15:0]`` epoch; writable only while idle
-0x01C     ``ACTIVE``       RW     build        ``[3:0]`` active beams (1 to beams), ``[26:16]`` trials per beam
-                                               (1 to trials); writable only while idle, out-of-range refused
-0x020     ``CTX_BASE_LO``  RW     0            ``[31:10]`` bits 31:10 of the context base; writable only while idle
-0x024     ``CTX_BASE_HI``  RW     0            bits 63:32 of the context base; writable only while idle
-0x028     ``RING_BASE_LO`` RW     0            ``[31:5]`` bits 31:5 of the ring base; writable only while idle
-0x02C     ``RING_BASE_HI`` RW     0            bits 63:32 of the ring base; writable only while idle
-0x030     ``RING_SIZE``    RW     0            ``[20:0]`` records, 0 or 2 to 2^20; writable only while idle
-0x034     ``RING_HEAD``    RO     0            ``[20:0]`` head index with the wrap in bit 20
-0x038     ``RING_TAIL``    RW     0            ``[20:0]`` tail index with the wrap in bit 20
-0x03C     ``IRQ_ENABLE``   RW     0            one bit per status bit
-0x040     ``IRQ_STATUS``   W1C    0            ``[0]`` list written, ``[1]`` list_drop, ``[2]`` trig_drop,
-                                               ``[3]`` error, ``[4]`` gap, ``[5]`` idle reached
-0x080     ``DET0``         RW     0x00A00      bank 0 detection threshold, ``[19:0]`` signed Q8 (10.0)
-0x084     ``TRIG0``        RW     0x01400      bank 0 trigger threshold, ``[19:0]`` signed Q8 (20.0)
-0x088     ``LINK0``        RW     16           bank 0 time link, ``[15:0]`` raw samples
-0x08C     ``CLIPK0``       RW     3            bank 0 clip factor, ``[3:0]``
-0x090     ``SHIFT0``       RW     3            bank 0 smoothing shift, ``[3:0]``
-0x094     ``FLOOR0``       RW     16           bank 0 sigma floor, ``[15:0]`` Q4 level units
-0x0A0     ``DET1`` ...     RW     as bank 0    bank 1, the same six registers at 0x0A0 to 0x0B4
-0x100     ``CNT_BLOCK``    RO     0            series-blocks processed
-0x104     ``CNT_GAP``      RO     0            gap verdicts
-0x108     ``CNT_SHORT``    RO     0            short blocks
-0x10C     ``CNT_LONG``     RO     0            long blocks and runs of stray data beats
-0x110     ``CNT_RANGE``    RO     0            blocks discarded for an out-of-range beam or trial
-0x114     ``CNT_ORDER``    RO     0            order errors
-0x118     ``CNT_MISSING``  RO     0            missing trials
-0x11C     ``CNT_CTX_ERR``  RO     0            context AXI error responses
-0x120     ``CNT_CTX_ABSENT`` RO   0            records treated as absent
-0x124     ``CNT_CAND``     RO     0            candidates
-0x128     ``CNT_EARLY``    RO     0            early closes of a full table
-0x12C     ``CNT_CARRY_FULL`` RO   0            closes for a full carry store
-0x130     ``CNT_FORCED``   RO     0            carried entries forced closed
-0x134     ``CNT_DISCARD``  RO     0            clusters discarded by top-K
-0x138     ``CNT_LIST``     RO     0            lists written to the ring
-0x13C     ``CNT_LIST_DROP`` RO    0            lists dropped for a full ring
-0x140     ``CNT_CAND_DROP`` RO    0            candidates in dropped lists
-0x144     ``CNT_TRIG``     RO     0            triggers sent
-0x148     ``CNT_TRIG_DROP`` RO    0            triggers dropped
-0x14C     ``CNT_RING_ERR`` RO     0            ring write error responses
-0x400     ``GD[k]``        RW     0            group delay of template k in the inactive bank at 0x400 + 4k,
-                                               ``[8:0]``
-0x800     ``COEF[k][j]``   RW     0            tap j of template k in the inactive bank at 0x800 + 4 (32k + j),
-                                               ``[11:0]`` (reads zero-extended)
-========= ================ ====== ============ =======================================================================
+========= ==================== ====== ============ =======================================================================
+address   name                 access reset        fields
+========= ==================== ====== ============ =======================================================================
+0x000     ``ID``               RO     build        ``[31:16]`` 0x4D46, ``[15:8]`` 1 for the large build, ``[7:0]`` 1
+0x004     ``SIZE0``            RO     build        ``[7:0]`` beams, ``[23:8]`` trials, ``[31:24]`` levels
+0x008     ``SIZE1``            RO     build        ``[15:0]`` block length, ``[23:16]`` templates, ``[31:24]`` taps
+0x00C     ``SIZE2``            RO     build        ``[7:0]`` K, ``[15:8]`` open clusters, ``[23:16]`` tau states,
+                                                   ``[31:24]`` carried clusters per beam
+0x010     ``CTRL``             RW     0            ``[0]`` enable; ``[1]`` swap request (write 1, reads the pending bit);
+                                                   ``[4]`` write 1 to clear every counter (reads 0)
+0x014     ``STATUS``           RO     0x1          ``[0]`` idle, ``[1]`` bank for new block sets, ``[2]`` swap pending,
+                                                   ``[3]`` enabled
+0x018     ``EPOCH``            RW     0            ``[15:0]`` epoch; writable only while idle
+0x01C     ``ACTIVE``           RW     build        ``[3:0]`` active beams (1 to beams), ``[26:16]`` trials per beam
+                                                   (1 to trials); writable only while idle, out-of-range refused
+0x020     ``CTX_BASE_LO``      RW     0            ``[31:10]`` bits 31:10 of the context base; writable only while idle
+0x024     ``CTX_BASE_HI``      RW     0            bits 63:32 of the context base; writable only while idle
+0x028     ``RING_BASE_LO``     RW     0            ``[31:5]`` bits 31:5 of the ring base; writable only while idle
+0x02C     ``RING_BASE_HI``     RW     0            bits 63:32 of the ring base; writable only while idle
+0x030     ``RING_SIZE``        RW     0            ``[20:0]`` records, 0 or 2 to 2^20; writable only while idle
+0x034     ``RING_HEAD``        RO     0            ``[20:0]`` head index with the wrap in bit 20
+0x038     ``RING_TAIL``        RW     0            ``[20:0]`` tail index with the wrap in bit 20
+0x03C     ``IRQ_ENABLE``       RW     0            one bit per status bit
+0x040     ``IRQ_STATUS``       W1C    0            ``[0]`` list written, ``[1]`` list_drop, ``[2]`` trig_drop,
+                                                   ``[3]`` error, ``[4]`` gap, ``[5]`` idle reached
+0x080     ``DET0``             RW     0x00A00      bank 0 detection threshold, ``[19:0]`` signed Q8 (10.0)
+0x084     ``TRIG0``            RW     0x01400      bank 0 trigger threshold, ``[19:0]`` signed Q8 (20.0)
+0x088     ``LINK0``            RW     16           bank 0 time link, ``[15:0]`` raw samples
+0x08C     ``CLIPK0``           RW     3            bank 0 clip factor, ``[3:0]``
+0x090     ``SHIFT0``           RW     3            bank 0 smoothing shift, ``[3:0]``
+0x094     ``FLOOR0``           RW     16           bank 0 sigma floor, ``[15:0]`` Q4 level units
+0x0A0     ``DET1`` ...         RW     as bank 0    bank 1, the same six registers at 0x0A0 to 0x0B4
+0x100     ``CNT_BLOCK``        RO     0            series-blocks processed
+0x104     ``CNT_GAP``          RO     0            gap verdicts
+0x108     ``CNT_SHORT``        RO     0            short blocks
+0x10C     ``CNT_LONG``         RO     0            long blocks and runs of stray data beats
+0x110     ``CNT_RANGE``        RO     0            blocks discarded for an out-of-range beam or trial
+0x114     ``CNT_ORDER``        RO     0            order errors
+0x118     ``CNT_MISSING``      RO     0            missing trials
+0x11C     ``CNT_CTX_ERR``      RO     0            context AXI error responses
+0x120     ``CNT_CTX_ABSENT``   RO     0            records treated as absent
+0x124     ``CNT_CAND``         RO     0            candidates
+0x128     ``CNT_EARLY``        RO     0            early closes of a full table
+0x12C     ``CNT_CARRY_FULL``   RO     0            closes for a full carry store
+0x130     ``CNT_FORCED``       RO     0            carried entries forced closed
+0x134     ``CNT_DISCARD``      RO     0            clusters discarded by top-K
+0x138     ``CNT_LIST``         RO     0            lists written to the ring
+0x13C     ``CNT_LIST_DROP``    RO     0            lists dropped for a full ring
+0x140     ``CNT_CAND_DROP``    RO     0            candidates in dropped lists
+0x144     ``CNT_TRIG``         RO     0            triggers sent
+0x148     ``CNT_TRIG_DROP``    RO     0            triggers dropped
+0x14C     ``CNT_RING_ERR``     RO     0            ring write error responses
+0x400     ``GD[k]``            RW     0            group delay of template k in the inactive bank at 0x400 + 4k,
+                                                   ``[8:0]``
+0x800     ``COEF[k][j]``       RW     0            tap j of template k in the inactive bank at 0x800 + 4 (32k + j),
+                                                   ``[11:0]`` (reads zero-extended)
+========= ==================== ====== ============ =======================================================================
 
 Counters are 32 bits and saturate. ``GD`` and ``COEF`` addresses beyond the build's templates and taps return SLVERR.
 
@@ -499,7 +499,7 @@ is pending is ignored. A write is checked against the state at the clock edge on
 Control
 ~~~~~~~
 
-Setting ``CTRL.enable`` starts the block. Clearing it lets the current block finish. The ingest keeps accepting that
+Setting ``CTRL.enable``      starts the block. Clearing it lets the current block finish. The ingest keeps accepting that
 block's data beats. If a header beat arrives first, the block ends short as usual and the header beat is not accepted
 until the block is enabled again. After that ``tready`` stays low. Once the pipeline, the writebacks and the back end
 have drained, the clustering is flushed (the open set closes and every carried entry is reported in a flush list),
