@@ -45,9 +45,9 @@ The template outputs are packed with template k in bits ``[k*MFB_SNR_W +: MFB_SN
 Series descriptor
 ~~~~~~~~~~~~~~~~~
 
-====================== ===== =============================================================================
+====================== ===== ==============================================================================
 field                  bits  meaning
-====================== ===== =============================================================================
+====================== ===== ==============================================================================
 beam                   3     beam of the series
 trial                  10    DM trial of the series
 index                  64    sample index from the block header
@@ -56,7 +56,7 @@ cbank                  1     coefficient and threshold bank of the block set
 bset_start             1     this series-block opens a block set (it closes any open set of the beam first)
 bset_end               1     this series-block is the last active trial, so the set closes after it
 break                  1     the block set was opened by an order break
-====================== ===== =============================================================================
+====================== ===== ==============================================================================
 
 ``mfb_ingest`` fills every field except the verdict, which ``mfb_ctx`` inserts from ``mfb_time`` before handing
 the descriptor to ``mfb_dec``.
