@@ -280,8 +280,9 @@ links to an entry when its level is within one of the entry's level range and ei
 A candidate that links no entry opens a new one at the lowest free index. When none is free, the entry with the
 lowest last trial (lowest index on a tie) is first closed early, flagged ``forced`` and counted in ``CNT_EARLY``. A
 candidate that links one or more entries merges them all into the lowest-index one, which takes the best of all
-best members, the sum of the counts, the union of the ranges and, for each frontier trial, the union of the extents.
-The others are freed. A carried entry that takes part in a merge passes its box and its carried flag to the result,
+best members, the sum of the counts and the union of the ranges. Its frontier becomes trial t, with the union of the
+merged entries' extents at t and the candidate's time, and trial t - 1, with the union of their extents at t - 1. The
+others are freed. A candidate that links a single entry joins it by the same rule. A carried entry that takes part in a merge passes its box and its carried flag to the result,
 and when two carried entries merge, the box is their union.
 
 Closing and carrying
@@ -305,8 +306,10 @@ with empty frontiers, and the beam's carry store is emptied. A carried cluster i
 set in which it closes.
 
 A block set closes after the end event of its last trial, before the start event of a block that opens another set,
-or at a flush. A flush closes every open entry instead of carrying it, and then for every beam that still has carried
-entries produces one extra list (flagged ``flush``) in which all of them close.
+or at a flush. A flush closes every open entry instead of carrying it, and then, in ascending beam order, for every
+beam that still has carried entries produces one extra list (flagged ``flush``) in which all of them close in the order
+they were stored. A flush list carries the index and bank of the block set in which its entries were carried, and its
+gap and break flags are clear. Its entries close normally (not forced).
 
 Top-K and lists
 ---------------
