@@ -1,0 +1,224 @@
+"""AXI4 memory for the context port with a fixed read latency and random backpressure."""
+
+import random
+from collections import deque
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+BEAT_BYTES = 16
+RESP_OKAY = 0
+RESP_SLVERR = 2
+
+
+class ContextMemory:
+    def __init__(self, dut, clock, reset_n, prefix="m_axi_ctx", read_latency=20, write_latency=20,
+                 seed=0, ready_probability=0.8, data_probability=0.9):
+        self.dut = dut
+        self.clock = clock
+        self.reset_n = reset_n
+        self.prefix = prefix
+        self.read_latency = read_latency
+        self.write_latency = write_latency
+        self.ready_probability = ready_probability
+        self.data_probability = data_probability
+        self.random = random.Random(seed)
+        self.mem = {}
+        self.fill_random = True
+        self.errors = []
+
+        # hooks
+        self.read_error_addresses = set()
+        self.write_error_addresses = set()
+        self.after_write = []
+
+        # statistics
+        self.cycle = 0
+        self.read_bursts = []
+        self.write_bursts = []
+        self.outstanding_reads = 0
+        self.outstanding_writes = 0
+
+        self._reset_state()
+        self._tasks = [cocotb.start_soon(self._run())]
+
+    def signal(self, name):
+        return getattr(self.dut, f"{self.prefix}_{name}")
+
+    def _reset_state(self):
+        self.ar_queue = deque()
+        self.aw_queue = deque()
+        self.w_queue = deque()
+        self.b_queue = deque()
+        self.r_current = None
+        self.r_valid_out = False
+        self.w_current = None
+        self.b_valid_out = False
+
+    # byte storage, 16-byte words, random where never written
+    def read_word(self, address):
+        word = address & ~(BEAT_BYTES - 1)
+        if word not in self.mem:
+            self.mem[word] = self.random.getrandbits(128) if self.fill_random else 0
+        return self.mem[word]
+
+    def write_word(self, address, data):
+        self.mem[address & ~(BEAT_BYTES - 1)] = data
+
+    def read_bytes(self, address, length):
+        out = bytearray()
+        for offset in range(0, length, BEAT_BYTES):
+            out += self.read_word(address + offset).to_bytes(BEAT_BYTES, "little")
+        return bytes(out[:length])
+
+    def _check(self, condition, message):
+        if not condition:
+            self.errors.append(f"cycle {self.cycle}: {message}")
+
+    def _check_burst(self, kind, address, length, size, burst, ident):
+        self._check(size == 4, f"{kind} size {size}, expected 16-byte beats")
+        self._check(burst == 1, f"{kind} burst type {burst}, expected INCR")
+        self._check(ident == 0, f"{kind} id {ident}, expected 0")
+        self._check(address % BEAT_BYTES == 0, f"{kind} address {address:#x} not beat aligned")
+        end = address + (length + 1) * BEAT_BYTES - 1
+        self._check(address >> 12 == end >> 12, f"{kind} burst at {address:#x} crosses 4 KB")
+
+    async def _run(self):
+        sig = self.signal
+        arready = sig("arready")
+        awready = sig("awready")
+        wready = sig("wready")
+        rvalid = sig("rvalid")
+        bvalid = sig("bvalid")
+        for port in (arready, awready, wready, rvalid, bvalid):
+            port.value = 0
+
+        while True:
+            await RisingEdge(self.clock)
+            self.cycle += 1
+
+            if not int(self.reset_n.value):
+                self._drop_in_flight()
+                for port in (arready, awready, wready, rvalid, bvalid):
+                    port.value = 0
+                continue
+
+            self._sample_ar()
+            self._sample_aw()
+            self._sample_w()
+            self._sample_r()
+            self._sample_b()
+
+            self._drive_ready(arready, len(self.ar_queue) < 4)
+            self._drive_ready(awready, len(self.aw_queue) < 4)
+            self._drive_ready(wready, len(self.w_queue) < 128)
+            self._drive_r()
+            self._drive_b()
+
+    def _drop_in_flight(self):
+        # Transactions cut by the reset are abandoned, as the interconnect would be reset with the block
+        self._reset_state()
+        self.outstanding_reads = 0
+        self.outstanding_writes = 0
+
+    def _drive_ready(self, port, room):
+        port.value = int(room and self.random.random() < self.ready_probability)
+
+    def _sample_ar(self):
+        sig = self.signal
+        if int(sig("arvalid").value) and int(sig("arready").value):
+            address = int(sig("araddr").value)
+            length = int(sig("arlen").value)
+            self._check_burst("read", address, length, int(sig("arsize").value),
+                              int(sig("arburst").value), int(sig("arid").value))
+            self.ar_queue.append((self.cycle + self.read_latency, address, length))
+            self.read_bursts.append((self.cycle, address, length))
+            self.outstanding_reads += 1
+
+    def _sample_aw(self):
+        sig = self.signal
+        if int(sig("awvalid").value) and int(sig("awready").value):
+            address = int(sig("awaddr").value)
+            length = int(sig("awlen").value)
+            self._check_burst("write", address, length, int(sig("awsize").value),
+                              int(sig("awburst").value), int(sig("awid").value))
+            self.aw_queue.append((address, length))
+            self.write_bursts.append((self.cycle, address, length))
+            self.outstanding_writes += 1
+
+    def _sample_w(self):
+        sig = self.signal
+        if int(sig("wvalid").value) and int(sig("wready").value):
+            self._check(int(sig("wstrb").value) == 0xFFFF, "write strobes not all set")
+            self.w_queue.append((int(sig("wdata").value), int(sig("wlast").value)))
+
+        # Write data lands as soon as its address is known, before the response
+        while self.w_queue and (self.w_current is not None or self.aw_queue):
+            if self.w_current is None:
+                address, length = self.aw_queue.popleft()
+                self.w_current = [address, length, 0, RESP_OKAY]
+            data, last = self.w_queue.popleft()
+            address, length, beat, resp = self.w_current
+            beat_address = address + beat * BEAT_BYTES
+            self.write_word(beat_address, data)
+            if beat_address in self.write_error_addresses:
+                resp = RESP_SLVERR
+            self._check(bool(last) == (beat == length), f"wlast {last} on beat {beat} of {length + 1}")
+            beat += 1
+            self.w_current = [address, length, beat, resp]
+            if beat > length:
+                self.b_queue.append((self.cycle + self.write_latency, address, resp))
+                self.w_current = None
+
+    def _sample_r(self):
+        sig = self.signal
+        if self.r_valid_out and int(sig("rready").value):
+            self.r_valid_out = False
+            address, length, beat = self.r_current
+            beat += 1
+            if beat > length:
+                self.r_current = None
+                self.outstanding_reads -= 1
+            else:
+                self.r_current = (address, length, beat)
+
+    def _drive_r(self):
+        sig = self.signal
+        if self.r_current is None and self.ar_queue and self.ar_queue[0][0] <= self.cycle:
+            _, address, length = self.ar_queue.popleft()
+            self.r_current = (address, length, 0)
+        if self.r_valid_out:
+            return
+        if self.r_current is None or self.random.random() >= self.data_probability:
+            sig("rvalid").value = 0
+            return
+        address, length, beat = self.r_current
+        beat_address = address + beat * BEAT_BYTES
+        sig("rdata").value = self.read_word(beat_address)
+        sig("rresp").value = RESP_SLVERR if beat_address in self.read_error_addresses else RESP_OKAY
+        sig("rlast").value = int(beat == length)
+        sig("rid").value = 0
+        sig("rvalid").value = 1
+        self.r_valid_out = True
+
+    def _sample_b(self):
+        sig = self.signal
+        if self.b_valid_out and int(sig("bready").value):
+            self.b_valid_out = False
+            _, address, _ = self.b_queue.popleft()
+            self.outstanding_writes -= 1
+            for hook in list(self.after_write):
+                hook(address)
+
+    def _drive_b(self):
+        sig = self.signal
+        if self.b_valid_out:
+            return
+        if self.b_queue and self.b_queue[0][0] <= self.cycle and self.random.random() < self.data_probability:
+            _, _, resp = self.b_queue[0]
+            sig("bresp").value = resp
+            sig("bid").value = 0
+            sig("bvalid").value = 1
+            self.b_valid_out = True
+        else:
+            sig("bvalid").value = 0

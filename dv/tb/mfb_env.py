@@ -1,0 +1,298 @@
+"""Top-level testbench environment: clock, reset, bus agents, monitors and watchdog."""
+
+import logging
+import random
+import warnings
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import RisingEdge, Timer
+from cocotbext.axi import (AxiLiteBus, AxiLiteMaster, AxiRamWrite, AxiStreamBus, AxiStreamFrame,
+                           AxiStreamSource, AxiWriteBus)
+
+from mfb_ctx_mem import ContextMemory
+
+# The bus models still pass data through cocotb's deprecated event field
+warnings.filterwarnings("ignore", category=DeprecationWarning, module="cocotbext")
+
+CLOCK_NS = 2.6
+RESET_QUIET_CYCLES = 2
+RING_MEMORY_BYTES = 1 << 40
+
+# Ready and valid outputs that must stay low in reset
+HANDSHAKE_OUTPUTS = [
+    "s_axis_tready",
+    "m_axi_ctx_arvalid", "m_axi_ctx_rready", "m_axi_ctx_awvalid", "m_axi_ctx_wvalid", "m_axi_ctx_bready",
+    "m_axi_ring_awvalid", "m_axi_ring_wvalid", "m_axi_ring_bready",
+    "m_axis_trig_tvalid",
+    "s_axil_awready", "s_axil_wready", "s_axil_bvalid", "s_axil_arready", "s_axil_rvalid",
+]
+
+# Every input but the clock and reset, for the random start
+DATA_INPUTS = [
+    "s_axis_tdata", "s_axis_tuser", "s_axis_tvalid", "s_axis_tlast",
+    "m_axi_ctx_arready", "m_axi_ctx_rid", "m_axi_ctx_rdata", "m_axi_ctx_rresp", "m_axi_ctx_rlast",
+    "m_axi_ctx_rvalid", "m_axi_ctx_awready", "m_axi_ctx_wready", "m_axi_ctx_bid", "m_axi_ctx_bresp",
+    "m_axi_ctx_bvalid",
+    "m_axi_ring_awready", "m_axi_ring_wready", "m_axi_ring_bid", "m_axi_ring_bresp", "m_axi_ring_bvalid",
+    "m_axis_trig_tready",
+    "s_axil_awaddr", "s_axil_awprot", "s_axil_awvalid", "s_axil_wdata", "s_axil_wstrb", "s_axil_wvalid",
+    "s_axil_bready", "s_axil_araddr", "s_axil_arprot", "s_axil_arvalid", "s_axil_rready",
+]
+
+
+class TestFailure(Exception):
+    pass
+
+
+def pause_pattern(rng, probability):
+    """Endless pause flags for a cocotbext-axi channel, paused with the given probability."""
+    while True:
+        yield rng.random() < probability
+
+
+class TriggerSink:
+    def __init__(self, dut, clock, reset_n, rng, ready_probability=0.7):
+        self.dut = dut
+        self.clock = clock
+        self.reset_n = reset_n
+        self.rng = rng
+        self.ready_probability = ready_probability
+        self.beats = []
+        self.triggers = []
+        self.errors = []
+        self.cycle = 0
+        self._pending = None
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        dut.m_axis_trig_tready.value = 0
+        while True:
+            await RisingEdge(self.clock)
+            self.cycle += 1
+            if not int(self.reset_n.value):
+                self._pending = None
+                dut.m_axis_trig_tready.value = 0
+                continue
+            if int(dut.m_axis_trig_tvalid.value) and int(dut.m_axis_trig_tready.value):
+                data = int(dut.m_axis_trig_tdata.value)
+                last = int(dut.m_axis_trig_tlast.value)
+                self.beats.append((self.cycle, data, last))
+                if self._pending is None:
+                    if last:
+                        self.errors.append(f"cycle {self.cycle}: trigger beat 0 carries tlast")
+                    self._pending = data
+                else:
+                    if not last:
+                        self.errors.append(f"cycle {self.cycle}: trigger beat 1 lacks tlast")
+                    self.triggers.append((self._pending, data, self.cycle))
+                    self._pending = None
+            dut.m_axis_trig_tready.value = int(self.rng.random() < self.ready_probability)
+
+
+class StreamMonitor:
+    """Counts the input beats the block accepts and stamps each with its cycle."""
+
+    def __init__(self, dut, clock, reset_n):
+        self.dut = dut
+        self.clock = clock
+        self.reset_n = reset_n
+        self.cycle = 0
+        self.accepted = []
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(self.clock)
+            self.cycle += 1
+            if int(self.reset_n.value) and int(dut.s_axis_tvalid.value) and int(dut.s_axis_tready.value):
+                self.accepted.append(self.cycle)
+
+
+class MfbEnv:
+    def __init__(self, dut, seed=1, ctx_latency=20, stream_pause=0.2, memory_ready=0.8,
+                 trigger_ready=0.7, axil_pause=0.2, watchdog_cycles=30000):
+        self.dut = dut
+        self.seed = seed
+        self.rng = random.Random(seed)
+        self.log = logging.getLogger("cocotb.tb")
+        self.ctx_latency = ctx_latency
+        self.stream_pause = stream_pause
+        self.memory_ready = memory_ready
+        self.trigger_ready = trigger_ready
+        self.axil_pause = axil_pause
+        self.watchdog_cycles = watchdog_cycles
+        self.cycle = 0
+        self.reset_rise_cycle = None
+        self.errors = []
+        self.started = False
+        self.beats_sent = 0
+
+    # clock, random start and first reset
+    async def start(self, reset_cycles=10):
+        dut = self.dut
+        Clock(dut.clk, CLOCK_NS, unit="ns").start()
+        cocotb.start_soon(self._count_cycles())
+
+        dut.rst_n.value = 1
+        self.randomize_inputs()
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+            self.randomize_inputs()
+
+        await Timer(CLOCK_NS / 4, unit="ns")
+        dut.rst_n.value = 0
+        for _ in range(reset_cycles // 2):
+            await RisingEdge(dut.clk)
+            self.randomize_inputs()
+
+        self._build_agents()
+        cocotb.start_soon(self._check_reset_quiet())
+        for _ in range(reset_cycles - reset_cycles // 2):
+            await RisingEdge(dut.clk)
+        await self._release_reset()
+        cocotb.start_soon(self._watchdog())
+        self.started = True
+
+    def randomize_inputs(self):
+        for name in DATA_INPUTS:
+            port = getattr(self.dut, name)
+            port.value = self.rng.getrandbits(len(port))
+
+    def _build_agents(self):
+        dut = self.dut
+        clk = dut.clk
+        rst = dut.rst_n
+
+        # Quieten the per-transaction logging of the bus models
+        for name in ("s_axis", "m_axi_ring", "s_axil"):
+            logging.getLogger(f"cocotb.{dut._name}.{name}").setLevel(logging.WARNING)
+
+        self.source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis"), clk, rst,
+                                      reset_active_level=False)
+        self.source.set_pause_generator(pause_pattern(random.Random(self.seed + 1), self.stream_pause))
+        self.stream_monitor = StreamMonitor(dut, clk, rst)
+
+        self.ctx_mem = ContextMemory(dut, clk, rst, read_latency=self.ctx_latency,
+                                     write_latency=self.ctx_latency, seed=self.seed + 2,
+                                     ready_probability=self.memory_ready,
+                                     data_probability=min(1.0, self.memory_ready + 0.1))
+
+        self.ring_mem = AxiRamWrite(AxiWriteBus.from_prefix(dut, "m_axi_ring"), clk, rst,
+                                    reset_active_level=False, size=RING_MEMORY_BYTES)
+        ring_rng = random.Random(self.seed + 3)
+        for channel in (self.ring_mem.aw_channel, self.ring_mem.w_channel, self.ring_mem.b_channel):
+            channel.set_pause_generator(pause_pattern(ring_rng, 1.0 - self.memory_ready))
+
+        self.trig_sink = TriggerSink(dut, clk, rst, random.Random(self.seed + 4), self.trigger_ready)
+
+        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), clk, rst, reset_active_level=False)
+        axil_rng = random.Random(self.seed + 5)
+        for channel in (self.axil.write_if.aw_channel, self.axil.write_if.w_channel,
+                        self.axil.write_if.b_channel, self.axil.read_if.ar_channel,
+                        self.axil.read_if.r_channel):
+            channel.set_pause_generator(pause_pattern(axil_rng, self.axil_pause))
+        for name in ("m_axi_ring_bid", "m_axi_ring_bresp"):
+            getattr(dut, name).value = 0
+
+    async def _release_reset(self):
+        await Timer(CLOCK_NS / 4, unit="ns")
+        self.dut.rst_n.value = 1
+        self.reset_rise_cycle = self.cycle
+
+    async def reset(self, cycles=8, at_edge_offset=None):
+        """Reset in the middle of whatever is going on, memories included."""
+        dut = self.dut
+        offset = round(self.rng.uniform(0.1, 0.9) * CLOCK_NS if at_edge_offset is None else at_edge_offset, 3)
+        await Timer(offset, unit="ns")
+        dut.rst_n.value = 0
+        self.source.clear()
+        for _ in range(cycles):
+            await RisingEdge(dut.clk)
+        await self._release_reset()
+        self.beats_sent = len(self.stream_monitor.accepted)
+
+    async def _count_cycles(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+
+    def in_reset_window(self):
+        if not int(self.dut.rst_n.value):
+            return True
+        return self.reset_rise_cycle is not None and self.cycle - self.reset_rise_cycle <= RESET_QUIET_CYCLES
+
+    async def _check_reset_quiet(self):
+        ports = [getattr(self.dut, name) for name in HANDSHAKE_OUTPUTS]
+        while True:
+            await RisingEdge(self.dut.clk)
+            if not self.in_reset_window():
+                continue
+            for name, port in zip(HANDSHAKE_OUTPUTS, ports):
+                if not port.value.is_resolvable or int(port.value):
+                    self.error(f"{name} is {port.value} in reset or the two clocks after it")
+
+    def progress_signature(self):
+        return (len(self.stream_monitor.accepted), len(self.ctx_mem.read_bursts), len(self.ctx_mem.write_bursts),
+                len(self.trig_sink.beats), self.ctx_mem.outstanding_reads, self.ctx_mem.outstanding_writes)
+
+    def work_pending(self):
+        return (not self.source.idle()) or self.ctx_mem.outstanding_reads or self.ctx_mem.outstanding_writes
+
+    async def _watchdog(self):
+        last = None
+        quiet = 0
+        while True:
+            await RisingEdge(self.dut.clk)
+            signature = self.progress_signature()
+            if signature != last or not self.work_pending() or not int(self.dut.rst_n.value):
+                last = signature
+                quiet = 0
+                continue
+            quiet += 1
+            if quiet >= self.watchdog_cycles:
+                self.error(f"no progress for {quiet} cycles with traffic pending")
+                raise TestFailure(f"watchdog: no progress for {quiet} cycles at cycle {self.cycle}")
+
+    def error(self, message):
+        if len(self.errors) < 200:
+            self.log.error(message)
+        self.errors.append(message)
+
+    # stream input
+    def send_beats(self, beats):
+        """Queue beats (tdata, tuser, tlast). Beats between two tlast marks go out as one frame."""
+        frame_data = bytearray()
+        frame_user = []
+        for tdata, tuser, tlast in beats:
+            frame_data += tdata.to_bytes(8, "little")
+            frame_user += [tuser] * 8
+            self.beats_sent += 1
+            if tlast:
+                self.source.send_nowait(AxiStreamFrame(bytes(frame_data), tuser=frame_user))
+                frame_data = bytearray()
+                frame_user = []
+        if frame_data:
+            raise ValueError("beats must end with tlast, so merge a block without one into the next block")
+
+    async def wait_cycles(self, cycles):
+        for _ in range(cycles):
+            await RisingEdge(self.dut.clk)
+
+    async def wait_until(self, predicate, limit, what):
+        for _ in range(limit):
+            if predicate():
+                return
+            await RisingEdge(self.dut.clk)
+        if predicate():
+            return
+        raise TestFailure(f"timed out after {limit} cycles waiting for {what}")
+
+    async def wait_stream_drained(self, limit=200000):
+        await self.wait_until(lambda: self.source.idle() and len(self.stream_monitor.accepted) >= self.beats_sent,
+                              limit, "the input stream to drain")
+
+    def collect_errors(self):
+        return self.errors + self.ctx_mem.errors + self.trig_sink.errors
