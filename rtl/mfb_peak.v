@@ -1,0 +1,563 @@
+// Peak detector
+//
+// Each level of the series keeps a look-back of every template output of its last two samples, in
+// the series' context bank. A slot confirms the previous sample of its level as a peak when that
+// sample rose above its predecessor, was above threshold, and is not below the new one. The time
+// fraction and the tau refinement are parabola vertices, divided out in pipelined restoring dividers,
+// and the candidate leaves together with the slot that confirmed it.
+module mfb_peak (
+    clk,
+    rst_n,
+    regs_thr_bank0,
+    regs_thr_bank1,
+    sel_slot_valid,
+    sel_slot_level,
+    sel_slot_pos,
+    sel_slot_first,
+    sel_slot_last,
+    sel_slot_bank,
+    sel_slot_desc,
+    sel_slot_short,
+    sel_slot_y,
+    sel_slot_gd,
+    sel_slot_best,
+    sel_slot_best_k,
+    ctx_ld_valid,
+    ctx_ld_bank,
+    ctx_ld_beat,
+    ctx_ld_data,
+    ctx_wb_valid,
+    ctx_wb_bank,
+    ctx_wb_beat,
+    peak_wb_data,
+    peak_retire_valid,
+    peak_retire_bank,
+    peak_slot_valid,
+    peak_slot_level,
+    peak_slot_pos,
+    peak_slot_first,
+    peak_slot_last,
+    peak_slot_bank,
+    peak_slot_desc,
+    peak_slot_short,
+    peak_cand_valid,
+    peak_cand_level,
+    peak_cand_offset,
+    peak_cand_frac,
+    peak_cand_tmpl,
+    peak_cand_snr,
+    peak_cand_gd,
+    peak_cand_taus,
+    peak_cand_tau8,
+    peak_cnt_cand
+);
+
+  `include "mfb_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // threshold banks
+  input wire [MFB_THR_W-1:0] regs_thr_bank0;
+  input wire [MFB_THR_W-1:0] regs_thr_bank1;
+
+  // slots in
+  input wire sel_slot_valid;
+  input wire [MFB_LEVEL_W-1:0] sel_slot_level;
+  input wire [MFB_POS_W-1:0] sel_slot_pos;
+  input wire sel_slot_first;
+  input wire sel_slot_last;
+  input wire sel_slot_bank;
+  input wire [MFB_DESC_W-1:0] sel_slot_desc;
+  input wire sel_slot_short;
+  input wire [MFB_Y_W-1:0] sel_slot_y;
+  input wire [MFB_GDV_W-1:0] sel_slot_gd;
+  input wire [MFB_SNR_W-1:0] sel_slot_best;
+  input wire [MFB_TMPL_W-1:0] sel_slot_best_k;
+
+  // context load and writeback
+  input wire ctx_ld_valid;
+  input wire ctx_ld_bank;
+  input wire [MFB_CTX_BEAT_W-1:0] ctx_ld_beat;
+  input wire [MFB_CTX_DATA_W-1:0] ctx_ld_data;
+  input wire ctx_wb_valid;
+  input wire ctx_wb_bank;
+  input wire [MFB_CTX_BEAT_W-1:0] ctx_wb_beat;
+  output reg [MFB_CTX_DATA_W-1:0] peak_wb_data;
+  output reg peak_retire_valid;
+  output reg peak_retire_bank;
+
+  // slots out
+  output wire peak_slot_valid;
+  output wire [MFB_LEVEL_W-1:0] peak_slot_level;
+  output wire [MFB_POS_W-1:0] peak_slot_pos;
+  output wire peak_slot_first;
+  output wire peak_slot_last;
+  output wire peak_slot_bank;
+  output wire [MFB_DESC_W-1:0] peak_slot_desc;
+  output wire peak_slot_short;
+
+  // candidates
+  output reg peak_cand_valid;
+  output reg [MFB_LEVEL_W-1:0] peak_cand_level;
+  output reg [MFB_OFFSET_W-1:0] peak_cand_offset;
+  output reg [MFB_FRAC_W-1:0] peak_cand_frac;
+  output reg [MFB_TMPL_W-1:0] peak_cand_tmpl;
+  output reg [MFB_SNR_W-1:0] peak_cand_snr;
+  output reg [MFB_GD_W-1:0] peak_cand_gd;
+  output reg [MFB_TAUS_W-1:0] peak_cand_taus;
+  output reg [MFB_TAU8_W-1:0] peak_cand_tau8;
+  output wire peak_cnt_cand;
+
+  // Sizes
+  localparam ENTRIES = 2 * MFB_LEVELS;
+  localparam STATE_W = MFB_CTX_PEAK_STATE_W;
+  localparam LEVEL_BEATS = MFB_CTX_PEAK_LEVEL_BEATS;
+  localparam LEVEL_REC_W = LEVEL_BEATS * MFB_CTX_DATA_W;
+  localparam DIV_W = MFB_SNR_W + 4;
+  localparam FRAC_STEPS = MFB_FRAC_W;
+  localparam TAU_STEPS = MFB_FRAC_W - 1;
+  localparam TAU_ROUND_W = TAU_STEPS - 1;
+  localparam TAU_ON = (MFB_TAU_INTERIOR != 0);
+  localparam [MFB_TMPL_W-1:0] TAU_LOWER_BASE = TAU_ON ? 2 * (MFB_TAU_INTERIOR - 1) : 0;
+  localparam [MFB_TMPL_W-1:0] TAU_UPPER_BASE = TAU_ON ? 2 * (MFB_TAU_INTERIOR + 1) : 0;
+
+  // Look-back of one level: outputs of the previous and the latest sample, whether the latest
+  // sample belongs to the current run, whether it can still become a peak, its template and
+  // its group delay
+  localparam ST_PREV_LSB = 0;
+  localparam ST_LAST_LSB = MFB_Y_W;
+  localparam ST_RUN_BIT = 2 * MFB_Y_W;
+  localparam ST_RISE_BIT = 2 * MFB_Y_W + 1;
+  localparam ST_TMPL_LSB = 2 * MFB_Y_W + 2;
+  localparam ST_GD_LSB = ST_TMPL_LSB + MFB_TMPL_W;
+
+  // Candidate pipeline: look-back read, differences, denominators, dividers, rounding, sign
+  localparam DIV_FIRST = 4;
+  localparam LATENCY = DIV_FIRST + FRAC_STEPS + 1;
+
+  // Side band: valid, first, last, bank, short, level, pos
+  localparam SIDE_W = 5 + MFB_LEVEL_W + MFB_POS_W;
+  localparam SIDE_VALID = SIDE_W - 1;
+  localparam SIDE_FIRST = SIDE_W - 2;
+  localparam SIDE_LAST = SIDE_W - 3;
+  localparam SIDE_BANK = SIDE_W - 4;
+  localparam SIDE_SHORT = SIDE_W - 5;
+
+  // Series state captured at the first slot
+  reg peak_cbank_q;
+  reg peak_seed_q;
+  reg [MFB_DESC_W-1:0] peak_desc_q;
+
+  wire [1:0] slot_verdict = sel_slot_desc[MFB_DESC_VERDICT_LSB+:2];
+  wire slot_restart = sel_slot_valid && sel_slot_first && (slot_verdict != MFB_VERDICT_CONT);
+  wire slot_seed = sel_slot_first ? (slot_verdict == MFB_VERDICT_SEED) : peak_seed_q;
+  wire slot_cbank = sel_slot_first ? sel_slot_desc[MFB_DESC_CBANK_BIT] : peak_cbank_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_cbank_q <= 1'b0;
+      peak_seed_q  <= 1'b0;
+      peak_desc_q  <= {MFB_DESC_W{1'b0}};
+    end else if (sel_slot_valid && sel_slot_first) begin
+      peak_cbank_q <= sel_slot_desc[MFB_DESC_CBANK_BIT];
+      peak_seed_q  <= slot_verdict == MFB_VERDICT_SEED;
+      peak_desc_q  <= sel_slot_desc;
+    end
+  end
+
+  // Look-back of the slot's level
+  wire [ENTRIES*STATE_W-1:0] state_all;
+  wire [ENTRIES*LEVEL_REC_W-1:0] state_rec;
+  wire [MFB_LEVEL_W:0] slot_entry = sel_slot_bank ? MFB_LEVELS + sel_slot_level : sel_slot_level;
+  wire [STATE_W-1:0] look = slot_restart ? {STATE_W{1'b0}} : state_all[slot_entry*STATE_W+:STATE_W];
+
+  wire [MFB_Y_W-1:0] look_prev = look[ST_PREV_LSB+:MFB_Y_W];
+  wire [MFB_Y_W-1:0] look_last = look[ST_LAST_LSB+:MFB_Y_W];
+  wire look_run = look[ST_RUN_BIT];
+  wire look_rise = look[ST_RISE_BIT];
+  wire [MFB_TMPL_W-1:0] look_tmpl = look[ST_TMPL_LSB+:MFB_TMPL_W];
+  wire [MFB_GD_W-1:0] look_gd = look[ST_GD_LSB+:MFB_GD_W];
+
+  // Peak test of the latest sample against the new one
+  wire signed [MFB_SNR_W-1:0] det = slot_cbank ?
+      regs_thr_bank1[MFB_THR_DET_LSB+:MFB_SNR_W] : regs_thr_bank0[MFB_THR_DET_LSB+:MFB_SNR_W];
+  wire signed [MFB_SNR_W-1:0] new_best = sel_slot_best;
+  wire signed [MFB_SNR_W-1:0] last_best = look_last[look_tmpl*MFB_SNR_W+:MFB_SNR_W];
+  wire slot_peak = sel_slot_valid && look_run && look_rise && (last_best >= new_best);
+  wire new_rise = !slot_seed && look_run && (last_best < new_best) && (new_best > det);
+
+  wire [STATE_W-1:0] look_next;
+  assign look_next[ST_PREV_LSB+:MFB_Y_W] = look_last;
+  assign look_next[ST_LAST_LSB+:MFB_Y_W] = sel_slot_y;
+  assign look_next[ST_RUN_BIT] = !slot_seed;
+  assign look_next[ST_RISE_BIT] = new_rise;
+  assign look_next[ST_TMPL_LSB+:MFB_TMPL_W] = sel_slot_best_k;
+  assign look_next[ST_GD_LSB+:MFB_GD_W] = sel_slot_gd[sel_slot_best_k*MFB_GD_W+:MFB_GD_W];
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_look
+      localparam ENTRY_BANK = entry / MFB_LEVELS;
+      localparam ENTRY_LEVEL = entry % MFB_LEVELS;
+      localparam FIRST_BEAT = MFB_CTX_PEAK_BEAT + ENTRY_LEVEL * LEVEL_BEATS;
+
+      reg [STATE_W-1:0] state_q;
+      reg [LEVEL_REC_W-1:0] load_next;
+      reg load_hit;
+      integer beat_index;
+
+      wire update_en = sel_slot_valid && (sel_slot_bank == ENTRY_BANK) &&
+          (sel_slot_level == ENTRY_LEVEL);
+      wire clear_en = slot_restart && (sel_slot_bank == ENTRY_BANK);
+
+      always @* begin
+        load_next = {LEVEL_REC_W{1'b0}};
+        load_next[STATE_W-1:0] = state_q;
+        load_hit = 1'b0;
+        for (beat_index = 0; beat_index < LEVEL_BEATS; beat_index = beat_index + 1) begin
+          if (ctx_ld_valid && (ctx_ld_bank == ENTRY_BANK) &&
+              (ctx_ld_beat == FIRST_BEAT + beat_index)) begin
+            load_next[beat_index*MFB_CTX_DATA_W+:MFB_CTX_DATA_W] = ctx_ld_data;
+            load_hit = 1'b1;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (update_en) begin
+          state_q <= look_next;
+        end else if (clear_en) begin
+          state_q <= {STATE_W{1'b0}};
+        end else if (load_hit) begin
+          state_q <= load_next[STATE_W-1:0];
+        end
+      end
+
+      assign state_all[entry*STATE_W+:STATE_W] = state_q;
+      assign state_rec[entry*LEVEL_REC_W+:LEVEL_REC_W] = {
+        {(LEVEL_REC_W - STATE_W) {1'b0}}, state_q
+      };
+    end
+  endgenerate
+
+  // Writeback read
+  reg [MFB_CTX_DATA_W-1:0] wb_next;
+  integer level_index;
+  integer beat_index;
+
+  always @* begin
+    wb_next = {MFB_CTX_DATA_W{1'b0}};
+    for (level_index = 0; level_index < MFB_LEVELS; level_index = level_index + 1) begin
+      for (beat_index = 0; beat_index < LEVEL_BEATS; beat_index = beat_index + 1) begin
+        if (ctx_wb_beat == MFB_CTX_PEAK_BEAT + level_index * LEVEL_BEATS + beat_index) begin
+          wb_next = state_rec[((ctx_wb_bank*MFB_LEVELS+level_index)*LEVEL_BEATS+beat_index)*
+              MFB_CTX_DATA_W+:MFB_CTX_DATA_W];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_wb_data <= {MFB_CTX_DATA_W{1'b0}};
+    end else begin
+      peak_wb_data <= ctx_wb_valid ? wb_next : {MFB_CTX_DATA_W{1'b0}};
+    end
+  end
+
+  // Retire once the last slot has updated the look-back
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_retire_valid <= 1'b0;
+      peak_retire_bank  <= 1'b0;
+    end else begin
+      peak_retire_valid <= sel_slot_valid && sel_slot_last;
+      peak_retire_bank  <= sel_slot_bank;
+    end
+  end
+
+  // Side band pipeline
+  reg [LATENCY*SIDE_W-1:0] peak_side_pipe;
+  wire [SIDE_W-1:0] slot_side = {
+    sel_slot_valid,
+    sel_slot_first,
+    sel_slot_last,
+    sel_slot_bank,
+    sel_slot_short,
+    sel_slot_level,
+    sel_slot_pos
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_side_pipe <= {(LATENCY * SIDE_W) {1'b0}};
+    end else begin
+      peak_side_pipe <= {peak_side_pipe[(LATENCY-1)*SIDE_W-1:0], slot_side};
+    end
+  end
+
+  // Parabola points
+  wire tau_interior = TAU_ON && ((look_tmpl >> 1) == MFB_TAU_INTERIOR);
+  wire [MFB_TMPL_W-1:0] tau_lower_k = TAU_LOWER_BASE | look_tmpl[0];
+  wire [MFB_TMPL_W-1:0] tau_upper_k = TAU_UPPER_BASE | look_tmpl[0];
+  wire [2:0] tau_log2 = MFB_TAU_LOG2[(look_tmpl>>1)*3+:3];
+
+  reg peak_s1;
+  reg [MFB_LEVEL_W-1:0] level_s1;
+  reg [MFB_POS_W-1:0] pos_s1;
+  reg [MFB_TMPL_W-1:0] tmpl_s1;
+  reg [MFB_GD_W-1:0] gd_s1;
+  reg tau_on_s1;
+  reg [2:0] tau_log2_s1;
+  reg signed [MFB_SNR_W-1:0] before_s1;
+  reg signed [MFB_SNR_W-1:0] centre_s1;
+  reg signed [MFB_SNR_W-1:0] after_s1;
+  reg signed [MFB_SNR_W-1:0] tau_lower_s1;
+  reg signed [MFB_SNR_W-1:0] tau_upper_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_s1 <= 1'b0;
+    end else begin
+      peak_s1 <= slot_peak;
+    end
+  end
+
+  always @(posedge clk) begin
+    level_s1 <= sel_slot_level;
+    pos_s1 <= sel_slot_pos;
+    tmpl_s1 <= look_tmpl;
+    gd_s1 <= look_gd;
+    tau_on_s1 <= tau_interior;
+    tau_log2_s1 <= tau_log2;
+    before_s1 <= look_prev[look_tmpl*MFB_SNR_W+:MFB_SNR_W];
+    centre_s1 <= last_best;
+    after_s1 <= sel_slot_y[look_tmpl*MFB_SNR_W+:MFB_SNR_W];
+    tau_lower_s1 <= look_last[tau_lower_k*MFB_SNR_W+:MFB_SNR_W];
+    tau_upper_s1 <= look_last[tau_upper_k*MFB_SNR_W+:MFB_SNR_W];
+  end
+
+  // Differences and sums
+  reg signed [MFB_SNR_W:0] num_s2;
+  reg signed [MFB_SNR_W:0] num_neg_s2;
+  reg signed [MFB_SNR_W:0] ends_s2;
+  reg signed [MFB_SNR_W:0] tau_num_s2;
+  reg signed [MFB_SNR_W:0] tau_num_neg_s2;
+  reg signed [MFB_SNR_W:0] tau_ends_s2;
+  reg signed [MFB_SNR_W-1:0] centre_s2;
+  reg [MFB_OFFSET_W-1:0] offset_s2;
+  reg [MFB_TAU8_W-1:0] tau_base_s2;
+
+  always @(posedge clk) begin
+    num_s2 <= after_s1 - before_s1;
+    num_neg_s2 <= before_s1 - after_s1;
+    ends_s2 <= after_s1 + before_s1;
+    tau_num_s2 <= tau_upper_s1 - tau_lower_s1;
+    tau_num_neg_s2 <= tau_lower_s1 - tau_upper_s1;
+    tau_ends_s2 <= tau_upper_s1 + tau_lower_s1;
+    centre_s2 <= centre_s1;
+    offset_s2 <= {1'b0, pos_s1} - 1'b1;
+    tau_base_s2 <= (tmpl_s1 >> 1) == 0 ? {MFB_TAU8_W{1'b0}} : ({5'd0, level_s1} + tau_log2_s1) << 3;
+  end
+
+  // Magnitudes and denominators
+  reg [DIV_W-1:0] mag_s3;
+  reg [DIV_W-1:0] den_s3;
+  reg neg_s3;
+  reg [DIV_W-1:0] tau_mag_s3;
+  reg [DIV_W-1:0] tau_den_s3;
+  reg tau_neg_s3;
+
+  wire signed [DIV_W-1:0] den_wide = ({{(DIV_W - MFB_SNR_W) {centre_s2[MFB_SNR_W-1]}}, centre_s2} <<< 2) -
+      ({{(DIV_W - MFB_SNR_W - 1) {ends_s2[MFB_SNR_W]}}, ends_s2} <<< 1);
+  wire signed [DIV_W-1:0] tau_den_wide = ({{(DIV_W - MFB_SNR_W) {centre_s2[MFB_SNR_W-1]}}, centre_s2} <<< 2) -
+      ({{(DIV_W - MFB_SNR_W - 1) {tau_ends_s2[MFB_SNR_W]}}, tau_ends_s2} <<< 1);
+
+  always @(posedge clk) begin
+    neg_s3 <= num_s2[MFB_SNR_W];
+    mag_s3 <= num_s2[MFB_SNR_W] ? {{(DIV_W - MFB_SNR_W - 1) {1'b0}}, num_neg_s2} :
+        {{(DIV_W - MFB_SNR_W - 1) {1'b0}}, num_s2};
+    den_s3 <= den_wide;
+    tau_neg_s3 <= tau_num_s2[MFB_SNR_W];
+    tau_mag_s3 <= tau_num_s2[MFB_SNR_W] ? {{(DIV_W - MFB_SNR_W - 1) {1'b0}}, tau_num_neg_s2} :
+        {{(DIV_W - MFB_SNR_W - 1) {1'b0}}, tau_num_s2};
+    tau_den_s3 <= tau_den_wide;
+  end
+
+  // Dividers
+  wire [FRAC_STEPS-1:0] frac_quot;
+  wire [ TAU_STEPS-1:0] tau_quot;
+
+  mfb_peak_div #(
+      .WIDTH(DIV_W),
+      .STEPS(FRAC_STEPS)
+  ) u_frac_div (
+      .clk     (clk),
+      .div_num (mag_s3),
+      .div_den (den_s3),
+      .div_quot(frac_quot)
+  );
+
+  generate
+    if (TAU_ON) begin : g_tau_div
+      reg  [TAU_STEPS-1:0] tau_quot_q;
+      wire [TAU_STEPS-1:0] tau_quot_raw;
+
+      mfb_peak_div #(
+          .WIDTH(DIV_W),
+          .STEPS(TAU_STEPS)
+      ) u_tau_div (
+          .clk     (clk),
+          .div_num (tau_mag_s3),
+          .div_den (tau_den_s3),
+          .div_quot(tau_quot_raw)
+      );
+
+      // The shorter divide waits one clock to line up with the time fraction
+      always @(posedge clk) begin
+        tau_quot_q <= tau_quot_raw;
+      end
+
+      assign tau_quot = tau_quot_q;
+    end else begin : g_no_tau
+      assign tau_quot = {TAU_STEPS{1'b0}};
+    end
+  endgenerate
+
+  // Values that wait for the dividers
+  localparam WAIT_W = 4 + MFB_OFFSET_W + MFB_TAU8_W + MFB_SNR_W + MFB_GD_W + MFB_TMPL_W + MFB_LEVEL_W;
+  localparam WAIT_STAGES = FRAC_STEPS;
+
+  reg [WAIT_STAGES*WAIT_W-1:0] peak_wait_pipe;
+  reg [WAIT_STAGES-1:0] peak_valid_pipe;
+  reg [MFB_LEVEL_W-1:0] level_s3;
+  reg [MFB_TMPL_W-1:0] tmpl_s3;
+  reg [MFB_GD_W-1:0] gd_s3;
+  reg [MFB_SNR_W-1:0] centre_s3;
+  reg [MFB_OFFSET_W-1:0] offset_s3;
+  reg [MFB_TAU8_W-1:0] tau_base_s3;
+  reg tau_on_s3;
+  reg peak_s2;
+  reg peak_s3;
+  reg [MFB_LEVEL_W-1:0] level_s2;
+  reg [MFB_TMPL_W-1:0] tmpl_s2;
+  reg [MFB_GD_W-1:0] gd_s2;
+  reg tau_on_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_s2 <= 1'b0;
+      peak_s3 <= 1'b0;
+      peak_valid_pipe <= {WAIT_STAGES{1'b0}};
+    end else begin
+      peak_s2 <= peak_s1;
+      peak_s3 <= peak_s2;
+      peak_valid_pipe <= {peak_valid_pipe[WAIT_STAGES-2:0], peak_s3};
+    end
+  end
+
+  always @(posedge clk) begin
+    level_s2 <= level_s1;
+    tmpl_s2 <= tmpl_s1;
+    gd_s2 <= gd_s1;
+    tau_on_s2 <= tau_on_s1;
+    level_s3 <= level_s2;
+    tmpl_s3 <= tmpl_s2;
+    gd_s3 <= gd_s2;
+    centre_s3 <= centre_s2;
+    offset_s3 <= offset_s2;
+    tau_base_s3 <= tau_base_s2;
+    tau_on_s3 <= tau_on_s2;
+    peak_wait_pipe <= {
+      peak_wait_pipe[(WAIT_STAGES-1)*WAIT_W-1:0],
+      neg_s3,
+      den_s3 == {DIV_W{1'b0}},
+      tau_neg_s3,
+      tau_on_s3 && (tau_den_s3 != {DIV_W{1'b0}}),
+      offset_s3,
+      tau_base_s3,
+      centre_s3,
+      gd_s3,
+      tmpl_s3,
+      level_s3
+    };
+  end
+
+  // Rounding to the nearest step, halves away from zero
+  wire [WAIT_W-1:0] wait_out = peak_wait_pipe[(WAIT_STAGES-1)*WAIT_W+:WAIT_W];
+  wire wait_neg = wait_out[WAIT_W-1];
+  wire wait_den_zero = wait_out[WAIT_W-2];
+  wire wait_tau_neg = wait_out[WAIT_W-3];
+  wire wait_tau_on = wait_out[WAIT_W-4];
+  wire [WAIT_W-5:0] wait_fields = wait_out[WAIT_W-5:0];
+
+  wire [FRAC_STEPS:0] frac_sum = {1'b0, frac_quot} + 1'b1;
+  wire [TAU_STEPS:0] tau_sum = {1'b0, tau_quot} + 1'b1;
+
+  reg frac_neg_r;
+  reg tau_neg_r;
+  reg [MFB_FRAC_W-1:0] frac_mag_r;
+  reg [TAU_ROUND_W:0] tau_mag_r;
+  reg [WAIT_W-5:0] fields_r;
+  reg peak_r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_r <= 1'b0;
+    end else begin
+      peak_r <= peak_valid_pipe[WAIT_STAGES-1];
+    end
+  end
+
+  always @(posedge clk) begin
+    frac_neg_r <= wait_neg;
+    tau_neg_r  <= wait_tau_neg;
+    frac_mag_r <= wait_den_zero ? {MFB_FRAC_W{1'b0}} : frac_sum[FRAC_STEPS:1];
+    tau_mag_r  <= wait_tau_on ? tau_sum[TAU_STEPS:1] : {(TAU_ROUND_W + 1) {1'b0}};
+    fields_r   <= wait_fields;
+  end
+
+  // Signs and the tau estimate
+  wire [MFB_LEVEL_W-1:0] fields_level = fields_r[0+:MFB_LEVEL_W];
+  wire [MFB_TMPL_W-1:0] fields_tmpl = fields_r[MFB_LEVEL_W+:MFB_TMPL_W];
+  wire [MFB_GD_W-1:0] fields_gd = fields_r[MFB_LEVEL_W+MFB_TMPL_W+:MFB_GD_W];
+  wire [MFB_SNR_W-1:0] fields_snr = fields_r[MFB_LEVEL_W+MFB_TMPL_W+MFB_GD_W+:MFB_SNR_W];
+  wire [MFB_TAU8_W-1:0] fields_tau_base = fields_r[MFB_LEVEL_W+MFB_TMPL_W+MFB_GD_W+MFB_SNR_W+:MFB_TAU8_W];
+  wire [MFB_OFFSET_W-1:0] fields_offset = fields_r[WAIT_W-5-:MFB_OFFSET_W];
+  wire [MFB_TAU8_W-1:0] tau_mag_wide = {{(MFB_TAU8_W - TAU_ROUND_W - 1) {1'b0}}, tau_mag_r};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_cand_valid <= 1'b0;
+    end else begin
+      peak_cand_valid <= peak_r;
+    end
+  end
+
+  always @(posedge clk) begin
+    peak_cand_level  <= fields_level;
+    peak_cand_offset <= fields_offset;
+    peak_cand_frac   <= frac_neg_r ? -frac_mag_r : frac_mag_r;
+    peak_cand_tmpl   <= fields_tmpl;
+    peak_cand_snr    <= fields_snr;
+    peak_cand_gd     <= fields_gd;
+    peak_cand_taus   <= fields_tmpl[MFB_TMPL_W-1:1];
+    peak_cand_tau8   <= tau_neg_r ? fields_tau_base - tau_mag_wide : fields_tau_base + tau_mag_wide;
+  end
+
+  assign peak_cnt_cand = peak_cand_valid;
+
+  // Slots out, in step with the candidates they confirm
+  wire [SIDE_W-1:0] side_out = peak_side_pipe[(LATENCY-1)*SIDE_W+:SIDE_W];
+
+  assign peak_slot_valid = side_out[SIDE_VALID];
+  assign peak_slot_first = side_out[SIDE_FIRST];
+  assign peak_slot_last  = side_out[SIDE_LAST];
+  assign peak_slot_bank  = side_out[SIDE_BANK];
+  assign peak_slot_short = side_out[SIDE_SHORT];
+  assign peak_slot_level = side_out[MFB_POS_W+:MFB_LEVEL_W];
+  assign peak_slot_pos   = side_out[MFB_POS_W-1:0];
+  assign peak_slot_desc  = peak_desc_q;
+
+endmodule
