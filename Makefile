@@ -1,0 +1,191 @@
+# Murray-MFB lint, tests, elaboration, mutants and proofs
+
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+
+PYTHON ?= python3
+BUILD ?= build
+SUMMARY ?= $(BUILD)/summary
+TOP := mfb_top
+BUILDS := small large
+SEED ?= 1
+TEST_TIMEOUT ?= 1200
+RUN_VERILATOR ?= 1
+VERILATOR ?= verilator
+SLANG ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
+
+RESULTS := $(PYTHON) dv/check_results.py
+KNOWN_FAILURES := dv/known_failures.txt
+SVA_LIST := $(wildcard dv/sva/sva.f)
+LINT_WAIVERS := rtl/mfb_lint.vlt
+
+# Tests register themselves in a test.mk beside their sources
+TESTS :=
+include $(sort $(wildcard dv/*/test.mk dv/*/*/test.mk dv/*/*/*/test.mk))
+include tools/tools.mk
+
+.PHONY: all ci lint test elab mutants formal model clean
+.DEFAULT_GOAL := ci
+
+# Check lists
+LINT_CHECKS := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b)) lint-format
+TEST_CHECKS := $(addprefix test-,$(TESTS))
+ELAB_CHECKS := $(addprefix elab-,$(BUILDS))
+MUTANT_CHECKS = $(addprefix mutant-,$(shell $(PYTHON) dv/mutants/run.py --list-enabled))
+
+# Run a set of checks to the end, then print their outcomes and totals.
+# $(1) checks
+define run_checks
+	@mkdir -p $(SUMMARY)
+	@rm -f $(patsubst %,$(SUMMARY)/%.tsv,$(1))
+	-@$(MAKE) --no-print-directory -k $(1)
+	@$(RESULTS) report $(patsubst %,$(SUMMARY)/%.tsv,$(1))
+endef
+
+ci:
+	$(call run_checks,$(LINT_CHECKS) $(TEST_CHECKS) $(ELAB_CHECKS) $(MUTANT_CHECKS))
+
+lint:
+	$(call run_checks,$(LINT_CHECKS))
+
+test:
+	$(call run_checks,$(TEST_CHECKS))
+
+elab:
+	$(call run_checks,$(ELAB_CHECKS))
+
+mutants:
+	$(call run_checks,$(MUTANT_CHECKS))
+
+# Lint
+lint-verilator-%:
+	@mkdir -p $(BUILD)/lint $(SUMMARY)
+	@echo "lint $* (Verilator)"
+	@if $(VERILATOR) --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f rtl/mfb_$*.f \
+	    > $(BUILD)/lint/verilator-$*.log 2>&1; then status=pass; else status=fail; fi; \
+	  $(RESULTS) record --name lint.verilator.$* --status $$status \
+	    --log $(BUILD)/lint/verilator-$*.log --out $(SUMMARY)/$@.tsv
+
+lint-slang-%:
+	@mkdir -p $(BUILD)/lint $(SUMMARY)
+	@echo "lint $* (slang)"
+	@if $(SLANG) --top $(TOP) -Werror -f rtl/mfb_$*.f \
+	    > $(BUILD)/lint/slang-$*.log 2>&1; then status=pass; else status=fail; fi; \
+	  $(RESULTS) record --name lint.slang.$* --status $$status \
+	    --log $(BUILD)/lint/slang-$*.log --out $(SUMMARY)/$@.tsv
+
+# A file that the formatter would change fails
+lint-format:
+	@mkdir -p $(BUILD)/lint $(SUMMARY)
+	@echo "lint format (Verible)"
+	@status=pass; : > $(BUILD)/lint/format.log; \
+	  for file in $(wildcard rtl/*.v); do \
+	    if ! $(VERIBLE_FORMAT) --verify $$file >> $(BUILD)/lint/format.log 2>&1; then \
+	      echo "$$file would be reformatted" >> $(BUILD)/lint/format.log; status=fail; \
+	    fi; \
+	  done; \
+	  $(if $(wildcard rtl/*.v),,status=fail; echo "no RTL found" >> $(BUILD)/lint/format.log;) \
+	  $(RESULTS) record --name lint.format --status $$status \
+	    --log $(BUILD)/lint/format.log --out $(SUMMARY)/$@.tsv
+
+# Elaboration
+elab-%:
+	@mkdir -p $(BUILD)/elab $(SUMMARY)
+	@echo "elab $*"
+	@$(call elab_command,$(TOP),rtl/mfb_$*.f) > $(BUILD)/elab/$*.log 2>&1; result=$$?; \
+	  if [ $$result -eq 0 ] && ! $(call elab_findings,$(BUILD)/elab/$*.log) > /dev/null; \
+	  then status=pass; else status=fail; fi; \
+	  $(RESULTS) record --name elab.$* --status $$status \
+	    --log $(BUILD)/elab/$*.log --out $(SUMMARY)/$@.tsv
+
+# Tests
+COCOTB_LIBPYTHON = $(shell $(PYTHON) -m cocotb_tools.config --libpython)
+COCOTB_ENTRY = $(shell $(PYTHON) -m cocotb_tools.config --pygpi-entry-point)
+COCOTB_LIB_DIR = $(shell $(PYTHON) -m cocotb_tools.config --lib-dir)
+COCOTB_SHARE = $(shell $(PYTHON) -m cocotb_tools.config --share)
+
+# $(1) test name, $(2) results file
+cocotb_env = PYGPI_PYTHON_BIN=$$($(PYTHON) -m cocotb_tools.config --python-bin) \
+  GPI_USERS="$(COCOTB_LIBPYTHON);$(COCOTB_ENTRY)" \
+  COCOTB_TEST_MODULES=$($(1)_MODULE) COCOTB_TOPLEVEL=$($(1)_TOP) \
+  COCOTB_RESULTS_FILE=$(2) COCOTB_RANDOM_SEED=$(SEED) \
+  PYTHONPATH=$(CURDIR)/dv/model:$(CURDIR)/$($(1)_DIR)$${PYTHONPATH:+:$$PYTHONPATH}
+
+# $(1) test name
+test_sources = -f rtl/mfb_$($(1)_BUILD).f $(addprefix -f ,$(SVA_LIST)) $($(1)_SRCS)
+
+# Verilator starts every register from its own random value as well
+VERILATOR_TEST_FLAGS := --assert --x-initial unique --x-assign unique -Wno-fatal -Wno-lint \
+  -Wno-style --timescale 1ns/1ps --vpi --public-flat-rw --prefix Vtop -o Vtop
+VERILATOR_COVERAGE ?= 0
+ifeq ($(VERILATOR_COVERAGE),1)
+VERILATOR_TEST_FLAGS += --coverage-line --coverage-user
+endif
+
+test-%:
+	@$(if $(filter $*,$(TESTS)),,echo "no test named $* is registered"; exit 1)
+	@mkdir -p $(BUILD)/tests/$*/sim $(SUMMARY)
+	@rm -f $(BUILD)/tests/$*/sim/results.xml
+	@echo "test $* (simulator)"
+	@$(call cocotb_env,$*,$(CURDIR)/$(BUILD)/tests/$*/sim/results.xml) \
+	  timeout $(TEST_TIMEOUT) $(call sim_command,$($*_TOP),$(or $($*_DUT),$($*_TOP)),$(SEED),$(call test_sources,$*)) \
+	  > $(BUILD)/tests/$*/sim/sim.log 2>&1; result=$$?; \
+	  $(call sim_errors,$(BUILD)/tests/$*/sim/sim.log); \
+	  $(RESULTS) check --name $* --results $(BUILD)/tests/$*/sim/results.xml --exit $$result \
+	    --log $(BUILD)/tests/$*/sim/sim.log --known $(KNOWN_FAILURES) --out $(SUMMARY)/$@.tsv \
+	  $(if $(filter 1,$(RUN_VERILATOR)),$(if $(filter 1,$($*_VERILATOR)),; first=$$?; $(MAKE) --no-print-directory verilator-$* || first=1; exit $$first))
+
+verilator-%:
+	@mkdir -p $(BUILD)/tests/$*/verilator
+	@rm -f $(BUILD)/tests/$*/verilator/results.xml
+	@echo "test $* (Verilator)"
+	@$(VERILATOR) -cc --exe -Mdir $(BUILD)/tests/$*/verilator --top-module $($*_TOP) $(VERILATOR_TEST_FLAGS) \
+	    -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
+	    $(call test_sources,$*) $(COCOTB_SHARE)/lib/verilator/verilator.cpp \
+	    > $(BUILD)/tests/$*/verilator/build.log 2>&1 \
+	  && $(MAKE) --no-print-directory -C $(BUILD)/tests/$*/verilator -f Vtop.mk \
+	    >> $(BUILD)/tests/$*/verilator/build.log 2>&1; \
+	  $(call cocotb_env,$*,$(CURDIR)/$(BUILD)/tests/$*/verilator/results.xml) \
+	  timeout $(TEST_TIMEOUT) $(BUILD)/tests/$*/verilator/Vtop +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+error+limit+100 \
+	  > $(BUILD)/tests/$*/verilator/sim.log 2>&1; result=$$?; \
+	  grep -E -A1 '%Error' $(BUILD)/tests/$*/verilator/sim.log | head -40; \
+	  $(RESULTS) check --name $*.verilator --results $(BUILD)/tests/$*/verilator/results.xml \
+	    --exit $$result --log $(BUILD)/tests/$*/verilator/sim.log --known $(KNOWN_FAILURES) \
+	    --out $(SUMMARY)/test-$*.tsv --append
+
+# Mutants, each applied to its own copy of the RTL
+mutant-%:
+	@mkdir -p $(SUMMARY)
+	@$(PYTHON) dv/mutants/run.py --id $* --out $(SUMMARY)/$@.tsv
+
+# Proofs and protocol models, outside CI
+FORMAL_JOBS := $(wildcard dv/formal/*.sby)
+MODELS := $(wildcard dv/murphi/*.m)
+
+formal:
+	$(call run_checks,$(patsubst dv/formal/%.sby,formal-%,$(FORMAL_JOBS)))
+
+formal-%:
+	@mkdir -p $(BUILD)/formal $(SUMMARY)
+	@echo "formal $*"
+	@if sby -f -d $(BUILD)/formal/$* dv/formal/$*.sby > $(BUILD)/formal/$*.log 2>&1; \
+	  then status=pass; else status=fail; fi; \
+	  $(RESULTS) record --name formal.$* --status $$status \
+	    --log $(BUILD)/formal/$*.log --out $(SUMMARY)/$@.tsv
+
+model:
+	$(call run_checks,$(patsubst dv/murphi/%.m,model-%,$(MODELS)))
+
+model-%:
+	@mkdir -p $(BUILD)/model $(SUMMARY)
+	@echo "model $*"
+	@if rumur --output $(BUILD)/model/$*.c dv/murphi/$*.m > $(BUILD)/model/$*.log 2>&1 \
+	  && cc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread >> $(BUILD)/model/$*.log 2>&1 \
+	  && timeout 600 $(BUILD)/model/$* >> $(BUILD)/model/$*.log 2>&1; \
+	  then status=pass; else status=fail; fi; \
+	  $(RESULTS) record --name model.$* --status $$status \
+	    --log $(BUILD)/model/$*.log --out $(SUMMARY)/$@.tsv
+
+clean:
+	rm -rf $(addprefix $(BUILD)/,summary lint elab tests mutants formal model)

@@ -1,0 +1,247 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults for the mutant table."""
+
+import argparse
+import hashlib
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+import mutants
+
+RANDOM_SEED = b"murray-mfb mutants"
+CONTROL_WORDS = {
+    "state", "fsm", "valid", "vld", "ready", "rdy", "count", "cnt", "busy", "done", "start",
+    "full", "empty", "ptr", "head", "tail", "req", "ack", "grant", "en", "enable", "last",
+    "first", "pending", "stall", "flush", "idle", "retire", "active", "credit", "wrap",
+    "swap", "next", "beat", "issue", "hold", "seq", "slot", "level", "phase", "step",
+}
+SKIPPED_WORDS = {
+    "module", "endmodule", "input", "output", "inout", "wire", "reg", "integer", "genvar",
+    "localparam", "parameter", "generate", "endgenerate", "function", "endfunction", "for",
+    "always", "initial", "begin", "end", "endcase", "default", "case", "casez",
+}
+
+
+def mask_brackets(code):
+    """Blank out index and part-select text so operators inside it are never mutated."""
+    masked = []
+    depth = 0
+    for char in code:
+        if char == "[":
+            depth += 1
+        masked.append(" " if depth else char)
+        if char == "]" and depth:
+            depth -= 1
+    return "".join(masked)
+
+
+def replace_at(code, start, end, text):
+    return code[:start] + text + code[end:]
+
+
+def swap_operator(pattern, new):
+    def apply(code, masked):
+        match = re.search(pattern, masked)
+        if not match:
+            return None
+        return replace_at(code, match.start(), match.end(), new)
+    return apply
+
+
+def const_plus_one(code, masked):
+    match = re.search(r"\b(\d+)'([dhb])([0-9a-fA-F_]+)\b", masked)
+    if match:
+        width = int(match.group(1))
+        base = {"d": 10, "h": 16, "b": 2}[match.group(2)]
+        value = (int(match.group(3).replace("_", ""), base) + 1) % (1 << width)
+        digits = {"d": str(value), "h": format(value, "x"), "b": format(value, "b")}[match.group(2)]
+        return replace_at(code, match.start(), match.end(), f"{width}'{match.group(2)}{digits}")
+    equals = re.search(r"(<=|=)", masked)
+    if equals is None:
+        return None
+    for number in re.finditer(r"(?<![\w'.])(\d+)(?![\w'.])", masked[equals.end():]):
+        start = equals.end() + number.start()
+        return replace_at(code, start, start + len(number.group(1)), str(int(number.group(1)) + 1))
+    return None
+
+
+def invert_condition(code, masked):
+    match = re.search(r"\bif\s*\(", code)
+    if match is None or "rst_n" in code:
+        return None
+    depth = 0
+    for index in range(match.end() - 1, len(code)):
+        if code[index] == "(":
+            depth += 1
+        elif code[index] == ")":
+            depth -= 1
+            if depth == 0:
+                condition = code[match.end():index]
+                return replace_at(code, match.end(), index, f"!({condition})")
+    return None
+
+
+def drop_reset_value(code, masked, in_reset):
+    match = re.fullmatch(r"(\s*)(\w+)(\s*<=\s*)(.+);", code)
+    if not in_reset or match is None or match.group(4).strip() == match.group(2):
+        return None
+    return f"{match.group(1)}{match.group(2)}{match.group(3)}{match.group(2)};"
+
+
+# Fixed operator list, in the order used to choose among those that apply
+OPERATORS = [
+    ("eq_to_ne", swap_operator(r"==", "!=")),
+    ("ne_to_eq", swap_operator(r"!=", "==")),
+    ("lt_to_le", swap_operator(r"(?<![<])<(?![<=])", "<=")),
+    ("gt_to_ge", swap_operator(r"(?<![>\-=])>(?![>=])", ">=")),
+    ("ge_to_gt", swap_operator(r"(?<![>])>=", ">")),
+    ("add_to_sub", swap_operator(r"(?<![+])\+(?![+:=])", "-")),
+    ("sub_to_add", swap_operator(r"(?<![-])-(?![-:>])", "+")),
+    ("and_to_or", swap_operator(r"(?<!&)&(?!&)", "|")),
+    ("or_to_and", swap_operator(r"(?<!\|)\|(?![|\-=])", "&")),
+    ("land_to_lor", swap_operator(r"&&", "||")),
+    ("lor_to_land", swap_operator(r"\|\|", "&&")),
+    ("const_plus_one", const_plus_one),
+    ("invert_condition", invert_condition),
+    ("drop_reset_value", None),
+]
+
+
+def strip_comment(line):
+    return line.split("//", 1)[0].rstrip()
+
+
+def line_kind(code):
+    words = set()
+    for name in re.findall(r"[A-Za-z_]\w*", code):
+        words.update(part.lower() for part in name.split("_"))
+    if re.search(r"\b(if|case)\b", code) or words & CONTROL_WORDS:
+        return "control"
+    return "datapath"
+
+
+def candidates(path, unit):
+    """Lines of one file that at least one operator can mutate."""
+    lines = Path(path).read_text().splitlines()
+    found = []
+    reset_depth = None
+    in_block_comment = False
+    for number, line in enumerate(lines, start=1):
+        text = line
+        if in_block_comment:
+            if "*/" not in text:
+                continue
+            text = text.split("*/", 1)[1]
+            in_block_comment = False
+        if "/*" in text:
+            in_block_comment = "*/" not in text.split("/*", 1)[1]
+            text = text.split("/*", 1)[0]
+        code = strip_comment(text)
+        stripped = code.strip()
+
+        # Track the reset branch of a clocked block
+        if re.fullmatch(r"if\s*\(\s*!\s*rst_n\s*\)\s*begin", stripped):
+            reset_depth = 1
+            continue
+        in_reset = reset_depth is not None
+        if in_reset:
+            for word in re.findall(r"\b(begin|end)\b", stripped):
+                reset_depth += 1 if word == "begin" else -1
+                if reset_depth == 0:
+                    break
+            if reset_depth == 0:
+                reset_depth = None
+                continue
+
+        if not stripped or stripped[0] in "`.()":
+            continue
+        first_word = re.match(r"\w*", stripped).group(0)
+        conditional = re.match(r"(end\s+)?(else\s+)?if\b", stripped)
+        if first_word in SKIPPED_WORDS and not conditional:
+            continue
+        masked = mask_brackets(code)
+        options = []
+        for name, apply in OPERATORS:
+            if name == "drop_reset_value":
+                new = drop_reset_value(code, masked, in_reset)
+            elif in_reset:
+                new = None
+            else:
+                new = apply(code, masked)
+            if new is not None and new != code:
+                options.append((name, new))
+        if options:
+            found.append({
+                "unit": unit, "file": str(path), "line": number, "old": code.strip(),
+                "options": options, "kind": "control" if in_reset else line_kind(code),
+            })
+    return found
+
+
+def random_source(path, size=1 << 20):
+    # shuf needs a byte stream, and this one is the same on every machine
+    stream = bytearray()
+    counter = 0
+    while len(stream) < size:
+        stream += hashlib.sha256(RANDOM_SEED + counter.to_bytes(8, "little")).digest()
+        counter += 1
+    Path(path).parent.mkdir(parents=True, exist_ok=True)
+    Path(path).write_bytes(bytes(stream))
+
+
+def shuffled(keys, source):
+    result = subprocess.run(
+        ["shuf", f"--random-source={source}"], input="\n".join(keys) + "\n",
+        capture_output=True, text=True, check=True,
+    )
+    return result.stdout.split()
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--count", type=int, default=30, help="rows to draw, half of them control")
+    parser.add_argument("--add", action="store_true", help="add rows to an existing table")
+    parser.add_argument("--top-test", default=None, help="test for units without a test of their own")
+    parser.add_argument("--work", default="build/mutants")
+    args = parser.parse_args()
+
+    table = mutants.read_table()
+    if table and not args.add:
+        sys.exit("the table already holds rows, and a draw only adds to it (--add)")
+
+    tests = mutants.registered_tests()
+    top_test = args.top_test or mutants.first_top_test(tests)
+    pool = []
+    for path, unit in mutants.unit_files():
+        pool.extend(candidates(path, unit))
+    taken = {(row["file"], row["old"]) for row in table}
+    pool = [entry for entry in pool if (entry["file"], entry["old"]) not in taken]
+
+    source = Path(args.work) / "random-source"
+    random_source(source)
+    rows = []
+    next_id = 1 + max((int(row["id"][1:]) for row in table), default=0)
+    for kind, share in (("control", (args.count + 1) // 2), ("datapath", args.count // 2)):
+        entries = {f"{entry['file']}:{entry['line']}": entry for entry in pool if entry["kind"] == kind}
+        for key in shuffled(sorted(entries), source)[:share]:
+            entry = entries[key]
+            name, new = entry["options"][entry["line"] % len(entry["options"])]
+            test = tests.get(entry["unit"], top_test)
+            if test is None:
+                sys.exit(f"no test can catch faults in {entry['unit']}: pass --top-test")
+            rows.append({
+                "id": f"m{next_id:02d}", "unit": entry["unit"], "file": entry["file"],
+                "line": str(entry["line"]), "old": entry["old"], "new": new.strip(),
+                "test": test, "kind": kind, "operator": name,
+            })
+            next_id += 1
+
+    mutants.write_table(table + rows)
+    for row in rows:
+        print(f"{row['id']}  {row['unit']:7} {row['kind']:8} {row['file']}:{row['line']}  {row['operator']}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,82 @@
+"""Mutant table, unit files and test registrations shared by the draw and the runner."""
+
+import re
+from pathlib import Path
+
+TABLE = Path("dv/mutants/table.tsv")
+ENABLED = Path("dv/mutants/enabled.txt")
+WAIVED = Path("dv/mutants/waived.txt")
+COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "kind", "operator"]
+UNITS = [
+    "ingest", "ctx", "dec", "norm", "fir", "sel", "peak", "time", "clus", "topk", "out", "regs",
+]
+NOT_UNITS = re.compile(r"mfb_(top|ram_\w+|rst_sync)\.v$")
+
+
+def read_table():
+    if not TABLE.is_file():
+        return []
+    lines = TABLE.read_text().splitlines()
+    header = lines[0].split("\t") if lines else []
+    if header != COLUMNS:
+        raise SystemExit(f"{TABLE} does not start with the columns {' '.join(COLUMNS)}")
+    return [dict(zip(COLUMNS, line.split("\t"))) for line in lines[1:] if line.strip()]
+
+
+def write_table(rows):
+    text = "\t".join(COLUMNS) + "\n"
+    for row in rows:
+        text += "\t".join(row[column].replace("\t", " ") for column in COLUMNS) + "\n"
+    TABLE.write_text(text)
+
+
+def read_list(path):
+    """First word of every line that is not blank or a comment, mapped to the rest."""
+    entries = {}
+    if path.is_file():
+        for line in path.read_text().splitlines():
+            words = line.split(None, 1)
+            if words and not words[0].startswith("#"):
+                entries[words[0]] = words[1].strip() if len(words) > 1 else ""
+    return entries
+
+
+def unit_files():
+    """(path, unit) for every unit file, with submodules given to the unit that instantiates them."""
+    files = sorted(path for path in Path("rtl").glob("mfb_*.v") if not NOT_UNITS.search(path.name))
+    owner = {}
+    for path in files:
+        name = path.stem[len("mfb_"):]
+        for unit in UNITS:
+            if name == unit or name.startswith(unit + "_"):
+                owner[path] = unit
+    texts = {path: path.read_text() for path in files}
+    for _ in range(3):
+        for path in files:
+            if path in owner:
+                continue
+            for parent, unit in list(owner.items()):
+                if re.search(rf"^\s*{path.stem}\b", texts[parent], re.MULTILINE):
+                    owner[path] = unit
+                    break
+    return [(str(path), owner[path]) for path in files if path in owner]
+
+
+def registered_tests():
+    """unit -> first test registered in dv/unit/<unit>, and the other tests under the key None."""
+    tests = {}
+    top = []
+    for makefile in sorted(Path("dv").glob("**/test.mk")):
+        text = makefile.read_text()
+        unit = makefile.parent.name if makefile.parent.parent == Path("dv/unit") else None
+        for name in re.findall(r"^TESTS\s*\+?=\s*(\S+)", text, re.MULTILINE):
+            if unit:
+                tests.setdefault(unit, name)
+            else:
+                top.append(name)
+    tests[None] = top
+    return tests
+
+
+def first_top_test(tests):
+    return tests[None][0] if tests[None] else None

@@ -1,0 +1,2 @@
+`verilator_config
+// Lint waivers for both builds, each with its reason
