@@ -113,7 +113,18 @@ cocotb_env = PYGPI_PYTHON_BIN=$$($(PYTHON) -m cocotb_tools.config --python-bin) 
   PYTHONPATH=$(CURDIR)/dv/model:$(CURDIR)/$($(1)_DIR)$${PYTHONPATH:+:$$PYTHONPATH}
 
 # $(1) test name
-test_sources = -f rtl/mfb_$($(1)_BUILD).f $(addprefix -f ,$(SVA_LIST)) $($(1)_SRCS)
+test_sources = -f $(BUILD)/tests/$(1)/files.f $(addprefix -f ,$(SVA_LIST)) $($(1)_SRCS)
+
+# Units land one at a time, so a test compiles the files of its build that
+# exist and names the others. A unit that it needs and that is missing still
+# fails to compile.
+# $(1) test name
+define test_file_list
+	@mkdir -p $(BUILD)/tests/$(1)
+	@awk '/^[+-]/ || /^\/\// || NF == 0 { print; next } \
+	  { if (system("test -e " $$1) == 0) print; else print "  not yet present: " $$1 > "/dev/stderr" }' \
+	  rtl/mfb_$($(1)_BUILD).f > $(BUILD)/tests/$(1)/files.f
+endef
 
 # Verilator starts every register from its own random value as well
 VERILATOR_TEST_FLAGS := --assert --x-initial unique --x-assign unique -Wno-fatal -Wno-lint \
@@ -128,6 +139,7 @@ test-%:
 	@mkdir -p $(BUILD)/tests/$*/sim $(SUMMARY)
 	@rm -f $(BUILD)/tests/$*/sim/results.xml
 	@echo "test $* (simulator)"
+	$(call test_file_list,$*)
 	@$(call cocotb_env,$*,$(CURDIR)/$(BUILD)/tests/$*/sim/results.xml) \
 	  timeout $(TEST_TIMEOUT) $(call sim_command,$($*_TOP),$(or $($*_DUT),$($*_TOP)),$(SEED),$(call test_sources,$*)) \
 	  > $(BUILD)/tests/$*/sim/sim.log 2>&1; result=$$?; \
@@ -140,6 +152,7 @@ verilator-%:
 	@mkdir -p $(BUILD)/tests/$*/verilator
 	@rm -f $(BUILD)/tests/$*/verilator/results.xml
 	@echo "test $* (Verilator)"
+	$(call test_file_list,$*)
 	@$(VERILATOR) -cc --exe -Mdir $(BUILD)/tests/$*/verilator --top-module $($*_TOP) $(VERILATOR_TEST_FLAGS) \
 	    -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
 	    $(call test_sources,$*) $(COCOTB_SHARE)/lib/verilator/verilator.cpp \

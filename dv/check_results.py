@@ -67,6 +67,12 @@ def show(rows):
         print(f"  {status:5} {check}" + (f"  ({detail})" if detail else ""))
 
 
+def show_tail(log, count):
+    if Path(log).is_file():
+        for line in Path(log).read_text(errors="replace").splitlines()[-count:]:
+            print(f"    | {line}")
+
+
 def command_check(args):
     known = read_known(args.known)
     outcomes = []
@@ -109,6 +115,8 @@ def command_check(args):
 
     write_lines(args.out, rows, args.append)
     show(rows)
+    if not results.is_file() and args.log:
+        show_tail(args.log, 12)
     return 1 if any(status == FAIL for status, _, _ in rows) else 0
 
 
@@ -120,10 +128,8 @@ def command_record(args):
     rows = [(status, args.name, detail)]
     write_lines(args.out, rows, args.append)
     show(rows)
-    if status == FAIL and args.log and Path(args.log).is_file():
-        tail = Path(args.log).read_text(errors="replace").splitlines()[-args.tail:]
-        for line in tail:
-            print(f"    | {line}")
+    if status == FAIL and args.log:
+        show_tail(args.log, args.tail)
     return 1 if status == FAIL else 0
 
 
