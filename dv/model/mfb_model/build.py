@@ -1,0 +1,54 @@
+"""Sizes of the two shipped builds."""
+
+from dataclasses import dataclass
+
+
+@dataclass(frozen=True)
+class Build:
+    name: str
+    beams: int
+    trials: int
+    block: int
+    levels: int
+    templates: int
+    taps: int
+    taus: tuple  # tau of each tau state, in level samples
+    K: int
+    open: int = 64
+    carry: int = 64
+
+    @classmethod
+    def small(cls):
+        return cls("small", beams=2, trials=16, block=256, levels=4, templates=4, taps=16, taus=(0, 2), K=4)
+
+    @classmethod
+    def large(cls):
+        return cls("large", beams=8, trials=1024, block=1024, levels=6, templates=8, taps=32, taus=(0, 1, 2, 4), K=16)
+
+    @property
+    def large_build(self):
+        return self.name == "large"
+
+    @property
+    def tau_states(self):
+        return len(self.taus)
+
+    @property
+    def slots(self):
+        return sum(self.block >> level for level in range(self.levels))
+
+    @property
+    def series(self):
+        return self.beams * self.trials
+
+    def level_length(self, level):
+        return self.block >> level
+
+    def tau_log2(self, state):
+        return self.taus[state].bit_length() - 1
+
+    @property
+    def interior_state(self):
+        # The only tau state refined by the parabola has a nonzero tau on either side of it
+        nonzero = [state for state, tau in enumerate(self.taus) if tau]
+        return nonzero[1] if len(nonzero) >= 3 else None
