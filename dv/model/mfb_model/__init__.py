@@ -1,0 +1,28 @@
+"""Bit-exact transaction-level model of the matched-filter bank.
+
+Build.small() and Build.large() give the sizes. MfbModel(build) takes register accesses
+(write_reg(addr, data, strb) returns 'OKAY' or 'SLVERR', read_reg(addr) returns (data, resp)) and
+input beats (push_beat(tdata, tuser, tlast)). Its outputs are lists (each a list of 256-bit
+records, header first), written (whether each list went to the ring), triggers ((beat0, beat1)
+pairs) and counters (by register name). flush() does what the block does after it is disabled and
+drained, invalidate_context(series) makes a series' record absent, and reset() is a block reset.
+The ring fill, the trigger FIFO and bus errors depend on timing, so the model sends every trigger
+and decides ring room from its own head and tail. The counters affected are listed in
+registers.TIMING_DEPENDENT. MfbModel(build, trace=True) keeps per-block statistics, normalized
+samples, filter outputs and peaks in model.trace.
+
+templates.make_templates(build) gives the float and Q11 templates and their group delays.
+templates.pulse() and templates.noise() make test input, stream.block_beats() packs it, and
+reference has the float filter for the S/N and timing targets.
+"""
+
+from .build import Build
+from .model import MfbModel, SEED, GAP, CONTINUOUS
+from .records import decode_candidate, decode_header, record_words
+from .registers import ADDRESS, COUNTERS, TIMING_DEPENDENT
+from .templates import TemplateBank, make_templates, load_bank
+
+__all__ = [
+    "Build", "MfbModel", "SEED", "GAP", "CONTINUOUS", "decode_candidate", "decode_header", "record_words",
+    "ADDRESS", "COUNTERS", "TIMING_DEPENDENT", "TemplateBank", "make_templates", "load_bank",
+]
