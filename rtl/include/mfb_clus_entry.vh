@@ -1,0 +1,49 @@
+// Cluster table entry and carry word layout
+
+// Best member, ordered by the top-K sort key
+localparam MFB_BEST_SNR_LSB = 0;
+localparam MFB_BEST_TOA_LSB = MFB_BEST_SNR_LSB + MFB_SNR_W;
+localparam MFB_BEST_TRIAL_LSB = MFB_BEST_TOA_LSB + MFB_TOA_W;
+localparam MFB_BEST_LEVEL_LSB = MFB_BEST_TRIAL_LSB + MFB_TRIAL_W;
+localparam MFB_BEST_TMPL_LSB = MFB_BEST_LEVEL_LSB + MFB_LEVEL_W;
+localparam MFB_BEST_TAUS_LSB = MFB_BEST_TMPL_LSB + MFB_TMPL_W;
+localparam MFB_BEST_TAU8_LSB = MFB_BEST_TAUS_LSB + MFB_TAUS_W;
+localparam MFB_BEST_GAP_BIT = MFB_BEST_TAU8_LSB + MFB_TAU8_W;
+localparam MFB_BEST_W = MFB_BEST_GAP_BIT + 1;
+localparam MFB_BEST_KEY_W = MFB_SNR_W + MFB_TOA_W + MFB_TRIAL_W + MFB_LEVEL_W;
+
+// Integer member time, toa[35:4]
+localparam MFB_CLUS_TIME_W = 32;
+localparam MFB_CLUS_COUNT_W = 16;
+
+// Carry word: best member, count and ranges
+localparam MFB_ENTRY_BEST_LSB = 0;
+localparam MFB_ENTRY_COUNT_LSB = MFB_ENTRY_BEST_LSB + MFB_BEST_W;
+localparam MFB_ENTRY_TRIAL_LO_LSB = MFB_ENTRY_COUNT_LSB + MFB_CLUS_COUNT_W;
+localparam MFB_ENTRY_TRIAL_HI_LSB = MFB_ENTRY_TRIAL_LO_LSB + MFB_TRIAL_W;
+localparam MFB_ENTRY_LEVEL_LO_LSB = MFB_ENTRY_TRIAL_HI_LSB + MFB_TRIAL_W;
+localparam MFB_ENTRY_LEVEL_HI_LSB = MFB_ENTRY_LEVEL_LO_LSB + MFB_LEVEL_W;
+localparam MFB_ENTRY_TIME_LO_LSB = MFB_ENTRY_LEVEL_HI_LSB + MFB_LEVEL_W;
+localparam MFB_ENTRY_TIME_HI_LSB = MFB_ENTRY_TIME_LO_LSB + MFB_CLUS_TIME_W;
+localparam MFB_CARRY_W = MFB_ENTRY_TIME_HI_LSB + MFB_CLUS_TIME_W;
+
+// Box of a carried entry
+localparam MFB_ENTRY_CARRIED_BIT = MFB_CARRY_W;
+localparam MFB_ENTRY_BOX_TRIAL_LO_LSB = MFB_ENTRY_CARRIED_BIT + 1;
+localparam MFB_ENTRY_BOX_TRIAL_HI_LSB = MFB_ENTRY_BOX_TRIAL_LO_LSB + MFB_TRIAL_W;
+localparam MFB_ENTRY_BOX_TIME_LO_LSB = MFB_ENTRY_BOX_TRIAL_HI_LSB + MFB_TRIAL_W;
+localparam MFB_ENTRY_BOX_TIME_HI_LSB = MFB_ENTRY_BOX_TIME_LO_LSB + MFB_CLUS_TIME_W;
+
+// Frontier: highest trial and the time extents of that trial and the one below
+localparam MFB_ENTRY_FRONT_LSB = MFB_ENTRY_BOX_TIME_HI_LSB + MFB_CLUS_TIME_W;
+localparam MFB_ENTRY_NOW_VALID_BIT = MFB_ENTRY_FRONT_LSB + MFB_TRIAL_W;
+localparam MFB_ENTRY_NOW_LO_LSB = MFB_ENTRY_NOW_VALID_BIT + 1;
+localparam MFB_ENTRY_NOW_HI_LSB = MFB_ENTRY_NOW_LO_LSB + MFB_CLUS_TIME_W;
+localparam MFB_ENTRY_PREV_VALID_BIT = MFB_ENTRY_NOW_HI_LSB + MFB_CLUS_TIME_W;
+localparam MFB_ENTRY_PREV_LO_LSB = MFB_ENTRY_PREV_VALID_BIT + 1;
+localparam MFB_ENTRY_PREV_HI_LSB = MFB_ENTRY_PREV_LO_LSB + MFB_CLUS_TIME_W;
+localparam MFB_ENTRY_W = MFB_ENTRY_PREV_HI_LSB + MFB_CLUS_TIME_W;
+
+// Table and carry store geometry, both 64 entries
+localparam MFB_OPEN_W = 6;
+localparam MFB_CARRY_COUNT_W = MFB_OPEN_W + 1;
