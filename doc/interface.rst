@@ -89,7 +89,7 @@ A header beat always ends the current block and starts a new one, and none of th
   short. It is counted in ``CNT_SHORT`` and completed with zero samples, which are marked as padding (see the
   normalizer). Its series' next block is then a gap.
 * Data beats after the ``block/4``-th and before the next header are discarded, and the block is counted once in
-  ``CNT_LONG``. Data beats with no accepted block in progress (after reset or after a complete block) are discarded
+  ``CNT_LONG``. Data beats after a short block that ended by ``tlast`` count as a stray run. Data beats with no accepted block in progress (after reset or after a complete block) are discarded
   and each run of them is counted once in ``CNT_LONG``. The data beats of a range-discarded block are not counted
   again.
 * ``tlast`` on the last data beat is expected but not required.
@@ -106,7 +106,8 @@ index ``i`` continues the open set when ``b`` is the open beam, ``t`` is above t
 set's index. A jump over trials (``t`` above the last trial plus one) keeps the set open and adds the skipped trials
 to ``CNT_MISSING``. Any other header closes the open set, counts one order error in ``CNT_ORDER`` and adds the open
 set's remaining trials up to ``ACTIVE.trials - 1`` to ``CNT_MISSING``. A header that opens a set at a trial above 0
-counts one order error (once per header) and adds ``t`` missing trials, and the set's list is flagged ``break``.
+counts one order error and adds ``t`` missing trials. A header counts at most one order error, and the set it opens
+is flagged ``break`` when it counted one.
 A set whose last trial ``ACTIVE.trials - 1`` has arrived closes after that block. When the stream stops, an open set
 that has not reached its last trial is closed by the flush described under Control.
 
@@ -156,7 +157,7 @@ new block is loaded the block gets one verdict:
 * continuous otherwise.
 
 A gap is counted in ``CNT_GAP``, raises ``IRQ_STATUS.gap``, clears the filter history and the peak look-back, and keeps
-the normalizer statistics. Every candidate stamped in a gap block carries the gap flag, and so does its list. A seed
+the normalizer statistics. Every candidate stamped by a gap block's header carries the gap flag, and so does its list. A seed
 block replaces the statistics, outputs zero normalized samples and emits no candidate. After the block the record
 holds ``index + block`` as the expected index, and its continuity bit is set unless the block was short.
 
@@ -314,8 +315,8 @@ gap and break flags are clear. Its entries close normally (not forced).
 Top-K and lists
 ---------------
 
-Each closed cluster has a sort key. A higher S/N comes first, then a lower ToA, then a lower trial, then a lower level
-(all of the best member), which makes every key unique. Each block set's list keeps the K best clusters closed into
+Each closed cluster has a sort key. A higher S/N comes first, then a lower ToA, then a lower trial, then a lower level,
+then a lower template (all of the best member), which makes every key unique. Each block set's list keeps the K best clusters closed into
 it, sorted best first, and counts the rest as discarded in the list header and in ``CNT_DISCARD``. A list is written
 even when it holds no cluster.
 
@@ -370,7 +371,8 @@ Ring
 ~~~~
 
 The ring holds ``RING_SIZE`` records of 32 bytes from ``RING_BASE``. Head and tail are record indices with a wrap bit
-in bit 20, so the fill is ``head - tail`` taken over the 21-bit value with the wrap. A list of n candidates is written
+in bit 20. The fill is the head index minus the tail index, plus ``RING_SIZE`` when the wrap bits differ, and a
+pointer's wrap bit toggles each time its index passes ``RING_SIZE - 1``. A list of n candidates is written
 only if ``1 + n`` records are free. Its records go to consecutive indices from the head, wrapping at ``RING_SIZE``, and
 the head advances by ``1 + n`` after the last write response of the list, so software never sees a record before it
 has landed. A list that does not fit is not written at all. It is counted in ``CNT_LIST_DROP``, its candidates in
@@ -418,8 +420,9 @@ writeback response before its fetch. This keeps the order of the series' blocks 
 Registers
 ---------
 
-Registers are 32 bits wide at 4-byte aligned addresses. Writes with partial strobes update only the strobed bytes.
-A read or write of an unmapped address returns SLVERR (reads return zero). A write refused by its rule below returns
+Registers are 32 bits wide at 4-byte aligned addresses, and address bits 1:0 are ignored. Writes with partial strobes
+update only the strobed bytes. A read or write of an unmapped address, and a write to a read-only register, returns
+SLVERR and changes nothing (reads return zero). A write refused by its rule below returns
 SLVERR and changes nothing. Reads have no side effects. The write and read channels are independent and the order
 between a read and a write in the same clock is free.
 
@@ -494,9 +497,9 @@ bank is inactive. A write to the inactive threshold bank or to the coefficient w
 inactive coefficient bank) is accepted while no swap is pending. A write to the active threshold bank is refused,
 except while idle.
 
-Writing 1 to ``CTRL[1]`` requests a swap. While idle it takes effect at once. Otherwise it is pending, and the next
-block set to open uses the other bank. The swap stays pending, and writes to either bank are
-refused, until every block set that used the old bank has sent its list and its triggers. A second request while one
+Writing 1 to ``CTRL[1]`` requests a swap. ``STATUS[1]`` flips at once, so every block set that opens from then on
+uses the other bank. The swap stays pending, and writes to either bank are refused, until every block set that opened
+on the old bank has sent its list and its triggers, which is at once when none is in flight (always so while idle). A second request while one
 is pending is ignored. A write is checked against the state at the clock edge on which it is accepted.
 
 Control
@@ -510,8 +513,8 @@ and when those lists and their triggers are out, ``STATUS.idle`` rises and ``IRQ
 enable again clears idle. Changing ``ACTIVE``, ``EPOCH``, the bases or the ring size needs idle. Writing the ring base
 or size sets head and tail to 0.
 
-Software moves the tail by writing ``RING_TAIL``. A tail write is accepted when it moves the tail forward by no more
-than the current fill, and refused otherwise. A tail write and a head advance in the same clock both take effect, and
+Software moves the tail by writing ``RING_TAIL``. A tail write is accepted when its index is below ``RING_SIZE`` and
+it moves the tail forward by no more than the current fill, and refused otherwise. A tail write and a head advance in the same clock both take effect, and
 the check uses the head before the advance.
 
 ``IRQ_STATUS`` bits are set by their events and cleared by writing 1. An event in the same clock as the clearing write

@@ -6,16 +6,23 @@ rtl/mfb_ram_1r1w.v
 rtl/mfb_ingest.v
 rtl/mfb_ctx.v
 rtl/mfb_dec.v
-rtl/mfb_norm.v
 rtl/mfb_oem_sort32.v
+rtl/mfb_norm.v
+rtl/mfb_fir_tree.v
 rtl/mfb_fir.v
 rtl/mfb_sel.v
+rtl/mfb_peak_div.v
 rtl/mfb_peak.v
 rtl/mfb_time.v
+rtl/mfb_clus_fifo.v
+rtl/mfb_clus_align.v
+rtl/mfb_clus_union.v
+rtl/mfb_clus_merge.v
+rtl/mfb_clus_table.v
 rtl/mfb_clus.v
-rtl/mfb_topk.v
 rtl/mfb_bitonic_sort.v
 rtl/mfb_bitonic_merge.v
+rtl/mfb_topk.v
 rtl/mfb_out.v
 rtl/mfb_regs.v
 rtl/mfb_top.v
