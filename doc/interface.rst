@@ -413,9 +413,13 @@ record is counted in ``CNT_CTX_ABSENT`` and the block becomes a seed block. Read
 counted in ``CNT_CTX_ERR`` and raise ``IRQ_STATUS.error``. Each writeback stores the previous sequence number plus
 one, or 0 when the record was absent. Unused bits are written as zero.
 
-A record is never fetched while the same series is active, in the pipeline, retiring, waiting for its writeback, or
-written without a write response. With one active series every block therefore waits for the previous block's
-writeback response before its fetch. This keeps the order of the series' blocks in memory without forwarding.
+A record is never fetched while the same series has a record loading or loaded, is active, in the pipeline,
+retiring, waiting for its writeback, or written without a write response. With one active series every block
+therefore waits for the previous block's writeback response before its fetch. This keeps the order of the series'
+blocks in memory without forwarding. The two context banks are used in strict turn, every request uses ID 0, and a
+series starts only in header order. A write that ends with an error response is not retried. If the memory kept the
+old record, the series' next block finds the expected index one block behind and is a gap, and if only part of the
+burst landed, the sequence numbers differ and the record is absent.
 
 Registers
 ---------
