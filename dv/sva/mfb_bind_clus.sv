@@ -1,0 +1,25 @@
+// Checker of the clustering
+bind mfb_clus mfb_clus_checker u_clus_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .time_ev_valid      (time_ev_valid),
+    .clus_fifo_free     (clus_fifo_free),
+    .clus_out_valid     (clus_out_valid),
+    .clus_out_ready     (clus_out_ready),
+    .clus_out_rec       (clus_out_rec),
+    .clus_out_end       (clus_out_end),
+    .clus_flush_done    (clus_flush_done),
+    .clus_idle          (clus_idle),
+    .fifo_ram_count     (u_fifo.ram_count),
+    .fifo_out_count     (u_fifo.out_count),
+    .fifo_read_pending  (u_fifo.read_pending),
+    .fifo_pop           (u_fifo.pop),
+    .table_valid        (u_table.valid_q),
+    .table_closing      (u_table.closing_q),
+    .table_early        (u_table.early_q),
+    .table_commit_target(u_table.commit_target),
+    .table_load_valid   (u_table.table_load_valid),
+    .table_load_index   (u_table.table_load_index),
+    .carry_count        (beam_carry_count),
+    .carry_write        (carry_write)
+);

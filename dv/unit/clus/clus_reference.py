@@ -1,0 +1,318 @@
+"""Reference clustering, written from the Clustering and Top-K sections of the interface specification."""
+
+import re
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[3]
+MASK32 = (1 << 32) - 1
+
+
+def _evaluate(expression, values):
+    expression = re.sub(
+        r"(\d+)'([hdb])([0-9a-fA-F_]+)",
+        lambda match: str(int(match.group(3).replace("_", ""), {"h": 16, "d": 10, "b": 2}[match.group(2)])),
+        expression,
+    )
+    try:
+        return eval(expression, {"__builtins__": {}}, dict(values))
+    except (NameError, SyntaxError, TypeError):
+        return None
+
+
+def read_localparams(build="small"):
+    """Localparams of the shared include files, so the test follows the field positions."""
+    values = {}
+    pattern = re.compile(r"localparam\s+(?:\[[^\]]*\]\s*)?(\w+)\s*=\s*([^;]+);")
+    for path in (ROOT / "rtl" / build / "mfb_build.vh", ROOT / "rtl" / "include" / "mfb_defs.vh"):
+        text = re.sub(r"//[^\n]*", "", path.read_text())
+        for name, expression in pattern.findall(text):
+            values[name] = _evaluate(expression, values)
+    return values
+
+
+P = read_localparams()
+
+
+def s32(value):
+    value &= MASK32
+    return value - (1 << 32) if value & (1 << 31) else value
+
+
+def lower_time(first, second):
+    return first if s32(first - second) <= 0 else second
+
+
+def higher_time(first, second):
+    return first if s32(first - second) >= 0 else second
+
+
+def put(record, lsb, width, value):
+    return record | ((value & ((1 << width) - 1)) << lsb)
+
+
+class Candidate:
+    def __init__(self, trial, level, toa, snr, tmpl=0, taus=0, tau8=0, gap=0):
+        self.trial = trial
+        self.level = level
+        self.toa = toa & ((1 << P["MFB_TOA_W"]) - 1)
+        self.snr = snr
+        self.tmpl = tmpl
+        self.taus = taus
+        self.tau8 = tau8
+        self.gap = gap
+
+    @property
+    def time(self):
+        return (self.toa >> 4) & MASK32
+
+    def key(self):
+        # higher S/N, then lower ToA, lower trial, lower level
+        return (self.snr, -self.toa, -self.trial, -self.level)
+
+
+class Cluster:
+    """An open cluster, keeping every member trial's time extent in the current set."""
+
+    def __init__(self):
+        self.best = None
+        self.count = 0
+        self.trial_lo = self.trial_hi = None
+        self.level_lo = self.level_hi = None
+        self.time_lo = self.time_hi = None
+        self.extents = {}
+        self.carried = False
+        self.box = None
+
+    @classmethod
+    def of(cls, candidate):
+        cluster = cls()
+        cluster.best = candidate
+        cluster.count = 1
+        cluster.trial_lo = cluster.trial_hi = candidate.trial
+        cluster.level_lo = cluster.level_hi = candidate.level
+        cluster.time_lo = cluster.time_hi = candidate.time
+        cluster.extents = {candidate.trial: (candidate.time, candidate.time)}
+        return cluster
+
+    def frontier(self):
+        if not self.extents:
+            return {}
+        top = max(self.extents)
+        return {trial: self.extents[trial] for trial in (top, top - 1) if trial in self.extents}
+
+    def last_trial(self):
+        trials = []
+        if self.extents:
+            trials.append(max(self.extents))
+        if self.carried:
+            trials.append(self.box[1])
+        return max(trials)
+
+    def links(self, candidate, link):
+        if not self.level_lo - 1 <= candidate.level <= self.level_hi + 1:
+            return False
+        x = candidate.time
+        for trial, (lo, hi) in self.frontier().items():
+            if abs(trial - candidate.trial) <= 1 and s32(x - lo) >= -link and s32(x - hi) <= link:
+                return True
+        if self.carried:
+            trial_lo, trial_hi, lo, hi = self.box
+            if trial_lo - 1 <= candidate.trial <= trial_hi + 1 and s32(x - lo) >= -link and s32(x - hi) <= link:
+                return True
+        return False
+
+    def absorb(self, other):
+        if other.best.key() > self.best.key():
+            self.best = other.best
+        self.count = min(self.count + other.count, 0xFFFF)
+        self.trial_lo = min(self.trial_lo, other.trial_lo)
+        self.trial_hi = max(self.trial_hi, other.trial_hi)
+        self.level_lo = min(self.level_lo, other.level_lo)
+        self.level_hi = max(self.level_hi, other.level_hi)
+        self.time_lo = lower_time(self.time_lo, other.time_lo)
+        self.time_hi = higher_time(self.time_hi, other.time_hi)
+        for trial, (lo, hi) in other.extents.items():
+            if trial in self.extents:
+                old_lo, old_hi = self.extents[trial]
+                self.extents[trial] = (lower_time(old_lo, lo), higher_time(old_hi, hi))
+            else:
+                self.extents[trial] = (lo, hi)
+        if other.carried:
+            if self.carried:
+                self.box = (
+                    min(self.box[0], other.box[0]),
+                    max(self.box[1], other.box[1]),
+                    lower_time(self.box[2], other.box[2]),
+                    higher_time(self.box[3], other.box[3]),
+                )
+            else:
+                self.box = other.box
+            self.carried = True
+
+    def carried_copy(self):
+        cluster = Cluster()
+        cluster.best = self.best
+        cluster.count = self.count
+        cluster.trial_lo, cluster.trial_hi = self.trial_lo, self.trial_hi
+        cluster.level_lo, cluster.level_hi = self.level_lo, self.level_hi
+        cluster.time_lo, cluster.time_hi = self.time_lo, self.time_hi
+        cluster.carried = True
+        cluster.box = (self.trial_lo, self.trial_hi, self.time_lo, self.time_hi)
+        return cluster
+
+
+def candidate_record(cluster, beam, forced):
+    best = cluster.best
+    record = 0
+    record = put(record, P["MFB_CR_TOA_INT_LSB"], 64, best.toa >> 4)
+    record = put(record, P["MFB_CR_TOA_FRAC_LSB"], 4, best.toa)
+    record = put(record, P["MFB_CR_SNR_LSB"], P["MFB_SNR_W"], best.snr)
+    record = put(record, P["MFB_CR_LEVEL_LSB"], 3, best.level)
+    record = put(record, P["MFB_CR_TMPL_LSB"], 3, best.tmpl)
+    record = put(record, P["MFB_CR_TAUS_LSB"], 2, best.taus)
+    record = put(record, P["MFB_CR_TAU8_LSB"], 8, best.tau8)
+    record = put(record, P["MFB_CR_TRIAL_LSB"], 10, best.trial)
+    record = put(record, P["MFB_CR_BEAM_LSB"], 3, beam)
+    record = put(record, P["MFB_CR_GAP_BIT"], 1, best.gap)
+    record = put(record, P["MFB_CR_CARRIED_BIT"], 1, int(cluster.carried))
+    record = put(record, P["MFB_CR_FORCED_BIT"], 1, int(forced))
+    record = put(record, P["MFB_CR_MEMBERS_LSB"], 16, cluster.count)
+    record = put(record, P["MFB_CR_TRIAL_LO_LSB"], 10, cluster.trial_lo)
+    record = put(record, P["MFB_CR_TRIAL_HI_LSB"], 10, cluster.trial_hi)
+    record = put(record, P["MFB_CR_LEVEL_LO_LSB"], 3, cluster.level_lo)
+    record = put(record, P["MFB_CR_LEVEL_HI_LSB"], 3, cluster.level_hi)
+    record = put(record, P["MFB_CR_SPAN_LSB"], 32, cluster.time_hi - cluster.time_lo)
+    record = put(record, P["MFB_REC_TYPE_LSB"], 8, P["MFB_REC_TYPE_CAND"])
+    return record
+
+
+class BlockSet:
+    def __init__(self, beam, index, bank, link, broken=False, gap=False, flush=False):
+        self.beam = beam
+        self.index = index
+        self.bank = bank
+        self.link = link
+        self.broken = broken
+        self.gap = gap
+        self.flush = flush
+        self.closed = 0
+        self.forced = 0
+
+    def header(self):
+        record = 0
+        record = put(record, P["MFB_LH_INDEX_LSB"], 64, self.index)
+        record = put(record, P["MFB_LH_BEAM_LSB"], 3, self.beam)
+        record = put(record, P["MFB_LH_CLOSED_LSB"], 16, min(self.closed, 0xFFFF))
+        record = put(record, P["MFB_LH_EARLY_LSB"], 16, min(self.forced, 0xFFFF))
+        record = put(record, P["MFB_LH_GAP_BIT"], 1, int(self.gap))
+        record = put(record, P["MFB_LH_BREAK_BIT"], 1, int(self.broken))
+        record = put(record, P["MFB_LH_FLUSH_BIT"], 1, int(self.flush))
+        record = put(record, P["MFB_LH_CBANK_BIT"], 1, self.bank)
+        record = put(record, P["MFB_REC_TYPE_LSB"], 8, P["MFB_REC_TYPE_HEADER"])
+        return record
+
+
+class ClusterModel:
+    """Consumes series starts, candidates and series ends, and produces the records and headers."""
+
+    OPEN = 64
+    CARRY = 64
+
+    def __init__(self, links):
+        self.links = links
+        self.table = [None] * self.OPEN
+        self.carry = {}
+        self.carry_set = {}
+        self.block_set = None
+        self.trial = 0
+        self.set_end = False
+        self.out = []
+        self.early = 0
+        self.carry_full = 0
+        self.forced = 0
+
+    # output
+    def _close(self, cluster, forced):
+        self.out.append((False, candidate_record(cluster, self.block_set.beam, forced)))
+        self.block_set.closed += 1
+        if forced:
+            self.block_set.forced += 1
+
+    def _sweep(self, indices, carry_allowed=True):
+        block_end = (self.block_set.index + P["MFB_BLOCK"]) & MASK32
+        for index in indices:
+            cluster = self.table[index]
+            self.table[index] = None
+            shift = min(cluster.level_hi + 1, P["MFB_LEVELS"] - 1)
+            horizon = self.block_set.link + ((P["MFB_TAPS"] - 1) << shift)
+            near = s32(block_end - cluster.time_hi) <= horizon
+            if not carry_allowed or not near:
+                self._close(cluster, False)
+            elif cluster.carried:
+                self.forced += 1
+                self._close(cluster, True)
+            elif len(self.carry.setdefault(self.block_set.beam, [])) >= self.CARRY:
+                self.carry_full += 1
+                self._close(cluster, True)
+            else:
+                self.carry[self.block_set.beam].append(cluster.carried_copy())
+
+    def _close_set(self, carry_allowed=True):
+        remaining = [index for index, cluster in enumerate(self.table) if cluster is not None]
+        self._sweep(remaining, carry_allowed)
+        self.out.append((True, self.block_set.header()))
+        if not self.block_set.flush:
+            self.carry_set[self.block_set.beam] = (self.block_set.index, self.block_set.bank)
+        self.block_set = None
+
+    def _open_set(self, block_set):
+        self.block_set = block_set
+        for slot, cluster in enumerate(self.carry.get(block_set.beam, [])):
+            self.table[slot] = cluster
+        self.carry[block_set.beam] = []
+
+    # events
+    def start(self, beam, trial, index, bank, verdict_gap=False, set_start=False, set_end=False, broken=False):
+        if set_start or self.block_set is None:
+            if self.block_set is not None:
+                self._close_set()
+            self._open_set(BlockSet(beam, index, bank, self.links[bank], broken=broken))
+        if verdict_gap:
+            self.block_set.gap = True
+        self.trial = trial
+        self.set_end = set_end
+
+    def candidate(self, candidate):
+        link = self.block_set.link
+        linked = [index for index, cluster in enumerate(self.table) if cluster is not None and cluster.links(candidate, link)]
+        if linked:
+            target = self.table[linked[0]]
+            for index in linked[1:]:
+                target.absorb(self.table[index])
+                self.table[index] = None
+            target.absorb(Cluster.of(candidate))
+            return
+        if all(cluster is not None for cluster in self.table):
+            victim = min(range(self.OPEN), key=lambda index: (self.table[index].last_trial(), index))
+            self.early += 1
+            self._close(self.table[victim], True)
+            self.table[victim] = None
+        slot = self.table.index(None)
+        self.table[slot] = Cluster.of(candidate)
+
+    def end(self):
+        swept = [
+            index for index, cluster in enumerate(self.table) if cluster is not None and cluster.last_trial() < self.trial
+        ]
+        self._sweep(swept)
+        if self.set_end:
+            self._close_set()
+
+    def flush(self):
+        if self.block_set is not None:
+            self._close_set(carry_allowed=False)
+        for beam in sorted(self.carry):
+            if self.carry[beam]:
+                index, bank = self.carry_set[beam]
+                self._open_set(BlockSet(beam, index, bank, self.links[bank], flush=True))
+                self._close_set(carry_allowed=False)

@@ -1,0 +1,435 @@
+"""Clustering unit tests: event bundles in, candidate records and list headers out."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
+
+from clus_reference import MASK32, P, Candidate, ClusterModel
+
+LINKS = (16, 24)
+BLOCK = P["MFB_BLOCK"]
+VERDICT_GAP = P["MFB_VERDICT_GAP"]
+
+
+def threshold_bank(link):
+    return link << P["MFB_THR_LINK_LSB"]
+
+
+def pack_desc(beam, trial, index, verdict=0, bank=0, set_start=0, set_end=0, broken=0):
+    desc = beam << P["MFB_DESC_BEAM_LSB"]
+    desc |= trial << P["MFB_DESC_TRIAL_LSB"]
+    desc |= index << P["MFB_DESC_INDEX_LSB"]
+    desc |= verdict << P["MFB_DESC_VERDICT_LSB"]
+    desc |= bank << P["MFB_DESC_CBANK_BIT"]
+    desc |= set_start << P["MFB_DESC_BSET_START_BIT"]
+    desc |= set_end << P["MFB_DESC_BSET_END_BIT"]
+    desc |= broken << P["MFB_DESC_BREAK_BIT"]
+    return desc
+
+
+def pack_bundle(start=None, candidate=None, end=False):
+    bundle = 0
+    if start is not None:
+        bundle |= 1 << P["MFB_EV_START_BIT"]
+        bundle |= pack_desc(**start) << P["MFB_EV_DESC_LSB"]
+    if candidate is not None:
+        bundle |= 1 << P["MFB_EV_CAND_BIT"]
+        bundle |= candidate.level << P["MFB_EV_LEVEL_LSB"]
+        bundle |= candidate.tmpl << P["MFB_EV_TMPL_LSB"]
+        bundle |= (candidate.snr & ((1 << P["MFB_SNR_W"]) - 1)) << P["MFB_EV_SNR_LSB"]
+        bundle |= candidate.toa << P["MFB_EV_TOA_LSB"]
+        bundle |= candidate.taus << P["MFB_EV_TAUS_LSB"]
+        bundle |= candidate.tau8 << P["MFB_EV_TAU8_LSB"]
+        bundle |= candidate.gap << P["MFB_EV_GAP_BIT"]
+    if end:
+        bundle |= 1 << P["MFB_EV_END_BIT"]
+    return bundle
+
+
+class Stream:
+    """Builds the bundles of a test and feeds the reference model the same events."""
+
+    def __init__(self, rng=None):
+        self.rng = rng or random.Random(1)
+        self.model = ClusterModel(LINKS)
+        self.bundles = []
+
+    def block(self, beam, trial, index, candidates, bank=0, set_start=False, set_end=False, gap=False, broken=False):
+        start = dict(
+            beam=beam,
+            trial=trial,
+            index=index,
+            verdict=VERDICT_GAP if gap else 0,
+            bank=bank,
+            set_start=int(set_start),
+            set_end=int(set_end),
+            broken=int(broken),
+        )
+        self.model.start(beam, trial, index, bank, gap, set_start, set_end, broken)
+        candidates = [Candidate(trial, *fields) for fields in candidates]
+        for candidate in candidates:
+            self.model.candidate(candidate)
+        self.model.end()
+
+        # pack the start with the first candidate and the end with the last one at random
+        steps = list(candidates)
+        first = steps.pop(0) if steps and self.rng.random() < 0.5 else None
+        last = steps.pop() if steps and self.rng.random() < 0.5 else None
+        if first is not None and not steps and last is None and self.rng.random() < 0.5:
+            self.bundles.append(pack_bundle(start=start, candidate=first, end=True))
+            return
+        self.bundles.append(pack_bundle(start=start, candidate=first))
+        for candidate in steps:
+            self.bundles.append(pack_bundle(candidate=candidate))
+        if last is not None:
+            self.bundles.append(pack_bundle(candidate=last, end=True))
+        else:
+            self.bundles.append(pack_bundle(end=True))
+
+    def block_set(self, beam, index, trials, bank=0, gap_trials=(), broken=False, closed=True):
+        """trials: one candidate list per trial, trial 0 upwards."""
+        for trial, candidates in enumerate(trials):
+            self.block(
+                beam,
+                trial,
+                index,
+                candidates,
+                bank=bank,
+                set_start=trial == 0,
+                set_end=closed and trial == len(trials) - 1,
+                gap=trial in gap_trials,
+                broken=broken and trial == 0,
+            )
+
+
+def describe(record):
+    kind = record >> P["MFB_REC_TYPE_LSB"]
+    words = [(record >> (64 * word)) & ((1 << 64) - 1) for word in range(4)]
+    return f"type {kind:#x} words " + " ".join(f"{word:016x}" for word in words)
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.records = []
+        self.counts = {"early": 0, "carry_full": 0, "forced": 0, "flush_done": 0}
+        self.min_free = 64
+
+    async def reset(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        dut.rst_n.value = 0
+        dut.time_ev_valid.value = 0
+        dut.time_ev_data.value = 0
+        dut.clus_out_ready.value = 0
+        dut.regs_flush.value = 0
+        dut.regs_thr_bank0.value = threshold_bank(LINKS[0])
+        dut.regs_thr_bank1.value = threshold_bank(LINKS[1])
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await RisingEdge(dut.clk)
+
+    async def run(self, bundles, ready_chance=1.0, send_chance=1.0, flush=False, stall=0, rng=None, limit=200000):
+        """Sends the bundles within the FIFO credit and collects the output until the block is idle."""
+        dut = self.dut
+        rng = rng or random.Random(2)
+        pending = list(bundles)
+        cycle = 0
+        idle_run = 0
+        flush_sent = False
+        while cycle < limit:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            out_valid = int(dut.clus_out_valid.value)
+            out_rec = int(dut.clus_out_rec.value) if out_valid else 0
+            out_end = int(dut.clus_out_end.value) if out_valid else 0
+            free = int(dut.clus_fifo_free.value)
+            idle = int(dut.clus_idle.value)
+            self.min_free = min(self.min_free, free)
+            self.counts["early"] += int(dut.clus_cnt_early.value)
+            self.counts["carry_full"] += int(dut.clus_cnt_carry_full.value)
+            self.counts["forced"] += int(dut.clus_cnt_forced.value)
+            self.counts["flush_done"] += int(dut.clus_flush_done.value)
+            await Timer(1, unit="ps")
+
+            ready = int(cycle >= stall and rng.random() < ready_chance)
+            dut.clus_out_ready.value = ready
+            if out_valid and ready:
+                self.records.append((bool(out_end), out_rec))
+
+            send = pending and free > 0 and rng.random() < send_chance
+            dut.time_ev_valid.value = int(bool(send))
+            dut.time_ev_data.value = pending.pop(0) if send else 0
+
+            dut.regs_flush.value = 0
+            if flush and not pending and not flush_sent and idle:
+                dut.regs_flush.value = 1
+                flush_sent = True
+
+            done = not pending and idle and not out_valid and (flush_sent or not flush)
+            idle_run = idle_run + 1 if done else 0
+            if idle_run > 8:
+                break
+            cycle += 1
+        assert cycle < limit, f"the clustering did not finish within {limit} clocks"
+        dut.time_ev_valid.value = 0
+        return cycle
+
+
+def check(bench, model):
+    expected = model.out
+    got = bench.records
+    for position, (want, have) in enumerate(zip(expected, got)):
+        assert want == have, (
+            f"output {position} differs:\n expected {'header' if want[0] else 'record'} {describe(want[1])}"
+            f"\n got      {'header' if have[0] else 'record'} {describe(have[1])}"
+        )
+    assert len(got) == len(expected), f"{len(got)} outputs, expected {len(expected)}"
+    assert bench.counts["early"] == model.early, f"early closes {bench.counts['early']}, expected {model.early}"
+    assert bench.counts["carry_full"] == model.carry_full, (
+        f"carry-full closes {bench.counts['carry_full']}, expected {model.carry_full}"
+    )
+    assert bench.counts["forced"] == model.forced, f"forced closes {bench.counts['forced']}, expected {model.forced}"
+
+
+def headers(records):
+    return [record for is_header, record in records if is_header]
+
+
+def field(record, lsb, width):
+    return (record >> lsb) & ((1 << width) - 1)
+
+
+INDEX = 0x0000_1234_5678_9A00
+
+
+@cocotb.test()
+async def test_link(dut):
+    """Members within a trial, a level and the link length join one cluster."""
+    bench = Bench(dut)
+    await bench.reset()
+    stream = Stream()
+    base = INDEX & MASK32
+    stream.block_set(
+        0,
+        INDEX,
+        [
+            [(0, (base + 10) << 4, 3000), (1, (base + 100) << 4 | 5, 2500)],
+            [(1, (base + 20) << 4 | 3, 3500), (0, (base + 100) << 4, 2600)],
+            [(2, (base + 36) << 4, 2000)],
+            [],
+        ],
+    )
+    await bench.run(stream.bundles)
+    check(bench, stream.model)
+    records = [record for is_header, record in bench.records if not is_header]
+    assert len(records) == 2
+    members = sorted(field(record, P["MFB_CR_MEMBERS_LSB"], 16) for record in records)
+    assert members == [2, 3], f"member counts {members}"
+
+
+@cocotb.test()
+async def test_merge(dut):
+    """A candidate between two clusters merges them, also back to back with the forwarding path."""
+    bench = Bench(dut)
+    await bench.reset()
+    stream = Stream(random.Random(3))
+    base = INDEX & MASK32
+    trials = [
+        [(0, (base + 10) << 4, 1000), (0, (base + 40) << 4, 1100), (1, (base + 70) << 4, 1200), (0, (base + 200) << 4, 900)],
+        [(1, (base + 26) << 4, 1500), (1, (base + 55) << 4, 1300), (2, (base + 86) << 4, 1250)],
+        [(2, (base + 150) << 4, 700), (2, (base + 166) << 4, 800), (2, (base + 182) << 4, 750), (1, (base + 198) << 4, 600)],
+        [(1, (base + 40) << 4, 400)],
+    ]
+    stream.block_set(0, INDEX, trials)
+    await bench.run(stream.bundles)
+    check(bench, stream.model)
+
+
+@cocotb.test()
+async def test_full_table(dut):
+    """A new cluster in a full table first closes the entry with the lowest last trial."""
+    bench = Bench(dut)
+    await bench.reset()
+    stream = Stream(random.Random(4))
+    base = (INDEX & MASK32) - 100000
+    trials = [
+        [(0, (base + 40 * slot) << 4, 500 + slot) for slot in range(40)],
+        [(1, (base + 40 * slot + 20) << 4, 600 + slot) for slot in range(35)],
+        [(2, (base + 40 * slot) << 4, 700 + slot) for slot in range(10)],
+    ]
+    stream.block_set(1, INDEX, trials)
+    await bench.run(stream.bundles)
+    check(bench, stream.model)
+    assert stream.model.early > 0, "the case did not fill the table"
+
+
+@cocotb.test()
+async def test_sweep(dut):
+    """End-of-trial sweeps close clusters that can no longer grow, in index order."""
+    bench = Bench(dut)
+    await bench.reset()
+    stream = Stream(random.Random(5))
+    base = INDEX & MASK32
+    trials = [
+        [(0, (base + 5) << 4, 800), (0, (base + 60) << 4, 810)],
+        [(0, (base + 60) << 4, 820)],
+        [(1, (base + 30) << 4, 830)],
+        [(1, (base + 30) << 4, 840), (3, (base + 90) << 4, 850)],
+        [],
+        [(0, (base + 10) << 4, 860)],
+    ]
+    stream.block_set(0, INDEX, trials)
+    await bench.run(stream.bundles, ready_chance=0.5)
+    check(bench, stream.model)
+    assert headers(bench.records), "no list header"
+
+
+@cocotb.test()
+async def test_carry_reload(dut):
+    """Clusters near the block end are carried, reloaded at the beam's next set and extended through their box."""
+    bench = Bench(dut)
+    await bench.reset()
+    stream = Stream(random.Random(6))
+    first = INDEX
+    second = INDEX + BLOCK
+    end = (first + BLOCK) & MASK32
+    stream.block_set(
+        0,
+        first,
+        [
+            [(3, (end - 20) << 4, 900), (0, (end - 150) << 4, 700)],
+            [(3, (end - 10) << 4, 950)],
+            [(2, (end - 60) << 4, 600)],
+        ],
+    )
+    stream.block_set(1, first, [[(3, (end - 5) << 4, 500)], []], bank=1)
+    stream.block_set(
+        0,
+        second,
+        [
+            [(3, (end + 2) << 4, 1000), (0, (end + 100) << 4, 300)],
+            [],
+            [(3, (end - 40) << 4, 650)],
+            [],
+        ],
+    )
+    await bench.run(stream.bundles)
+    check(bench, stream.model)
+    carried = [record for is_header, record in bench.records if not is_header and field(record, P["MFB_CR_CARRIED_BIT"], 1)]
+    assert carried, "no carried cluster was reported"
+
+
+@cocotb.test()
+async def test_carry_once(dut):
+    """A carried cluster still near the block end closes forced instead of being carried again."""
+    bench = Bench(dut)
+    await bench.reset()
+    stream = Stream(random.Random(7))
+    end = (INDEX + BLOCK) & MASK32
+    stream.block_set(0, INDEX, [[(3, (end - 10) << 4, 900)], [(3, (end - 8) << 4, 910)]])
+
+    # with the link of bank 1 a chain of six trials walks into the next block's horizon
+    chain = [[(3, (end + 10 + 24 * step) << 4, 920 + step)] for step in range(6)]
+    stream.block_set(0, INDEX + BLOCK, chain + [[]], bank=1)
+    await bench.run(stream.bundles)
+    check(bench, stream.model)
+    assert stream.model.forced > 0, "no carried cluster was forced closed"
+
+
+@cocotb.test()
+async def test_carry_full(dut):
+    """Carries beyond the beam's 64 entries close forced and are counted."""
+    bench = Bench(dut)
+    await bench.reset()
+    stream = Stream(random.Random(8))
+    end = (INDEX + BLOCK) & MASK32
+    trials = []
+    for trial in range(6):
+        if trial % 2 == 0:
+            trials.append([(3, (end - 100 + 3 * trial + 40 * slot) << 4, 400 + slot) for slot in range(30)])
+        else:
+            trials.append([])
+    stream.block_set(0, INDEX, trials)
+    stream.block_set(0, INDEX + BLOCK, [[], []])
+    await bench.run(stream.bundles)
+    check(bench, stream.model)
+    assert stream.model.carry_full > 0, "the carry store did not fill"
+
+
+@cocotb.test()
+async def test_flush(dut):
+    """A flush closes the open set without carrying, then lists every beam's carried clusters."""
+    bench = Bench(dut)
+    await bench.reset()
+    stream = Stream(random.Random(9))
+    end = (INDEX + BLOCK) & MASK32
+    stream.block_set(1, INDEX, [[(3, (end - 5) << 4, 900)], [(2, (end - 9) << 4, 950)]])
+    stream.block_set(0, INDEX, [[(3, (end - 5) << 4, 800)], [(0, (end - 200) << 4, 700)], []], closed=False)
+    stream.model.flush()
+    await bench.run(stream.bundles, flush=True)
+    check(bench, stream.model)
+    assert bench.counts["flush_done"] == 1, f"flush done pulsed {bench.counts['flush_done']} times"
+    flush_lists = [record for record in headers(bench.records) if field(record, P["MFB_LH_FLUSH_BIT"], 1)]
+    assert len(flush_lists) == 2, f"{len(flush_lists)} flush lists, expected one for each beam"
+
+
+def random_stream(rng, sets):
+    stream = Stream(rng)
+    index = {beam: INDEX + rng.randrange(1 << 20) * BLOCK for beam in range(P["MFB_BEAMS"])}
+    for _ in range(sets):
+        beam = rng.randrange(P["MFB_BEAMS"])
+        bank = rng.randrange(2)
+        end = (index[beam] + BLOCK) & MASK32
+        trial_count = rng.randrange(1, P["MFB_TRIALS"] + 1)
+        pulses = [(rng.randrange(-60, BLOCK + 40), rng.randrange(P["MFB_LEVELS"])) for _ in range(rng.randrange(1, 12))]
+        trials = []
+        for trial in range(trial_count):
+            candidates = []
+            for time, level in pulses:
+                if rng.random() < 0.6:
+                    toa = ((end - BLOCK + time + rng.randrange(-20, 21)) << 4) | rng.randrange(16)
+                    candidates.append(
+                        (
+                            min(P["MFB_LEVELS"] - 1, max(0, level + rng.randrange(-1, 2))),
+                            toa,
+                            rng.randrange(-2000, 60000),
+                            rng.randrange(4),
+                            rng.randrange(2),
+                            rng.randrange(256),
+                            int(rng.random() < 0.1),
+                        )
+                    )
+            trials.append(candidates)
+        gaps = {trial for trial in range(trial_count) if rng.random() < 0.1}
+        stream.block_set(beam, index[beam], trials, bank=bank, gap_trials=gaps, broken=rng.random() < 0.1)
+        index[beam] += BLOCK
+    return stream
+
+
+@cocotb.test()
+async def test_random(dut):
+    """Random block sets on both beams with backpressure, checked against the reference, then a flush."""
+    bench = Bench(dut)
+    await bench.reset()
+    rng = random.Random(10)
+    stream = random_stream(rng, 24)
+    stream.model.flush()
+    await bench.run(stream.bundles, ready_chance=0.7, send_chance=0.8, flush=True, rng=rng)
+    check(bench, stream.model)
+    assert bench.counts["flush_done"] == 1
+
+
+@cocotb.test()
+async def test_fifo_full(dut):
+    """With the output stalled the FIFO fills to its 64 bundles, drops nothing, and drains in order."""
+    bench = Bench(dut)
+    await bench.reset()
+    rng = random.Random(11)
+    stream = random_stream(rng, 6)
+    await bench.run(stream.bundles, stall=3000, rng=rng)
+    check(bench, stream.model)
+    assert bench.min_free == 0, f"the FIFO never filled (lowest free count {bench.min_free})"
