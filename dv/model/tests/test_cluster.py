@@ -1,0 +1,139 @@
+"""Clustering rules of the model."""
+
+import numpy as np
+
+from mfb_model import ADDRESS, Build, decode_candidate, decode_header
+from mfb_model.cluster import Cluster, ClusterTable, Member, signed32, top_k
+
+from helpers import noise_series, push_block, started_model, to_samples, with_pulse
+
+LINK = 16
+
+
+def member(trial, level, time, snr=1000, template=0):
+    return Member(beam=0, trial=trial, level=level, template=template, snr=snr, toa=time << 4, tau_state=0,
+                  tau8=0, gap=False)
+
+
+def table():
+    closed = []
+    return ClusterTable(64, lambda cluster, reason: closed.append((cluster, reason))), closed
+
+
+def test_link_rule_bounds():
+    cluster = Cluster.open(member(5, 2, 1000))
+    assert cluster.links(member(5, 2, 1000 + LINK), LINK)
+    assert not cluster.links(member(5, 2, 1001 + LINK), LINK)
+    assert cluster.links(member(6, 3, 1000 - LINK), LINK)
+    assert not cluster.links(member(6, 3, 999 - LINK), LINK)
+    assert not cluster.links(member(7, 2, 1000), LINK)
+    assert not cluster.links(member(5, 4, 1000), LINK)
+    assert cluster.links(member(4, 1, 1000), LINK)
+
+
+def test_link_across_time_wrap():
+    cluster = Cluster.open(member(0, 0, (1 << 32) - 4))
+    assert cluster.links(member(0, 0, 8), LINK)
+    assert signed32(8 - ((1 << 32) - 4)) == 12
+
+
+def test_frontier_keeps_two_trials():
+    entries, _ = table()
+    entries.insert(member(0, 0, 100), LINK)
+    entries.insert(member(1, 0, 110), LINK)
+    entries.insert(member(2, 0, 120), LINK)
+    cluster = entries.entries[0]
+    assert cluster.frontier == 2 and sorted(cluster.extents) == [1, 2]
+    assert cluster.count == 3 and (cluster.time_lo, cluster.time_hi) == (100, 120)
+    # Trial 0's extent is gone, so trial 0 times no longer link through it
+    assert not cluster.links(member(1, 0, 100 - LINK - 1), LINK)
+    assert cluster.links(member(1, 0, 110 - LINK), LINK)
+
+
+def test_bridge_merges_into_lowest_index():
+    entries, _ = table()
+    entries.insert(member(0, 0, 100, snr=500), LINK)
+    entries.insert(member(0, 0, 130, snr=900), LINK)
+    entries.insert(member(0, 0, 300, snr=700), LINK)
+    assert all(entry is not None for entry in entries.entries[:3])
+    entries.insert(member(1, 1, 115, snr=100), LINK)
+    merged = entries.entries[0]
+    assert entries.entries[1] is None and entries.entries[2] is not None
+    assert merged.count == 3 and merged.best.snr == 900
+    assert (merged.time_lo, merged.time_hi, merged.level_lo, merged.level_hi) == (100, 130, 0, 1)
+    assert merged.frontier == 1 and merged.extents == {1: (115, 115), 0: (100, 130)}
+    # A new cluster takes the lowest free index
+    entries.insert(member(1, 0, 1000), LINK)
+    assert entries.entries[1].best.time == 1000
+
+
+def test_full_table_closes_lowest_last_trial_early():
+    entries, closed = table()
+    for index in range(64):
+        entries.insert(member(1 + index % 2, 0, 1000 * index), LINK)
+    entries.insert(member(3, 0, 10 ** 6), LINK)
+    assert len(closed) == 1
+    cluster, reason = closed[0]
+    assert reason == "early" and cluster.forced and cluster.best.time == 0
+    assert entries.entries[0].best.time == 10 ** 6
+
+
+def test_top_k_order_and_discards():
+    clusters = [Cluster.open(member(trial, 0, time, snr)) for trial, time, snr in
+                [(3, 50, 10), (2, 40, 30), (1, 60, 30), (0, 70, 20), (0, 10, 30)]]
+    kept, discarded = top_k(clusters, 4)
+    assert discarded == 1
+    assert [(cluster.best.snr, cluster.best.time) for cluster in kept] == [(30, 10), (30, 40), (30, 60), (20, 70)]
+
+
+def pulse_series(build, blocks, arrival, level, snr, trials, seed):
+    rng = np.random.default_rng(seed)
+    series = {}
+    for trial in range(build.trials):
+        values = noise_series(rng, build, blocks)
+        if trial in trials:
+            values = with_pulse(values, arrival, snr, 1, 0, level)
+        series[trial] = to_samples(values)
+    return series
+
+
+def send(model, series, blocks):
+    build = model.build
+    for block in range(blocks):
+        for trial in range(build.trials):
+            push_block(model, 0, trial, block * build.block,
+                       series[trial][block * build.block:(block + 1) * build.block])
+
+
+def test_pulse_straddling_a_block_end_is_reported_once():
+    build = Build.small()
+    model = started_model(build, ACTIVE=1 | build.trials << 16)
+    arrival = 3 * build.block - 20.0
+    series = pulse_series(build, 5, arrival, build.levels - 1, 40, {6, 7, 8}, seed=11)
+    send(model, series, 5)
+    model.write_reg(ADDRESS["CTRL"], 0)
+    model.flush()
+    hits = [decode_candidate(record) for record in model.candidates()
+            if abs(decode_candidate(record)["toa"] / 16 - arrival) < 32]
+    assert len(hits) == 1
+    assert hits[0]["carried"] == 1 and hits[0]["forced"] == 0
+    assert hits[0]["trial_lo"] <= 6 and hits[0]["trial_hi"] >= 8
+    assert model.counters["CNT_FORCED"] == 0 and model.counters["CNT_CARRY_FULL"] == 0
+    # Reported with the block set after the one it started in
+    owner = next(records for records in model.lists if any(
+        abs(decode_candidate(record)["toa"] / 16 - arrival) < 32 for record in records[1:]))
+    assert decode_header(owner[0])["index"] == 3 * build.block
+
+
+def test_flush_reports_carried_clusters_in_a_flush_list():
+    build = Build.small()
+    model = started_model(build, ACTIVE=1 | build.trials << 16)
+    arrival = 3 * build.block - 20.0
+    series = pulse_series(build, 3, arrival, build.levels - 1, 40, {2, 3}, seed=12)
+    send(model, series, 3)
+    assert model.carry[0]
+    model.write_reg(ADDRESS["CTRL"], 0)
+    model.flush()
+    header = decode_header(model.lists[-1][0])
+    assert header["flush"] == 1 and header["index"] == 2 * build.block and header["count"] >= 1
+    assert not model.carry[0]

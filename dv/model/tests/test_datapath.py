@@ -1,0 +1,185 @@
+"""Self-checks of the model's slot order, normalizer, filter bank and peak arithmetic."""
+
+from fractions import Fraction
+import math
+
+import numpy as np
+import pytest
+
+from mfb_model import Build
+from mfb_model.datapath import (Stats, decimate, effective_coefficients, filter_level, level_statistics,
+                                rounded_ratio, scale_level, slot_order, strided_positions, toa_of,
+                                update_stats)
+
+BUILDS = [Build.small(), Build.large()]
+
+
+@pytest.mark.parametrize("build,count", [(Build.small(), 480), (Build.large(), 2016)])
+def test_slot_count(build, count):
+    order = slot_order(build)
+    assert len(order) == count
+    assert len(set(order)) == count
+
+
+@pytest.mark.parametrize("build", BUILDS)
+def test_slot_post_order(build):
+    seen = set()
+    for level, position in slot_order(build):
+        if level:
+            assert (level - 1, 2 * position) in seen
+            assert (level - 1, 2 * position + 1) in seen
+        seen.add((level, position))
+    assert slot_order(build)[-1] == (build.levels - 1, (build.block >> (build.levels - 1)) - 1)
+
+
+def test_decimation_sums():
+    rng = np.random.default_rng(10)
+    raw = rng.integers(-32768, 32768, 256)
+    pad = np.zeros(256, dtype=bool)
+    pad[200:] = True
+    values, padding = decimate(raw, pad, 4)
+    for level in range(4):
+        width = 1 << level
+        for position in range(256 >> level):
+            chunk = slice(position * width, (position + 1) * width)
+            assert values[level][position] == raw[chunk].sum()
+            assert padding[level][position] == pad[chunk].any()
+
+
+def numpy_statistics(strided_q4):
+    median = math.floor(np.median(strided_q4))
+    mad = math.floor(np.median(np.abs(np.array(strided_q4) - median)))
+    return median, (mad * 1518) >> 10
+
+
+@pytest.mark.parametrize("seed", range(20))
+def test_median_mad_against_numpy(seed):
+    rng = np.random.default_rng(seed)
+    samples = rng.integers(-40000, 40000, 128)
+    median, sigma = level_statistics(samples, Stats(), seed=True, clip_k=3)
+    strided = [int(samples[position]) << 4 for position in strided_positions(128)]
+    assert (median, sigma) == numpy_statistics(strided)
+
+
+def test_clipping_limits_outliers():
+    samples = np.zeros(32, dtype=np.int64)
+    samples[:4] = 1000
+    stats = Stats(baseline=0, sigma=160, recip=(1 << 24) // 160)
+    # Four samples far above hi are clipped to B + k*S before the sort
+    strided = [min(int(value) << 4, 3 * 160) for value in samples]
+    assert level_statistics(samples, stats, seed=False, clip_k=3) == numpy_statistics(strided)
+
+
+def test_clipping_skipped_for_a_baseline_step():
+    samples = np.full(32, 500, dtype=np.int64)
+    samples[:10] = 0
+    stats = Stats(baseline=0, sigma=16, recip=(1 << 24) // 16)
+    # 22 samples above hi exceed the limit of 16, so the step is followed unclipped
+    strided = [int(value) << 4 for value in samples]
+    assert level_statistics(samples, stats, seed=False, clip_k=3) == numpy_statistics(strided)
+
+
+def test_stat_update_rules():
+    samples = np.arange(64, dtype=np.int64) * 3
+    stats = Stats(baseline=100, sigma=400, recip=(1 << 24) // 400)
+    median, sigma = level_statistics(samples, stats, seed=False, clip_k=3)
+    updated = update_stats(samples, stats, seed=False, short=False, clip_k=3, shift=2, floor=16)
+    assert updated.baseline == 100 + ((median - 100) >> 2)
+    assert updated.sigma == max(400 + ((sigma - 400) >> 2), 16)
+    assert updated.recip == (1 << 24) // updated.sigma
+
+    seeded = update_stats(np.full(64, 7, dtype=np.int64), stats, seed=True, short=False, clip_k=3, shift=2,
+                          floor=0)
+    assert (seeded.baseline, seeded.sigma, seeded.recip) == (112, 1, 1 << 24)
+
+    kept = update_stats(samples, stats, seed=False, short=True, clip_k=3, shift=2, floor=16)
+    assert (kept.baseline, kept.sigma, kept.recip) == (100, 400, stats.recip)
+    short_seed = update_stats(samples, stats, seed=True, short=True, clip_k=3, shift=2, floor=20)
+    assert (short_seed.baseline, short_seed.sigma, short_seed.recip) == (0, 20, (1 << 24) // 20)
+
+
+def test_scaling_against_exact_arithmetic():
+    rng = np.random.default_rng(4)
+    samples = rng.integers(-(1 << 18), 1 << 18, 64)
+    padding = np.zeros(64, dtype=bool)
+    padding[60:] = True
+    stats = Stats(baseline=-12345, sigma=77, recip=(1 << 24) // 77)
+    scaled = scale_level(samples, padding, stats, seed=False)
+    for value, pad, result in zip(samples, padding, scaled):
+        exact = math.floor(Fraction((int(value) * 16 + 12345) * stats.recip, 1 << 16))
+        expected = 0 if pad else max(-32768, min(32767, exact))
+        assert result == expected
+    assert not scale_level(samples, padding, stats, seed=True).any()
+
+
+@pytest.mark.parametrize("build", BUILDS)
+def test_folding(build):
+    rng = np.random.default_rng(2)
+    raw = rng.integers(0, 1 << 12, (build.templates, build.taps))
+    folded = effective_coefficients(raw, build)
+    taps = build.taps
+    for template in range(build.templates):
+        signed = [value - 4096 if value >= 2048 else value for value in raw[template]]
+        if template < 2:
+            centre = taps // 2 - 1
+            for distance in range(1, centre + 1):
+                assert folded[template][centre + distance] == folded[template][centre - distance]
+            assert folded[template][taps - 1] == 0
+            assert list(folded[template][:taps // 2]) == signed[:taps // 2]
+        else:
+            assert list(folded[template]) == signed
+
+
+def test_filter_against_direct_sum_across_blocks():
+    build = Build.small()
+    rng = np.random.default_rng(8)
+    coefficients = rng.integers(-2048, 2048, (build.templates, build.taps))
+    stream = rng.integers(-32768, 32768, 3 * 64)
+    history = np.zeros(build.taps - 1, dtype=np.int64)
+    outputs = []
+    for block in range(3):
+        result, history = filter_level(stream[block * 64:(block + 1) * 64], history, coefficients)
+        outputs.append(result)
+    outputs = np.concatenate(outputs, axis=1)
+    for template in range(build.templates):
+        for time in range(len(stream)):
+            total = sum(int(coefficients[template][tap]) * int(stream[time - tap])
+                        for tap in range(build.taps) if time - tap >= 0)
+            assert outputs[template][time] == max(-(1 << 19), min((1 << 19) - 1, total >> 11))
+
+
+@pytest.mark.parametrize("scale", [32, 16])
+def test_fraction_rounding_against_fractions(scale):
+    rng = np.random.default_rng(scale)
+    for _ in range(3000):
+        before, after = (int(value) for value in rng.integers(-5000, 5000, 2))
+        peak = max(before, after) + int(rng.integers(0, 3000))
+        numerator = after - before
+        denominator = 2 * (2 * peak - before - after)
+        got = rounded_ratio(numerator, denominator, scale)
+        if denominator == 0:
+            assert got == 0
+            continue
+        magnitude = math.floor(Fraction(scale // 2 * abs(numerator), denominator) + Fraction(1, 2))
+        assert got == (-magnitude if numerator < 0 else magnitude)
+        assert abs(got) <= scale // 4
+
+
+@pytest.mark.parametrize("level", range(6))
+def test_toa_identity(level):
+    rng = np.random.default_rng(level)
+    for _ in range(200):
+        index = int(rng.integers(0, 1 << 62)) * 4 + int(rng.integers(0, 4))
+        offset = int(rng.integers(-1, 1024 >> level))
+        frac = int(rng.integers(-8, 9))
+        gd = int(rng.integers(0, 512))
+        toa = toa_of(index, level, offset, frac, gd)
+        scale = 1 << level
+        centre = Fraction(index) + (offset + Fraction(frac, 16)) * scale - Fraction(gd, 16) * scale \
+            + Fraction(scale - 1, 2)
+        assert Fraction(toa, 16) == centre % (1 << 64)
+
+
+def test_toa_wraps_at_68_bits():
+    assert toa_of((1 << 64) - 1, 0, 1, 0, 0) == 0
+    assert toa_of(0, 0, 0, 0, 1) == (1 << 68) - 1

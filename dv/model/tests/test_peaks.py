@@ -1,0 +1,85 @@
+"""Peaks, fractions and ToA of the model against a direct reading of the selected values."""
+
+from fractions import Fraction
+import math
+
+import numpy as np
+
+from mfb_model import ADDRESS, Build, decode_candidate
+from mfb_model.datapath import slot_index
+
+from helpers import noise_series, push_block, started_model, to_samples, with_pulse
+
+
+def rounded(numerator, denominator, half_units):
+    if denominator == 0:
+        return 0
+    magnitude = math.floor(Fraction(half_units * abs(numerator), denominator) + Fraction(1, 2))
+    return -magnitude if numerator < 0 else magnitude
+
+
+def expected_peaks(model, blocks, detect):
+    """(block, slot, level, toa, snr, template) of every peak, from the traced filter outputs."""
+    build = model.build
+    slots = slot_index(build)
+    gd = model.group_delays[model.bank]
+    found = []
+    for level in range(build.levels):
+        length = build.block >> level
+        # Block 0 is the seed and block 1 restarts the run, so the run is blocks 1 onwards
+        outputs = np.concatenate([trace["outputs"][level] for trace in blocks[1:]], axis=1)
+        best = outputs.max(axis=0)
+        for n in range(1, outputs.shape[1] - 1):
+            if not (best[n - 1] < best[n] >= best[n + 1] and best[n] > detect):
+                continue
+            template = int(np.argmax(outputs[:, n]))
+            a, b, c = (int(value) for value in outputs[template, n - 1:n + 2])
+            frac = rounded(c - a, 2 * (2 * b - a - c), 16)
+            confirm = n + 1
+            block = 1 + confirm // length
+            offset = n - (block - 1) * length
+            index = blocks[block]["index"]
+            toa = (index * 16 + (16 * offset + frac) * (1 << level) - gd[template] * (1 << level)
+                   + 8 * ((1 << level) - 1)) % (1 << 68)
+            found.append((block, slots[(level, confirm % length)], level, toa, b, template))
+    return sorted(found)
+
+
+def test_peaks_match_direct_reading():
+    build = Build.small()
+    detect = 3 * 256
+    model = started_model(build, trace=True, DET1=detect, ACTIVE=1 | 1 << 16)
+    rng = np.random.default_rng(21)
+    values = noise_series(rng, build, 5)
+    for arrival in (300.2, 511.0, 767.6, 900.0):
+        values = with_pulse(values, arrival, 20, 1, 0, 2)
+    samples = to_samples(values)
+    for block in range(5):
+        push_block(model, 0, 0, 5000 + block * build.block, samples[block * build.block:(block + 1) * build.block])
+
+    expected = expected_peaks(model, model.trace, detect)
+    seen = []
+    for block, trace in enumerate(model.trace):
+        for peak, member in trace["peaks"]:
+            seen.append((block, peak.slot, peak.level, member.toa, member.snr, member.template))
+    assert len(expected) > 20
+    assert seen == expected
+    assert model.counters["CNT_CAND"] == len(expected)
+
+
+def test_isolated_pulse_time_of_arrival():
+    build = Build.small()
+    model = started_model(build, ACTIVE=1 | 1 << 16)
+    rng = np.random.default_rng(5)
+    values = noise_series(rng, build, 4, sigma=10.0)
+    arrival = 2 * build.block + 97.3
+    values = with_pulse(values, arrival, 60, 0, 0, 1, sigma=10.0)
+    samples = to_samples(values)
+    for block in range(4):
+        push_block(model, 0, 0, block * build.block, samples[block * build.block:(block + 1) * build.block])
+    model.write_reg(ADDRESS["CTRL"], 0)
+    model.flush()
+    records = [decode_candidate(record) for record in model.candidates()]
+    assert records, "the pulse produced no cluster"
+    best = max(records, key=lambda record: record["snr"])
+    assert abs(best["toa"] / 16 - arrival) <= 0.25 * (1 << best["level"])
