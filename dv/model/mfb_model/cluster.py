@@ -37,8 +37,8 @@ class Member:
 
     @property
     def key(self):
-        # Smaller is better: higher S/N, then lower ToA, trial and level
-        return (-self.snr, self.toa, self.trial, self.level)
+        # Smaller is better: higher S/N, then lower ToA, trial, level and template
+        return (-self.snr, self.toa, self.trial, self.level, self.template)
 
 
 @dataclass
