@@ -120,17 +120,14 @@ def combine(clusters, member):
         time_hi = later(time_hi, cluster.time_hi)
     target.time_lo, target.time_hi = time_lo, time_hi
 
-    # Frontier: union per trial, then keep the top trial and the one below
+    # Frontier: the candidate's trial and the one below, each the union of the extents there
     extents = {member.trial: (member.time, member.time)}
-    frontiers = [member.trial]
     for cluster in clusters:
-        if cluster.frontier is not None:
-            frontiers.append(cluster.frontier)
         for trial, extent in cluster.extents.items():
-            extents[trial] = union_extent(extents.get(trial), extent)
-    top = max(frontiers)
-    target.frontier = top
-    target.extents = {trial: extents[trial] for trial in (top, top - 1) if trial in extents}
+            if trial in (member.trial, member.trial - 1):
+                extents[trial] = union_extent(extents.get(trial), extent)
+    target.frontier = member.trial
+    target.extents = extents
 
     boxes = [cluster.box for cluster in clusters if cluster.carried]
     if boxes:

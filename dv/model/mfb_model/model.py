@@ -66,6 +66,7 @@ class MfbModel:
         self.lists = []
         self.written = []
         self.triggers = []
+        self.closed = []
         self.trace = [] if trace else None
         self.reset()
 
@@ -102,6 +103,7 @@ class MfbModel:
         self.open_set = None
         self.carry = [[] for _ in range(build.beams)]
         self.carry_index = [0] * build.beams
+        self.carry_bank = [0] * build.beams
         self.table = ClusterTable(build.open, self._closed_early)
 
     def _count(self, name, amount=1):
@@ -339,7 +341,7 @@ class MfbModel:
                 if not order_error:
                     self._count("CNT_ORDER")
                 self._count("CNT_MISSING", trial)
-            self._open_set(beam, index, trial, brk=trial > 0)
+            self._open_set(beam, index, trial, brk=order_error or trial > 0)
         self.block = Block(beam=beam, trial=trial, index=index, first=first)
 
     # Block sets
@@ -362,7 +364,7 @@ class MfbModel:
             horizon = link + ((build.taps - 1) << min(cluster.level_hi + 1, build.levels - 1))
             near = signed32(block_end - cluster.time_hi) <= horizon
             if cluster.carried:
-                if near:
+                if near and not flush:
                     cluster.forced = True
                     self._count("CNT_FORCED")
             elif near and not flush:
@@ -373,6 +375,7 @@ class MfbModel:
                     cluster.carry()
                     self.carry[current.beam].append(cluster)
                     self.carry_index[current.beam] = current.index
+                    self.carry_bank[current.beam] = current.bank
                     continue
             current.closed.append(cluster)
 
@@ -386,6 +389,7 @@ class MfbModel:
             self.swap_pending = False
 
     def _emit_list(self, beam, index, closed, bank, gap, brk, flush):
+        self.closed.extend(closed)
         kept, discarded = top_k(closed, self.build.K)
         self._count("CNT_DISCARD", discarded)
         forced = sum(1 for cluster in closed if cluster.forced)
@@ -520,7 +524,7 @@ class MfbModel:
         for beam in range(self.build.beams):
             if self.carry[beam]:
                 closed, self.carry[beam] = self.carry[beam], []
-                self._emit_list(beam, self.carry_index[beam], closed, self.bank, False, False, True)
+                self._emit_list(beam, self.carry_index[beam], closed, self.carry_bank[beam], False, False, True)
         self.swap_pending = False
         if not self.enabled:
             self.idle = True

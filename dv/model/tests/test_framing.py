@@ -122,3 +122,40 @@ def test_flush_closes_open_set_and_goes_idle():
     assert len(model.lists) == 1
     assert model.read_reg(ADDRESS["STATUS"])[0] & 1
     assert model.read_reg(ADDRESS["IRQ_STATUS"])[0] & 0x20
+
+
+def test_order_break_at_trial_zero_flags_the_new_set():
+    model = started_model()
+    full_set(model, 0, 0, trials=[0, 1])
+    full_set(model, 1, 0)
+    headers = [decode_header(records[0]) for records in model.lists]
+    assert [(header["beam"], header["brk"]) for header in headers] == [(0, 0), (1, 1)]
+    assert model.counters["CNT_ORDER"] == 1
+    assert model.counters["CNT_MISSING"] == BUILD.trials - 2
+
+
+def test_random_framing_keeps_every_candidate_accounted():
+    rng = np.random.default_rng(77)
+    model = started_model(DET1=4 * 256)
+    values = rng.normal(0.0, 40.0, (BUILD.beams, BUILD.trials, 6 * BUILD.block))
+    for block in range(6):
+        for beam in range(BUILD.beams):
+            for trial in range(BUILD.trials):
+                if rng.random() < 0.05 or (block == 3 and beam == 0 and trial > 8):
+                    continue
+                samples = np.round(values[beam, trial, block * BUILD.block:(block + 1) * BUILD.block])
+                beats = block_beats(beam, trial, block * BUILD.block, samples.astype(np.int64))
+                if rng.random() < 0.03:
+                    beats = beats[:int(rng.integers(1, BEATS))]
+                if rng.random() < 0.03:
+                    beats = beats + data_beats(samples[:8])
+                for beat in beats:
+                    model.push_beat(*beat)
+    model.write_reg(ADDRESS["CTRL"], 0)
+    model.flush()
+    assert model.counters["CNT_CAND"] > 100
+    assert model.counters["CNT_ORDER"] > 0 and model.counters["CNT_SHORT"] > 0 and model.counters["CNT_LONG"] > 0
+    assert sum(cluster.count for cluster in model.closed) == model.counters["CNT_CAND"]
+    kept = sum(len(records) - 1 for records in model.lists)
+    assert kept + model.counters["CNT_DISCARD"] == len(model.closed)
+    assert not any(model.carry) and model.open_set is None
