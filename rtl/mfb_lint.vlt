@@ -1,2 +1,5 @@
 `verilator_config
-// Lint waivers for both builds, each with its reason
+
+// Every module includes the shared definitions, and each uses only a few of them
+lint_off -rule UNUSEDPARAM -file "*/include/mfb_defs.vh"
+lint_off -rule UNUSEDPARAM -file "*/mfb_build.vh"
