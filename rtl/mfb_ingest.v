@@ -251,7 +251,7 @@ module mfb_ingest (
   wire [10:0] missing = bset_continue ? skipped : (left_open + trial_ext);
   wire order_error = !bset_continue && (bset_open || (hdr_trial_s1 != 0));
   wire bset_end = (trial_ext == final_trial);
-  wire desc_break = bset_continue ? bset_break : (hdr_trial_s1 != 0);
+  wire desc_break = bset_continue ? bset_break : order_error;
   wire desc_bank = bset_continue ? bset_bank : regs_bank_next;
 
   reg [MFB_DESC_W-1:0] hdr_desc_s1;
