@@ -20,7 +20,7 @@ module mfb_clus_union (
 
   localparam TW = MFB_CLUS_TIME_W;
 
-  // Sort key, larger is better: higher S/N, then lower ToA, trial and level
+  // Sort key, larger is better: higher S/N, then lower ToA, trial, level and template
   function [MFB_BEST_KEY_W-1:0] best_key;
     input [MFB_BEST_W-1:0] best;
     begin
@@ -29,7 +29,8 @@ module mfb_clus_union (
         best[MFB_BEST_SNR_LSB+:MFB_SNR_W-1],
         ~best[MFB_BEST_TOA_LSB+:MFB_TOA_W],
         ~best[MFB_BEST_TRIAL_LSB+:MFB_TRIAL_W],
-        ~best[MFB_BEST_LEVEL_LSB+:MFB_LEVEL_W]
+        ~best[MFB_BEST_LEVEL_LSB+:MFB_LEVEL_W],
+        ~best[MFB_BEST_TMPL_LSB+:MFB_TMPL_W]
       };
     end
   endfunction

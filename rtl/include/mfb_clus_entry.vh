@@ -10,7 +10,7 @@ localparam MFB_BEST_TAUS_LSB = MFB_BEST_TMPL_LSB + MFB_TMPL_W;
 localparam MFB_BEST_TAU8_LSB = MFB_BEST_TAUS_LSB + MFB_TAUS_W;
 localparam MFB_BEST_GAP_BIT = MFB_BEST_TAU8_LSB + MFB_TAU8_W;
 localparam MFB_BEST_W = MFB_BEST_GAP_BIT + 1;
-localparam MFB_BEST_KEY_W = MFB_SNR_W + MFB_TOA_W + MFB_TRIAL_W + MFB_LEVEL_W;
+localparam MFB_BEST_KEY_W = MFB_SNR_W + MFB_TOA_W + MFB_TRIAL_W + MFB_LEVEL_W + MFB_TMPL_W;
 
 // Integer member time, toa[35:4]
 localparam MFB_CLUS_TIME_W = 32;

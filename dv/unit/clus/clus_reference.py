@@ -66,8 +66,8 @@ class Candidate:
         return (self.toa >> 4) & MASK32
 
     def key(self):
-        # higher S/N, then lower ToA, lower trial, lower level
-        return (self.snr, -self.toa, -self.trial, -self.level)
+        # higher S/N, then lower ToA, trial, level and template
+        return (self.snr, -self.toa, -self.trial, -self.level, -self.tmpl)
 
 
 class Cluster:
@@ -230,6 +230,9 @@ class ClusterModel:
         self.early = 0
         self.carry_full = 0
         self.forced = 0
+        self.merges = 0
+        self.chained = 0
+        self.last_slot = None
 
     # output
     def _close(self, cluster, forced):
@@ -286,6 +289,9 @@ class ClusterModel:
         link = self.block_set.link
         linked = [index for index, cluster in enumerate(self.table) if cluster is not None and cluster.links(candidate, link)]
         if linked:
+            self.merges += len(linked) > 1
+            self.chained += self.last_slot in linked
+            self.last_slot = linked[0]
             target = self.table[linked[0]]
             for index in linked[1:]:
                 target.absorb(self.table[index])
@@ -299,6 +305,7 @@ class ClusterModel:
             self.table[victim] = None
         slot = self.table.index(None)
         self.table[slot] = Cluster.of(candidate)
+        self.last_slot = slot
 
     def end(self):
         swept = [

@@ -117,9 +117,10 @@ class Bench:
         self.counts = {"early": 0, "carry_full": 0, "forced": 0, "flush_done": 0}
         self.min_free = 64
 
-    async def reset(self):
+    async def reset(self, start_clock=True):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        if start_clock:
+            cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         dut.rst_n.value = 0
         dut.time_ev_valid.value = 0
         dut.time_ev_data.value = 0
@@ -433,3 +434,100 @@ async def test_fifo_full(dut):
     await bench.run(stream.bundles, stall=3000, rng=rng)
     check(bench, stream.model)
     assert bench.min_free == 0, f"the FIFO never filled (lowest free count {bench.min_free})"
+
+
+@cocotb.test()
+async def test_best_member(dut):
+    """The best member follows the sort key down to the template on ties."""
+    bench = Bench(dut)
+    await bench.reset()
+    stream = Stream(random.Random(12))
+    base = INDEX & MASK32
+    stream.block_set(
+        0,
+        INDEX,
+        [
+            [(1, (base + 10) << 4 | 2, 900, 3), (1, (base + 10) << 4 | 2, 900, 1), (1, (base + 12) << 4, 900, 0)],
+            [(1, (base + 10) << 4 | 2, 900, 0), (2, (base + 10) << 4 | 2, 900, 0)],
+            [(0, (base + 10) << 4 | 1, 900, 2), (0, (base + 80) << 4, -50, 0), (0, (base + 80) << 4, -40, 3)],
+        ],
+    )
+    await bench.run(stream.bundles, ready_chance=0.3)
+    check(bench, stream.model)
+
+
+def dense_stream(rng, sets, link_bank, ordered):
+    """Many candidates a trial, close in time, so most of them merge or extend the entry just written."""
+    stream = Stream(rng)
+    index = INDEX
+    for _ in range(sets):
+        base = index & MASK32
+        trials = []
+        for trial in range(rng.randrange(2, P["MFB_TRIALS"] + 1)):
+            count = rng.randrange(0, 14)
+            times = [rng.randrange(0, 400) for _ in range(count)]
+            if ordered:
+                times.sort()
+            trials.append(
+                [(rng.randrange(P["MFB_LEVELS"]), (base - 100 + time) << 4 | rng.randrange(16), rng.randrange(100, 5000)) for time in times]
+            )
+        stream.block_set(rng.randrange(P["MFB_BEAMS"]), index, trials, bank=link_bank)
+        index += BLOCK
+    return stream
+
+
+@cocotb.test()
+async def test_dense(dut):
+    """Back-to-back candidates that keep hitting the entry of the update in flight, on both link lengths."""
+    for seed, bank, ordered in ((20, 0, True), (21, 1, True), (22, 0, False), (23, 1, False)):
+        bench = Bench(dut)
+        await bench.reset(start_clock=seed == 20)
+        rng = random.Random(seed)
+        stream = dense_stream(rng, 8, bank, ordered)
+        stream.model.flush()
+        await bench.run(stream.bundles, ready_chance=0.9, flush=True, rng=rng)
+        check(bench, stream.model)
+        assert stream.model.merges > 0 and stream.model.chained > 0, "the case made no merge or no back-to-back link"
+        dut._log.info("seed %d: %d merges, %d links to the previous entry", seed, stream.model.merges, stream.model.chained)
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """A reset in mid-traffic empties the FIFO, the table and the carry store, and a bundle in the first clock after it is taken."""
+    bench = Bench(dut)
+    await bench.reset()
+    rng = random.Random(30)
+    busy = random_stream(rng, 6)
+    sent = 0
+    for _ in range(400):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        free = int(dut.clus_fifo_free.value)
+        await Timer(1, unit="ps")
+        dut.clus_out_ready.value = int(rng.random() < 0.5)
+        send = sent < len(busy.bundles) and free > 0
+        dut.time_ev_valid.value = int(send)
+        dut.time_ev_data.value = busy.bundles[sent] if send else 0
+        sent += int(send)
+    assert sent > 0
+    await Timer(1, unit="ps")
+    dut.rst_n.value = 0
+    dut.time_ev_valid.value = 0
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.clus_out_valid.value) == 0, "clus_out_valid is asserted in reset"
+    assert int(dut.clus_fifo_free.value) == 64, "the FIFO is not empty in reset"
+    await RisingEdge(dut.clk)
+    await Timer(1, unit="ps")
+    dut.rst_n.value = 1
+
+    # the first bundle goes in on the clock right after reset
+    fresh = Stream(random.Random(31))
+    end = (INDEX + BLOCK) & MASK32
+    fresh.block_set(0, INDEX, [[(3, (end - 5) << 4, 900)], []])
+    fresh.block_set(0, INDEX + BLOCK, [[(3, (end + 3) << 4, 950)], []])
+    dut.time_ev_valid.value = 1
+    dut.time_ev_data.value = fresh.bundles[0]
+    bench.records = []
+    await bench.run(fresh.bundles[1:], rng=rng)
+    check(bench, fresh.model)
