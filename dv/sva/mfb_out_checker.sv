@@ -1,0 +1,143 @@
+// Ring writer checks: bus handshakes, bursts inside the ring, and the head never overrunning the tail
+module mfb_out_checker (
+    clk,
+    rst_n,
+    regs_ring_base,
+    regs_ring_size,
+    regs_ring_tail,
+    topk_lst_valid,
+    topk_lst_ready,
+    topk_lst_rec,
+    topk_lst_first,
+    topk_lst_last,
+    m_axi_ring_awaddr,
+    m_axi_ring_awlen,
+    m_axi_ring_awsize,
+    m_axi_ring_awvalid,
+    m_axi_ring_awready,
+    m_axi_ring_wdata,
+    m_axi_ring_wlast,
+    m_axi_ring_wvalid,
+    m_axi_ring_wready,
+    m_axi_ring_bvalid,
+    m_axi_ring_bready,
+    m_axis_trig_tdata,
+    m_axis_trig_tvalid,
+    m_axis_trig_tlast,
+    m_axis_trig_tready,
+    out_ring_head
+);
+
+`include "mfb_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic [63:0] regs_ring_base;
+  input logic [20:0] regs_ring_size;
+  input logic [20:0] regs_ring_tail;
+  input logic topk_lst_valid;
+  input logic topk_lst_ready;
+  input logic [MFB_REC_W-1:0] topk_lst_rec;
+  input logic topk_lst_first;
+  input logic topk_lst_last;
+  input logic [63:0] m_axi_ring_awaddr;
+  input logic [7:0] m_axi_ring_awlen;
+  input logic [2:0] m_axi_ring_awsize;
+  input logic m_axi_ring_awvalid;
+  input logic m_axi_ring_awready;
+  input logic [127:0] m_axi_ring_wdata;
+  input logic m_axi_ring_wlast;
+  input logic m_axi_ring_wvalid;
+  input logic m_axi_ring_wready;
+  input logic m_axi_ring_bvalid;
+  input logic m_axi_ring_bready;
+  input logic [63:0] m_axis_trig_tdata;
+  input logic m_axis_trig_tvalid;
+  input logic m_axis_trig_tlast;
+  input logic m_axis_trig_tready;
+  input logic [20:0] out_ring_head;
+
+  localparam int INDEX_W = 20;
+  localparam int PAGE_BYTES = 4096;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Fill of the ring, counting a lap when the wrap bits differ
+  function automatic longint ring_fill(input logic [20:0] head, input logic [20:0] tail,
+                                       input logic [20:0] size);
+    longint distance;
+    distance = longint'(head[INDEX_W-1:0]) - longint'(tail[INDEX_W-1:0]);
+    if (head[INDEX_W] != tail[INDEX_W]) distance += longint'(size);
+    return distance;
+  endfunction
+
+  // Handshakes
+  assert property (m_axi_ring_awvalid && !m_axi_ring_awready |=>
+                   m_axi_ring_awvalid && $stable(m_axi_ring_awaddr) && $stable(m_axi_ring_awlen))
+  else $error("ring AW changed before it was taken");
+
+  assert property (m_axi_ring_wvalid && !m_axi_ring_wready |=>
+                   m_axi_ring_wvalid && $stable(m_axi_ring_wdata) && $stable(m_axi_ring_wlast))
+  else $error("ring W changed before it was taken");
+
+  assert property (m_axis_trig_tvalid && !m_axis_trig_tready |=>
+                   m_axis_trig_tvalid && $stable(m_axis_trig_tdata) && $stable(m_axis_trig_tlast))
+  else $error("trigger beat changed before it was taken");
+
+  assert property (topk_lst_valid && !topk_lst_ready |=>
+                   topk_lst_valid && $stable(topk_lst_rec) && $stable(topk_lst_first) &&
+                   $stable(topk_lst_last))
+  else $error("list record changed before it was taken");
+
+  // Bursts: two 16-byte beats inside the ring and inside one 4 KB page
+  assert property (m_axi_ring_awvalid |-> m_axi_ring_awlen == 8'd1 && m_axi_ring_awsize == 3'd4 &&
+                   m_axi_ring_awaddr[4:0] == 5'd0 &&
+                   (m_axi_ring_awaddr % PAGE_BYTES) + 32 <= PAGE_BYTES)
+  else $error("ring burst shape wrong at 0x%h", m_axi_ring_awaddr);
+
+  assert property (m_axi_ring_awvalid |-> m_axi_ring_awaddr >= regs_ring_base &&
+                   m_axi_ring_awaddr - regs_ring_base < 64'(regs_ring_size) * 32)
+  else $error("ring write at 0x%h lies outside the ring", m_axi_ring_awaddr);
+
+  // The head never passes the tail by more than the ring size
+  assert property (regs_ring_size != 21'd0 |->
+                   ring_fill(out_ring_head, regs_ring_tail, regs_ring_size) >= 0 &&
+                   ring_fill(out_ring_head, regs_ring_tail, regs_ring_size) <= longint'(regs_ring_size))
+  else $error("ring overrun: head 0x%h tail 0x%h size %0d", out_ring_head, regs_ring_tail,
+              regs_ring_size);
+
+  // Every response answers a burst that was issued, and every burst ends on its second beat
+  int unsigned bursts_open;
+  int unsigned beats_in_burst;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bursts_open <= 0;
+      beats_in_burst <= 0;
+    end else begin
+      bursts_open <= bursts_open + (m_axi_ring_awvalid && m_axi_ring_awready) -
+          (m_axi_ring_bvalid && m_axi_ring_bready);
+      if (m_axi_ring_wvalid && m_axi_ring_wready) begin
+        beats_in_burst <= m_axi_ring_wlast ? 0 : beats_in_burst + 1;
+        assert (m_axi_ring_wlast == (beats_in_burst == 1))
+        else $error("wlast on beat %0d of a two-beat burst", beats_in_burst);
+      end
+      if (m_axi_ring_bvalid && m_axi_ring_bready) begin
+        assert (bursts_open != 0 || (m_axi_ring_awvalid && m_axi_ring_awready))
+        else $error("write response with no burst open");
+      end
+    end
+  end
+
+  // Nothing is offered or taken while in reset. The check samples on the falling edge, after
+  // the asynchronous reset has reached every flop.
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      assert (!m_axi_ring_awvalid && !m_axi_ring_wvalid && !m_axis_trig_tvalid && !topk_lst_ready)
+      else $error("ring writer handshakes during reset");
+    end
+  end
+
+endmodule

@@ -1,0 +1,99 @@
+// Register file checks: AXI4-Lite handshakes, one response per request, and bank rules
+module mfb_regs_checker (
+    clk,
+    rst_n,
+    s_axil_awvalid,
+    s_axil_awready,
+    s_axil_wvalid,
+    s_axil_wready,
+    s_axil_bresp,
+    s_axil_bvalid,
+    s_axil_bready,
+    s_axil_arvalid,
+    s_axil_arready,
+    s_axil_rdata,
+    s_axil_rresp,
+    s_axil_rvalid,
+    s_axil_rready,
+    regs_bank_next,
+    regs_coef_wr_valid,
+    regs_coef_wr_bank,
+    swap_pending,
+    idle
+);
+
+  input logic clk;
+  input logic rst_n;
+  input logic s_axil_awvalid;
+  input logic s_axil_awready;
+  input logic s_axil_wvalid;
+  input logic s_axil_wready;
+  input logic [1:0] s_axil_bresp;
+  input logic s_axil_bvalid;
+  input logic s_axil_bready;
+  input logic s_axil_arvalid;
+  input logic s_axil_arready;
+  input logic [31:0] s_axil_rdata;
+  input logic [1:0] s_axil_rresp;
+  input logic s_axil_rvalid;
+  input logic s_axil_rready;
+  input logic regs_bank_next;
+  input logic regs_coef_wr_valid;
+  input logic regs_coef_wr_bank;
+  input logic swap_pending;
+  input logic idle;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Responses hold until taken
+  assert property (s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp))
+  else $error("write response changed before it was taken");
+
+  assert property (s_axil_rvalid && !s_axil_rready |=>
+                   s_axil_rvalid && $stable(s_axil_rdata) && $stable(s_axil_rresp))
+  else $error("read response changed before it was taken");
+
+  // The coefficient window only ever writes the inactive bank
+  assert property (regs_coef_wr_valid |-> regs_coef_wr_bank != regs_bank_next)
+  else $error("coefficient write into the active bank");
+
+  // A swap is settled before the block reports idle
+  assert property (idle |-> !swap_pending)
+  else $error("idle with a swap still pending");
+
+  // At most one write and one read are in flight, and each gets exactly one response
+  int writes_open;
+  int data_open;
+  int reads_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writes_open <= 0;
+      data_open <= 0;
+      reads_open <= 0;
+    end else begin
+      writes_open <= writes_open + (s_axil_awvalid && s_axil_awready) -
+          (s_axil_bvalid && s_axil_bready);
+      data_open <= data_open + (s_axil_wvalid && s_axil_wready) - (s_axil_bvalid && s_axil_bready);
+      reads_open <= reads_open + (s_axil_arvalid && s_axil_arready) -
+          (s_axil_rvalid && s_axil_rready);
+      assert (writes_open >= 0 && writes_open <= 1 && data_open >= 0 && data_open <= 1)
+      else $error("write channels out of step: %0d addresses, %0d data", writes_open, data_open);
+      assert (reads_open >= 0 && reads_open <= 1)
+      else $error("read responses out of step: %0d open", reads_open);
+    end
+  end
+
+  // Nothing is offered or taken while in reset. The check samples on the falling edge, after
+  // the asynchronous reset has reached every flop.
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      assert (!s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid &&
+              !s_axil_rvalid)
+      else $error("register port handshakes during reset");
+    end
+  end
+
+endmodule

@@ -1,0 +1,315 @@
+"""Ring writer and trigger stream of mfb_out, checked against the ring and trigger rules."""
+
+import itertools
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, RisingEdge, with_timeout
+from cocotbext.axi import AxiRamWrite, AxiStreamBus, AxiStreamSink, AxiWriteBus
+
+RING_BASE = 0x10000
+RECORD_BYTES = 32
+INDEX_BITS = 20
+WRAP = 1 << INDEX_BITS
+WATCHDOG_CYCLES = 20000
+
+
+# Record layouts of the interface specification, as four little-endian 64-bit words
+def header_record(count, bank, flush=False, index=0, beam=0):
+    word1 = count | beam << 8
+    word2 = int(flush) << 2 | bank << 3
+    return index | word1 << 64 | word2 << 128 | 0x01 << (192 + 56)
+
+
+def candidate_record(rng, snr):
+    word0 = rng.getrandbits(64)
+    word1 = rng.getrandbits(4) | (snr & 0xFFFFF) << 4 | rng.getrandbits(32) << 24
+    word2 = rng.getrandbits(42)
+    return word0 | word1 << 64 | word2 << 128 | rng.getrandbits(32) << 192 | 0x02 << (192 + 56)
+
+
+def thresholds(trig):
+    det, link, clipk, shift, floor = 0xA00, 16, 3, 3, 16
+    return det | (trig & 0xFFFFF) << 20 | link << 40 | clipk << 56 | shift << 60 | floor << 64
+
+
+def signed20(value):
+    return value - (1 << 20) if value & (1 << 19) else value
+
+
+def ring_fill(head, tail, size):
+    distance = (head % WRAP) - (tail % WRAP)
+    return distance + size if (head ^ tail) & WRAP else distance
+
+
+def ring_advance(position, step, size):
+    index = position % WRAP + step
+    wrap = position & WRAP
+    if index >= size:
+        index -= size
+        wrap ^= WRAP
+    return wrap | index
+
+
+class FailingRam(AxiRamWrite):
+    """Memory that answers SLVERR for writes at the chosen addresses."""
+
+    def __init__(self, *args, bad_addresses=(), **kwargs):
+        super().__init__(*args, **kwargs)
+        self.bad_addresses = set(bad_addresses)
+
+    async def _write(self, address, data):
+        if address - address % 16 in self.bad_addresses:
+            raise ValueError("injected write error")
+        await super()._write(address, data)
+
+
+class OutBench:
+    def __init__(self, dut, size, trig=(0, 0), bad_addresses=()):
+        self.dut = dut
+        self.size = size
+        self.trig = list(trig)
+        self.head = 0
+        self.tail = 0
+        self.events = {name: 0 for name in (
+            "list", "list_drop", "cand_drop", "trig", "trig_drop", "axi_err", "irq_list")}
+        self.set_done = []
+        self.ram = FailingRam(AxiWriteBus.from_prefix(dut, "m_axi_ring"), dut.clk, dut.rst_n,
+                              reset_active_level=False, size=1 << 20, bad_addresses=bad_addresses)
+        self.sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis_trig"), dut.clk, dut.rst_n,
+                                  reset_active_level=False)
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        dut.rst_n.value = 0
+        dut.regs_ring_base.value = RING_BASE
+        dut.regs_ring_size.value = self.size
+        dut.regs_ring_tail.value = 0
+        dut.regs_ring_reset.value = 0
+        dut.regs_thr_bank0.value = thresholds(self.trig[0])
+        dut.regs_thr_bank1.value = thresholds(self.trig[1])
+        dut.topk_lst_valid.value = 0
+        dut.topk_lst_rec.value = 0
+        dut.topk_lst_first.value = 0
+        dut.topk_lst_last.value = 0
+        await ClockCycles(dut.clk, 4)
+        dut.rst_n.value = 1
+        cocotb.start_soon(self.monitor())
+        await ClockCycles(dut.clk, 2)
+
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if not dut.rst_n.value:
+                continue
+            self.events["list"] += int(dut.out_cnt_list.value)
+            self.events["list_drop"] += int(dut.out_cnt_list_drop.value)
+            self.events["cand_drop"] += int(dut.out_cnt_cand_drop.value)
+            self.events["trig"] += int(dut.out_cnt_trig.value)
+            self.events["trig_drop"] += int(dut.out_cnt_trig_drop.value)
+            self.events["axi_err"] += int(dut.out_cnt_axi_err.value)
+            self.events["irq_list"] += int(dut.out_irq_list.value)
+            if dut.out_set_done.value:
+                self.set_done.append(int(dut.out_set_bank.value))
+
+    async def send(self, records):
+        dut = self.dut
+        for number, record in enumerate(records):
+            dut.topk_lst_valid.value = 1
+            dut.topk_lst_rec.value = record
+            dut.topk_lst_first.value = int(number == 0)
+            dut.topk_lst_last.value = int(number == len(records) - 1)
+            await RisingEdge(dut.clk)
+            while not dut.topk_lst_ready.value:
+                await RisingEdge(dut.clk)
+        dut.topk_lst_valid.value = 0
+        dut.topk_lst_first.value = 0
+        dut.topk_lst_last.value = 0
+
+    async def wait_idle(self):
+        async def idle():
+            await RisingEdge(self.dut.clk)
+            while not self.dut.out_idle.value:
+                await RisingEdge(self.dut.clk)
+        await with_timeout(idle(), WATCHDOG_CYCLES * 10, "ns")
+
+    async def move_tail(self, position):
+        self.tail = position
+        self.dut.regs_ring_tail.value = position
+        await ClockCycles(self.dut.clk, 2)
+
+    def record_at(self, position):
+        address = RING_BASE + RECORD_BYTES * (position % WRAP)
+        return int.from_bytes(self.ram.read(address, RECORD_BYTES), "little")
+
+
+def random_list(rng, bank, flush=False, most=6):
+    count = rng.randint(0, most)
+    candidates = [candidate_record(rng, rng.randint(-4000, 12000)) for _ in range(count)]
+    return [header_record(count, bank, flush, index=rng.getrandbits(64), beam=rng.randrange(8))] + candidates
+
+
+def expected_triggers(records, trig):
+    bank = (records[0] >> 131) & 1
+    return [record & ((1 << 128) - 1) for record in records[1:]
+            if signed20((record >> 68) & 0xFFFFF) >= signed20(trig[bank] & 0xFFFFF)]
+
+
+@cocotb.test()
+async def lists_fill_wrap_and_drop(dut):
+    """Lists land at the head and wrap, the head moves after the writes, and lists that do not fit are dropped."""
+    rng = random.Random(11)
+    bench = OutBench(dut, size=7, trig=(0x800, 0x2000))
+    bench.ram.aw_channel.set_pause_generator(itertools.cycle([0, 1, 1, 0, 0]))
+    bench.ram.w_channel.set_pause_generator(itertools.cycle([0, 0, 1]))
+    bench.ram.b_channel.set_pause_generator(itertools.cycle([1, 0, 0, 0]))
+    await bench.start()
+    bench.ram.write(RING_BASE, bytes([0xEE]) * RECORD_BYTES * 8)
+
+    written = dropped = dropped_candidates = 0
+    triggers = []
+    banks_done = []
+    for number in range(24):
+        bank = rng.randrange(2)
+        flush = rng.random() < 0.2
+        records = random_list(rng, bank, flush)
+        before = bench.ram.read(RING_BASE, RECORD_BYTES * 7)
+        fits = bench.size - ring_fill(bench.head, bench.tail, bench.size) >= len(records)
+
+        await bench.send(records)
+        await bench.wait_idle()
+
+        if fits:
+            for offset, record in enumerate(records):
+                position = ring_advance(bench.head, offset, bench.size)
+                assert bench.record_at(position) == record, f"list {number} record {offset}"
+            bench.head = ring_advance(bench.head, len(records), bench.size)
+            written += 1
+        else:
+            assert bench.ram.read(RING_BASE, RECORD_BYTES * 7) == before, f"dropped list {number} wrote"
+            dropped += 1
+            dropped_candidates += len(records) - 1
+        assert int(dut.out_ring_head.value) == bench.head, f"head after list {number}"
+        triggers += expected_triggers(records, bench.trig)
+        if not flush:
+            banks_done.append(bank)
+
+        # Software frees part of the ring now and then
+        if rng.random() < 0.5:
+            fill = ring_fill(bench.head, bench.tail, bench.size)
+            await bench.move_tail(ring_advance(bench.tail, rng.randint(0, fill), bench.size))
+
+    received = []
+    while not bench.sink.empty():
+        frame = await bench.sink.recv()
+        received.append(int.from_bytes(bytes(frame.tdata), "little"))
+
+    dut._log.info("%d lists written, %d dropped, %d triggers", written, dropped, len(triggers))
+    assert written > 5 and dropped > 3
+    assert bench.events["list"] == written == bench.events["irq_list"]
+    assert bench.events["list_drop"] == dropped
+    assert bench.events["cand_drop"] == dropped_candidates
+    assert bench.set_done == banks_done
+    assert received == triggers
+    assert bench.events["trig"] == len(triggers) and bench.events["trig_drop"] == 0
+    assert bench.events["axi_err"] == 0
+
+
+@cocotb.test()
+async def full_ring_with_stalled_triggers(dut):
+    """A full ring and a stalled trigger stream hold up neither each other nor the list input."""
+    rng = random.Random(12)
+    bench = OutBench(dut, size=4, trig=(0, 0))
+    bench.sink.pause = True
+    await bench.start()
+
+    candidates = []
+    lists = []
+    for _ in range(8):
+        count = rng.randint(3, 5)
+        records = [header_record(count, rng.randrange(2))]
+        records += [candidate_record(rng, rng.randint(-4000, 12000)) for _ in range(count)]
+        lists.append(records)
+        candidates += expected_triggers(records, bench.trig)
+
+    async def send_all():
+        for records in lists:
+            await bench.send(records)
+    await with_timeout(send_all(), WATCHDOG_CYCLES * 10, "ns")
+    await ClockCycles(dut.clk, 50)
+
+    # Nothing frees the ring, so lists fit only while the first records last
+    free = bench.size
+    written = 0
+    for records in lists:
+        if len(records) <= free:
+            free -= len(records)
+            written += 1
+    assert written >= 1
+    assert bench.events["list"] == written
+    assert bench.events["list_drop"] == len(lists) - written
+    assert len(candidates) > 16
+    assert bench.events["trig_drop"] == len(candidates) - 16
+    assert bench.events["trig"] == 0
+    assert not dut.out_idle.value
+
+    bench.sink.pause = False
+    received = []
+    for _ in range(16):
+        frame = await with_timeout(bench.sink.recv(), WATCHDOG_CYCLES * 10, "ns")
+        received.append(int.from_bytes(bytes(frame.tdata), "little"))
+    await bench.wait_idle()
+    assert received == candidates[:16]
+    assert bench.events["trig"] == 16
+
+
+@cocotb.test()
+async def write_error_is_counted_and_head_moves(dut):
+    """An error response is counted once and the list still counts as written."""
+    rng = random.Random(13)
+    bench = OutBench(dut, size=16, bad_addresses=[RING_BASE + 2 * RECORD_BYTES + 16])
+    await bench.start()
+    records = [header_record(3, 0)] + [candidate_record(rng, 50) for _ in range(3)]
+    await bench.send(records)
+    await bench.wait_idle()
+    assert bench.events["axi_err"] == 1
+    assert bench.events["list"] == 1
+    assert int(dut.out_ring_head.value) == 4
+    assert bench.record_at(3) == records[3]
+
+
+@cocotb.test()
+async def reset_in_mid_list_then_first_cycle(dut):
+    """Reset abandons a list in flight, and a list offered in the first clock after reset is written."""
+    rng = random.Random(14)
+    bench = OutBench(dut, size=8, trig=(0, 0))
+    bench.ram.w_channel.set_pause_generator(itertools.cycle([1, 1, 1, 0]))
+    await bench.start()
+
+    long_list = [header_record(6, 1)] + [candidate_record(rng, 10) for _ in range(6)]
+    sender = cocotb.start_soon(bench.send(long_list))
+    await ClockCycles(dut.clk, 7)
+    sender.cancel()
+    dut.rst_n.value = 0
+    dut.topk_lst_valid.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+        assert not dut.m_axi_ring_awvalid.value and not dut.m_axi_ring_wvalid.value
+        assert not dut.m_axis_trig_tvalid.value and not dut.topk_lst_ready.value
+    bench.sink.clear()
+
+    # Offered from the first clock after reset
+    records = [header_record(2, 0)] + [candidate_record(rng, 20) for _ in range(2)]
+    dut.rst_n.value = 1
+    await bench.send(records)
+    await bench.wait_idle()
+    assert int(dut.out_ring_head.value) == 3
+    for position, record in enumerate(records):
+        assert bench.record_at(position) == record
+    frames = []
+    while not bench.sink.empty():
+        frames.append(int.from_bytes(bytes((await bench.sink.recv()).tdata), "little"))
+    assert frames == expected_triggers(records, bench.trig)
