@@ -43,21 +43,29 @@ the error is below 0.1%, so the filter outputs are S/N directly.
 Group delay
 -----------
 
-The group delay ``gd`` is the lag at which the float template's response to a pulse arriving at time 0 peaks. We
-evaluate the response at whole lags, take the largest one and refine it with the three-point parabola, then round to
-sixteenths of a level sample. Because the template is the reversed pulse, the response is the pulse's
-autocorrelation and the delay falls on the centre tap.
+The group delay ``gd`` is the lag at which a template's float response to an unscattered Gaussian pulse of the same
+width, arriving at time 0, peaks. We evaluate the response at whole lags, take the largest one and refine it with the
+three-point parabola, then round to sixteenths of a level sample.
 
-====== ============================ ======================
-build  unscattered (k = 0, 1)       scattered (k >= 2)
-====== ============================ ======================
-small  112 (7 level samples)        208 (13)
-large  240 (15)                     464 (29)
-====== ============================ ======================
+We probe every template with the unscattered pulse because the arrival time is defined as the Gaussian centre, and
+because unscattered pulses often win on a scattered template. A narrow pulse that arrives half a sample off the grid
+is split over two bins and looks like a short exponential tail, so a scattered template beats the unscattered ones for
+about a third of all unscattered pulses in the large build. Probing with the template's own scattered pulse would put
+every scattered delay on its centre tap, and an unscattered pulse that wins there would be stamped up to 0.7 level
+samples early. The price is that a truly scattered pulse is stamped late, by up to 1.4 level samples at tau 4, and no
+target constrains that.
 
-With these delays the time-of-arrival identity of the interface specification returns the Gaussian centre of the
-pulse. For example, a width-0 pulse at level 2 that arrives at raw sample 1,000.0 peaks in the output about 7 level
-samples later, and the stamp subtracts ``gd << 2`` sixteenths to move it back.
+====== ============================ ================================================
+build  unscattered (k = 0, 1)       scattered (k = 2 and up)
+====== ============================ ================================================
+small  112 (7 level samples)        192, 191
+large  240 (15)                     453, 452, 448, 447, 444, 442
+====== ============================ ================================================
+
+With these delays the time-of-arrival identity of the interface specification returns the Gaussian centre of an
+unscattered pulse. For example, a width-0 pulse at level 2 that arrives at raw sample 1,000.0 peaks in the output
+15 level samples later in the large build, and the stamp subtracts ``240 << 2`` sixteenths (less the half-bin term)
+to move it back.
 
 Test input
 ----------

@@ -68,10 +68,14 @@ def float_response(build, shape, width, tau, lags):
 
 
 def group_delay(build, template, shape):
-    """Lag of the response peak in sixteenths of a level sample, by a parabolic vertex."""
-    width, tau = template_shape(build, template)
+    """Lag of the response peak in sixteenths of a level sample, by a parabolic vertex.
+
+    The probe is the unscattered Gaussian of the template's width, because the arrival time is the
+    Gaussian centre and unscattered pulses often win on a scattered template.
+    """
+    width, _ = template_shape(build, template)
     lags = np.arange(-2, build.taps + 8)
-    response = float_response(build, shape, width, tau, lags)
+    response = float_response(build, shape, width, 0, lags)
     peak = int(np.argmax(response))
     lag = lags[peak] + parabola_vertex(response[peak - 1], response[peak], response[peak + 1])
     return int(round(16 * lag))

@@ -49,9 +49,9 @@ def test_template_index_mapping(build):
 def test_group_delay_is_the_response_peak(build):
     bank = make_templates(build)
     for template in range(build.templates):
-        width, tau = template_shape(build, template)
+        width, _ = template_shape(build, template)
         lags = np.linspace(0, build.taps, 16 * build.taps + 1)
-        response = float_response(build, bank.shapes[template], width, tau, lags)
+        response = float_response(build, bank.shapes[template], width, 0, lags)
         assert abs(lags[np.argmax(response)] - bank.gd[template] / 16) <= 1 / 8
 
 
