@@ -5,7 +5,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from cocotbext.axi import AxiBus, AxiRam
 
 # Small build and record layout from the interface specification
@@ -214,6 +214,9 @@ class CtxBench:
     async def start(self, reset_cycles=5):
         dut = self.dut
         Clock(dut.clk, 10, unit="ns").start()
+        # an edge on rst_n, so the asynchronous reset acts before the first clock
+        dut.rst_n.value = 1
+        await Timer(1, unit="ns")
         dut.rst_n.value = 0
         dut.regs_ctx_base.value = self.base
         dut.regs_epoch.value = self.epoch

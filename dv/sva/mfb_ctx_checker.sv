@@ -1,0 +1,264 @@
+// Context manager checks: AXI handshakes and bursts, bank use, read-after-write order
+module mfb_ctx_checker (
+    clk,
+    rst_n,
+    ingest_hdr_ready,
+    m_axi_ctx_araddr,
+    m_axi_ctx_arlen,
+    m_axi_ctx_arsize,
+    m_axi_ctx_arburst,
+    m_axi_ctx_arvalid,
+    m_axi_ctx_arready,
+    m_axi_ctx_rlast,
+    m_axi_ctx_rvalid,
+    m_axi_ctx_rready,
+    m_axi_ctx_awaddr,
+    m_axi_ctx_awlen,
+    m_axi_ctx_awsize,
+    m_axi_ctx_awburst,
+    m_axi_ctx_awvalid,
+    m_axi_ctx_awready,
+    m_axi_ctx_wdata,
+    m_axi_ctx_wstrb,
+    m_axi_ctx_wlast,
+    m_axi_ctx_wvalid,
+    m_axi_ctx_wready,
+    m_axi_ctx_bvalid,
+    m_axi_ctx_bready,
+    ctx_ld_valid,
+    ctx_ld_bank,
+    ctx_chk_valid,
+    ctx_ser_valid,
+    ctx_ser_ready,
+    ctx_ser_desc,
+    ctx_ser_bank,
+    ctx_wb_valid,
+    ctx_wb_bank,
+    retire_valid,
+    retire_bank,
+    ctx_idle,
+    bank_state0,
+    bank_state1,
+    bank_series0,
+    bank_series1,
+    wr_valid,
+    wr_series0,
+    wr_series1,
+    hdr_series,
+    fetch_go
+);
+
+`include "mfb_defs.vh"
+
+  localparam logic [2:0] BANK_FREE = 3'd0;
+  localparam logic [2:0] BANK_LOADING = 3'd1;
+  localparam logic [2:0] BANK_RUNNING = 3'd4;
+  localparam logic [2:0] BANK_QUEUED = 3'd5;
+  localparam logic [2:0] BANK_WRITING = 3'd6;
+  localparam int LAST = MFB_CTX_BEATS - 1;
+  localparam int SHADOW = 4;
+
+  input logic clk;
+  input logic rst_n;
+  input logic ingest_hdr_ready;
+  input logic [63:0] m_axi_ctx_araddr;
+  input logic [7:0] m_axi_ctx_arlen;
+  input logic [2:0] m_axi_ctx_arsize;
+  input logic [1:0] m_axi_ctx_arburst;
+  input logic m_axi_ctx_arvalid;
+  input logic m_axi_ctx_arready;
+  input logic m_axi_ctx_rlast;
+  input logic m_axi_ctx_rvalid;
+  input logic m_axi_ctx_rready;
+  input logic [63:0] m_axi_ctx_awaddr;
+  input logic [7:0] m_axi_ctx_awlen;
+  input logic [2:0] m_axi_ctx_awsize;
+  input logic [1:0] m_axi_ctx_awburst;
+  input logic m_axi_ctx_awvalid;
+  input logic m_axi_ctx_awready;
+  input logic [127:0] m_axi_ctx_wdata;
+  input logic [15:0] m_axi_ctx_wstrb;
+  input logic m_axi_ctx_wlast;
+  input logic m_axi_ctx_wvalid;
+  input logic m_axi_ctx_wready;
+  input logic m_axi_ctx_bvalid;
+  input logic m_axi_ctx_bready;
+  input logic ctx_ld_valid;
+  input logic ctx_ld_bank;
+  input logic ctx_chk_valid;
+  input logic ctx_ser_valid;
+  input logic ctx_ser_ready;
+  input logic [MFB_DESC_W-1:0] ctx_ser_desc;
+  input logic ctx_ser_bank;
+  input logic ctx_wb_valid;
+  input logic ctx_wb_bank;
+  input logic [3:0] retire_valid;
+  input logic [3:0] retire_bank;
+  input logic ctx_idle;
+  input logic [2:0] bank_state0;
+  input logic [2:0] bank_state1;
+  input logic [MFB_SERIES_W-1:0] bank_series0;
+  input logic [MFB_SERIES_W-1:0] bank_series1;
+  input logic [1:0] wr_valid;
+  input logic [MFB_SERIES_W-1:0] wr_series0;
+  input logic [MFB_SERIES_W-1:0] wr_series1;
+  input logic [MFB_SERIES_W-1:0] hdr_series;
+  input logic fetch_go;
+
+  // Sampled states of the banks named on each bus
+  wire [2:0] ld_state = ctx_ld_bank ? bank_state1 : bank_state0;
+  wire [2:0] wb_state = ctx_wb_bank ? bank_state1 : bank_state0;
+  wire [2:0] retire_state[4];
+  for (genvar unit = 0; unit < 4; unit++) begin : g_retire_state
+    assign retire_state[unit] = retire_bank[unit] ? bank_state1 : bank_state0;
+  end
+
+  // Beats seen in the current read and write bursts
+  int r_beats;
+  int w_beats;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_beats <= 0;
+      w_beats <= 0;
+    end else begin
+      if (m_axi_ctx_rvalid && m_axi_ctx_rready) r_beats <= m_axi_ctx_rlast ? 0 : r_beats + 1;
+      if (m_axi_ctx_wvalid && m_axi_ctx_wready) w_beats <= m_axi_ctx_wlast ? 0 : w_beats + 1;
+    end
+  end
+
+  // Write addresses sent and not yet answered, oldest first
+  logic [63:0] shadow_addr[SHADOW];
+  logic [SHADOW-1:0] shadow_live;
+  int shadow_count;
+  wire aw_take = m_axi_ctx_awvalid && m_axi_ctx_awready;
+  wire b_take = m_axi_ctx_bvalid && m_axi_ctx_bready;
+  wire ar_take = m_axi_ctx_arvalid && m_axi_ctx_arready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_live  <= '0;
+      shadow_count <= 0;
+    end else begin
+      logic [63:0] addr_next[SHADOW];
+      logic [SHADOW-1:0] live_next;
+      int count_next;
+      addr_next  = shadow_addr;
+      live_next  = shadow_live;
+      count_next = shadow_count;
+      if (b_take && count_next > 0) begin
+        for (int i = 0; i < SHADOW - 1; i++) begin
+          addr_next[i] = addr_next[i+1];
+          live_next[i] = live_next[i+1];
+        end
+        live_next[SHADOW-1] = 1'b0;
+        count_next--;
+      end
+      if (aw_take && count_next < SHADOW) begin
+        addr_next[count_next] = m_axi_ctx_awaddr;
+        live_next[count_next] = 1'b1;
+        count_next++;
+      end
+      shadow_addr  <= addr_next;
+      shadow_live  <= live_next;
+      shadow_count <= count_next;
+    end
+  end
+
+  logic ar_hits_write;
+  always_comb begin
+    ar_hits_write = 1'b0;
+    for (int i = 0; i < SHADOW; i++) begin
+      if (shadow_live[i] && (shadow_addr[i] == m_axi_ctx_araddr)) ar_hits_write = 1'b1;
+    end
+  end
+
+  // Nothing requested or accepted in reset
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_axi_ctx_arvalid && !m_axi_ctx_awvalid &&
+    !m_axi_ctx_wvalid && !m_axi_ctx_rready && !m_axi_ctx_bready && !ingest_hdr_ready &&
+    !ctx_ser_valid && !ctx_ld_valid && !ctx_chk_valid && !ctx_wb_valid);
+
+  // AXI handshakes held until taken
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_ctx_arvalid && !m_axi_ctx_arready |=> m_axi_ctx_arvalid && $stable(m_axi_ctx_araddr));
+
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_ctx_awvalid && !m_axi_ctx_awready |=> m_axi_ctx_awvalid && $stable(m_axi_ctx_awaddr));
+
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_ctx_wvalid && !m_axi_ctx_wready |=> m_axi_ctx_wvalid && $stable(m_axi_ctx_wdata) &&
+      $stable(m_axi_ctx_wlast));
+
+  // Whole records, one 1 KB burst each
+  a_ar_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_ctx_arvalid |-> m_axi_ctx_arlen == LAST && m_axi_ctx_arsize == 3'd4 &&
+      m_axi_ctx_arburst == 2'b01 && m_axi_ctx_araddr[9:0] == '0);
+
+  a_aw_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_ctx_awvalid |-> m_axi_ctx_awlen == LAST && m_axi_ctx_awsize == 3'd4 &&
+      m_axi_ctx_awburst == 2'b01 && m_axi_ctx_awaddr[9:0] == '0);
+
+  a_w_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_ctx_wvalid |-> m_axi_ctx_wlast == (w_beats == LAST) && m_axi_ctx_wstrb == '1);
+
+  a_r_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_ctx_rvalid |-> m_axi_ctx_rlast == (r_beats == LAST));
+
+  a_b_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) b_take |-> shadow_count > 0);
+
+  // Read-after-write order at the port and at the fetch decision
+  a_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_take |-> !ar_hits_write);
+
+  a_fetch_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_go |-> !(bank_state0 != BANK_FREE && bank_series0 == hdr_series) &&
+      !(bank_state1 != BANK_FREE && bank_series1 == hdr_series) &&
+      !(wr_valid[0] && wr_series0 == hdr_series) && !(wr_valid[1] && wr_series1 == hdr_series));
+
+  // Bank use
+  a_load_into_loading :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctx_ld_valid |-> ld_state == BANK_LOADING);
+
+  for (genvar unit = 0; unit < 4; unit++) begin : g_retire
+    a_retire_running :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      retire_valid[unit] |-> retire_state[unit] == BANK_RUNNING);
+  end
+
+  a_writeback_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctx_wb_valid |-> wb_state == BANK_WRITING);
+
+  a_ser_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctx_ser_valid && !ctx_ser_ready |=> ctx_ser_valid && $stable(ctx_ser_desc) &&
+      $stable(ctx_ser_bank));
+
+  a_idle_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctx_idle |-> bank_state0 == BANK_FREE && bank_state1 == BANK_FREE && wr_valid == '0);
+
+  // Hazards reached
+  c_wait_on_bank :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    bank_state0 == BANK_LOADING && bank_series0 == hdr_series && !ingest_hdr_ready);
+  c_wait_on_response :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    wr_valid[0] && wr_series0 == hdr_series && bank_state0 == BANK_FREE && bank_state1 == BANK_FREE);
+  c_two_writes : cover property (@(posedge clk) disable iff (!rst_n) wr_valid == 2'b11);
+  c_both_queued :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (bank_state0 == BANK_QUEUED || bank_state0 == BANK_WRITING) &&
+      (bank_state1 == BANK_QUEUED || bank_state1 == BANK_RUNNING));
+
+endmodule
