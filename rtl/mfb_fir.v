@@ -110,10 +110,12 @@ module mfb_fir (
   localparam SCALED_W = SUM_W - MFB_COEF_FRAC;
   localparam LEVEL_BEATS = MFB_CTX_FIR_LEVEL_BEATS;
   localparam LEVEL_REC_W = LEVEL_BEATS * MFB_CTX_DATA_W;
-  localparam COEF_BANK_W = MFB_TEMPLATES * MFB_TAPS * MFB_COEF_W;
+  localparam COEF_TAPS = MFB_TEMPLATES * MFB_TAPS;
+  localparam COEF_BANK_W = COEF_TAPS * MFB_COEF_W;
   localparam TAP_ADDR_W = 5;
   localparam TMPL_ADDR_LSB = 5;
   localparam GD_SELECT_BIT = 8;
+  localparam [MFB_LEVEL_W:0] BANK1_ENTRY = MFB_LEVELS;
 
   // Side band: valid, first, last, bank, short, cbank, level, pos
   localparam SIDE_W = 6 + MFB_LEVEL_W + MFB_POS_W;
@@ -151,47 +153,75 @@ module mfb_fir (
   // Delay lines, one per context bank and level
   wire [ENTRIES*HIST_W-1:0] hist_all;
   wire [ENTRIES*LEVEL_REC_W-1:0] hist_rec;
-  wire [MFB_LEVEL_W:0] slot_entry = norm_slot_bank ? MFB_LEVELS + norm_slot_level : norm_slot_level;
-  wire [HIST_W-1:0] slot_hist = slot_clear ? {HIST_W{1'b0}} : hist_all[slot_entry*HIST_W+:HIST_W];
+  wire [ENTRIES*MFB_CTX_DATA_W-1:0] wb_parts;
+  wire [MFB_LEVEL_W:0] slot_entry = norm_slot_bank ? BANK1_ENTRY + {1'b0, norm_slot_level} :
+      {1'b0, norm_slot_level};
+  reg [HIST_W-1:0] slot_hist;
+  integer entry_index;
+
+  always @* begin
+    slot_hist = {HIST_W{1'b0}};
+    for (entry_index = 0; entry_index < ENTRIES; entry_index = entry_index + 1) begin
+      if (!slot_clear && (slot_entry == entry_index[MFB_LEVEL_W:0])) begin
+        slot_hist = hist_all[entry_index*HIST_W+:HIST_W];
+      end
+    end
+  end
+
   wire [WINDOW_W-1:0] slot_window = {slot_hist, norm_slot_data};
 
   genvar entry;
+  genvar beat;
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_hist
-      localparam ENTRY_BANK = entry / MFB_LEVELS;
-      localparam ENTRY_LEVEL = entry % MFB_LEVELS;
-      localparam FIRST_BEAT = MFB_CTX_FIR_BEAT + ENTRY_LEVEL * LEVEL_BEATS;
+      localparam [0:0] ENTRY_BANK = entry >= MFB_LEVELS;
+      localparam ENTRY_LEVEL_INT = entry % MFB_LEVELS;
+      localparam [MFB_LEVEL_W-1:0] ENTRY_LEVEL = ENTRY_LEVEL_INT[MFB_LEVEL_W-1:0];
+      localparam FIRST_BEAT = MFB_CTX_FIR_BEAT + ENTRY_LEVEL_INT * LEVEL_BEATS;
 
       reg [HIST_W-1:0] hist_q;
-      reg [LEVEL_REC_W-1:0] load_next;
-      reg load_hit;
+      wire [HIST_W-1:0] load_next;
+      wire [LEVEL_BEATS-1:0] load_hit;
+      wire [LEVEL_BEATS*MFB_CTX_DATA_W-1:0] wb_beats;
+      reg [MFB_CTX_DATA_W-1:0] wb_entry;
       integer beat_index;
 
       wire shift_en = norm_slot_valid && (norm_slot_bank == ENTRY_BANK) &&
           (norm_slot_level == ENTRY_LEVEL);
       wire clear_en = slot_clear && (norm_slot_bank == ENTRY_BANK);
 
-      // Beats of this level from the context record
+      // Beats of this level from the context record, the last one partly used
+      for (beat = 0; beat < LEVEL_BEATS; beat = beat + 1) begin : g_load
+        localparam BEAT_LSB = beat * MFB_CTX_DATA_W;
+        localparam BEAT_W = (HIST_W - BEAT_LSB < MFB_CTX_DATA_W) ? HIST_W - BEAT_LSB : MFB_CTX_DATA_W;
+        localparam BEAT_INT = FIRST_BEAT + beat;
+        localparam [MFB_CTX_BEAT_W-1:0] BEAT_NUMBER = BEAT_INT[MFB_CTX_BEAT_W-1:0];
+        wire wb_hit = (ctx_wb_bank == ENTRY_BANK) && (ctx_wb_beat == BEAT_NUMBER);
+
+        assign load_hit[beat] = ctx_ld_valid && (ctx_ld_bank == ENTRY_BANK) &&
+            (ctx_ld_beat == BEAT_NUMBER);
+        assign wb_beats[BEAT_LSB+:MFB_CTX_DATA_W] = wb_hit ?
+            hist_rec[entry*LEVEL_REC_W+BEAT_LSB+:MFB_CTX_DATA_W] : {MFB_CTX_DATA_W{1'b0}};
+        assign load_next[BEAT_LSB+:BEAT_W] = load_hit[beat] ? ctx_ld_data[BEAT_W-1:0] :
+            hist_q[BEAT_LSB+:BEAT_W];
+      end
+
       always @* begin
-        load_next = {LEVEL_REC_W{1'b0}};
-        load_next[HIST_W-1:0] = hist_q;
-        load_hit = 1'b0;
+        wb_entry = {MFB_CTX_DATA_W{1'b0}};
         for (beat_index = 0; beat_index < LEVEL_BEATS; beat_index = beat_index + 1) begin
-          if (ctx_ld_valid && (ctx_ld_bank == ENTRY_BANK) &&
-              (ctx_ld_beat == FIRST_BEAT + beat_index)) begin
-            load_next[beat_index*MFB_CTX_DATA_W+:MFB_CTX_DATA_W] = ctx_ld_data;
-            load_hit = 1'b1;
-          end
+          wb_entry = wb_entry | wb_beats[beat_index*MFB_CTX_DATA_W+:MFB_CTX_DATA_W];
         end
       end
+
+      assign wb_parts[entry*MFB_CTX_DATA_W+:MFB_CTX_DATA_W] = wb_entry;
 
       always @(posedge clk) begin
         if (shift_en) begin
           hist_q <= slot_window[HIST_W-1:0];
         end else if (clear_en) begin
           hist_q <= {HIST_W{1'b0}};
-        end else if (load_hit) begin
-          hist_q <= load_next[HIST_W-1:0];
+        end else if (|load_hit) begin
+          hist_q <= load_next;
         end
       end
 
@@ -202,18 +232,12 @@ module mfb_fir (
 
   // Writeback read
   reg [MFB_CTX_DATA_W-1:0] wb_next;
-  integer level_index;
-  integer beat_index;
+  integer entry_part;
 
   always @* begin
     wb_next = {MFB_CTX_DATA_W{1'b0}};
-    for (level_index = 0; level_index < MFB_LEVELS; level_index = level_index + 1) begin
-      for (beat_index = 0; beat_index < LEVEL_BEATS; beat_index = beat_index + 1) begin
-        if (ctx_wb_beat == MFB_CTX_FIR_BEAT + level_index * LEVEL_BEATS + beat_index) begin
-          wb_next = hist_rec[((ctx_wb_bank*MFB_LEVELS+level_index)*LEVEL_BEATS+beat_index)*
-              MFB_CTX_DATA_W+:MFB_CTX_DATA_W];
-        end
-      end
+    for (entry_part = 0; entry_part < ENTRIES; entry_part = entry_part + 1) begin
+      wb_next = wb_next | wb_parts[entry_part*MFB_CTX_DATA_W+:MFB_CTX_DATA_W];
     end
   end
 
@@ -283,17 +307,28 @@ module mfb_fir (
   // Coefficient window read, one clock later
   wire [MFB_TMPL_W-1:0] coef_rd_tmpl = regs_coef_rd_addr[TMPL_ADDR_LSB+:MFB_TMPL_W];
   wire [TAP_ADDR_W-1:0] coef_rd_tap = regs_coef_rd_addr[TAP_ADDR_W-1:0];
-  reg  [MFB_COEF_W-1:0] coef_rd_next;
+  reg [MFB_COEF_W-1:0] coef_rd_next;
+
+  integer bank_index;
+  integer tmpl_index;
+  integer tap_index;
 
   always @* begin
     coef_rd_next = {MFB_COEF_W{1'b0}};
-    if (coef_rd_tmpl < MFB_TEMPLATES) begin
-      if (regs_coef_rd_addr[GD_SELECT_BIT]) begin
-        coef_rd_next[MFB_GD_W-1:0] = gd_bank[(regs_coef_rd_bank*MFB_TEMPLATES+coef_rd_tmpl)*
-            MFB_GD_W+:MFB_GD_W];
-      end else if (coef_rd_tap < MFB_TAPS) begin
-        coef_rd_next = coef_bank[((regs_coef_rd_bank*MFB_TEMPLATES+coef_rd_tmpl)*MFB_TAPS+
-            coef_rd_tap)*MFB_COEF_W+:MFB_COEF_W];
+    for (bank_index = 0; bank_index < 2; bank_index = bank_index + 1) begin
+      for (tmpl_index = 0; tmpl_index < MFB_TEMPLATES; tmpl_index = tmpl_index + 1) begin
+        if (regs_coef_rd_bank == bank_index[0] && coef_rd_tmpl == tmpl_index[MFB_TMPL_W-1:0]) begin
+          if (regs_coef_rd_addr[GD_SELECT_BIT]) begin
+            coef_rd_next[MFB_GD_W-1:0] = gd_bank[(bank_index*MFB_TEMPLATES+tmpl_index)*MFB_GD_W+:MFB_GD_W];
+          end else begin
+            for (tap_index = 0; tap_index < MFB_TAPS; tap_index = tap_index + 1) begin
+              if (coef_rd_tap == tap_index[TAP_ADDR_W-1:0]) begin
+                coef_rd_next = coef_bank[((bank_index*MFB_TEMPLATES+tmpl_index)*MFB_TAPS+tap_index)*
+                    MFB_COEF_W+:MFB_COEF_W];
+              end
+            end
+          end
+        end
       end
     end
   end
@@ -367,7 +402,6 @@ module mfb_fir (
   end
 
   // Products and adder trees
-  wire [COEF_BANK_W-1:0] coef_s2 = coef_bank[cbank_s2*COEF_BANK_W+:COEF_BANK_W];
   wire [MFB_TEMPLATES*SUM_W-1:0] sum_all;
 
   generate
@@ -376,7 +410,9 @@ module mfb_fir (
 
       for (tap = 0; tap < MFB_TAPS; tap = tap + 1) begin : g_product
         if (tmpl >= FOLDED) begin : g_direct
-          wire signed [MFB_COEF_W-1:0] coef = coef_s2[(tmpl*MFB_TAPS+tap)*MFB_COEF_W+:MFB_COEF_W];
+          wire signed [MFB_COEF_W-1:0] coef = cbank_s2 ?
+              coef_bank[(COEF_TAPS+tmpl*MFB_TAPS+tap)*MFB_COEF_W+:MFB_COEF_W] :
+              coef_bank[(tmpl*MFB_TAPS+tap)*MFB_COEF_W+:MFB_COEF_W];
           wire signed [MFB_NORM_W-1:0] sample = window_s2[tap*MFB_NORM_W+:MFB_NORM_W];
           wire signed [PROD_W-1:0] product = coef * sample;
 
@@ -384,7 +420,9 @@ module mfb_fir (
             product_s3[tap*PROD_W+:PROD_W] <= product;
           end
         end else if (tap < HALF) begin : g_folded
-          wire signed [MFB_COEF_W-1:0] coef = coef_s2[(tmpl*MFB_TAPS+tap)*MFB_COEF_W+:MFB_COEF_W];
+          wire signed [MFB_COEF_W-1:0] coef = cbank_s2 ?
+              coef_bank[(COEF_TAPS+tmpl*MFB_TAPS+tap)*MFB_COEF_W+:MFB_COEF_W] :
+              coef_bank[(tmpl*MFB_TAPS+tap)*MFB_COEF_W+:MFB_COEF_W];
           wire signed [PRE_W-1:0] sample = folded_s2[tap*PRE_W+:PRE_W];
           wire signed [PROD_W-1:0] product = coef * sample;
 

@@ -57,9 +57,11 @@ module mfb_peak (
   input wire clk;
   input wire rst_n;
 
-  // threshold banks
+  // threshold banks, of which only the detection threshold is used here
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [MFB_THR_W-1:0] regs_thr_bank0;
   input wire [MFB_THR_W-1:0] regs_thr_bank1;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // slots in
   input wire sel_slot_valid;
@@ -119,6 +121,7 @@ module mfb_peak (
   localparam TAU_STEPS = MFB_FRAC_W - 1;
   localparam TAU_ROUND_W = TAU_STEPS - 1;
   localparam TAU_ON = (MFB_TAU_INTERIOR != 0);
+  localparam [MFB_LEVEL_W:0] BANK1_ENTRY = MFB_LEVELS;
   localparam [MFB_TMPL_W-1:0] TAU_LOWER_BASE = TAU_ON ? 2 * (MFB_TAU_INTERIOR - 1) : 0;
   localparam [MFB_TMPL_W-1:0] TAU_UPPER_BASE = TAU_ON ? 2 * (MFB_TAU_INTERIOR + 1) : 0;
 
@@ -169,8 +172,20 @@ module mfb_peak (
   // Look-back of the slot's level
   wire [ENTRIES*STATE_W-1:0] state_all;
   wire [ENTRIES*LEVEL_REC_W-1:0] state_rec;
-  wire [MFB_LEVEL_W:0] slot_entry = sel_slot_bank ? MFB_LEVELS + sel_slot_level : sel_slot_level;
-  wire [STATE_W-1:0] look = slot_restart ? {STATE_W{1'b0}} : state_all[slot_entry*STATE_W+:STATE_W];
+  wire [ENTRIES*MFB_CTX_DATA_W-1:0] wb_parts;
+  wire [MFB_LEVEL_W:0] slot_entry = sel_slot_bank ? BANK1_ENTRY + {1'b0, sel_slot_level} :
+      {1'b0, sel_slot_level};
+  reg [STATE_W-1:0] look;
+  integer entry_index;
+
+  always @* begin
+    look = {STATE_W{1'b0}};
+    for (entry_index = 0; entry_index < ENTRIES; entry_index = entry_index + 1) begin
+      if (!slot_restart && (slot_entry == entry_index[MFB_LEVEL_W:0])) begin
+        look = state_all[entry_index*STATE_W+:STATE_W];
+      end
+    end
+  end
 
   wire [MFB_Y_W-1:0] look_prev = look[ST_PREV_LSB+:MFB_Y_W];
   wire [MFB_Y_W-1:0] look_last = look[ST_LAST_LSB+:MFB_Y_W];
@@ -183,7 +198,31 @@ module mfb_peak (
   wire signed [MFB_SNR_W-1:0] det = slot_cbank ?
       regs_thr_bank1[MFB_THR_DET_LSB+:MFB_SNR_W] : regs_thr_bank0[MFB_THR_DET_LSB+:MFB_SNR_W];
   wire signed [MFB_SNR_W-1:0] new_best = sel_slot_best;
-  wire signed [MFB_SNR_W-1:0] last_best = look_last[look_tmpl*MFB_SNR_W+:MFB_SNR_W];
+
+  // Outputs of the latest sample's winner, and the tau neighbours
+  reg signed [MFB_SNR_W-1:0] last_best;
+  reg signed [MFB_SNR_W-1:0] prev_of_winner;
+  reg signed [MFB_SNR_W-1:0] new_of_winner;
+  reg [MFB_GD_W-1:0] new_gd;
+  integer tmpl_index;
+
+  always @* begin
+    last_best = {MFB_SNR_W{1'b0}};
+    prev_of_winner = {MFB_SNR_W{1'b0}};
+    new_of_winner = {MFB_SNR_W{1'b0}};
+    new_gd = {MFB_GD_W{1'b0}};
+    for (tmpl_index = 0; tmpl_index < MFB_TEMPLATES; tmpl_index = tmpl_index + 1) begin
+      if (look_tmpl == tmpl_index[MFB_TMPL_W-1:0]) begin
+        last_best = look_last[tmpl_index*MFB_SNR_W+:MFB_SNR_W];
+        prev_of_winner = look_prev[tmpl_index*MFB_SNR_W+:MFB_SNR_W];
+        new_of_winner = sel_slot_y[tmpl_index*MFB_SNR_W+:MFB_SNR_W];
+      end
+      if (sel_slot_best_k == tmpl_index[MFB_TMPL_W-1:0]) begin
+        new_gd = sel_slot_gd[tmpl_index*MFB_GD_W+:MFB_GD_W];
+      end
+    end
+  end
+
   wire slot_peak = sel_slot_valid && look_run && look_rise && (last_best >= new_best);
   wire new_rise = !slot_seed && look_run && (last_best < new_best) && (new_best > det);
 
@@ -193,44 +232,60 @@ module mfb_peak (
   assign look_next[ST_RUN_BIT] = !slot_seed;
   assign look_next[ST_RISE_BIT] = new_rise;
   assign look_next[ST_TMPL_LSB+:MFB_TMPL_W] = sel_slot_best_k;
-  assign look_next[ST_GD_LSB+:MFB_GD_W] = sel_slot_gd[sel_slot_best_k*MFB_GD_W+:MFB_GD_W];
+  assign look_next[ST_GD_LSB+:MFB_GD_W] = new_gd;
 
   genvar entry;
+  genvar beat;
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_look
-      localparam ENTRY_BANK = entry / MFB_LEVELS;
-      localparam ENTRY_LEVEL = entry % MFB_LEVELS;
-      localparam FIRST_BEAT = MFB_CTX_PEAK_BEAT + ENTRY_LEVEL * LEVEL_BEATS;
+      localparam [0:0] ENTRY_BANK = entry >= MFB_LEVELS;
+      localparam ENTRY_LEVEL_INT = entry % MFB_LEVELS;
+      localparam [MFB_LEVEL_W-1:0] ENTRY_LEVEL = ENTRY_LEVEL_INT[MFB_LEVEL_W-1:0];
+      localparam FIRST_BEAT = MFB_CTX_PEAK_BEAT + ENTRY_LEVEL_INT * LEVEL_BEATS;
 
       reg [STATE_W-1:0] state_q;
-      reg [LEVEL_REC_W-1:0] load_next;
-      reg load_hit;
+      wire [STATE_W-1:0] load_next;
+      wire [LEVEL_BEATS-1:0] load_hit;
+      wire [LEVEL_BEATS*MFB_CTX_DATA_W-1:0] wb_beats;
+      reg [MFB_CTX_DATA_W-1:0] wb_entry;
       integer beat_index;
 
       wire update_en = sel_slot_valid && (sel_slot_bank == ENTRY_BANK) &&
           (sel_slot_level == ENTRY_LEVEL);
       wire clear_en = slot_restart && (sel_slot_bank == ENTRY_BANK);
 
+      // Beats of this level from the context record, the last one partly used
+      for (beat = 0; beat < LEVEL_BEATS; beat = beat + 1) begin : g_load
+        localparam BEAT_LSB = beat * MFB_CTX_DATA_W;
+        localparam BEAT_W = (STATE_W - BEAT_LSB < MFB_CTX_DATA_W) ? STATE_W - BEAT_LSB : MFB_CTX_DATA_W;
+        localparam BEAT_INT = FIRST_BEAT + beat;
+        localparam [MFB_CTX_BEAT_W-1:0] BEAT_NUMBER = BEAT_INT[MFB_CTX_BEAT_W-1:0];
+        wire wb_hit = (ctx_wb_bank == ENTRY_BANK) && (ctx_wb_beat == BEAT_NUMBER);
+
+        assign load_hit[beat] = ctx_ld_valid && (ctx_ld_bank == ENTRY_BANK) &&
+            (ctx_ld_beat == BEAT_NUMBER);
+        assign wb_beats[BEAT_LSB+:MFB_CTX_DATA_W] = wb_hit ?
+            state_rec[entry*LEVEL_REC_W+BEAT_LSB+:MFB_CTX_DATA_W] : {MFB_CTX_DATA_W{1'b0}};
+        assign load_next[BEAT_LSB+:BEAT_W] = load_hit[beat] ? ctx_ld_data[BEAT_W-1:0] :
+            state_q[BEAT_LSB+:BEAT_W];
+      end
+
       always @* begin
-        load_next = {LEVEL_REC_W{1'b0}};
-        load_next[STATE_W-1:0] = state_q;
-        load_hit = 1'b0;
+        wb_entry = {MFB_CTX_DATA_W{1'b0}};
         for (beat_index = 0; beat_index < LEVEL_BEATS; beat_index = beat_index + 1) begin
-          if (ctx_ld_valid && (ctx_ld_bank == ENTRY_BANK) &&
-              (ctx_ld_beat == FIRST_BEAT + beat_index)) begin
-            load_next[beat_index*MFB_CTX_DATA_W+:MFB_CTX_DATA_W] = ctx_ld_data;
-            load_hit = 1'b1;
-          end
+          wb_entry = wb_entry | wb_beats[beat_index*MFB_CTX_DATA_W+:MFB_CTX_DATA_W];
         end
       end
+
+      assign wb_parts[entry*MFB_CTX_DATA_W+:MFB_CTX_DATA_W] = wb_entry;
 
       always @(posedge clk) begin
         if (update_en) begin
           state_q <= look_next;
         end else if (clear_en) begin
           state_q <= {STATE_W{1'b0}};
-        end else if (load_hit) begin
-          state_q <= load_next[STATE_W-1:0];
+        end else if (|load_hit) begin
+          state_q <= load_next;
         end
       end
 
@@ -243,18 +298,12 @@ module mfb_peak (
 
   // Writeback read
   reg [MFB_CTX_DATA_W-1:0] wb_next;
-  integer level_index;
-  integer beat_index;
+  integer entry_part;
 
   always @* begin
     wb_next = {MFB_CTX_DATA_W{1'b0}};
-    for (level_index = 0; level_index < MFB_LEVELS; level_index = level_index + 1) begin
-      for (beat_index = 0; beat_index < LEVEL_BEATS; beat_index = beat_index + 1) begin
-        if (ctx_wb_beat == MFB_CTX_PEAK_BEAT + level_index * LEVEL_BEATS + beat_index) begin
-          wb_next = state_rec[((ctx_wb_bank*MFB_LEVELS+level_index)*LEVEL_BEATS+beat_index)*
-              MFB_CTX_DATA_W+:MFB_CTX_DATA_W];
-        end
-      end
+    for (entry_part = 0; entry_part < ENTRIES; entry_part = entry_part + 1) begin
+      wb_next = wb_next | wb_parts[entry_part*MFB_CTX_DATA_W+:MFB_CTX_DATA_W];
     end
   end
 
@@ -299,8 +348,6 @@ module mfb_peak (
 
   // Parabola points
   wire tau_interior = TAU_ON && ((look_tmpl >> 1) == MFB_TAU_INTERIOR);
-  wire [MFB_TMPL_W-1:0] tau_lower_k = TAU_LOWER_BASE | look_tmpl[0];
-  wire [MFB_TMPL_W-1:0] tau_upper_k = TAU_UPPER_BASE | look_tmpl[0];
   wire [2:0] tau_log2 = MFB_TAU_LOG2[(look_tmpl>>1)*3+:3];
 
   reg peak_s1;
@@ -313,8 +360,6 @@ module mfb_peak (
   reg signed [MFB_SNR_W-1:0] before_s1;
   reg signed [MFB_SNR_W-1:0] centre_s1;
   reg signed [MFB_SNR_W-1:0] after_s1;
-  reg signed [MFB_SNR_W-1:0] tau_lower_s1;
-  reg signed [MFB_SNR_W-1:0] tau_upper_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -331,20 +376,15 @@ module mfb_peak (
     gd_s1 <= look_gd;
     tau_on_s1 <= tau_interior;
     tau_log2_s1 <= tau_log2;
-    before_s1 <= look_prev[look_tmpl*MFB_SNR_W+:MFB_SNR_W];
+    before_s1 <= prev_of_winner;
     centre_s1 <= last_best;
-    after_s1 <= sel_slot_y[look_tmpl*MFB_SNR_W+:MFB_SNR_W];
-    tau_lower_s1 <= look_last[tau_lower_k*MFB_SNR_W+:MFB_SNR_W];
-    tau_upper_s1 <= look_last[tau_upper_k*MFB_SNR_W+:MFB_SNR_W];
+    after_s1 <= new_of_winner;
   end
 
   // Differences and sums
   reg signed [MFB_SNR_W:0] num_s2;
   reg signed [MFB_SNR_W:0] num_neg_s2;
   reg signed [MFB_SNR_W:0] ends_s2;
-  reg signed [MFB_SNR_W:0] tau_num_s2;
-  reg signed [MFB_SNR_W:0] tau_num_neg_s2;
-  reg signed [MFB_SNR_W:0] tau_ends_s2;
   reg signed [MFB_SNR_W-1:0] centre_s2;
   reg [MFB_OFFSET_W-1:0] offset_s2;
   reg [MFB_TAU8_W-1:0] tau_base_s2;
@@ -353,41 +393,28 @@ module mfb_peak (
     num_s2 <= after_s1 - before_s1;
     num_neg_s2 <= before_s1 - after_s1;
     ends_s2 <= after_s1 + before_s1;
-    tau_num_s2 <= tau_upper_s1 - tau_lower_s1;
-    tau_num_neg_s2 <= tau_lower_s1 - tau_upper_s1;
-    tau_ends_s2 <= tau_upper_s1 + tau_lower_s1;
     centre_s2 <= centre_s1;
     offset_s2 <= {1'b0, pos_s1} - 1'b1;
-    tau_base_s2 <= (tmpl_s1 >> 1) == 0 ? {MFB_TAU8_W{1'b0}} : ({5'd0, level_s1} + tau_log2_s1) << 3;
+    tau_base_s2 <= (tmpl_s1 >> 1) == 0 ? {MFB_TAU8_W{1'b0}} : ({5'd0, level_s1} + {5'd0, tau_log2_s1}) << 3;
   end
 
   // Magnitudes and denominators
   reg [DIV_W-1:0] mag_s3;
   reg [DIV_W-1:0] den_s3;
   reg neg_s3;
-  reg [DIV_W-1:0] tau_mag_s3;
-  reg [DIV_W-1:0] tau_den_s3;
-  reg tau_neg_s3;
 
   wire signed [DIV_W-1:0] den_wide = ({{(DIV_W - MFB_SNR_W) {centre_s2[MFB_SNR_W-1]}}, centre_s2} <<< 2) -
       ({{(DIV_W - MFB_SNR_W - 1) {ends_s2[MFB_SNR_W]}}, ends_s2} <<< 1);
-  wire signed [DIV_W-1:0] tau_den_wide = ({{(DIV_W - MFB_SNR_W) {centre_s2[MFB_SNR_W-1]}}, centre_s2} <<< 2) -
-      ({{(DIV_W - MFB_SNR_W - 1) {tau_ends_s2[MFB_SNR_W]}}, tau_ends_s2} <<< 1);
 
   always @(posedge clk) begin
     neg_s3 <= num_s2[MFB_SNR_W];
     mag_s3 <= num_s2[MFB_SNR_W] ? {{(DIV_W - MFB_SNR_W - 1) {1'b0}}, num_neg_s2} :
         {{(DIV_W - MFB_SNR_W - 1) {1'b0}}, num_s2};
     den_s3 <= den_wide;
-    tau_neg_s3 <= tau_num_s2[MFB_SNR_W];
-    tau_mag_s3 <= tau_num_s2[MFB_SNR_W] ? {{(DIV_W - MFB_SNR_W - 1) {1'b0}}, tau_num_neg_s2} :
-        {{(DIV_W - MFB_SNR_W - 1) {1'b0}}, tau_num_s2};
-    tau_den_s3 <= tau_den_wide;
   end
 
   // Dividers
   wire [FRAC_STEPS-1:0] frac_quot;
-  wire [ TAU_STEPS-1:0] tau_quot;
 
   mfb_peak_div #(
       .WIDTH(DIV_W),
@@ -399,10 +426,57 @@ module mfb_peak (
       .div_quot(frac_quot)
   );
 
+  // Tau parabola over the winning width's neighbours at the peak sample, in step with the fraction
+  wire [TAU_STEPS-1:0] tau_quot;
+  wire tau_neg_s3;
+  wire tau_den_zero_s3;
+
   generate
-    if (TAU_ON) begin : g_tau_div
-      reg  [TAU_STEPS-1:0] tau_quot_q;
+    if (TAU_ON) begin : g_tau
+      wire [MFB_TMPL_W-1:0] tau_lower_k = TAU_LOWER_BASE | {{(MFB_TMPL_W - 1) {1'b0}}, look_tmpl[0]};
+      wire [MFB_TMPL_W-1:0] tau_upper_k = TAU_UPPER_BASE | {{(MFB_TMPL_W - 1) {1'b0}}, look_tmpl[0]};
+      reg signed [MFB_SNR_W-1:0] tau_lower_value;
+      reg signed [MFB_SNR_W-1:0] tau_upper_value;
+      integer index;
+
+      always @* begin
+        tau_lower_value = {MFB_SNR_W{1'b0}};
+        tau_upper_value = {MFB_SNR_W{1'b0}};
+        for (index = 0; index < MFB_TEMPLATES; index = index + 1) begin
+          if (tau_lower_k == index[MFB_TMPL_W-1:0]) begin
+            tau_lower_value = look_last[index*MFB_SNR_W+:MFB_SNR_W];
+          end
+          if (tau_upper_k == index[MFB_TMPL_W-1:0]) begin
+            tau_upper_value = look_last[index*MFB_SNR_W+:MFB_SNR_W];
+          end
+        end
+      end
+
+      reg signed [MFB_SNR_W-1:0] tau_lower_s1;
+      reg signed [MFB_SNR_W-1:0] tau_upper_s1;
+      reg signed [MFB_SNR_W:0] tau_num_s2;
+      reg signed [MFB_SNR_W:0] tau_num_neg_s2;
+      reg signed [MFB_SNR_W:0] tau_ends_s2;
+      reg [DIV_W-1:0] tau_mag_s3;
+      reg [DIV_W-1:0] tau_den_s3;
+      reg tau_neg_q;
+      reg [TAU_STEPS-1:0] tau_quot_q;
       wire [TAU_STEPS-1:0] tau_quot_raw;
+
+      wire signed [DIV_W-1:0] tau_den_wide = ({{(DIV_W - MFB_SNR_W) {centre_s2[MFB_SNR_W-1]}}, centre_s2} <<< 2) -
+          ({{(DIV_W - MFB_SNR_W - 1) {tau_ends_s2[MFB_SNR_W]}}, tau_ends_s2} <<< 1);
+
+      always @(posedge clk) begin
+        tau_lower_s1 <= tau_lower_value;
+        tau_upper_s1 <= tau_upper_value;
+        tau_num_s2 <= tau_upper_s1 - tau_lower_s1;
+        tau_num_neg_s2 <= tau_lower_s1 - tau_upper_s1;
+        tau_ends_s2 <= tau_upper_s1 + tau_lower_s1;
+        tau_neg_q <= tau_num_s2[MFB_SNR_W];
+        tau_mag_s3 <= tau_num_s2[MFB_SNR_W] ? {{(DIV_W - MFB_SNR_W - 1) {1'b0}}, tau_num_neg_s2} :
+            {{(DIV_W - MFB_SNR_W - 1) {1'b0}}, tau_num_s2};
+        tau_den_s3 <= tau_den_wide;
+      end
 
       mfb_peak_div #(
           .WIDTH(DIV_W),
@@ -420,8 +494,12 @@ module mfb_peak (
       end
 
       assign tau_quot = tau_quot_q;
+      assign tau_neg_s3 = tau_neg_q;
+      assign tau_den_zero_s3 = tau_den_s3 == {DIV_W{1'b0}};
     end else begin : g_no_tau
       assign tau_quot = {TAU_STEPS{1'b0}};
+      assign tau_neg_s3 = 1'b0;
+      assign tau_den_zero_s3 = 1'b1;
     end
   endgenerate
 
@@ -474,7 +552,7 @@ module mfb_peak (
       neg_s3,
       den_s3 == {DIV_W{1'b0}},
       tau_neg_s3,
-      tau_on_s3 && (tau_den_s3 != {DIV_W{1'b0}}),
+      tau_on_s3 && !tau_den_zero_s3,
       offset_s3,
       tau_base_s3,
       centre_s3,
@@ -492,8 +570,8 @@ module mfb_peak (
   wire wait_tau_on = wait_out[WAIT_W-4];
   wire [WAIT_W-5:0] wait_fields = wait_out[WAIT_W-5:0];
 
-  wire [FRAC_STEPS:0] frac_sum = {1'b0, frac_quot} + 1'b1;
-  wire [TAU_STEPS:0] tau_sum = {1'b0, tau_quot} + 1'b1;
+  wire [MFB_FRAC_W-1:0] frac_round = {1'b0, frac_quot[FRAC_STEPS-1:1]} + {{(FRAC_STEPS - 1) {1'b0}}, frac_quot[0]};
+  wire [TAU_STEPS-1:0] tau_round = {1'b0, tau_quot[TAU_STEPS-1:1]} + {{(TAU_STEPS - 1) {1'b0}}, tau_quot[0]};
 
   reg frac_neg_r;
   reg tau_neg_r;
@@ -513,8 +591,8 @@ module mfb_peak (
   always @(posedge clk) begin
     frac_neg_r <= wait_neg;
     tau_neg_r  <= wait_tau_neg;
-    frac_mag_r <= wait_den_zero ? {MFB_FRAC_W{1'b0}} : frac_sum[FRAC_STEPS:1];
-    tau_mag_r  <= wait_tau_on ? tau_sum[TAU_STEPS:1] : {(TAU_ROUND_W + 1) {1'b0}};
+    frac_mag_r <= wait_den_zero ? {MFB_FRAC_W{1'b0}} : frac_round;
+    tau_mag_r  <= wait_tau_on ? tau_round : {(TAU_ROUND_W + 1) {1'b0}};
     fields_r   <= wait_fields;
   end
 

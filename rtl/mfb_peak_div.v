@@ -10,34 +10,49 @@ module mfb_peak_div #(
 );
 
   // The dividend must be below the divisor, so every remainder fits in WIDTH bits.
-  // Stage s holds {remainder, divisor, quotient bits so far}.
-  localparam STAGE_W = 2 * WIDTH + STEPS;
+  // Stage s holds the remainder, the divisor and the quotient bits found so far, MSB first.
+  wire [STEPS*WIDTH-1:0] div_remainder;
+  wire [STEPS*WIDTH-1:0] div_divisor;
+  wire [(STEPS+1)*STEPS-1:0] div_quotient;
 
-  wire [(STEPS+1)*STAGE_W-1:0] div_stage;
-
-  assign div_stage[0+:STAGE_W] = {div_num, div_den, {STEPS{1'b0}}};
+  assign div_remainder[0+:WIDTH] = div_num;
+  assign div_divisor[0+:WIDTH]   = div_den;
+  assign div_quotient[0+:STEPS]  = {STEPS{1'b0}};
 
   genvar step;
   generate
     for (step = 0; step < STEPS; step = step + 1) begin : g_step
-      wire [  WIDTH-1:0] remainder = div_stage[step*STAGE_W+STEPS+WIDTH+:WIDTH];
-      wire [  WIDTH-1:0] divisor = div_stage[step*STAGE_W+STEPS+:WIDTH];
-      wire [  STEPS-1:0] quotient = div_stage[step*STAGE_W+:STEPS];
-      wire [    WIDTH:0] doubled = {remainder, 1'b0};
-      wire [    WIDTH:0] trial = doubled - {1'b0, divisor};
-      wire               fits = !trial[WIDTH];
-      reg  [STAGE_W-1:0] stage_q;
+      wire [WIDTH-1:0] remainder = div_remainder[step*WIDTH+:WIDTH];
+      wire [WIDTH-1:0] divisor = div_divisor[step*WIDTH+:WIDTH];
+      wire [STEPS-1:0] quotient = div_quotient[step*STEPS+:STEPS];
+      wire [  WIDTH:0] doubled = {remainder, 1'b0};
+      wire [  WIDTH:0] trial = doubled - {1'b0, divisor};
+      wire             fits = !trial[WIDTH];
+      wire [STEPS-1:0] quotient_bit = {{(STEPS - 1) {1'b0}}, fits} << (STEPS - 1 - step);
+      reg  [STEPS-1:0] quotient_q;
 
       always @(posedge clk) begin
-        stage_q <= {
-          fits ? trial[WIDTH-1:0] : doubled[WIDTH-1:0], divisor, quotient[STEPS-2:0], fits
-        };
+        quotient_q <= quotient | quotient_bit;
       end
 
-      assign div_stage[(step+1)*STAGE_W+:STAGE_W] = stage_q;
+      assign div_quotient[(step+1)*STEPS+:STEPS] = quotient_q;
+
+      // The last step keeps only its quotient
+      if (step < STEPS - 1) begin : g_carry
+        reg [WIDTH-1:0] remainder_q;
+        reg [WIDTH-1:0] divisor_q;
+
+        always @(posedge clk) begin
+          remainder_q <= fits ? trial[WIDTH-1:0] : doubled[WIDTH-1:0];
+          divisor_q   <= divisor;
+        end
+
+        assign div_remainder[(step+1)*WIDTH+:WIDTH] = remainder_q;
+        assign div_divisor[(step+1)*WIDTH+:WIDTH]   = divisor_q;
+      end
     end
   endgenerate
 
-  assign div_quot = div_stage[STEPS*STAGE_W+:STEPS];
+  assign div_quot = div_quotient[STEPS*STEPS+:STEPS];
 
 endmodule
