@@ -162,6 +162,7 @@ class ContextMemory:
             beat_address = address + beat * BEAT_BYTES
             self.write_word(beat_address, data)
             if beat_address in self.write_error_addresses:
+                self.write_error_addresses.discard(beat_address)
                 resp = RESP_SLVERR
             self._check(bool(last) == (beat == length), f"wlast {last} on beat {beat} of {length + 1}")
             beat += 1
@@ -195,7 +196,10 @@ class ContextMemory:
         address, length, beat = self.r_current
         beat_address = address + beat * BEAT_BYTES
         sig("rdata").value = self.read_word(beat_address)
-        sig("rresp").value = RESP_SLVERR if beat_address in self.read_error_addresses else RESP_OKAY
+        # An injected read error hits once
+        error = beat_address in self.read_error_addresses
+        self.read_error_addresses.discard(beat_address)
+        sig("rresp").value = RESP_SLVERR if error else RESP_OKAY
         sig("rlast").value = int(beat == length)
         sig("rid").value = 0
         sig("rvalid").value = 1

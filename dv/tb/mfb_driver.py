@@ -174,15 +174,15 @@ class Driver:
         self.ring_size = ring_size
         self.tail = 0
 
-    async def swap_banks(self, mirror=True):
-        value = await self.read_value("CTRL")
-        return await self.write("CTRL", (value & CTRL_ENABLE) | CTRL_SWAP, mirror=mirror, expect=RESP_OKAY)
+    async def swap_banks(self, enabled=False, mirror=True):
+        return await self.write("CTRL", (CTRL_ENABLE if enabled else 0) | CTRL_SWAP, mirror=mirror,
+                                expect=RESP_OKAY)
 
     async def enable(self):
-        await self.write("CTRL", CTRL_ENABLE, mirror=False, expect=RESP_OKAY)
+        await self.write("CTRL", CTRL_ENABLE, expect=RESP_OKAY)
 
     async def disable_and_wait_idle(self, limit=400000, poll=64):
-        await self.write("CTRL", 0, mirror=False, expect=RESP_OKAY)
+        await self.write("CTRL", 0, expect=RESP_OKAY)
         for _ in range(0, limit, poll):
             await self.env.wait_cycles(poll)
             await self.drain_ring()

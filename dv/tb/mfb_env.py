@@ -152,7 +152,7 @@ class MfbEnv:
         cocotb.start_soon(self._check_reset_quiet())
         for _ in range(reset_cycles - reset_cycles // 2):
             await RisingEdge(dut.clk)
-        await self._release_reset()
+        await self.release_reset()
         cocotb.start_soon(self._watchdog())
         self.started = True
 
@@ -197,7 +197,7 @@ class MfbEnv:
         for name in ("m_axi_ring_bid", "m_axi_ring_bresp"):
             getattr(dut, name).value = 0
 
-    async def _release_reset(self):
+    async def release_reset(self):
         await Timer(CLOCK_NS / 4, unit="ns")
         self.dut.rst_n.value = 1
         self.reset_rise_cycle = self.cycle
@@ -211,7 +211,7 @@ class MfbEnv:
         self.source.clear()
         for _ in range(cycles):
             await RisingEdge(dut.clk)
-        await self._release_reset()
+        await self.release_reset()
         self.beats_sent = len(self.stream_monitor.accepted)
 
     async def _count_cycles(self):

@@ -1,12 +1,10 @@
 """Series blocks, noise and injected pulses for the input stream."""
 
-import math
 from dataclasses import dataclass, field
 
 import numpy as np
+from mfb_model import templates
 
-FWHM_TO_SIGMA = 1.0 / (2.0 * math.sqrt(2.0 * math.log(2.0)))
-WIDTHS = (1.0, 1.41)
 INT16_MIN = -(1 << 15)
 INT16_MAX = (1 << 15) - 1
 
@@ -67,34 +65,16 @@ class Block:
         return out
 
 
-def pulse_shape(length, arrival, level, width, tau_levels):
-    """Raw-sample pulse of unit peak before scatter, Gaussian of the width's FWHM in level samples."""
-    scale = 1 << level
-    sigma = WIDTHS[width] * scale * FWHM_TO_SIGMA
-    fine = 16
-    grid = (np.arange(length * fine) + 0.5) / fine
-    shape = np.exp(-0.5 * ((grid - arrival) / sigma) ** 2)
-    if tau_levels:
-        tau = tau_levels * scale
-        kernel = np.exp(-np.arange(0, int(12 * tau * fine)) / (tau * fine))
-        kernel /= kernel.sum()
-        shape = np.convolve(shape, kernel)[:len(grid)]
-    return shape.reshape(length, fine).mean(axis=1)
-
-
-def level_energy(raw, level):
-    binned = raw[:len(raw) >> level << level].reshape(-1, 1 << level).sum(axis=1)
-    return float(np.sum(binned ** 2))
-
-
 def pulse_samples(length, pulse, taus, noise_sigma):
-    """Raw samples of a pulse scaled so that its ideal matched S/N at its level is pulse.snr."""
-    shape = pulse_shape(length, pulse.arrival, pulse.level, pulse.width, taus[pulse.tau_state])
-    level_sigma = noise_sigma * math.sqrt(1 << pulse.level)
-    energy = level_energy(shape, pulse.level)
-    amplitude = pulse.snr * level_sigma / math.sqrt(energy) if energy > 0 else 0.0
-    pulse.amplitude = amplitude
-    return amplitude * shape
+    """Raw samples of a pulse whose ideal matched S/N at its level is pulse.snr.
+
+    The pulse is made over the blocks on either side as well, so that a block holding only part of it gets
+    that part at the full pulse's scale.
+    """
+    values = templates.pulse(3 * length, pulse.arrival + length, pulse.snr, pulse.width, taus[pulse.tau_state],
+                             pulse.level, noise_sigma)[length:2 * length]
+    pulse.amplitude = float(np.max(np.abs(values)))
+    return values
 
 
 def noise_block(rng, length, sigma, offset=0.0):

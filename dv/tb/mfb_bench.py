@@ -1,0 +1,145 @@
+"""Test flow shared by the top-level tests: bring-up, traffic into block and model, and the final check."""
+
+import numpy as np
+
+from mfb_model import Build, MfbModel, decode_candidate, decode_header, make_templates
+
+from mfb_driver import (RESP_OKAY, STATUS_BANK, STATUS_IDLE, Driver, build_reset_values)
+from mfb_env import MfbEnv
+from mfb_scoreboard import Scoreboard
+
+CTX_BASE = 0x2_4000_0000
+RING_BASE = 0x0010_0000
+RING_SIZE = 512
+
+
+
+
+class Bench:
+    def __init__(self, dut, seed=1, trace=False, **env_options):
+        self.dut = dut
+        self.trace = trace
+        self.set_last_beat = {}
+        self.block_samples = {}
+        self.seed = seed
+        self.env = MfbEnv(dut, seed=seed, **env_options)
+        self.rng = np.random.default_rng(seed)
+        self.model = None
+        self.build = None
+        self.drops_allowed = False
+        self.trigger_drops_allowed = False
+
+    async def start(self, ring_size=RING_SIZE, ctx_base=CTX_BASE, ring_base=RING_BASE, beams=None, trials=None,
+                    thresholds=None, epoch=0):
+        await self.env.start()
+        await self.program(ring_size, ctx_base, ring_base, beams, trials, thresholds, epoch)
+
+    async def program(self, ring_size=RING_SIZE, ctx_base=CTX_BASE, ring_base=RING_BASE, beams=None, trials=None,
+                      thresholds=None, epoch=0):
+        """Program a block fresh from reset, with a model fresh from reset beside it."""
+        self.driver = Driver(self.env)
+        self.trigger_start = len(self.env.trig_sink.triggers)
+
+        # build from the ID register, cross-checked with the size registers
+        ident = await self.driver.read_value("ID")
+        self.build = Build.large() if (ident >> 8) & 0xFF else Build.small()
+        expected = build_reset_values(self.build)
+        for name in ("ID", "SIZE0", "SIZE1", "SIZE2"):
+            value = await self.driver.read_value(name)
+            assert value == expected[name], f"{name} reads {value:#x}, the build gives {expected[name]:#x}"
+
+        # Ring room is timing dependent, so the model produces every list and the counters account for drops
+        self.model = MfbModel(self.build, trace=self.trace, ring_capacity=False)
+        self.driver.model = self.model
+        self.beams = self.build.beams if beams is None else beams
+        self.trials = self.build.trials if trials is None else trials
+        self.coefficients, self.group_delays = self.template_bank()
+
+        # bank 0 through the window and an idle swap, then bank 1 the same
+        await self.driver.load_coefficients(self.coefficients, self.group_delays)
+        await self.driver.swap_banks()
+        await self.driver.load_coefficients(self.coefficients, self.group_delays)
+        status = await self.driver.read_value("STATUS")
+        assert status & STATUS_IDLE, f"STATUS {status:#x} is not idle after reset"
+        assert status & STATUS_BANK, f"STATUS {status:#x}: the idle swap did not take effect at once"
+        if thresholds:
+            for bank in (0, 1):
+                await self.driver.load_thresholds(bank, thresholds)
+        await self.driver.configure(ctx_base, ring_base, ring_size, self.beams, self.trials, epoch)
+
+    def template_bank(self):
+        bank = make_templates(self.build)
+        self.bank = bank
+        return [list(map(int, row)) for row in bank.coefficients], [int(gd) for gd in bank.gd]
+
+    async def enable(self):
+        await self.driver.enable()
+
+    def send(self, blocks):
+        beats = []
+        for block in blocks:
+            beats += block.beats(self.rng)
+            # beat number of the block's last beat, for latencies measured from a block set's close
+            self.set_last_beat[(block.beam, block.index)] = self.env.beats_sent + len(beats) - 1
+            self.block_samples[(block.beam, block.trial, block.index)] = block.samples
+        self.send_beats(beats)
+        return beats
+
+    def set_close_cycle(self, beam, index):
+        beat = self.set_last_beat.get((beam, index))
+        accepted = self.env.stream_monitor.accepted
+        return accepted[beat] if beat is not None and beat < len(accepted) else None
+
+    def send_beats(self, beats):
+        for tdata, tuser, tlast in beats:
+            self.model.push_beat(tdata, tuser, bool(tlast))
+        self.env.send_beats(beats)
+
+    async def run(self, blocks, drain_every=512):
+        """Send blocks and keep the ring drained until the stream has gone in."""
+        self.send(blocks)
+        await self.drain_while_streaming(drain_every)
+
+    async def drain_while_streaming(self, drain_every=512, drain=True):
+        env = self.env
+        while not (env.source.idle() and len(env.stream_monitor.accepted) >= env.beats_sent):
+            await env.wait_cycles(drain_every)
+            if drain:
+                await self.driver.drain_ring()
+
+    async def finish(self, compare=True):
+        """Stop the block, flush the model and compare everything."""
+        await self.env.wait_stream_drained()
+        await self.driver.disable_and_wait_idle()
+        self.model.flush()
+        await self.driver.drain_ring()
+        counters = await self.driver.counters()
+        if compare:
+            self.check(counters)
+        return counters
+
+    def check(self, counters):
+        env = self.env
+        self.scoreboard = Scoreboard(env, self.model, decode_header, decode_candidate)
+        seen_lists = self.driver.lists
+        seen_triggers = env.trig_sink.triggers[self.trigger_start:]
+        self.scoreboard.compare_lists(seen_lists)
+        self.scoreboard.compare_triggers(seen_triggers)
+        self.scoreboard.reconcile_counters(counters, seen_lists, seen_triggers)
+        if self.driver.partial:
+            env.error(f"a list in the ring stops after {len(self.driver.partial)} records")
+        if self.scoreboard.dropped_lists and not self.drops_allowed:
+            env.error(f"{len(self.scoreboard.dropped_lists)} lists missing from a ring that was never full")
+        if self.scoreboard.dropped_triggers and not self.trigger_drops_allowed:
+            env.error(f"{len(self.scoreboard.dropped_triggers)} triggers missing")
+        env.log.info("compared %d lists (%d dropped), %d triggers (%d dropped), %d model lists",
+                     len(seen_lists), len(self.scoreboard.dropped_lists), len(seen_triggers),
+                     len(self.scoreboard.dropped_triggers), len(self.model.lists))
+        self.assert_clean()
+
+    def assert_clean(self):
+        errors = self.env.collect_errors()
+        assert not errors, f"{len(errors)} errors, first: {errors[0]}"
+
+    async def expect_ok(self, register, value):
+        return await self.driver.write(register, value, expect=RESP_OKAY)

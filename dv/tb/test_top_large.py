@@ -1,0 +1,58 @@
+"""Large build: short traffic on a few series, and the series-block throughput at 100 cycles of memory latency."""
+
+import cocotb
+
+from mfb_bench import Bench
+from mfb_stimulus import Pulse, Traffic
+
+CLOCKS_PER_SERIES_BLOCK_TARGET = 2100
+THROUGHPUT_SERIES = 8
+
+
+@cocotb.test()
+async def test_large_short_traffic(dut):
+    """Two beams of three trials over three block periods with pulses at every level."""
+    seed = 601
+    bench = Bench(dut, seed=seed)
+    await bench.start(beams=2, trials=3)
+    build = bench.build
+    assert build.name == "large", f"this test needs the large build, the block reports {build.name}"
+    traffic = Traffic(build, seed, beams=2, trials=3)
+    await bench.enable()
+
+    def pulses(period, beam):
+        if period == 0:
+            return []
+        index = traffic.period_index(period)
+        return [Pulse(beam, trial, index, 200.0 + 97 * level + 0.25 * trial, level, level & 1,
+                      (level + trial) % len(build.taus), 25.0)
+                for level in range(0, build.levels, 2) for trial in (1,)]
+
+    await bench.run(traffic.periods(3, pulses))
+    await bench.finish()
+    assert bench.model.counters["CNT_CAND"] > 0, "the pulses produced no candidate in the model"
+
+
+@cocotb.test()
+async def test_large_throughput(dut):
+    """Clocks per series-block over eight consecutive series with 100 cycles of context read latency."""
+    seed = 611
+    trials = THROUGHPUT_SERIES + 2
+    bench = Bench(dut, seed=seed, ctx_latency=100, stream_pause=0.0, memory_ready=1.0, trigger_ready=1.0)
+    await bench.start(beams=1, trials=trials)
+    build = bench.build
+    traffic = Traffic(build, seed, beams=1, trials=trials)
+    await bench.enable()
+    await bench.run(traffic.periods(2))
+    await bench.finish()
+
+    writes = [cycle for cycle, _, _ in bench.env.ctx_mem.write_bursts]
+    assert len(writes) >= 2 * trials, f"{len(writes)} context writebacks for {2 * trials} series-blocks"
+    first = trials + 1
+    span = writes[first + THROUGHPUT_SERIES] - writes[first]
+    per_block = span / THROUGHPUT_SERIES
+    bench.env.log.info("%-48s %-22s %s", "target", "measured", "result")
+    bench.env.log.info("%-48s %-22s %s", "clocks per series-block <= 2,100 (large build)",
+                       f"{per_block:.1f}", "met" if per_block <= CLOCKS_PER_SERIES_BLOCK_TARGET else "MISSED")
+    assert per_block <= CLOCKS_PER_SERIES_BLOCK_TARGET, \
+        f"{per_block:.1f} clocks per series-block, the target is {CLOCKS_PER_SERIES_BLOCK_TARGET}"
