@@ -222,7 +222,7 @@ module mfb_time (
   end
 
   // Stage 1: offset in sixteenths scaled to raw samples, and the group delay
-  wire [15:0] cand_sixteenths = {peak_cand_offset, 4'd0} +
+  wire [15:0] cand_sixteenths = {peak_cand_offset[MFB_OFFSET_W-1], peak_cand_offset, 4'd0} +
       {{(16 - MFB_FRAC_W) {peak_cand_frac[MFB_FRAC_W-1]}}, peak_cand_frac};
   wire [SCALED_W-1:0] cand_scaled = {{(SCALED_W - 16) {cand_sixteenths[15]}}, cand_sixteenths}
       << peak_cand_level;

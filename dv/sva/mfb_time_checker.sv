@@ -84,6 +84,19 @@ module mfb_time_checker (
     for (int stage = 1; stage < LATENCY; stage++) want_toa[stage] <= want_toa[stage-1];
   end
 
+  // Histories cleared by reset, so nothing is compared with a value from before it
+  logic [LATENCY-1:0] slot_history;
+  logic [1:0] chk_history;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_history <= '0;
+      chk_history  <= '0;
+    end else begin
+      slot_history <= {slot_history[LATENCY-2:0], peak_slot_valid};
+      chk_history  <= {chk_history[0], ctx_chk_valid};
+    end
+  end
+
   // Series in flight through the unit
   int open_series;
   always_ff @(posedge clk or negedge rst_n) begin
@@ -97,7 +110,7 @@ module mfb_time_checker (
 
   a_verdict_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
-    time_verdict_valid |-> $past(ctx_chk_valid, 2));
+    time_verdict_valid |-> chk_history[1]);
 
   a_verdict_code :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -114,7 +127,7 @@ module mfb_time_checker (
 
   a_slot_done_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-    time_slot_done == $past(peak_slot_valid, LATENCY));
+    time_slot_done == slot_history[LATENCY-1]);
 
   a_event_on_slot :
   assert property (@(posedge clk) disable iff (!rst_n) time_ev_valid |-> time_slot_done);

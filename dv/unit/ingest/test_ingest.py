@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 DESC_BEAM_LSB = 0
 DESC_TRIAL_LSB = 3
@@ -179,9 +179,13 @@ class Bench:
         dut.regs_bank_next.value = 0
         dut.ingest_hdr_ready.value = 0
         dut.ingest_smp_ready.value = 0
+        # A reset already low at time zero has no falling edge, so the first clock applies it
+        await RisingEdge(dut.clk)
         for _ in range(cycles):
             await RisingEdge(dut.clk)
+            await ReadOnly()
             assert dut.s_axis_tready.value == 0, "tready high in reset"
+        await FallingEdge(dut.clk)
         dut.rst_n.value = 1
 
     def start_monitors(self):
