@@ -215,3 +215,35 @@ async def test_straddle_deepest_level(dut):
                 if (record >> 114) & 0x7 == beam and abs((record & ((1 << 64) - 1)) - centre) < reach
                 and ((record >> 144) & 0x3FF) <= 9 and ((record >> 154) & 0x3FF) >= 8]
         assert len(hits) == 1, f"beam {beam}: the straddling pulse was reported {len(hits)} times"
+
+
+@cocotb.test()
+async def test_candidate_storm(dut):
+    """A detection threshold of 1.0 makes noise peaks on a large share of samples, with many merges."""
+    bench = Bench(dut, seed=81)
+    await bench.start(thresholds={"DET": 0x00100, "TRIG": 0x01800})
+    traffic = Traffic(bench.build, 81)
+    await bench.enable()
+    await bench.run(traffic.periods(3, lambda period, beam: directed_pulses(traffic, period, beam)))
+    await bench.finish()
+    blocks = bench.model.counters["CNT_BLOCK"]
+    assert bench.model.counters["CNT_CAND"] > 20 * blocks, "the storm produced too few candidates to matter"
+
+
+@cocotb.test()
+async def test_constant_input(dut):
+    """Constant series drive sigma to its floor, and a pulse on one saturates its S/N as the model does."""
+    bench = Bench(dut, seed=91)
+    await bench.start(thresholds={"FLOOR": 4})
+    build = bench.build
+    flat = Traffic(build, 91, beams=1, noise_sigma=0.0)
+    noisy = Traffic(build, 92)
+    await bench.enable()
+    blocks = []
+    for period in range(4):
+        index = flat.period_index(period)
+        pulses = [Pulse(0, 3, index, 150.0, 1, 0, 0, 2.0)] if period == 3 else []
+        flat_set = flat.block_set(period, 0, pulses, offset=100.0)
+        blocks += flat_set + noisy.block_set(period, 1, directed_pulses(noisy, period, 1))
+    await bench.run(blocks)
+    await bench.finish()
