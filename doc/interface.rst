@@ -53,7 +53,8 @@ tied to their defaults by the integrator.
 Reset
 ~~~~~
 
-While ``rst_n`` is low and for two clocks after it rises, every ``ready`` and ``valid`` output is low, so no port
+While ``rst_n`` is low and at the first two rising clock edges after it rises, every ``ready`` and ``valid`` output
+is low, so no port
 accepts a transfer and no AXI request is issued. Reset returns every register to its reset value, clears every
 counter, both coefficient banks, the open clusters and the carry store, and abandons any transaction in flight.
 Because ``rst_n`` is the ARESETn of the buses, the interconnect and the memories behind the masters must be reset
@@ -272,7 +273,9 @@ Link rule
 ~~~~~~~~~
 
 With ``D = LINK`` raw samples from the set's threshold bank, a candidate with trial t, level l and integer time x
-links to an entry when its level is within one of the entry's level range and either
+links to an entry when its level is within one of the entry's level range and either of the following holds. Here,
+as everywhere in the clustering (lowest and highest times, extents and box unions), one time is earlier than another
+when their difference modulo 2^32 is negative as a signed 32-bit number.
 
 * the frontier has an extent ``[lo, hi]`` for a trial within one of t, with ``x - lo >= -D`` and ``x - hi <= D``; or
 * the entry is carried, t lies within one of the box's trial range, and x lies within D of the box's time range in
@@ -310,7 +313,10 @@ A block set closes after the end event of its last trial, before the start event
 or at a flush. A flush closes every open entry instead of carrying it, and then, in ascending beam order, for every
 beam that still has carried entries produces one extra list (flagged ``flush``) in which all of them close in the order
 they were stored. A flush list carries the index and bank of the block set in which its entries were carried, and its
-gap and break flags are clear. Its entries close normally (not forced).
+gap and break flags are clear. Its entries close normally (not forced). At a flush every entry closes without the
+``forced`` flag and without a count, a carried one near the block end included, because nothing can extend it any
+more. A flush adds nothing to ``CNT_MISSING`` or ``CNT_ORDER``, and it waits for a block that was still in progress
+(ended short by a header that arrived while disabled) to be processed first.
 
 Top-K and lists
 ---------------
@@ -409,8 +415,9 @@ beats        owner        content
 
 A record is absent when its magic, series number or epoch differs from what is expected, when the sequence numbers
 of beats 0 and 63 differ (a writeback torn by reset), or when any read beat returned an error response. An absent
-record is counted in ``CNT_CTX_ABSENT`` and the block becomes a seed block. Read and write error responses are also
-counted in ``CNT_CTX_ERR`` and raise ``IRQ_STATUS.error``. Each writeback stores the previous sequence number plus
+record is counted in ``CNT_CTX_ABSENT`` and the block becomes a seed block. ``CNT_CTX_ERR`` counts one for every
+read burst with an error beat and one for every write error response, and each raises ``IRQ_STATUS.error``. Each
+writeback stores the previous sequence number plus
 one, or 0 when the record was absent. Unused bits are written as zero.
 
 A record is never fetched while the same series has a record loading or loaded, is active, in the pipeline,
@@ -451,7 +458,7 @@ address   name                 access reset        fields
 0x024     ``CTX_BASE_HI``      RW     0            bits 63:32 of the context base; writable only while idle
 0x028     ``RING_BASE_LO``     RW     0            ``[31:5]`` bits 31:5 of the ring base; writable only while idle
 0x02C     ``RING_BASE_HI``     RW     0            bits 63:32 of the ring base; writable only while idle
-0x030     ``RING_SIZE``        RW     0            ``[20:0]`` records, 0 or 2 to 2^20; writable only while idle
+0x030     ``RING_SIZE``        RW     0            ``[20:0]`` records, 0 or 2 to 2^20 (others refused); writable only while idle
 0x034     ``RING_HEAD``        RO     0            ``[20:0]`` head index with the wrap in bit 20
 0x038     ``RING_TAIL``        RW     0            ``[20:0]`` tail index with the wrap in bit 20
 0x03C     ``IRQ_ENABLE``       RW     0            one bit per status bit
