@@ -8,7 +8,7 @@ import pytest
 
 from mfb_model import Build
 from mfb_model.datapath import (Stats, decimate, effective_coefficients, filter_level, level_statistics,
-                                rounded_ratio, scale_level, slot_order, strided_positions, toa_of,
+                                rounded_ratio, scale_level, slot_order, strided_positions, tau8_of, toa_of,
                                 update_stats)
 
 BUILDS = [Build.small(), Build.large()]
@@ -183,3 +183,28 @@ def test_toa_identity(level):
 def test_toa_wraps_at_68_bits():
     assert toa_of((1 << 64) - 1, 0, 1, 0, 0) == 0
     assert toa_of(0, 0, 0, 0, 1) == (1 << 68) - 1
+
+
+def test_tau8_refinement():
+    build = Build.large()
+    rng = np.random.default_rng(6)
+    for _ in range(500):
+        outputs = [int(value) for value in rng.integers(-1000, 5000, 8)]
+        level = int(rng.integers(0, 6))
+        for template in range(8):
+            state = template >> 1
+            got = tau8_of(build, level, template, outputs)
+            if state == 0:
+                assert got == 0
+                continue
+            expected = 8 * (level + build.tau_log2(state))
+            if state == 2:
+                narrow, peak, wide = outputs[template - 2], outputs[template], outputs[template + 2]
+                if peak < max(narrow, wide):
+                    continue
+                numerator, denominator = wide - narrow, 2 * (2 * peak - narrow - wide)
+                if denominator:
+                    magnitude = math.floor(Fraction(8 * abs(numerator), denominator) + Fraction(1, 2))
+                    expected += -magnitude if numerator < 0 else magnitude
+            assert got == expected
+    assert [tau8_of(Build.small(), 1, template, [0, 0, 9, 0]) for template in (2, 3)] == [16, 16]

@@ -83,3 +83,31 @@ def test_isolated_pulse_time_of_arrival():
     assert records, "the pulse produced no cluster"
     best = max(records, key=lambda record: record["snr"])
     assert abs(best["toa"] / 16 - arrival) <= 0.25 * (1 << best["level"])
+
+
+def test_gap_clears_history_and_keeps_statistics():
+    from mfb_model.datapath import decimate, effective_coefficients, filter_level, update_stats
+
+    build = Build.small()
+    model = started_model(build, trace=True, ACTIVE=1 | 1 << 16, DET1=2 * 256)
+    rng = np.random.default_rng(9)
+    samples = to_samples(noise_series(rng, build, 4, sigma=30.0))
+    indices = [0, 256, 512 + 64, 768 + 64]
+    for block, index in enumerate(indices):
+        push_block(model, 0, 0, index, samples[block * build.block:(block + 1) * build.block])
+    gap = model.trace[2]
+    assert gap["verdict"] == "gap" and model.counters["CNT_GAP"] == 1
+    previous, _ = decimate(samples[256:512], np.zeros(256, dtype=bool), build.levels)
+    coefficients = effective_coefficients(model.coefficients[model.bank], build)
+    for level in range(build.levels):
+        fresh, _ = filter_level(gap["normalized"][level], np.zeros(build.taps - 1, dtype=np.int64), coefficients)
+        assert np.array_equal(fresh, gap["outputs"][level])
+        # Scaled by the statistics the previous block left, not reseeded
+        expected = update_stats(previous[level], model.trace[1]["stats"][level], seed=False, short=False,
+                                clip_k=3, shift=3, floor=16)
+        assert gap["stats"][level] == expected
+        assert gap["normalized"][level].any()
+    # No peak of the gap block sits at offset -1 or 0 (the run restarts)
+    assert all(peak.offset >= 1 for peak, _ in gap["peaks"])
+    assert all(member.gap for _, member in gap["peaks"])
+    assert not any(member.gap for _, member in model.trace[3]["peaks"])
