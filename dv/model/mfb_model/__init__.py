@@ -7,9 +7,10 @@ records, header first), written (whether each list went to the ring), triggers (
 pairs) and counters (by register name). flush() does what the block does after it is disabled and
 drained, invalidate_context(series) makes a series' record absent, and reset() is a block reset.
 The ring fill, the trigger FIFO and bus errors depend on timing, so the model sends every trigger
-and decides ring room from its own head and tail. The counters affected are listed in
-registers.TIMING_DEPENDENT. MfbModel(build, trace=True) keeps per-block statistics, normalized
-samples, filter outputs and peaks in model.trace.
+and decides ring room from its own head and tail (exact while software moves the tail only between
+bursts of traffic). The registers affected are listed in TIMING_DEPENDENT. model.closed holds every
+closed cluster, discarded ones included. MfbModel(build, trace=True) keeps each block's loaded
+statistics, normalized samples, filter outputs and peaks (before clustering) in model.trace.
 
 templates.make_templates(build) gives the float and Q11 templates and their group delays.
 templates.pulse() and templates.noise() make test input, stream.block_beats() packs it, and
