@@ -103,6 +103,7 @@ class Driver:
         self.ring_base = 0
         self.ring_size = 0
         self.tail = 0
+        self.records_seen = 0
         self.records = []
         self.lists = []
         self.partial = []
@@ -173,6 +174,10 @@ class Driver:
         self.ring_base = ring_base
         self.ring_size = ring_size
         self.tail = 0
+        self.records_seen = 0
+        self.env.ring_monitor.base = ring_base
+        self.env.ring_monitor.size = ring_size
+        self.env.ring_monitor.landed_records = 0
 
     async def swap_banks(self, enabled=False, mirror=True):
         return await self.write("CTRL", (CTRL_ENABLE if enabled else 0) | CTRL_SWAP, mirror=mirror,
@@ -205,6 +210,10 @@ class Driver:
         if fill > self.ring_size:
             self.env.error(f"ring fill {fill} exceeds its size {self.ring_size} (head {head:#x}, tail {self.tail:#x})")
             return 0
+        self.records_seen += fill
+        landed = self.env.ring_monitor.landed_records
+        if self.records_seen > landed:
+            self.env.error(f"the head shows {self.records_seen} records, only {landed} have their write response")
         for step in range(fill):
             position = ((self.tail & (WRAP_BIT - 1)) + step) % self.ring_size
             raw = self.env.ring_mem.read(self.ring_base + RECORD_BYTES * position, RECORD_BYTES)

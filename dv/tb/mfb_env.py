@@ -111,6 +111,58 @@ class StreamMonitor:
                 self.accepted.append(self.cycle)
 
 
+class RingMonitor:
+    """Checks the ring writes and counts the records whose write response has come back."""
+
+    def __init__(self, dut, clock, reset_n, errors):
+        self.dut = dut
+        self.clock = clock
+        self.reset_n = reset_n
+        self.errors = errors
+        self.base = 0
+        self.size = 0
+        self.cycle = 0
+        self.bursts = []
+        self.responses = 0
+        self.landed_records = 0
+        cocotb.start_soon(self._run())
+
+    def _check(self, condition, message):
+        if not condition:
+            self.errors.append(f"cycle {self.cycle}: {message}")
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(self.clock)
+            self.cycle += 1
+            if not int(self.reset_n.value):
+                self.bursts = []
+                self.responses = 0
+                continue
+            if int(dut.m_axi_ring_awvalid.value) and int(dut.m_axi_ring_awready.value):
+                address = int(dut.m_axi_ring_awaddr.value)
+                length = int(dut.m_axi_ring_awlen.value) + 1
+                self._check(int(dut.m_axi_ring_awsize.value) == 4, "ring write size is not 16-byte beats")
+                self._check(int(dut.m_axi_ring_awburst.value) == 1, "ring write burst is not INCR")
+                self._check(int(dut.m_axi_ring_awid.value) == 0, "ring write id is not 0")
+                self._check(length % 2 == 0, f"ring burst of {length} beats splits a record")
+                end = self.base + 32 * self.size
+                self._check(self.base <= address and address + 16 * length <= end,
+                            f"ring burst at {address:#x} of {length} beats leaves the ring {self.base:#x}-{end:#x}")
+                self._check(address >> 12 == (address + 16 * length - 1) >> 12,
+                            f"ring burst at {address:#x} crosses 4 KB")
+                self.bursts.append(length // 2)
+            if int(dut.m_axi_ring_wvalid.value) and int(dut.m_axi_ring_wready.value):
+                self._check(int(dut.m_axi_ring_wstrb.value) == 0xFFFF, "ring write strobes not all set")
+            if int(dut.m_axi_ring_bvalid.value) and int(dut.m_axi_ring_bready.value):
+                if self.responses < len(self.bursts):
+                    self.landed_records += self.bursts[self.responses]
+                else:
+                    self._check(False, "ring write response with no burst outstanding")
+                self.responses += 1
+
+
 class MfbEnv:
     def __init__(self, dut, seed=1, ctx_latency=20, stream_pause=0.2, memory_ready=0.8,
                  trigger_ready=0.7, axil_pause=0.2, watchdog_cycles=30000):
@@ -186,6 +238,7 @@ class MfbEnv:
         for channel in (self.ring_mem.aw_channel, self.ring_mem.w_channel, self.ring_mem.b_channel):
             channel.set_pause_generator(pause_pattern(ring_rng, 1.0 - self.memory_ready))
 
+        self.ring_monitor = RingMonitor(dut, clk, rst, self.errors)
         self.trig_sink = TriggerSink(dut, clk, rst, random.Random(self.seed + 4), self.trigger_ready)
 
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), clk, rst, reset_active_level=False)

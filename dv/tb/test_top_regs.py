@@ -45,6 +45,15 @@ async def test_reset_values(dut):
             value, resp = await driver.read(COEF_BASE + 4 * (32 * k + j))
             assert (value, resp) == (0, RESP_OKAY), f"COEF[{k}][{j}] reads {value:#x} ({resp}) after reset"
 
+    # read-only registers refuse writes and keep their value
+    for name, (address, access, reset) in REGISTERS.items():
+        if access != "RO":
+            continue
+        before = await driver.read_value(name)
+        await driver.write(name, ~before & 0xFFFFFFFF, expect=RESP_SLVERR)
+        after = await driver.read_value(name)
+        assert after == before, f"{name} changed from {before:#x} to {after:#x} on a refused write"
+
     outside = UNMAPPED + [GD_BASE + 4 * build.templates, COEF_BASE + 4 * build.taps,
                           COEF_BASE + 4 * 32 * build.templates]
     for address in outside:
