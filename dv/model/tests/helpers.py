@@ -1,7 +1,5 @@
 """Stimulus shared by the model's self-checks."""
 
-import numpy as np
-
 from mfb_model import ADDRESS, Build, MfbModel, load_bank, make_templates
 from mfb_model.stream import block_beats
 from mfb_model.templates import noise, pulse, to_samples

@@ -3,7 +3,7 @@
 import numpy as np
 
 from mfb_model import ADDRESS, Build, decode_header
-from mfb_model.stream import block_beats, data_beats, header_beat
+from mfb_model.stream import block_beats, data_beats
 
 from helpers import push_block, started_model
 
