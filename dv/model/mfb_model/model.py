@@ -1,5 +1,6 @@
 """Transaction-level model of the block: beats and register accesses in, lists, triggers and counters out."""
 
+import copy
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -63,6 +64,7 @@ class MfbModel:
         self.slots = slot_index(build)
         self.ring_capacity = ring_capacity
         self.contexts = {}
+        self.previous = {}
         self.lists = []
         self.written = []
         self.triggers = []
@@ -77,6 +79,7 @@ class MfbModel:
         build = self.build
         if clear_memory:
             self.contexts = {}
+            self.previous = {}
         self.counters = {name: 0 for name in reg.COUNTERS}
         self.thresholds = [{name: value for name, _, _, value in reg.THRESHOLD_FIELDS} for _ in range(2)]
         self.coefficients = [np.zeros((build.templates, build.taps), dtype=np.int64) for _ in range(2)]
@@ -295,6 +298,24 @@ class MfbModel:
             self._count("CNT_CTX_ERR")
             self.irq_status |= reg.IRQ_ERROR
 
+    def context_write_error(self, series, memory="new"):
+        """A write error response on the series' last writeback.
+
+        memory says what the memory holds afterwards: "new" (the record landed), "old" (the previous
+        record survived, so the next block is a gap) or "torn" (part of the burst landed, so the record
+        is absent).
+        """
+        address = self._record_address(series)
+        self._count("CNT_CTX_ERR")
+        self.irq_status |= reg.IRQ_ERROR
+        if memory == "old":
+            if address in self.previous:
+                self.contexts[address] = self.previous[address]
+            else:
+                self.contexts.pop(address, None)
+        elif memory == "torn" and address in self.contexts:
+            self.contexts[address].valid = False
+
     # Input stream
 
     def push_beat(self, tdata, tuser, tlast=False):
@@ -443,6 +464,7 @@ class MfbModel:
         context = self.contexts.get(address)
         present = (context is not None and context.valid and context.series == series
                    and context.epoch == self.epoch)
+        self.previous[address] = copy.deepcopy(context)
         if not present:
             self._count("CNT_CTX_ABSENT")
             context = SeriesContext.fresh(build, series, self.epoch)

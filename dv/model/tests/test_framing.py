@@ -159,3 +159,19 @@ def test_random_framing_keeps_every_candidate_accounted():
     kept = sum(len(records) - 1 for records in model.lists)
     assert kept + model.counters["CNT_DISCARD"] == len(model.closed)
     assert not any(model.carry) and model.open_set is None
+
+
+def test_context_write_errors():
+    model = started_model(ACTIVE=1 | 3 << 16)
+    for index in (0, 256):
+        for trial in range(3):
+            push_block(model, 0, trial, index, QUIET)
+    model.context_write_error(0, memory="new")
+    model.context_write_error(1, memory="old")
+    model.context_write_error(2, memory="torn")
+    for trial in range(3):
+        push_block(model, 0, trial, 512, QUIET)
+    assert model.counters["CNT_CTX_ERR"] == 3
+    assert model.counters["CNT_GAP"] == 1
+    assert model.counters["CNT_CTX_ABSENT"] == 3 + 1
+    assert model.read_reg(ADDRESS["IRQ_STATUS"])[0] & 0x8
