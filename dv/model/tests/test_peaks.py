@@ -111,3 +111,21 @@ def test_gap_clears_history_and_keeps_statistics():
     assert all(peak.offset >= 1 for peak, _ in gap["peaks"])
     assert all(member.gap for _, member in gap["peaks"])
     assert not any(member.gap for _, member in model.trace[3]["peaks"])
+
+
+def test_large_build_scattered_pulse_refines_tau():
+    build = Build.large()
+    model = started_model(build, ACTIVE=1 | 1 << 16)
+    rng = np.random.default_rng(0)
+    arrival = 2 * build.block + 300.0
+    values = with_pulse(noise_series(rng, build, 4, sigma=10.0), arrival, 60, 0, 2, 1, sigma=10.0)
+    samples = to_samples(values)
+    for block in range(4):
+        push_block(model, 0, 0, block * build.block, samples[block * build.block:(block + 1) * build.block])
+    model.write_reg(ADDRESS["CTRL"], 0)
+    model.flush()
+    best = max((decode_candidate(record) for record in model.candidates()), key=lambda record: record["snr"])
+    # Tau of 2 level samples at level 1 is 4 raw samples, so log2 is 2 and tau8 is near 16
+    assert best["tau_state"] == 2 and best["level"] == 1
+    assert 12 <= best["tau8"] <= 20 and best["tau8"] != 16
+    assert abs(best["toa"] / 16 - arrival) < 4
