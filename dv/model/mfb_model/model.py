@@ -121,7 +121,7 @@ class MfbModel:
     def _status(self):
         return (int(self.idle) | self.bank << 1 | int(self.swap_pending) << 2 | int(self.enabled) << 3)
 
-    def _static_value(self, name):
+    def _named_value(self, name):
         build = self.build
         values = {
             "ID": 0x4D46 << 16 | int(build.large_build) << 8 | 1,
@@ -176,7 +176,7 @@ class MfbModel:
         name = target[1]
         if name.startswith("CNT_"):
             return self.counters[name], "OKAY"
-        return self._static_value(name), "OKAY"
+        return self._named_value(name), "OKAY"
 
     def write_reg(self, addr, data, strb=0xF):
         target = self._decode_address(addr)
@@ -226,7 +226,7 @@ class MfbModel:
         if name == "EPOCH":
             self.epoch = merged(self.epoch) & 0xFFFF
         elif name == "ACTIVE":
-            value = merged(self._static_value("ACTIVE"))
+            value = merged(self._named_value("ACTIVE"))
             beams, trials = value & 0xF, (value >> 16) & 0x7FF
             if not (1 <= beams <= self.build.beams and 1 <= trials <= self.build.trials):
                 return "SLVERR"
