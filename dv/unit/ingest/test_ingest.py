@@ -473,3 +473,26 @@ async def test_reset_mid_block(dut):
     bench.samples.clear()
     bench.counters = {name: 0 for name in COUNTERS}
     await run(bench, full_sets(bench, [1], 1, index0=77))
+
+
+@cocotb.test()
+async def test_header_fifo_full(dut):
+    """Headers wait in front of a full header FIFO, and none is lost when it drains"""
+    bench = await start(dut, 20)
+    n = bench.beats_per_block
+    rng = bench.rng
+    bench.hdr_stall = 1.0
+    beats = []
+    for trial in range(bench.trials):
+        beats += block_beats(n, rng, 1, trial, 4321, data_beats=1)
+    model = bench.model()
+    for beat in beats:
+        model.beat(beat)
+    sender = cocotb.start_soon(bench.send(beats))
+    await ClockCycles(dut.clk, 8 * n)
+    assert int(dut.hdr_count.value) == 4, f"header FIFO holds {int(dut.hdr_count.value)}"
+    assert bench.sent == 8, f"{bench.sent} beats taken with the header FIFO full"
+    bench.hdr_stall = 0.3
+    await sender
+    await bench.drain()
+    bench.check(model)
