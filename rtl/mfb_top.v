@@ -303,6 +303,7 @@ module mfb_top #(
       .regs_active_beams  (regs_active_beams),
       .regs_active_trials (regs_active_trials),
       .regs_bank_next     (regs_bank_next),
+      .regs_flush         (regs_flush),
       .ingest_hdr_valid   (ingest_hdr_valid),
       .ingest_hdr_ready   (ingest_hdr_ready),
       .ingest_hdr_desc    (ingest_hdr_desc),

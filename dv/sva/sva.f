@@ -1,3 +1,4 @@
++incdir+dv/sva
 dv/sva/mfb_bitonic_merge_checker.sv
 dv/sva/mfb_bitonic_sort_checker.sv
 dv/sva/mfb_clus_checker.sv
