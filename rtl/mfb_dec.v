@@ -35,9 +35,9 @@ module mfb_dec (
 
   `include "mfb_defs.vh"
 
-  localparam SAMPLE_W = $clog2(MFB_BLOCK);
   localparam CREDIT_W = 8;
-  localparam [SAMPLE_W-1:0] LAST_SAMPLE = {SAMPLE_W{1'b1}};
+  localparam integer LAST_SAMPLE_INT = MFB_BLOCK - 1;
+  localparam [MFB_POS_W-1:0] LAST_SAMPLE = LAST_SAMPLE_INT[MFB_POS_W-1:0];
   localparam [MFB_LEVEL_W-1:0] TOP_LEVEL = MFB_LEVELS - 1;
 
   input wire clk;
@@ -77,7 +77,7 @@ module mfb_dec (
   reg beat_short;
 
   // Scheduler position: raw sample and the level of the next slot
-  reg [SAMPLE_W-1:0] dec_sample;
+  reg [MFB_POS_W-1:0] dec_sample;
   reg [MFB_LEVEL_W-1:0] dec_level;
 
   // Even children waiting for their partner, one per level below the top
@@ -136,7 +136,7 @@ module mfb_dec (
   wire climb_pad = half_pad | dec_slot_pad;
   wire [MFB_LSAMP_W-1:0] next_value = raw_turn ? raw_value : climb_value;
   wire next_pad = raw_turn ? beat_pad : climb_pad;
-  wire [SAMPLE_W-1:0] next_pos = dec_sample >> dec_level;
+  wire [MFB_POS_W-1:0] next_pos = dec_sample >> dec_level;
 
   // A slot climbs again when its position is odd and a level is left above it
   wire next_odd = next_pos[0];
@@ -166,14 +166,14 @@ module mfb_dec (
   // Scheduler position
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dec_sample <= {SAMPLE_W{1'b0}};
+      dec_sample <= {MFB_POS_W{1'b0}};
       dec_level  <= {MFB_LEVEL_W{1'b0}};
     end else if (issue) begin
       if (climb_more) begin
         dec_level <= dec_level + 1'b1;
       end else begin
         dec_level  <= {MFB_LEVEL_W{1'b0}};
-        dec_sample <= dec_sample + 1'b1;
+        dec_sample <= next_last ? {MFB_POS_W{1'b0}} : dec_sample + 1'b1;
       end
     end
   end
@@ -216,7 +216,7 @@ module mfb_dec (
       dec_slot_valid <= issue;
       if (issue) begin
         dec_slot_level <= dec_level;
-        dec_slot_pos   <= {{(MFB_POS_W - SAMPLE_W) {1'b0}}, next_pos};
+        dec_slot_pos   <= next_pos;
         dec_slot_first <= series_start;
         dec_slot_last  <= next_last;
         dec_slot_pad   <= next_pad;
