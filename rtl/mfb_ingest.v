@@ -17,6 +17,7 @@ module mfb_ingest (
     regs_active_beams,
     regs_active_trials,
     regs_bank_next,
+    regs_flush,
     ingest_hdr_valid,
     ingest_hdr_ready,
     ingest_hdr_desc,
@@ -70,6 +71,7 @@ module mfb_ingest (
   input wire [3:0] regs_active_beams;
   input wire [10:0] regs_active_trials;
   input wire regs_bank_next;
+  input wire regs_flush;
 
   output wire ingest_hdr_valid;
   input wire ingest_hdr_ready;
@@ -267,10 +269,6 @@ module mfb_ingest (
     hdr_desc_s1[MFB_DESC_BREAK_BIT] = desc_break;
   end
 
-  // The open set is dropped once the stream is disabled between blocks, because the clustering
-  // is flushed before the block is enabled again.
-  wire bset_drop = !regs_enable && between_blocks && !hdr_valid_s1;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bset_open          <= 1'b0;
@@ -293,7 +291,7 @@ module mfb_ingest (
         bset_index <= hdr_index_s1;
         bset_break <= desc_break;
         bset_bank  <= desc_bank;
-      end else if (bset_drop) begin
+      end else if (regs_flush) begin
         bset_open <= 1'b0;
       end
     end

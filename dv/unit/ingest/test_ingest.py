@@ -142,7 +142,7 @@ class IngestModel:
         self.state = "accept"
         self.count = 0
 
-    def close_on_disable(self):
+    def flush(self):
         self.bset = None
 
 
@@ -177,6 +177,7 @@ class Bench:
         dut.regs_active_beams.value = self.beams
         dut.regs_active_trials.value = self.trials
         dut.regs_bank_next.value = 0
+        dut.regs_flush.value = 0
         dut.ingest_hdr_ready.value = 0
         dut.ingest_smp_ready.value = 0
         # A reset already low at time zero has no falling edge, so the first clock applies it
@@ -237,6 +238,14 @@ class Bench:
                 raise AssertionError(f"beat {self.sent} not taken in {self.stall_limit} clocks")
             self.sent += 1
         dut.s_axis_tvalid.value = 0
+
+    async def flush(self):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.regs_flush.value = 1
+        await ClockCycles(dut.clk, 3)
+        await FallingEdge(dut.clk)
+        dut.regs_flush.value = 0
 
     async def drain(self, limit=20000):
         for _ in range(limit):
@@ -450,7 +459,8 @@ async def test_disable(dut):
     await bench.drain()
     assert dut.ingest_idle.value == 1
     model.cut_short()
-    model.close_on_disable()
+    await bench.flush()
+    model.flush()
     dut.regs_enable.value = 1
     for beat in third:
         model.beat(beat)
@@ -496,3 +506,27 @@ async def test_header_fifo_full(dut):
     await sender
     await bench.drain()
     bench.check(model)
+
+
+@cocotb.test()
+async def test_enable_again_before_flush(dut):
+    """A block set stays open across a disable that ends before the flush"""
+    bench = await start(dut, 25)
+    n = bench.beats_per_block
+    rng = bench.rng
+    model = bench.model()
+    before = block_beats(n, rng, 0, 0, 31) + block_beats(n, rng, 0, 1, 31)
+    after = []
+    for trial in range(2, bench.trials):
+        after += block_beats(n, rng, 0, trial, 31)
+    for beat in before + after:
+        model.beat(beat)
+    await bench.send(before)
+    dut.regs_enable.value = 0
+    await bench.drain()
+    await ClockCycles(dut.clk, 20)
+    dut.regs_enable.value = 1
+    await bench.send(after)
+    await bench.drain()
+    bench.check(model)
+    assert model.counters["order"] == 0
