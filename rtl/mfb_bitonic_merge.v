@@ -9,12 +9,12 @@ module mfb_bitonic_merge #(
     parameter KEY_WIDTH = 16,
     parameter TAG_WIDTH = 5
 ) (
-    input  wire                                     clk,
-    input  wire                                     rst_n,
-    input  wire                                     merge_in_valid,
+    input  wire                                   clk,
+    input  wire                                   rst_n,
+    input  wire                                   merge_in_valid,
     input  wire [COUNT*(KEY_WIDTH+TAG_WIDTH)-1:0] merge_in_kept,
     input  wire [COUNT*(KEY_WIDTH+TAG_WIDTH)-1:0] merge_in_new,
-    output wire                                     merge_out_valid,
+    output wire                                   merge_out_valid,
     output wire [COUNT*(KEY_WIDTH+TAG_WIDTH)-1:0] merge_out_data
 );
 
@@ -25,8 +25,8 @@ module mfb_bitonic_merge #(
 
   // Slice s holds the register after level s
   wire [STAGES*SET_WIDTH-1:0] merge_pipe;
-  reg  [           STAGES-1:0]    merge_valid_pipe;
-  reg  [        SET_WIDTH-1:0]    merge_top_s1;
+  reg  [          STAGES-1:0] merge_valid_pipe;
+  reg  [       SET_WIDTH-1:0] merge_top_s1;
 
   genvar step;
   genvar elem;

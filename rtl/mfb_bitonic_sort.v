@@ -9,11 +9,11 @@ module mfb_bitonic_sort #(
     parameter KEY_WIDTH = 16,
     parameter TAG_WIDTH = 5
 ) (
-    input  wire                                     clk,
-    input  wire                                     rst_n,
-    input  wire                                     sort_in_valid,
+    input  wire                                   clk,
+    input  wire                                   rst_n,
+    input  wire                                   sort_in_valid,
     input  wire [COUNT*(KEY_WIDTH+TAG_WIDTH)-1:0] sort_in_data,
-    output wire                                     sort_out_valid,
+    output wire                                   sort_out_valid,
     output wire [COUNT*(KEY_WIDTH+TAG_WIDTH)-1:0] sort_out_data
 );
 
@@ -24,7 +24,7 @@ module mfb_bitonic_sort #(
 
   // Stage 0 is the input, stage s the register after level s
   wire [(STAGES+1)*SET_WIDTH-1:0] sort_pipe;
-  reg  [           STAGES-1:0]    sort_valid_pipe;
+  reg  [              STAGES-1:0] sort_valid_pipe;
 
   assign sort_pipe[0+:SET_WIDTH] = sort_in_data;
 
