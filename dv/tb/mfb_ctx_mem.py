@@ -3,20 +3,15 @@
 import random
 from collections import deque
 
-import cocotb
-from cocotb.triggers import RisingEdge
-
 BEAT_BYTES = 16
 RESP_OKAY = 0
 RESP_SLVERR = 2
 
 
 class ContextMemory:
-    def __init__(self, dut, clock, reset_n, prefix="m_axi_ctx", read_latency=20, write_latency=20,
+    def __init__(self, dut, ticker, prefix="m_axi_ctx", read_latency=20, write_latency=20,
                  seed=0, ready_probability=0.8, data_probability=0.9):
         self.dut = dut
-        self.clock = clock
-        self.reset_n = reset_n
         self.prefix = prefix
         self.read_latency = read_latency
         self.write_latency = write_latency
@@ -24,6 +19,8 @@ class ContextMemory:
         self.data_probability = data_probability
         self.random = random.Random(seed)
         self.mem = {}
+        self._ports = {}
+        self._driven = {}
         self.fill_random = True
         self.errors = []
 
@@ -40,10 +37,15 @@ class ContextMemory:
         self.outstanding_writes = 0
 
         self._reset_state()
-        self._tasks = [cocotb.start_soon(self._run())]
+        for name in ("arready", "awready", "wready", "rvalid", "bvalid"):
+            self.signal(name).value = 0
+        ticker.add(self.step)
 
     def signal(self, name):
-        return getattr(self.dut, f"{self.prefix}_{name}")
+        port = self._ports.get(name)
+        if port is None:
+            port = self._ports[name] = getattr(self.dut, f"{self.prefix}_{name}")
+        return port
 
     def _reset_state(self):
         self.ar_queue = deque()
@@ -83,37 +85,27 @@ class ContextMemory:
         end = address + (length + 1) * BEAT_BYTES - 1
         self._check(address >> 12 == end >> 12, f"{kind} burst at {address:#x} crosses 4 KB")
 
-    async def _run(self):
-        sig = self.signal
-        arready = sig("arready")
-        awready = sig("awready")
-        wready = sig("wready")
-        rvalid = sig("rvalid")
-        bvalid = sig("bvalid")
-        for port in (arready, awready, wready, rvalid, bvalid):
-            port.value = 0
+    def step(self, cycle, in_reset):
+        self.cycle = cycle
+        if in_reset:
+            self._drop_in_flight()
+            if self._driven:
+                for name in ("arready", "awready", "wready", "rvalid", "bvalid"):
+                    self.signal(name).value = 0
+                self._driven = {}
+            return
 
-        while True:
-            await RisingEdge(self.clock)
-            self.cycle += 1
+        self._sample_ar()
+        self._sample_aw()
+        self._sample_w()
+        self._sample_r()
+        self._sample_b()
 
-            if not int(self.reset_n.value):
-                self._drop_in_flight()
-                for port in (arready, awready, wready, rvalid, bvalid):
-                    port.value = 0
-                continue
-
-            self._sample_ar()
-            self._sample_aw()
-            self._sample_w()
-            self._sample_r()
-            self._sample_b()
-
-            self._drive_ready(arready, len(self.ar_queue) < 4)
-            self._drive_ready(awready, len(self.aw_queue) < 4)
-            self._drive_ready(wready, len(self.w_queue) < 128)
-            self._drive_r()
-            self._drive_b()
+        self._drive_ready(self.signal("arready"), len(self.ar_queue) < 4)
+        self._drive_ready(self.signal("awready"), len(self.aw_queue) < 4)
+        self._drive_ready(self.signal("wready"), len(self.w_queue) < 128)
+        self._drive_r()
+        self._drive_b()
 
     def _drop_in_flight(self):
         # Transactions cut by the reset are abandoned, as the interconnect would be reset with the block
@@ -122,7 +114,16 @@ class ContextMemory:
         self.outstanding_writes = 0
 
     def _drive_ready(self, port, room):
-        port.value = int(room and self.random.random() < self.ready_probability)
+        value = int(room and self.random.random() < self.ready_probability)
+        if self._driven.get(port._name) != value:
+            port.value = value
+            self._driven[port._name] = value
+
+    def _drive_low(self, port):
+        name = port._name.rsplit("_", 1)[-1]
+        if self._driven.get(name) != 0:
+            port.value = 0
+            self._driven[name] = 0
 
     def _sample_ar(self):
         sig = self.signal
@@ -191,7 +192,7 @@ class ContextMemory:
         if self.r_valid_out:
             return
         if self.r_current is None or self.random.random() >= self.data_probability:
-            sig("rvalid").value = 0
+            self._drive_low(sig("rvalid"))
             return
         address, length, beat = self.r_current
         beat_address = address + beat * BEAT_BYTES
@@ -203,6 +204,7 @@ class ContextMemory:
         sig("rlast").value = int(beat == length)
         sig("rid").value = 0
         sig("rvalid").value = 1
+        self._driven["rvalid"] = 1
         self.r_valid_out = True
 
     def _sample_b(self):
@@ -223,6 +225,7 @@ class ContextMemory:
             sig("bresp").value = resp
             sig("bid").value = 0
             sig("bvalid").value = 1
+            self._driven["bvalid"] = 1
             self.b_valid_out = True
         else:
-            sig("bvalid").value = 0
+            self._drive_low(sig("bvalid"))

@@ -6,7 +6,7 @@ import warnings
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import RisingEdge, Timer
+from cocotb.triggers import ClockCycles, Event, First, RisingEdge, Timer
 from cocotbext.axi import (AxiLiteBus, AxiLiteMaster, AxiRamWrite, AxiStreamBus, AxiStreamFrame,
                            AxiStreamSource, AxiWriteBus)
 
@@ -45,17 +45,53 @@ class TestFailure(Exception):
     pass
 
 
-def pause_pattern(rng, probability):
-    """Endless pause flags for a cocotbext-axi channel, paused with the given probability."""
-    while True:
-        yield rng.random() < probability
+class Ticker:
+    """Steps every monitor and driver of the testbench from one coroutine, which is far cheaper than one each."""
+
+    def __init__(self, clock, reset_n):
+        self.clock = clock
+        self.reset_n = reset_n
+        self.cycle = 0
+        self.steps = []
+        cocotb.start_soon(self._run())
+
+    def add(self, step):
+        self.steps.append(step)
+
+    async def _run(self):
+        edge = RisingEdge(self.clock)
+        while True:
+            await edge
+            self.cycle += 1
+            in_reset = not int(self.reset_n.value)
+            for step in self.steps:
+                step(self.cycle, in_reset)
+
+
+class PauseDriver:
+    """Random pauses for several cocotbext-axi channels."""
+
+    def __init__(self, ticker, rng):
+        self.rng = rng
+        self.channels = []
+        ticker.add(self.step)
+
+    def add(self, channel, probability):
+        self.channels.append([channel, probability])
+
+    def set_probability(self, channel, probability):
+        for entry in self.channels:
+            if entry[0] is channel:
+                entry[1] = probability
+
+    def step(self, cycle, in_reset):
+        for channel, probability in self.channels:
+            channel.pause = probability > 0 and self.rng.random() < probability
 
 
 class TriggerSink:
-    def __init__(self, dut, clock, reset_n, rng, ready_probability=0.7):
+    def __init__(self, dut, ticker, rng, ready_probability=0.7):
         self.dut = dut
-        self.clock = clock
-        self.reset_n = reset_n
         self.rng = rng
         self.ready_probability = ready_probability
         self.beats = []
@@ -63,61 +99,57 @@ class TriggerSink:
         self.errors = []
         self.cycle = 0
         self._pending = None
-        cocotb.start_soon(self._run())
-
-    async def _run(self):
-        dut = self.dut
+        self._ready = 0
         dut.m_axis_trig_tready.value = 0
-        while True:
-            await RisingEdge(self.clock)
-            self.cycle += 1
-            if not int(self.reset_n.value):
-                self._pending = None
+        ticker.add(self.step)
+
+    def step(self, cycle, in_reset):
+        dut = self.dut
+        self.cycle = cycle
+        if in_reset:
+            self._pending = None
+            if self._ready:
                 dut.m_axis_trig_tready.value = 0
-                continue
-            if int(dut.m_axis_trig_tvalid.value) and int(dut.m_axis_trig_tready.value):
-                data = int(dut.m_axis_trig_tdata.value)
-                last = int(dut.m_axis_trig_tlast.value)
-                self.beats.append((self.cycle, data, last))
-                if self._pending is None:
-                    if last:
-                        self.errors.append(f"cycle {self.cycle}: trigger beat 0 carries tlast")
-                    self._pending = data
-                else:
-                    if not last:
-                        self.errors.append(f"cycle {self.cycle}: trigger beat 1 lacks tlast")
-                    self.triggers.append((self._pending, data, self.cycle))
-                    self._pending = None
-            dut.m_axis_trig_tready.value = int(self.rng.random() < self.ready_probability)
+                self._ready = 0
+            return
+        if self._ready and int(dut.m_axis_trig_tvalid.value):
+            data = int(dut.m_axis_trig_tdata.value)
+            last = int(dut.m_axis_trig_tlast.value)
+            self.beats.append((cycle, data, last))
+            if self._pending is None:
+                if last:
+                    self.errors.append(f"cycle {cycle}: trigger beat 0 carries tlast")
+                self._pending = data
+            else:
+                if not last:
+                    self.errors.append(f"cycle {cycle}: trigger beat 1 lacks tlast")
+                self.triggers.append((self._pending, data, cycle))
+                self._pending = None
+        ready = int(self.ready_probability > 0 and self.rng.random() < self.ready_probability)
+        if ready != self._ready:
+            dut.m_axis_trig_tready.value = ready
+            self._ready = ready
 
 
 class StreamMonitor:
     """Counts the input beats the block accepts and stamps each with its cycle."""
 
-    def __init__(self, dut, clock, reset_n):
-        self.dut = dut
-        self.clock = clock
-        self.reset_n = reset_n
-        self.cycle = 0
+    def __init__(self, dut, ticker):
+        self.valid = dut.s_axis_tvalid
+        self.ready = dut.s_axis_tready
         self.accepted = []
-        cocotb.start_soon(self._run())
+        ticker.add(self.step)
 
-    async def _run(self):
-        dut = self.dut
-        while True:
-            await RisingEdge(self.clock)
-            self.cycle += 1
-            if int(self.reset_n.value) and int(dut.s_axis_tvalid.value) and int(dut.s_axis_tready.value):
-                self.accepted.append(self.cycle)
+    def step(self, cycle, in_reset):
+        if not in_reset and int(self.valid.value) and int(self.ready.value):
+            self.accepted.append(cycle)
 
 
 class RingMonitor:
     """Checks the ring writes and counts the records whose write response has come back."""
 
-    def __init__(self, dut, clock, reset_n, errors):
+    def __init__(self, dut, ticker, errors):
         self.dut = dut
-        self.clock = clock
-        self.reset_n = reset_n
         self.errors = errors
         self.base = 0
         self.size = 0
@@ -125,42 +157,40 @@ class RingMonitor:
         self.bursts = []
         self.responses = 0
         self.landed_records = 0
-        cocotb.start_soon(self._run())
+        ticker.add(self.step)
 
     def _check(self, condition, message):
         if not condition:
             self.errors.append(f"cycle {self.cycle}: {message}")
 
-    async def _run(self):
+    def step(self, cycle, in_reset):
         dut = self.dut
-        while True:
-            await RisingEdge(self.clock)
-            self.cycle += 1
-            if not int(self.reset_n.value):
-                self.bursts = []
-                self.responses = 0
-                continue
-            if int(dut.m_axi_ring_awvalid.value) and int(dut.m_axi_ring_awready.value):
-                address = int(dut.m_axi_ring_awaddr.value)
-                length = int(dut.m_axi_ring_awlen.value) + 1
-                self._check(int(dut.m_axi_ring_awsize.value) == 4, "ring write size is not 16-byte beats")
-                self._check(int(dut.m_axi_ring_awburst.value) == 1, "ring write burst is not INCR")
-                self._check(int(dut.m_axi_ring_awid.value) == 0, "ring write id is not 0")
-                self._check(length % 2 == 0, f"ring burst of {length} beats splits a record")
-                end = self.base + 32 * self.size
-                self._check(self.base <= address and address + 16 * length <= end,
-                            f"ring burst at {address:#x} of {length} beats leaves the ring {self.base:#x}-{end:#x}")
-                self._check(address >> 12 == (address + 16 * length - 1) >> 12,
-                            f"ring burst at {address:#x} crosses 4 KB")
-                self.bursts.append(length // 2)
-            if int(dut.m_axi_ring_wvalid.value) and int(dut.m_axi_ring_wready.value):
-                self._check(int(dut.m_axi_ring_wstrb.value) == 0xFFFF, "ring write strobes not all set")
-            if int(dut.m_axi_ring_bvalid.value) and int(dut.m_axi_ring_bready.value):
-                if self.responses < len(self.bursts):
-                    self.landed_records += self.bursts[self.responses]
-                else:
-                    self._check(False, "ring write response with no burst outstanding")
-                self.responses += 1
+        self.cycle = cycle
+        if in_reset:
+            self.bursts = []
+            self.responses = 0
+            return
+        if int(dut.m_axi_ring_awvalid.value) and int(dut.m_axi_ring_awready.value):
+            address = int(dut.m_axi_ring_awaddr.value)
+            length = int(dut.m_axi_ring_awlen.value) + 1
+            self._check(int(dut.m_axi_ring_awsize.value) == 4, "ring write size is not 16-byte beats")
+            self._check(int(dut.m_axi_ring_awburst.value) == 1, "ring write burst is not INCR")
+            self._check(int(dut.m_axi_ring_awid.value) == 0, "ring write id is not 0")
+            self._check(length % 2 == 0, f"ring burst of {length} beats splits a record")
+            end = self.base + 32 * self.size
+            self._check(self.base <= address and address + 16 * length <= end,
+                        f"ring burst at {address:#x} of {length} beats leaves the ring {self.base:#x}-{end:#x}")
+            self._check(address >> 12 == (address + 16 * length - 1) >> 12,
+                        f"ring burst at {address:#x} crosses 4 KB")
+            self.bursts.append(length // 2)
+        if int(dut.m_axi_ring_wvalid.value) and int(dut.m_axi_ring_wready.value):
+            self._check(int(dut.m_axi_ring_wstrb.value) == 0xFFFF, "ring write strobes not all set")
+        if int(dut.m_axi_ring_bvalid.value) and int(dut.m_axi_ring_bready.value):
+            if self.responses < len(self.bursts):
+                self.landed_records += self.bursts[self.responses]
+            else:
+                self._check(False, "ring write response with no burst outstanding")
+            self.responses += 1
 
 
 class MfbEnv:
@@ -181,12 +211,14 @@ class MfbEnv:
         self.errors = []
         self.started = False
         self.beats_sent = 0
+        self.stalled = Event()
 
     # clock, random start and first reset
     async def start(self, reset_cycles=10):
         dut = self.dut
         Clock(dut.clk, CLOCK_NS, unit="ns").start()
-        cocotb.start_soon(self._count_cycles())
+        self.ticker = Ticker(dut.clk, dut.rst_n)
+        self.ticker.add(self._count_cycle)
 
         dut.rst_n.value = 1
         self.randomize_inputs()
@@ -201,11 +233,14 @@ class MfbEnv:
             self.randomize_inputs()
 
         self._build_agents()
-        cocotb.start_soon(self._check_reset_quiet())
+        self._quiet_ports = [getattr(dut, name) for name in HANDSHAKE_OUTPUTS]
+        self.ticker.add(self._check_reset_quiet)
         for _ in range(reset_cycles - reset_cycles // 2):
             await RisingEdge(dut.clk)
         await self.release_reset()
-        cocotb.start_soon(self._watchdog())
+        self._watch_last = None
+        self._watch_quiet = 0
+        self.ticker.add(self._watchdog)
         self.started = True
 
     def randomize_inputs(self):
@@ -222,31 +257,30 @@ class MfbEnv:
         for name in ("s_axis", "m_axi_ring", "s_axil"):
             logging.getLogger(f"cocotb.{dut._name}.{name}").setLevel(logging.WARNING)
 
+        self.pauses = PauseDriver(self.ticker, random.Random(self.seed + 1))
         self.source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis"), clk, rst,
                                       reset_active_level=False)
-        self.source.set_pause_generator(pause_pattern(random.Random(self.seed + 1), self.stream_pause))
-        self.stream_monitor = StreamMonitor(dut, clk, rst)
+        self.pauses.add(self.source, self.stream_pause)
+        self.stream_monitor = StreamMonitor(dut, self.ticker)
 
-        self.ctx_mem = ContextMemory(dut, clk, rst, read_latency=self.ctx_latency,
+        self.ctx_mem = ContextMemory(dut, self.ticker, read_latency=self.ctx_latency,
                                      write_latency=self.ctx_latency, seed=self.seed + 2,
                                      ready_probability=self.memory_ready,
                                      data_probability=min(1.0, self.memory_ready + 0.1))
 
         self.ring_mem = AxiRamWrite(AxiWriteBus.from_prefix(dut, "m_axi_ring"), clk, rst,
                                     reset_active_level=False, size=RING_MEMORY_BYTES)
-        ring_rng = random.Random(self.seed + 3)
         for channel in (self.ring_mem.aw_channel, self.ring_mem.w_channel, self.ring_mem.b_channel):
-            channel.set_pause_generator(pause_pattern(ring_rng, 1.0 - self.memory_ready))
+            self.pauses.add(channel, 1.0 - self.memory_ready)
 
-        self.ring_monitor = RingMonitor(dut, clk, rst, self.errors)
-        self.trig_sink = TriggerSink(dut, clk, rst, random.Random(self.seed + 4), self.trigger_ready)
+        self.ring_monitor = RingMonitor(dut, self.ticker, self.errors)
+        self.trig_sink = TriggerSink(dut, self.ticker, random.Random(self.seed + 4), self.trigger_ready)
 
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), clk, rst, reset_active_level=False)
-        axil_rng = random.Random(self.seed + 5)
         for channel in (self.axil.write_if.aw_channel, self.axil.write_if.w_channel,
                         self.axil.write_if.b_channel, self.axil.read_if.ar_channel,
                         self.axil.read_if.r_channel):
-            channel.set_pause_generator(pause_pattern(axil_rng, self.axil_pause))
+            self.pauses.add(channel, self.axil_pause)
         for name in ("m_axi_ring_bid", "m_axi_ring_bresp"):
             getattr(dut, name).value = 0
 
@@ -267,47 +301,43 @@ class MfbEnv:
         await self.release_reset()
         self.beats_sent = len(self.stream_monitor.accepted)
 
-    async def _count_cycles(self):
-        while True:
-            await RisingEdge(self.dut.clk)
-            self.cycle += 1
+    def _count_cycle(self, cycle, in_reset):
+        self.cycle = cycle
 
     def in_reset_window(self):
         if not int(self.dut.rst_n.value):
             return True
         return self.reset_rise_cycle is not None and self.cycle - self.reset_rise_cycle <= RESET_QUIET_CYCLES
 
-    async def _check_reset_quiet(self):
-        ports = [getattr(self.dut, name) for name in HANDSHAKE_OUTPUTS]
-        while True:
-            await RisingEdge(self.dut.clk)
-            if not self.in_reset_window():
-                continue
-            for name, port in zip(HANDSHAKE_OUTPUTS, ports):
-                if not port.value.is_resolvable or int(port.value):
-                    self.error(f"{name} is {port.value} in reset or the two clocks after it")
+    def _check_reset_quiet(self, cycle, in_reset):
+        if not self.in_reset_window():
+            return
+        for name, port in zip(HANDSHAKE_OUTPUTS, self._quiet_ports):
+            if not port.value.is_resolvable or int(port.value):
+                self.error(f"{name} is {port.value} in reset or at the two edges after it")
 
     def progress_signature(self):
         return (len(self.stream_monitor.accepted), len(self.ctx_mem.read_bursts), len(self.ctx_mem.write_bursts),
-                len(self.trig_sink.beats), self.ctx_mem.outstanding_reads, self.ctx_mem.outstanding_writes)
+                len(self.trig_sink.beats), self.ctx_mem.outstanding_reads, self.ctx_mem.outstanding_writes,
+                self.axil.write_if.in_flight_operations, self.axil.read_if.in_flight_operations,
+                self.ring_monitor.responses)
 
     def work_pending(self):
-        return (not self.source.idle()) or self.ctx_mem.outstanding_reads or self.ctx_mem.outstanding_writes
+        return ((not self.source.idle()) or self.ctx_mem.outstanding_reads or self.ctx_mem.outstanding_writes
+                or not self.axil.write_if.idle() or not self.axil.read_if.idle())
 
-    async def _watchdog(self):
-        last = None
-        quiet = 0
-        while True:
-            await RisingEdge(self.dut.clk)
-            signature = self.progress_signature()
-            if signature != last or not self.work_pending() or not int(self.dut.rst_n.value):
-                last = signature
-                quiet = 0
-                continue
-            quiet += 1
-            if quiet >= self.watchdog_cycles:
-                self.error(f"no progress for {quiet} cycles with traffic pending")
-                raise TestFailure(f"watchdog: no progress for {quiet} cycles at cycle {self.cycle}")
+    def _watchdog(self, cycle, in_reset):
+        signature = self.progress_signature()
+        if signature != self._watch_last or in_reset or not self.work_pending():
+            self._watch_last = signature
+            self._watch_quiet = 0
+            return
+        self._watch_quiet += 1
+        if self._watch_quiet == self.watchdog_cycles:
+            self.error(f"watchdog: no progress for {self.watchdog_cycles} cycles with traffic pending")
+            self.stalled.set()
+            # Raising here ends the test even when it waits on a bus transfer that will never finish
+            raise TestFailure(f"watchdog: no progress for {self.watchdog_cycles} cycles at cycle {cycle}")
 
     def error(self, message):
         if len(self.errors) < 200:
@@ -331,14 +361,22 @@ class MfbEnv:
             raise ValueError("beats must end with tlast, so merge a block without one into the next block")
 
     async def wait_cycles(self, cycles):
-        for _ in range(cycles):
-            await RisingEdge(self.dut.clk)
+        if cycles <= 0:
+            return
+        await First(ClockCycles(self.dut.clk, cycles), self.stalled.wait())
+        self._raise_if_stalled()
+
+    def _raise_if_stalled(self):
+        if self.stalled.is_set():
+            raise TestFailure(f"watchdog: no progress for {self.watchdog_cycles} cycles at cycle {self.cycle}")
 
     async def wait_until(self, predicate, limit, what):
+        edge = RisingEdge(self.dut.clk)
         for _ in range(limit):
             if predicate():
                 return
-            await RisingEdge(self.dut.clk)
+            await edge
+            self._raise_if_stalled()
         if predicate():
             return
         raise TestFailure(f"timed out after {limit} cycles waiting for {what}")
