@@ -1,14 +1,13 @@
 // Merge reduction of the cluster table
 //
 // Combines every entry selected by the mask into one, for a candidate that linked several
-// clusters. Each entry is first aligned to the candidate's trial, then a binary tree of unions
-// reduces the 64 entries with one tree level per pipeline stage. The table holds still while the
-// tree runs, so the result is valid MERGE_LAT clocks after the inputs settle.
+// clusters. The entries come in already aligned to the candidate's trial, and a binary tree of
+// unions reduces the 64 of them with one tree level per pipeline stage. The table holds still
+// while the tree runs, so the result is valid MERGE_LAT clocks after the inputs settle.
 module mfb_clus_merge (
     clk,
     merge_mask,
-    merge_trial,
-    merge_table,
+    merge_aligned,
     merge_out_valid,
     merge_out_entry
 );
@@ -18,8 +17,7 @@ module mfb_clus_merge (
 
   input wire clk;
   input wire [MFB_OPEN-1:0] merge_mask;
-  input wire [MFB_TRIAL_W-1:0] merge_trial;
-  input wire [MFB_OPEN*MFB_ENTRY_W-1:0] merge_table;
+  input wire [MFB_OPEN*MFB_ENTRY_W-1:0] merge_aligned;
   output wire merge_out_valid;
   output wire [MFB_ENTRY_W-1:0] merge_out_entry;
 
@@ -37,11 +35,7 @@ module mfb_clus_merge (
   generate
     // leaves
     for (node = 0; node < MFB_OPEN; node = node + 1) begin : g_leaf
-      mfb_clus_align u_align (
-          .align_trial    (merge_trial),
-          .align_in_entry (merge_table[node*W+:W]),
-          .align_out_entry(node_entry[node*W+:W])
-      );
+      assign node_entry[node*W+:W] = merge_aligned[node*W+:W];
       assign node_valid[node] = merge_mask[node];
     end
 

@@ -52,33 +52,37 @@ module mfb_clus_table (
   localparam N = MFB_OPEN;
   localparam TW = MFB_CLUS_TIME_W;
   localparam MERGE_LAT = MFB_OPEN_W;
-  localparam ARGMIN_LAT = 2;
+  localparam ARGMIN_LAT = 3;
   localparam HOLD_W = 3;
   localparam ARG_W = MFB_TRIAL_W + MFB_OPEN_W;
 
-  // x - lo >= -D, with the difference taken modulo 2^32 as a signed number
+  // x - lo >= -D with the difference taken modulo 2^32 as a signed number. Comparing the
+  // difference with -D would chain two carries, so we take the signs of x - lo and of
+  // (x + D) - lo in parallel instead: the bound fails only when both are negative.
   function reach_low;
     input [TW-1:0] time_x;
+    input [TW-1:0] time_plus;
     input [TW-1:0] time_lo;
-    input [MFB_LINK_W-1:0] link;
     reg [TW-1:0] difference;
+    reg [TW-1:0] widened;
     begin
       difference = time_x - time_lo;
-      reach_low = $signed({difference[TW-1], difference}) >=
-          -$signed({{(TW + 1 - MFB_LINK_W) {1'b0}}, link});
+      widened = time_plus - time_lo;
+      reach_low = !(difference[TW-1] && widened[TW-1]);
     end
   endfunction
 
-  // x - hi <= D
+  // x - hi <= D, from the signs of x - hi and of (x - D - 1) - hi
   function reach_high;
     input [TW-1:0] time_x;
+    input [TW-1:0] time_minus;
     input [TW-1:0] time_hi;
-    input [MFB_LINK_W-1:0] link;
     reg [TW-1:0] difference;
+    reg [TW-1:0] narrowed;
     begin
       difference = time_x - time_hi;
-      reach_high = $signed({difference[TW-1], difference}) <=
-          $signed({{(TW + 1 - MFB_LINK_W) {1'b0}}, link});
+      narrowed   = time_minus - time_hi;
+      reach_high = difference[TW-1] || narrowed[TW-1];
     end
   endfunction
 
@@ -87,6 +91,26 @@ module mfb_clus_table (
     input [MFB_TRIAL_W:0] second;
     begin
       trial_near = (first == second) || (first + 1'b1 == second) || (second + 1'b1 == first);
+    end
+  endfunction
+
+  // at least two bits set, as a tree so that it stays shallow
+  function at_least_two;
+    input [N-1:0] bits;
+    reg [N-1:0] any;
+    reg [N-1:0] many;
+    integer step;
+    integer node;
+    begin
+      any  = bits;
+      many = {N{1'b0}};
+      for (step = 1; step < N; step = step * 2) begin
+        for (node = 0; node + step < N; node = node + 2 * step) begin
+          many[node] = many[node] | many[node+step] | (any[node] & any[node+step]);
+          any[node]  = any[node] | any[node+step];
+        end
+      end
+      at_least_two = many[0];
     end
   endfunction
 
@@ -106,11 +130,14 @@ module mfb_clus_table (
   // pipeline registers
   reg cand_valid_s1;
   reg [MFB_BEST_W-1:0] cand_best_s1;
+  reg [TW-1:0] time_plus_s1;
+  reg [TW-1:0] time_minus_s1;
   reg cand_valid_s2;
   reg [MFB_BEST_W-1:0] cand_best_s2;
   reg [N-1:0] link_s2;
   reg [HOLD_W-1:0] hold_s2;
 
+  wire [TW-1:0] cand_time = table_cand_best[MFB_BEST_TOA_LSB+MFB_TOA_FRAC+:TW];
   wire [MFB_LEVEL_W-1:0] level_s1 = cand_best_s1[MFB_BEST_LEVEL_LSB+:MFB_LEVEL_W];
   wire [MFB_TRIAL_W-1:0] trial_s1 = cand_best_s1[MFB_BEST_TRIAL_LSB+:MFB_TRIAL_W];
   wire [TW-1:0] time_s1 = cand_best_s1[MFB_BEST_TOA_LSB+MFB_TOA_FRAC+:TW];
@@ -148,16 +175,15 @@ module mfb_clus_table (
   wire [N-1:0] alloc_onehot = lowest_bit(free_mask);
   wire alloc_any = |free_mask;
   wire alloc_waits = |(alloc_onehot & closing_q);
-  wire [N-1:0] link_onehot_s2 = lowest_bit(link_s2);
   wire link_any_s2 = |link_s2;
-  wire link_many_s2 = |(link_s2 & ~link_onehot_s2);
-  wire [N-1:0] target_s2 = link_any_s2 ? link_onehot_s2 : alloc_onehot;
+  wire link_many_s2 = at_least_two(link_s2);
+  reg [N-1:0] merge_target_s2;
+  wire [N-1:0] target_s2 = link_many_s2 ? merge_target_s2 : (link_any_s2 ? link_s2 : alloc_onehot);
   wire commit_s2 = cand_valid_s2 &&
       (link_many_s2 ? (hold_s2 == MERGE_LAT) : (link_any_s2 || (alloc_any && !alloc_waits)));
   wire s1_advance = cand_valid_s1 && (!cand_valid_s2 || commit_s2);
 
   // early close of a full table
-  reg [8*ARG_W-1:0] argmin_group_q;
   reg [MFB_OPEN_W-1:0] argmin_q;
   wire evict = cand_valid_s2 && !link_any_s2 && !alloc_any && (hold_s2 >= ARGMIN_LAT);
   wire [N-1:0] evict_onehot = evict ? ({{(N - 1) {1'b0}}, 1'b1} << argmin_q) : {N{1'b0}};
@@ -187,10 +213,10 @@ module mfb_clus_table (
 
       assign level_low_ok[entry] = {1'b0, level_s1} + 1'b1 >= {1'b0, entry_level_lo};
       assign level_high_ok[entry] = {1'b0, level_s1} <= {1'b0, entry_level_hi} + 1'b1;
-      assign now_low_ok[entry] = reach_low(time_s1, e[MFB_ENTRY_NOW_LO_LSB+:TW], table_link);
-      assign now_high_ok[entry] = reach_high(time_s1, e[MFB_ENTRY_NOW_HI_LSB+:TW], table_link);
-      assign prev_low_ok[entry] = reach_low(time_s1, e[MFB_ENTRY_PREV_LO_LSB+:TW], table_link);
-      assign prev_high_ok[entry] = reach_high(time_s1, e[MFB_ENTRY_PREV_HI_LSB+:TW], table_link);
+      assign now_low_ok[entry] = reach_low(time_s1, time_plus_s1, e[MFB_ENTRY_NOW_LO_LSB+:TW]);
+      assign now_high_ok[entry] = reach_high(time_s1, time_minus_s1, e[MFB_ENTRY_NOW_HI_LSB+:TW]);
+      assign prev_low_ok[entry] = reach_low(time_s1, time_plus_s1, e[MFB_ENTRY_PREV_LO_LSB+:TW]);
+      assign prev_high_ok[entry] = reach_high(time_s1, time_minus_s1, e[MFB_ENTRY_PREV_HI_LSB+:TW]);
       assign now_link[entry] = now_valid && trial_near(
           {1'b0, front}, {1'b0, trial_s1}
       ) && now_low_ok[entry] && now_high_ok[entry];
@@ -200,8 +226,10 @@ module mfb_clus_table (
       assign carried[entry] = e[MFB_ENTRY_CARRIED_BIT];
       assign box_trial_low_ok[entry] = {1'b0, trial_s1} + 1'b1 >= {1'b0, box_trial_lo};
       assign box_trial_high_ok[entry] = {1'b0, trial_s1} <= {1'b0, box_trial_hi} + 1'b1;
-      assign box_low_ok[entry] = reach_low(time_s1, e[MFB_ENTRY_BOX_TIME_LO_LSB+:TW], table_link);
-      assign box_high_ok[entry] = reach_high(time_s1, e[MFB_ENTRY_BOX_TIME_HI_LSB+:TW], table_link);
+      assign box_low_ok[entry] = reach_low(time_s1, time_plus_s1, e[MFB_ENTRY_BOX_TIME_LO_LSB+:TW]);
+      assign box_high_ok[entry] = reach_high(
+          time_s1, time_minus_s1, e[MFB_ENTRY_BOX_TIME_HI_LSB+:TW]
+      );
       assign plain_link[entry] = valid_q[entry] && level_low_ok[entry] && level_high_ok[entry] &&
           (now_link[entry] || prev_link[entry] || (carried[entry] && box_trial_low_ok[entry] &&
           box_trial_high_ok[entry] && box_low_ok[entry] && box_high_ok[entry]));
@@ -226,10 +254,10 @@ module mfb_clus_table (
   wire pend_level_low = ({1'b0, level_s1} + 1'b1 >= {1'b0, level_s2}) || |(pending_set & level_low_ok);
   wire pend_level_high = ({1'b0, level_s1} <= {1'b0, level_s2} + 1'b1) || |(pending_set & level_high_ok);
   wire pend_now_low = reach_low(
-      time_s1, time_s2, table_link
+      time_s1, time_plus_s1, time_s2
   ) || |(pending_set & now_at_pending & now_low_ok);
   wire pend_now_high = reach_high(
-      time_s1, time_s2, table_link
+      time_s1, time_minus_s1, time_s2
   ) || |(pending_set & now_at_pending & now_high_ok);
   wire pend_now = trial_near({1'b0, trial_s2}, {1'b0, trial_s1}) && pend_now_low && pend_now_high;
   wire pend_prev_valid = |(pending_set & (now_below_pending | prev_below_pending));
@@ -249,9 +277,21 @@ module mfb_clus_table (
   wire [N-1:0] link_s1 = !cand_valid_s2 ? plain_link :
       ((plain_link & ~pending_set & ~target_s2) | (target_s2 & {N{pend_link}}));
 
+  // Every entry aligned to the pending candidate's trial, for the merge tree and the single link
+  wire [N*W-1:0] aligned_flat;
+
+  generate
+    for (entry = 0; entry < N; entry = entry + 1) begin : g_align
+      mfb_clus_align u_align (
+          .align_trial    (trial_s2),
+          .align_in_entry (table_flat[entry*W+:W]),
+          .align_out_entry(aligned_flat[entry*W+:W])
+      );
+    end
+  endgenerate
+
   // New entry value
-  reg [W-1:0] single_entry;
-  wire [W-1:0] single_aligned;
+  reg [W-1:0] single_aligned;
   wire merge_valid;
   wire [W-1:0] merge_entry;
   reg [W-1:0] cand_entry;
@@ -260,23 +300,16 @@ module mfb_clus_table (
   integer index;
 
   always @(*) begin
-    single_entry = {W{1'b0}};
+    single_aligned = {W{1'b0}};
     for (index = 0; index < N; index = index + 1) begin
-      single_entry = single_entry | ({W{link_onehot_s2[index]}} & table_flat[index*W+:W]);
+      single_aligned = single_aligned | ({W{link_s2[index]}} & aligned_flat[index*W+:W]);
     end
   end
-
-  mfb_clus_align u_single_align (
-      .align_trial    (trial_s2),
-      .align_in_entry (single_entry),
-      .align_out_entry(single_aligned)
-  );
 
   mfb_clus_merge u_merge (
       .clk            (clk),
       .merge_mask     (link_s2),
-      .merge_trial    (trial_s2),
-      .merge_table    (table_flat),
+      .merge_aligned  (aligned_flat),
       .merge_out_valid(merge_valid),
       .merge_out_entry(merge_entry)
   );
@@ -393,19 +426,26 @@ module mfb_clus_table (
 
   always @(posedge clk) begin
     if (table_cand_valid && table_cand_ready) begin
-      cand_best_s1 <= table_cand_best;
+      cand_best_s1  <= table_cand_best;
+      time_plus_s1  <= cand_time + {{(TW - MFB_LINK_W) {1'b0}}, table_link};
+      time_minus_s1 <= cand_time - {{(TW - MFB_LINK_W) {1'b0}}, table_link} - 1'b1;
     end
     if (s1_advance) begin
       cand_best_s2 <= cand_best_s1;
       link_s2 <= link_s1;
     end
+
+    // The merge target is needed only after the tree, so it is taken off the link path
+    merge_target_s2 <= lowest_bit(link_s2);
   end
 
-  // Lowest last trial, lowest index on a tie, in two registered steps
+  // Lowest last trial, lowest index on a tie, in three registered steps
   reg [N*ARG_W-1:0] argmin_key;
   reg [32*ARG_W-1:0] argmin_l1;
+  reg [32*ARG_W-1:0] argmin_l1_q;
   reg [16*ARG_W-1:0] argmin_l2;
   reg [8*ARG_W-1:0] argmin_l3;
+  reg [8*ARG_W-1:0] argmin_l3_q;
   reg [4*ARG_W-1:0] argmin_l4;
   reg [2*ARG_W-1:0] argmin_l5;
   reg [MFB_OPEN_W-1:0] argmin_l6;
@@ -429,7 +469,7 @@ module mfb_clus_table (
     end
     for (index = 0; index < 16; index = index + 1) begin
       argmin_l2[index*ARG_W+:ARG_W] =
-          key_min(argmin_l1[(2*index)*ARG_W+:ARG_W], argmin_l1[(2*index+1)*ARG_W+:ARG_W]);
+          key_min(argmin_l1_q[(2*index)*ARG_W+:ARG_W], argmin_l1_q[(2*index+1)*ARG_W+:ARG_W]);
     end
     for (index = 0; index < 8; index = index + 1) begin
       argmin_l3[index*ARG_W+:ARG_W] =
@@ -437,7 +477,7 @@ module mfb_clus_table (
     end
     for (index = 0; index < 4; index = index + 1) begin
       argmin_l4[index*ARG_W+:ARG_W] =
-          key_min(argmin_group_q[(2*index)*ARG_W+:ARG_W], argmin_group_q[(2*index+1)*ARG_W+:ARG_W]);
+          key_min(argmin_l3_q[(2*index)*ARG_W+:ARG_W], argmin_l3_q[(2*index+1)*ARG_W+:ARG_W]);
     end
     for (index = 0; index < 2; index = index + 1) begin
       argmin_l5[index*ARG_W+:ARG_W] =
@@ -448,7 +488,8 @@ module mfb_clus_table (
   end
 
   always @(posedge clk) begin
-    argmin_group_q <= argmin_l3;
+    argmin_l1_q <= argmin_l1;
+    argmin_l3_q <= argmin_l3;
     argmin_q <= argmin_l6;
   end
 

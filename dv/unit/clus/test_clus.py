@@ -531,3 +531,22 @@ async def test_reset_mid_traffic(dut):
     bench.records = []
     await bench.run(fresh.bundles[1:], rng=rng)
     check(bench, fresh.model)
+
+
+@cocotb.test()
+async def test_time_wrap(dut):
+    """Time tests wrap at 2^32 and treat differences near 2^31 by their sign as the specification does."""
+    bench = Bench(dut)
+    await bench.reset()
+    stream = Stream(random.Random(13))
+    index = (INDEX & ~MASK32) | 0xFFFF_FF80
+    base = index & MASK32
+    half = 1 << 31
+    trials = [
+        [(1, (base + 120) << 4, 500), (1, (base + 120 + half - 3) << 4, 510), (1, (base + 120 + half + 3) << 4, 520)],
+        [(1, (base + 136) << 4, 530), (1, (base + 120 + half) << 4, 540), (1, (base + 120 - half + 16) << 4, 550)],
+        [(1, (base + 150) << 4, 560), (1, (base + 136 + half - 16) << 4, 570), (1, (base + 120 - 16) << 4, 580)],
+    ]
+    stream.block_set(0, index, trials)
+    await bench.run(stream.bundles)
+    check(bench, stream.model)
