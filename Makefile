@@ -19,13 +19,14 @@ RESULTS := $(PYTHON) dv/check_results.py
 KNOWN_FAILURES := dv/known_failures.txt
 SVA_LIST := $(wildcard dv/sva/sva.f)
 LINT_WAIVERS := rtl/mfb_lint.vlt
+COVERAGE_WAIVERS := dv/coverage.vlt
 
 # Tests register themselves in a test.mk beside their sources
 TESTS :=
 include $(sort $(wildcard dv/*/test.mk dv/*/*/test.mk dv/*/*/*/test.mk))
 include tools/tools.mk
 
-.PHONY: all ci lint test elab mutants formal model clean
+.PHONY: all ci lint test elab mutants coverage formal model clean
 .DEFAULT_GOAL := ci
 
 # Check lists
@@ -131,7 +132,7 @@ VERILATOR_TEST_FLAGS := --assert --x-initial unique --x-assign unique -Wno-fatal
   -Wno-style --timescale 1ns/1ps --vpi --public-flat-rw --prefix Vtop -o Vtop
 VERILATOR_COVERAGE ?= 0
 ifeq ($(VERILATOR_COVERAGE),1)
-VERILATOR_TEST_FLAGS += --coverage-line --coverage-user
+VERILATOR_TEST_FLAGS += --coverage-line --coverage-user $(COVERAGE_WAIVERS)
 endif
 
 test-%:
@@ -161,11 +162,45 @@ verilator-%:
 	    >> $(BUILD)/tests/$*/verilator/build.log 2>&1; \
 	  $(call cocotb_env,$*,$(CURDIR)/$(BUILD)/tests/$*/verilator/results.xml) \
 	  timeout $(TEST_TIMEOUT) $(BUILD)/tests/$*/verilator/Vtop +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+error+limit+100 \
+	    +verilator+coverage+file+$(BUILD)/tests/$*/verilator/coverage.dat \
 	  > $(BUILD)/tests/$*/verilator/sim.log 2>&1; result=$$?; \
 	  grep -E -A1 '%Error' $(BUILD)/tests/$*/verilator/sim.log | head -40; \
 	  $(RESULTS) check --name $*.verilator --results $(BUILD)/tests/$*/verilator/results.xml \
 	    --exit $$result --log $(BUILD)/tests/$*/verilator/sim.log --known $(KNOWN_FAILURES) \
-	    --out $(SUMMARY)/test-$*.tsv --append
+	    --out $(or $(VERILATOR_SUMMARY),$(SUMMARY)/test-$*.tsv) --append
+
+# Line and branch coverage of the RTL, from the tests that also run under Verilator
+COVERAGE_TESTS = $(foreach test,$(TESTS),$(if $(filter 1,$($(test)_VERILATOR)),$(test)))
+COVERAGE_MIN ?= 90
+
+coverage:
+	@mkdir -p $(SUMMARY)
+	@rm -f $(SUMMARY)/coverage-*.tsv
+	-@$(MAKE) --no-print-directory -k $(addprefix coverage-run-,$(COVERAGE_TESTS))
+	-@$(MAKE) --no-print-directory coverage-report
+	@$(RESULTS) report $(patsubst %,$(SUMMARY)/coverage-run-%.tsv,$(COVERAGE_TESTS)) \
+	  $(SUMMARY)/coverage-report.tsv
+
+coverage-run-%:
+	@rm -f $(BUILD)/tests/$*/verilator/coverage.dat
+	@$(MAKE) --no-print-directory verilator-$* VERILATOR_COVERAGE=1 \
+	  VERILATOR_SUMMARY=$(SUMMARY)/coverage-run-$*.tsv
+
+coverage-report:
+	@mkdir -p $(BUILD)/coverage $(SUMMARY)
+	@rm -f $(SUMMARY)/$@.tsv
+	@verilator_coverage --write $(BUILD)/coverage/merged.dat \
+	    $(wildcard $(patsubst %,$(BUILD)/tests/%/verilator/coverage.dat,$(COVERAGE_TESTS))) \
+	  && verilator_coverage --annotate $(BUILD)/coverage/annotated --annotate-min 1 \
+	    $(BUILD)/coverage/merged.dat > $(BUILD)/coverage/summary.log 2>&1; \
+	  cat $(BUILD)/coverage/summary.log; \
+	  for kind in line branch; do \
+	    percent=$$(awk -v kind=$$kind '$$1 == kind { sub("%", "", $$3); print $$3 }' $(BUILD)/coverage/summary.log); \
+	    if [ -n "$$percent" ] && awk -v p=$$percent -v min=$(COVERAGE_MIN) 'BEGIN { exit !(p >= min) }'; \
+	    then status=pass; else status=fail; fi; \
+	    $(RESULTS) record --name coverage.$$kind --status $$status --append \
+	      --detail "$${percent:-no data}% of $$kind points, $(COVERAGE_MIN)% needed" --out $(SUMMARY)/$@.tsv; \
+	  done
 
 # Mutants, each applied to its own copy of the RTL
 mutant-%:
@@ -201,4 +236,4 @@ model-%:
 	    --log $(BUILD)/model/$*.log --out $(SUMMARY)/$@.tsv
 
 clean:
-	rm -rf $(addprefix $(BUILD)/,summary lint elab tests mutants formal model)
+	rm -rf $(addprefix $(BUILD)/,summary lint elab tests mutants coverage formal model)
