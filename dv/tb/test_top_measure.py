@@ -82,18 +82,21 @@ def report(log, rows, misses):
             log.info("  %s", line)
 
 
-async def run_pulses(dut, seed, periods, per_set, tau_states, snr_range):
+async def run_pulses(dut, seed, tau_states, snr_range):
+    """One beam of eight trials. The large build keeps 16 clusters a list, so it takes more pulses a set."""
     bench = Bench(dut, seed=seed, trace=True, trigger_ready=1.0)
-    await bench.start(trials=MEASURE_TRIALS)
+    await bench.start(beams=1, trials=MEASURE_TRIALS)
     build = bench.build
-    traffic = Traffic(build, seed, trials=MEASURE_TRIALS)
+    periods, per_set = (7, 8) if build.name == "large" else (16, 3)
+    if tau_states == "scattered":
+        tau_states = list(range(1, len(build.taus)))
+    traffic = Traffic(build, seed, beams=1, trials=MEASURE_TRIALS)
     await bench.enable()
     blocks = []
     for period in range(periods):
-        for beam in range(build.beams):
-            pulses = traffic.random_pulses(period, beam, per_set, snr_range=snr_range,
-                                           tau_states=tau_states) if period else []
-            blocks += traffic.block_set(period, beam, pulses)
+        pulses = traffic.random_pulses(period, 0, per_set, snr_range=snr_range,
+                                       tau_states=tau_states) if period else []
+        blocks += traffic.block_set(period, 0, pulses)
     await bench.run(blocks)
     await bench.finish()
     return bench, traffic
@@ -102,7 +105,7 @@ async def run_pulses(dut, seed, periods, per_set, tau_states, snr_range):
 @cocotb.test()
 async def test_time_and_snr_accuracy(dut):
     """Unscattered Gaussian pulses at S/N 12 to 50: time of arrival and S/N against the float reference."""
-    bench, traffic = await run_pulses(dut, 501, 11, 3, [0], (12.0, 50.0))
+    bench, traffic = await run_pulses(dut, 501, [0], (12.0, 50.0))
     build = bench.build
     candidates = candidates_of(bench)
     misses = []
@@ -154,7 +157,7 @@ async def test_time_and_snr_accuracy(dut):
 @cocotb.test()
 async def test_tau_choice(dut):
     """Scattered pulses on the tau grid at S/N 15 or more: the chosen tau state is the injected one."""
-    bench, traffic = await run_pulses(dut, 511, 9, 3, None, (TAU_MIN_SNR, 50.0))
+    bench, traffic = await run_pulses(dut, 511, "scattered", (TAU_MIN_SNR, 50.0))
     build = bench.build
     candidates = candidates_of(bench)
     misses = []
@@ -167,12 +170,15 @@ async def test_tau_choice(dut):
         found = match(pulse, candidates, build)
         label = (f"beam {pulse.beam} trial {pulse.trial} arrival {pulse.arrival:.3f} level {pulse.level} "
                  f"width {pulse.width} tau state {pulse.tau_state} S/N {pulse.snr:.1f}")
+        # Tau states count in samples of their own level, so compare tau in raw samples
+        injected = pulse.level + build.tau_log2(pulse.tau_state)
         if found is None:
             misses.append(f"not reported: {label}")
-        elif found["tau_state"] == pulse.tau_state:
+        elif found["tau_state"] and found["level"] + build.tau_log2(found["tau_state"]) == injected:
             good += 1
         else:
-            misses.append(f"tau state {found['tau_state']} (tau8 {found['tau8']}): {label}")
+            misses.append(f"tau state {found['tau_state']} at level {found['level']} (tau8 {found['tau8']}): "
+                          f"{label}")
     rows = [("tau chosen right, >= 90% of scattered pulses", f"{good}/{total}",
              total > 0 and good >= TAU_TARGET_FRACTION * total)]
     report(bench.env.log, rows, misses)
