@@ -152,6 +152,23 @@ class Traffic:
         return pulses
 
 
+def directed_pulses(traffic, period, beam):
+    """One pulse swept over three adjacent trials, moving through levels, widths and tau states."""
+    build = traffic.build
+    if period == 0:
+        return []
+    level = (period + beam) % build.levels
+    scale = 1 << level
+    trial = (5 * period + 7 * beam) % (traffic.trials - 2) + 1
+    arrival = build.taps * scale + ((37 * period + 11 * beam) % max(1, build.block - 2 * build.taps * scale))
+    arrival += (period % 4) / 4.0
+    width = period % 2
+    tau_state = (period // 2) % len(build.taus)
+    index = traffic.period_index(period)
+    return [Pulse(beam, trial + step, index, arrival, level, width, tau_state, snr)
+            for step, snr in ((-1, 14.0), (0, 30.0), (1, 16.0))]
+
+
 def blocks_to_beats(blocks, rng):
     beats = []
     for block in blocks:

@@ -1,7 +1,6 @@
 """Measurements against the requirements' targets: time of arrival, S/N, tau choice and trigger latency."""
 
 import cocotb
-import numpy as np
 from mfb_model import decode_candidate, decode_header, reference
 from mfb_model.templates import level_sums
 

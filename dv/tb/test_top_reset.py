@@ -1,7 +1,6 @@
 """Reset alone, reset in the middle of traffic, and an access on every port in the first cycle after reset."""
 
 import cocotb
-from cocotb.triggers import RisingEdge
 
 from mfb_bench import Bench
 from mfb_driver import REGISTERS, RESP_OKAY, build_reset_values

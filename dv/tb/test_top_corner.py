@@ -1,0 +1,144 @@
+"""Corner cases at the top level on the small build, compared record for record with the model."""
+
+import cocotb
+
+from mfb_bench import Bench
+from mfb_driver import CTRL_ENABLE, STATUS_BANK, STATUS_SWAP_PENDING
+from mfb_stimulus import Pulse, Traffic, directed_pulses
+
+
+@cocotb.test()
+async def test_bank_swap_under_traffic(dut):
+    """Swap to a bank with other thresholds and group delays between two block sets, with a last-sample peak."""
+    bench = Bench(dut, seed=51)
+    await bench.start()
+    build = bench.build
+    driver = bench.driver
+    traffic = Traffic(build, 51)
+    await bench.enable()
+
+    def last_sample_pulse(period, beam):
+        return [Pulse(beam, 6, traffic.period_index(period), build.block - 1.0, 0, 0, 0, 35.0)]
+
+    blocks = traffic.block_set(0, 0) + traffic.block_set(0, 1)
+    blocks += traffic.block_set(1, 0, last_sample_pulse(1, 0)) + traffic.block_set(1, 1, last_sample_pulse(1, 1))
+    await bench.run(blocks)
+    await bench.env.wait_cycles(200)
+
+    # new thresholds and group delays in the inactive bank, then the swap
+    status = await driver.read_value("STATUS")
+    old_bank = (status & STATUS_BANK) >> 1
+    await driver.load_thresholds(1 - old_bank, {"DET": 0x00C00, "TRIG": 0x01000, "LINK": 24})
+    shifted = [gd + 16 for gd in bench.group_delays]
+    await driver.load_coefficients(bench.coefficients, shifted)
+    await driver.write("CTRL", CTRL_ENABLE | 2)
+    status = await driver.read_value("STATUS")
+    assert (status & STATUS_BANK) >> 1 == 1 - old_bank, f"STATUS {status:#x}: new block sets still use the old bank"
+    if status & STATUS_SWAP_PENDING:
+        await driver.write("DET0", 0x00B00, mirror=False, expect=2)
+        await driver.write(0x400, 0, mirror=False, expect=2)
+
+    blocks = []
+    for period in (2, 3):
+        for beam in range(build.beams):
+            blocks += traffic.block_set(period, beam, directed_pulses(traffic, period, beam))
+    await bench.run(blocks)
+    await bench.finish()
+    banks = {(records[0] >> 131) & 1 for records in bench.driver.lists}
+    assert banks == {0, 1}, f"lists used banks {banks}, both expected"
+
+
+@cocotb.test()
+async def test_full_ring_trigger_stall(dut):
+    """A small ring left full while the trigger stream is stalled, then recovery."""
+    bench = Bench(dut, seed=61, trigger_ready=0.0)
+    await bench.start(ring_size=6, thresholds={"TRIG": 0x00C00})
+    build = bench.build
+    traffic = Traffic(build, 61)
+    await bench.enable()
+    bench.drops_allowed = True
+    bench.trigger_drops_allowed = True
+
+    def many_pulses(period, beam):
+        return traffic.random_pulses(period, beam, 4, snr_range=(20.0, 40.0)) if period else []
+
+    bench.send(traffic.periods(4, many_pulses))
+    await bench.drain_while_streaming(drain=False)
+    await bench.env.wait_cycles(3000)
+    counters = await bench.driver.counters()
+    assert counters["CNT_LIST_DROP"] > 0, "the ring never filled, so the test did not reach its case"
+    assert counters["CNT_TRIG_DROP"] > 0, "no trigger was dropped with the stream stalled"
+
+    # recovery
+    bench.env.trig_sink.ready_probability = 0.8
+    await bench.driver.drain_ring()
+    blocks = []
+    for period in (4, 5):
+        blocks += traffic.block_set(period, 0, many_pulses(period, 0)) + traffic.block_set(period, 1)
+    await bench.run(blocks, drain_every=128)
+    await bench.finish()
+    assert len(bench.scoreboard.matched_lists) > 0, "no list reached the ring after recovery"
+
+
+@cocotb.test()
+async def test_straddle_deepest_level(dut):
+    """A wide pulse at the deepest level across a block boundary is reported once, as the model reports it."""
+    bench = Bench(dut, seed=71)
+    await bench.start()
+    build = bench.build
+    traffic = Traffic(build, 71)
+    await bench.enable()
+    level = build.levels - 1
+    arrival = build.block - 0.25 * (1 << level)
+    straddle = []
+    for beam in range(build.beams):
+        for trial in (8, 9):
+            straddle.append(Pulse(beam, trial, traffic.period_index(2), arrival, level, 1, 0, 30.0))
+            straddle.append(Pulse(beam, trial, traffic.period_index(3), arrival - build.block, level, 1, 0, 30.0))
+    blocks = []
+    for period in range(5):
+        for beam in range(build.beams):
+            blocks += traffic.block_set(period, beam, straddle)
+    await bench.run(blocks)
+    await bench.finish()
+
+    # one cluster per beam for the pulse, wherever it was reported
+    centre = traffic.period_index(2) + arrival
+    reach = build.taps << level
+    for beam in range(build.beams):
+        hits = [record for records in bench.driver.lists for record in records[1:]
+                if (record >> 114) & 0x7 == beam and abs((record & ((1 << 64) - 1)) - centre) < reach
+                and ((record >> 144) & 0x3FF) <= 9 and ((record >> 154) & 0x3FF) >= 8]
+        assert len(hits) == 1, f"beam {beam}: the straddling pulse was reported {len(hits)} times"
+
+
+@cocotb.test()
+async def test_candidate_storm(dut):
+    """A detection threshold of 1.0 makes noise peaks on a large share of samples, with many merges."""
+    bench = Bench(dut, seed=81)
+    await bench.start(thresholds={"DET": 0x00100, "TRIG": 0x01800})
+    traffic = Traffic(bench.build, 81)
+    await bench.enable()
+    await bench.run(traffic.periods(3, lambda period, beam: directed_pulses(traffic, period, beam)))
+    await bench.finish()
+    blocks = bench.model.counters["CNT_BLOCK"]
+    assert bench.model.counters["CNT_CAND"] > 20 * blocks, "the storm produced too few candidates to matter"
+
+
+@cocotb.test()
+async def test_constant_input(dut):
+    """Constant series drive sigma to its floor, and a pulse on one saturates its S/N as the model does."""
+    bench = Bench(dut, seed=91)
+    await bench.start(thresholds={"FLOOR": 4})
+    build = bench.build
+    flat = Traffic(build, 91, beams=1, noise_sigma=0.0)
+    noisy = Traffic(build, 92)
+    await bench.enable()
+    blocks = []
+    for period in range(4):
+        index = flat.period_index(period)
+        pulses = [Pulse(0, 3, index, 150.0, 1, 0, 0, 2.0)] if period == 3 else []
+        flat_set = flat.block_set(period, 0, pulses, offset=100.0)
+        blocks += flat_set + noisy.block_set(period, 1, directed_pulses(noisy, period, 1))
+    await bench.run(blocks)
+    await bench.finish()
