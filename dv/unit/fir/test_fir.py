@@ -429,3 +429,45 @@ async def test_back_to_back_series(dut):
     for (ctx_bank, verdict, cbank), block_expected in zip(plan, expected):
         bench.check_block(block_expected, ctx_bank, verdict, cbank)
     assert bench.retires == [ctx_bank for ctx_bank, _, _ in plan]
+
+
+@cocotb.test()
+async def test_reset_mid_block(dut):
+    """A reset in mid-block flushes the pipeline and clears both coefficient banks, and the window
+    accepts a write on the first clock after it"""
+    random.seed(17)
+    bench = await setup(dut)
+    await bench.load_bank(0)
+    await bench.load_bank(1)
+    samples = bench.random_samples(5000)
+    block = cocotb.start_soon(bench.run_block(0, samples, VERDICT_SEED, 0))
+    await ClockCycles(dut.clk, 150)
+    block.cancel()
+    dut.rst_n.value = 0
+    dut.norm_slot_valid.value = 0
+    await ClockCycles(dut.clk, 3)
+    bench.outputs.clear()
+    bench.retires.clear()
+    dut.rst_n.value = 1
+    await bench.write_coef(1, 1, 3, 0x5A5)
+    await ClockCycles(dut.clk, 20)
+    assert bench.outputs == [], "slots from before the reset came out after it"
+
+    assert await bench.read_window(1, (1 << 5) | 3) == 0x5A5
+    for bank in range(2):
+        for k in range(bench.build.templates):
+            assert await bench.read_window(bank, 0x100 | (k << 5)) == 0, f"group delay {bank}/{k} kept"
+            for j in range(bench.build.taps):
+                if (bank, k, j) != (1, 1, 3):
+                    assert await bench.read_window(bank, (k << 5) | j) == 0, f"coefficient {bank}/{k}/{j} kept"
+
+    bench.coef = [[[0] * bench.build.taps for _ in range(bench.build.templates)] for _ in range(2)]
+    bench.gd = [[0] * bench.build.templates for _ in range(2)]
+    await bench.load_bank(0)
+    reference = Reference(bench.build)
+    samples = bench.random_samples(5000)
+    expected = reference.block(samples, bench.coef[0], VERDICT_SEED)
+    await bench.run_block(0, samples, VERDICT_SEED, 0)
+    await bench.drain()
+    bench.check_block(expected, 0, VERDICT_SEED, 0)
+    assert bench.retires == [0]

@@ -130,7 +130,6 @@ class PeakBench:
 
     async def monitor(self):
         dut = self.dut
-        number = 0
         while True:
             await RisingEdge(dut.clk)
             if int(dut.peak_retire_valid.value):
@@ -138,7 +137,7 @@ class PeakBench:
             if int(dut.peak_cand_valid.value):
                 assert int(dut.peak_slot_valid.value), "a candidate left without its confirming slot"
                 assert int(dut.peak_cnt_cand.value) == 1
-                self.candidates.append((number, {
+                self.candidates.append((len(self.slots), {
                     "level": int(dut.peak_cand_level.value),
                     "offset": signed(int(dut.peak_cand_offset.value), 11),
                     "frac": signed(int(dut.peak_cand_frac.value), 5),
@@ -157,7 +156,6 @@ class PeakBench:
                 self.slots.append((int(dut.peak_slot_level.value), int(dut.peak_slot_pos.value),
                                    int(dut.peak_slot_first.value), int(dut.peak_slot_last.value),
                                    int(dut.peak_slot_bank.value)))
-                number += 1
 
     def make_values(self, style, extreme=False):
         """Template outputs of one block, alternating high and low samples per level"""
@@ -298,3 +296,43 @@ async def test_restarts_and_banks(dut):
     confirmed_late = sum(1 for _, cand in expected if cand["offset"] == -1)
     assert confirmed_late > 0, "no peak on a block's last sample was confirmed by the next block"
     assert bench.retires == [0, 1, 0, 1, 0, 1, 0, 1]
+
+
+@cocotb.test()
+async def test_reset_mid_block(dut):
+    """A reset in mid-block drops the candidates in flight, and a seed block started on the first
+    clock after it behaves as after power-up"""
+    random.seed(24)
+    bench = PeakBench(dut)
+    await bench.start(2500, 2500)
+    slots = bench.make_values("alternate")
+    gd_bank = [[random.getrandbits(GD_W) for _ in range(bench.build.templates)] for _ in slots]
+    block = cocotb.start_soon(bench.run_block(0, slots, gd_bank, VERDICT_SEED, 0))
+    await ClockCycles(dut.clk, 200)
+    block.cancel()
+    dut.rst_n.value = 0
+    dut.sel_slot_valid.value = 0
+    await ClockCycles(dut.clk, 3)
+    await RisingEdge(dut.clk)
+    bench.candidates.clear()
+    bench.slots.clear()
+    bench.retires.clear()
+    dut.rst_n.value = 1
+
+    reference = Reference(bench.build)
+    expected = []
+    offset = 0
+    for step, verdict in enumerate((VERDICT_SEED, VERDICT_CONT)):
+        slots = bench.make_values("alternate")
+        gd_bank = [[random.getrandbits(GD_W) for _ in range(bench.build.templates)] for _ in slots]
+        expected += [(offset + number, cand) for number, cand in reference.block(slots, verdict, 2500, gd_bank)]
+        offset += len(slots)
+        await bench.run_block(step, slots, gd_bank, verdict, 0)
+        await ClockCycles(dut.clk, 16)
+        if step == 0:
+            await bench.move_record(0, 1)
+    await ClockCycles(dut.clk, 16)
+    assert len(bench.slots) == offset, f"{len(bench.slots)} slots out after the reset, {offset} sent"
+    assert len(expected) > 100
+    compare(dut, bench, expected)
+    assert bench.retires == [0, 1]
