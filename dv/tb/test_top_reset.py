@@ -55,6 +55,7 @@ async def traffic_then_reset(dut, seed, condition, what):
     await bench.enable()
     bench.send(traffic.periods(3, pulses_for(traffic)))
     await reset_when(bench, lambda: condition(bench), what)
+    bench.env.trig_sink.ready_probability = bench.env.trigger_ready
 
     # Records written before the reset carry the old epoch, so a fresh model sees them as absent like the block
     await bench.program(epoch=seed & 0xFFFF)
