@@ -26,3 +26,13 @@ elab_command = $(GATESYN) lint --top $(1) $(ELAB_FLAGS) $(addprefix --blackbox ,
 
 # Every warning counts as a finding
 elab_findings = grep -E '^(Warning|ERROR)' $(1)
+
+# Synthesis
+SYNTH_FLAGS ?= --same-polarity --threads 4
+# $(1) top module, $(2) file list, $(3) constraints, $(4) output folder
+synth_command = $(GATESYN) --top $(1) $(addprefix --lib ,$(SYNTH_LIBS)) \
+  $(addprefix --dont-use ,$(SYNTH_DONT_USE)) --sdc $(3) $(SYNTH_FLAGS) \
+  --stat $(4)/cells.txt -o $(4)/netlist.v -f $(2)
+
+# A run that meets the clock says so in its summary line
+synth_met = grep -E 'FLOW-040.*clock of [0-9]+ ps is met' $(1)
