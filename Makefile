@@ -26,7 +26,7 @@ TESTS :=
 include $(sort $(wildcard dv/*/test.mk dv/*/*/test.mk dv/*/*/*/test.mk))
 include tools/tools.mk
 
-.PHONY: all ci lint test elab mutants coverage formal model clean
+.PHONY: all ci lint test elab mutants coverage synth formal model clean
 .DEFAULT_GOAL := ci
 
 # Check lists
@@ -207,6 +207,28 @@ mutant-%:
 	@mkdir -p $(SUMMARY)
 	@$(PYTHON) dv/mutants/run.py --id $* --out $(SUMMARY)/$@.tsv
 
+# Synthesis of the top or of one unit at the slow corner, outside CI
+SYNTH_BUILD ?= small
+SYNTH_LIST ?= rtl/mfb_$(SYNTH_BUILD).f
+ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+  INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+synth:
+	$(call run_checks,synth-$(TOP))
+
+synth-%:
+	@mkdir -p $(BUILD)/synth/$(SYNTH_BUILD)/$* $(SUMMARY)
+	@echo "synthesis $* ($(SYNTH_BUILD) build)"
+	@$(call synth_command,$*,$(SYNTH_LIST),syn/mfb.sdc,$(BUILD)/synth/$(SYNTH_BUILD)/$*) \
+	    > $(BUILD)/synth/$(SYNTH_BUILD)/$*/synth.log 2>&1; result=$$?; \
+	  if [ $$result -eq 0 ] && $(call synth_met,$(BUILD)/synth/$(SYNTH_BUILD)/$*/synth.log); \
+	  then status=pass; else status=fail; fi; \
+	  $(RESULTS) record --name synth.$(SYNTH_BUILD).$* --status $$status \
+	    --log $(BUILD)/synth/$(SYNTH_BUILD)/$*/synth.log --out $(SUMMARY)/$@.tsv
+
 # Proofs and protocol models, outside CI
 FORMAL_JOBS := $(wildcard dv/formal/*.sby)
 MODELS := $(wildcard dv/murphi/*.m)
@@ -236,4 +258,4 @@ model-%:
 	    --log $(BUILD)/model/$*.log --out $(SUMMARY)/$@.tsv
 
 clean:
-	rm -rf $(addprefix $(BUILD)/,summary lint elab tests mutants coverage formal model)
+	rm -rf $(addprefix $(BUILD)/,summary lint elab tests mutants coverage synth formal model)

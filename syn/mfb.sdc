@@ -1,0 +1,19 @@
+# Murray-MFB timing constraints, in picoseconds
+
+set clock_period 2604
+set clock_port [get_ports clk]
+create_clock -name clk -period $clock_period $clock_port
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Bus and stream ports
+# The neighbours of the block are registered, so each side gets a third of the period
+# and at least one gate delay of hold margin.
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -max [expr {$clock_period / 3}] -clock clk $data_inputs
+set_input_delay -min 20 -clock clk $data_inputs
+set_output_delay -max [expr {$clock_period / 3}] -clock clk [all_outputs]
+set_output_delay -min 20 -clock clk [all_outputs]
+
+# The reset is released through the synchronizer, so its input has no timing path to
+# check before the reset tree is built.
+set_false_path -from [get_ports rst_n]
