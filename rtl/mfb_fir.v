@@ -150,7 +150,8 @@ module mfb_fir (
     end
   end
 
-  // Delay lines, one per context bank and level
+  // Delay lines, one per context bank and level. A gap or seed block clears every level of its
+  // bank on its first slot, and that slot filters against the cleared history in the same clock.
   wire [ENTRIES*HIST_W-1:0] hist_all;
   wire [ENTRIES*LEVEL_REC_W-1:0] hist_rec;
   wire [ENTRIES*MFB_CTX_DATA_W-1:0] wb_parts;

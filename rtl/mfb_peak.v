@@ -125,9 +125,9 @@ module mfb_peak (
   localparam [MFB_TMPL_W-1:0] TAU_LOWER_BASE = TAU_ON ? 2 * (MFB_TAU_INTERIOR - 1) : 0;
   localparam [MFB_TMPL_W-1:0] TAU_UPPER_BASE = TAU_ON ? 2 * (MFB_TAU_INTERIOR + 1) : 0;
 
-  // Look-back of one level: outputs of the previous and the latest sample, whether the latest
-  // sample belongs to the current run, whether it can still become a peak, its template and
-  // its group delay
+  // Look-back fields of one level. The rise bit says that the latest sample rose within its run
+  // and beat the threshold of its own block set, and it keeps its own group delay, so a peak
+  // confirmed by the next block never looks at a bank swapped in since.
   localparam ST_PREV_LSB = 0;
   localparam ST_LAST_LSB = MFB_Y_W;
   localparam ST_RUN_BIT = 2 * MFB_Y_W;
@@ -169,7 +169,8 @@ module mfb_peak (
     end
   end
 
-  // Look-back of the slot's level
+  // Look-back of the slot's level. A gap or seed block clears every level of its bank on its
+  // first slot, and that slot reads the cleared state in the same clock.
   wire [ENTRIES*STATE_W-1:0] state_all;
   wire [ENTRIES*LEVEL_REC_W-1:0] state_rec;
   wire [ENTRIES*MFB_CTX_DATA_W-1:0] wb_parts;

@@ -29,7 +29,7 @@ module mfb_fir_checker (
     fir_slot_short
 );
 
-`include "mfb_defs.vh"
+  `include "mfb_defs.vh"
 
   input logic clk;
   input logic rst_n;

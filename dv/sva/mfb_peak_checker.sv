@@ -35,7 +35,7 @@ module mfb_peak_checker (
     peak_cnt_cand
 );
 
-`include "mfb_defs.vh"
+  `include "mfb_defs.vh"
 
   input logic clk;
   input logic rst_n;
@@ -131,7 +131,11 @@ module mfb_peak_checker (
 
   // Field ranges
   a_fraction_range :
-  assert property (peak_cand_valid |-> $signed(peak_cand_frac) >= -8 && $signed(peak_cand_frac) <= 8);
+  assert property (peak_cand_valid |-> $signed(
+      peak_cand_frac
+  ) >= -8 && $signed(
+      peak_cand_frac
+  ) <= 8);
   a_tau_state :
   assert property (peak_cand_valid |-> peak_cand_taus == peak_cand_tmpl[MFB_TMPL_W-1:1]);
   a_tau_unscattered :

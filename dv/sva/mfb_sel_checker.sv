@@ -24,7 +24,7 @@ module mfb_sel_checker (
     sel_slot_best_k
 );
 
-`include "mfb_defs.vh"
+  `include "mfb_defs.vh"
 
   input logic clk;
   input logic rst_n;
@@ -55,7 +55,8 @@ module mfb_sel_checker (
   endclocking
   default disable iff (!rst_n);
 
-  function automatic logic best_is_argmax(input logic [MFB_Y_W-1:0] y, input logic [MFB_SNR_W-1:0] best,
+  function automatic logic best_is_argmax(input logic [MFB_Y_W-1:0] y,
+                                          input logic [MFB_SNR_W-1:0] best,
                                           input logic [MFB_TMPL_W-1:0] best_k);
     logic ok;
     ok = best_k < MFB_TEMPLATES && y[best_k*MFB_SNR_W+:MFB_SNR_W] == best;
