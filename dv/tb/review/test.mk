@@ -1,0 +1,15 @@
+TESTS += review_datapath
+review_datapath_TOP    := mfb_top
+review_datapath_MODULE := test_review_gap,test_review_swap,test_review_step,test_review_short
+review_datapath_DIR    := dv/tb/review
+review_datapath_BUILD  := small
+review_datapath_SRCS   :=
+review_datapath_VERILATOR := 1
+
+TESTS += review_cluster
+review_cluster_TOP    := mfb_top
+review_cluster_MODULE := test_review_straddle,test_review_missing,test_review_repeat,test_review_box,test_review_flush
+review_cluster_DIR    := dv/tb/review
+review_cluster_BUILD  := small
+review_cluster_SRCS   :=
+review_cluster_VERILATOR := 1
