@@ -471,3 +471,28 @@ async def test_reset_mid_block(dut):
     await bench.drain()
     bench.check_block(expected, 0, VERDICT_SEED, 0)
     assert bench.retires == [0]
+
+
+@cocotb.test()
+async def test_inactive_bank_write_under_traffic(dut):
+    """Rewriting the other coefficient bank while a block runs changes nothing until a block set uses it"""
+    random.seed(18)
+    bench = await setup(dut)
+    await bench.load_bank(0)
+    await bench.load_bank(1)
+    reference = Reference(bench.build)
+
+    samples = bench.random_samples(5000)
+    expected = reference.block(samples, bench.coef[0], VERDICT_SEED)
+    block = cocotb.start_soon(bench.run_block(0, samples, VERDICT_SEED, 0))
+    await ClockCycles(dut.clk, 20)
+    await bench.load_bank(1)
+    await block
+    await bench.drain()
+    bench.check_block(expected, 0, VERDICT_SEED, 0)
+
+    samples = bench.random_samples(5000)
+    expected = reference.block(samples, bench.coef[1], VERDICT_CONT)
+    await bench.run_block(0, samples, VERDICT_CONT, 1)
+    await bench.drain()
+    bench.check_block(expected, 0, VERDICT_CONT, 1)
