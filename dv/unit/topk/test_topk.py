@@ -1,0 +1,184 @@
+"""Top-K unit tests: lists against a sort by the specification's key, with backpressure"""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+
+MASK64 = (1 << 64) - 1
+
+
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def candidate(snr, toa, trial, level, template):
+    """A candidate record with the key fields set and the others random"""
+    word0 = toa >> 4
+    word1 = (toa & 0xF) | ((snr & 0xFFFFF) << 4) | (level << 24) | (template << 27)
+    word1 |= random.getrandbits(2) << 30 | random.getrandbits(8) << 32 | trial << 40
+    word1 |= random.getrandbits(3) << 50 | random.getrandbits(3) << 56
+    word2 = random.getrandbits(42)
+    word3 = random.getrandbits(32) | (0x02 << 56)
+    return word0 | (word1 << 64) | (word2 << 128) | (word3 << 192)
+
+
+def key(record):
+    """Smaller is better: higher S/N, then lower ToA, trial, level and template"""
+    word1 = (record >> 64) & MASK64
+    toa = ((record & MASK64) << 4) | (word1 & 0xF)
+    snr = signed(word1 >> 4, 20)
+    return (-snr, toa, (word1 >> 40) & 0x3FF, (word1 >> 24) & 0x7, (word1 >> 27) & 0x7)
+
+
+def header_template():
+    words = [random.getrandbits(64), random.getrandbits(64), random.getrandbits(4), 0x01 << 56]
+    words[1] &= ~((0xFF << 0) | (0xFFFF << 32))
+    return sum(word << (64 * index) for index, word in enumerate(words))
+
+
+def expected_list(header, records, k):
+    kept = sorted(records, key=key)[:k]
+    discarded = min(len(records) - len(kept), 0xFFFF)
+    word1 = (header >> 64) & MASK64
+    word1 = (word1 & ~0xFF & ~(0xFFFF << 32)) | len(kept) | (discarded << 32)
+    head = (header & ~(MASK64 << 64)) | (word1 << 64)
+    return [head] + kept, len(records) - len(kept)
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        # The store holds two lists, so its address width gives K
+        self.k = (1 << len(dut.u_store.ram_raddr)) // 2
+        self.lists = []
+        self.discards = 0
+        self.ready_rate = 1.0
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
+        self.dut.clus_out_valid.value = 0
+        self.dut.topk_lst_ready.value = 0
+        self.dut.rst_n.value = 0
+        await ClockCycles(self.dut.clk, 3)
+        self.dut.rst_n.value = 1
+        await RisingEdge(self.dut.clk)
+        cocotb.start_soon(self.receiver())
+
+    async def receiver(self):
+        """Samples at the falling edge what the next rising edge will transfer"""
+        current = None
+        while True:
+            await FallingEdge(self.dut.clk)
+            self.dut.topk_lst_ready.value = int(random.random() < self.ready_rate)
+            await ReadOnly()
+            self.discards += int(self.dut.topk_cnt_discard.value)
+            if int(self.dut.topk_lst_valid.value) and int(self.dut.topk_lst_ready.value):
+                record = int(self.dut.topk_lst_rec.value)
+                first = int(self.dut.topk_lst_first.value)
+                last = int(self.dut.topk_lst_last.value)
+                if first:
+                    assert current is None, "a list started inside another"
+                    current = []
+                assert current is not None, "a record outside a list"
+                current.append(record)
+                if last:
+                    self.lists.append(current)
+                    current = None
+
+    async def send(self, record, end, gap_rate):
+        await FallingEdge(self.dut.clk)
+        while random.random() < gap_rate:
+            self.dut.clus_out_valid.value = 0
+            await FallingEdge(self.dut.clk)
+        self.dut.clus_out_valid.value = 1
+        self.dut.clus_out_rec.value = record
+        self.dut.clus_out_end.value = int(end)
+        while True:
+            await ReadOnly()
+            taken = int(self.dut.clus_out_ready.value)
+            await RisingEdge(self.dut.clk)
+            if taken:
+                break
+            await FallingEdge(self.dut.clk)
+        self.dut.clus_out_valid.value = 0
+
+    async def run_sets(self, sets, gap_rate=0.0, ready_rate=1.0):
+        self.ready_rate = ready_rate
+        expected = []
+        dropped = 0
+        for records in sets:
+            header = header_template()
+            for record in records:
+                await self.send(record, False, gap_rate)
+            await self.send(header, True, gap_rate)
+            want, lost = expected_list(header, records, self.k)
+            expected.append(want)
+            dropped += lost
+        for _ in range(2000):
+            if len(self.lists) == len(expected):
+                break
+            await RisingEdge(self.dut.clk)
+        await ClockCycles(self.dut.clk, 5)
+        assert len(self.lists) == len(expected), f"{len(self.lists)} lists out of {len(expected)}"
+        for number, (got, want) in enumerate(zip(self.lists, expected)):
+            assert len(got) == len(want), f"list {number}: {len(got)} records, expected {len(want)}"
+            assert got[0] == want[0], f"list {number}: header {got[0]:#x} expected {want[0]:#x}"
+            for index, (record, reference) in enumerate(zip(got[1:], want[1:])):
+                assert record == reference, f"list {number} record {index}: key {key(record)} expected {key(reference)}"
+        assert self.discards == dropped, f"{self.discards} discards counted, expected {dropped}"
+        assert int(self.dut.topk_idle.value), "top-K not idle after its lists"
+
+
+def random_records(count, snr_range=(100, 20000)):
+    return [candidate(random.randint(*snr_range), random.getrandbits(68), random.getrandbits(10),
+                      random.getrandbits(3), random.getrandbits(3)) for _ in range(count)]
+
+
+async def setup(dut):
+    bench = Bench(dut)
+    await bench.start()
+    return bench
+
+
+@cocotb.test()
+async def test_random_sets(dut):
+    """Sets from empty to several groups, random order"""
+    bench = await setup(dut)
+    sizes = [0, 1, bench.k - 1, bench.k, bench.k + 1, 3 * bench.k + 2, 5, 2 * bench.k]
+    await bench.run_sets([random_records(size) for size in sizes], gap_rate=0.2)
+
+
+@cocotb.test()
+async def test_tie_breaks(dut):
+    """Equal S/N ordered by ToA, then trial, level and template"""
+    bench = await setup(dut)
+    sets = []
+    for _ in range(4):
+        records = []
+        for _ in range(3 * bench.k):
+            records.append(candidate(random.choice((500, 501)), random.choice((1000, 1001)),
+                                     random.choice((7, 8)), random.choice((1, 2)), random.randrange(8)))
+        unique = {key(record): record for record in records}
+        sets.append(list(unique.values()))
+    await bench.run_sets(sets)
+
+
+@cocotb.test()
+async def test_backpressure(dut):
+    """The list receiver stalls often, the sets follow each other at once"""
+    bench = await setup(dut)
+    sets = [random_records(random.randrange(0, 3 * bench.k)) for _ in range(6)]
+    await bench.run_sets(sets, gap_rate=0.0, ready_rate=0.3)
+
+
+@cocotb.test()
+async def test_negative_and_extreme_snr(dut):
+    """S/N at the signed limits and the ToA at its wrap point"""
+    bench = await setup(dut)
+    records = [candidate(-(1 << 19), 0, 0, 0, 0), candidate((1 << 19) - 1, (1 << 68) - 1, 1023, 7, 7),
+               candidate(0, 1 << 67, 512, 3, 3), candidate(-1, 5, 5, 5, 5)]
+    records += random_records(2 * bench.k, (-(1 << 19), (1 << 19) - 1))
+    await bench.run_sets([records, records[:3]])
