@@ -109,8 +109,8 @@ Back end
 ~~~~~~~~
 
 ``mfb_clus`` sends closed clusters to ``mfb_topk`` as 256-bit candidate records on ``clus_out_*`` and ends each block
-set with one list-header template (``clus_out_end``) whose closed, early-close, missing, flag, beam, index and bank
-fields are filled. ``mfb_topk`` fills the count and discard fields and sends the list (header first, then the kept
+set with one list-header template (``clus_out_end``) whose index, beam, closed, forced, flag and bank fields are
+filled. ``mfb_topk`` fills the count and discard fields and sends the list (header first, then the kept
 records in order) to ``mfb_out`` on ``topk_lst_*``. ``mfb_out`` writes the list to the ring, sends triggers, and
 pulses ``out_set_done`` with the list's bank for every list that is not a flush list, which lets ``mfb_regs`` finish
 a pending bank swap.

@@ -7,6 +7,8 @@ rtl/mfb_ingest.v
 rtl/mfb_ctx.v
 rtl/mfb_dec.v
 rtl/mfb_oem_sort32.v
+rtl/mfb_norm_div.v
+rtl/mfb_norm_stats.v
 rtl/mfb_norm.v
 rtl/mfb_fir_tree.v
 rtl/mfb_fir.v
