@@ -149,24 +149,30 @@ test-%:
 	    --log $(BUILD)/tests/$*/sim/sim.log --known $(KNOWN_FAILURES) --out $(SUMMARY)/$@.tsv \
 	  $(if $(filter 1,$(RUN_VERILATOR)),$(if $(filter 1,$($*_VERILATOR)),; first=$$?; $(MAKE) --no-print-directory verilator-$* || first=1; exit $$first))
 
+# Tests with the same top, build and sources share one Verilator model, built under a lock
+# so that parallel tests wait for it instead of building it twice.
+# $(1) test name
+verilator_model = $(BUILD)/verilator/$($(1)_TOP)-$($(1)_BUILD)$(if $(strip $($(1)_SRCS)),-$(1))$(if \
+  $(filter 1,$(VERILATOR_COVERAGE)),-coverage)
+
 verilator-%:
-	@mkdir -p $(BUILD)/tests/$*/verilator
+	@mkdir -p $(BUILD)/tests/$*/verilator $(call verilator_model,$*)
 	@rm -f $(BUILD)/tests/$*/verilator/results.xml
 	@echo "test $* (Verilator)"
 	$(call test_file_list,$*)
-	@$(VERILATOR) -cc --exe -Mdir $(BUILD)/tests/$*/verilator --top-module $($*_TOP) $(VERILATOR_TEST_FLAGS) \
+	@flock $(call verilator_model,$*)/.lock sh -c '\
+	  $(VERILATOR) -cc --exe -Mdir $(call verilator_model,$*) --top-module $($*_TOP) $(VERILATOR_TEST_FLAGS) \
 	    -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
 	    $(call test_sources,$*) $(COCOTB_SHARE)/lib/verilator/verilator.cpp \
+	  && $(MAKE) --no-print-directory -C $(call verilator_model,$*) -f Vtop.mk' \
 	    > $(BUILD)/tests/$*/verilator/build.log 2>&1 \
-	  && $(MAKE) --no-print-directory -C $(BUILD)/tests/$*/verilator -f Vtop.mk \
-	    >> $(BUILD)/tests/$*/verilator/build.log 2>&1; \
-	  $(call cocotb_env,$*,$(CURDIR)/$(BUILD)/tests/$*/verilator/results.xml) \
-	  timeout $(TEST_TIMEOUT) $(BUILD)/tests/$*/verilator/Vtop +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+error+limit+100 \
-	    +verilator+coverage+file+$(BUILD)/tests/$*/verilator/coverage.dat \
+	  && $(call cocotb_env,$*,$(CURDIR)/$(BUILD)/tests/$*/verilator/results.xml) \
+	  timeout $(TEST_TIMEOUT) $(call verilator_model,$*)/Vtop +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	    +verilator+error+limit+100 +verilator+coverage+file+$(BUILD)/tests/$*/verilator/coverage.dat \
 	  > $(BUILD)/tests/$*/verilator/sim.log 2>&1; result=$$?; \
-	  grep -E -A1 '%Error' $(BUILD)/tests/$*/verilator/sim.log | head -40; \
+	  grep -E -A1 '%Error' $(BUILD)/tests/$*/verilator/sim.log 2> /dev/null | head -40; \
 	  $(RESULTS) check --name $*.verilator --results $(BUILD)/tests/$*/verilator/results.xml \
-	    --exit $$result --log $(BUILD)/tests/$*/verilator/sim.log --known $(KNOWN_FAILURES) \
+	    --exit $$result --log $(BUILD)/tests/$*/verilator/build.log --known $(KNOWN_FAILURES) \
 	    --out $(or $(VERILATOR_SUMMARY),$(SUMMARY)/test-$*.tsv) --append
 
 # Line and branch coverage of the RTL, from the tests that also run under Verilator
@@ -258,4 +264,4 @@ model-%:
 	    --log $(BUILD)/model/$*.log --out $(SUMMARY)/$@.tsv
 
 clean:
-	rm -rf $(addprefix $(BUILD)/,summary lint elab tests mutants coverage synth formal model)
+	rm -rf $(addprefix $(BUILD)/,summary lint elab tests verilator mutants coverage synth formal model)
