@@ -25,15 +25,25 @@ SKIPPED_WORDS = {
 
 
 def mask_brackets(code):
-    """Blank out index and part-select text so operators inside it are never mutated."""
-    masked = []
+    """Blank out indexes, part-selects and replication counts, so that no width is mutated."""
+    masked = list(code)
     depth = 0
-    for char in code:
+    for index, char in enumerate(code):
         if char == "[":
             depth += 1
-        masked.append(" " if depth else char)
+        if depth:
+            masked[index] = " "
         if char == "]" and depth:
             depth -= 1
+
+    # A parenthesized count right after an opening brace is a replication
+    for match in re.finditer(r"\{\s*\(", code):
+        level = 0
+        for index in range(match.end() - 1, len(code)):
+            level += {"(": 1, ")": -1}.get(code[index], 0)
+            masked[index] = " "
+            if level == 0:
+                break
     return "".join(masked)
 
 
