@@ -1,7 +1,7 @@
 // One-read one-write RAM wrapper, read data one clock later
 module mfb_ram_1r1w #(
-    parameter WIDTH = 32,
-    parameter DEPTH = 64,
+    parameter WIDTH  = 32,
+    parameter DEPTH  = 64,
     parameter ADDR_W = 6
 ) (
     input  wire              clk,

@@ -1,7 +1,7 @@
 // Single-port RAM wrapper, one read or write a clock, read data one clock later
 module mfb_ram_sp #(
-    parameter WIDTH = 32,
-    parameter DEPTH = 64,
+    parameter WIDTH  = 32,
+    parameter DEPTH  = 64,
     parameter ADDR_W = 6
 ) (
     input  wire              clk,
