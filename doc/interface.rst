@@ -413,6 +413,12 @@ beats        owner        content
 63           ctx          ``[15:0]`` series, ``[47:32]`` sequence, ``[127:112]`` 0x4D46
 ============ ============ ==========================================================================
 
+The peak look-back of level L is concatenated like the filter history. With ``Y = 20 * templates``, bits ``Y-1:0``
+hold every template output of the previous sample (template k at bit 20k), bits ``2Y-1:Y`` those of the latest sample,
+bit 2Y is set when the latest sample belongs to the current run, bit ``2Y+1`` is set when the latest sample rose above
+its predecessor in the same run and beat the detection threshold of its own block set, and the next 3 and 9 bits hold
+the latest sample's winning template and that template's group delay from its own bank. The rest is zero.
+
 A record is absent when its magic, series number or epoch differs from what is expected, when the sequence numbers
 of beats 0 and 63 differ (a writeback torn by reset), or when any read beat returned an error response. An absent
 record is counted in ``CNT_CTX_ABSENT`` and the block becomes a seed block. ``CNT_CTX_ERR`` counts one for every
