@@ -1,5 +1,6 @@
 """Reference clustering, written from the Clustering and Top-K sections of the interface specification."""
 
+import os
 import re
 from pathlib import Path
 
@@ -30,7 +31,7 @@ def read_localparams(build="small"):
     return values
 
 
-P = read_localparams()
+P = read_localparams(os.environ.get("MFB_BUILD", "small"))
 
 
 def s32(value):
