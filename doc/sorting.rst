@@ -1,0 +1,115 @@
+Sorting networks, normalizer statistics and top-K
+=================================================
+
+Three sorting networks do all the ordering in Murray-MFB. They are Batcher's networks from the Sorting and selection
+networks lecture slides, chapter 7, built as pipelines with one compare-exchange level per clock, so each takes a
+new set every clock and needs no control beyond a valid bit. A set is a packed vector of elements, element 0 in the
+low bits, and each element is a key above a small tag (``{key, tag}``). The tag moves with its key, and equal keys
+are never swapped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - inputs
+     - order
+     - latency (clocks)
+     - used by
+   * - ``mfb_oem_sort32``
+     - 32
+     - ascending, signed or unsigned keys
+     - 15
+     - ``mfb_norm`` (median and MAD)
+   * - ``mfb_bitonic_sort``
+     - K (4 or 16)
+     - descending
+     - 3 or 10
+     - ``mfb_topk`` (each group of new clusters)
+   * - ``mfb_bitonic_merge``
+     - 2 x K, both descending
+     - descending, the larger K only
+     - 3 or 5
+     - ``mfb_topk`` (group merged into the kept list)
+
+The compare-exchange pairs are not tabulated. The generate loops evaluate the usual index formulas for each level, so
+the odd-even merge network for 32 inputs has 191 comparators over 15 levels. The merger compares element i of one
+list with element K-1-i of the other and keeps the larger, which leaves a bitonic sequence holding the top K, and then
+runs log2(K) half-cleaner levels.
+
+Normalizer statistics
+---------------------
+
+``mfb_norm`` collects each level's 32 strided samples, with a flag per sample for each clip limit, while the level
+streams. When the last strided sample of a level arrives, the clip decision is made from the two flag counts and the
+clipped set enters the sorter at once, which frees the collection buffer for the next series. The sorted set gives
+the median. Its lower half lies at or below the median and its upper half at or above it, so the distances for the
+second pass are one subtraction each, with no absolute value. The second pass gives the MAD and sigma, then the
+smoothed update, and the shared divider finds ``floor(2^24 / S')``.
+
+Levels of one series finish at least two clocks apart, and a second pass is ready a fixed time after its first pass.
+We therefore give a first pass the sorter input whenever it arrives and let a second pass wait one clock in a hold
+register when they meet. The checker asserts that the hold register is never overwritten while full.
+
+Note that the new statistics are never written into the registers that the scaling reads. Each bank has its loaded
+values, which scale every sample of the series, and its next values, which only the writeback reads. A level that
+finishes early (level 0 finishes about 30 raw samples before the block ends) therefore cannot change the scaling of
+the rest of its own block. A short block writes back its loaded values, and a short seed block writes back
+``B = 0``, ``S = F`` and ``floor(2^24 / F)``, whose divide is started at the first slot of every series. The bank
+retires once its last slot has passed, every level has its reciprocal and the floor reciprocal is done. With one
+divider at one quotient bit per clock this is about 200 clocks after the last slot in the large build.
+
+Top-K
+-----
+
+``mfb_topk`` writes each closed cluster into a record store of 2K entries and keeps only its sort key and store slot
+in registers. The key is ``{valid, S/N with the sign bit inverted, ~ToA, ~trial, ~level, ~template}``, so the larger
+key is the better cluster and padding (valid clear) sorts last. A full group of K goes through the sorter and the
+merger (15 clocks in the large build) while the input is held, and the merge result becomes the kept list. The store
+slots that the new kept list does not name are free again. The list header template closes the set, the partial
+group is padded and merged, and the header (with its count and discard fields filled) and the kept records leave in
+order, one record every two clocks at most.
+
+Proofs
+------
+
+The proofs in ``dv/formal`` run SymbiYosys (``make formal``, or ``make formal-sort`` for these five). Each harness
+instantiates a network with 1-bit keys and 1-bit tags and proves, by k-induction over all input sequences, that
+every output set is sorted and holds the same keys and tags as the set that entered. By the zero-one principle a
+comparator network that sorts every 0-1 input sorts every input, and the wiring and the compare-exchange structure
+do not depend on the key width, so 1-bit keys are enough. The comparison itself is checked at full width by the
+unit tests. The tags are tied to their keys at the input, so a tag that parted from its key, or an element that was
+duplicated or lost, changes one of the sums of keys, tags and key-tag products that the harness compares.
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - network
+     - properties
+     - result
+   * - ``mfb_oem_sort32``
+     - 32-input odd-even merge sorter
+     - ascending, sums kept, valid after 15 clocks
+     - proved by k-induction (depth 18), about 40 s
+   * - ``mfb_bitonic_sort4``, ``mfb_bitonic_sort16``
+     - bitonic sorters
+     - descending, sums kept, valid after 3 or 10 clocks
+     - proved by k-induction, under 15 s each
+   * - ``mfb_bitonic_merge4``, ``mfb_bitonic_merge16``
+     - bitonic mergers, both inputs assumed descending
+     - descending, the result is a sub-multiset of the inputs, every input above its smallest key is kept
+     - proved by k-induction, under 30 s each
+
+The same properties are written as concurrent assertions in the bound checkers (``dv/sva/mfb_*_checker.sv``), which
+share their functions with the harnesses through ``dv/sva/mfb_sort_props.svh`` and run in every simulation. In
+simulation the keys are wide, so the sums there are a strong check rather than a proof of the multiset.
+
+Unit tests
+----------
+
+``unit_sort`` runs every network at the widths the units use against Python's ``sorted()``, with random keys, heavy
+ties, limit values, a set on every clock and a reset with sets in flight. ``unit_norm`` checks every scaled sample
+against the scaling rule and every written-back B, S and R against a NumPy median and MAD of the strided samples,
+with clipping, baseline steps, seed blocks, constant input held at the floor, short blocks and saturation.
+``unit_topk`` checks whole lists against a sort by the specification's key, with ties broken at each key field,
+sets from empty to several groups and a stalled list receiver.
