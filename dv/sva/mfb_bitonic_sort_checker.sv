@@ -15,7 +15,7 @@ module mfb_bitonic_sort_checker #(
   localparam int KEY_SIGNED = 0;
   localparam int LATENCY = $clog2(COUNT) * ($clog2(COUNT) + 1) / 2;
 
-  `include "mfb_sort_props.svh"
+  `include "dv/sva/mfb_sort_props.svh"
 
   // Clocks since reset, so that $past never reaches into reset
   int settled;

@@ -15,7 +15,7 @@ module mfb_oem_sort32_checker #(
   localparam int COUNT = 32;
   localparam int LATENCY = 15;
 
-  `include "mfb_sort_props.svh"
+  `include "dv/sva/mfb_sort_props.svh"
 
   // Clocks since reset, so that $past never reaches into reset
   int settled;
