@@ -173,6 +173,18 @@ module mfb_topk (
   wire [DISCARD_W:0] discard_sum = {1'b0, topk_discarded} +
       {{(DISCARD_W - COUNT_W) {1'b0}}, merge_dropped};
 
+  // Store slot of the next record to send
+  reg [TAG_W-1:0] send_slot;
+
+  always @(*) begin
+    send_slot = {TAG_W{1'b0}};
+    for (elem = 0; elem < K; elem = elem + 1) begin
+      if (send_index == elem[COUNT_W-1:0]) begin
+        send_slot = kept_set[elem*ELEM_W+:TAG_W];
+      end
+    end
+  end
+
   // Record store
   wire [MFB_REC_W-1:0] store_rdata;
 
@@ -186,7 +198,7 @@ module mfb_topk (
       .ram_waddr(free_slot),
       .ram_wdata(clus_out_rec),
       .ram_re   (topk_state == ST_READ),
-      .ram_raddr(kept_set[send_index*ELEM_W+:TAG_W]),
+      .ram_raddr(send_slot),
       .ram_rdata(store_rdata)
   );
 
