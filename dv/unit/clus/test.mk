@@ -4,4 +4,4 @@ unit_clus_MODULE := test_clus
 unit_clus_DIR := dv/unit/clus
 unit_clus_BUILD := small
 unit_clus_SRCS :=
-unit_clus_VERILATOR := 0
+unit_clus_VERILATOR := 1

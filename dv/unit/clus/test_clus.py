@@ -550,3 +550,48 @@ async def test_time_wrap(dut):
     stream.block_set(0, index, trials)
     await bench.run(stream.bundles)
     check(bench, stream.model)
+
+
+@cocotb.test()
+async def test_throughput(dut):
+    """Queued candidates that each extend the entry written just before them leave the FIFO at one a clock."""
+    bench = Bench(dut)
+    await bench.reset()
+    stream = Stream(random.Random(14))
+    base = INDEX & MASK32
+    count = 56
+    stream.block_set(1, INDEX, [[(0, (base + 5) << 4, 100)]])
+    stream.block_set(0, INDEX, [[(1, (base + 10 + step) << 4, 200 + step) for step in range(count)]])
+
+    # the first set's header waits on the stalled output, so the second set queues up behind it
+    for bundle in stream.bundles:
+        await RisingEdge(dut.clk)
+        await Timer(1, unit="ps")
+        dut.time_ev_valid.value = 1
+        dut.time_ev_data.value = bundle
+    await RisingEdge(dut.clk)
+    await Timer(1, unit="ps")
+    dut.time_ev_valid.value = 0
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    queued = 64 - int(dut.clus_fifo_free.value)
+    assert queued >= count, f"only {queued} bundles queued"
+
+    await Timer(1, unit="ps")
+    cycles = 0
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        out_valid = int(dut.clus_out_valid.value)
+        if out_valid:
+            bench.records.append((bool(int(dut.clus_out_end.value)), int(dut.clus_out_rec.value)))
+        free = int(dut.clus_fifo_free.value)
+        await Timer(1, unit="ps")
+        dut.clus_out_ready.value = 1
+        cycles += 1
+        if free == 64 or cycles > 10 * count:
+            break
+    dut._log.info("%d queued bundles with %d candidates drained in %d clocks", queued, count, cycles)
+    assert cycles <= count + 16, f"{count} candidates took {cycles} clocks to leave the FIFO"
+    await bench.run([])
+    check(bench, stream.model)
