@@ -334,7 +334,7 @@ module mfb_clus (
   wire step_end = run && head_valid && head[MFB_EV_END_BIT] && !step_start && !step_cand;
   wire new_set = desc_bset_start || !set_open;
   wire start_close = step_start && new_set && set_open && quiet;
-  wire start_open = step_start && new_set && !set_open;
+  wire start_open = step_start && new_set && !set_open && quiet;
   wire start_join = step_start && !new_set;
   wire start_exec = start_open || start_join;
   wire cand_exec = step_cand && table_cand_ready;
