@@ -18,8 +18,33 @@ RECIPROCAL_MASK = (1 << 25) - 1
 IRQ_GAP = 1 << 4
 IRQ_IDLE = 1 << 5
 
-__all__ = ["Bench", "Pulse", "Traffic", "CTX_BASE", "CTRL_ENABLE", "CTRL_SWAP", "STATUS_BANK", "STATUS_IDLE", "IRQ_GAP",
-           "IRQ_IDLE"]
+__all__ = ["ReviewBench", "Pulse", "Traffic", "CTX_BASE", "CTRL_ENABLE", "CTRL_SWAP", "STATUS_BANK", "STATUS_IDLE",
+           "IRQ_GAP", "IRQ_IDLE"]
+
+
+# Inputs that start a transfer into the block
+TRANSFER_INPUTS = ("s_axis_tvalid", "m_axi_ctx_rvalid", "m_axi_ctx_bvalid", "m_axi_ring_bvalid", "s_axil_awvalid",
+                   "s_axil_wvalid", "s_axil_arvalid")
+
+
+class ReviewBench(Bench):
+    """The shared bench, with no transfer offered during the random start.
+
+    The environment drives random values on every input for a few cycles before each test's reset, while the
+    block is still running from the previous test. A random valid there breaks the bus protocol and trips the
+    bound checkers, so we hold the valid inputs low and keep the rest random.
+    """
+
+    def __init__(self, dut, **options):
+        super().__init__(dut, **options)
+        randomize = self.env.randomize_inputs
+
+        def randomize_without_transfers():
+            randomize()
+            for name in TRANSFER_INPUTS:
+                getattr(dut, name).value = 0
+
+        self.env.randomize_inputs = randomize_without_transfers
 
 
 def signed32(value):

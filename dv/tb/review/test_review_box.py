@@ -2,7 +2,7 @@
 
 import cocotb
 
-from review_support import (Bench, Pulse, Traffic, candidates_of, friends_of_friends, group_signature,
+from review_support import (Pulse, ReviewBench, Traffic, candidates_of, friends_of_friends, group_signature,
                             model_members, record_signature)
 
 SEED = 225
@@ -23,7 +23,7 @@ def signatures_seen(lists, beam, indices):
 @cocotb.test()
 async def test_review_box_absorbs_unrelated_pulse(dut):
     """Clusters must match friends-of-friends over the candidates. The box rule merges the unrelated pulse."""
-    bench = Bench(dut, seed=SEED, trace=True)
+    bench = ReviewBench(dut, seed=SEED, trace=True)
     await bench.start(trials=TRIALS, thresholds={"LINK": LINK})
     build = bench.build
     traffic = Traffic(build, SEED, trials=TRIALS)

@@ -2,7 +2,7 @@
 
 import cocotb
 
-from review_support import (IRQ_IDLE, Bench, Pulse, Traffic, candidates_of, describe, disable_until_idle,
+from review_support import (IRQ_IDLE, Pulse, ReviewBench, Traffic, candidates_of, describe, disable_until_idle,
                             lists_of, near_time, overlaps_trials)
 
 SEED = 226
@@ -16,7 +16,7 @@ RESTART_PERIOD = 5
 @cocotb.test()
 async def test_review_disable_with_carry(dut):
     """The carried cluster leaves in a flush list before idle, and the next enable reports nothing of it."""
-    bench = Bench(dut, seed=SEED, trace=True)
+    bench = ReviewBench(dut, seed=SEED, trace=True)
     await bench.start(trials=TRIALS)
     build = bench.build
     driver = bench.driver

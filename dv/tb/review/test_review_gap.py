@@ -2,8 +2,8 @@
 
 import cocotb
 
-from review_support import (IRQ_GAP, Bench, Pulse, Traffic, candidates_of, describe, lists_of,
-                            pending_peak, trace_block)
+from review_support import (IRQ_GAP, Pulse, ReviewBench, Traffic, candidates_of, describe, lists_of, pending_peak,
+                            trace_block)
 
 SEED = 201
 TRIALS = 4
@@ -15,7 +15,7 @@ GAP_PULSE_TRIAL = 3
 @cocotb.test()
 async def test_review_gap_after_rising_pulse(dut):
     """The gap block neither confirms the old block's pending peak nor filters against its history."""
-    bench = Bench(dut, seed=SEED, trace=True)
+    bench = ReviewBench(dut, seed=SEED, trace=True)
     await bench.start(beams=1, trials=TRIALS)
     build = bench.build
     traffic = Traffic(build, SEED, beams=1, trials=TRIALS)

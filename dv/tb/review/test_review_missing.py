@@ -2,7 +2,7 @@
 
 import cocotb
 
-from review_support import (Bench, Pulse, Traffic, candidates_of, describe, lists_of, model_members, near_time,
+from review_support import (Pulse, ReviewBench, Traffic, candidates_of, describe, lists_of, model_members, near_time,
                             overlaps_trials)
 
 SEED = 223
@@ -15,7 +15,7 @@ PERIODS = 4
 @cocotb.test()
 async def test_review_missing_trial_with_carry(dut):
     """The set stays open over the missing trial, so the carried pulse is one cluster in one list a period."""
-    bench = Bench(dut, seed=SEED, trace=True)
+    bench = ReviewBench(dut, seed=SEED, trace=True)
     await bench.start(beams=1, trials=TRIALS)
     build = bench.build
     traffic = Traffic(build, SEED, beams=1, trials=TRIALS)

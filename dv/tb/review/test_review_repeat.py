@@ -2,7 +2,7 @@
 
 import cocotb
 
-from review_support import Bench, Pulse, Traffic, candidates_of, describe, lists_of
+from review_support import Pulse, ReviewBench, Traffic, candidates_of, describe, lists_of
 
 SEED = 224
 TRIALS = 4
@@ -16,7 +16,7 @@ PERIODS = 6
 @cocotb.test()
 async def test_review_repeating_interference(dut):
     """A cluster carried once and extended again closes forced by the end of the next block set."""
-    bench = Bench(dut, seed=SEED, trace=True)
+    bench = ReviewBench(dut, seed=SEED, trace=True)
     await bench.start(beams=1, trials=TRIALS)
     build = bench.build
     traffic = Traffic(build, SEED, beams=1, trials=TRIALS)

@@ -2,7 +2,7 @@
 
 import cocotb
 
-from review_support import Bench, Traffic, WritebackLog, model_stats_after_blocks, series_number
+from review_support import ReviewBench, Traffic, WritebackLog, model_stats_after_blocks, series_number
 
 SEED = 222
 TRIALS = 2
@@ -18,7 +18,7 @@ SHORT_BEATS = 41
 @cocotb.test()
 async def test_review_short_negative_baseline(dut):
     """The padding raises no candidate or trigger, the statistics are kept, and the next block is a gap."""
-    bench = Bench(dut, seed=SEED, trace=True)
+    bench = ReviewBench(dut, seed=SEED, trace=True)
     await bench.start(beams=1, trials=TRIALS)
     build = bench.build
     traffic = Traffic(build, SEED, beams=1, trials=TRIALS)

@@ -4,7 +4,7 @@ import math
 
 import cocotb
 
-from review_support import (Bench, Traffic, WritebackLog, clip_fallback_levels, model_stats_after_blocks,
+from review_support import (ReviewBench, Traffic, WritebackLog, clip_fallback_levels, model_stats_after_blocks,
                             series_number, trace_block)
 
 SEED = 221
@@ -20,7 +20,7 @@ SHIFT = 2
 @cocotb.test()
 async def test_review_baseline_step(dut):
     """The baseline follows the step, sigma stays near the noise, and no candidate appears."""
-    bench = Bench(dut, seed=SEED, trace=True)
+    bench = ReviewBench(dut, seed=SEED, trace=True)
     await bench.start(beams=1, trials=TRIALS, thresholds={"CLIPK": CLIP_K, "SHIFT": SHIFT})
     build = bench.build
     traffic = Traffic(build, SEED, beams=1, trials=TRIALS, noise_sigma=NOISE_SIGMA)

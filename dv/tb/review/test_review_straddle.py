@@ -2,7 +2,7 @@
 
 import cocotb
 
-from review_support import (Bench, Pulse, Traffic, candidates_of, describe, model_members, near_time,
+from review_support import (Pulse, ReviewBench, Traffic, candidates_of, describe, model_members, near_time,
                             overlaps_trials)
 
 SEED = 206
@@ -13,7 +13,7 @@ PULSE_TRIALS = (1, 2)
 @cocotb.test()
 async def test_review_straddle_deepest_level(dut):
     """Members on both sides of the boundary end up in exactly one cluster, carried into the next set."""
-    bench = Bench(dut, seed=SEED, trace=True)
+    bench = ReviewBench(dut, seed=SEED, trace=True)
     await bench.start(beams=1, trials=TRIALS)
     build = bench.build
     traffic = Traffic(build, SEED, beams=1, trials=TRIALS)

@@ -2,7 +2,7 @@
 
 import cocotb
 
-from review_support import (CTRL_ENABLE, CTRL_SWAP, STATUS_BANK, Bench, Pulse, Traffic, candidates_of, describe,
+from review_support import (CTRL_ENABLE, CTRL_SWAP, STATUS_BANK, Pulse, ReviewBench, Traffic, candidates_of, describe,
                             lists_of, pending_peak, stamp_position, trace_block)
 
 SEED = 209
@@ -19,7 +19,7 @@ DELAY_STEP = 40
 @cocotb.test()
 async def test_review_swap_last_sample_peak(dut):
     """The confirmation in the new bank's block set keeps the old bank's verdict and group delay."""
-    bench = Bench(dut, seed=SEED, trace=True)
+    bench = ReviewBench(dut, seed=SEED, trace=True)
     await bench.start(beams=1, trials=TRIALS, thresholds={"DET": OLD_DETECT})
     build = bench.build
     driver = bench.driver
