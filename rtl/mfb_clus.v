@@ -30,8 +30,11 @@ module mfb_clus (
 
   input wire clk;
   input wire rst_n;
+  // Only the link length of each threshold bank is read here
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [MFB_THR_W-1:0] regs_thr_bank0;
   input wire [MFB_THR_W-1:0] regs_thr_bank1;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire regs_flush;
   input wire time_ev_valid;
   input wire [MFB_EV_W-1:0] time_ev_data;
