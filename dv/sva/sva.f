@@ -6,15 +6,18 @@ dv/sva/mfb_ctx_checker.sv
 dv/sva/mfb_dec_checker.sv
 dv/sva/mfb_fir_checker.sv
 dv/sva/mfb_ingest_checker.sv
+dv/sva/mfb_norm_checker.sv
 dv/sva/mfb_oem_sort32_checker.sv
 dv/sva/mfb_out_checker.sv
 dv/sva/mfb_peak_checker.sv
 dv/sva/mfb_regs_checker.sv
 dv/sva/mfb_sel_checker.sv
 dv/sva/mfb_time_checker.sv
+dv/sva/mfb_topk_checker.sv
 dv/sva/mfb_bind_clus.sv
 dv/sva/mfb_bind_ctx.sv
 dv/sva/mfb_bind_filt.sv
 dv/sva/mfb_bind_front.sv
+dv/sva/mfb_bind_norm.sv
 dv/sva/mfb_bind_out.sv
 dv/sva/mfb_bind_sort.sv
