@@ -220,14 +220,9 @@ class MfbEnv:
         self.ticker = Ticker(dut.clk, dut.rst_n)
         self.ticker.add(self._count_cycle)
 
-        dut.rst_n.value = 1
-        self.randomize_inputs()
-        for _ in range(4):
-            await RisingEdge(dut.clk)
-            self.randomize_inputs()
-
-        await Timer(CLOCK_NS / 4, unit="ns")
+        # Random inputs only inside reset, where no port may take them as a transfer
         dut.rst_n.value = 0
+        self.randomize_inputs()
         for _ in range(reset_cycles // 2):
             await RisingEdge(dut.clk)
             self.randomize_inputs()
