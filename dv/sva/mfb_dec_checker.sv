@@ -69,13 +69,14 @@ module mfb_dec_checker (
   // Inputs held until taken
   a_smp_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ingest_smp_valid && !ingest_smp_ready |=> ingest_smp_valid && $stable(ingest_smp_data) &&
-      $stable(ingest_smp_pad) && $stable(ingest_smp_last));
+    rst_n && ingest_smp_valid && !ingest_smp_ready |=> !rst_n ||
+      (ingest_smp_valid && $stable(ingest_smp_data) && $stable(ingest_smp_pad) &&
+       $stable(ingest_smp_last)));
 
   a_ser_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctx_ser_valid && !ctx_ser_ready |=> ctx_ser_valid && $stable(ctx_ser_desc) &&
-      $stable(ctx_ser_bank));
+    rst_n && ctx_ser_valid && !ctx_ser_ready |=> !rst_n ||
+      (ctx_ser_valid && $stable(ctx_ser_desc) && $stable(ctx_ser_bank)));
 
   // Series framing
   a_first_opens :

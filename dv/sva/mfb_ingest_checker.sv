@@ -72,14 +72,16 @@ module mfb_ingest_checker (
   end
 
   // Reset
+  // The handshake properties also name rst_n in both cycles, because a reset that falls between
+  // the two cycles of an attempt did not end it in the simulator.
   a_ready_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_axis_tready);
 
   // Input stream held by the sender
   a_stream_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid && $stable(s_axis_tdata) &&
-      $stable(s_axis_tuser) && $stable(s_axis_tlast));
+    rst_n && s_axis_tvalid && !s_axis_tready |=> !rst_n ||
+      (s_axis_tvalid && $stable(s_axis_tdata) && $stable(s_axis_tuser) && $stable(s_axis_tlast)));
 
   a_header_needs_enable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -88,8 +90,8 @@ module mfb_ingest_checker (
   // Header FIFO
   a_hdr_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ingest_hdr_valid && !ingest_hdr_ready |=> ingest_hdr_valid && $stable(ingest_hdr_desc) &&
-      $stable(ingest_hdr_first));
+    rst_n && ingest_hdr_valid && !ingest_hdr_ready |=> !rst_n ||
+      (ingest_hdr_valid && $stable(ingest_hdr_desc) && $stable(ingest_hdr_first)));
 
   a_hdr_bound :
   assert property (@(posedge clk) disable iff (!rst_n) hdr_count <= 4);
@@ -105,8 +107,9 @@ module mfb_ingest_checker (
   // Sample FIFO
   a_smp_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ingest_smp_valid && !ingest_smp_ready |=> ingest_smp_valid && $stable(ingest_smp_data) &&
-      $stable(ingest_smp_pad) && $stable(ingest_smp_last) && $stable(ingest_smp_short));
+    rst_n && ingest_smp_valid && !ingest_smp_ready |=> !rst_n ||
+      (ingest_smp_valid && $stable(ingest_smp_data) && $stable(ingest_smp_pad) &&
+       $stable(ingest_smp_last) && $stable(ingest_smp_short)));
 
   a_smp_bound :
   assert property (@(posedge clk) disable iff (!rst_n) smp_count <= 64);
