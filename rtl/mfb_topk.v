@@ -112,7 +112,18 @@ module mfb_topk (
   end
 
   // Input
-  assign clus_out_ready = (topk_state == ST_COLLECT);
+  // Input is refused in reset and in the clock that leaves it
+  reg topk_run;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      topk_run <= 1'b0;
+    end else begin
+      topk_run <= 1'b1;
+    end
+  end
+
+  assign clus_out_ready = topk_run && (topk_state == ST_COLLECT);
   wire take_record = clus_out_valid && clus_out_ready && !clus_out_end;
   wire take_end = clus_out_valid && clus_out_ready && clus_out_end;
 

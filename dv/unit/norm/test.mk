@@ -5,7 +5,7 @@ unit_norm_MODULE    := test_norm
 unit_norm_DIR       := dv/unit/norm
 unit_norm_BUILD     := small
 unit_norm_SRCS      :=
-unit_norm_VERILATOR := 0
+unit_norm_VERILATOR := 1
 
 unit_norm_large_TOP       := mfb_norm
 unit_norm_large_MODULE    := test_norm

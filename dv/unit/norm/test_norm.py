@@ -302,3 +302,39 @@ async def test_saturation_and_idle_slots(dut):
         raw = [random.choice((-32768, 32767, random.randint(-32768, 32767))) for _ in range(bench.block)]
         plans.append(dict(verdict=VERDICT_CONT, cbank=number % 2, stats=stats_from(bench, 0, 1), raw=raw))
     await sequence(bench, plans, idle=0.3)
+
+
+@cocotb.test()
+async def test_reset_in_traffic(dut):
+    """Reset halfway through a series with the previous series still in its statistics, then a load and a
+    series from the first clock after reset"""
+    bench = Bench(dut)
+    await bench.start((3, 2, 16), (3, 2, 16))
+    first = Series(bench, 0, VERDICT_CONT, 0, stats_from(bench, 0, 50), noise(bench, 50))
+    await bench.load(0, first.stats)
+    await bench.run_series(first)
+    second = Series(bench, 1, VERDICT_CONT, 1, stats_from(bench, 0, 50), noise(bench, 50))
+    await bench.load(1, second.stats)
+    slots = bench.expected_slots(second)
+    cocotb.start_soon(bench.run_series(second))
+    await ClockCycles(dut.clk, len(slots) // 2)
+
+    dut.rst_n.value = 0
+    await RisingEdge(dut.clk)
+    bench.expected.clear()
+    for _ in range(6):
+        await ReadOnly()
+        assert not int(dut.norm_slot_valid.value), "a slot left during reset"
+        assert not int(dut.norm_retire_valid.value), "a retire during reset"
+        assert not int(dut.norm_wb_data.value), "writeback data during reset"
+        await RisingEdge(dut.clk)
+    # The driver of the interrupted series is still running, so wait for it before taking the slot port
+    await ClockCycles(dut.clk, len(slots))
+    bench.expected.clear()
+    bench.retires.clear()
+    dut.rst_n.value = 1
+
+    plans = [dict(verdict=VERDICT_SEED, cbank=0, stats=stats_from(bench, 0, 50), raw=noise(bench, 50)),
+             dict(verdict=VERDICT_CONT, cbank=1, stats=stats_from(bench, 2, 40), raw=noise(bench, 40, 2))]
+    bench.checked = 0
+    await sequence(bench, plans)

@@ -5,7 +5,7 @@ unit_topk_MODULE    := test_topk
 unit_topk_DIR       := dv/unit/topk
 unit_topk_BUILD     := small
 unit_topk_SRCS      :=
-unit_topk_VERILATOR := 0
+unit_topk_VERILATOR := 1
 
 unit_topk_large_TOP       := mfb_topk
 unit_topk_large_MODULE    := test_topk

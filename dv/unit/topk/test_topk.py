@@ -69,7 +69,7 @@ class Bench:
 
     async def receiver(self):
         """Samples at the falling edge what the next rising edge will transfer"""
-        current = None
+        self.current = None
         while True:
             await FallingEdge(self.dut.clk)
             self.dut.topk_lst_ready.value = int(random.random() < self.ready_rate)
@@ -80,13 +80,13 @@ class Bench:
                 first = int(self.dut.topk_lst_first.value)
                 last = int(self.dut.topk_lst_last.value)
                 if first:
-                    assert current is None, "a list started inside another"
-                    current = []
-                assert current is not None, "a record outside a list"
-                current.append(record)
+                    assert self.current is None, "a list started inside another"
+                    self.current = []
+                assert self.current is not None, "a record outside a list"
+                self.current.append(record)
                 if last:
-                    self.lists.append(current)
-                    current = None
+                    self.lists.append(self.current)
+                    self.current = None
 
     async def send(self, record, end, gap_rate):
         await FallingEdge(self.dut.clk)
@@ -182,3 +182,44 @@ async def test_negative_and_extreme_snr(dut):
                candidate(0, 1 << 67, 512, 3, 3), candidate(-1, 5, 5, 5, 5)]
     records += random_records(2 * bench.k, (-(1 << 19), (1 << 19) - 1))
     await bench.run_sets([records, records[:3]])
+
+
+async def reset_now(bench):
+    dut = bench.dut
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    dut.clus_out_valid.value = 0
+    for _ in range(4):
+        await FallingEdge(dut.clk)
+        assert not int(dut.topk_lst_valid.value), "list output during reset"
+        assert not int(dut.clus_out_ready.value), "input taken during reset"
+    bench.lists.clear()
+    bench.current = None
+    bench.discards = 0
+    bench.ready_rate = 1.0
+    dut.rst_n.value = 1
+
+
+@cocotb.test()
+async def test_reset_in_traffic(dut):
+    """Reset with a list half sent, then with a group half collected, each followed by a set from the first
+    clock after reset"""
+    bench = await setup(dut)
+    bench.ready_rate = 0.1
+    for record in random_records(bench.k + 1):
+        await bench.send(record, False, 0.0)
+    await bench.send(header_template(), True, 0.0)
+    for _ in range(200):
+        if bench.current:
+            break
+        await RisingEdge(dut.clk)
+    assert bench.current, "the list never started"
+    await reset_now(bench)
+    await bench.run_sets([random_records(bench.k + 1), []])
+
+    bench.lists.clear()
+    bench.discards = 0
+    for record in random_records(bench.k // 2):
+        await bench.send(record, False, 0.0)
+    await reset_now(bench)
+    await bench.run_sets([random_records(2), random_records(3 * bench.k)])
