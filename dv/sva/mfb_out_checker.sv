@@ -60,9 +60,15 @@ module mfb_out_checker (
   localparam int INDEX_W = 20;
   localparam int PAGE_BYTES = 4096;
 
+  // The inputs may toggle at random before the first reset, so nothing is checked until
+  // one has been seen.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(negedge rst_n) reset_seen <= 1'b1;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !reset_seen);
 
   // Fill of the ring, counting a lap when the wrap bits differ
   function automatic longint ring_fill(input logic [20:0] head, input logic [20:0] tail,
@@ -116,7 +122,7 @@ module mfb_out_checker (
     if (!rst_n) begin
       bursts_open <= 0;
       beats_in_burst <= 0;
-    end else begin
+    end else if (reset_seen) begin
       bursts_open <= bursts_open + (m_axi_ring_awvalid && m_axi_ring_awready) -
           (m_axi_ring_bvalid && m_axi_ring_bready);
       if (m_axi_ring_wvalid && m_axi_ring_wready) begin

@@ -43,9 +43,15 @@ module mfb_regs_checker (
   input logic swap_pending;
   input logic idle;
 
+  // The inputs may toggle at random before the first reset, so nothing is checked until
+  // one has been seen.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(negedge rst_n) reset_seen <= 1'b1;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !reset_seen);
 
   // Responses hold until taken
   assert property (s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp))
@@ -73,7 +79,7 @@ module mfb_regs_checker (
       writes_open <= 0;
       data_open <= 0;
       reads_open <= 0;
-    end else begin
+    end else if (reset_seen) begin
       writes_open <= writes_open + (s_axil_awvalid && s_axil_awready) -
           (s_axil_bvalid && s_axil_bready);
       data_open <= data_open + (s_axil_wvalid && s_axil_wready) - (s_axil_bvalid && s_axil_bready);
