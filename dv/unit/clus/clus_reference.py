@@ -34,6 +34,12 @@ def read_localparams(build="small"):
 P = read_localparams(os.environ.get("MFB_BUILD", "small"))
 
 
+def use_build(build):
+    """Switches the sizes, in place, to those of the build under test."""
+    P.clear()
+    P.update(read_localparams(build))
+
+
 def s32(value):
     value &= MASK32
     return value - (1 << 32) if value & (1 << 31) else value

@@ -6,11 +6,24 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
+import clus_reference
 from clus_reference import MASK32, P, Candidate, ClusterModel
 
 LINKS = (16, 24)
 BLOCK = P["MFB_BLOCK"]
 VERDICT_GAP = P["MFB_VERDICT_GAP"]
+
+# Directed cases keep to a few trials a set, so the large build runs as short as the small one
+TRIAL_CAP = 16
+
+
+def select_build(dut):
+    """Takes the build's sizes from the carry store's address width (beam bits and six slot bits)."""
+    global BLOCK
+    build = "large" if len(dut.u_carry.ram_addr) == 6 + 3 else "small"
+    clus_reference.use_build(build)
+    BLOCK = P["MFB_BLOCK"]
+    return build
 
 
 def threshold_bank(link):
@@ -119,6 +132,7 @@ class Bench:
 
     async def reset(self, start_clock=True):
         dut = self.dut
+        select_build(dut)
         if start_clock:
             cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         dut.rst_n.value = 0
@@ -333,8 +347,10 @@ async def test_carry_once(dut):
     end = (INDEX + BLOCK) & MASK32
     stream.block_set(0, INDEX, [[(3, (end - 10) << 4, 900)], [(3, (end - 8) << 4, 910)]])
 
-    # with the link of bank 1 a chain of six trials walks into the next block's horizon
-    chain = [[(3, (end + 10 + 24 * step) << 4, 920 + step)] for step in range(6)]
+    # with the link of bank 1 a chain of trials walks into the next block's horizon
+    horizon = LINKS[1] + ((P["MFB_TAPS"] - 1) << min(4, P["MFB_LEVELS"] - 1))
+    steps = (BLOCK - horizon - 10) // LINKS[1] + 2
+    chain = [[(3, (end + 10 + LINKS[1] * step) << 4, 920 + step)] for step in range(steps)]
     stream.block_set(0, INDEX + BLOCK, chain + [[]], bank=1)
     await bench.run(stream.bundles)
     check(bench, stream.model)
@@ -385,7 +401,7 @@ def random_stream(rng, sets):
         beam = rng.randrange(P["MFB_BEAMS"])
         bank = rng.randrange(2)
         end = (index[beam] + BLOCK) & MASK32
-        trial_count = rng.randrange(1, P["MFB_TRIALS"] + 1)
+        trial_count = rng.randrange(1, min(P["MFB_TRIALS"], TRIAL_CAP) + 1)
         pulses = [(rng.randrange(-60, BLOCK + 40), rng.randrange(P["MFB_LEVELS"])) for _ in range(rng.randrange(1, 12))]
         trials = []
         for trial in range(trial_count):
@@ -463,7 +479,7 @@ def dense_stream(rng, sets, link_bank, ordered):
     for _ in range(sets):
         base = index & MASK32
         trials = []
-        for trial in range(rng.randrange(2, P["MFB_TRIALS"] + 1)):
+        for trial in range(rng.randrange(2, min(P["MFB_TRIALS"], TRIAL_CAP) + 1)):
             count = rng.randrange(0, 14)
             times = [rng.randrange(0, 400) for _ in range(count)]
             if ordered:
