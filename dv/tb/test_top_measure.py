@@ -42,7 +42,9 @@ def float_snr(bench, candidate):
         if (entry["beam"], entry["trial"]) != (candidate["beam"], candidate["trial"]):
             continue
         for peak, member in entry["peaks"]:
-            if member.toa != candidate["toa"] or peak.level != candidate["level"] or peak.offset < 0:
+            # Two templates can stamp the same time, so the S/N and template pick the peak
+            if (member.toa, peak.level, peak.snr, peak.template) != \
+                    (candidate["toa"], candidate["level"], candidate["snr"], candidate["template"]) or peak.offset < 0:
                 continue
             samples = bench.block_samples[(entry["beam"], entry["trial"], entry["index"])]
             stats = entry["stats"][peak.level]
