@@ -200,7 +200,7 @@ module mfb_clus (
   wire drain_idle = !table_drain_valid && !d1_valid && !d2_valid;
   assign table_drain_ready = !d1_valid || d1_advance;
 
-  // near the block end: the entry's latest time is within the carry horizon
+  // carry horizon test
   wire [MFB_LEVEL_W-1:0] d1_level_hi = d1_entry[MFB_ENTRY_LEVEL_HI_LSB+:MFB_LEVEL_W];
   wire [MFB_LEVEL_W:0] d1_shift = ({1'b0, d1_level_hi} + 1'b1 > MFB_LEVELS - 1) ?
       MFB_LEVELS - 1 : {1'b0, d1_level_hi} + 1'b1;

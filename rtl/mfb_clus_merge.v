@@ -60,7 +60,7 @@ module mfb_clus_merge (
             .union_y_entry(union_entry)
         );
 
-        // Datapath only: the table times the result with its own hold counter
+        // No reset, because the table times the result with its own hold counter
         always @(posedge clk) begin
           node_valid_q <= union_valid;
           node_entry_q <= union_entry;

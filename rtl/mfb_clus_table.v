@@ -1,12 +1,11 @@
 // Friends-of-friends cluster table
 //
-// Holds 64 open clusters in flops. A candidate is matched against every entry in one stage and
-// the table is updated in the next, and the match of the following candidate sees the pending
-// update through a forwarding path, so one candidate is taken per clock. A candidate that links
-// several entries holds the update stage while the merge tree combines them into the lowest
-// index, and a candidate that needs a new entry in a full table first closes the entry with the
-// lowest last trial. Swept entries stay in place, marked closing, until the drain port takes them
-// out one per clock in index order.
+// Holds 64 open clusters in flops and takes one candidate per clock, matching it against every
+// entry in one stage and updating the table in the next, with the pending update forwarded into
+// the following match. A candidate that links several entries holds the update while the merge
+// tree combines them into the lowest index, and a new entry in a full table first closes the entry
+// with the lowest last trial. Swept entries stay in place, marked closing, until the drain port
+// takes them out one per clock in index order.
 module mfb_clus_table (
     clk,
     rst_n,
@@ -363,7 +362,7 @@ module mfb_clus_table (
     for (entry = 0; entry < N; entry = entry + 1) begin : g_entry
       reg [W-1:0] entry_q;
 
-      // Datapath only: valid_q says which entries hold anything
+      // No reset, because valid_q says which entries hold anything
       always @(posedge clk) begin
         if (load_onehot[entry]) begin
           entry_q <= load_entry;
