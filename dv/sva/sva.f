@@ -10,6 +10,7 @@ dv/sva/mfb_norm_checker.sv
 dv/sva/mfb_oem_sort32_checker.sv
 dv/sva/mfb_out_checker.sv
 dv/sva/mfb_peak_checker.sv
+dv/sva/mfb_peak_div_checker.sv
 dv/sva/mfb_regs_checker.sv
 dv/sva/mfb_sel_checker.sv
 dv/sva/mfb_time_checker.sv
