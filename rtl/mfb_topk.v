@@ -67,20 +67,20 @@ module mfb_topk (
 
   // Collected group and kept list, keys with their store slots
   reg [COUNT_W-1:0] group_count;
-  reg [K*ELEM_W-1:0] group_set;
+  reg [K*(ELEM_W-1)-1:0] group_set;
+  reg [K-1:0] group_valid;
   reg [SLOTS-1:0] group_used;
   reg [K*ELEM_W-1:0] kept_set;
   reg [COUNT_W-1:0] kept_count;
   reg [COUNT_W-1:0] send_index;
 
-  // Sort key: valid, higher S/N, then lower ToA, trial, level and template
+  // Sort key below the valid bit: higher S/N, then lower ToA, trial, level and template
   wire [MFB_SNR_W-1:0] rec_snr = clus_out_rec[MFB_CR_SNR_LSB+:MFB_SNR_W];
   wire [MFB_TOA_W-1:0] rec_toa = {
     clus_out_rec[MFB_CR_TOA_INT_LSB+:MFB_TOA_W-MFB_TOA_FRAC],
     clus_out_rec[MFB_CR_TOA_FRAC_LSB+:MFB_TOA_FRAC]
   };
-  wire [KEY_W-1:0] rec_key = {
-    1'b1,
+  wire [KEY_W-2:0] rec_rank = {
     ~rec_snr[MFB_SNR_W-1],
     rec_snr[MFB_SNR_W-2:0],
     ~rec_toa,
@@ -134,11 +134,13 @@ module mfb_topk (
   wire merge_out_valid;
   wire [K*ELEM_W-1:0] merge_out_data;
 
+  // Entries not yet written since the last merge are padding, with the valid bit clear
   genvar pad;
   generate
     for (pad = 0; pad < K; pad = pad + 1) begin : g_pad
-      assign launch_set[pad*ELEM_W+:ELEM_W] = (pad < group_count) ?
-          group_set[pad*ELEM_W+:ELEM_W] : {ELEM_W{1'b0}};
+      assign launch_set[pad*ELEM_W+:ELEM_W] = {
+        group_valid[pad], group_set[pad*(ELEM_W-1)+:ELEM_W-1]
+      };
     end
   endgenerate
 
@@ -234,6 +236,7 @@ module mfb_topk (
       topk_discarded <= {DISCARD_W{1'b0}};
       group_count <= {COUNT_W{1'b0}};
       group_used <= {SLOTS{1'b0}};
+      group_valid <= {K{1'b0}};
       kept_set <= {K * ELEM_W{1'b0}};
       kept_count <= {COUNT_W{1'b0}};
       send_index <= {COUNT_W{1'b0}};
@@ -252,6 +255,7 @@ module mfb_topk (
           if (take_record) begin
             group_count <= group_count + 1'b1;
             group_used[free_slot] <= 1'b1;
+            group_valid[group_count[COUNT_W-2:0]] <= 1'b1;
             if (group_count == K - 1) begin
               topk_state <= ST_LAUNCH;
             end
@@ -270,6 +274,7 @@ module mfb_topk (
             kept_count <= merge_count;
             group_count <= {COUNT_W{1'b0}};
             group_used <= {SLOTS{1'b0}};
+            group_valid <= {K{1'b0}};
             topk_cnt_discard <= {{(5 - COUNT_W) {1'b0}}, merge_dropped};
             topk_discarded <= discard_sum[DISCARD_W] ? {DISCARD_W{1'b1}} : discard_sum[DISCARD_W-1:0];
             topk_state <= topk_final ? ST_HEAD : ST_COLLECT;
@@ -316,7 +321,7 @@ module mfb_topk (
   // Datapath registers
   always @(posedge clk) begin
     if (take_record) begin
-      group_set[group_count*ELEM_W+:ELEM_W] <= {rec_key, free_slot};
+      group_set[group_count*(ELEM_W-1)+:ELEM_W-1] <= {rec_rank, free_slot};
     end
     if (take_end) begin
       topk_header <= clus_out_rec;
