@@ -6,7 +6,6 @@ RESP_NAMES = {0: "OKAY", 1: "EXOKAY", 2: "SLVERR", 3: "DECERR"}
 
 RECORD_BYTES = 32
 WRAP_BIT = 1 << 20
-INDEX_MASK = (1 << 21) - 1
 RECORD_TYPE_HEADER = 0x01
 RECORD_TYPE_CANDIDATE = 0x02
 
@@ -199,7 +198,8 @@ class Driver:
 
     # ring
     def fill(self, head, tail):
-        return (head - tail) & INDEX_MASK
+        wraps_differ = (head ^ tail) & WRAP_BIT
+        return (head & (WRAP_BIT - 1)) - (tail & (WRAP_BIT - 1)) + (self.ring_size if wraps_differ else 0)
 
     async def drain_ring(self, move_tail=True):
         """Read every record between tail and head and hand the tail back."""
@@ -207,7 +207,7 @@ class Driver:
             return 0
         head = await self.read_value("RING_HEAD")
         fill = self.fill(head, self.tail)
-        if fill > self.ring_size:
+        if not 0 <= fill <= self.ring_size:
             self.env.error(f"ring fill {fill} exceeds its size {self.ring_size} (head {head:#x}, tail {self.tail:#x})")
             return 0
         self.records_seen += fill
