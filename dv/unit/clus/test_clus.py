@@ -13,7 +13,7 @@ LINKS = (16, 24)
 BLOCK = P["MFB_BLOCK"]
 VERDICT_GAP = P["MFB_VERDICT_GAP"]
 
-# Directed cases keep to a few trials a set, so the large build runs as short as the small one
+# Random cases keep to 16 trials a set, so the large build runs as short as the small one
 TRIAL_CAP = 16
 
 
