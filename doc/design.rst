@@ -120,3 +120,97 @@ Counters
 
 Units report events on ``U_cnt_*`` pulses (or small amounts for ``ingest_cnt_missing``, ``topk_cnt_discard`` and
 ``out_cnt_cand_drop``). ``mfb_regs`` holds every counter.
+
+Units as built
+--------------
+
+Ingest
+~~~~~~
+
+``mfb_ingest`` frames the input stream. A header beat always ends the current block, so a lost data beat or a lost
+``tlast`` never costs the next block. A block that ends early is padded with zero beats marked as padding, and extra
+or stray data beats are dropped and counted. Each accepted header is checked against the open block set one clock
+after it is captured, and its descriptor goes to the context manager through a short FIFO. That lets the descriptor
+run ahead of its samples, which wait in a 64-beat FIFO in front of the decimator, and gives the context manager about
+500 clocks of warning in the large build.
+
+Context manager
+~~~~~~~~~~~~~~~
+
+``mfb_ctx`` turns every header descriptor into one 64-beat read of the series' record, which goes beat by beat onto
+the load bus into the next context bank. The two banks are used in strict turn. Once the four stateful units have
+retired a bank, the bank is read back over the writeback bus and sent as one 64-beat write. A fetch waits while its
+series sits in any bank that is not free or in a write whose response has not arrived, so a series that comes back
+quickly always reads its own writeback. The rules were model-checked in Murphi before the RTL was written (see
+``ctx_model.rst``).
+
+Decimator and scheduler
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``mfb_dec`` takes one beat of four raw samples at a time and issues the block in post-order, one slot per clock. A
+level sample is the sum of the slot just issued (its odd child) and the even child held in a per-level register, so
+the whole tree needs one adder. Slots are issued only while the clustering FIFO has room for one event bundle from
+every slot still in flight.
+
+Normalizer
+~~~~~~~~~~
+
+``mfb_norm`` scales every level sample by the baseline and reciprocal that were loaded with its series, so nothing is
+buffered. Meanwhile it collects each level's 32 strided samples with their clip flags. Once a level is complete, its
+set goes through the shared 32-input odd-even merge sorter twice (median, then the deviations for the MAD) in
+``mfb_norm_stats``, then through the smoothed update and the shared reciprocal divider ``mfb_norm_div``. New values go
+to a second set of per-bank registers that only the writeback reads, because the series that produced them is still
+being scaled by the old ones. The sorting networks and their proofs are described in ``sorting.rst``.
+
+Filter bank and selector
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``mfb_fir`` shifts every normalized sample into its level's history in the series' context bank and registers the
+whole window of taps. The unscattered templates fold their symmetric taps with a pre-adder, every template multiplies
+all its taps in one stage, and a pipelined adder tree (``mfb_fir_tree``) sums the products with one adder level per
+stage. Both coefficient banks are flops, and the group delays of the block set's bank travel with every slot.
+``mfb_sel`` is a pipelined argmax with ties to the lower index.
+
+Peak detector
+~~~~~~~~~~~~~
+
+``mfb_peak`` keeps, per level and context bank, every template output of the last two samples. A slot confirms the
+previous sample of its level as a peak when that sample rose above its predecessor, beat the threshold of its own
+block set, and is not below the new one. The time fraction and the tau refinement are parabola vertices divided out
+in pipelined restoring dividers (``mfb_peak_div``), and the candidate leaves with the slot that confirmed it.
+
+Time of arrival
+~~~~~~~~~~~~~~~
+
+``mfb_time`` returns the continuity verdict two clocks after a record is loaded. Every slot then passes a four-stage
+pipeline that stamps its candidate, with the 68-bit sum split into two halves, and leaves as one event bundle for the
+clustering FIFO.
+
+Clustering
+~~~~~~~~~~
+
+``mfb_clus`` queues event bundles in a 64-entry FIFO and takes them apart into series start, candidate and series end
+steps. The table (``mfb_clus_table``) holds 64 open clusters in flops and takes one candidate per clock. It matches a
+candidate against every entry in one stage and updates the table in the next, with the pending update forwarded into
+the following match. A candidate that links several entries holds the table while a merge tree combines them into the
+lowest index. Swept entries stay in place, marked as closing, until the drain takes them out one per clock in index
+order, either to the carry store (a RAM behind ``mfb_ram_sp``) or to top-K as candidate records.
+
+Top-K
+~~~~~
+
+``mfb_topk`` writes the closed clusters of a block set into a record store and collects them in groups of K. Each
+full group is sorted by the K-input bitonic sorter and merged with the kept list by the top-half bitonic merger, so
+only sort keys and store slots travel through the networks. The list-header template closes the set, the partial
+group is padded and merged, and the header and the kept records go out in order.
+
+Ring writer and registers
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``mfb_out`` takes a list one record at a time. The header decides whether the whole list fits in the ring. If it
+does, every record is written as its own two-beat burst and the head advances once the last write response is back.
+Records at or above the trigger threshold are queued as triggers whether or not the list fits, and a full trigger
+queue drops them, so neither output can hold up the other. ``mfb_regs`` is the AXI4-Lite slave. Reads take three
+clocks so that a coefficient read can pass through the filter bank's registered read port. Writes are checked in one
+clock and committed in the next, and a swap stays pending while any block set that opened on the old bank has not yet
+had its list sent.
