@@ -6,7 +6,9 @@
 // write. A fetch waits while its series sits in a bank that is not free or in a write that has
 // not been answered on B, so a series that comes back quickly always reads its own writeback.
 module mfb_ctx #(
-    parameter AXI_ID_W = 4
+    parameter AXI_ID_W = 4,
+    // Formal runs use shorter records, everything else keeps the 64 beats
+    parameter RECORD_BEATS = 64
 ) (
     clk,
     rst_n,
@@ -99,8 +101,9 @@ module mfb_ctx #(
   localparam TRIAL_BITS = $clog2(MFB_TRIALS);
   localparam SEQ_W = 16;
   localparam RECORD_SHIFT = 10;
-  localparam [MFB_CTX_BEAT_W-1:0] LAST_BEAT = {MFB_CTX_BEAT_W{1'b1}};
-  localparam [7:0] BURST_LEN = MFB_CTX_BEATS - 1;
+  localparam integer LAST_INDEX = RECORD_BEATS - 1;
+  localparam [MFB_CTX_BEAT_W-1:0] LAST_BEAT = LAST_INDEX[MFB_CTX_BEAT_W-1:0];
+  localparam [7:0] BURST_LEN = LAST_INDEX[7:0];
   localparam [2:0] BURST_SIZE = 3'd4;
   localparam [1:0] BURST_INCR = 2'b01;
 
@@ -321,7 +324,8 @@ module mfb_ctx #(
       if (read_take) begin
         read_beat <= read_beat + 1'b1;
         if (read_beat == LAST_BEAT) begin
-          load_ptr <= !load_ptr;
+          read_beat <= {MFB_CTX_BEAT_W{1'b0}};
+          load_ptr  <= !load_ptr;
         end
       end
     end
@@ -340,7 +344,7 @@ module mfb_ctx #(
   // Record frame checks on beats 0 and 63
   wire [MFB_SERIES_W-1:0] ld_series = bank_series[ctx_ld_bank];
   wire ld_first_beat = (ctx_ld_beat == MFB_CTX_HDR_BEAT);
-  wire ld_last_beat = (ctx_ld_beat == MFB_CTX_TRAILER_BEAT);
+  wire ld_last_beat = (ctx_ld_beat == LAST_BEAT);
   wire ld_magic_ok = (ctx_ld_data[MFB_CTX_MAGIC_LSB+:16] == MFB_CTX_MAGIC);
   wire ld_series_ok = (ctx_ld_data[MFB_CTX_SERIES_LSB+:16] == {{(16 - MFB_SERIES_W) {1'b0}}, ld_series});
   wire ld_epoch_ok = (ctx_ld_data[MFB_CTX_EPOCH_LSB+:16] == regs_epoch);
@@ -589,7 +593,7 @@ module mfb_ctx #(
   wire [127:0] wb_header_word = {MFB_CTX_MAGIC, 64'd0, wb_seq, regs_epoch, wb_series16};
   wire [127:0] wb_trailer_word = {MFB_CTX_MAGIC, 64'd0, wb_seq, 16'd0, wb_series16};
   wire [127:0] wb_own_word = (wb_resp_beat == MFB_CTX_HDR_BEAT) ? wb_header_word :
-                             (wb_resp_beat == MFB_CTX_TRAILER_BEAT) ? wb_trailer_word : 128'd0;
+                             (wb_resp_beat == LAST_BEAT) ? wb_trailer_word : 128'd0;
   wire [127:0] wb_word = wb_own_word | norm_wb_data | fir_wb_data | peak_wb_data | time_wb_data;
 
   // W buffer in front of the write channel
