@@ -49,6 +49,8 @@ module mfb_norm (
   localparam LIMIT_W = MFB_STAT_W + MFB_CLIPK_W + 1;
   localparam DIFF_W = MFB_STAT_W + 1;
   localparam PROD_W = DIFF_W + MFB_RECIP_W + 1;
+  localparam RECIP_LOW_W = 13;
+  localparam RECIP_HIGH_W = MFB_RECIP_W - RECIP_LOW_W;
   localparam SLOT_SPACE = 2 << MFB_LEVEL_W;
   localparam LEVEL_SPACE = 1 << MFB_LEVEL_W;
   localparam [LEVEL_SPACE-1:0] LEVELS_ABSENT = {LEVEL_SPACE{1'b1}} << MFB_LEVELS;
@@ -173,7 +175,7 @@ module mfb_norm (
     end
   endgenerate
 
-  // Scaling pipeline
+  // Scaling pipeline: offset, two half products, sum, saturation
   reg scale_valid_s1;
   reg [MFB_LEVEL_W-1:0] scale_level_s1;
   reg [MFB_POS_W-1:0] scale_pos_s1;
@@ -206,7 +208,19 @@ module mfb_norm (
   reg [MFB_DESC_W-1:0] scale_desc_s3;
   reg scale_short_s3;
   reg scale_zero_s3;
-  reg signed [PROD_W-17:0] scale_prod_s3;
+  reg signed [DIFF_W+RECIP_LOW_W:0] scale_part_low_s3;
+  reg signed [DIFF_W+RECIP_HIGH_W:0] scale_part_high_s3;
+
+  reg scale_valid_s4;
+  reg [MFB_LEVEL_W-1:0] scale_level_s4;
+  reg [MFB_POS_W-1:0] scale_pos_s4;
+  reg scale_first_s4;
+  reg scale_last_s4;
+  reg scale_bank_s4;
+  reg [MFB_DESC_W-1:0] scale_desc_s4;
+  reg scale_short_s4;
+  reg scale_zero_s4;
+  reg [PROD_W-17:0] scale_prod_s4;
 
   wire [MFB_LEVEL_W:0] scale_slot_s1 = {scale_level_s1, scale_bank_s1};
   wire signed [DIFF_W-1:0] scale_x_s1 = {
@@ -215,29 +229,40 @@ module mfb_norm (
   wire signed [DIFF_W-1:0] scale_baseline_s1 = {
     load_baseline[scale_slot_s1][MFB_STAT_W-1], load_baseline[scale_slot_s1]
   };
-  wire signed [PROD_W-DIFF_W-1:0] scale_recip_signed_s2 = {1'b0, scale_recip_s2};
+
+  // The multiply is split at bit RECIP_LOW_W of the reciprocal to meet the clock
+  wire signed [RECIP_LOW_W:0] scale_recip_low_s2 = {1'b0, scale_recip_s2[RECIP_LOW_W-1:0]};
+  wire signed [RECIP_HIGH_W:0] scale_recip_high_s2 = {
+    1'b0, scale_recip_s2[MFB_RECIP_W-1:RECIP_LOW_W]
+  };
 
   // The 16 fraction bits of the product are dropped by the scaling rule
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [PROD_W-1:0] scale_full_prod_s2 = scale_diff_s2 * scale_recip_signed_s2;
+  wire signed [PROD_W-1:0] scale_full_prod_s3 = $signed(
+      {{(PROD_W - DIFF_W - RECIP_LOW_W - 1) {scale_part_low_s3[DIFF_W+RECIP_LOW_W]}}, scale_part_low_s3}
+  ) + $signed(
+      {scale_part_high_s3, {RECIP_LOW_W{1'b0}}}
+  );
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [PROD_W-17:0] scale_shifted_s3 = scale_prod_s3;
-  wire scale_fits_s3 = (&scale_shifted_s3[PROD_W-17:MFB_NORM_W-1]) ||
-      !(|scale_shifted_s3[PROD_W-17:MFB_NORM_W-1]);
-  wire scale_high_s3 = !scale_fits_s3 && !scale_shifted_s3[PROD_W-17];
-  wire scale_low_s3 = !scale_fits_s3 && scale_shifted_s3[PROD_W-17];
+
+  wire scale_fits_s4 = (&scale_prod_s4[PROD_W-17:MFB_NORM_W-1]) ||
+      !(|scale_prod_s4[PROD_W-17:MFB_NORM_W-1]);
+  wire scale_high_s4 = !scale_fits_s4 && !scale_prod_s4[PROD_W-17];
+  wire scale_low_s4 = !scale_fits_s4 && scale_prod_s4[PROD_W-17];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scale_valid_s1  <= 1'b0;
       scale_valid_s2  <= 1'b0;
       scale_valid_s3  <= 1'b0;
+      scale_valid_s4  <= 1'b0;
       norm_slot_valid <= 1'b0;
     end else begin
       scale_valid_s1  <= dec_slot_valid;
       scale_valid_s2  <= scale_valid_s1;
       scale_valid_s3  <= scale_valid_s2;
-      norm_slot_valid <= scale_valid_s3;
+      scale_valid_s4  <= scale_valid_s3;
+      norm_slot_valid <= scale_valid_s4;
     end
   end
 
@@ -264,7 +289,7 @@ module mfb_norm (
     scale_diff_s2 <= scale_x_s1 - scale_baseline_s1;
     scale_recip_s2 <= load_recip[scale_slot_s1];
 
-    // Multiply
+    // Half products
     scale_level_s3 <= scale_level_s2;
     scale_pos_s3 <= scale_pos_s2;
     scale_first_s3 <= scale_first_s2;
@@ -273,28 +298,44 @@ module mfb_norm (
     scale_desc_s3 <= scale_desc_s2;
     scale_short_s3 <= scale_short_s2;
     scale_zero_s3 <= scale_zero_s2;
-    scale_prod_s3 <= scale_full_prod_s2[PROD_W-1:16];
+    scale_part_low_s3 <= scale_diff_s2 * scale_recip_low_s2;
+    scale_part_high_s3 <= scale_diff_s2 * scale_recip_high_s2;
 
-    // Shift and saturate
-    norm_slot_level <= scale_level_s3;
-    norm_slot_pos <= scale_pos_s3;
-    norm_slot_first <= scale_first_s3;
-    norm_slot_last <= scale_last_s3;
-    norm_slot_bank <= scale_bank_s3;
-    norm_slot_desc <= scale_desc_s3;
-    norm_slot_short <= scale_short_s3;
-    if (scale_zero_s3) begin
+    // Sum
+    scale_level_s4 <= scale_level_s3;
+    scale_pos_s4 <= scale_pos_s3;
+    scale_first_s4 <= scale_first_s3;
+    scale_last_s4 <= scale_last_s3;
+    scale_bank_s4 <= scale_bank_s3;
+    scale_desc_s4 <= scale_desc_s3;
+    scale_short_s4 <= scale_short_s3;
+    scale_zero_s4 <= scale_zero_s3;
+    scale_prod_s4 <= scale_full_prod_s3[PROD_W-1:16];
+
+    // Saturate
+    norm_slot_level <= scale_level_s4;
+    norm_slot_pos <= scale_pos_s4;
+    norm_slot_first <= scale_first_s4;
+    norm_slot_last <= scale_last_s4;
+    norm_slot_bank <= scale_bank_s4;
+    norm_slot_desc <= scale_desc_s4;
+    norm_slot_short <= scale_short_s4;
+    if (scale_zero_s4) begin
       norm_slot_data <= {MFB_NORM_W{1'b0}};
-    end else if (scale_high_s3) begin
+    end else if (scale_high_s4) begin
       norm_slot_data <= {1'b0, {(MFB_NORM_W - 1) {1'b1}}};
-    end else if (scale_low_s3) begin
+    end else if (scale_low_s4) begin
       norm_slot_data <= {1'b1, {(MFB_NORM_W - 1) {1'b0}}};
     end else begin
-      norm_slot_data <= scale_shifted_s3[MFB_NORM_W-1:0];
+      norm_slot_data <= scale_prod_s4[MFB_NORM_W-1:0];
     end
   end
 
   // Strided collection: position test, clip limits, flags
+  wire [MFB_STAT_W-1:0] collect_sigma_s1 = load_sigma[scale_slot_s1];
+  wire [MFB_CLIPK_W-1:0] collect_clipk_s1 = bank_clipk[scale_bank_s1];
+
+  // k times sigma is summed in two steps of two shifted terms each
   wire [MFB_LEVEL_W-1:0] collect_shift_s1 = STRIDE_TOP - scale_level_s1;
   wire [MFB_POS_W-1:0] collect_mask_s1 = ~({MFB_POS_W{1'b1}} << collect_shift_s1);
   // The shifted position is below 32 at every level
@@ -308,7 +349,8 @@ module mfb_norm (
   reg [INDEX_W-1:0] collect_index_s2;
   reg signed [X_W-1:0] collect_x_s2;
   reg signed [MFB_STAT_W-1:0] collect_baseline_s2;
-  reg [MFB_STAT_W-1:0] collect_sigma_s2;
+  reg [MFB_STAT_W+1:0] collect_spread_low_s2;
+  reg [MFB_STAT_W+1:0] collect_spread_high_s2;
 
   reg collect_valid_s3;
   reg collect_bank_s3;
@@ -337,13 +379,14 @@ module mfb_norm (
   wire collect_below_s4 = collect_x_wide_s4 < collect_low_s4;
 
   // Per-level collection buffers
-  reg [X_W-1:0] level_x[0:LEVEL_SPACE*MFB_STRIDED-1];
-  reg [LEVEL_SPACE*MFB_STRIDED-1:0] level_above;
-  reg [LEVEL_SPACE*MFB_STRIDED-1:0] level_below;
-  reg [COUNT_W-1:0] level_count_above[0:LEVEL_SPACE-1];
-  reg [COUNT_W-1:0] level_count_below[0:LEVEL_SPACE-1];
-  reg [X_W-1:0] level_low[0:LEVEL_SPACE-1];
-  reg [X_W-1:0] level_high[0:LEVEL_SPACE-1];
+  // They are read all at once, so each level is a packed flop vector rather than an array
+  wire [MFB_LEVELS*MFB_STRIDED*X_W-1:0] level_x;
+  wire [MFB_LEVELS*MFB_STRIDED-1:0] level_above;
+  wire [MFB_LEVELS*MFB_STRIDED-1:0] level_below;
+  wire [MFB_LEVELS*COUNT_W-1:0] level_count_above;
+  wire [MFB_LEVELS*COUNT_W-1:0] level_count_below;
+  wire [MFB_LEVELS*X_W-1:0] level_low;
+  wire [MFB_LEVELS*X_W-1:0] level_high;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -363,7 +406,10 @@ module mfb_norm (
     collect_index_s2 <= collect_index_s1[INDEX_W-1:0];
     collect_x_s2 <= scale_x_s1[X_W-1:0];
     collect_baseline_s2 <= load_baseline[scale_slot_s1];
-    collect_sigma_s2 <= load_sigma[scale_slot_s1];
+    collect_spread_low_s2 <= (collect_clipk_s1[0] ? {2'b00, collect_sigma_s1} : 0) +
+        (collect_clipk_s1[1] ? {1'b0, collect_sigma_s1, 1'b0} : 0);
+    collect_spread_high_s2 <= (collect_clipk_s1[2] ? {2'b00, collect_sigma_s1} : 0) +
+        (collect_clipk_s1[3] ? {1'b0, collect_sigma_s1, 1'b0} : 0);
 
     // k times sigma
     collect_bank_s3 <= collect_bank_s2;
@@ -371,7 +417,7 @@ module mfb_norm (
     collect_index_s3 <= collect_index_s2;
     collect_x_s3 <= collect_x_s2;
     collect_baseline_s3 <= collect_baseline_s2;
-    collect_spread_s3 <= collect_sigma_s2 * bank_clipk[collect_bank_s2];
+    collect_spread_s3 <= {2'b00, collect_spread_low_s2} + {collect_spread_high_s2, 2'b00};
 
     // Limits
     collect_bank_s4 <= collect_bank_s3;
@@ -380,25 +426,46 @@ module mfb_norm (
     collect_x_s4 <= collect_x_s3;
     collect_low_s4 <= collect_baseline_wide_s3 - $signed({1'b0, collect_spread_s3});
     collect_high_s4 <= collect_baseline_wide_s3 + $signed({1'b0, collect_spread_s3});
-
-    // Store the sample and its flags
-    if (collect_valid_s4) begin
-      level_x[{collect_level_s4, collect_index_s4}] <= collect_x_s4;
-      level_above[{collect_level_s4, collect_index_s4}] <= collect_above_s4;
-      level_below[{collect_level_s4, collect_index_s4}] <= collect_below_s4;
-      level_low[collect_level_s4] <= collect_low_s4[X_W-1:0];
-      level_high[collect_level_s4] <= collect_high_s4[X_W-1:0];
-      if (collect_index_s4 == 0) begin
-        level_count_above[collect_level_s4] <= {{(COUNT_W - 1) {1'b0}}, collect_above_s4};
-        level_count_below[collect_level_s4] <= {{(COUNT_W - 1) {1'b0}}, collect_below_s4};
-      end else begin
-        level_count_above[collect_level_s4] <= level_count_above[collect_level_s4] +
-            collect_above_s4;
-        level_count_below[collect_level_s4] <= level_count_below[collect_level_s4] +
-            collect_below_s4;
-      end
-    end
   end
+
+  // Store the sample and its flags
+  genvar level_index;
+  generate
+    for (level_index = 0; level_index < MFB_LEVELS; level_index = level_index + 1) begin : g_level
+      reg [MFB_STRIDED*X_W-1:0] samples;
+      reg [MFB_STRIDED-1:0] above;
+      reg [MFB_STRIDED-1:0] below;
+      reg [COUNT_W-1:0] count_above;
+      reg [COUNT_W-1:0] count_below;
+      reg [X_W-1:0] low;
+      reg [X_W-1:0] high;
+
+      always @(posedge clk) begin
+        if (collect_valid_s4 && (collect_level_s4 == level_index)) begin
+          samples[collect_index_s4*X_W+:X_W] <= collect_x_s4;
+          above[collect_index_s4] <= collect_above_s4;
+          below[collect_index_s4] <= collect_below_s4;
+          low <= collect_low_s4[X_W-1:0];
+          high <= collect_high_s4[X_W-1:0];
+          if (collect_index_s4 == 0) begin
+            count_above <= {{(COUNT_W - 1) {1'b0}}, collect_above_s4};
+            count_below <= {{(COUNT_W - 1) {1'b0}}, collect_below_s4};
+          end else begin
+            count_above <= count_above + collect_above_s4;
+            count_below <= count_below + collect_below_s4;
+          end
+        end
+      end
+
+      assign level_x[level_index*MFB_STRIDED*X_W+:MFB_STRIDED*X_W] = samples;
+      assign level_above[level_index*MFB_STRIDED+:MFB_STRIDED] = above;
+      assign level_below[level_index*MFB_STRIDED+:MFB_STRIDED] = below;
+      assign level_count_above[level_index*COUNT_W+:COUNT_W] = count_above;
+      assign level_count_below[level_index*COUNT_W+:COUNT_W] = count_below;
+      assign level_low[level_index*X_W+:X_W] = low;
+      assign level_high[level_index*X_W+:X_W] = high;
+    end
+  endgenerate
 
   // Launch a complete level into the statistics engine
   reg launch_valid_s5;
@@ -420,9 +487,37 @@ module mfb_norm (
 
   // A level is clipped unless k is zero, the block is a seed, or more than half of the set
   // lies beyond one limit, which lets the baseline follow a step
+  reg [MFB_STRIDED*X_W-1:0] launch_x_s5;
+  reg [MFB_STRIDED-1:0] launch_above_s5;
+  reg [MFB_STRIDED-1:0] launch_below_s5;
+  reg [COUNT_W-1:0] launch_count_above_s5;
+  reg [COUNT_W-1:0] launch_count_below_s5;
+  reg [X_W-1:0] launch_low_s5;
+  reg [X_W-1:0] launch_high_s5;
+
+  always @(*) begin
+    launch_x_s5 = level_x[0+:MFB_STRIDED*X_W];
+    launch_above_s5 = level_above[0+:MFB_STRIDED];
+    launch_below_s5 = level_below[0+:MFB_STRIDED];
+    launch_count_above_s5 = level_count_above[0+:COUNT_W];
+    launch_count_below_s5 = level_count_below[0+:COUNT_W];
+    launch_low_s5 = level_low[0+:X_W];
+    launch_high_s5 = level_high[0+:X_W];
+    for (slot = 1; slot < MFB_LEVELS; slot = slot + 1) begin
+      if (launch_level_s5 == slot[MFB_LEVEL_W-1:0]) begin
+        launch_x_s5 = level_x[slot*MFB_STRIDED*X_W+:MFB_STRIDED*X_W];
+        launch_above_s5 = level_above[slot*MFB_STRIDED+:MFB_STRIDED];
+        launch_below_s5 = level_below[slot*MFB_STRIDED+:MFB_STRIDED];
+        launch_count_above_s5 = level_count_above[slot*COUNT_W+:COUNT_W];
+        launch_count_below_s5 = level_count_below[slot*COUNT_W+:COUNT_W];
+        launch_low_s5 = level_low[slot*X_W+:X_W];
+        launch_high_s5 = level_high[slot*X_W+:X_W];
+      end
+    end
+  end
+
   wire launch_clip_s5 = !bank_seed[launch_bank_s5] && (bank_clipk[launch_bank_s5] != 0) &&
-      (level_count_above[launch_level_s5] <= CLIP_MAJORITY) &&
-      (level_count_below[launch_level_s5] <= CLIP_MAJORITY);
+      (launch_count_above_s5 <= CLIP_MAJORITY) && (launch_count_below_s5 <= CLIP_MAJORITY);
 
   reg stats_in_valid;
   reg stats_in_bank;
@@ -441,12 +536,12 @@ module mfb_norm (
     stats_in_bank  <= launch_bank_s5;
     stats_in_level <= launch_level_s5;
     for (elem = 0; elem < MFB_STRIDED; elem = elem + 1) begin
-      if (launch_clip_s5 && level_above[{launch_level_s5, elem[INDEX_W-1:0]}]) begin
-        stats_in_data[elem*X_W+:X_W] <= level_high[launch_level_s5];
-      end else if (launch_clip_s5 && level_below[{launch_level_s5, elem[INDEX_W-1:0]}]) begin
-        stats_in_data[elem*X_W+:X_W] <= level_low[launch_level_s5];
+      if (launch_clip_s5 && launch_above_s5[elem]) begin
+        stats_in_data[elem*X_W+:X_W] <= launch_high_s5;
+      end else if (launch_clip_s5 && launch_below_s5[elem]) begin
+        stats_in_data[elem*X_W+:X_W] <= launch_low_s5;
       end else begin
-        stats_in_data[elem*X_W+:X_W] <= level_x[{launch_level_s5, elem[INDEX_W-1:0]}];
+        stats_in_data[elem*X_W+:X_W] <= launch_x_s5[elem*X_W+:X_W];
       end
     end
   end

@@ -35,7 +35,8 @@ module mfb_norm_div (
   reg  [    STEP_W-1:0] div_step;
 
   // The dividend 2^24 has a single one, which enters at the first step
-  wire [     REM_W-1:0] div_trial_rem = {div_rem[REM_W-2:0], (div_step == 0)};
+  reg                   div_first;
+  wire [     REM_W-1:0] div_trial_rem = {div_rem[REM_W-2:0], div_first};
   wire [       REM_W:0] div_diff = {1'b0, div_trial_rem} - {2'b00, div_denom};
   wire                  div_fits = !div_diff[REM_W];
 
@@ -65,9 +66,11 @@ module mfb_norm_div (
     if (div_start && !div_busy) begin
       div_denom <= div_divisor;
       div_rem <= {REM_W{1'b0}};
+      div_first <= 1'b1;
       div_quotient <= {MFB_RECIP_W{1'b0}};
     end else if (div_busy) begin
       div_rem <= div_fits ? div_diff[REM_W-1:0] : div_trial_rem;
+      div_first <= 1'b0;
       div_quotient <= {div_quotient[MFB_RECIP_W-2:0], div_fits};
     end
   end
