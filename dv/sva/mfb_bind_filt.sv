@@ -89,3 +89,13 @@ bind mfb_peak mfb_peak_checker u_peak_checker (
     .peak_cand_tau8   (peak_cand_tau8),
     .peak_cnt_cand    (peak_cnt_cand)
 );
+
+bind mfb_peak_div mfb_peak_div_checker #(
+    .WIDTH(WIDTH),
+    .STEPS(STEPS)
+) u_peak_div_checker (
+    .clk     (clk),
+    .div_num (div_num),
+    .div_den (div_den),
+    .div_quot(div_quot)
+);

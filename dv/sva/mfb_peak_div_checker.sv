@@ -19,19 +19,21 @@ module mfb_peak_div_checker #(
     return quot * den <= scaled && scaled < (quot + 1) * den;
   endfunction
 
+  // The divider has no reset, so the check waits until its pipeline has been filled once
+  logic [STEPS:0] filled = '0;
+
+  always_ff @(posedge clk) filled <= {filled[STEPS-1:0], 1'b1};
+
+  wire [WIDTH-1:0] old_num = $past(div_num, STEPS);
+  wire [WIDTH-1:0] old_den = $past(div_den, STEPS);
+
   // Operands at or above the divisor are outside the divider's range
   a_floor :
-  assert property ($past(
-      div_den, STEPS
-  ) != 0 && $past(
-      div_num, STEPS
-  ) < $past(
-      div_den, STEPS
-  ) |-> quotient_ok(
-      $past(div_num, STEPS), $past(div_den, STEPS), div_quot
+  assert property (filled[STEPS] && old_den != 0 && old_num < old_den |-> quotient_ok(
+      old_num, old_den, div_quot
   ));
 
   c_top_quotient :
-  cover property ($past(div_den, STEPS) != 0 && div_quot == {1'b1, {(STEPS - 1) {1'b0}}});
+  cover property (filled[STEPS] && old_den != 0 && div_quot == {1'b1, {(STEPS - 1) {1'b0}}});
 
 endmodule
