@@ -611,3 +611,41 @@ async def test_throughput(dut):
     assert cycles <= count + 16, f"{count} candidates took {cycles} clocks to leave the FIFO"
     await bench.run([])
     check(bench, stream.model)
+
+
+def crowded_stream(rng, sets):
+    """Many unrelated candidates a trial, so the table keeps filling while merges and carries go on."""
+    stream = Stream(rng)
+    index = {beam: INDEX + rng.randrange(1 << 16) * BLOCK for beam in range(P["MFB_BEAMS"])}
+    for _ in range(sets):
+        beam = rng.randrange(P["MFB_BEAMS"])
+        end = (index[beam] + BLOCK) & MASK32
+        trials = []
+        for _ in range(rng.randrange(2, TRIAL_CAP + 1)):
+            candidates = []
+            for _ in range(rng.randrange(20, 80)):
+                if rng.random() < 0.3:
+                    time = end - rng.randrange(-40, 200)
+                else:
+                    time = end - rng.randrange(0, 40 * BLOCK)
+                candidates.append(
+                    (rng.randrange(P["MFB_LEVELS"]), (time << 4) | rng.randrange(16), rng.randrange(3000), rng.randrange(4))
+                )
+            trials.append(candidates)
+        stream.block_set(beam, index[beam], trials, bank=rng.randrange(2))
+        index[beam] += BLOCK
+    return stream
+
+
+@cocotb.test()
+async def test_crowded(dut):
+    """Early closes of a full table mixed with merges, sweeps and carries, under backpressure."""
+    for seed in (40, 41, 42):
+        bench = Bench(dut)
+        await bench.reset(start_clock=seed == 40)
+        rng = random.Random(seed)
+        stream = crowded_stream(rng, 4)
+        stream.model.flush()
+        await bench.run(stream.bundles, ready_chance=0.6 if seed % 2 else 1.0, flush=True, rng=rng)
+        check(bench, stream.model)
+        assert stream.model.early > 0 and stream.model.merges > 0, "the case filled no table or merged nothing"
