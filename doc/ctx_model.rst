@@ -15,7 +15,7 @@ mfb_ctx_pipe   the bank table, the scheduler, two units and their banks,  1,928 
                the load and writeback buses and the memory, per clock
 ============== ========================================================== =================== ========
 
-Both check four things:
+Together they check four things:
 
 * a fetch returns exactly the last record written for its series, so a continuous series is never seen as a gap;
 * a bank is never loaded while a unit is using it or before its writeback has read it out;
@@ -55,6 +55,13 @@ We had to fix these points to write the models, and the RTL follows them.
   retiring, queued or writing) and with every entry of the unacknowledged table. There is no forwarding.
 * A unit retires its bank on the series' end marker once its own work is done, never on the arrival of the next
   series.
+* The manager holds one header at a time. Its series is compared with the tables on the clock after it
+  arrives, and the fetch goes out on the next clock if nothing matched. A match cannot appear in between, because
+  only the fetch itself adds entries.
+* The unacknowledged table has two entries. With two banks a third writeback can only be waiting on a very late
+  response, and it waits.
+* An error response is counted once per read burst (whatever the number of error beats) and once per write
+  response.
 * A write error response is counted and flagged, and nothing is remembered per series. If the memory kept the old
   record, the next fetch loads it intact and the continuity check finds the expected index one block behind, so that
   block is a gap. If only some beats landed, the sequence numbers differ and the record is absent.
@@ -93,3 +100,25 @@ unacknowledged table matters. With one active series every part of the check is 
 A reset with the interconnect reset alongside leaves no message in flight. A record whose writeback was cut is then
 torn (absent), or intact but one block behind (a gap). If the interconnect were not reset, a late ``R`` or ``B`` would
 reach a manager with nothing outstanding, which the message model reports as an error.
+
+Checks on the RTL
+-----------------
+
+Each finding above is a directed test in ``dv/unit/ctx/test_ctx.py``, run against an AXI memory with random
+latency and backpressure. The bound checker ``mfb_ctx_checker`` carries the read-after-write order as concurrent SVA
+in every unit test, both at the port (no read of an address with a write sent and not answered) and at the fetch
+decision.
+
+``dv/formal/mfb_ctx_raw.sby`` checks the same order with SymbiYosys on two series and records shortened to four
+beats (the ``RECORD_BEATS`` parameter), with the memory, the scheduler and the retire pulses left free. Record data,
+responses and verdicts are tied off because they cannot change the order. It is a bounded proof to depth 30, which
+takes about a minute. A fetch of a series with an unanswered write, the fault of case M2, fails at step 26, so the
+depth covers a whole fetch, run and writeback. An unbounded run with PDR did not finish within ten minutes.
+
+============================================= ================================== =====================
+check                                         command                            result
+============================================= ================================== =====================
+Murphi models, one and two series             ``make model``                     2 passed, 0 failed
+unit tests with the checker bound             ``make test-unit_ctx``             9 of 9 tests passed
+read-after-write order, bounded, depth 30     ``make formal-mfb_ctx_raw``        PASS
+============================================= ================================== =====================
