@@ -121,6 +121,8 @@ module mfb_peak (
   localparam TAU_STEPS = MFB_FRAC_W - 1;
   localparam TAU_ROUND_W = TAU_STEPS - 1;
   localparam TAU_ON = (MFB_TAU_INTERIOR != 0);
+  localparam TAU_LOG2_W = 3;
+  localparam TAU8_FRAC = 3;
   localparam [MFB_LEVEL_W:0] BANK1_ENTRY = MFB_LEVELS;
   localparam [MFB_TMPL_W-1:0] TAU_LOWER_BASE = TAU_ON ? 2 * (MFB_TAU_INTERIOR - 1) : 0;
   localparam [MFB_TMPL_W-1:0] TAU_UPPER_BASE = TAU_ON ? 2 * (MFB_TAU_INTERIOR + 1) : 0;
@@ -349,7 +351,7 @@ module mfb_peak (
 
   // Parabola points
   wire tau_interior = TAU_ON && ((look_tmpl >> 1) == MFB_TAU_INTERIOR);
-  wire [2:0] tau_log2 = MFB_TAU_LOG2[(look_tmpl>>1)*3+:3];
+  wire [TAU_LOG2_W-1:0] tau_log2 = MFB_TAU_LOG2[(look_tmpl>>1)*TAU_LOG2_W+:TAU_LOG2_W];
 
   reg peak_s1;
   reg [MFB_LEVEL_W-1:0] level_s1;
@@ -357,7 +359,7 @@ module mfb_peak (
   reg [MFB_TMPL_W-1:0] tmpl_s1;
   reg [MFB_GD_W-1:0] gd_s1;
   reg tau_on_s1;
-  reg [2:0] tau_log2_s1;
+  reg [TAU_LOG2_W-1:0] tau_log2_s1;
   reg signed [MFB_SNR_W-1:0] before_s1;
   reg signed [MFB_SNR_W-1:0] centre_s1;
   reg signed [MFB_SNR_W-1:0] after_s1;
@@ -396,7 +398,8 @@ module mfb_peak (
     ends_s2 <= after_s1 + before_s1;
     centre_s2 <= centre_s1;
     offset_s2 <= {1'b0, pos_s1} - 1'b1;
-    tau_base_s2 <= (tmpl_s1 >> 1) == 0 ? {MFB_TAU8_W{1'b0}} : ({5'd0, level_s1} + {5'd0, tau_log2_s1}) << 3;
+    tau_base_s2 <= (tmpl_s1 >> 1) == 0 ? {MFB_TAU8_W{1'b0}} : ({{(MFB_TAU8_W - MFB_LEVEL_W) {1'b0}}, level_s1} +
+        {{(MFB_TAU8_W - TAU_LOG2_W) {1'b0}}, tau_log2_s1}) << TAU8_FRAC;
   end
 
   // Magnitudes and denominators
