@@ -4,8 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it and were given only the requirements and
 the plan. They worked concrete cases through it and reported only faults they could show with a failing case. A
 second reading of the plan later added the cases marked R2. The table keeps each case, its severity, the fix now in
-the design, and the test or run that covers it. A covering test marked "planned" does not exist yet and is listed in
-the README's known issues.
+the design, and the test or run that covers it. Test names are written as ``<make test>.<cocotb test>``.
 
 .. list-table::
    :header-rows: 1
@@ -20,89 +19,89 @@ the README's known issues.
      - One active series. The next header arrives about 500 clocks before the block ends, and the read-after-write check only looked at issued writebacks, so the fetch read the record of two blocks back and every block was a gap.
      - high
      - Banks retire on the series' end marker once each unit's work is done. A fetch waits while its series is active, in the pipeline, retiring, queued or unacknowledged.
-     - planned: top-level single-series test over several blocks with no gap counted; formal read-after-write proof
+     - ``top_traffic.test_single_series``, ``unit_ctx.test_single_series_blocks``, ``unit_ctx.test_next_header_during_load``, ``unit_ctx.test_late_write_response``; proof ``dv/formal/mfb_ctx_raw.sby``
    * - 2
      - A gap decided downstream of the filters. New samples were filtered against the old history, and a pending peak on the old block's last sample was stamped from the new header.
      - high
      - The verdict is made when the record is loaded and travels with the series' first slot, so norm, fir and peak clear at the bank flip.
-     - planned: top-level gap test with a pulse rising at the old block's end
+     - ``review_datapath.test_review_gap_after_rising_pulse``, ``top_traffic.test_sample_index_gap``
    * - 3
      - Reset with AXI transactions outstanding. Late read data, a late write response or a torn write burst corrupted later records.
      - high
      - The block's reset is the ARESETn of every bus. A record holds its series number and a sequence number in its first and last beats, and a mismatch makes it absent.
-     - planned: reset in mid-traffic with the memories reset; torn and wrong-series records treated as absent
+     - ``top_regs.test_reset_during_context_write``, ``top_regs.test_reset_during_context_read``, ``top_regs.test_reset_during_ring_write``, ``top_corner.test_bad_records``, ``unit_ctx.test_absent_records``
    * - 4
      - A lost TLAST made the ingest discard the next block's header and samples.
      - medium
      - A header beat always ends the current block. Only data beats are discarded.
-     - planned: framing tests (lost TLAST, short, long, out-of-range)
+     - ``top_framing.test_lost_tlast``, ``test_short_block_by_tlast``, ``test_short_block_by_header``, ``test_long_block_and_stray_beats``, ``test_out_of_range_header``
    * - 5
      - A full candidate FIFO dropped a candidate between two trials and split one event into two clusters.
      - high
      - Nothing is dropped before clustering. The scheduler issues a slot only while the FIFO has room for every event in flight.
-     - planned: candidate storm test
+     - ``top_corner.test_candidate_storm``, ``unit_clus.test_dense``
    * - 6
      - The end-of-trial sweep closed a cluster whose deep-level members only arrive in the next block set, so one pulse was reported twice.
      - high
      - The carry test is applied in the sweep too, and a full carry store closes the entry and counts it.
-     - planned: pulse straddling a block boundary at the deepest level
+     - ``review_cluster.test_review_straddle_deepest_level``, ``top_corner.test_straddle_deepest_level``
    * - 7
      - The deepest level's statistics finish after the next series has started, so the writeback carried old statistics or the results landed in the wrong bank.
      - high
      - The normalizer retires its bank only after its last sorts and reciprocal, and the writeback waits for every unit.
-     - planned: multi-series tests comparing candidates with the model over several blocks
+     - ``top_traffic.test_random_pulses_seed21``, ``top_traffic.test_random_pulses_seed22``, ``unit_ctx.test_two_series_late_retire``
    * - 8
      - A seed block clipped against absent statistics and left sigma at zero for ever.
      - medium
      - A seed block skips clipping and stores its raw estimates, and sigma is floored.
-     - planned: seed and constant-input tests
+     - ``top_corner.test_constant_input``, ``unit_norm.test_seed_and_floor``
    * - 9
      - A peak on a block's last sample confirmed after a bank swap used the new bank's threshold and group delay.
      - medium
      - The look-back keeps the pending verdict and group delay.
-     - planned: bank swap under traffic with a peak on the last sample
+     - ``review_datapath.test_review_swap_last_sample_peak``
    * - 10
      - The time fraction fitted to the best-of-all values was pulled by broader templates at the neighbouring samples.
      - high
      - The parabola uses the winning template's own outputs, and scattered templates get a centring group delay.
-     - planned: time-accuracy test with the full bank
+     - ``top_measure.test_time_and_snr_accuracy`` (printed pass rate)
    * - 11
      - A truncating divide biased the fraction toward the whole sample.
      - medium
      - A guard bit and rounding to the nearest sixteenth (and eighth for tau).
-     - planned: divider rounding test and the time-accuracy test
+     - ``unit_peak.test_fraction_rounding``; proof ``dv/formal/mfb_peak_div.sby``
    * - 12
      - The flop-or-RAM rule contradicted the arrays that must be read in parallel.
      - low
      - Arrays read in parallel stay in flops. Arrays read one word a clock over 4,096 bits use the RAM wrapper.
-     - planned: synthesis report of flop arrays and macros
+     - open: the synthesis report of flop arrays and macros was not run
    * - R2-1
      - A baseline step of a few level sigmas clipped all 32 strided samples to one limit, so the MAD was zero, sigma decayed to the floor and the level produced false candidates.
      - high
      - When more than 16 samples would clip on one side, the block's median and MAD use the unclipped values.
-     - planned: baseline step at every level
+     - ``review_datapath.test_review_baseline_step``, ``unit_norm.test_outliers_and_steps``
    * - R2-2
      - The zero padding of a short block became large positive normalized samples on a negative baseline and looked like a pulse. The zeros also entered the statistics.
      - high
      - Padding samples are marked, every level sample that contains one is normalized to zero, and a short block keeps its statistics.
-     - planned: short block on a negative baseline
+     - ``review_datapath.test_review_short_negative_baseline``
    * - R2-3
      - One missing series-block (trial 501 after 499) closed the block set, so the rest of the beam started a new set, carried clusters closed early and one pulse was reported twice.
      - medium
      - A forward jump within the same beam and block period keeps the set open and counts the missing trials.
-     - planned: missing-trial test with a carried cluster
+     - ``review_cluster.test_review_missing_trial_with_carry``
    * - R2-4
      - A cluster extended in every block, such as steady interference, was carried for ever and never reported.
      - medium
      - An entry is carried at most once. A carried entry that would be carried again is closed, flagged and counted.
-     - planned: repeating interference test
+     - ``review_cluster.test_review_repeating_interference``, ``unit_clus.test_carry_once``
    * - R2-5
      - The bounding box of a carried cluster absorbed unrelated pulses near it in trial and time that no member was near.
      - medium
      - Not fixed. A carried entry still links through its box. Per-trial extents would fix it, and the case is listed as a known issue.
-     - planned: drifting-pulse test, listed as a known issue
+     - ``review_cluster.test_review_box_absorbs_unrelated_pulse`` (a known failure)
    * - R2-6
      - Carried clusters were stranded when the stream stopped or the block was disabled, and reappeared in the next observation.
      - medium
      - After disable and drain the clustering is flushed. The open set closes without carrying, and every carried entry is reported in a flush list before idle rises.
-     - planned: disable with a carried cluster
+     - ``review_cluster.test_review_disable_with_carry``, ``unit_clus.test_flush``

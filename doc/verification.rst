@@ -1,0 +1,68 @@
+Verification plan
+=================
+
+Murray-MFB is verified against one transaction-level reference model (``dv/model``), written from the interface
+specification without reading the RTL. The model takes the same beats as the block and produces every list record,
+trigger and counter. The top-level testbench (``dv/tb``) drives the block through cocotb and cocotbext-axi, lets the
+model see the same stimulus, and compares the ring contents and the trigger stream bit for bit. Where the ring or the
+trigger FIFO overflowed, the comparison reconciles the difference with the drop counters. The hardest units
+(normalizer, filter bank, context manager, clustering) also have unit testbenches whose expected values come from
+independent Python code in the test, written from the specification.
+
+Every test runs from a random initial state with the bound SystemVerilog checkers compiled in, on fixed seeds, and
+under a cycle watchdog that fails a test which stops making progress.
+
+Test plan
+---------
+
+Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belongs to the make test named before it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - case
+     - test
+     - cover point
+   * - white-noise blocks with pulses over every series, several block periods, backpressure on every port
+     - ``top_traffic.test_directed_pulses``, ``test_random_pulses_seed21``, ``test_random_pulses_seed22``
+     - lists with 0 and K candidates, trigger FIFO non-empty with ready low
+   * - reset alone, reset in mid-traffic, an access on every port in the first cycle after reset
+     - ``top_regs.test_reset_alone``, ``test_reset_during_context_write``, ``test_reset_during_context_read``, ``test_reset_during_ring_write``, ``test_reset_during_trigger``, ``test_access_first_cycle_after_reset``
+     - reset with a context read and a ring write outstanding
+   * - register reset values and refused writes
+     - ``top_regs.test_reset_values``, ``test_refused_writes``, ``test_strobes_interrupts_and_counter_clear``
+     - SLVERR for each rule
+   * - sample-index gap with a pulse rising at the old block's end
+     - ``review_datapath.test_review_gap_after_rising_pulse``, ``top_traffic.test_sample_index_gap``
+     - gap verdict with a pending peak
+   * - short block on a negative baseline, long block, lost TLAST, out-of-range header
+     - ``review_datapath.test_review_short_negative_baseline``, ``top_framing.*``
+     - each framing counter moves
+   * - missing trial inside a block set with a carried cluster
+     - ``review_cluster.test_review_missing_trial_with_carry``, ``top_framing.test_missing_trial``
+     - forward trial jump
+   * - single active series over several blocks
+     - ``top_traffic.test_single_series``
+     - fetch held by the read-after-write check
+   * - bank swap under traffic with a peak on a block's last sample
+     - ``review_datapath.test_review_swap_last_sample_peak``, ``top_corner.test_bank_swap_under_traffic``
+     - swap pending while a list on the old bank is in flight
+   * - full ring while the trigger stream is stalled, then recovery
+     - ``top_corner.test_full_ring_trigger_stall``
+     - list dropped, trigger dropped
+   * - pulse straddling a block boundary at the deepest level
+     - ``review_cluster.test_review_straddle_deepest_level``, ``top_corner.test_straddle_deepest_level``
+     - carried entry closing in the next set
+   * - candidate storm with many merges
+     - ``top_corner.test_candidate_storm``
+     - FIFO credit stalls the scheduler, merge of three or more entries
+   * - baseline step at every level
+     - ``review_datapath.test_review_baseline_step``
+     - clip fallback
+   * - disable with a carried cluster
+     - ``review_cluster.test_review_disable_with_carry``
+     - flush list
+   * - large build with a few active series, 8 consecutive series at 100-cycle latency
+     - ``top_large.test_large_short_traffic``, ``test_large_throughput``
+     - clocks per series-block printed
