@@ -1,0 +1,47 @@
+TESTS += top_regs
+top_regs_TOP    := mfb_top
+top_regs_MODULE := test_top_regs,test_top_reset
+top_regs_DIR    := dv/tb
+top_regs_BUILD  := small
+top_regs_SRCS   :=
+top_regs_VERILATOR := 1
+
+TESTS += top_traffic
+top_traffic_TOP    := mfb_top
+top_traffic_MODULE := test_top_traffic
+top_traffic_DIR    := dv/tb
+top_traffic_BUILD  := small
+top_traffic_SRCS   :=
+top_traffic_VERILATOR := 1
+
+TESTS += top_corner
+top_corner_TOP    := mfb_top
+top_corner_MODULE := test_top_corner,test_top_context
+top_corner_DIR    := dv/tb
+top_corner_BUILD  := small
+top_corner_SRCS   :=
+top_corner_VERILATOR := 1
+
+TESTS += top_framing
+top_framing_TOP    := mfb_top
+top_framing_MODULE := test_top_framing
+top_framing_DIR    := dv/tb
+top_framing_BUILD  := small
+top_framing_SRCS   :=
+top_framing_VERILATOR := 1
+
+TESTS += top_measure
+top_measure_TOP    := mfb_top
+top_measure_MODULE := test_top_measure
+top_measure_DIR    := dv/tb
+top_measure_BUILD  := large
+top_measure_SRCS   :=
+top_measure_VERILATOR := 1
+
+TESTS += top_large
+top_large_TOP    := mfb_top
+top_large_MODULE := test_top_large
+top_large_DIR    := dv/tb
+top_large_BUILD  := large
+top_large_SRCS   :=
+top_large_VERILATOR := 1
