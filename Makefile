@@ -158,7 +158,7 @@ verilator_model = $(BUILD)/verilator/$($(1)_TOP)-$($(1)_BUILD)$(if $(strip $($(1
 
 verilator-%:
 	@mkdir -p $(BUILD)/tests/$*/verilator $(call verilator_model,$*)
-	@rm -f $(BUILD)/tests/$*/verilator/results.xml
+	@rm -f $(BUILD)/tests/$*/verilator/results.xml $(BUILD)/tests/$*/verilator/sim.log
 	@echo "test $* (Verilator)"
 	$(call test_file_list,$*)
 	@flock $(call verilator_model,$*)/.lock sh -c '\
@@ -172,8 +172,9 @@ verilator-%:
 	    +verilator+error+limit+100 +verilator+coverage+file+$(BUILD)/tests/$*/verilator/coverage.dat \
 	  > $(BUILD)/tests/$*/verilator/sim.log 2>&1; result=$$?; \
 	  grep -E -A1 '%Error' $(BUILD)/tests/$*/verilator/sim.log 2> /dev/null | head -40; \
+	  log=$(BUILD)/tests/$*/verilator/sim.log; [ -s $$log ] || log=$(BUILD)/tests/$*/verilator/build.log; \
 	  $(RESULTS) check --name $*.verilator --results $(BUILD)/tests/$*/verilator/results.xml \
-	    --exit $$result --log $(BUILD)/tests/$*/verilator/build.log --known $(KNOWN_FAILURES) \
+	    --exit $$result --log $$log --known $(KNOWN_FAILURES) \
 	    --out $(or $(VERILATOR_SUMMARY),$(SUMMARY)/test-$*.tsv) --append
 
 # Line and branch coverage of the RTL, from the tests that also run under Verilator

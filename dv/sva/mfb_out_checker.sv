@@ -137,10 +137,14 @@ module mfb_out_checker (
     end
   end
 
-  // Nothing is offered or taken while in reset. The check samples on the falling edge, after
-  // the asynchronous reset has reached every flop.
+  // Nothing is offered or taken while in reset. The check samples on the falling edge once
+  // the reset has been low at a rising edge, so that it has reached every flop.
+  logic reset_held;
+  initial reset_held = 1'b0;
+  always @(posedge clk) reset_held <= !rst_n;
+
   always @(negedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n && reset_held) begin
       assert (!m_axi_ring_awvalid && !m_axi_ring_wvalid && !m_axis_trig_tvalid && !topk_lst_ready)
       else $error("ring writer handshakes during reset");
     end

@@ -92,10 +92,14 @@ module mfb_regs_checker (
     end
   end
 
-  // Nothing is offered or taken while in reset. The check samples on the falling edge, after
-  // the asynchronous reset has reached every flop.
+  // Nothing is offered or taken while in reset. The check samples on the falling edge once
+  // the reset has been low at a rising edge, so that it has reached every flop.
+  logic reset_held;
+  initial reset_held = 1'b0;
+  always @(posedge clk) reset_held <= !rst_n;
+
   always @(negedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n && reset_held) begin
       assert (!s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid &&
               !s_axil_rvalid)
       else $error("register port handshakes during reset");
