@@ -475,10 +475,8 @@ module mfb_clus (
       end
       if ((state == ST_HEADER) && out_free) begin
         set_open <= 1'b0;
-        if (!set_flush) begin
-          carry_index[set_slot] <= set_index;
-          carry_bank[set_slot]  <= set_bank;
-        end
+        carry_index[set_slot] <= set_index;
+        carry_bank[set_slot] <= set_bank;
         state <= flush_active ? ST_FLUSH_SCAN : ST_RUN;
       end
 

@@ -158,6 +158,7 @@ class Bench:
         while cycle < limit:
             await RisingEdge(dut.clk)
             await ReadOnly()
+            flush_done_before = self.counts["flush_done"]
             out_valid = int(dut.clus_out_valid.value)
             out_rec = int(dut.clus_out_rec.value) if out_valid else 0
             out_end = int(dut.clus_out_end.value) if out_valid else 0
@@ -179,10 +180,10 @@ class Bench:
             dut.time_ev_valid.value = int(bool(send))
             dut.time_ev_data.value = pending.pop(0) if send else 0
 
-            dut.regs_flush.value = 0
+            # Like the registers, hold the flush request until the clock after the done pulse
             if flush and not pending and not flush_sent and idle:
-                dut.regs_flush.value = 1
                 flush_sent = True
+            dut.regs_flush.value = int(flush_sent and flush_done_before == 0)
 
             done = not pending and idle and not out_valid and (flush_sent or not flush)
             idle_run = idle_run + 1 if done else 0
