@@ -213,11 +213,13 @@ class CtxBench:
     # start-up
     async def start(self, reset_cycles=5):
         dut = self.dut
-        Clock(dut.clk, 10, unit="ns").start()
-        # an edge on rst_n, so the asynchronous reset acts before the first clock
+        # an edge on rst_n, so the asynchronous reset acts before the first clock edge
+        dut.clk.value = 0
         dut.rst_n.value = 1
         await Timer(1, unit="ns")
         dut.rst_n.value = 0
+        await Timer(1, unit="ns")
+        Clock(dut.clk, 10, unit="ns").start()
         dut.regs_ctx_base.value = self.base
         dut.regs_epoch.value = self.epoch
         self._drive_idle()
