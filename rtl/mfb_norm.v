@@ -49,8 +49,10 @@ module mfb_norm (
   localparam LIMIT_W = MFB_STAT_W + MFB_CLIPK_W + 1;
   localparam DIFF_W = MFB_STAT_W + 1;
   localparam PROD_W = DIFF_W + MFB_RECIP_W + 1;
-  localparam RECIP_LOW_W = 13;
-  localparam RECIP_HIGH_W = MFB_RECIP_W - RECIP_LOW_W;
+  localparam RECIP_PART_W = 9;
+  localparam PART_W = DIFF_W + RECIP_PART_W + 1;
+  localparam RECIP_TOP_W = MFB_RECIP_W - 2 * RECIP_PART_W;
+  localparam TOP_W = DIFF_W + RECIP_TOP_W + 1;
   localparam SLOT_SPACE = 2 << MFB_LEVEL_W;
   localparam LEVEL_SPACE = 1 << MFB_LEVEL_W;
   localparam [LEVEL_SPACE-1:0] LEVELS_ABSENT = {LEVEL_SPACE{1'b1}} << MFB_LEVELS;
@@ -208,8 +210,9 @@ module mfb_norm (
   reg [MFB_DESC_W-1:0] scale_desc_s3;
   reg scale_short_s3;
   reg scale_zero_s3;
-  reg signed [DIFF_W+RECIP_LOW_W:0] scale_part_low_s3;
-  reg signed [DIFF_W+RECIP_HIGH_W:0] scale_part_high_s3;
+  reg signed [PART_W-1:0] scale_part_low_s3;
+  reg signed [PART_W-1:0] scale_part_mid_s3;
+  reg signed [TOP_W-1:0] scale_part_high_s3;
 
   reg scale_valid_s4;
   reg [MFB_LEVEL_W-1:0] scale_level_s4;
@@ -230,18 +233,24 @@ module mfb_norm (
     load_baseline[scale_slot_s1][MFB_STAT_W-1], load_baseline[scale_slot_s1]
   };
 
-  // The multiply is split at bit RECIP_LOW_W of the reciprocal to meet the clock
-  wire signed [RECIP_LOW_W:0] scale_recip_low_s2 = {1'b0, scale_recip_s2[RECIP_LOW_W-1:0]};
-  wire signed [RECIP_HIGH_W:0] scale_recip_high_s2 = {
-    1'b0, scale_recip_s2[MFB_RECIP_W-1:RECIP_LOW_W]
+  // The multiply is split into three 9-bit slices of the reciprocal to meet the clock
+  wire signed [RECIP_PART_W:0] scale_recip_low_s2 = {1'b0, scale_recip_s2[0+:RECIP_PART_W]};
+  wire signed [RECIP_PART_W:0] scale_recip_mid_s2 = {
+    1'b0, scale_recip_s2[RECIP_PART_W+:RECIP_PART_W]
+  };
+  wire signed [RECIP_TOP_W:0] scale_recip_high_s2 = {
+    1'b0, scale_recip_s2[2*RECIP_PART_W+:RECIP_TOP_W]
   };
 
   // The 16 fraction bits of the product are dropped by the scaling rule
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [PROD_W-1:0] scale_full_prod_s3 = $signed(
-      {{(PROD_W - DIFF_W - RECIP_LOW_W - 1) {scale_part_low_s3[DIFF_W+RECIP_LOW_W]}}, scale_part_low_s3}
+      {{(PROD_W - PART_W) {scale_part_low_s3[PART_W-1]}}, scale_part_low_s3}
   ) + $signed(
-      {scale_part_high_s3, {RECIP_LOW_W{1'b0}}}
+      {{(PROD_W - PART_W - RECIP_PART_W) {scale_part_mid_s3[PART_W-1]}}, scale_part_mid_s3,
+       {RECIP_PART_W{1'b0}}}
+  ) + $signed(
+      {scale_part_high_s3, {(2 * RECIP_PART_W) {1'b0}}}
   );
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -299,6 +308,7 @@ module mfb_norm (
     scale_short_s3 <= scale_short_s2;
     scale_zero_s3 <= scale_zero_s2;
     scale_part_low_s3 <= scale_diff_s2 * scale_recip_low_s2;
+    scale_part_mid_s3 <= scale_diff_s2 * scale_recip_mid_s2;
     scale_part_high_s3 <= scale_diff_s2 * scale_recip_high_s2;
 
     // Sum
@@ -332,10 +342,6 @@ module mfb_norm (
   end
 
   // Strided collection: position test, clip limits, flags
-  wire [MFB_STAT_W-1:0] collect_sigma_s1 = load_sigma[scale_slot_s1];
-  wire [MFB_CLIPK_W-1:0] collect_clipk_s1 = bank_clipk[scale_bank_s1];
-
-  // k times sigma is summed in two steps of two shifted terms each
   wire [MFB_LEVEL_W-1:0] collect_shift_s1 = STRIDE_TOP - scale_level_s1;
   wire [MFB_POS_W-1:0] collect_mask_s1 = ~({MFB_POS_W{1'b1}} << collect_shift_s1);
   // The shifted position is below 32 at every level
@@ -349,8 +355,8 @@ module mfb_norm (
   reg [INDEX_W-1:0] collect_index_s2;
   reg signed [X_W-1:0] collect_x_s2;
   reg signed [MFB_STAT_W-1:0] collect_baseline_s2;
-  reg [MFB_STAT_W+1:0] collect_spread_low_s2;
-  reg [MFB_STAT_W+1:0] collect_spread_high_s2;
+  reg [MFB_STAT_W-1:0] collect_sigma_s2;
+  reg [MFB_CLIPK_W-1:0] collect_clipk_s2;
 
   reg collect_valid_s3;
   reg collect_bank_s3;
@@ -358,8 +364,16 @@ module mfb_norm (
   reg [INDEX_W-1:0] collect_index_s3;
   reg signed [X_W-1:0] collect_x_s3;
   reg signed [MFB_STAT_W-1:0] collect_baseline_s3;
-  reg [MFB_STAT_W+MFB_CLIPK_W-1:0] collect_spread_s3;
+  reg [MFB_STAT_W+1:0] collect_spread_low_s3;
+  reg [MFB_STAT_W+1:0] collect_spread_high_s3;
 
+  // k times sigma is two sums of two shifted terms, which the limits add in one step
+  wire signed [LIMIT_W-1:0] collect_spread_low_wide_s3 = {
+    {(LIMIT_W - MFB_STAT_W - 2) {1'b0}}, collect_spread_low_s3
+  };
+  wire signed [LIMIT_W-1:0] collect_spread_high_wide_s3 = {
+    {(LIMIT_W - MFB_STAT_W - 4) {1'b0}}, collect_spread_high_s3, 2'b00
+  };
   wire signed [LIMIT_W-1:0] collect_baseline_wide_s3 = {
     {(LIMIT_W - MFB_STAT_W) {collect_baseline_s3[MFB_STAT_W-1]}}, collect_baseline_s3
   };
@@ -406,10 +420,8 @@ module mfb_norm (
     collect_index_s2 <= collect_index_s1[INDEX_W-1:0];
     collect_x_s2 <= scale_x_s1[X_W-1:0];
     collect_baseline_s2 <= load_baseline[scale_slot_s1];
-    collect_spread_low_s2 <= (collect_clipk_s1[0] ? {2'b00, collect_sigma_s1} : 0) +
-        (collect_clipk_s1[1] ? {1'b0, collect_sigma_s1, 1'b0} : 0);
-    collect_spread_high_s2 <= (collect_clipk_s1[2] ? {2'b00, collect_sigma_s1} : 0) +
-        (collect_clipk_s1[3] ? {1'b0, collect_sigma_s1, 1'b0} : 0);
+    collect_sigma_s2 <= load_sigma[scale_slot_s1];
+    collect_clipk_s2 <= bank_clipk[scale_bank_s1];
 
     // k times sigma
     collect_bank_s3 <= collect_bank_s2;
@@ -417,15 +429,20 @@ module mfb_norm (
     collect_index_s3 <= collect_index_s2;
     collect_x_s3 <= collect_x_s2;
     collect_baseline_s3 <= collect_baseline_s2;
-    collect_spread_s3 <= {2'b00, collect_spread_low_s2} + {collect_spread_high_s2, 2'b00};
+    collect_spread_low_s3 <= (collect_clipk_s2[0] ? {2'b00, collect_sigma_s2} : 0) +
+        (collect_clipk_s2[1] ? {1'b0, collect_sigma_s2, 1'b0} : 0);
+    collect_spread_high_s3 <= (collect_clipk_s2[2] ? {2'b00, collect_sigma_s2} : 0) +
+        (collect_clipk_s2[3] ? {1'b0, collect_sigma_s2, 1'b0} : 0);
 
     // Limits
     collect_bank_s4 <= collect_bank_s3;
     collect_level_s4 <= collect_level_s3;
     collect_index_s4 <= collect_index_s3;
     collect_x_s4 <= collect_x_s3;
-    collect_low_s4 <= collect_baseline_wide_s3 - $signed({1'b0, collect_spread_s3});
-    collect_high_s4 <= collect_baseline_wide_s3 + $signed({1'b0, collect_spread_s3});
+    collect_low_s4 <= collect_baseline_wide_s3 - collect_spread_low_wide_s3 -
+        collect_spread_high_wide_s3;
+    collect_high_s4 <= collect_baseline_wide_s3 + collect_spread_low_wide_s3 +
+        collect_spread_high_wide_s3;
   end
 
   // Store the sample and its flags
