@@ -16,11 +16,19 @@ top_traffic_VERILATOR := 1
 
 TESTS += top_corner
 top_corner_TOP    := mfb_top
-top_corner_MODULE := test_top_corner,test_top_context
+top_corner_MODULE := test_top_corner
 top_corner_DIR    := dv/tb
 top_corner_BUILD  := small
 top_corner_SRCS   :=
 top_corner_VERILATOR := 1
+
+TESTS += top_context
+top_context_TOP    := mfb_top
+top_context_MODULE := test_top_context
+top_context_DIR    := dv/tb
+top_context_BUILD  := small
+top_context_SRCS   :=
+top_context_VERILATOR := 1
 
 TESTS += top_framing
 top_framing_TOP    := mfb_top

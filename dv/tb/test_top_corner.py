@@ -6,15 +6,18 @@ from mfb_bench import Bench
 from mfb_driver import CTRL_ENABLE, STATUS_BANK, STATUS_SWAP_PENDING
 from mfb_stimulus import Pulse, Traffic, directed_pulses
 
+# Eight trials a beam keep these runs short, and every case still spans several trials
+CORNER_TRIALS = 8
+
 
 @cocotb.test()
 async def test_bank_swap_under_traffic(dut):
     """Swap to a bank with other thresholds and group delays between two block sets, with a last-sample peak."""
     bench = Bench(dut, seed=51)
-    await bench.start()
+    await bench.start(trials=CORNER_TRIALS)
     build = bench.build
     driver = bench.driver
-    traffic = Traffic(build, 51)
+    traffic = Traffic(build, 51, trials=CORNER_TRIALS)
     await bench.enable()
 
     def last_sample_pulse(period, beam):
@@ -52,9 +55,9 @@ async def test_bank_swap_under_traffic(dut):
 async def test_full_ring_trigger_stall(dut):
     """A small ring left full while the trigger stream is stalled, then recovery."""
     bench = Bench(dut, seed=61, trigger_ready=0.0)
-    await bench.start(ring_size=6, thresholds={"TRIG": 0x00C00})
+    await bench.start(ring_size=6, thresholds={"TRIG": 0x00C00}, trials=CORNER_TRIALS)
     build = bench.build
-    traffic = Traffic(build, 61)
+    traffic = Traffic(build, 61, trials=CORNER_TRIALS)
     await bench.enable()
     bench.drops_allowed = True
     bench.trigger_drops_allowed = True
@@ -84,15 +87,15 @@ async def test_full_ring_trigger_stall(dut):
 async def test_straddle_deepest_level(dut):
     """A wide pulse at the deepest level across a block boundary is reported once, as the model reports it."""
     bench = Bench(dut, seed=71)
-    await bench.start()
+    await bench.start(trials=CORNER_TRIALS)
     build = bench.build
-    traffic = Traffic(build, 71)
+    traffic = Traffic(build, 71, trials=CORNER_TRIALS)
     await bench.enable()
     level = build.levels - 1
     arrival = build.block - 0.25 * (1 << level)
     straddle = []
     for beam in range(build.beams):
-        for trial in (8, 9):
+        for trial in (4, 5):
             straddle.append(Pulse(beam, trial, traffic.period_index(2), arrival, level, 1, 0, 30.0))
             straddle.append(Pulse(beam, trial, traffic.period_index(3), arrival - build.block, level, 1, 0, 30.0))
     blocks = []
@@ -108,7 +111,7 @@ async def test_straddle_deepest_level(dut):
     for beam in range(build.beams):
         hits = [record for records in bench.driver.lists for record in records[1:]
                 if (record >> 114) & 0x7 == beam and abs((record & ((1 << 64) - 1)) - centre) < reach
-                and ((record >> 144) & 0x3FF) <= 9 and ((record >> 154) & 0x3FF) >= 8]
+                and ((record >> 144) & 0x3FF) <= 5 and ((record >> 154) & 0x3FF) >= 4]
         assert len(hits) == 1, f"beam {beam}: the straddling pulse was reported {len(hits)} times"
 
 
@@ -116,8 +119,8 @@ async def test_straddle_deepest_level(dut):
 async def test_candidate_storm(dut):
     """A detection threshold of 1.0 makes noise peaks on a large share of samples, with many merges."""
     bench = Bench(dut, seed=81)
-    await bench.start(thresholds={"DET": 0x00100, "TRIG": 0x01800})
-    traffic = Traffic(bench.build, 81)
+    await bench.start(thresholds={"DET": 0x00100, "TRIG": 0x01800}, trials=CORNER_TRIALS)
+    traffic = Traffic(bench.build, 81, trials=CORNER_TRIALS)
     await bench.enable()
     await bench.run(traffic.periods(3, lambda period, beam: directed_pulses(traffic, period, beam)))
     await bench.finish()
@@ -129,10 +132,10 @@ async def test_candidate_storm(dut):
 async def test_constant_input(dut):
     """Constant series drive sigma to its floor, and a pulse on one saturates its S/N as the model does."""
     bench = Bench(dut, seed=91)
-    await bench.start(thresholds={"FLOOR": 4})
+    await bench.start(thresholds={"FLOOR": 4}, trials=CORNER_TRIALS)
     build = bench.build
-    flat = Traffic(build, 91, beams=1, noise_sigma=0.0)
-    noisy = Traffic(build, 92)
+    flat = Traffic(build, 91, beams=1, trials=CORNER_TRIALS, noise_sigma=0.0)
+    noisy = Traffic(build, 92, trials=CORNER_TRIALS)
     await bench.enable()
     blocks = []
     for period in range(4):
