@@ -115,14 +115,14 @@ responses and verdicts are tied off because they cannot change the order. It is 
 takes about a minute. A fetch of a series with an unanswered write, the fault of case M2, fails at step 26, so the
 depth covers a whole fetch, run and writeback. An unbounded run with PDR did not finish within ten minutes.
 
-============================================= ========================================= ========================
-check                                         command                                   result
-============================================= ========================================= ========================
-Murphi models, one and two series             ``make model``                            2 passed, 0 failed
-unit tests with the checker bound             ``make test-unit_ctx``                    9 of 9 passed in the
-                                                                                        simulator and in
-                                                                                        Verilator
-line and branch coverage of the unit tests    ``make test-unit_ctx VERILATOR_COVERAGE=1`` 100% of lines and
-                                                                                        branches, 4 of 4 covers
-read-after-write order, bounded, depth 30     ``make formal-mfb_ctx_raw``               PASS
-============================================= ========================================= ========================
+============================================= ============================================= ========================
+check                                         command                                       result
+============================================= ============================================= ========================
+Murphi models, one and two series             ``make model``                                2 passed, 0 failed
+unit tests with the checker bound             ``make test-unit_ctx``                        9 of 9 passed in the
+                                                                                            simulator and in
+                                                                                            Verilator
+line and branch coverage of the unit tests    ``make test-unit_ctx VERILATOR_COVERAGE=1``   100% of lines and
+                                                                                            branches, 4 of 4 covers
+read-after-write order, bounded, depth 30     ``make formal-mfb_ctx_raw``                   PASS
+============================================= ============================================= ========================
