@@ -3,8 +3,8 @@ Context ordering models
 
 The context manager reads a series' record before the series runs and writes it back after every unit has retired
 its bank. Two Murphi models in ``dv/murphi`` check that this keeps the record of every series in order. We wrote them
-before the RTL, at the smallest size where requests collide: two banks and one or two active series (every run
-starts with each count). ``make model`` builds both with rumur and runs them outside CI.
+before the RTL, at the smallest size where requests collide: two banks and one or two active series (each run
+checks both counts). ``make model`` builds both with rumur and runs them outside CI.
 
 ============== ========================================================== =================== ========
 model          what it holds                                              states              time
@@ -44,13 +44,13 @@ Decisions
 
 We had to fix these points to write the models, and the RTL follows them.
 
-* Every read uses ID 0, so read bursts return in order and the manager keeps the banks of its outstanding reads in a
-  small FIFO. Writes also use ID 0, and the series numbers of writes without a response sit in a FIFO that pops on
-  every ``B``.
+* Every read uses ID 0, so read bursts return in order, and a load pointer that toggles on every last beat names the
+  bank being loaded. Writes also use ID 0, so responses return in order too.
 * The two banks are used in strict turn. A fetch waits for the bank under the fetch pointer to be free, and the
   scheduler starts the bank under the start pointer. Both pointers toggle.
-* A bank is free once its last ``W`` beat has been sent. Its series number then stays in the table of unacknowledged
-  writes until ``B``. When that table is full the next writeback waits.
+* A series number enters the table of unacknowledged writes when its writeback starts and leaves it on ``B``, oldest
+  first. The bank itself is free once its last ``W`` beat has been sent. When the table is full the next writeback
+  waits.
 * The read-after-write check compares the header's series with every bank that is not free (loading, loaded, active,
   retiring, queued or writing) and with every entry of the unacknowledged table. There is no forwarding.
 * A unit retires its bank on the series' end marker once its own work is done, never on the arrival of the next
