@@ -216,12 +216,17 @@ class MfbEnv:
     # clock, random start and first reset
     async def start(self, reset_cycles=10):
         dut = self.dut
+
+        # A falling reset before the first clock edge, so that no flop is sampled with its random start value
+        dut.rst_n.value = 1
+        await Timer(1, unit="ns")
+        dut.rst_n.value = 0
+        await Timer(1, unit="ns")
         Clock(dut.clk, CLOCK_NS, unit="ns").start()
         self.ticker = Ticker(dut.clk, dut.rst_n)
         self.ticker.add(self._count_cycle)
 
         # Random inputs only inside reset, where no port may take them as a transfer
-        dut.rst_n.value = 0
         self.randomize_inputs()
         for _ in range(reset_cycles // 2):
             await RisingEdge(dut.clk)
