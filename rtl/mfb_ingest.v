@@ -167,7 +167,7 @@ module mfb_ingest (
     pad_push && push_last, push_last, pad_push, pad_push ? 64'd0 : s_axis_tdata
   };
 
-  // Hold tready low in reset whatever regs_enable shows, since the unit may be reset alone
+  // Hold tready low in reset whatever regs_enable shows
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ingest_live <= 1'b0;
