@@ -1,0 +1,34 @@
+# Line and branch coverage of the RTL, merged from the data that the Verilator runs write
+COVERAGE_TARGET := 90
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
+COVERAGE_RTL := $(sort $(wildcard rtl/*.v))
+COVERAGE_RUNS = $(foreach test,$(TESTS),$(if $(filter 1,$($(test)_VERILATOR)),$(test)))
+COVERAGE_CHECKS := coverage-rtl
+
+.PHONY: coverage-rtl
+
+# Data older than any RTL file would measure another design, so it counts as missing
+coverage-rtl:
+	@mkdir -p $(BUILD)/coverage/rtl $(SUMMARY)
+	@echo "coverage (Verilator, RTL lines and branches)"
+	@log=$(BUILD)/coverage/rtl/coverage.log; : > $$log; rm -f $(BUILD)/coverage/rtl/report.txt; \
+	  missing=0; data=; \
+	  for test in $(COVERAGE_RUNS); do \
+	    file=$(BUILD)/tests/$$test/verilator/coverage.dat; \
+	    if [ ! -s $$file ]; then \
+	      echo "no coverage data from $$test" | tee -a $$log; missing=1; \
+	    elif [ -n "$$(find $(COVERAGE_RTL) -newer $$file)" ]; then \
+	      echo "coverage data from $$test is older than the RTL" | tee -a $$log; missing=1; \
+	    else \
+	      data="$$data $$file"; \
+	    fi; \
+	  done; \
+	  if [ -n "$$data" ] \
+	    && verilator_coverage --write $(BUILD)/coverage/rtl/merged.dat $$data >> $$log 2>&1 \
+	    && dv/coverage/rtl_coverage.sh $(BUILD)/coverage/rtl/merged.dat $(COVERAGE_EXCLUSIONS) \
+	      $(BUILD)/coverage/rtl $(COVERAGE_TARGET) $(COVERAGE_RTL) 2>&1 | tee -a $$log \
+	    && [ $$missing -eq 0 ]; then status=pass; else status=fail; fi; \
+	  total=$$(awk '$$1 == "total" { print $$3 " of lines and " $$5 " of branches" }' \
+	    $(BUILD)/coverage/rtl/report.txt 2> /dev/null); \
+	  $(RESULTS) record --name coverage.rtl --status $$status \
+	    --detail "$${total:-no figure}, $(COVERAGE_TARGET)% needed" --log $$log --out $(SUMMARY)/$@.tsv
