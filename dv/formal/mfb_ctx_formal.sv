@@ -171,7 +171,7 @@ module mfb_ctx_formal (
       w_done     <= '0;
     end else begin
       reads_open <= reads_open + ar_take - (r_take && m_axi_ctx_rlast);
-      if (r_take) read_beat <= read_beat + 1'b1;
+      if (r_take) read_beat <= m_axi_ctx_rlast ? 2'd0 : read_beat + 1'b1;
       aw_open <= aw_open + aw_take - b_take;
       w_done  <= w_done + w_last_take - b_take;
     end
