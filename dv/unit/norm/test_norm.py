@@ -58,6 +58,11 @@ class Bench:
         self.thr = [(0, 0, 1), (0, 0, 1)]
 
     async def start(self, thr0, thr1):
+        # A falling reset before the first clock edge, so that no flop is sampled with its random start value
+        self.dut.rst_n.value = 1
+        await Timer(1, unit="ns")
+        self.dut.rst_n.value = 0
+        await Timer(1, unit="ns")
         cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
         self.thr = [thr0, thr1]
         self.dut.regs_thr_bank0.value = thresholds(*thr0)

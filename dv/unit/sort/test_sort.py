@@ -127,6 +127,15 @@ class Network:
         return (kept, new)
 
 
+async def start_clock(dut):
+    # A falling reset before the first clock edge, so that no flop is sampled with its random start value
+    dut.rst_n.value = 1
+    await Timer(1, unit="ns")
+    dut.rst_n.value = 0
+    await Timer(1, unit="ns")
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+
+
 async def reset(dut, networks):
     for network in networks:
         network.in_valid.value = 0
@@ -138,7 +147,7 @@ async def reset(dut, networks):
 
 async def run(dut, sets, spread, valid_rate=0.8):
     networks = [Network(dut, name) for name in NETWORKS]
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    await start_clock(dut)
     await reset(dut, networks)
     drawn = 0
     cycle = 0
@@ -182,7 +191,7 @@ async def test_back_to_back(dut):
 async def test_extreme_keys(dut):
     """All equal, all at the limits, and already sorted or reversed sets"""
     networks = [Network(dut, name) for name in NETWORKS]
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    await start_clock(dut)
     await reset(dut, networks)
     cycle = 0
     for shape in range(8):
@@ -237,7 +246,7 @@ async def test_extreme_keys(dut):
 async def test_reset_in_flight(dut):
     """Sets in flight at a reset never come out, and a set right after reset does"""
     networks = [Network(dut, name) for name in NETWORKS]
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    await start_clock(dut)
     await reset(dut, networks)
     for network in networks:
         network.drive(0, network.draw(None))

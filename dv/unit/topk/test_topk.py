@@ -4,7 +4,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 
 MASK64 = (1 << 64) - 1
 
@@ -58,6 +58,11 @@ class Bench:
         self.ready_rate = 1.0
 
     async def start(self):
+        # A falling reset before the first clock edge, so that no flop is sampled with its random start value
+        self.dut.rst_n.value = 1
+        await Timer(1, unit="ns")
+        self.dut.rst_n.value = 0
+        await Timer(1, unit="ns")
         cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
         self.dut.clus_out_valid.value = 0
         self.dut.topk_lst_ready.value = 0
