@@ -69,6 +69,15 @@ slots that the new kept list does not name are free again. The list header templ
 group is padded and merged, and the header (with its count and discard fields filled) and the kept records leave in
 order, one record every two clocks at most.
 
+Timing
+------
+
+The large build's ``mfb_norm`` and ``mfb_topk`` were synthesized alone at the slow corner with the regular threshold
+cells, with the record store left as a macro. Both met the 2.604 ns clock at high synthesis effort, with cell areas
+of about 12,000 and 15,000 square microns. At medium effort the final adders came out as ripple chains and the
+scaling products missed by up to 0.16 ns, which is why the scaling multiply is split into three slices of the
+reciprocal. No layout has been run on these units.
+
 Proofs
 ------
 
