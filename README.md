@@ -1,0 +1,85 @@
+# Murray-MFB
+
+Murray-MFB is a streaming matched-filter bank for real-time fast-transient search. It sits after the dedisperser in a
+survey telescope's search chip, takes blocks of dedispersed samples for every beam and DM trial, and returns a sorted
+candidate list per beam and block period to a memory ring, with the brightest candidates repeated as voltage-capture
+triggers on a stream.
+
+```
+ s_axis ─> ingest ─> dec ─> norm ─> fir ─> sel ─> peak ─> time ─> clus ─> topk ─> out ─> m_axi_ring
+             │               ▲       ▲              ▲       ▲                      ├──> m_axis_trig
+             └─ header ─> ctx ┴───────┴──────────────┴───────┘                      └──> irq
+                           │        (per-series state banks)          regs <── s_axil
+                      m_axi_ctx
+```
+
+Each series block is decimated into octave levels by pairwise sums, every level is renormalized by its own robust
+baseline and sigma (median and MAD from a 32-input odd-even merge sorter), and a bank of Gaussian and scattered
+templates runs over every level sample. Local maxima of the best template output above threshold become candidates,
+time-stamped from the block headers to a sixteenth of a raw sample, clustered friends-of-friends across trial, time
+and level, and sorted by a bitonic top-K. The per-series state (filter history, statistics, peak look-back, expected
+index) lives in external memory and is fetched and written back around every series block.
+
+## Builds
+
+| size | large | small |
+| --- | --- | --- |
+| beams, trials per beam | 8, 1,024 | 2, 16 |
+| block length | 1,024 | 256 |
+| levels | 6 | 4 |
+| templates, taps | 8, 32 | 4, 16 |
+| kept clusters per list | 16 | 4 |
+
+The build is chosen by the file list: `rtl/mfb_large.f` or `rtl/mfb_small.f`.
+
+## Layout
+
+| folder | content |
+| --- | --- |
+| `rtl/` | Verilog-2005 RTL, include files, file lists |
+| `dv/` | reference model, testbenches, bound checkers, formal jobs, Murphi models, mutants |
+| `doc/` | interface specification, design notes, design review, verification plan |
+| `sw/` | register header |
+| `syn/` | constraints |
+| `tools/` | everything that names the simulator, synthesis, layout and equivalence tools (see `tools/README.rst`) |
+
+## Build and test
+
+`.ci/run` installs what the checks need and runs `make ci`, which is `make lint test elab mutants`.
+
+| target | what it runs |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on both builds, Verible format check |
+| `make test` | unit and top-level cocotb tests on the simulator, top-level tests also under Verilator |
+| `make elab` | synthesis lint of both builds for latches, loops, undriven and multiply driven nets |
+| `make mutants` | the mutant table's faults for the units whose own tests pass |
+| `make formal` | SymbiYosys proofs (outside CI) |
+| `make model` | Murphi models of the context ordering (outside CI) |
+
+## Measured results
+
+Figures come from the tests named beside them, on the simulator, and are printed by those tests. The targets are the
+requirements' figures.
+
+| quantity | target | measured | make target |
+| --- | --- | --- | --- |
+| clocks per 1,024-sample series-block, large build, 8 consecutive series, 100-cycle read latency | at most 2,100 | 2,012.6 | `make test-top_large` |
+| ToA within a quarter level sample, unscattered Gaussian pulses at S/N 12 to 50 | at least 95% | 41 of 43 (95.3%) | `make test-top_measure` |
+| reported S/N within 2% of the float reference | every candidate | 43 of 43 | `make test-top_measure` |
+| chosen tau equal to the injected one, scattered pulses at S/N 15 or more | at least 90% | 20 of 39 (51%), missed | `make test-top_measure` |
+| trigger latency from the block set's close | at most 4,096 clocks | 627 clocks worst case | `make test-top_measure` |
+
+Every candidate's time of arrival, every list record, every trigger and every counter is compared bit for bit with the
+reference model in the top-level tests.
+
+## Known issues
+
+Each line is one issue and its reason. The failing tests among them are listed in `dv/known_failures.txt`, where they
+run and are reported without failing CI.
+
+- The chosen-tau target is missed (20 of 39 against 90%, `top_measure.test_tau_choice`). The model gives the same
+  result, so the template bank and the choice of the best member across levels miss it, not the RTL. A scattered
+  pulse is often matched best by an unscattered template one level deeper.
+- A carried cluster links through its whole box, so an unrelated pulse inside the box joins it where
+  friends-of-friends keeps two clusters (design review R2-5, `review_cluster.test_review_box_absorbs_unrelated_pulse`).
+  Per-trial extents for carried members would fix it.
