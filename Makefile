@@ -131,6 +131,9 @@ endef
 # Verilator starts every register from its own random value as well
 VERILATOR_TEST_FLAGS := --assert --x-initial unique --x-assign unique -Wno-fatal -Wno-lint \
   -Wno-style --timescale 1ns/1ps --vpi --public-flat-rw --prefix Vtop -o Vtop
+# The model of the whole block compiles in under a minute at -O1 and in about nine at the
+# default -Os, and -O0 makes it run several times slower.
+VERILATOR_OPT ?= -O1
 VERILATOR_COVERAGE ?= 0
 ifeq ($(VERILATOR_COVERAGE),1)
 VERILATOR_TEST_FLAGS += --coverage-line --coverage-user $(COVERAGE_WAIVERS)
@@ -165,7 +168,8 @@ verilator-%:
 	  $(VERILATOR) -cc --exe -Mdir $(call verilator_model,$*) --top-module $($*_TOP) $(VERILATOR_TEST_FLAGS) \
 	    -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
 	    $(call test_sources,$*) $(COCOTB_SHARE)/lib/verilator/verilator.cpp \
-	  && $(MAKE) --no-print-directory -C $(call verilator_model,$*) -f Vtop.mk' \
+	  && $(MAKE) --no-print-directory -C $(call verilator_model,$*) -f Vtop.mk \
+	    OPT_FAST=$(VERILATOR_OPT) OPT_SLOW=$(VERILATOR_OPT)' \
 	    > $(BUILD)/tests/$*/verilator/build.log 2>&1 \
 	  && $(call cocotb_env,$*,$(CURDIR)/$(BUILD)/tests/$*/verilator/results.xml) \
 	  timeout $(TEST_TIMEOUT) $(call verilator_model,$*)/Vtop +verilator+rand+reset+2 +verilator+seed+$(SEED) \
