@@ -1,10 +1,18 @@
 TESTS += top_regs
 top_regs_TOP    := mfb_top
-top_regs_MODULE := test_top_regs,test_top_reset
+top_regs_MODULE := test_top_regs
 top_regs_DIR    := dv/tb
 top_regs_BUILD  := small
 top_regs_SRCS   :=
 top_regs_VERILATOR := 1
+
+TESTS += top_reset
+top_reset_TOP    := mfb_top
+top_reset_MODULE := test_top_reset
+top_reset_DIR    := dv/tb
+top_reset_BUILD  := small
+top_reset_SRCS   :=
+top_reset_VERILATOR := 1
 
 TESTS += top_traffic
 top_traffic_TOP    := mfb_top
@@ -13,6 +21,14 @@ top_traffic_DIR    := dv/tb
 top_traffic_BUILD  := small
 top_traffic_SRCS   :=
 top_traffic_VERILATOR := 1
+
+TESTS += top_random
+top_random_TOP    := mfb_top
+top_random_MODULE := test_top_random
+top_random_DIR    := dv/tb
+top_random_BUILD  := small
+top_random_SRCS   :=
+top_random_VERILATOR := 1
 
 TESTS += top_corner
 top_corner_TOP    := mfb_top

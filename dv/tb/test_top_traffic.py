@@ -23,34 +23,6 @@ async def test_directed_pulses(dut):
     assert bench.model.counters["CNT_CAND"] > 0, "the directed pulses produced no candidate in the model"
 
 
-async def run_random_pulses(dut, seed):
-    bench = Bench(dut, seed=seed, stream_pause=0.4, memory_ready=0.6, trigger_ready=0.5, axil_pause=0.4)
-    await bench.start()
-    traffic = Traffic(bench.build, seed)
-    await bench.enable()
-    blocks = []
-    for period in range(4):
-        order = [1, 0] if (period + seed) % 2 else [0, 1]
-        for beam in order:
-            pulses = traffic.random_pulses(period, beam, 3) if period else []
-            blocks += traffic.block_set(period, beam, pulses)
-    bench.trigger_drops_allowed = True
-    await bench.run(blocks)
-    await bench.finish()
-
-
-@cocotb.test()
-async def test_random_pulses_seed21(dut):
-    """Random pulses, heavier backpressure and a changing beam order."""
-    await run_random_pulses(dut, 21)
-
-
-@cocotb.test()
-async def test_random_pulses_seed22(dut):
-    """The same on another seed."""
-    await run_random_pulses(dut, 22)
-
-
 @cocotb.test()
 async def test_single_series(dut):
     """One active series over several blocks, which forces the context read-after-write wait."""
