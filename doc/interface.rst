@@ -382,8 +382,8 @@ pointer's wrap bit toggles each time its index passes ``RING_SIZE - 1``. A list 
 only if ``1 + n`` records are free. Its records go to consecutive indices from the head, wrapping at ``RING_SIZE``, and
 the head advances by ``1 + n`` after the last write response of the list, so software never sees a record before it
 has landed. A list that does not fit is not written at all. It is counted in ``CNT_LIST_DROP``, its candidates in
-``CNT_CAND_DROP``, and ``IRQ_STATUS.list_drop`` is raised. A write error response is counted in ``CNT_RING_ERR`` and
-raises ``IRQ_STATUS.error``, and the head still advances.
+``CNT_CAND_DROP``, and ``IRQ_STATUS.list_drop`` is raised. Every record is written as its own two-beat burst, and a write error response is
+counted in ``CNT_RING_ERR`` (one for each record) and raises ``IRQ_STATUS.error``. The head still advances.
 
 Triggers
 ~~~~~~~~
@@ -503,7 +503,8 @@ address   name                 access reset        fields
                                                    ``[11:0]`` (reads zero-extended)
 ========= ==================== ====== ============ =======================================================================
 
-Counters are 32 bits and saturate. ``GD`` and ``COEF`` addresses beyond the build's templates and taps return SLVERR.
+Counters are 32 bits and saturate. A counter event in the same clock as a write of ``CTRL[4]`` is lost, because the
+clear wins. ``GD`` and ``COEF`` addresses beyond the build's templates and taps return SLVERR.
 
 Banks and swaps
 ~~~~~~~~~~~~~~~

@@ -45,7 +45,9 @@ The build is chosen by the file list: `rtl/mfb_large.f` or `rtl/mfb_small.f`.
 
 ## Build and test
 
-`.ci/run` installs what the checks need and runs `make ci`, which is `make lint test elab mutants`.
+The test command is `make ci`, which runs `make lint test elab mutants` and ends with a line `N passed, N failed`.
+`.ci/run` installs the packages the checks use and then runs it. The simulator, synthesis, layout and equivalence
+tools, their versions and the step each one runs are described in `tools/README.rst`.
 
 | target | what it runs |
 | --- | --- |
@@ -55,6 +57,8 @@ The build is chosen by the file list: `rtl/mfb_large.f` or `rtl/mfb_small.f`.
 | `make mutants` | the mutant table's faults for the units whose own tests pass |
 | `make formal` | SymbiYosys proofs (outside CI) |
 | `make model` | Murphi models of the context ordering (outside CI) |
+| `make coverage` | line and branch coverage of the RTL from the Verilator runs (outside CI) |
+| `make synth`, `make synth-<unit>` | synthesis of the block or of one unit with the block's constraints (outside CI) |
 
 ## Measured results
 
