@@ -177,7 +177,7 @@ module mfb_norm (
     end
   endgenerate
 
-  // Scaling pipeline: offset, two half products, sum, saturation
+  // Scaling pipeline: offset, partial products, sum, saturation
   reg scale_valid_s1;
   reg [MFB_LEVEL_W-1:0] scale_level_s1;
   reg [MFB_POS_W-1:0] scale_pos_s1;
@@ -298,7 +298,7 @@ module mfb_norm (
     scale_diff_s2 <= scale_x_s1 - scale_baseline_s1;
     scale_recip_s2 <= load_recip[scale_slot_s1];
 
-    // Half products
+    // Partial products
     scale_level_s3 <= scale_level_s2;
     scale_pos_s3 <= scale_pos_s2;
     scale_first_s3 <= scale_first_s2;

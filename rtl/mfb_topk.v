@@ -111,7 +111,6 @@ module mfb_topk (
     end
   end
 
-  // Input
   // Input is refused in reset and in the clock that leaves it
   reg topk_run;
 
