@@ -113,7 +113,7 @@ decision.
 beats (the ``RECORD_BEATS`` parameter), with the memory, the scheduler and the retire pulses left free. Record data,
 responses and verdicts are tied off because they cannot change the order. It is a bounded proof to depth 30, which
 takes about a minute. A fetch of a series with an unanswered write, the fault of case M2, fails at step 26, so the
-depth covers a whole fetch, run and writeback. An unbounded run with PDR did not finish within ten minutes.
+depth covers a whole fetch, run and writeback. Unbounded runs with PDR, on four-beat and on two-beat records, did not finish within 25 minutes.
 
 ============================================= ============================================= ========================
 check                                         command                                       result
