@@ -254,8 +254,10 @@ class MfbEnv:
         rst = dut.rst_n
 
         # Quieten the per-transaction logging of the bus models
-        for name in ("s_axis", "m_axi_ring", "s_axil"):
+        # The stream source also dumps a whole frame cut by a reset, which is expected here
+        for name in ("m_axi_ring", "s_axil"):
             logging.getLogger(f"cocotb.{dut._name}.{name}").setLevel(logging.WARNING)
+        logging.getLogger(f"cocotb.{dut._name}.s_axis").setLevel(logging.ERROR)
 
         self.pauses = PauseDriver(self.ticker, random.Random(self.seed + 1))
         self.source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis"), clk, rst,

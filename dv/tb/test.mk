@@ -54,6 +54,14 @@ top_framing_BUILD  := small
 top_framing_SRCS   :=
 top_framing_VERILATOR := 1
 
+TESTS += top_order
+top_order_TOP    := mfb_top
+top_order_MODULE := test_top_order
+top_order_DIR    := dv/tb
+top_order_BUILD  := small
+top_order_SRCS   :=
+top_order_VERILATOR := 1
+
 TESTS += top_measure
 top_measure_TOP    := mfb_top
 top_measure_MODULE := test_top_measure

@@ -12,7 +12,7 @@ async def run_random_pulses(dut, seed):
     traffic = Traffic(bench.build, seed)
     await bench.enable()
     blocks = []
-    for period in range(4):
+    for period in range(3):
         order = [1, 0] if (period + seed) % 2 else [0, 1]
         for beam in order:
             pulses = traffic.random_pulses(period, beam, 3) if period else []

@@ -47,20 +47,23 @@ async def reset_when(bench, condition, what, limit=200000):
     await bench.env.reset(cycles=bench.env.rng.randint(1, 12))
 
 
+RESET_TRIALS = 6
+
+
 async def traffic_then_reset(dut, seed, condition, what):
     """Traffic, a reset at the chosen moment, then fresh traffic under a new epoch compared with a fresh model."""
     bench = Bench(dut, seed=seed)
-    await bench.start()
-    traffic = Traffic(bench.build, seed)
+    await bench.start(trials=RESET_TRIALS)
+    traffic = Traffic(bench.build, seed, trials=RESET_TRIALS)
     await bench.enable()
     bench.send(traffic.periods(3, pulses_for(traffic)))
     await reset_when(bench, lambda: condition(bench), what)
     bench.env.trig_sink.ready_probability = bench.env.trigger_ready
 
     # Records written before the reset carry the old epoch, so a fresh model sees them as absent like the block
-    await bench.program(epoch=seed & 0xFFFF)
+    await bench.program(epoch=seed & 0xFFFF, trials=RESET_TRIALS)
     await bench.enable()
-    after = Traffic(bench.build, seed + 1, start_index=traffic.period_index(8))
+    after = Traffic(bench.build, seed + 1, trials=RESET_TRIALS, start_index=traffic.period_index(8))
     await bench.run(after.periods(3, pulses_for(after)))
     await bench.finish()
 
@@ -99,9 +102,9 @@ async def test_reset_during_trigger(dut):
 async def test_access_first_cycle_after_reset(dut):
     """Every port is offered a transfer from the first cycle after a reset cut into traffic."""
     bench = Bench(dut, seed=321, stream_pause=0.0, memory_ready=1.0, trigger_ready=1.0, axil_pause=0.0)
-    await bench.start()
+    await bench.start(trials=RESET_TRIALS)
     env = bench.env
-    traffic = Traffic(bench.build, 321)
+    traffic = Traffic(bench.build, 321, trials=RESET_TRIALS)
     await bench.enable()
     bench.send(traffic.periods(1))
     await env.wait_until(lambda: int(dut.m_axi_ctx_rvalid.value) == 1, 100000, "context read data")
@@ -114,7 +117,7 @@ async def test_access_first_cycle_after_reset(dut):
     epoch = 0x77
     write = cocotb.start_soon(env.axil.write(REGISTERS["EPOCH"][0], epoch.to_bytes(4, "little")))
     read = cocotb.start_soon(env.axil.read(REGISTERS["ID"][0], 4))
-    after = Traffic(bench.build, 322, start_index=traffic.period_index(4))
+    after = Traffic(bench.build, 322, trials=RESET_TRIALS, start_index=traffic.period_index(4))
     blocks = after.periods(3, pulses_for(after))
     beats = blocks_to_beats(blocks, bench.rng)
     env.beats_sent = len(env.stream_monitor.accepted)
@@ -130,7 +133,7 @@ async def test_access_first_cycle_after_reset(dut):
         "an input beat was taken while the block was disabled"
 
     # The header has waited since the first cycle, and goes in once the block is programmed and enabled
-    await bench.program(epoch=epoch)
+    await bench.program(epoch=epoch, trials=RESET_TRIALS)
     for tdata, tuser, tlast in beats:
         bench.model.push_beat(tdata, tuser, bool(tlast))
     await bench.enable()

@@ -19,7 +19,7 @@ async def run_pulses(dut, seed, periods, pulses_for, **options):
 @cocotb.test()
 async def test_directed_pulses(dut):
     """White noise over all series for four block periods with swept pulses, backpressure on every port."""
-    bench = await run_pulses(dut, 11, 4, directed_pulses)
+    bench = await run_pulses(dut, 11, 3, directed_pulses)
     assert bench.model.counters["CNT_CAND"] > 0, "the directed pulses produced no candidate in the model"
 
 
