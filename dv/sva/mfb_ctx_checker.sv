@@ -172,9 +172,14 @@ module mfb_ctx_checker (
     end
   end
 
-  // Nothing requested or accepted in reset
+  // Nothing requested or accepted in reset. The check waits for one edge with reset low, because
+  // Verilator can start at time 0 with reset already low and every flop at a random value.
+  logic reset_held;
+  initial reset_held = 1'b0;
+  always @(posedge clk) reset_held <= !rst_n;
+
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !m_axi_ctx_arvalid && !m_axi_ctx_awvalid &&
+  assert property (@(posedge clk) !rst_n && reset_held |-> !m_axi_ctx_arvalid && !m_axi_ctx_awvalid &&
     !m_axi_ctx_wvalid && !m_axi_ctx_rready && !m_axi_ctx_bready && !ingest_hdr_ready &&
     !ctx_ser_valid && !ctx_ld_valid && !ctx_chk_valid && !ctx_wb_valid);
 

@@ -14,6 +14,7 @@ BLOCK = 256
 BEATS = 64
 BEAT_BYTES = 16
 RECORD_BYTES = 1024
+WATCHDOG_CYCLES = 20000
 MAGIC = 0x4D46
 MASK16 = (1 << 16) - 1
 MASK64 = (1 << 64) - 1
@@ -147,6 +148,7 @@ class CtxBench:
         self.strict = True
         self.in_reset = False
         self.cycle = 0
+        self.last_progress = 0
 
     # memory with error injection
     def _wrap_memory(self):
@@ -307,6 +309,9 @@ class CtxBench:
 
     def _sample_axi(self):
         dut = self.dut
+        for prefix in ("ar", "r", "aw", "w", "b"):
+            if int(getattr(dut, f"m_axi_ctx_{prefix}valid").value) and int(getattr(dut, f"m_axi_ctx_{prefix}ready").value):
+                self.last_progress = self.cycle
         if int(dut.m_axi_ctx_arvalid.value) and int(dut.m_axi_ctx_arready.value):
             address = int(dut.m_axi_ctx_araddr.value)
             self.check(int(dut.m_axi_ctx_arlen.value) == BEATS - 1, "read burst length")
@@ -541,6 +546,11 @@ class CtxBench:
             if not self.headers and self.hdr_current is None and self.sched_busy == 0 \
                     and not self.retire_events and not self.pending_writes and not self.aw_queue \
                     and int(dut.ctx_idle.value):
+                break
+
+            # cycle watchdog: a hang shows as no bus handshake for a long time
+            if self.cycle - self.last_progress > WATCHDOG_CYCLES:
+                self.check(False, f"no context bus handshake for {WATCHDOG_CYCLES} cycles")
                 break
         for _ in range(8):
             await RisingEdge(dut.clk)
