@@ -12,8 +12,8 @@ shift 4
 mkdir -p "$out/files"
 header=$(head -n 1 "$merged")
 
-# Every exclusion names a file and line and gives its reason
-if awk '!/^[[:space:]]*(#|$)/ && !($1 ~ /^rtl\/[^:]+\.v:[0-9]+$/ && NF >= 2) { bad = 1; print "exclusion without a reason or a line: " $0 > "/dev/stderr" }
+# Every exclusion names a file, or a line of it, and gives its reason
+if awk '!/^[[:space:]]*(#|$)/ && !($1 ~ /^rtl\/[^:]+\.v(:[0-9]+)?$/ && NF >= 2) { bad = 1; print "exclusion without a reason or a line: " $0 > "/dev/stderr" }
         END { exit bad }' "$exclusions"; then :; else exit 2; fi
 
 # Points of one file, without the excluded lines
@@ -55,8 +55,9 @@ for file in "$@"; do
   printf '%-28s %9s %8s %9s %8s\n' "$file" "${lines:-0/0}" "$(percent "${lines:-0/0}")" \
     "${branches:-0/0}" "$(percent "${branches:-0/0}")" | tee -a "$out/report.txt"
 
-  # A file that no run compiled counts as not covered
-  if [ "${lines:-0/0}" = "0/0" ] && [ "${branches:-0/0}" = "0/0" ]; then
+  # A file that no run compiled counts as not covered, unless it is excluded whole
+  if [ "${lines:-0/0}" = "0/0" ] && [ "${branches:-0/0}" = "0/0" ] &&
+    ! awk -v file="$file" '$1 == file { found = 1 } END { exit !found }' "$exclusions"; then
     echo "  no coverage data for $file" | tee -a "$out/report.txt"
     unmeasured=1
   fi
