@@ -173,7 +173,7 @@ module mfb_ctx_checker (
   end
 
   // Nothing requested or accepted in reset. The check waits for one edge with reset low, because
-  // Verilator can start at time 0 with reset already low and every flop at a random value.
+  // a two-state simulation can start at time 0 with reset already low and every flop random.
   logic reset_held;
   initial reset_held = 1'b0;
   always @(posedge clk) reset_held <= !rst_n;
