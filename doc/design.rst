@@ -213,4 +213,5 @@ Records at or above the trigger threshold are queued as triggers whether or not 
 queue drops them, so neither output can hold up the other. ``mfb_regs`` is the AXI4-Lite slave. Reads take three
 clocks so that a coefficient read can pass through the filter bank's registered read port. Writes are checked in one
 clock and committed in the next, and a swap stays pending while any block set that opened on the old bank has not yet
-had its list sent.
+had its list sent. After the enable is cleared, the flush and the idle status wait until every unit has reported idle
+for four clocks in a row, so a unit that is idle for a clock between two handovers does not start the flush.

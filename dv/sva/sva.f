@@ -9,6 +9,7 @@ dv/sva/mfb_ingest_checker.sv
 dv/sva/mfb_norm_checker.sv
 dv/sva/mfb_oem_sort32_checker.sv
 dv/sva/mfb_out_checker.sv
+dv/sva/mfb_out_ring_checker.sv
 dv/sva/mfb_peak_checker.sv
 dv/sva/mfb_peak_div_checker.sv
 dv/sva/mfb_regs_checker.sv
@@ -21,4 +22,5 @@ dv/sva/mfb_bind_filt.sv
 dv/sva/mfb_bind_front.sv
 dv/sva/mfb_bind_norm.sv
 dv/sva/mfb_bind_out.sv
+dv/sva/mfb_bind_signoff.sv
 dv/sva/mfb_bind_sort.sv

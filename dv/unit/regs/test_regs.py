@@ -369,3 +369,30 @@ async def disable_drains_flushes_and_goes_idle(dut):
     # Enabling again clears idle
     assert await bench.write(ADDRESS["CTRL"], 0x1) == "OKAY"
     assert (await bench.read(ADDRESS["STATUS"]))[0] == 0x8
+
+
+@cocotb.test()
+async def flush_waits_for_four_quiet_clocks(dut):
+    """A unit that is idle for fewer than four clocks in a row does not start the flush."""
+    bench = RegsBench(dut)
+    await bench.start()
+    assert await bench.write(ADDRESS["CTRL"], 0x1) == "OKAY"
+    dut.dec_idle.value = 0
+    assert await bench.write(ADDRESS["CTRL"], 0x0) == "OKAY"
+    await ClockCycles(dut.clk, 10)
+
+    # idle blips of one to three clocks
+    for quiet in (1, 2, 3):
+        dut.dec_idle.value = 1
+        for _ in range(quiet):
+            await RisingEdge(dut.clk)
+            assert not dut.regs_flush.value, f"flush after {quiet} quiet clocks"
+        dut.dec_idle.value = 0
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+            assert not dut.regs_flush.value, f"flush after a blip of {quiet} quiet clocks"
+
+    # a steady idle starts it
+    dut.dec_idle.value = 1
+    await ClockCycles(dut.clk, 10)
+    assert dut.regs_flush.value
