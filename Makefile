@@ -41,12 +41,17 @@ MUTANT_CHECKS = $(addprefix mutant-,$(shell $(PYTHON) dv/mutants/run.py --list-e
 define run_checks
 	@mkdir -p $(SUMMARY)
 	@rm -f $(patsubst %,$(SUMMARY)/%.tsv,$(1))
-	-@$(MAKE) --no-print-directory -k $(1)
+	-@$(MAKE) --no-print-directory -k $(1) $(2)
 	@$(RESULTS) report $(patsubst %,$(SUMMARY)/%.tsv,$(1))
 endef
 
+# Every unit runs at the top level, so CI also proves the formal jobs and measures coverage
 ci:
-	$(call run_checks,$(LINT_CHECKS) $(TEST_CHECKS) $(ELAB_CHECKS) $(MUTANT_CHECKS))
+	$(call run_checks,$(LINT_CHECKS) $(TEST_CHECKS) $(ELAB_CHECKS) $(MUTANT_CHECKS) $(FORMAL_CHECKS) \
+	  $(COVERAGE_CHECKS),VERILATOR_COVERAGE=1)
+
+# Coverage is merged once every test has written its data
+$(COVERAGE_CHECKS): | $(TEST_CHECKS)
 
 lint:
 	$(call run_checks,$(LINT_CHECKS))
@@ -251,7 +256,7 @@ formal:
 formal-%:
 	@mkdir -p $(BUILD)/formal $(SUMMARY)
 	@echo "formal $*"
-	@if sby -f -d $(BUILD)/formal/$* dv/formal/$*.sby > $(BUILD)/formal/$*.log 2>&1; \
+	@if timeout 300 sby -f -d $(BUILD)/formal/$* dv/formal/$*.sby > $(BUILD)/formal/$*.log 2>&1; \
 	  then status=pass; else status=fail; fi; \
 	  $(RESULTS) record --name formal.$* --status $$status \
 	    --log $(BUILD)/formal/$*.log --out $(SUMMARY)/$@.tsv
