@@ -33,7 +33,8 @@ command                                     effect
 ``make coverage-rtl``                       merges the data already written, prints the table and records the result
 =========================================== ========================================================================
 
-``coverage-rtl`` runs no test itself. It fails when a Verilator test has no data, or when its data is older than any
+``coverage-rtl`` waits for every registered test to finish (the tests are its order-only prerequisites) and then
+merges their data. ``make ci`` runs the tests on coverage models and this check after them. It fails when a Verilator test has no data, or when its data is older than any
 file in ``rtl/``, because such data measured another design. The merged data, the per-file tables and the log are
 placed in ``$(BUILD)/coverage/rtl/``.
 

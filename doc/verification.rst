@@ -66,3 +66,52 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
    * - large build with a few active series, 8 consecutive series at 100-cycle latency
      - ``top_large.test_large_short_traffic``, ``test_large_throughput``
      - clocks per series-block printed
+
+Formal proofs
+-------------
+
+SymbiYosys proves the properties that simulation misses most easily. Each property is written as an immediate
+assertion for the proof and again as concurrent SVA in a bound checker for simulation. ``make ci`` runs every job, each
+with a five-minute limit, and an undecided proof fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 50 25
+
+   * - job
+     - property
+     - kind
+   * - ``mfb_oem_sort32``
+     - the 32-input odd-even merge sorter sorts every 0-1 input (with the zero-one principle, every input)
+     - k-induction, unbounded
+   * - ``mfb_bitonic_sort4``, ``mfb_bitonic_sort16``
+     - the bitonic sorters sort every 0-1 input
+     - k-induction, unbounded
+   * - ``mfb_bitonic_merge4``, ``mfb_bitonic_merge16``
+     - the bitonic mergers keep the top half of every pair of sorted 0-1 inputs, in order
+     - k-induction, unbounded
+   * - ``mfb_ctx_raw``
+     - no record is fetched for a series with a write pending or unanswered (four-beat records)
+     - bounded, depth 30, which covers a whole fetch, run and writeback
+   * - ``mfb_dec_credit``
+     - the clustering FIFO never overflows, whatever the latency and drain rate
+     - PDR, unbounded
+   * - ``mfb_ingest_fifo``
+     - the sample and header FIFOs never overflow or underflow
+     - PDR, unbounded
+   * - ``mfb_peak_div``
+     - the restoring divider's quotient is exact (8-bit divider)
+     - unbounded
+   * - ``mfb_out_ring``
+     - the ring fill never exceeds the ring size (sizes 2 to 8, the tail moving forward by at most the fill)
+     - k-induction, unbounded
+
+The context ordering was also model-checked in Murphi before its RTL was written (``ctx_model.rst``, ``make model``,
+outside CI).
+
+Mutants
+-------
+
+Thirty one-line faults were drawn once across the units, half in control logic (``dv/mutants/table.tsv``). Each is
+applied to a copy of the RTL and run against the test named in its row. Two survivors are waived as equivalent, with
+their reasons in ``dv/mutants/waived.txt``. ``make mutants`` runs the units listed in ``dv/mutants/enabled.txt``.
