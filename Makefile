@@ -66,7 +66,11 @@ mutants:
 	$(call run_checks,$(MUTANT_CHECKS))
 
 # Lint
-lint-verilator-%:
+lint-# The model build gets jobs of its own, because the tests that wait for its lock hold the
+# parallel make's job slots and would leave it to compile one file at a time.
+VERILATOR_BUILD_JOBS ?= $(shell nproc)
+
+verilator-%:
 	@mkdir -p $(BUILD)/lint $(SUMMARY)
 	@echo "lint $* (Verilator)"
 	@if $(VERILATOR) --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f rtl/mfb_$*.f \
@@ -173,7 +177,7 @@ verilator-%:
 	  $(VERILATOR) -cc --exe -Mdir $(call verilator_model,$*) --top-module $($*_TOP) $(VERILATOR_TEST_FLAGS) \
 	    -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
 	    $(call test_sources,$*) $(COCOTB_SHARE)/lib/verilator/verilator.cpp \
-	  && $(MAKE) --no-print-directory -C $(call verilator_model,$*) -f Vtop.mk \
+	  && $(MAKE) --no-print-directory -j$(VERILATOR_BUILD_JOBS) -C $(call verilator_model,$*) -f Vtop.mk \
 	    OPT_FAST=$(VERILATOR_OPT) OPT_SLOW=$(VERILATOR_OPT)' \
 	    > $(BUILD)/tests/$*/verilator/build.log 2>&1 \
 	  && $(call cocotb_env,$*,$(CURDIR)/$(BUILD)/tests/$*/verilator/results.xml) \
