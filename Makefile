@@ -66,11 +66,7 @@ mutants:
 	$(call run_checks,$(MUTANT_CHECKS))
 
 # Lint
-lint-# The model build gets jobs of its own, because the tests that wait for its lock hold the
-# parallel make's job slots and would leave it to compile one file at a time.
-VERILATOR_BUILD_JOBS ?= $(shell nproc)
-
-verilator-%:
+lint-verilator-%:
 	@mkdir -p $(BUILD)/lint $(SUMMARY)
 	@echo "lint $* (Verilator)"
 	@if $(VERILATOR) --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f rtl/mfb_$*.f \
@@ -167,6 +163,10 @@ test-%:
 # $(1) test name
 verilator_model = $(BUILD)/verilator/$($(1)_TOP)-$($(1)_BUILD)$(if $(strip $($(1)_SRCS)),-$(1))$(if \
   $(filter 1,$(VERILATOR_COVERAGE)),-coverage)
+
+# The model build gets jobs of its own, because the tests that wait for its lock hold the
+# parallel make's job slots and would leave it to compile one file at a time.
+VERILATOR_BUILD_JOBS ?= $(shell nproc)
 
 verilator-%:
 	@mkdir -p $(BUILD)/tests/$*/verilator $(call verilator_model,$*)
