@@ -155,6 +155,7 @@ class Bench:
         cycle = 0
         idle_run = 0
         flush_sent = False
+        last_activity = 0
         while cycle < limit:
             await RisingEdge(dut.clk)
             await ReadOnly()
@@ -175,8 +176,16 @@ class Bench:
             dut.clus_out_ready.value = ready
             if out_valid and ready:
                 self.records.append((bool(out_end), out_rec))
+                last_activity = cycle
+
+            # cycle watchdog: a hang shows as nothing sent and nothing taken for a long time
+            assert cycle - last_activity <= stall + STALL_LIMIT, (
+                f"the clustering made no progress for {STALL_LIMIT} clocks"
+            )
 
             send = pending and free > 0 and rng.random() < send_chance
+            if send:
+                last_activity = cycle
             dut.time_ev_valid.value = int(bool(send))
             dut.time_ev_data.value = pending.pop(0) if send else 0
 
@@ -220,6 +229,7 @@ def field(record, lsb, width):
 
 
 INDEX = 0x0000_1234_5678_9A00
+STALL_LIMIT = 5000
 
 
 @cocotb.test()
