@@ -118,3 +118,5 @@ run and are reported without failing CI.
 - The normalizer retires a bank about 200 clocks after the last slot in the large build (one quotient bit a clock for
   up to seven reciprocals), so a single active series stalls longer at every block boundary than the plan's estimate.
 - The context read-after-write proof is bounded at depth 30 on four-beat records. Unbounded runs did not finish.
+- The context-bank load, writeback and retire logic is written out again in `mfb_fir` and `mfb_peak` (about 45 lines)
+  instead of living in one shared module.
