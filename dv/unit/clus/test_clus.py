@@ -156,6 +156,9 @@ class Bench:
         idle_run = 0
         flush_sent = False
         last_activity = 0
+
+        # every bundle closes at most one cluster and opens at most one list, so more records than this is a runaway
+        record_cap = len(self.records) + 2 * len(pending) + 2 * P["MFB_BEAMS"] * 64 + 16
         while cycle < limit:
             await RisingEdge(dut.clk)
             await ReadOnly()
@@ -177,6 +180,7 @@ class Bench:
             if out_valid and ready:
                 self.records.append((bool(out_end), out_rec))
                 last_activity = cycle
+                assert len(self.records) <= record_cap, "the clustering keeps sending records that no bundle explains"
 
             # cycle watchdog: a hang shows as nothing sent and nothing taken for a long time
             assert cycle - last_activity <= stall + STALL_LIMIT, (
