@@ -6,6 +6,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 
+SEND_LIMIT = 2000
+
 MASK64 = (1 << 64) - 1
 
 
@@ -101,13 +103,16 @@ class Bench:
         self.dut.clus_out_valid.value = 1
         self.dut.clus_out_rec.value = record
         self.dut.clus_out_end.value = int(end)
-        while True:
+
+        # cycle watchdog: top-K never holds its input this long
+        for _ in range(SEND_LIMIT):
             await ReadOnly()
             taken = int(self.dut.clus_out_ready.value)
             await RisingEdge(self.dut.clk)
             if taken:
                 break
             await FallingEdge(self.dut.clk)
+        assert taken, f"top-K refused a record for {SEND_LIMIT} clocks"
         self.dut.clus_out_valid.value = 0
 
     async def run_sets(self, sets, gap_rate=0.0, ready_rate=1.0):
