@@ -66,6 +66,20 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
    * - large build with a few active series, 8 consecutive series at 100-cycle latency
      - ``top_large.test_large_short_traffic``, ``test_large_throughput``
      - clocks per series-block printed
+   * - every active beam closing its set back to back with a full list, a trigger on every record
+     - ``top_measure.test_trigger_latency_worst``
+     - trigger FIFO full while lists of other beams are still coming
+
+Measurements
+------------
+
+``top_measure`` measures the requirements' targets on the large build and prints a table of every target with its
+misses. In CI it runs short: about 40 injected pulses for the time and S/N targets, about 40 scattered pulses for the
+tau target, and three periods of back-to-back block sets for the trigger latency. ``make measure`` runs the same test
+outside CI on the simulator alone, with at least ``MEASURE_PULSES`` (240) pulses per target and ``MEASURE_PERIODS``
+(8) periods of back-to-back sets, and prints the table from the log. A scattered pulse counts as right when the
+cluster's tau holder chose the injected tau in raw samples (its level plus the log2 of its state's tau), whatever
+level the best member is on.
 
 Formal proofs
 -------------

@@ -1,11 +1,14 @@
 """Measurements against the requirements' targets: time of arrival, S/N, tau choice and trigger latency."""
 
+import os
+
 import cocotb
+import numpy as np
 from mfb_model import decode_candidate, decode_header, reference
 from mfb_model.templates import level_sums
 
 from mfb_bench import Bench
-from mfb_stimulus import Traffic
+from mfb_stimulus import Pulse, Traffic
 
 TOA_TARGET_FRACTION = 0.95
 TOA_TOLERANCE_LEVEL_SAMPLES = 0.25
@@ -14,6 +17,13 @@ TAU_TARGET_FRACTION = 0.90
 TAU_MIN_SNR = 15.0
 TRIGGER_LATENCY_LIMIT = 4096
 MEASURE_TRIALS = 8
+
+# The long run (make measure) asks for this many pulses per target and this many back-to-back periods
+LONG_PULSES = int(os.environ.get("MFB_MEASURE_PULSES", "0"))
+LONG_PERIODS = int(os.environ.get("MFB_MEASURE_PERIODS", "0"))
+TRIGGER_PERIODS = 3
+TRIGGER_PULSES = 18
+TRIGGER_ALL = 0x80000
 
 
 def candidates_of(bench):
@@ -74,17 +84,23 @@ def trigger_latencies(bench):
 
 
 def report(log, rows, misses):
-    log.info("%-48s %-22s %s", "target", "measured", "result")
+    # Every line carries a marker, so that the long run can print the table from the log
+    log.info("MEASURE %-54s %-24s %s", "target", "measured", "result")
     for target, measured, met in rows:
-        log.info("%-48s %-22s %s", target, measured, "met" if met else "MISSED")
+        result = "met" if met is True else "MISSED" if met is False else met
+        log.info("MEASURE %-54s %-24s %s", target, measured, result)
     if misses:
-        log.info("misses:")
+        log.info("MEASURE misses:")
         for line in misses:
-            log.info("  %s", line)
+            log.info("MEASURE   %s", line)
 
 
 async def run_pulses(dut, seed, tau_states, snr_range):
-    """One beam of eight trials. The large build keeps 16 clusters a list, so it takes more pulses a set."""
+    """One beam of eight trials. The large build keeps 16 clusters a list, so it takes more pulses a set.
+
+    The short run sends a fixed number of periods. The long run adds periods until it has injected the pulses
+    it was asked for.
+    """
     bench = Bench(dut, seed=seed, trace=True, trigger_ready=1.0)
     await bench.start(beams=1, trials=MEASURE_TRIALS)
     build = bench.build
@@ -94,10 +110,12 @@ async def run_pulses(dut, seed, tau_states, snr_range):
     traffic = Traffic(build, seed, beams=1, trials=MEASURE_TRIALS)
     await bench.enable()
     blocks = []
-    for period in range(periods):
+    period = 0
+    while period < periods or len(traffic.pulses) < LONG_PULSES:
         pulses = traffic.random_pulses(period, 0, per_set, snr_range=snr_range,
                                        tau_states=tau_states) if period else []
         blocks += traffic.block_set(period, 0, pulses)
+        period += 1
     await bench.run(blocks)
     await bench.finish()
     return bench, traffic
@@ -141,6 +159,9 @@ async def test_time_and_snr_accuracy(dut):
     total = len(traffic.pulses)
     latencies = trigger_latencies(bench)
     worst = max((latency for latency, _, _ in latencies), default=None)
+    found = [match(pulse, candidates, build) for pulse in traffic.pulses]
+    unscattered = sum(1 for candidate in found if candidate is not None and candidate["tau_state"] == 0)
+    reported = sum(1 for candidate in found if candidate is not None)
     rows = [
         ("ToA within 1/4 level sample, >= 95% of pulses", f"{toa_good}/{total}",
          total > 0 and toa_good >= TOA_TARGET_FRACTION * total),
@@ -148,16 +169,17 @@ async def test_time_and_snr_accuracy(dut):
          snr_checked > 0 and snr_good == snr_checked),
         ("trigger within 4,096 clocks of the set's close", f"worst {worst} of {len(latencies)}",
          worst is not None and worst <= TRIGGER_LATENCY_LIMIT),
+        ("reported with tau state 0 (no target)", f"{unscattered}/{reported}", "-"),
     ]
     report(bench.env.log, rows, misses)
-    assert total >= 40, f"only {total} pulses were injected"
-    assert all(met for _, _, met in rows), "a target was missed: " + "; ".join(
-        f"{target} ({measured})" for target, measured, met in rows if not met)
+    assert total >= max(40, LONG_PULSES), f"only {total} pulses were injected"
+    assert all(met is not False for _, _, met in rows), "a target was missed: " + "; ".join(
+        f"{target} ({measured})" for target, measured, met in rows if met is False)
 
 
 @cocotb.test()
 async def test_tau_choice(dut):
-    """Scattered pulses on the tau grid at S/N 15 or more: the chosen tau state is the injected one."""
+    """Scattered pulses on the tau grid at S/N 15 or more: the chosen tau is the injected one."""
     bench, traffic = await run_pulses(dut, 511, "scattered", (TAU_MIN_SNR, 50.0))
     build = bench.build
     candidates = candidates_of(bench)
@@ -171,17 +193,66 @@ async def test_tau_choice(dut):
         found = match(pulse, candidates, build)
         label = (f"beam {pulse.beam} trial {pulse.trial} arrival {pulse.arrival:.3f} level {pulse.level} "
                  f"width {pulse.width} tau state {pulse.tau_state} S/N {pulse.snr:.1f}")
-        # Tau states count in samples of their own level, so compare tau in raw samples
+        # The chosen tau is the tau holder's grid point, in raw samples, whatever level the best member is on
         injected = pulse.level + build.tau_log2(pulse.tau_state)
         if found is None:
             misses.append(f"not reported: {label}")
-        elif found["tau_state"] and found["level"] + build.tau_log2(found["tau_state"]) == injected:
+        elif found["tau_state"] and found["tau_level"] + build.tau_log2(found["tau_state"]) == injected:
             good += 1
         else:
-            misses.append(f"tau state {found['tau_state']} at level {found['level']} (tau8 {found['tau8']}): "
-                          f"{label}")
+            misses.append(f"tau state {found['tau_state']} at level {found['tau_level']} (tau8 {found['tau8']}), "
+                          f"best member at level {found['level']} template {found['template']}: {label}")
     rows = [("tau chosen right, >= 90% of scattered pulses", f"{good}/{total}",
              total > 0 and good >= TAU_TARGET_FRACTION * total)]
     report(bench.env.log, rows, misses)
-    assert total >= 20, f"only {total} scattered pulses were injected"
+    assert total >= max(20, LONG_PULSES), f"only {total} scattered pulses were injected"
     assert rows[0][2], f"tau target missed: {good} of {total}"
+
+
+@cocotb.test()
+async def test_trigger_latency_worst(dut):
+    """Every active beam closes its set back to back with a full list, and every record is a trigger."""
+    seed = 521
+    bench = Bench(dut, seed=seed, ctx_latency=100, stream_pause=0.0, memory_ready=0.8, trigger_ready=1.0)
+    await bench.start(beams=None, trials=1, ring_size=4096, thresholds={"TRIG": TRIGGER_ALL})
+    build = bench.build
+    traffic = Traffic(build, seed, beams=bench.beams, trials=1)
+    rng = np.random.default_rng(seed)
+    await bench.enable()
+
+    # Level-0 pulses far enough apart to stay separate clusters and early enough not to be carried
+    spacing = build.block * 9 // (build.K * 16)
+
+    def pulses(period, beam):
+        if period == 0:
+            return []
+        index = traffic.period_index(period)
+        return [Pulse(beam, 0, index, 2.5 * build.taps + spacing * number + float(rng.uniform(0.0, 1.0)), 0,
+                      0, 0, float(rng.uniform(20.0, 40.0))) for number in range(build.K + 2)]
+
+    periods = max(TRIGGER_PERIODS, LONG_PERIODS)
+    await bench.run(traffic.periods(periods, pulses))
+    counters = await bench.finish()
+
+    # The block after a seed restarts its runs, so full lists are asked of the later periods only
+    full_from = traffic.period_index(2)
+    lists = [decode_header(records[0]) for records in bench.driver.lists]
+    measured = [header for header in lists if not header["flush"] and header["index"] >= full_from]
+    short = [header for header in measured if header["count"] < build.K]
+    latencies = trigger_latencies(bench)
+    late = [(latency, beam, index) for latency, beam, index in latencies if latency > TRIGGER_LATENCY_LIMIT]
+    worst = max((latency for latency, _, _ in latencies), default=None)
+    expected = sum(header["count"] for header in lists if not header["flush"])
+    misses = [f"trigger {latency} clocks after the close of beam {beam} set {index}" for latency, beam, index in late]
+    misses += [f"list of beam {header['beam']} set {header['index']} kept only {header['count']}" for header in short]
+    rows = [
+        ("trigger within 4,096 clocks, back-to-back full lists", f"worst {worst} of {len(latencies)}",
+         worst is not None and not late),
+        ("triggers sent and dropped", f"{counters['CNT_TRIG']} sent, {counters['CNT_TRIG_DROP']} dropped", "-"),
+    ]
+    report(bench.env.log, rows, misses)
+    assert len(measured) >= bench.beams * (periods - 2), f"only {len(measured)} lists in the measured periods"
+    assert not short, f"{len(short)} lists were not full"
+    assert counters["CNT_TRIG_DROP"] == 0, f"{counters['CNT_TRIG_DROP']} triggers were dropped"
+    assert len(latencies) == expected, f"{len(latencies)} triggers timed for {expected} records in lists"
+    assert rows[0][2], f"{len(late)} triggers were later than {TRIGGER_LATENCY_LIMIT} clocks, worst {worst}"
