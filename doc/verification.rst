@@ -81,6 +81,11 @@ outside CI on the simulator alone, with at least ``MEASURE_PULSES`` (240) pulses
 cluster's tau holder chose the injected tau in raw samples (its level plus the log2 of its state's tau), whatever
 level the best member is on.
 
+The tau target is measured on the large build. The small build has a single scattered state, so none of its estimates
+is bounded on both sides by the grid, and the tau holder cannot correct a finer level's estimate there.
+``model.test_tau_study`` measures the tau choice of both builds in the reference model alone, over pulses at every
+level, width, tau state and sub-sample phase, and the small build's figure is listed among the known issues.
+
 Formal proofs
 -------------
 
