@@ -220,15 +220,16 @@ async def test_trigger_latency_worst(dut):
     rng = np.random.default_rng(seed)
     await bench.enable()
 
-    # Level-0 pulses far enough apart to stay separate clusters and early enough not to be carried
-    spacing = build.block * 9 // (build.K * 16)
+    # Level-0 pulses far enough apart to stay separate clusters and early enough not to be carried. A few more than
+    # K make up for pulses that merge or are carried into the next set.
+    spacing = build.block * 13 // (build.K * 32)
 
     def pulses(period, beam):
         if period == 0:
             return []
         index = traffic.period_index(period)
         return [Pulse(beam, 0, index, 2.5 * build.taps + spacing * number + float(rng.uniform(0.0, 1.0)), 0,
-                      0, 0, float(rng.uniform(20.0, 40.0))) for number in range(build.K + 2)]
+                      0, 0, float(rng.uniform(20.0, 40.0))) for number in range(build.K + 8)]
 
     periods = max(TRIGGER_PERIODS, LONG_PERIODS)
     await bench.run(traffic.periods(periods, pulses))
