@@ -2,9 +2,10 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had no part in it and were given only the requirements and
-the plan. They worked concrete cases through it and reported only faults they could show with a failing case. A
-second reading of the plan later added the cases marked R2. The table keeps each case, its severity, the fix now in
-the design, and the test or run that covers it. Test names are written as ``<make test>.<cocotb test>``.
+the plan. They worked concrete cases through it and reported only faults they could show with a failing case. A second
+reading of the plan later added the cases marked R2, and a review of the tau estimate the cases marked T. The table
+keeps each case, its severity, the fix now in the design, and the test or run that covers it. Test names are written
+as ``<make test>.<cocotb test>``.
 
 .. list-table::
    :header-rows: 1
@@ -105,3 +106,13 @@ the design, and the test or run that covers it. Test names are written as ``<mak
      - medium
      - After disable and drain the clustering is flushed. The open set closes without carrying, and every carried entry is reported in a flush list before idle rises.
      - ``review_cluster.test_review_disable_with_carry``, ``unit_clus.test_flush``
+   * - T-1
+     - An unscattered pulse above about S/N 12. The scattered templates answer it with a second maximum about 13 level samples after the unscattered peak, which became a peak of its own in the same cluster, and the tau holder's class order let it report a scattered tau for every such pulse.
+     - high
+     - The peak detector shadows a scattered peak that follows a brighter unscattered peak on its level by at most ``taps/2`` level samples. Letting the best member decide whether a pulse is scattered was measured in the model and not taken, because it loses most scattered pulses at levels 0 and 1. A finer level still reports a small tau for many bright unscattered pulses, which is listed as a known issue.
+     - ``model.test_shadowed_second_maximum``, ``model.test_shadow_carries_across_blocks_and_restarts``, ``unit_peak.test_fraction_rounding``; the share reported with tau 0 is printed by ``top_measure.test_time_and_snr_accuracy`` and ``model.test_tau_study``
+   * - T-2
+     - The small build has one scattered state, so no tau estimate is bounded by the grid, and a finer level's estimate, an octave short, wins on S/N.
+     - medium
+     - Not fixed. The tau target is measured on the large build, and the small build's figure is listed as a known issue.
+     - ``model.test_tau_study[small]`` (a known failure)
