@@ -3,8 +3,9 @@
 // Event bundles from the time unit queue in a 64-entry FIFO and are taken apart into series
 // start, candidate and series end steps. Candidates go to the cluster table, ends of trials and
 // of block sets sweep it, and swept entries drain one per clock either to the carry store, when
-// they may still grow in the beam's next block set, or out to top-K as candidate records. Each
-// block set ends with a list-header template, and a flush reports every carried entry.
+// they have recorded members that may still link in the beam's next block set, or out to top-K as
+// candidate records. Each block set ends with a list-header template, and a flush reports every
+// carried entry.
 module mfb_clus (
     clk,
     rst_n,
@@ -49,7 +50,7 @@ module mfb_clus (
   output reg clus_cnt_forced;
   output wire clus_idle;
 
-  localparam W = MFB_ENTRY_W;
+  localparam DW = MFB_ENTRY_WINDOW_LSB;
   localparam TW = MFB_CLUS_TIME_W;
   localparam BEAM_ADDR_W = (MFB_BEAMS > 1) ? $clog2(MFB_BEAMS) : 1;
   localparam CARRY_ADDR_W = BEAM_ADDR_W + MFB_OPEN_W;
@@ -64,6 +65,8 @@ module mfb_clus (
   localparam [2:0] ST_HEADER = 3'd3;
   localparam [2:0] ST_OPEN = 3'd4;
   localparam [2:0] ST_FLUSH_SCAN = 3'd5;
+  localparam [2:0] ST_TRACE = 3'd6;
+  localparam [2:0] ST_COPY = 3'd7;
 
   // drain actions
   localparam [1:0] ACT_CLOSE = 2'd0;
@@ -144,29 +147,68 @@ module mfb_clus (
   wire table_sweep_all;
   wire table_drain_valid;
   wire table_drain_ready;
-  wire [W-1:0] table_drain_entry;
+  wire [DW-1:0] table_drain_entry;
+  wire [MFB_OPEN_W-1:0] table_drain_index;
   wire table_drain_early;
   wire table_pipe_empty;
   wire [MFB_CARRY_W-1:0] carry_rdata;
+  wire record_clear;
+  wire record_valid;
+  wire [MFB_RECORD_W-1:0] record_addr;
+  wire [MFB_OPEN_W-1:0] record_index;
+  wire [MFB_TRIAL_W-1:0] record_trial;
+  wire [TW-1:0] record_time;
+  wire [MFB_RECORD_COUNT_W-1:0] record_count;
+  wire fold_valid;
+  wire [MFB_OPEN_W-1:0] fold_from;
+  wire [MFB_OPEN_W-1:0] fold_to;
+  wire shift_valid;
+  reg [1:0] shift_step;
+  wire word_valid;
+  wire [MFB_OPEN_W-1:0] word_index;
+  wire [1:0] word_slot;
+  wire [TW-1:0] word_time;
+  wire retire_valid;
+  wire [MFB_OPEN_W-1:0] retire_index;
 
   mfb_clus_table u_table (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .table_link       (set_link),
-      .table_cand_valid (table_cand_valid),
-      .table_cand_ready (table_cand_ready),
-      .table_cand_best  (table_cand_best),
-      .table_sweep_valid(table_sweep_valid),
-      .table_sweep_all  (table_sweep_all),
-      .table_sweep_trial(series_trial),
-      .table_load_valid (open_pending),
-      .table_load_index (open_slot),
-      .table_load_word  (carry_rdata),
-      .table_drain_valid(table_drain_valid),
-      .table_drain_ready(table_drain_ready),
-      .table_drain_entry(table_drain_entry),
-      .table_drain_early(table_drain_early),
-      .table_pipe_empty (table_pipe_empty)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .table_link        (set_link),
+      .table_block_end   (set_block_end),
+      .table_cand_valid  (table_cand_valid),
+      .table_cand_ready  (table_cand_ready),
+      .table_cand_best   (table_cand_best),
+      .table_record_clear(record_clear),
+      .table_record_valid(record_valid),
+      .table_record_addr (record_addr),
+      .table_record_index(record_index),
+      .table_record_trial(record_trial),
+      .table_record_time (record_time),
+      .table_record_count(record_count),
+      .table_fold_valid  (fold_valid),
+      .table_fold_from   (fold_from),
+      .table_fold_to     (fold_to),
+      .table_shift_valid (shift_valid),
+      .table_shift_step  (shift_step),
+      .table_trace_valid (word_valid),
+      .table_trace_index (word_index),
+      .table_trace_slot  (word_slot),
+      .table_trace_time  (word_time),
+      .table_sweep_valid (table_sweep_valid),
+      .table_sweep_all   (table_sweep_all),
+      .table_sweep_trial (series_trial),
+      .table_load_valid  (open_pending),
+      .table_load_index  (open_slot),
+      .table_load_word   (carry_rdata),
+      .table_drain_valid (table_drain_valid),
+      .table_drain_ready (table_drain_ready),
+      .table_drain_entry (table_drain_entry),
+      .table_drain_index (table_drain_index),
+      .table_drain_early (table_drain_early),
+      .table_retire_valid(retire_valid),
+      .table_retire_index(retire_index),
+      .table_pipe_empty  (table_pipe_empty)
   );
 
   always @(*) begin
@@ -183,10 +225,12 @@ module mfb_clus (
 
   // Drain pipeline
   reg d1_valid;
-  reg [W-1:0] d1_entry;
+  reg [DW-1:0] d1_entry;
+  reg [MFB_OPEN_W-1:0] d1_index;
   reg d1_early;
   reg d2_valid;
-  reg [W-1:0] d2_entry;
+  reg [DW-1:0] d2_entry;
+  reg [MFB_OPEN_W-1:0] d2_index;
   reg d2_early;
   reg [TW-1:0] d2_distance;
   reg [HORIZON_W-1:0] d2_horizon;
@@ -213,22 +257,28 @@ module mfb_clus (
       {{(TW + 1 - HORIZON_W) {1'b0}}, d2_horizon}
   );
   wire d2_carried = d2_entry[MFB_ENTRY_CARRIED_BIT];
+  wire d2_recorded = d2_entry[MFB_ENTRY_RECORDED_BIT];
+  wire d2_incomplete = d2_entry[MFB_ENTRY_INCOMPLETE_BIT];
 
+  // A carried entry closes, forced when it is near the block end. Any other entry is carried when
+  // it has recorded members, unless its record or the beam's carry store ran out of room.
   always @(*) begin
     d2_action = ACT_CLOSE;
     d2_count_full = 1'b0;
     d2_count_forced = 1'b0;
     if (d2_early) begin
       d2_action = ACT_FORCED;
-    end else if (no_carry || !d2_near) begin
+    end else if (no_carry) begin
       d2_action = ACT_CLOSE;
     end else if (d2_carried) begin
-      d2_action = ACT_FORCED;
-      d2_count_forced = 1'b1;
-    end else if (beam_carry_count[CW-1]) begin
+      if (d2_near) begin
+        d2_action = ACT_FORCED;
+        d2_count_forced = 1'b1;
+      end
+    end else if (d2_incomplete || (d2_recorded && beam_carry_count[CW-1])) begin
       d2_action = ACT_FORCED;
       d2_count_full = 1'b1;
-    end else begin
+    end else if (d2_recorded) begin
       d2_action = ACT_CARRY;
     end
   end
@@ -254,10 +304,12 @@ module mfb_clus (
   always @(posedge clk) begin
     if (table_drain_valid && table_drain_ready) begin
       d1_entry <= table_drain_entry;
+      d1_index <= table_drain_index;
       d1_early <= table_drain_early;
     end
     if (d1_advance) begin
       d2_entry <= d1_entry;
+      d2_index <= d1_index;
       d2_early <= d1_early;
       d2_distance <= d1_distance;
       d2_horizon <= d1_horizon;
@@ -338,7 +390,7 @@ module mfb_clus (
   wire new_set = desc_bset_start || !set_open;
   wire start_close = step_start && new_set && set_open && quiet;
   wire start_open = step_start && new_set && !set_open && quiet;
-  wire start_join = step_start && !new_set;
+  wire start_join = step_start && !new_set && table_pipe_empty;
   wire start_exec = start_open || start_join;
   wire cand_exec = step_cand && table_cand_ready;
   wire end_exec = step_end && quiet;
@@ -359,6 +411,60 @@ module mfb_clus (
   wire flush_scan_end = (state == ST_FLUSH_SCAN) && (flush_beam == MFB_BEAMS);
   wire [MFB_BEAM_W-1:0] scan_beam = flush_beam[MFB_BEAM_W-1:0];
   wire [BEAM_ADDR_W-1:0] scan_slot = flush_beam[BEAM_ADDR_W-1:0];
+  wire scan_open = !flush_scan_end && (state == ST_FLUSH_SCAN) &&
+      (carry_count[scan_slot] != {CW{1'b0}});
+  wire trace_pending;
+  wire deliver_done;
+  wire copy_done;
+  wire [MFB_TRIAL_W:0] trial_step = {1'b0, desc_trial} - {1'b0, series_trial};
+
+  // The extent window moves with the trial, and a new set starts it empty
+  assign shift_valid = start_exec;
+  always @(*) begin
+    shift_step = 2'd0;
+    if (start_join && (trial_step == 1)) begin
+      shift_step = 2'd1;
+    end else if (start_join && (trial_step == 2)) begin
+      shift_step = 2'd2;
+    end
+  end
+
+  assign record_clear = start_open || scan_open;
+  assign retire_valid = d2_advance;
+  assign retire_index = d2_index;
+
+  mfb_clus_trace u_trace (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .trace_open_valid  (record_clear),
+      .trace_open_beam   (start_open ? desc_beam[BEAM_ADDR_W-1:0] : scan_slot),
+      .trace_record_valid(record_valid),
+      .trace_record_addr (record_addr),
+      .trace_record_index(record_index),
+      .trace_record_trial(record_trial),
+      .trace_record_time (record_time),
+      .trace_record_count(record_count),
+      .trace_fold_valid  (fold_valid),
+      .trace_fold_from   (fold_from),
+      .trace_fold_to     (fold_to),
+      .trace_fate_valid  (d2_advance),
+      .trace_fate_index  (d2_index),
+      .trace_fate_carry  (carry_write),
+      .trace_fate_slot   (beam_carry_count[MFB_OPEN_W-1:0]),
+      .trace_load_valid  (open_pending),
+      .trace_load_index  (open_slot),
+      .trace_copy        (state == ST_COPY),
+      .trace_copy_done   (copy_done),
+      .trace_deliver     (state == ST_TRACE),
+      .trace_trial       (series_trial),
+      .trace_deliver_done(deliver_done),
+      .trace_pending     (trace_pending),
+      .trace_word_valid  (word_valid),
+      .trace_word_index  (word_index),
+      .trace_word_slot   (word_slot),
+      .trace_word_time   (word_time)
+  );
+
   wire [MFB_LINK_W-1:0] desc_link = desc_cbank ? regs_thr_bank1[MFB_THR_LINK_LSB+:MFB_LINK_W] :
       regs_thr_bank0[MFB_THR_LINK_LSB+:MFB_LINK_W];
 
@@ -427,6 +533,13 @@ module mfb_clus (
         end
       end
 
+      if (start_join && trace_pending) begin
+        state <= ST_TRACE;
+      end
+      if ((state == ST_TRACE) && deliver_done) begin
+        state <= ST_RUN;
+      end
+
       if (start_exec) begin
         series_trial <= desc_trial;
         series_bset_end <= desc_bset_end;
@@ -471,6 +584,9 @@ module mfb_clus (
         state <= ST_CLOSE_WAIT;
       end
       if ((state == ST_CLOSE_WAIT) && drain_idle) begin
+        state <= ST_COPY;
+      end
+      if ((state == ST_COPY) && copy_done) begin
         state <= ST_HEADER;
       end
       if ((state == ST_HEADER) && out_free) begin
@@ -488,13 +604,13 @@ module mfb_clus (
       end
       if (open_done) begin
         carry_count[set_slot] <= {CW{1'b0}};
-        state <= flush_active ? ST_CLOSE_SWEEP : ST_RUN;
+        state <= flush_active ? ST_CLOSE_SWEEP : (trace_pending ? ST_TRACE : ST_RUN);
       end
 
       // flush lists, one per beam with carried entries
       if ((state == ST_FLUSH_SCAN) && !flush_scan_end) begin
         flush_beam <= flush_beam + 1'b1;
-        if (carry_count[scan_slot] != {CW{1'b0}}) begin
+        if (scan_open) begin
           set_open <= 1'b1;
           set_beam <= scan_beam;
           set_index <= carry_index[scan_slot];

@@ -2,17 +2,34 @@
 //
 // Holds 64 open clusters in flops and takes one candidate per clock, matching it against every
 // entry in one stage and updating the table in the next, with the pending update forwarded into
-// the following match. A candidate that links several entries holds the update while the merge
-// tree combines them into the lowest index, and a new entry in a full table first closes the entry
-// with the lowest last trial. Swept entries stay in place, marked closing, until the drain port
-// takes them out one per clock in index order.
+// the following match. Every entry keeps its time extents for the trials around the current one
+// in a window that all entries share. A candidate that links several entries folds them into the
+// lowest index one a clock, near candidates of entries that are not carried are sent to the member
+// log, and swept entries stay in place, marked closing, until the drain takes them out.
 module mfb_clus_table (
     clk,
     rst_n,
     table_link,
+    table_block_end,
     table_cand_valid,
     table_cand_ready,
     table_cand_best,
+    table_record_clear,
+    table_record_valid,
+    table_record_addr,
+    table_record_index,
+    table_record_trial,
+    table_record_time,
+    table_record_count,
+    table_fold_valid,
+    table_fold_from,
+    table_fold_to,
+    table_shift_valid,
+    table_shift_step,
+    table_trace_valid,
+    table_trace_index,
+    table_trace_slot,
+    table_trace_time,
     table_sweep_valid,
     table_sweep_all,
     table_sweep_trial,
@@ -22,19 +39,42 @@ module mfb_clus_table (
     table_drain_valid,
     table_drain_ready,
     table_drain_entry,
+    table_drain_index,
     table_drain_early,
+    table_retire_valid,
+    table_retire_index,
     table_pipe_empty
 );
 
   `include "mfb_defs.vh"
   `include "mfb_clus_entry.vh"
 
+  localparam TW = MFB_CLUS_TIME_W;
+  localparam DW = MFB_ENTRY_WINDOW_LSB;
+
   input wire clk;
   input wire rst_n;
   input wire [MFB_LINK_W-1:0] table_link;
+  input wire [TW-1:0] table_block_end;
   input wire table_cand_valid;
   output wire table_cand_ready;
   input wire [MFB_BEST_W-1:0] table_cand_best;
+  input wire table_record_clear;
+  output reg table_record_valid;
+  output reg [MFB_RECORD_W-1:0] table_record_addr;
+  output reg [MFB_OPEN_W-1:0] table_record_index;
+  output reg [MFB_TRIAL_W-1:0] table_record_trial;
+  output reg [TW-1:0] table_record_time;
+  output wire [MFB_RECORD_COUNT_W-1:0] table_record_count;
+  output reg table_fold_valid;
+  output reg [MFB_OPEN_W-1:0] table_fold_from;
+  output reg [MFB_OPEN_W-1:0] table_fold_to;
+  input wire table_shift_valid;
+  input wire [1:0] table_shift_step;
+  input wire table_trace_valid;
+  input wire [MFB_OPEN_W-1:0] table_trace_index;
+  input wire [1:0] table_trace_slot;
+  input wire [TW-1:0] table_trace_time;
   input wire table_sweep_valid;
   input wire table_sweep_all;
   input wire [MFB_TRIAL_W-1:0] table_sweep_trial;
@@ -43,17 +83,20 @@ module mfb_clus_table (
   input wire [MFB_CARRY_W-1:0] table_load_word;
   output wire table_drain_valid;
   input wire table_drain_ready;
-  output reg [MFB_ENTRY_W-1:0] table_drain_entry;
+  output reg [DW-1:0] table_drain_entry;
+  output wire [MFB_OPEN_W-1:0] table_drain_index;
   output wire table_drain_early;
+  input wire table_retire_valid;
+  input wire [MFB_OPEN_W-1:0] table_retire_index;
   output wire table_pipe_empty;
 
   localparam W = MFB_ENTRY_W;
+  localparam EW = MFB_EXTENT_W;
   localparam N = MFB_OPEN;
-  localparam TW = MFB_CLUS_TIME_W;
-  localparam MERGE_LAT = MFB_OPEN_W;
   localparam ARGMIN_LAT = 3;
   localparam HOLD_W = 3;
   localparam ARG_W = MFB_TRIAL_W + MFB_OPEN_W;
+  localparam HORIZON_W = MFB_LINK_W + 2;
 
   // x - lo >= -D with the difference taken modulo 2^32 as a signed number. Comparing the
   // difference with -D would chain two carries, so we take the signs of x - lo and of
@@ -85,14 +128,6 @@ module mfb_clus_table (
     end
   endfunction
 
-  function trial_near;
-    input [MFB_TRIAL_W:0] first;
-    input [MFB_TRIAL_W:0] second;
-    begin
-      trial_near = (first == second) || (first + 1'b1 == second) || (second + 1'b1 == first);
-    end
-  endfunction
-
   // at least two bits set, as a tree so that it stays shallow
   function at_least_two;
     input [N-1:0] bits;
@@ -120,9 +155,37 @@ module mfb_clus_table (
     end
   endfunction
 
+  function [N-1:0] highest_bit;
+    input [N-1:0] bits;
+    reg [N-1:0] reversed;
+    reg [N-1:0] picked;
+    integer bit_index;
+    begin
+      for (bit_index = 0; bit_index < N; bit_index = bit_index + 1) begin
+        reversed[bit_index] = bits[N-1-bit_index];
+      end
+      picked = lowest_bit(reversed);
+      for (bit_index = 0; bit_index < N; bit_index = bit_index + 1) begin
+        highest_bit[bit_index] = picked[N-1-bit_index];
+      end
+    end
+  endfunction
+
+  function [MFB_OPEN_W-1:0] encode;
+    input [N-1:0] onehot;
+    integer bit_index;
+    begin
+      encode = {MFB_OPEN_W{1'b0}};
+      for (bit_index = 0; bit_index < N; bit_index = bit_index + 1) begin
+        encode = encode | ({MFB_OPEN_W{onehot[bit_index]}} & bit_index[MFB_OPEN_W-1:0]);
+      end
+    end
+  endfunction
+
   // table state
   reg [N-1:0] valid_q;
   reg [N-1:0] closing_q;
+  reg [N-1:0] parked_q;
   reg [N-1:0] early_q;
   wire [N*W-1:0] table_flat;
 
@@ -131,39 +194,44 @@ module mfb_clus_table (
   reg [MFB_BEST_W-1:0] cand_best_s1;
   reg [TW-1:0] time_plus_s1;
   reg [TW-1:0] time_minus_s1;
+  reg [TW-1:0] distance_s1;
+  reg [HORIZON_W-1:0] horizon_s1;
   reg cand_valid_s2;
   reg [MFB_BEST_W-1:0] cand_best_s2;
+  reg near_s2;
   reg [N-1:0] link_s2;
+  reg [N-1:0] fold_left_s2;
   reg [HOLD_W-1:0] hold_s2;
+  reg acc_valid_s2;
+  reg [W-1:0] acc_s2;
+  reg [MFB_RECORD_COUNT_W-1:0] record_count;
 
   wire [TW-1:0] cand_time = table_cand_best[MFB_BEST_TOA_LSB+MFB_TOA_FRAC+:TW];
+  wire [MFB_LEVEL_W-1:0] cand_level = table_cand_best[MFB_BEST_LEVEL_LSB+:MFB_LEVEL_W];
   wire [MFB_LEVEL_W-1:0] level_s1 = cand_best_s1[MFB_BEST_LEVEL_LSB+:MFB_LEVEL_W];
-  wire [MFB_TRIAL_W-1:0] trial_s1 = cand_best_s1[MFB_BEST_TRIAL_LSB+:MFB_TRIAL_W];
   wire [TW-1:0] time_s1 = cand_best_s1[MFB_BEST_TOA_LSB+MFB_TOA_FRAC+:TW];
   wire [MFB_LEVEL_W-1:0] level_s2 = cand_best_s2[MFB_BEST_LEVEL_LSB+:MFB_LEVEL_W];
   wire [MFB_TRIAL_W-1:0] trial_s2 = cand_best_s2[MFB_BEST_TRIAL_LSB+:MFB_TRIAL_W];
   wire [TW-1:0] time_s2 = cand_best_s2[MFB_BEST_TOA_LSB+MFB_TOA_FRAC+:TW];
 
+  // Carry horizon of the incoming candidate's own level
+  wire [MFB_LEVEL_W:0] cand_shift = ({1'b0, cand_level} + 1'b1 > MFB_LEVELS - 1) ?
+      MFB_LEVELS - 1 : {1'b0, cand_level} + 1'b1;
+  wire [HORIZON_W-1:0] cand_lookback = MFB_HIST[HORIZON_W-1:0] << cand_shift;
+  wire near_s1 = $signed(
+      {distance_s1[TW-1], distance_s1}
+  ) <= $signed(
+      {{(TW + 1 - HORIZON_W) {1'b0}}, horizon_s1}
+  );
+
   // per-entry match terms for the candidate in the match stage
   wire [N-1:0] level_low_ok;
   wire [N-1:0] level_high_ok;
-  wire [N-1:0] now_low_ok;
-  wire [N-1:0] now_high_ok;
-  wire [N-1:0] prev_low_ok;
-  wire [N-1:0] prev_high_ok;
-  wire [N-1:0] now_link;
-  wire [N-1:0] prev_link;
-  wire [N-1:0] box_trial_low_ok;
-  wire [N-1:0] box_trial_high_ok;
-  wire [N-1:0] box_low_ok;
-  wire [N-1:0] box_high_ok;
+  wire [N*MFB_WINDOW_SLOTS-1:0] slot_valid;
+  wire [N*MFB_WINDOW_SLOTS-1:0] slot_low_ok;
+  wire [N*MFB_WINDOW_SLOTS-1:0] slot_high_ok;
   wire [N-1:0] carried;
   wire [N-1:0] plain_link;
-
-  // where each entry's extents fall relative to the pending candidate's trial
-  wire [N-1:0] now_at_pending;
-  wire [N-1:0] now_below_pending;
-  wire [N-1:0] prev_below_pending;
 
   // last trial of each entry, for the sweep and the early close
   wire [N*MFB_TRIAL_W-1:0] last_trial;
@@ -173,14 +241,17 @@ module mfb_clus_table (
   wire [N-1:0] free_mask = ~valid_q;
   wire [N-1:0] alloc_onehot = lowest_bit(free_mask);
   wire alloc_any = |free_mask;
-  wire alloc_waits = |(alloc_onehot & closing_q);
+  wire alloc_waits = |(alloc_onehot & (closing_q | parked_q));
   wire link_any_s2 = |link_s2;
-  wire link_many_s2 = at_least_two(link_s2);
-  reg [N-1:0] merge_target_s2;
-  wire [N-1:0] target_s2 = link_many_s2 ? merge_target_s2 : (link_any_s2 ? link_s2 : alloc_onehot);
-  wire commit_s2 = cand_valid_s2 &&
-      (link_many_s2 ? (hold_s2 == MERGE_LAT) : (link_any_s2 || (alloc_any && !alloc_waits)));
+  wire fold_many = at_least_two(fold_left_s2);
+  wire fold_step = cand_valid_s2 && fold_many;
+  wire [N-1:0] fold_pick = fold_many ? highest_bit(fold_left_s2) : fold_left_s2;
+  wire [N-1:0] target_s2 = link_any_s2 ? fold_left_s2 : alloc_onehot;
+  wire commit_s2 = cand_valid_s2 && !fold_many && (link_any_s2 || (alloc_any && !alloc_waits));
   wire s1_advance = cand_valid_s1 && (!cand_valid_s2 || commit_s2);
+  wire result_carried = |(link_s2 & carried);
+  wire record_room = (record_count != MFB_RECORD);
+  wire record_now = commit_s2 && near_s2 && !result_carried && record_room;
 
   // early close of a full table
   reg [MFB_OPEN_W-1:0] argmin_q;
@@ -191,54 +262,45 @@ module mfb_clus_table (
   wire [N-1:0] drain_onehot = lowest_bit(closing_q);
   wire drain_take = table_drain_valid && table_drain_ready;
   wire [N-1:0] drain_clear = drain_take ? drain_onehot : {N{1'b0}};
+  wire [N-1:0] retire_clear = table_retire_valid ?
+      ({{(N - 1) {1'b0}}, 1'b1} << table_retire_index) : {N{1'b0}};
 
-  assign table_drain_valid = |closing_q;
-  assign table_drain_early = |(drain_onehot & early_q);
-  assign table_cand_ready  = !cand_valid_s1 || s1_advance;
-  assign table_pipe_empty  = !cand_valid_s1 && !cand_valid_s2;
+  assign table_drain_valid  = |closing_q;
+  assign table_drain_index  = encode(drain_onehot);
+  assign table_drain_early  = |(drain_onehot & early_q);
+  assign table_cand_ready   = !cand_valid_s1 || s1_advance;
+  assign table_pipe_empty   = !cand_valid_s1 && !cand_valid_s2;
+  assign table_record_count = record_count;
 
   // Match terms
   genvar entry;
+  genvar slot;
   generate
     for (entry = 0; entry < N; entry = entry + 1) begin : g_match
       wire [W-1:0] e = table_flat[entry*W+:W];
-      wire [MFB_TRIAL_W-1:0] front = e[MFB_ENTRY_FRONT_LSB+:MFB_TRIAL_W];
       wire [MFB_LEVEL_W-1:0] entry_level_lo = e[MFB_ENTRY_LEVEL_LO_LSB+:MFB_LEVEL_W];
       wire [MFB_LEVEL_W-1:0] entry_level_hi = e[MFB_ENTRY_LEVEL_HI_LSB+:MFB_LEVEL_W];
-      wire [MFB_TRIAL_W-1:0] box_trial_lo = e[MFB_ENTRY_BOX_TRIAL_LO_LSB+:MFB_TRIAL_W];
-      wire [MFB_TRIAL_W-1:0] box_trial_hi = e[MFB_ENTRY_BOX_TRIAL_HI_LSB+:MFB_TRIAL_W];
-      wire now_valid = e[MFB_ENTRY_NOW_VALID_BIT];
-      wire prev_valid = e[MFB_ENTRY_PREV_VALID_BIT];
+      wire [MFB_WINDOW_SLOTS-1:0] extent_link;
+
+      for (slot = 0; slot < MFB_WINDOW_SLOTS; slot = slot + 1) begin : g_slot
+        localparam BASE = MFB_ENTRY_WINDOW_LSB + slot * EW;
+        localparam FLAT = entry * MFB_WINDOW_SLOTS + slot;
+
+        assign slot_valid[FLAT] = e[BASE+MFB_EXTENT_VALID_BIT];
+        assign slot_low_ok[FLAT] = reach_low(time_s1, time_plus_s1, e[BASE+MFB_EXTENT_LO_LSB+:TW]);
+        assign slot_high_ok[FLAT] = reach_high(
+            time_s1, time_minus_s1, e[BASE+MFB_EXTENT_HI_LSB+:TW]
+        );
+        assign extent_link[slot] = slot_valid[FLAT] && slot_low_ok[FLAT] && slot_high_ok[FLAT];
+      end
 
       assign level_low_ok[entry] = {1'b0, level_s1} + 1'b1 >= {1'b0, entry_level_lo};
       assign level_high_ok[entry] = {1'b0, level_s1} <= {1'b0, entry_level_hi} + 1'b1;
-      assign now_low_ok[entry] = reach_low(time_s1, time_plus_s1, e[MFB_ENTRY_NOW_LO_LSB+:TW]);
-      assign now_high_ok[entry] = reach_high(time_s1, time_minus_s1, e[MFB_ENTRY_NOW_HI_LSB+:TW]);
-      assign prev_low_ok[entry] = reach_low(time_s1, time_plus_s1, e[MFB_ENTRY_PREV_LO_LSB+:TW]);
-      assign prev_high_ok[entry] = reach_high(time_s1, time_minus_s1, e[MFB_ENTRY_PREV_HI_LSB+:TW]);
-      assign now_link[entry] = now_valid && trial_near(
-          {1'b0, front}, {1'b0, trial_s1}
-      ) && now_low_ok[entry] && now_high_ok[entry];
-      assign prev_link[entry] = prev_valid && trial_near(
-          {1'b0, front} - 1'b1, {1'b0, trial_s1}
-      ) && prev_low_ok[entry] && prev_high_ok[entry];
       assign carried[entry] = e[MFB_ENTRY_CARRIED_BIT];
-      assign box_trial_low_ok[entry] = {1'b0, trial_s1} + 1'b1 >= {1'b0, box_trial_lo};
-      assign box_trial_high_ok[entry] = {1'b0, trial_s1} <= {1'b0, box_trial_hi} + 1'b1;
-      assign box_low_ok[entry] = reach_low(time_s1, time_plus_s1, e[MFB_ENTRY_BOX_TIME_LO_LSB+:TW]);
-      assign box_high_ok[entry] = reach_high(
-          time_s1, time_minus_s1, e[MFB_ENTRY_BOX_TIME_HI_LSB+:TW]
-      );
       assign plain_link[entry] = valid_q[entry] && level_low_ok[entry] && level_high_ok[entry] &&
-          (now_link[entry] || prev_link[entry] || (carried[entry] && box_trial_low_ok[entry] &&
-          box_trial_high_ok[entry] && box_low_ok[entry] && box_high_ok[entry]));
+          |extent_link;
 
-      assign now_at_pending[entry] = now_valid && (front == trial_s2);
-      assign now_below_pending[entry] = now_valid && ({1'b0, front} + 1'b1 == {1'b0, trial_s2});
-      assign prev_below_pending[entry] = prev_valid && (front == trial_s2);
-
-      assign last_trial[entry*MFB_TRIAL_W+:MFB_TRIAL_W] = !now_valid ? box_trial_hi :
-          (carried[entry] && (box_trial_hi > front)) ? box_trial_hi : front;
+      assign last_trial[entry*MFB_TRIAL_W+:MFB_TRIAL_W] = e[MFB_ENTRY_LAST_LSB+:MFB_TRIAL_W];
       assign sweep_mask[entry] = table_sweep_valid && valid_q[entry] &&
           (table_sweep_all || (last_trial[entry*MFB_TRIAL_W+:MFB_TRIAL_W] < table_sweep_trial));
     end
@@ -247,71 +309,60 @@ module mfb_clus_table (
   // Forwarding of the pending update
   //
   // The entry that the pending candidate creates or extends is the union of the linked entries
-  // and the candidate. A range test against a union is the OR of the tests against its parts,
-  // so the terms above are gathered over the linked set instead of waiting for the union.
+  // and the candidate, slot by slot. A bound test against the union of extents is the OR of the
+  // tests against its parts, so the terms above are gathered over the linked set instead of
+  // waiting for the union. Both candidates are of the same trial, so the slots line up.
   wire [N-1:0] pending_set = link_s2;
   wire pend_level_low = ({1'b0, level_s1} + 1'b1 >= {1'b0, level_s2}) || |(pending_set & level_low_ok);
   wire pend_level_high = ({1'b0, level_s1} <= {1'b0, level_s2} + 1'b1) || |(pending_set & level_high_ok);
-  wire pend_now_low = reach_low(
-      time_s1, time_plus_s1, time_s2
-  ) || |(pending_set & now_at_pending & now_low_ok);
-  wire pend_now_high = reach_high(
-      time_s1, time_minus_s1, time_s2
-  ) || |(pending_set & now_at_pending & now_high_ok);
-  wire pend_now = trial_near({1'b0, trial_s2}, {1'b0, trial_s1}) && pend_now_low && pend_now_high;
-  wire pend_prev_valid = |(pending_set & (now_below_pending | prev_below_pending));
-  wire pend_prev_low = |(pending_set & ((now_below_pending & now_low_ok) |
-      (prev_below_pending & prev_low_ok)));
-  wire pend_prev_high = |(pending_set & ((now_below_pending & now_high_ok) |
-      (prev_below_pending & prev_high_ok)));
-  wire pend_prev = pend_prev_valid && trial_near(
-      {1'b0, trial_s2} - 1'b1, {1'b0, trial_s1}
-  ) && pend_prev_low && pend_prev_high;
-  wire [N-1:0] pending_carried = pending_set & carried;
-  wire pend_box = |pending_carried && |(pending_carried & box_trial_low_ok) &&
-      |(pending_carried & box_trial_high_ok) && |(pending_carried & box_low_ok) &&
-      |(pending_carried & box_high_ok);
-  wire pend_link = pend_level_low && pend_level_high && (pend_now || pend_prev || pend_box);
-
-  wire [N-1:0] link_s1 = !cand_valid_s2 ? plain_link :
-      ((plain_link & ~pending_set & ~target_s2) | (target_s2 & {N{pend_link}}));
-
-  // Every entry aligned to the pending candidate's trial, for the merge tree and the single link
-  wire [N*W-1:0] aligned_flat;
+  wire [MFB_WINDOW_SLOTS-1:0] pend_extent_link;
 
   generate
-    for (entry = 0; entry < N; entry = entry + 1) begin : g_align
-      mfb_clus_align u_align (
-          .align_trial    (trial_s2),
-          .align_in_entry (table_flat[entry*W+:W]),
-          .align_out_entry(aligned_flat[entry*W+:W])
-      );
+    for (slot = 0; slot < MFB_WINDOW_SLOTS; slot = slot + 1) begin : g_pending
+      wire [N-1:0] member_valid;
+      wire [N-1:0] member_low;
+      wire [N-1:0] member_high;
+      wire own_low;
+      wire own_high;
+
+      for (entry = 0; entry < N; entry = entry + 1) begin : g_member
+        localparam FLAT = entry * MFB_WINDOW_SLOTS + slot;
+        assign member_valid[entry] = slot_valid[FLAT];
+        assign member_low[entry]   = slot_low_ok[FLAT];
+        assign member_high[entry]  = slot_high_ok[FLAT];
+      end
+
+      // the pending candidate itself sits in the middle slot
+      if (slot == 1) begin : g_own
+        assign own_low  = reach_low(time_s1, time_plus_s1, time_s2);
+        assign own_high = reach_high(time_s1, time_minus_s1, time_s2);
+      end else begin : g_none
+        assign own_low  = 1'b0;
+        assign own_high = 1'b0;
+      end
+
+      assign pend_extent_link[slot] = (own_low || |(pending_set & member_valid & member_low)) &&
+          (own_high || |(pending_set & member_valid & member_high));
     end
   endgenerate
 
-  // New entry value
-  reg [W-1:0] single_aligned;
-  wire merge_valid;
-  wire [W-1:0] merge_entry;
+  wire pend_link = pend_level_low && pend_level_high && |pend_extent_link;
+  wire [N-1:0] link_s1 = !cand_valid_s2 ? plain_link :
+      ((plain_link & ~pending_set & ~target_s2) | (target_s2 & {N{pend_link}}));
+
+  // Fold and single-link update share one entry multiplexer and one union
+  reg [W-1:0] picked_entry;
   reg [W-1:0] cand_entry;
-  wire new_valid;
   wire [W-1:0] new_entry;
+  wire new_valid;
   integer index;
 
   always @(*) begin
-    single_aligned = {W{1'b0}};
+    picked_entry = {W{1'b0}};
     for (index = 0; index < N; index = index + 1) begin
-      single_aligned = single_aligned | ({W{link_s2[index]}} & aligned_flat[index*W+:W]);
+      picked_entry = picked_entry | ({W{fold_pick[index]}} & table_flat[index*W+:W]);
     end
   end
-
-  mfb_clus_merge u_merge (
-      .clk            (clk),
-      .merge_mask     (link_s2),
-      .merge_aligned  (aligned_flat),
-      .merge_out_valid(merge_valid),
-      .merge_out_entry(merge_entry)
-  );
 
   always @(*) begin
     cand_entry = {W{1'b0}};
@@ -323,33 +374,66 @@ module mfb_clus_table (
     cand_entry[MFB_ENTRY_LEVEL_HI_LSB+:MFB_LEVEL_W] = level_s2;
     cand_entry[MFB_ENTRY_TIME_LO_LSB+:TW] = time_s2;
     cand_entry[MFB_ENTRY_TIME_HI_LSB+:TW] = time_s2;
-    cand_entry[MFB_ENTRY_FRONT_LSB+:MFB_TRIAL_W] = trial_s2;
-    cand_entry[MFB_ENTRY_NOW_VALID_BIT] = 1'b1;
-    cand_entry[MFB_ENTRY_NOW_LO_LSB+:TW] = time_s2;
-    cand_entry[MFB_ENTRY_NOW_HI_LSB+:TW] = time_s2;
+    cand_entry[MFB_ENTRY_RECORD_HI_LSB+:MFB_TRIAL_W] = trial_s2;
+    cand_entry[MFB_ENTRY_LAST_LSB+:MFB_TRIAL_W] = trial_s2;
+    cand_entry[MFB_ENTRY_RECORDED_BIT] = near_s2 && !result_carried && record_room;
+    cand_entry[MFB_ENTRY_INCOMPLETE_BIT] = near_s2 && !result_carried && !record_room;
+    cand_entry[MFB_ENTRY_WINDOW_LSB+EW+MFB_EXTENT_VALID_BIT] = 1'b1;
+    cand_entry[MFB_ENTRY_WINDOW_LSB+EW+MFB_EXTENT_LO_LSB+:TW] = time_s2;
+    cand_entry[MFB_ENTRY_WINDOW_LSB+EW+MFB_EXTENT_HI_LSB+:TW] = time_s2;
   end
 
+  // The linked entry goes in as the first operand, so the lower index wins a tie of best members
   mfb_clus_union u_union (
-      .union_a_valid(link_many_s2 ? merge_valid : link_any_s2),
-      .union_a_entry(link_many_s2 ? merge_entry : single_aligned),
+      .union_a_valid(|fold_pick),
+      .union_a_entry(picked_entry),
       .union_b_valid(1'b1),
-      .union_b_entry(cand_entry),
+      .union_b_entry(acc_valid_s2 ? acc_s2 : cand_entry),
       .union_y_valid(new_valid),
       .union_y_entry(new_entry)
   );
 
-  // Carried entries come back with their ranges as the box and an empty frontier
+  // Carried entries come back with their highest recorded trial as the last trial
   reg [W-1:0] load_entry;
   always @(*) begin
     load_entry = {W{1'b0}};
     load_entry[0+:MFB_CARRY_W] = table_load_word;
+    load_entry[MFB_ENTRY_LAST_LSB+:MFB_TRIAL_W] =
+        table_load_word[MFB_ENTRY_RECORD_HI_LSB+:MFB_TRIAL_W];
     load_entry[MFB_ENTRY_CARRIED_BIT] = 1'b1;
-    load_entry[MFB_ENTRY_BOX_TRIAL_LO_LSB+:MFB_TRIAL_W] =
-        table_load_word[MFB_ENTRY_TRIAL_LO_LSB+:MFB_TRIAL_W];
-    load_entry[MFB_ENTRY_BOX_TRIAL_HI_LSB+:MFB_TRIAL_W] =
-        table_load_word[MFB_ENTRY_TRIAL_HI_LSB+:MFB_TRIAL_W];
-    load_entry[MFB_ENTRY_BOX_TIME_LO_LSB+:TW] = table_load_word[MFB_ENTRY_TIME_LO_LSB+:TW];
-    load_entry[MFB_ENTRY_BOX_TIME_HI_LSB+:TW] = table_load_word[MFB_ENTRY_TIME_HI_LSB+:TW];
+  end
+
+  // Recorded member delivered into one slot of one entry
+  wire [N-1:0] trace_onehot = table_trace_valid ?
+      ({{(N - 1) {1'b0}}, 1'b1} << table_trace_index) : {N{1'b0}};
+  reg [EW-1:0] trace_old;
+  reg [EW-1:0] trace_new;
+  reg [TW-1:0] trace_difference_lo;
+  reg [TW-1:0] trace_difference_hi;
+
+  reg [MFB_WINDOW_SLOTS*EW-1:0] trace_window;
+
+  always @(*) begin
+    trace_window = {(MFB_WINDOW_SLOTS * EW) {1'b0}};
+    for (index = 0; index < N; index = index + 1) begin
+      trace_window = trace_window | ({(MFB_WINDOW_SLOTS * EW) {trace_onehot[index]}} &
+          table_flat[index*W+MFB_ENTRY_WINDOW_LSB+:MFB_WINDOW_SLOTS*EW]);
+    end
+    case (table_trace_slot)
+      2'd0: trace_old = trace_window[0+:EW];
+      2'd1: trace_old = trace_window[EW+:EW];
+      default: trace_old = trace_window[2*EW+:EW];
+    endcase
+    trace_difference_lo = table_trace_time - trace_old[MFB_EXTENT_LO_LSB+:TW];
+    trace_difference_hi = trace_old[MFB_EXTENT_HI_LSB+:TW] - table_trace_time;
+    trace_new = trace_old;
+    trace_new[MFB_EXTENT_VALID_BIT] = 1'b1;
+    if (!trace_old[MFB_EXTENT_VALID_BIT] || trace_difference_lo[TW-1]) begin
+      trace_new[MFB_EXTENT_LO_LSB+:TW] = table_trace_time;
+    end
+    if (!trace_old[MFB_EXTENT_VALID_BIT] || trace_difference_hi[TW-1]) begin
+      trace_new[MFB_EXTENT_HI_LSB+:TW] = table_trace_time;
+    end
   end
 
   wire [N-1:0] load_onehot = table_load_valid ?
@@ -360,7 +444,9 @@ module mfb_clus_table (
   // Entry storage
   generate
     for (entry = 0; entry < N; entry = entry + 1) begin : g_entry
-      reg [W-1:0] entry_q;
+      reg  [ W-1:0] entry_q;
+      wire [EW-1:0] window_mid = entry_q[MFB_ENTRY_WINDOW_LSB+EW+:EW];
+      wire [EW-1:0] window_high = entry_q[MFB_ENTRY_WINDOW_LSB+2*EW+:EW];
 
       // No reset, because valid_q says which entries hold anything
       always @(posedge clk) begin
@@ -368,6 +454,25 @@ module mfb_clus_table (
           entry_q <= load_entry;
         end else if (commit_target[entry]) begin
           entry_q <= new_entry;
+        end else if (trace_onehot[entry]) begin
+          case (table_trace_slot)
+            2'd0: entry_q[MFB_ENTRY_WINDOW_LSB+:EW] <= trace_new;
+            2'd1: entry_q[MFB_ENTRY_WINDOW_LSB+EW+:EW] <= trace_new;
+            default: entry_q[MFB_ENTRY_WINDOW_LSB+2*EW+:EW] <= trace_new;
+          endcase
+        end else if (table_shift_valid) begin
+          case (table_shift_step)
+            2'd1:
+            entry_q[MFB_ENTRY_WINDOW_LSB+:MFB_WINDOW_SLOTS*EW] <= {
+              {EW{1'b0}}, window_high, window_mid
+            };
+            2'd2:
+            entry_q[MFB_ENTRY_WINDOW_LSB+:MFB_WINDOW_SLOTS*EW] <= {
+              {EW{1'b0}}, {EW{1'b0}}, window_high
+            };
+            default:
+            entry_q[MFB_ENTRY_WINDOW_LSB+:MFB_WINDOW_SLOTS*EW] <= {(MFB_WINDOW_SLOTS * EW) {1'b0}};
+          endcase
         end
       end
 
@@ -380,28 +485,34 @@ module mfb_clus_table (
     if (!rst_n) begin
       valid_q   <= {N{1'b0}};
       closing_q <= {N{1'b0}};
+      parked_q  <= {N{1'b0}};
       early_q   <= {N{1'b0}};
     end else begin
       valid_q <= (valid_q & ~commit_free & ~sweep_mask & ~evict_onehot) | commit_target | load_onehot;
       closing_q <= (closing_q & ~drain_clear) | sweep_mask | evict_onehot;
+      parked_q <= (parked_q & ~retire_clear) | drain_clear;
       early_q <= (early_q & ~drain_clear) | evict_onehot;
     end
   end
 
-  // Drain mux
+  // Drain mux, without the extent window
   always @(*) begin
-    table_drain_entry = {W{1'b0}};
+    table_drain_entry = {DW{1'b0}};
     for (index = 0; index < N; index = index + 1) begin
-      table_drain_entry = table_drain_entry | ({W{drain_onehot[index]}} & table_flat[index*W+:W]);
+      table_drain_entry = table_drain_entry | ({DW{drain_onehot[index]}} & table_flat[index*W+:DW]);
     end
   end
 
-  // Match and update stages
+  // Match, fold and update stages
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cand_valid_s1 <= 1'b0;
       cand_valid_s2 <= 1'b0;
       hold_s2 <= {HOLD_W{1'b0}};
+      acc_valid_s2 <= 1'b0;
+      record_count <= {MFB_RECORD_COUNT_W{1'b0}};
+      table_record_valid <= 1'b0;
+      table_fold_valid <= 1'b0;
     end else begin
       if (table_cand_valid && table_cand_ready) begin
         cand_valid_s1 <= 1'b1;
@@ -420,6 +531,20 @@ module mfb_clus_table (
       end else if (cand_valid_s2 && (hold_s2 != {HOLD_W{1'b1}})) begin
         hold_s2 <= hold_s2 + 1'b1;
       end
+
+      if (s1_advance || commit_s2) begin
+        acc_valid_s2 <= 1'b0;
+      end else if (fold_step) begin
+        acc_valid_s2 <= 1'b1;
+      end
+
+      if (table_record_clear) begin
+        record_count <= {MFB_RECORD_COUNT_W{1'b0}};
+      end else if (record_now) begin
+        record_count <= record_count + 1'b1;
+      end
+      table_record_valid <= record_now;
+      table_fold_valid   <= fold_step;
     end
   end
 
@@ -429,13 +554,33 @@ module mfb_clus_table (
       time_plus_s1  <= cand_time + {{(TW - MFB_LINK_W) {1'b0}}, table_link};
       time_minus_s1 <= cand_time - {{(TW - MFB_LINK_W) {1'b0}}, table_link} - 1'b1;
     end
+
+    // distance to the block end and the horizon of the candidate's level
+    if (table_cand_valid && table_cand_ready) begin
+      distance_s1 <= table_block_end - cand_time;
+      horizon_s1  <= {2'b00, table_link} + cand_lookback;
+    end
     if (s1_advance) begin
       cand_best_s2 <= cand_best_s1;
+      near_s2 <= near_s1;
       link_s2 <= link_s1;
     end
+    if (s1_advance) begin
+      fold_left_s2 <= link_s1;
+    end else if (fold_step) begin
+      fold_left_s2 <= fold_left_s2 & ~fold_pick;
+    end
+    if (fold_step) begin
+      acc_s2 <= new_entry;
+    end
 
-    // The merge target is needed only after the tree, so it is taken off the link path
-    merge_target_s2 <= lowest_bit(link_s2);
+    // member log and fold renames, one clock behind the table
+    table_record_addr <= record_count[MFB_RECORD_W-1:0];
+    table_record_index <= encode(target_s2);
+    table_record_trial <= trial_s2;
+    table_record_time <= time_s2;
+    table_fold_from <= encode(fold_pick);
+    table_fold_to <= encode(lowest_bit(link_s2));
   end
 
   // Lowest last trial, lowest index on a tie, in three registered steps

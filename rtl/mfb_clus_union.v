@@ -1,4 +1,4 @@
-// Union of two cluster entries whose frontiers are aligned to the same trial
+// Union of two cluster entries whose extent windows refer to the same trials
 module mfb_clus_union (
     union_a_valid,
     union_a_entry,
@@ -19,6 +19,7 @@ module mfb_clus_union (
   output reg [MFB_ENTRY_W-1:0] union_y_entry;
 
   localparam TW = MFB_CLUS_TIME_W;
+  localparam EW = MFB_EXTENT_W;
 
   // Sort key, larger is better: higher S/N, then lower ToA, trial, level and template
   function [MFB_BEST_KEY_W-1:0] best_key;
@@ -46,6 +47,30 @@ module mfb_clus_union (
     end
   endfunction
 
+  function [EW-1:0] extent_union;
+    input [EW-1:0] first;
+    input [EW-1:0] second;
+    reg [TW-1:0] first_lo;
+    reg [TW-1:0] first_hi;
+    reg [TW-1:0] second_lo;
+    reg [TW-1:0] second_hi;
+    begin
+      first_lo  = first[MFB_EXTENT_LO_LSB+:TW];
+      first_hi  = first[MFB_EXTENT_HI_LSB+:TW];
+      second_lo = second[MFB_EXTENT_LO_LSB+:TW];
+      second_hi = second[MFB_EXTENT_HI_LSB+:TW];
+      if (!second[MFB_EXTENT_VALID_BIT]) begin
+        extent_union = first;
+      end else if (!first[MFB_EXTENT_VALID_BIT]) begin
+        extent_union = second;
+      end else begin
+        extent_union = first;
+        extent_union[MFB_EXTENT_LO_LSB+:TW] = earlier(second_lo, first_lo) ? second_lo : first_lo;
+        extent_union[MFB_EXTENT_HI_LSB+:TW] = earlier(first_hi, second_hi) ? second_hi : first_hi;
+      end
+    end
+  endfunction
+
   // field views
   wire [MFB_BEST_W-1:0] a_best = union_a_entry[MFB_ENTRY_BEST_LSB+:MFB_BEST_W];
   wire [MFB_BEST_W-1:0] b_best = union_b_entry[MFB_ENTRY_BEST_LSB+:MFB_BEST_W];
@@ -63,35 +88,20 @@ module mfb_clus_union (
   wire [TW-1:0] b_time_lo = union_b_entry[MFB_ENTRY_TIME_LO_LSB+:TW];
   wire [TW-1:0] a_time_hi = union_a_entry[MFB_ENTRY_TIME_HI_LSB+:TW];
   wire [TW-1:0] b_time_hi = union_b_entry[MFB_ENTRY_TIME_HI_LSB+:TW];
-  wire a_carried = union_a_entry[MFB_ENTRY_CARRIED_BIT];
-  wire b_carried = union_b_entry[MFB_ENTRY_CARRIED_BIT];
-  wire [MFB_TRIAL_W-1:0] a_box_trial_lo = union_a_entry[MFB_ENTRY_BOX_TRIAL_LO_LSB+:MFB_TRIAL_W];
-  wire [MFB_TRIAL_W-1:0] b_box_trial_lo = union_b_entry[MFB_ENTRY_BOX_TRIAL_LO_LSB+:MFB_TRIAL_W];
-  wire [MFB_TRIAL_W-1:0] a_box_trial_hi = union_a_entry[MFB_ENTRY_BOX_TRIAL_HI_LSB+:MFB_TRIAL_W];
-  wire [MFB_TRIAL_W-1:0] b_box_trial_hi = union_b_entry[MFB_ENTRY_BOX_TRIAL_HI_LSB+:MFB_TRIAL_W];
-  wire [TW-1:0] a_box_time_lo = union_a_entry[MFB_ENTRY_BOX_TIME_LO_LSB+:TW];
-  wire [TW-1:0] b_box_time_lo = union_b_entry[MFB_ENTRY_BOX_TIME_LO_LSB+:TW];
-  wire [TW-1:0] a_box_time_hi = union_a_entry[MFB_ENTRY_BOX_TIME_HI_LSB+:TW];
-  wire [TW-1:0] b_box_time_hi = union_b_entry[MFB_ENTRY_BOX_TIME_HI_LSB+:TW];
-  wire a_now_valid = union_a_entry[MFB_ENTRY_NOW_VALID_BIT];
-  wire b_now_valid = union_b_entry[MFB_ENTRY_NOW_VALID_BIT];
-  wire [TW-1:0] a_now_lo = union_a_entry[MFB_ENTRY_NOW_LO_LSB+:TW];
-  wire [TW-1:0] b_now_lo = union_b_entry[MFB_ENTRY_NOW_LO_LSB+:TW];
-  wire [TW-1:0] a_now_hi = union_a_entry[MFB_ENTRY_NOW_HI_LSB+:TW];
-  wire [TW-1:0] b_now_hi = union_b_entry[MFB_ENTRY_NOW_HI_LSB+:TW];
-  wire a_prev_valid = union_a_entry[MFB_ENTRY_PREV_VALID_BIT];
-  wire b_prev_valid = union_b_entry[MFB_ENTRY_PREV_VALID_BIT];
-  wire [TW-1:0] a_prev_lo = union_a_entry[MFB_ENTRY_PREV_LO_LSB+:TW];
-  wire [TW-1:0] b_prev_lo = union_b_entry[MFB_ENTRY_PREV_LO_LSB+:TW];
-  wire [TW-1:0] a_prev_hi = union_a_entry[MFB_ENTRY_PREV_HI_LSB+:TW];
-  wire [TW-1:0] b_prev_hi = union_b_entry[MFB_ENTRY_PREV_HI_LSB+:TW];
+  wire [MFB_TRIAL_W-1:0] a_record_hi = union_a_entry[MFB_ENTRY_RECORD_HI_LSB+:MFB_TRIAL_W];
+  wire [MFB_TRIAL_W-1:0] b_record_hi = union_b_entry[MFB_ENTRY_RECORD_HI_LSB+:MFB_TRIAL_W];
+  wire [MFB_TRIAL_W-1:0] a_last = union_a_entry[MFB_ENTRY_LAST_LSB+:MFB_TRIAL_W];
+  wire [MFB_TRIAL_W-1:0] b_last = union_b_entry[MFB_ENTRY_LAST_LSB+:MFB_TRIAL_W];
+  wire a_recorded = union_a_entry[MFB_ENTRY_RECORDED_BIT];
+  wire b_recorded = union_b_entry[MFB_ENTRY_RECORDED_BIT];
 
   // combined fields
   wire both_valid = union_a_valid & union_b_valid;
-  wire both_carried = a_carried & b_carried;
   wire [MFB_CLUS_COUNT_W:0] count_sum = {1'b0, a_count} + {1'b0, b_count};
 
   assign union_y_valid = union_a_valid | union_b_valid;
+
+  integer slot;
 
   always @(*) begin
     if (!both_valid) begin
@@ -117,42 +127,23 @@ module mfb_clus_union (
       union_y_entry[MFB_ENTRY_TIME_HI_LSB+:TW] = earlier(a_time_hi, b_time_hi) ? b_time_hi :
           a_time_hi;
 
-      // box
-      union_y_entry[MFB_ENTRY_CARRIED_BIT] = a_carried | b_carried;
-      if (both_carried) begin
-        union_y_entry[MFB_ENTRY_BOX_TRIAL_LO_LSB+:MFB_TRIAL_W] =
-            (a_box_trial_lo <= b_box_trial_lo) ? a_box_trial_lo : b_box_trial_lo;
-        union_y_entry[MFB_ENTRY_BOX_TRIAL_HI_LSB+:MFB_TRIAL_W] =
-            (a_box_trial_hi >= b_box_trial_hi) ? a_box_trial_hi : b_box_trial_hi;
-        union_y_entry[MFB_ENTRY_BOX_TIME_LO_LSB+:TW] = earlier(b_box_time_lo, a_box_time_lo) ?
-            b_box_time_lo : a_box_time_lo;
-        union_y_entry[MFB_ENTRY_BOX_TIME_HI_LSB+:TW] = earlier(a_box_time_hi, b_box_time_hi) ?
-            b_box_time_hi : a_box_time_hi;
-      end else if (b_carried) begin
-        union_y_entry[MFB_ENTRY_BOX_TRIAL_LO_LSB+:MFB_TRIAL_W] = b_box_trial_lo;
-        union_y_entry[MFB_ENTRY_BOX_TRIAL_HI_LSB+:MFB_TRIAL_W] = b_box_trial_hi;
-        union_y_entry[MFB_ENTRY_BOX_TIME_LO_LSB+:TW] = b_box_time_lo;
-        union_y_entry[MFB_ENTRY_BOX_TIME_HI_LSB+:TW] = b_box_time_hi;
+      // recorded members and flags
+      if (b_recorded && (!a_recorded || (b_record_hi > a_record_hi))) begin
+        union_y_entry[MFB_ENTRY_RECORD_HI_LSB+:MFB_TRIAL_W] = b_record_hi;
       end
+      union_y_entry[MFB_ENTRY_LAST_LSB+:MFB_TRIAL_W] = (a_last >= b_last) ? a_last : b_last;
+      union_y_entry[MFB_ENTRY_CARRIED_BIT] = union_a_entry[MFB_ENTRY_CARRIED_BIT] |
+          union_b_entry[MFB_ENTRY_CARRIED_BIT];
+      union_y_entry[MFB_ENTRY_RECORDED_BIT] = a_recorded | b_recorded;
+      union_y_entry[MFB_ENTRY_INCOMPLETE_BIT] = union_a_entry[MFB_ENTRY_INCOMPLETE_BIT] |
+          union_b_entry[MFB_ENTRY_INCOMPLETE_BIT];
 
-      // frontier extents
-      union_y_entry[MFB_ENTRY_NOW_VALID_BIT] = a_now_valid | b_now_valid;
-      if (a_now_valid && b_now_valid) begin
-        union_y_entry[MFB_ENTRY_NOW_LO_LSB+:TW] = earlier(b_now_lo, a_now_lo) ? b_now_lo : a_now_lo;
-        union_y_entry[MFB_ENTRY_NOW_HI_LSB+:TW] = earlier(a_now_hi, b_now_hi) ? b_now_hi : a_now_hi;
-      end else if (b_now_valid) begin
-        union_y_entry[MFB_ENTRY_NOW_LO_LSB+:TW] = b_now_lo;
-        union_y_entry[MFB_ENTRY_NOW_HI_LSB+:TW] = b_now_hi;
-      end
-      union_y_entry[MFB_ENTRY_PREV_VALID_BIT] = a_prev_valid | b_prev_valid;
-      if (a_prev_valid && b_prev_valid) begin
-        union_y_entry[MFB_ENTRY_PREV_LO_LSB+:TW] = earlier(b_prev_lo, a_prev_lo) ? b_prev_lo :
-            a_prev_lo;
-        union_y_entry[MFB_ENTRY_PREV_HI_LSB+:TW] = earlier(a_prev_hi, b_prev_hi) ? b_prev_hi :
-            a_prev_hi;
-      end else if (b_prev_valid) begin
-        union_y_entry[MFB_ENTRY_PREV_LO_LSB+:TW] = b_prev_lo;
-        union_y_entry[MFB_ENTRY_PREV_HI_LSB+:TW] = b_prev_hi;
+      // extents, slot by slot
+      for (slot = 0; slot < MFB_WINDOW_SLOTS; slot = slot + 1) begin
+        union_y_entry[MFB_ENTRY_WINDOW_LSB+slot*EW+:EW] = extent_union(
+          union_a_entry[MFB_ENTRY_WINDOW_LSB+slot*EW+:EW],
+          union_b_entry[MFB_ENTRY_WINDOW_LSB+slot*EW+:EW]
+        );
       end
     end
   end

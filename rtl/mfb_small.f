@@ -17,10 +17,9 @@ rtl/mfb_peak_div.v
 rtl/mfb_peak.v
 rtl/mfb_time.v
 rtl/mfb_clus_fifo.v
-rtl/mfb_clus_align.v
 rtl/mfb_clus_union.v
-rtl/mfb_clus_merge.v
 rtl/mfb_clus_table.v
+rtl/mfb_clus_trace.v
 rtl/mfb_clus.v
 rtl/mfb_bitonic_sort.v
 rtl/mfb_bitonic_merge.v

@@ -21,5 +21,19 @@ bind mfb_clus mfb_clus_checker u_clus_checker (
     .table_load_valid   (u_table.table_load_valid),
     .table_load_index   (u_table.table_load_index),
     .carry_count        (beam_carry_count),
-    .carry_write        (carry_write)
+    .carry_write        (carry_write),
+    .table_parked       (u_table.parked_q),
+    .table_cand_valid_s2(u_table.cand_valid_s2),
+    .table_link_s2      (u_table.link_s2),
+    .table_fold_left    (u_table.fold_left_s2),
+    .table_fold_step    (u_table.fold_step),
+    .table_commit       (u_table.commit_s2),
+    .table_s1_advance   (u_table.s1_advance),
+    .table_pipe_empty   (u_table.table_pipe_empty),
+    .table_shift_valid  (u_table.table_shift_valid),
+    .table_trace_valid  (u_table.table_trace_valid),
+    .table_record_count (u_table.record_count),
+    .table_record_valid (u_table.record_now),
+    .table_retire_valid (u_table.table_retire_valid),
+    .table_retire_index (u_table.table_retire_index)
 );

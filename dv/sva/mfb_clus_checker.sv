@@ -21,7 +21,21 @@ module mfb_clus_checker (
     table_load_valid,
     table_load_index,
     carry_count,
-    carry_write
+    carry_write,
+    table_parked,
+    table_cand_valid_s2,
+    table_link_s2,
+    table_fold_left,
+    table_fold_step,
+    table_commit,
+    table_s1_advance,
+    table_pipe_empty,
+    table_shift_valid,
+    table_trace_valid,
+    table_record_count,
+    table_record_valid,
+    table_retire_valid,
+    table_retire_index
 );
 
 `include "mfb_defs.vh"
@@ -51,6 +65,20 @@ module mfb_clus_checker (
   input logic [5:0] table_load_index;
   input logic [6:0] carry_count;
   input logic carry_write;
+  input logic [OPEN-1:0] table_parked;
+  input logic table_cand_valid_s2;
+  input logic [OPEN-1:0] table_link_s2;
+  input logic [OPEN-1:0] table_fold_left;
+  input logic table_fold_step;
+  input logic table_commit;
+  input logic table_s1_advance;
+  input logic table_pipe_empty;
+  input logic table_shift_valid;
+  input logic table_trace_valid;
+  input logic [9:0] table_record_count;
+  input logic table_record_valid;
+  input logic table_retire_valid;
+  input logic [5:0] table_retire_index;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -115,6 +143,71 @@ module mfb_clus_checker (
   assert property (table_load_valid |-> !table_valid[table_load_index] && !table_closing[table_load_index])
   else $error("a carried entry was reloaded over an occupied index");
 
+  never_reuses_parked :
+  assert property ((table_commit_target & table_parked) == '0)
+  else $error("an update wrote over an entry whose fate is still pending in the drain");
+
+  parked_not_open :
+  assert property ((table_parked & (table_valid | table_closing)) == '0)
+  else $error("a parked index is also open or closing");
+
+  retire_parked_only :
+  assert property (table_retire_valid |-> table_parked[table_retire_index])
+  else $error("the drain retired an index that was not parked");
+
+  // serial fold: the linked set shrinks by its highest entry each clock down to the target
+  fold_within_links :
+  assert property (table_cand_valid_s2 |-> (table_fold_left & ~table_link_s2) == '0)
+  else $error("the fold holds an entry that the candidate did not link");
+
+  fold_keeps_target :
+  assert property (table_cand_valid_s2 && table_link_s2 != '0 |->
+                   (table_fold_left & (table_link_s2 & -table_link_s2)) != '0)
+  else $error("the fold lost the lowest linked entry");
+
+  fold_step_needs_many :
+  assert property (table_fold_step |-> table_cand_valid_s2 && !$onehot0(table_fold_left))
+  else $error("a fold step with fewer than two entries left");
+
+  fold_removes_one :
+  assert property (table_fold_step |=> table_cand_valid_s2 &&
+                   $countones(table_fold_left) == $countones($past(table_fold_left)) - 1 &&
+                   (table_fold_left & ~$past(table_fold_left)) == '0)
+  else $error("a fold step did not remove exactly one entry");
+
+  fold_holds_links :
+  assert property (table_fold_step |=> $stable(table_link_s2) && (table_link_s2 & ~table_valid) == '0)
+  else $error("the linked entries changed or were freed during a fold");
+
+  fold_never_commits :
+  assert property (table_fold_step |-> !table_commit && !table_s1_advance)
+  else $error("the table committed or advanced in a fold clock");
+
+  commit_after_fold :
+  assert property (table_fold_step && $countones(table_fold_left) == 2 |=> table_commit || !table_cand_valid_s2)
+  else $error("the last fold step was not followed by the commit");
+
+  fold_bounded :
+  assert property (table_s1_advance |=> ##[0:OPEN] !table_fold_step)
+  else $error("a fold ran past the table size");
+
+  // window and trace writes only while no candidate is in the table
+  shift_when_empty :
+  assert property (table_shift_valid |-> table_pipe_empty && !table_trace_valid)
+  else $error("the extent window moved with a candidate in the table");
+
+  trace_when_empty :
+  assert property (table_trace_valid |-> table_pipe_empty)
+  else $error("a recorded member was delivered with a candidate in the table");
+
+  record_bounded :
+  assert property (table_record_count <= 512)
+  else $error("the member log holds %0d words", table_record_count);
+
+  record_has_room :
+  assert property (table_record_valid |-> table_record_count < 512)
+  else $error("a member was recorded into a full log");
+
   // carry store
   carry_bounded :
   assert property (carry_count <= 64)
@@ -142,5 +235,8 @@ module mfb_clus_checker (
   cover_early : cover property ((table_early & table_closing) != '0);
   cover_carry_full : cover property (carry_count == 64);
   cover_out_stall : cover property (clus_out_valid && !clus_out_ready);
+  cover_fold_three : cover property (table_fold_step ##1 table_fold_step);
+  cover_record_full : cover property (table_record_count == 512);
+  cover_trace_write : cover property (table_trace_valid);
 
 endmodule

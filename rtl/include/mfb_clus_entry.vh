@@ -16,7 +16,7 @@ localparam MFB_BEST_KEY_W = MFB_SNR_W + MFB_TOA_W + MFB_TRIAL_W + MFB_LEVEL_W + 
 localparam MFB_CLUS_TIME_W = 32;
 localparam MFB_CLUS_COUNT_W = 16;
 
-// Carry word: best member, count and ranges
+// Carry word: best member, count, ranges and the highest recorded trial
 localparam MFB_ENTRY_BEST_LSB = 0;
 localparam MFB_ENTRY_COUNT_LSB = MFB_ENTRY_BEST_LSB + MFB_BEST_W;
 localparam MFB_ENTRY_TRIAL_LO_LSB = MFB_ENTRY_COUNT_LSB + MFB_CLUS_COUNT_W;
@@ -25,25 +25,34 @@ localparam MFB_ENTRY_LEVEL_LO_LSB = MFB_ENTRY_TRIAL_HI_LSB + MFB_TRIAL_W;
 localparam MFB_ENTRY_LEVEL_HI_LSB = MFB_ENTRY_LEVEL_LO_LSB + MFB_LEVEL_W;
 localparam MFB_ENTRY_TIME_LO_LSB = MFB_ENTRY_LEVEL_HI_LSB + MFB_LEVEL_W;
 localparam MFB_ENTRY_TIME_HI_LSB = MFB_ENTRY_TIME_LO_LSB + MFB_CLUS_TIME_W;
-localparam MFB_CARRY_W = MFB_ENTRY_TIME_HI_LSB + MFB_CLUS_TIME_W;
+localparam MFB_ENTRY_RECORD_HI_LSB = MFB_ENTRY_TIME_HI_LSB + MFB_CLUS_TIME_W;
+localparam MFB_CARRY_W = MFB_ENTRY_RECORD_HI_LSB + MFB_TRIAL_W;
 
-// Box of a carried entry
-localparam MFB_ENTRY_CARRIED_BIT = MFB_CARRY_W;
-localparam MFB_ENTRY_BOX_TRIAL_LO_LSB = MFB_ENTRY_CARRIED_BIT + 1;
-localparam MFB_ENTRY_BOX_TRIAL_HI_LSB = MFB_ENTRY_BOX_TRIAL_LO_LSB + MFB_TRIAL_W;
-localparam MFB_ENTRY_BOX_TIME_LO_LSB = MFB_ENTRY_BOX_TRIAL_HI_LSB + MFB_TRIAL_W;
-localparam MFB_ENTRY_BOX_TIME_HI_LSB = MFB_ENTRY_BOX_TIME_LO_LSB + MFB_CLUS_TIME_W;
+// Table only: last trial and member flags
+localparam MFB_ENTRY_LAST_LSB = MFB_CARRY_W;
+localparam MFB_ENTRY_CARRIED_BIT = MFB_ENTRY_LAST_LSB + MFB_TRIAL_W;
+localparam MFB_ENTRY_RECORDED_BIT = MFB_ENTRY_CARRIED_BIT + 1;
+localparam MFB_ENTRY_INCOMPLETE_BIT = MFB_ENTRY_RECORDED_BIT + 1;
 
-// Frontier: highest trial and the time extents of that trial and the one below
-localparam MFB_ENTRY_FRONT_LSB = MFB_ENTRY_BOX_TIME_HI_LSB + MFB_CLUS_TIME_W;
-localparam MFB_ENTRY_NOW_VALID_BIT = MFB_ENTRY_FRONT_LSB + MFB_TRIAL_W;
-localparam MFB_ENTRY_NOW_LO_LSB = MFB_ENTRY_NOW_VALID_BIT + 1;
-localparam MFB_ENTRY_NOW_HI_LSB = MFB_ENTRY_NOW_LO_LSB + MFB_CLUS_TIME_W;
-localparam MFB_ENTRY_PREV_VALID_BIT = MFB_ENTRY_NOW_HI_LSB + MFB_CLUS_TIME_W;
-localparam MFB_ENTRY_PREV_LO_LSB = MFB_ENTRY_PREV_VALID_BIT + 1;
-localparam MFB_ENTRY_PREV_HI_LSB = MFB_ENTRY_PREV_LO_LSB + MFB_CLUS_TIME_W;
-localparam MFB_ENTRY_W = MFB_ENTRY_PREV_HI_LSB + MFB_CLUS_TIME_W;
+// Extent window: slots for the trial below the current one, the current one and the one above
+localparam MFB_WINDOW_SLOTS = 3;
+localparam MFB_EXTENT_VALID_BIT = 0;
+localparam MFB_EXTENT_LO_LSB = 1;
+localparam MFB_EXTENT_HI_LSB = MFB_EXTENT_LO_LSB + MFB_CLUS_TIME_W;
+localparam MFB_EXTENT_W = MFB_EXTENT_HI_LSB + MFB_CLUS_TIME_W;
+localparam MFB_ENTRY_WINDOW_LSB = MFB_ENTRY_INCOMPLETE_BIT + 1;
+localparam MFB_ENTRY_W = MFB_ENTRY_WINDOW_LSB + MFB_WINDOW_SLOTS * MFB_EXTENT_W;
 
 // Table and carry store geometry, both 64 entries
 localparam MFB_OPEN_W = 6;
 localparam MFB_CARRY_COUNT_W = MFB_OPEN_W + 1;
+
+// Member record: 512 recorded members per block set, and per beam once carried
+localparam MFB_RECORD = 512;
+localparam MFB_RECORD_W = 9;
+localparam MFB_RECORD_COUNT_W = MFB_RECORD_W + 1;
+localparam MFB_LOG_TRIAL_LSB = 0;
+localparam MFB_LOG_TIME_LSB = MFB_LOG_TRIAL_LSB + MFB_TRIAL_W;
+localparam MFB_LOG_W = MFB_LOG_TIME_LSB + MFB_CLUS_TIME_W;
+localparam MFB_TRACE_SLOT_LSB = MFB_LOG_W;
+localparam MFB_TRACE_W = MFB_TRACE_SLOT_LSB + MFB_OPEN_W;
