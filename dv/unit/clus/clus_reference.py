@@ -77,8 +77,24 @@ class Candidate:
         return (self.snr, -self.toa, -self.trial, -self.level, -self.tmpl)
 
 
+RECORD = 512
+
+
+def hull(first, second):
+    if first is None:
+        return second
+    if second is None:
+        return first
+    return (lower_time(first[0], second[0]), higher_time(first[1], second[1]))
+
+
+def near_end(block_end, time, level, link):
+    shift = min(level + 1, P["MFB_LEVELS"] - 1)
+    return s32(block_end - time) <= link + ((P["MFB_TAPS"] - 1) << shift)
+
+
 class Cluster:
-    """An open cluster, keeping every member trial's time extent in the current set."""
+    """An open cluster with its members' time extent per trial and its recorded members."""
 
     def __init__(self):
         self.best = None
@@ -86,9 +102,11 @@ class Cluster:
         self.trial_lo = self.trial_hi = None
         self.level_lo = self.level_hi = None
         self.time_lo = self.time_hi = None
-        self.extents = {}
+        self.extents = {}      # trial -> extent of the members that joined in the current set
+        self.brought = {}      # trial -> extent of the recorded members brought from the previous set
+        self.recorded = []     # (trial, time) of the members recorded in the current set
+        self.incomplete = False
         self.carried = False
-        self.box = None
 
     @classmethod
     def of(cls, candidate):
@@ -101,30 +119,19 @@ class Cluster:
         cluster.extents = {candidate.trial: (candidate.time, candidate.time)}
         return cluster
 
-    def frontier(self):
-        if not self.extents:
-            return {}
-        top = max(self.extents)
-        return {trial: self.extents[trial] for trial in (top, top - 1) if trial in self.extents}
-
     def last_trial(self):
-        trials = []
-        if self.extents:
-            trials.append(max(self.extents))
-        if self.carried:
-            trials.append(self.box[1])
-        return max(trials)
+        return max(list(self.extents) + list(self.brought))
+
+    def extent(self, trial):
+        return hull(self.extents.get(trial), self.brought.get(trial))
 
     def links(self, candidate, link):
         if not self.level_lo - 1 <= candidate.level <= self.level_hi + 1:
             return False
         x = candidate.time
-        for trial, (lo, hi) in self.frontier().items():
-            if abs(trial - candidate.trial) <= 1 and s32(x - lo) >= -link and s32(x - hi) <= link:
-                return True
-        if self.carried:
-            trial_lo, trial_hi, lo, hi = self.box
-            if trial_lo - 1 <= candidate.trial <= trial_hi + 1 and s32(x - lo) >= -link and s32(x - hi) <= link:
+        for trial in (candidate.trial - 1, candidate.trial, candidate.trial + 1):
+            extent = self.extent(trial)
+            if extent is not None and s32(x - extent[0]) >= -link and s32(x - extent[1]) <= link:
                 return True
         return False
 
@@ -138,23 +145,13 @@ class Cluster:
         self.level_hi = max(self.level_hi, other.level_hi)
         self.time_lo = lower_time(self.time_lo, other.time_lo)
         self.time_hi = higher_time(self.time_hi, other.time_hi)
-        for trial, (lo, hi) in other.extents.items():
-            if trial in self.extents:
-                old_lo, old_hi = self.extents[trial]
-                self.extents[trial] = (lower_time(old_lo, lo), higher_time(old_hi, hi))
-            else:
-                self.extents[trial] = (lo, hi)
-        if other.carried:
-            if self.carried:
-                self.box = (
-                    min(self.box[0], other.box[0]),
-                    max(self.box[1], other.box[1]),
-                    lower_time(self.box[2], other.box[2]),
-                    higher_time(self.box[3], other.box[3]),
-                )
-            else:
-                self.box = other.box
-            self.carried = True
+        for trial, extent in other.extents.items():
+            self.extents[trial] = hull(self.extents.get(trial), extent)
+        for trial, extent in other.brought.items():
+            self.brought[trial] = hull(self.brought.get(trial), extent)
+        self.recorded += other.recorded
+        self.incomplete |= other.incomplete
+        self.carried |= other.carried
 
     def carried_copy(self):
         cluster = Cluster()
@@ -164,7 +161,8 @@ class Cluster:
         cluster.level_lo, cluster.level_hi = self.level_lo, self.level_hi
         cluster.time_lo, cluster.time_hi = self.time_lo, self.time_hi
         cluster.carried = True
-        cluster.box = (self.trial_lo, self.trial_hi, self.time_lo, self.time_hi)
+        for trial, time in self.recorded:
+            cluster.brought[trial] = hull(cluster.brought.get(trial), (time, time))
         return cluster
 
 
@@ -238,7 +236,10 @@ class ClusterModel:
         self.carry_full = 0
         self.forced = 0
         self.merges = 0
+        self.folds = 0
+        self.candidates = 0
         self.chained = 0
+        self.recorded_count = 0
         self.last_slot = None
 
     # output
@@ -253,15 +254,15 @@ class ClusterModel:
         for index in indices:
             cluster = self.table[index]
             self.table[index] = None
-            shift = min(cluster.level_hi + 1, P["MFB_LEVELS"] - 1)
-            horizon = self.block_set.link + ((P["MFB_TAPS"] - 1) << shift)
-            near = s32(block_end - cluster.time_hi) <= horizon
-            if not carry_allowed or not near:
+            if not carry_allowed:
                 self._close(cluster, False)
             elif cluster.carried:
-                self.forced += 1
-                self._close(cluster, True)
-            elif len(self.carry.setdefault(self.block_set.beam, [])) >= self.CARRY:
+                near = near_end(block_end, cluster.time_hi, cluster.level_hi, self.block_set.link)
+                self.forced += near
+                self._close(cluster, near)
+            elif not cluster.recorded and not cluster.incomplete:
+                self._close(cluster, False)
+            elif cluster.incomplete or len(self.carry.setdefault(self.block_set.beam, [])) >= self.CARRY:
                 self.carry_full += 1
                 self._close(cluster, True)
             else:
@@ -277,6 +278,7 @@ class ClusterModel:
 
     def _open_set(self, block_set):
         self.block_set = block_set
+        self.recorded_count = 0
         for slot, cluster in enumerate(self.carry.get(block_set.beam, [])):
             self.table[slot] = cluster
         self.carry[block_set.beam] = []
@@ -294,25 +296,38 @@ class ClusterModel:
 
     def candidate(self, candidate):
         link = self.block_set.link
+        block_end = (self.block_set.index + P["MFB_BLOCK"]) & MASK32
+        near = near_end(block_end, candidate.time, candidate.level, link)
+        self.candidates += 1
+        joined = Cluster.of(candidate)
         linked = [index for index, cluster in enumerate(self.table) if cluster is not None and cluster.links(candidate, link)]
         if linked:
             self.merges += len(linked) > 1
+            self.folds += len(linked) - 1
             self.chained += self.last_slot in linked
             self.last_slot = linked[0]
             target = self.table[linked[0]]
             for index in linked[1:]:
                 target.absorb(self.table[index])
                 self.table[index] = None
-            target.absorb(Cluster.of(candidate))
-            return
-        if all(cluster is not None for cluster in self.table):
-            victim = min(range(self.OPEN), key=lambda index: (self.table[index].last_trial(), index))
-            self.early += 1
-            self._close(self.table[victim], True)
-            self.table[victim] = None
-        slot = self.table.index(None)
-        self.table[slot] = Cluster.of(candidate)
-        self.last_slot = slot
+        else:
+            if all(cluster is not None for cluster in self.table):
+                victim = min(range(self.OPEN), key=lambda index: (self.table[index].last_trial(), index))
+                self.early += 1
+                self._close(self.table[victim], True)
+                self.table[victim] = None
+            slot = self.table.index(None)
+            self.table[slot] = target = joined
+            self.last_slot = slot
+            joined = None
+        if joined is not None:
+            target.absorb(joined)
+        if near and not target.carried:
+            if self.recorded_count < RECORD:
+                self.recorded_count += 1
+                target.recorded.append((candidate.trial, candidate.time))
+            else:
+                target.incomplete = True
 
     def end(self):
         swept = [

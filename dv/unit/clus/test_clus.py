@@ -507,6 +507,13 @@ def dense_stream(rng, sets, link_bank, ordered):
     return stream
 
 
+async def count_high(dut, signal, tally):
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        tally[0] += int(signal.value)
+
+
 @cocotb.test()
 async def test_dense(dut):
     """Back-to-back candidates that keep hitting the entry of the update in flight, on both link lengths."""
@@ -516,10 +523,21 @@ async def test_dense(dut):
         rng = random.Random(seed)
         stream = dense_stream(rng, 8, bank, ordered)
         stream.model.flush()
-        await bench.run(stream.bundles, ready_chance=0.9, flush=True, rng=rng)
+        folds = [0]
+        watcher = cocotb.start_soon(count_high(dut, dut.u_table.fold_step, folds))
+        clocks = await bench.run(stream.bundles, ready_chance=0.9, flush=True, rng=rng)
+        watcher.cancel()
         check(bench, stream.model)
         assert stream.model.merges > 0 and stream.model.chained > 0, "the case made no merge or no back-to-back link"
-        dut._log.info("seed %d: %d merges, %d links to the previous entry", seed, stream.model.merges, stream.model.chained)
+        candidates = stream.model.candidates
+        dut._log.info(
+            "seed %d: %d candidates, %d merges, %d links to the previous entry, %d fold clocks, %.2f clocks a candidate",
+            seed, candidates, stream.model.merges, stream.model.chained, folds[0], clocks / candidates,
+        )
+
+        # each merge of n entries holds the table n - 1 clocks, and that is never more than one a candidate
+        assert folds[0] == stream.model.folds, f"{folds[0]} fold clocks, expected {stream.model.folds}"
+        assert folds[0] <= candidates, f"{folds[0]} fold clocks for {candidates} candidates"
 
 
 @cocotb.test()
@@ -664,3 +682,140 @@ async def test_crowded(dut):
         await bench.run(stream.bundles, ready_chance=0.6 if seed % 2 else 1.0, flush=True, rng=rng)
         check(bench, stream.model)
         assert stream.model.early > 0 and stream.model.merges > 0, "the case filled no table or merged nothing"
+
+
+def cluster_records(records):
+    return [record for is_header, record in records if not is_header]
+
+
+def members_of(record):
+    return (
+        field(record, P["MFB_CR_MEMBERS_LSB"], 16),
+        field(record, P["MFB_CR_TRIAL_LO_LSB"], 10),
+        field(record, P["MFB_CR_TRIAL_HI_LSB"], 10),
+        field(record, P["MFB_CR_CARRIED_BIT"], 1),
+        field(record, P["MFB_CR_FORCED_BIT"], 1),
+    )
+
+
+@cocotb.test()
+async def test_carried_unrelated_pulse(dut):
+    """A pulse inside a carried cluster's trial and time range but near none of its recorded members stays apart."""
+    bench = Bench(dut)
+    await bench.reset()
+    stream = Stream(random.Random(50))
+    link = LINKS[0]
+    end = (INDEX + BLOCK) & MASK32
+    near = link + ((P["MFB_TAPS"] - 1) << 1)
+
+    # A level-0 drift whose last two trials fall within the horizon, so only they are recorded
+    drift = [end - near - 96 + 12 * trial for trial in range(10)]
+    first = [[(0, drift[trial] << 4, 900 + trial)] for trial in range(10)] + [[]]
+    stream.block_set(0, INDEX, first)
+
+    # Next set: an unrelated pulse inside the old box, and two members that continue the drift
+    second = [[] for _ in range(12)]
+    second[4].append((0, (end - near - 48) << 4, 700))
+    second[5].append((0, (end - near - 48) << 4, 710))
+    second[7].append((0, (end - near + 10) << 4, 800))
+    second[10].append((0, (end - near + 20) << 4, 810))
+    stream.block_set(0, INDEX + BLOCK, second)
+    await bench.run(stream.bundles)
+    check(bench, stream.model)
+
+    found = sorted(members_of(record) for record in cluster_records(bench.records))
+    assert found == [(2, 4, 5, 0, 0), (12, 0, 10, 1, 0)], f"clusters (members, trials, carried, forced): {found}"
+
+
+@cocotb.test()
+async def test_drift_between_carried(dut):
+    """A drift that continues one carried cluster through the box of another joins only the first."""
+    bench = Bench(dut)
+    await bench.reset()
+    stream = Stream(random.Random(51))
+    end = (INDEX + BLOCK) & MASK32
+
+    # A at trials 2 to 4, and B drifting the other way over trials 6 to 10, all near the block end
+    first = [[] for _ in range(12)]
+    for trial in (2, 3, 4):
+        first[trial].append((1, (end - 40) << 4, 600 + trial))
+    for step, trial in enumerate(range(6, 11)):
+        first[trial].append((1, (end + 30 - 15 * step) << 4, 500 + trial))
+    stream.block_set(1, INDEX, first)
+
+    # The drift passes through B's old box 19 or more samples from its members
+    second = [[] for _ in range(12)]
+    for step, trial in enumerate(range(3, 7)):
+        second[trial].append((1, (end - 40 + 12 * step) << 4, 650 + trial))
+    second[8].append((1, (end + 5) << 4, 550))
+    stream.block_set(1, INDEX + BLOCK, second)
+    await bench.run(stream.bundles)
+    check(bench, stream.model)
+
+    found = sorted(members_of(record) for record in cluster_records(bench.records))
+    assert found == [(6, 6, 10, 1, 0), (7, 2, 6, 1, 0)], f"clusters (members, trials, carried, forced): {found}"
+
+
+def fold_stream(rng, cells, trials):
+    """Four unlinked entries around each cell centre, then one candidate that links all four."""
+    stream = Stream(rng)
+    base = INDEX & MASK32
+    rows = []
+    for trial in range(trials):
+        shift = 50 * (trial // 2)
+        row = []
+        for cell in range(cells):
+            centre = base + 200 * cell + shift
+            if trial % 2 == 0:
+                for offset in (-20, 20):
+                    for level in (0, 2):
+                        row.append((level, (centre + offset) << 4, rng.randrange(100, 4000)))
+            else:
+                row.append((1, centre << 4, rng.randrange(100, 4000)))
+        rng.shuffle(row)
+        rows.append(row)
+    stream.block_set(0, INDEX, rows, bank=1)
+    return stream
+
+
+@cocotb.test()
+async def test_fold_storm(dut):
+    """Back-to-back four-way merges: every fold takes one clock and removes an entry opened by an earlier candidate."""
+    bench = Bench(dut)
+    await bench.reset()
+    stream = fold_stream(random.Random(52), 12, min(P["MFB_TRIALS"], TRIAL_CAP))
+    folds = [0]
+    watcher = cocotb.start_soon(count_high(dut, dut.u_table.fold_step, folds))
+    clocks = await bench.run(stream.bundles)
+    watcher.cancel()
+    check(bench, stream.model)
+    candidates = stream.model.candidates
+    dut._log.info(
+        "%d candidates, %d four-way merges, %d fold clocks, %d clocks in all (%.2f a candidate)",
+        candidates, stream.model.merges, folds[0], clocks, clocks / candidates,
+    )
+    assert stream.model.merges >= 12, "the case made too few merges"
+    assert folds[0] == stream.model.folds, f"{folds[0]} fold clocks, expected {stream.model.folds}"
+    assert folds[0] <= candidates, "the folds cost more than one clock a candidate"
+
+
+@cocotb.test()
+async def test_record_full(dut):
+    """More near members than the set may record: the entries that miss a record close forced and are counted."""
+    bench = Bench(dut)
+    await bench.reset()
+    rng = random.Random(53)
+    stream = Stream(rng)
+    end = (INDEX + BLOCK) & MASK32
+    trials = []
+    for _ in range(min(P["MFB_TRIALS"], TRIAL_CAP)):
+        trials.append([(rng.choice((2, 3)), (end - rng.randrange(0, 120)) << 4 | rng.randrange(16), rng.randrange(3000))
+                       for _ in range(40)])
+    stream.block_set(0, INDEX, trials)
+    stream.block_set(0, INDEX + BLOCK, [[(3, (end + 2) << 4, 100)], []])
+    stream.model.flush()
+    await bench.run(stream.bundles, ready_chance=0.8, flush=True)
+    check(bench, stream.model)
+    assert stream.model.carry_full > 0, "no entry ran out of record room"
+    forced = [record for record in cluster_records(bench.records) if field(record, P["MFB_CR_FORCED_BIT"], 1)]
+    assert len(forced) >= stream.model.carry_full, "a count without a forced cluster"
