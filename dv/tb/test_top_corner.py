@@ -123,9 +123,18 @@ async def test_candidate_storm(dut):
     traffic = Traffic(bench.build, 81, trials=CORNER_TRIALS)
     await bench.enable()
     await bench.run(traffic.periods(3, lambda period, beam: directed_pulses(traffic, period, beam)))
+    accepted = list(bench.env.stream_monitor.accepted)
     await bench.finish()
     blocks = bench.model.counters["CNT_BLOCK"]
-    assert bench.model.counters["CNT_CAND"] > 20 * blocks, "the storm produced too few candidates to matter"
+    candidates = bench.model.counters["CNT_CAND"]
+    assert candidates > 20 * blocks, "the storm produced too few candidates to matter"
+
+    # The specification bounds the peak detector at one candidate per two slots
+    slots = bench.build.slots
+    clocks = accepted[-1] - accepted[0]
+    bench.env.log.info("storm: %.1f candidates and %.0f input clocks a series-block of %d slots",
+                       candidates / blocks, clocks / blocks, slots)
+    assert candidates <= blocks * slots // 2, f"{candidates} candidates in {blocks} series-blocks"
 
 
 @cocotb.test()
