@@ -3,8 +3,7 @@
 // Event bundles from the time unit queue in a 64-entry FIFO and are taken apart into series
 // start, candidate and series end steps. Candidates go to the cluster table, ends of trials and
 // of block sets sweep it, and swept entries drain one per clock either to the carry store, when
-// they have recorded members that may still link in the beam's next block set, or out to top-K as
-// candidate records. Each block set ends with a list-header template, and a flush reports every
+// they may still grow in the beam's next block set, or out to top-K as candidate records. Each block set ends with a list-header template, and a flush reports every
 // carried entry.
 module mfb_clus (
     clk,
@@ -157,8 +156,11 @@ module mfb_clus (
   wire [MFB_RECORD_W-1:0] record_addr;
   wire [MFB_OPEN_W-1:0] record_index;
   wire [MFB_TRIAL_W-1:0] record_trial;
-  wire [TW-1:0] record_time;
+  wire [TW-1:0] record_lo;
+  wire [TW-1:0] record_hi;
   wire [MFB_RECORD_COUNT_W-1:0] record_count;
+  wire drop_valid;
+  wire [MFB_RECORD_W-1:0] drop_addr;
   wire fold_valid;
   wire [MFB_OPEN_W-1:0] fold_from;
   wire [MFB_OPEN_W-1:0] fold_to;
@@ -167,7 +169,8 @@ module mfb_clus (
   wire word_valid;
   wire [MFB_OPEN_W-1:0] word_index;
   wire [1:0] word_slot;
-  wire [TW-1:0] word_time;
+  wire [TW-1:0] word_lo;
+  wire [TW-1:0] word_hi;
   wire retire_valid;
   wire [MFB_OPEN_W-1:0] retire_index;
 
@@ -184,8 +187,11 @@ module mfb_clus (
       .table_record_addr (record_addr),
       .table_record_index(record_index),
       .table_record_trial(record_trial),
-      .table_record_time (record_time),
+      .table_record_lo   (record_lo),
+      .table_record_hi   (record_hi),
       .table_record_count(record_count),
+      .table_drop_valid  (drop_valid),
+      .table_drop_addr   (drop_addr),
       .table_fold_valid  (fold_valid),
       .table_fold_from   (fold_from),
       .table_fold_to     (fold_to),
@@ -194,7 +200,8 @@ module mfb_clus (
       .table_trace_valid (word_valid),
       .table_trace_index (word_index),
       .table_trace_slot  (word_slot),
-      .table_trace_time  (word_time),
+      .table_trace_lo    (word_lo),
+      .table_trace_hi    (word_hi),
       .table_sweep_valid (table_sweep_valid),
       .table_sweep_all   (table_sweep_all),
       .table_sweep_trial (series_trial),
@@ -257,28 +264,25 @@ module mfb_clus (
       {{(TW + 1 - HORIZON_W) {1'b0}}, d2_horizon}
   );
   wire d2_carried = d2_entry[MFB_ENTRY_CARRIED_BIT];
-  wire d2_recorded = d2_entry[MFB_ENTRY_RECORDED_BIT];
   wire d2_incomplete = d2_entry[MFB_ENTRY_INCOMPLETE_BIT];
 
-  // A carried entry closes, forced when it is near the block end. Any other entry is carried when
-  // it has recorded members, unless its record or the beam's carry store ran out of room.
+  // An entry near the block end is carried once. An entry that would be carried again, or whose
+  // log or carry store ran out of room, closes forced instead.
   always @(*) begin
     d2_action = ACT_CLOSE;
     d2_count_full = 1'b0;
     d2_count_forced = 1'b0;
     if (d2_early) begin
       d2_action = ACT_FORCED;
-    end else if (no_carry) begin
+    end else if (no_carry || !d2_near) begin
       d2_action = ACT_CLOSE;
     end else if (d2_carried) begin
-      if (d2_near) begin
-        d2_action = ACT_FORCED;
-        d2_count_forced = 1'b1;
-      end
-    end else if (d2_incomplete || (d2_recorded && beam_carry_count[CW-1])) begin
+      d2_action = ACT_FORCED;
+      d2_count_forced = 1'b1;
+    end else if (d2_incomplete || beam_carry_count[CW-1]) begin
       d2_action = ACT_FORCED;
       d2_count_full = 1'b1;
-    end else if (d2_recorded) begin
+    end else begin
       d2_action = ACT_CARRY;
     end
   end
@@ -442,8 +446,11 @@ module mfb_clus (
       .trace_record_addr (record_addr),
       .trace_record_index(record_index),
       .trace_record_trial(record_trial),
-      .trace_record_time (record_time),
+      .trace_record_lo   (record_lo),
+      .trace_record_hi   (record_hi),
       .trace_record_count(record_count),
+      .trace_drop_valid  (drop_valid),
+      .trace_drop_addr   (drop_addr),
       .trace_fold_valid  (fold_valid),
       .trace_fold_from   (fold_from),
       .trace_fold_to     (fold_to),
@@ -462,7 +469,8 @@ module mfb_clus (
       .trace_word_valid  (word_valid),
       .trace_word_index  (word_index),
       .trace_word_slot   (word_slot),
-      .trace_word_time   (word_time)
+      .trace_word_lo     (word_lo),
+      .trace_word_hi     (word_hi)
   );
 
   wire [MFB_LINK_W-1:0] desc_link = desc_cbank ? regs_thr_bank1[MFB_THR_LINK_LSB+:MFB_LINK_W] :

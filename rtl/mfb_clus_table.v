@@ -19,8 +19,11 @@ module mfb_clus_table (
     table_record_addr,
     table_record_index,
     table_record_trial,
-    table_record_time,
+    table_record_lo,
+    table_record_hi,
     table_record_count,
+    table_drop_valid,
+    table_drop_addr,
     table_fold_valid,
     table_fold_from,
     table_fold_to,
@@ -29,7 +32,8 @@ module mfb_clus_table (
     table_trace_valid,
     table_trace_index,
     table_trace_slot,
-    table_trace_time,
+    table_trace_lo,
+    table_trace_hi,
     table_sweep_valid,
     table_sweep_all,
     table_sweep_trial,
@@ -64,8 +68,11 @@ module mfb_clus_table (
   output reg [MFB_RECORD_W-1:0] table_record_addr;
   output reg [MFB_OPEN_W-1:0] table_record_index;
   output reg [MFB_TRIAL_W-1:0] table_record_trial;
-  output reg [TW-1:0] table_record_time;
+  output reg [TW-1:0] table_record_lo;
+  output reg [TW-1:0] table_record_hi;
   output wire [MFB_RECORD_COUNT_W-1:0] table_record_count;
+  output reg table_drop_valid;
+  output reg [MFB_RECORD_W-1:0] table_drop_addr;
   output reg table_fold_valid;
   output reg [MFB_OPEN_W-1:0] table_fold_from;
   output reg [MFB_OPEN_W-1:0] table_fold_to;
@@ -74,7 +81,8 @@ module mfb_clus_table (
   input wire table_trace_valid;
   input wire [MFB_OPEN_W-1:0] table_trace_index;
   input wire [1:0] table_trace_slot;
-  input wire [TW-1:0] table_trace_time;
+  input wire [TW-1:0] table_trace_lo;
+  input wire [TW-1:0] table_trace_hi;
   input wire table_sweep_valid;
   input wire table_sweep_all;
   input wire [MFB_TRIAL_W-1:0] table_sweep_trial;
@@ -207,17 +215,14 @@ module mfb_clus_table (
   reg [MFB_RECORD_COUNT_W-1:0] record_count;
 
   wire [TW-1:0] cand_time = table_cand_best[MFB_BEST_TOA_LSB+MFB_TOA_FRAC+:TW];
-  wire [MFB_LEVEL_W-1:0] cand_level = table_cand_best[MFB_BEST_LEVEL_LSB+:MFB_LEVEL_W];
   wire [MFB_LEVEL_W-1:0] level_s1 = cand_best_s1[MFB_BEST_LEVEL_LSB+:MFB_LEVEL_W];
   wire [TW-1:0] time_s1 = cand_best_s1[MFB_BEST_TOA_LSB+MFB_TOA_FRAC+:TW];
   wire [MFB_LEVEL_W-1:0] level_s2 = cand_best_s2[MFB_BEST_LEVEL_LSB+:MFB_LEVEL_W];
   wire [MFB_TRIAL_W-1:0] trial_s2 = cand_best_s2[MFB_BEST_TRIAL_LSB+:MFB_TRIAL_W];
   wire [TW-1:0] time_s2 = cand_best_s2[MFB_BEST_TOA_LSB+MFB_TOA_FRAC+:TW];
 
-  // Carry horizon of the incoming candidate's own level
-  wire [MFB_LEVEL_W:0] cand_shift = ({1'b0, cand_level} + 1'b1 > MFB_LEVELS - 1) ?
-      MFB_LEVELS - 1 : {1'b0, cand_level} + 1'b1;
-  wire [HORIZON_W-1:0] cand_lookback = MFB_HIST[HORIZON_W-1:0] << cand_shift;
+  // Reach of the next block's deepest level, the same for every candidate
+  localparam [HORIZON_W-1:0] LOOKBACK = MFB_HIST << (MFB_LEVELS - 1);
   wire near_s1 = $signed(
       {distance_s1[TW-1], distance_s1}
   ) <= $signed(
@@ -251,7 +256,6 @@ module mfb_clus_table (
   wire s1_advance = cand_valid_s1 && (!cand_valid_s2 || commit_s2);
   wire result_carried = |(link_s2 & carried);
   wire record_room = (record_count != MFB_RECORD);
-  wire record_now = commit_s2 && near_s2 && !result_carried && record_room;
 
   // early close of a full table
   reg [MFB_OPEN_W-1:0] argmin_q;
@@ -374,24 +378,49 @@ module mfb_clus_table (
     cand_entry[MFB_ENTRY_LEVEL_HI_LSB+:MFB_LEVEL_W] = level_s2;
     cand_entry[MFB_ENTRY_TIME_LO_LSB+:TW] = time_s2;
     cand_entry[MFB_ENTRY_TIME_HI_LSB+:TW] = time_s2;
-    cand_entry[MFB_ENTRY_RECORD_HI_LSB+:MFB_TRIAL_W] = trial_s2;
     cand_entry[MFB_ENTRY_LAST_LSB+:MFB_TRIAL_W] = trial_s2;
-    cand_entry[MFB_ENTRY_RECORDED_BIT] = near_s2 && !result_carried && record_room;
-    cand_entry[MFB_ENTRY_INCOMPLETE_BIT] = near_s2 && !result_carried && !record_room;
+    cand_entry[MFB_ENTRY_NEAR_LSB+MFB_EXTENT_VALID_BIT] = near_s2 && !result_carried;
+    cand_entry[MFB_ENTRY_NEAR_LSB+MFB_EXTENT_LO_LSB+:TW] = time_s2;
+    cand_entry[MFB_ENTRY_NEAR_LSB+MFB_EXTENT_HI_LSB+:TW] = time_s2;
     cand_entry[MFB_ENTRY_WINDOW_LSB+EW+MFB_EXTENT_VALID_BIT] = 1'b1;
     cand_entry[MFB_ENTRY_WINDOW_LSB+EW+MFB_EXTENT_LO_LSB+:TW] = time_s2;
     cand_entry[MFB_ENTRY_WINDOW_LSB+EW+MFB_EXTENT_HI_LSB+:TW] = time_s2;
   end
 
   // The linked entry goes in as the first operand, so the lower index wins a tie of best members
+  wire [W-1:0] second_entry = acc_valid_s2 ? acc_s2 : cand_entry;
+  wire union_drop;
+
   mfb_clus_union u_union (
       .union_a_valid(|fold_pick),
       .union_a_entry(picked_entry),
       .union_b_valid(1'b1),
-      .union_b_entry(acc_valid_s2 ? acc_s2 : cand_entry),
+      .union_b_entry(second_entry),
       .union_y_valid(new_valid),
-      .union_y_entry(new_entry)
+      .union_y_entry(new_entry),
+      .union_y_drop (union_drop)
   );
+
+  // Log word of the current trial: rewritten while the entry has one, else taken while there is room
+  wire union_near = new_entry[MFB_ENTRY_NEAR_LSB+MFB_EXTENT_VALID_BIT];
+  wire union_word = new_entry[MFB_ENTRY_WORD_VALID_BIT];
+  wire word_take = commit_s2 && !result_carried && union_near && !union_word && record_room;
+  wire word_write = commit_s2 && !result_carried && union_near && (union_word || record_room);
+  wire word_missed = !result_carried && union_near && !union_word && !record_room;
+  reg [W-1:0] final_entry;
+
+  always @(*) begin
+    final_entry = new_entry;
+    if (word_take) begin
+      final_entry[MFB_ENTRY_WORD_VALID_BIT] = 1'b1;
+      final_entry[MFB_ENTRY_WORD_ADDR_LSB+:MFB_RECORD_W] = record_count[MFB_RECORD_W-1:0];
+      final_entry[MFB_ENTRY_RECORDED_BIT] = 1'b1;
+      final_entry[MFB_ENTRY_RECORD_HI_LSB+:MFB_TRIAL_W] = trial_s2;
+    end
+    if (word_missed) begin
+      final_entry[MFB_ENTRY_INCOMPLETE_BIT] = 1'b1;
+    end
+  end
 
   // Carried entries come back with their highest recorded trial as the last trial
   reg [W-1:0] load_entry;
@@ -424,15 +453,15 @@ module mfb_clus_table (
       2'd1: trace_old = trace_window[EW+:EW];
       default: trace_old = trace_window[2*EW+:EW];
     endcase
-    trace_difference_lo = table_trace_time - trace_old[MFB_EXTENT_LO_LSB+:TW];
-    trace_difference_hi = trace_old[MFB_EXTENT_HI_LSB+:TW] - table_trace_time;
+    trace_difference_lo = table_trace_lo - trace_old[MFB_EXTENT_LO_LSB+:TW];
+    trace_difference_hi = trace_old[MFB_EXTENT_HI_LSB+:TW] - table_trace_hi;
     trace_new = trace_old;
     trace_new[MFB_EXTENT_VALID_BIT] = 1'b1;
     if (!trace_old[MFB_EXTENT_VALID_BIT] || trace_difference_lo[TW-1]) begin
-      trace_new[MFB_EXTENT_LO_LSB+:TW] = table_trace_time;
+      trace_new[MFB_EXTENT_LO_LSB+:TW] = table_trace_lo;
     end
     if (!trace_old[MFB_EXTENT_VALID_BIT] || trace_difference_hi[TW-1]) begin
-      trace_new[MFB_EXTENT_HI_LSB+:TW] = table_trace_time;
+      trace_new[MFB_EXTENT_HI_LSB+:TW] = table_trace_hi;
     end
   end
 
@@ -453,7 +482,7 @@ module mfb_clus_table (
         if (load_onehot[entry]) begin
           entry_q <= load_entry;
         end else if (commit_target[entry]) begin
-          entry_q <= new_entry;
+          entry_q <= final_entry;
         end else if (trace_onehot[entry]) begin
           case (table_trace_slot)
             2'd0: entry_q[MFB_ENTRY_WINDOW_LSB+:EW] <= trace_new;
@@ -461,6 +490,8 @@ module mfb_clus_table (
             default: entry_q[MFB_ENTRY_WINDOW_LSB+2*EW+:EW] <= trace_new;
           endcase
         end else if (table_shift_valid) begin
+          entry_q[MFB_ENTRY_NEAR_LSB+MFB_EXTENT_VALID_BIT] <= 1'b0;
+          entry_q[MFB_ENTRY_WORD_VALID_BIT] <= 1'b0;
           case (table_shift_step)
             2'd1:
             entry_q[MFB_ENTRY_WINDOW_LSB+:MFB_WINDOW_SLOTS*EW] <= {
@@ -513,6 +544,7 @@ module mfb_clus_table (
       record_count <= {MFB_RECORD_COUNT_W{1'b0}};
       table_record_valid <= 1'b0;
       table_fold_valid <= 1'b0;
+      table_drop_valid <= 1'b0;
     end else begin
       if (table_cand_valid && table_cand_ready) begin
         cand_valid_s1 <= 1'b1;
@@ -540,11 +572,12 @@ module mfb_clus_table (
 
       if (table_record_clear) begin
         record_count <= {MFB_RECORD_COUNT_W{1'b0}};
-      end else if (record_now) begin
+      end else if (word_take) begin
         record_count <= record_count + 1'b1;
       end
-      table_record_valid <= record_now;
+      table_record_valid <= word_write;
       table_fold_valid   <= fold_step;
+      table_drop_valid   <= (fold_step || commit_s2) && union_drop;
     end
   end
 
@@ -558,7 +591,7 @@ module mfb_clus_table (
     // distance to the block end and the horizon of the candidate's level
     if (table_cand_valid && table_cand_ready) begin
       distance_s1 <= table_block_end - cand_time;
-      horizon_s1  <= {2'b00, table_link} + cand_lookback;
+      horizon_s1  <= {2'b00, table_link} + LOOKBACK;
     end
     if (s1_advance) begin
       cand_best_s2 <= cand_best_s1;
@@ -575,10 +608,12 @@ module mfb_clus_table (
     end
 
     // member log and fold renames, one clock behind the table
-    table_record_addr <= record_count[MFB_RECORD_W-1:0];
+    table_record_addr <= final_entry[MFB_ENTRY_WORD_ADDR_LSB+:MFB_RECORD_W];
     table_record_index <= encode(target_s2);
     table_record_trial <= trial_s2;
-    table_record_time <= time_s2;
+    table_record_lo <= final_entry[MFB_ENTRY_NEAR_LSB+MFB_EXTENT_LO_LSB+:TW];
+    table_record_hi <= final_entry[MFB_ENTRY_NEAR_LSB+MFB_EXTENT_HI_LSB+:TW];
+    table_drop_addr <= second_entry[MFB_ENTRY_WORD_ADDR_LSB+:MFB_RECORD_W];
     table_fold_from <= encode(fold_pick);
     table_fold_to <= encode(lowest_bit(link_s2));
   end

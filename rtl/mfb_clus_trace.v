@@ -1,8 +1,8 @@
 // Member log and carried member trace
 //
-// Near members of entries that are not carried are written to the member log in candidate order,
-// with one owner tag per word in flops that is renamed in parallel when its entry folds into
-// another or leaves the table. At the close of a block set the words of carried entries are copied,
+// Entries that are not carried keep one member log word per trial with the extent of their
+// members within reach of the next block, in trial order, and one owner tag per word in flops is
+// renamed in parallel when its entry folds into another or leaves the table. At the close of a block set the words of carried entries are copied,
 // still in trial order, into the beam's trace region. In the beam's next block set they are read
 // back one at a time after each start event and handed to the table's extent window.
 module mfb_clus_trace (
@@ -14,8 +14,11 @@ module mfb_clus_trace (
     trace_record_addr,
     trace_record_index,
     trace_record_trial,
-    trace_record_time,
+    trace_record_lo,
+    trace_record_hi,
     trace_record_count,
+    trace_drop_valid,
+    trace_drop_addr,
     trace_fold_valid,
     trace_fold_from,
     trace_fold_to,
@@ -34,7 +37,8 @@ module mfb_clus_trace (
     trace_word_valid,
     trace_word_index,
     trace_word_slot,
-    trace_word_time
+    trace_word_lo,
+    trace_word_hi
 );
 
   `include "mfb_defs.vh"
@@ -54,8 +58,11 @@ module mfb_clus_trace (
   input wire [MFB_RECORD_W-1:0] trace_record_addr;
   input wire [MFB_OPEN_W-1:0] trace_record_index;
   input wire [MFB_TRIAL_W-1:0] trace_record_trial;
-  input wire [TW-1:0] trace_record_time;
+  input wire [TW-1:0] trace_record_lo;
+  input wire [TW-1:0] trace_record_hi;
   input wire [CW-1:0] trace_record_count;
+  input wire trace_drop_valid;
+  input wire [MFB_RECORD_W-1:0] trace_drop_addr;
   input wire trace_fold_valid;
   input wire [MFB_OPEN_W-1:0] trace_fold_from;
   input wire [MFB_OPEN_W-1:0] trace_fold_to;
@@ -74,7 +81,8 @@ module mfb_clus_trace (
   output reg trace_word_valid;
   output reg [MFB_OPEN_W-1:0] trace_word_index;
   output reg [1:0] trace_word_slot;
-  output reg [TW-1:0] trace_word_time;
+  output reg [TW-1:0] trace_word_lo;
+  output reg [TW-1:0] trace_word_hi;
 
   reg [BEAM_ADDR_W-1:0] beam_slot;
   reg carried_any;
@@ -103,6 +111,8 @@ module mfb_clus_trace (
           log_valid[word] <= 1'b1;
           log_carried[word] <= 1'b0;
           log_owner[word*MFB_OPEN_W+:MFB_OPEN_W] <= trace_record_index;
+        end else if (trace_drop_valid && (trace_drop_addr == word[MFB_RECORD_W-1:0])) begin
+          log_valid[word] <= 1'b0;
         end else if (log_valid[word] && !log_carried[word]) begin
           if (trace_fold_valid && (log_owner[word*MFB_OPEN_W+:MFB_OPEN_W] == trace_fold_from)) begin
             log_owner[word*MFB_OPEN_W+:MFB_OPEN_W] <= trace_fold_to;
@@ -161,7 +171,7 @@ module mfb_clus_trace (
       .ram_en   (trace_record_valid || copy_issue),
       .ram_we   (trace_record_valid),
       .ram_addr (trace_record_valid ? trace_record_addr : copy_addr),
-      .ram_wdata({trace_record_time, trace_record_trial}),
+      .ram_wdata({trace_record_hi, trace_record_lo, trace_record_trial}),
       .ram_rdata(log_rdata)
   );
 
@@ -272,8 +282,9 @@ module mfb_clus_trace (
       look <= region_rdata;
     end
     trace_word_index <= slot_owner[look_slot*MFB_OPEN_W+:MFB_OPEN_W];
-    trace_word_slot  <= look_offset;
-    trace_word_time  <= look[MFB_LOG_TIME_LSB+:TW];
+    trace_word_slot <= look_offset;
+    trace_word_lo <= look[MFB_LOG_LO_LSB+:TW];
+    trace_word_hi <= look[MFB_LOG_HI_LSB+:TW];
   end
 
 endmodule

@@ -5,7 +5,8 @@ module mfb_clus_union (
     union_b_valid,
     union_b_entry,
     union_y_valid,
-    union_y_entry
+    union_y_entry,
+    union_y_drop
 );
 
   `include "mfb_defs.vh"
@@ -17,6 +18,7 @@ module mfb_clus_union (
   input wire [MFB_ENTRY_W-1:0] union_b_entry;
   output wire union_y_valid;
   output reg [MFB_ENTRY_W-1:0] union_y_entry;
+  output wire union_y_drop;
 
   localparam TW = MFB_CLUS_TIME_W;
   localparam EW = MFB_EXTENT_W;
@@ -99,7 +101,12 @@ module mfb_clus_union (
   wire both_valid = union_a_valid & union_b_valid;
   wire [MFB_CLUS_COUNT_W:0] count_sum = {1'b0, a_count} + {1'b0, b_count};
 
+  // When both parts hold a log word of the current trial, the first part's word is kept
+  wire a_word = union_a_entry[MFB_ENTRY_WORD_VALID_BIT];
+  wire b_word = union_b_entry[MFB_ENTRY_WORD_VALID_BIT];
+
   assign union_y_valid = union_a_valid | union_b_valid;
+  assign union_y_drop  = both_valid && a_word && b_word;
 
   integer slot;
 
@@ -137,6 +144,15 @@ module mfb_clus_union (
       union_y_entry[MFB_ENTRY_RECORDED_BIT] = a_recorded | b_recorded;
       union_y_entry[MFB_ENTRY_INCOMPLETE_BIT] = union_a_entry[MFB_ENTRY_INCOMPLETE_BIT] |
           union_b_entry[MFB_ENTRY_INCOMPLETE_BIT];
+
+      // members of the current trial in the log
+      union_y_entry[MFB_ENTRY_NEAR_LSB+:EW] = extent_union(union_a_entry[MFB_ENTRY_NEAR_LSB+:EW],
+                                                           union_b_entry[MFB_ENTRY_NEAR_LSB+:EW]);
+      if (!a_word) begin
+        union_y_entry[MFB_ENTRY_WORD_VALID_BIT] = b_word;
+        union_y_entry[MFB_ENTRY_WORD_ADDR_LSB+:MFB_RECORD_W] =
+            union_b_entry[MFB_ENTRY_WORD_ADDR_LSB+:MFB_RECORD_W];
+      end
 
       // extents, slot by slot
       for (slot = 0; slot < MFB_WINDOW_SLOTS; slot = slot + 1) begin

@@ -33,7 +33,11 @@ bind mfb_clus mfb_clus_checker u_clus_checker (
     .table_shift_valid  (u_table.table_shift_valid),
     .table_trace_valid  (u_table.table_trace_valid),
     .table_record_count (u_table.record_count),
-    .table_record_valid (u_table.record_now),
+    .table_record_valid (u_table.word_take),
     .table_retire_valid (u_table.table_retire_valid),
-    .table_retire_index (u_table.table_retire_index)
+    .table_retire_index (u_table.table_retire_index),
+    .table_drop_valid   (u_table.table_drop_valid),
+    .table_drop_addr    (u_table.table_drop_addr),
+    .table_write_valid  (u_table.table_record_valid),
+    .table_write_addr   (u_table.table_record_addr)
 );

@@ -35,10 +35,15 @@ module mfb_clus_checker (
     table_record_count,
     table_record_valid,
     table_retire_valid,
-    table_retire_index
+    table_retire_index,
+    table_drop_valid,
+    table_drop_addr,
+    table_write_valid,
+    table_write_addr
 );
 
 `include "mfb_defs.vh"
+`include "mfb_clus_entry.vh"
 
   localparam int OPEN = MFB_OPEN;
   localparam int DEPTH = 64;
@@ -75,10 +80,14 @@ module mfb_clus_checker (
   input logic table_pipe_empty;
   input logic table_shift_valid;
   input logic table_trace_valid;
-  input logic [9:0] table_record_count;
+  input logic [MFB_RECORD_COUNT_W-1:0] table_record_count;
   input logic table_record_valid;
   input logic table_retire_valid;
   input logic [5:0] table_retire_index;
+  input logic table_drop_valid;
+  input logic [MFB_RECORD_W-1:0] table_drop_addr;
+  input logic table_write_valid;
+  input logic [MFB_RECORD_W-1:0] table_write_addr;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -201,12 +210,20 @@ module mfb_clus_checker (
   else $error("a recorded member was delivered with a candidate in the table");
 
   record_bounded :
-  assert property (table_record_count <= 512)
+  assert property (table_record_count <= MFB_RECORD)
   else $error("the member log holds %0d words", table_record_count);
 
   record_has_room :
-  assert property (table_record_valid |-> table_record_count < 512)
-  else $error("a member was recorded into a full log");
+  assert property (table_record_valid |-> table_record_count < MFB_RECORD)
+  else $error("a log word was taken from a full log");
+
+  drop_not_written :
+  assert property (table_drop_valid && table_write_valid |-> table_drop_addr != table_write_addr)
+  else $error("a log word was dropped and written in the same clock");
+
+  drop_below_count :
+  assert property (table_drop_valid |-> table_drop_addr < table_record_count)
+  else $error("a dropped log word was never taken");
 
   // carry store
   carry_bounded :
@@ -236,7 +253,8 @@ module mfb_clus_checker (
   cover_carry_full : cover property (carry_count == 64);
   cover_out_stall : cover property (clus_out_valid && !clus_out_ready);
   cover_fold_three : cover property (table_fold_step ##1 table_fold_step);
-  cover_record_full : cover property (table_record_count == 512);
+  cover_record_full : cover property (table_record_count == MFB_RECORD);
+  cover_word_drop : cover property (table_drop_valid);
   cover_trace_write : cover property (table_trace_valid);
 
 endmodule

@@ -41,18 +41,26 @@ localparam MFB_EXTENT_LO_LSB = 1;
 localparam MFB_EXTENT_HI_LSB = MFB_EXTENT_LO_LSB + MFB_CLUS_TIME_W;
 localparam MFB_EXTENT_W = MFB_EXTENT_HI_LSB + MFB_CLUS_TIME_W;
 localparam MFB_ENTRY_WINDOW_LSB = MFB_ENTRY_INCOMPLETE_BIT + 1;
-localparam MFB_ENTRY_W = MFB_ENTRY_WINDOW_LSB + MFB_WINDOW_SLOTS * MFB_EXTENT_W;
+
+// Member record: one log word per entry and trial, up to one word per trial of a beam
+localparam MFB_RECORD = (MFB_TRIALS > 256) ? MFB_TRIALS : 256;
+localparam MFB_RECORD_W = $clog2(MFB_RECORD);
+localparam MFB_RECORD_COUNT_W = MFB_RECORD_W + 1;
+
+// Table only: the log word of the current trial and the extent of its members
+localparam MFB_ENTRY_NEAR_LSB = MFB_ENTRY_WINDOW_LSB + MFB_WINDOW_SLOTS * MFB_EXTENT_W;
+localparam MFB_ENTRY_WORD_VALID_BIT = MFB_ENTRY_NEAR_LSB + MFB_EXTENT_W;
+localparam MFB_ENTRY_WORD_ADDR_LSB = MFB_ENTRY_WORD_VALID_BIT + 1;
+localparam MFB_ENTRY_W = MFB_ENTRY_WORD_ADDR_LSB + MFB_RECORD_W;
 
 // Table and carry store geometry, both 64 entries
 localparam MFB_OPEN_W = 6;
 localparam MFB_CARRY_COUNT_W = MFB_OPEN_W + 1;
 
-// Member record: 512 recorded members per block set, and per beam once carried
-localparam MFB_RECORD = 512;
-localparam MFB_RECORD_W = 9;
-localparam MFB_RECORD_COUNT_W = MFB_RECORD_W + 1;
+// Log and trace words: trial and extent, and the carry slot once carried
 localparam MFB_LOG_TRIAL_LSB = 0;
-localparam MFB_LOG_TIME_LSB = MFB_LOG_TRIAL_LSB + MFB_TRIAL_W;
-localparam MFB_LOG_W = MFB_LOG_TIME_LSB + MFB_CLUS_TIME_W;
+localparam MFB_LOG_LO_LSB = MFB_LOG_TRIAL_LSB + MFB_TRIAL_W;
+localparam MFB_LOG_HI_LSB = MFB_LOG_LO_LSB + MFB_CLUS_TIME_W;
+localparam MFB_LOG_W = MFB_LOG_HI_LSB + MFB_CLUS_TIME_W;
 localparam MFB_TRACE_SLOT_LSB = MFB_LOG_W;
 localparam MFB_TRACE_W = MFB_TRACE_SLOT_LSB + MFB_OPEN_W;
