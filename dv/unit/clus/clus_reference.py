@@ -77,7 +77,9 @@ class Candidate:
         return (self.snr, -self.toa, -self.trial, -self.level, -self.tmpl)
 
 
-RECORD = 512
+def record_size():
+    """Log words a block set may take: one per trial of a beam, and at least 256."""
+    return max(256, P["MFB_TRIALS"])
 
 
 def hull(first, second):
@@ -93,6 +95,10 @@ def near_end(block_end, time, level, link):
     return s32(block_end - time) <= link + ((P["MFB_TAPS"] - 1) << shift)
 
 
+def in_reach(block_end, time, link):
+    return s32(block_end - time) <= link + ((P["MFB_TAPS"] - 1) << (P["MFB_LEVELS"] - 1))
+
+
 class Cluster:
     """An open cluster with its members' time extent per trial and its recorded members."""
 
@@ -105,6 +111,7 @@ class Cluster:
         self.extents = {}      # trial -> extent of the members that joined in the current set
         self.brought = {}      # trial -> extent of the recorded members brought from the previous set
         self.recorded = []     # (trial, time) of the members recorded in the current set
+        self.worded = set()    # trials for which the entry holds a log word
         self.incomplete = False
         self.carried = False
 
@@ -150,6 +157,7 @@ class Cluster:
         for trial, extent in other.brought.items():
             self.brought[trial] = hull(self.brought.get(trial), extent)
         self.recorded += other.recorded
+        self.worded |= other.worded
         self.incomplete |= other.incomplete
         self.carried |= other.carried
 
@@ -254,14 +262,12 @@ class ClusterModel:
         for index in indices:
             cluster = self.table[index]
             self.table[index] = None
-            if not carry_allowed:
+            near = near_end(block_end, cluster.time_hi, cluster.level_hi, self.block_set.link)
+            if not carry_allowed or not near:
                 self._close(cluster, False)
             elif cluster.carried:
-                near = near_end(block_end, cluster.time_hi, cluster.level_hi, self.block_set.link)
-                self.forced += near
-                self._close(cluster, near)
-            elif not cluster.recorded and not cluster.incomplete:
-                self._close(cluster, False)
+                self.forced += 1
+                self._close(cluster, True)
             elif cluster.incomplete or len(self.carry.setdefault(self.block_set.beam, [])) >= self.CARRY:
                 self.carry_full += 1
                 self._close(cluster, True)
@@ -297,7 +303,7 @@ class ClusterModel:
     def candidate(self, candidate):
         link = self.block_set.link
         block_end = (self.block_set.index + P["MFB_BLOCK"]) & MASK32
-        near = near_end(block_end, candidate.time, candidate.level, link)
+        near = in_reach(block_end, candidate.time, link)
         self.candidates += 1
         joined = Cluster.of(candidate)
         linked = [index for index, cluster in enumerate(self.table) if cluster is not None and cluster.links(candidate, link)]
@@ -323,8 +329,11 @@ class ClusterModel:
         if joined is not None:
             target.absorb(joined)
         if near and not target.carried:
-            if self.recorded_count < RECORD:
+            if candidate.trial in target.worded:
+                target.recorded.append((candidate.trial, candidate.time))
+            elif self.recorded_count < record_size():
                 self.recorded_count += 1
+                target.worded.add(candidate.trial)
                 target.recorded.append((candidate.trial, candidate.time))
             else:
                 target.incomplete = True

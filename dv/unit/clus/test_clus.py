@@ -704,27 +704,26 @@ async def test_carried_unrelated_pulse(dut):
     bench = Bench(dut)
     await bench.reset()
     stream = Stream(random.Random(50))
-    link = LINKS[0]
     end = (INDEX + BLOCK) & MASK32
-    near = link + ((P["MFB_TAPS"] - 1) << 1)
 
-    # A level-0 drift whose last two trials fall within the horizon, so only they are recorded
-    drift = [end - near - 96 + 12 * trial for trial in range(10)]
+    # A level-0 drift of 12 samples a trial over trials 0 to 9, ending 34 samples before the block end
+    drift = [end - 142 + 12 * trial for trial in range(10)]
     first = [[(0, drift[trial] << 4, 900 + trial)] for trial in range(10)] + [[]]
     stream.block_set(0, INDEX, first)
 
-    # Next set: an unrelated pulse inside the old box, and two members that continue the drift
+    # Next set: an unrelated pulse at trials 1 and 2, at the time the drift had at trial 8, and two
+    # members that continue the drift, one of them linking through the recorded member a trial ahead
     second = [[] for _ in range(12)]
-    second[4].append((0, (end - near - 48) << 4, 700))
-    second[5].append((0, (end - near - 48) << 4, 710))
-    second[7].append((0, (end - near + 10) << 4, 800))
-    second[10].append((0, (end - near + 20) << 4, 810))
+    second[1].append((0, drift[8] << 4, 700))
+    second[2].append((0, drift[8] << 4, 710))
+    second[7].append((0, (drift[8] + 10) << 4, 800))
+    second[10].append((0, (drift[9] + 8) << 4, 810))
     stream.block_set(0, INDEX + BLOCK, second)
     await bench.run(stream.bundles)
     check(bench, stream.model)
 
     found = sorted(members_of(record) for record in cluster_records(bench.records))
-    assert found == [(2, 4, 5, 0, 0), (12, 0, 10, 1, 0)], f"clusters (members, trials, carried, forced): {found}"
+    assert found == [(2, 1, 2, 0, 0), (12, 0, 10, 1, 0)], f"clusters (members, trials, carried, forced): {found}"
 
 
 @cocotb.test()
@@ -801,21 +800,73 @@ async def test_fold_storm(dut):
 
 @cocotb.test()
 async def test_record_full(dut):
-    """More near members than the set may record: the entries that miss a record close forced and are counted."""
+    """More log words than a set may take: the entries that miss one close forced and are counted."""
     bench = Bench(dut)
     await bench.reset()
     rng = random.Random(53)
     stream = Stream(rng)
     end = (INDEX + BLOCK) & MASK32
+
+    # 48 unlinked entries within reach of the next block, each extended in every trial
+    positions = [end - 120 + 17 * step for step in range(24)]
+    trial_count = 16 if clus_reference.record_size() < 16 * 48 // 2 else 40
     trials = []
-    for _ in range(min(P["MFB_TRIALS"], TRIAL_CAP)):
-        trials.append([(rng.choice((2, 3)), (end - rng.randrange(0, 120)) << 4 | rng.randrange(16), rng.randrange(3000))
-                       for _ in range(40)])
+    for _ in range(trial_count):
+        row = [(level, position << 4, rng.randrange(3000)) for position in positions for level in (0, 2)]
+        rng.shuffle(row)
+        trials.append(row)
     stream.block_set(0, INDEX, trials)
-    stream.block_set(0, INDEX + BLOCK, [[(3, (end + 2) << 4, 100)], []])
+    stream.block_set(0, INDEX + BLOCK, [[(2, (end + 2) << 4, 100)], []])
     stream.model.flush()
     await bench.run(stream.bundles, ready_chance=0.8, flush=True)
     check(bench, stream.model)
-    assert stream.model.carry_full > 0, "no entry ran out of record room"
+    assert stream.model.carry_full > 0, "no entry ran out of log room"
     forced = [record for record in cluster_records(bench.records) if field(record, P["MFB_CR_FORCED_BIT"], 1)]
     assert len(forced) >= stream.model.carry_full, "a count without a forced cluster"
+
+
+@cocotb.test()
+async def test_fold_then_open_full_table(dut):
+    """A merge in a full table frees an index that the very next candidate opens, with no early close."""
+    bench = Bench(dut)
+    await bench.reset()
+    stream = Stream(random.Random(54))
+    base = (INDEX & MASK32) - 50000
+    row = [(0, base << 4, 500), (0, (base + 30) << 4, 510)]
+    row += [(0, (base + 100 + 40 * step) << 4, 520 + step) for step in range(62)]
+
+    # back to back: a merge of the first two entries, an open into the freed index, then an early close
+    row += [(0, (base + 15) << 4, 600), (0, (base + 10000) << 4, 610), (0, (base + 20000) << 4, 620)]
+    stream.block_set(0, INDEX, [row, []])
+    await bench.run(stream.bundles)
+    check(bench, stream.model)
+    assert stream.model.merges == 1 and stream.model.early == 1, (
+        f"{stream.model.merges} merges and {stream.model.early} early closes, expected one of each"
+    )
+
+
+@cocotb.test()
+async def test_deep_candidate_links_shallow_member(dut):
+    """A member beyond its own level's horizon is still recorded, so a candidate two levels deeper links it."""
+    bench = Bench(dut)
+    await bench.reset()
+    stream = Stream(random.Random(55))
+    end = (INDEX + BLOCK) & MASK32
+    shallow = LINKS[0] + ((P["MFB_TAPS"] - 1) << 2)
+
+    # level-1 members just beyond the level-1 horizon at trials 5 and 6, and a level-2 member at trial 7
+    first = [[] for _ in range(9)]
+    first[5].append((1, (end - shallow - 24) << 4, 900))
+    first[6].append((1, (end - shallow - 24) << 4, 910))
+    first[7].append((2, (end - shallow - 14) << 4, 920))
+    stream.block_set(0, INDEX, first)
+
+    # a level-3 candidate of the next set at trial 5, within the link of the level-1 members only
+    second = [[] for _ in range(8)]
+    second[5].append((3, (end - shallow - 19) << 4, 800))
+    stream.block_set(0, INDEX + BLOCK, second)
+    await bench.run(stream.bundles)
+    check(bench, stream.model)
+
+    found = sorted(members_of(record) for record in cluster_records(bench.records))
+    assert found == [(4, 5, 7, 1, 0)], f"clusters (members, trials, carried, forced): {found}"
