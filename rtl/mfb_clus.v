@@ -321,9 +321,12 @@ module mfb_clus (
   end
 
   // Candidate record
-  reg  [ MFB_REC_W-1:0] d2_record;
+  reg [MFB_REC_W-1:0] d2_record;
   wire [MFB_BEST_W-1:0] d2_best = d2_entry[MFB_ENTRY_BEST_LSB+:MFB_BEST_W];
-  wire [ MFB_TOA_W-1:0] d2_toa = d2_best[MFB_BEST_TOA_LSB+:MFB_TOA_W];
+  wire [MFB_TOA_W-1:0] d2_toa = d2_best[MFB_BEST_TOA_LSB+:MFB_TOA_W];
+  wire [MFB_LEVEL_W-1:0] d2_hold_level = d2_entry[MFB_ENTRY_HOLD_LSB+MFB_HOLD_LEVEL_LSB+:MFB_LEVEL_W];
+  wire [MFB_TAUS_W-1:0] d2_hold_taus = d2_entry[MFB_ENTRY_HOLD_LSB+MFB_HOLD_TAUS_LSB+:MFB_TAUS_W];
+  wire [MFB_TAU8_W-1:0] d2_hold_tau8 = d2_entry[MFB_ENTRY_HOLD_LSB+MFB_HOLD_TAU8_LSB+:MFB_TAU8_W];
 
   always @(*) begin
     d2_record = {MFB_REC_W{1'b0}};
@@ -332,8 +335,9 @@ module mfb_clus (
     d2_record[MFB_CR_SNR_LSB+:MFB_SNR_W] = d2_best[MFB_BEST_SNR_LSB+:MFB_SNR_W];
     d2_record[MFB_CR_LEVEL_LSB+:MFB_LEVEL_W] = d2_best[MFB_BEST_LEVEL_LSB+:MFB_LEVEL_W];
     d2_record[MFB_CR_TMPL_LSB+:MFB_TMPL_W] = d2_best[MFB_BEST_TMPL_LSB+:MFB_TMPL_W];
-    d2_record[MFB_CR_TAUS_LSB+:MFB_TAUS_W] = d2_best[MFB_BEST_TAUS_LSB+:MFB_TAUS_W];
-    d2_record[MFB_CR_TAU8_LSB+:MFB_TAU8_W] = d2_best[MFB_BEST_TAU8_LSB+:MFB_TAU8_W];
+    d2_record[MFB_CR_TAUS_LSB+:MFB_TAUS_W] = d2_hold_taus;
+    d2_record[MFB_CR_TAU8_LSB+:MFB_TAU8_W] = d2_hold_tau8;
+    d2_record[MFB_CR_TAU_LEVEL_LSB+:MFB_LEVEL_W] = d2_hold_level;
     d2_record[MFB_CR_TRIAL_LSB+:MFB_TRIAL_W] = d2_best[MFB_BEST_TRIAL_LSB+:MFB_TRIAL_W];
     d2_record[MFB_CR_BEAM_LSB+:MFB_BEAM_W] = set_beam;
     d2_record[MFB_CR_GAP_BIT] = d2_best[MFB_BEST_GAP_BIT];

@@ -368,8 +368,25 @@ module mfb_clus_table (
     end
   end
 
+  // Tau class: 2 when the tau state has the grid on both sides or the level range ends there
+  wire [MFB_TAUS_W-1:0] taus_s2 = cand_best_s2[MFB_BEST_TAUS_LSB+:MFB_TAUS_W];
+  localparam integer TAUS_LAST = MFB_TAU_STATES - 1;
+  localparam integer LEVEL_LAST = MFB_LEVELS - 1;
+  localparam [MFB_TAUS_W-1:0] TAUS_TOP = TAUS_LAST[MFB_TAUS_W-1:0];
+  localparam [MFB_LEVEL_W-1:0] LEVEL_TOP = LEVEL_LAST[MFB_LEVEL_W-1:0];
+  wire tau_below = (taus_s2 > 2'd1) || (level_s2 == {MFB_LEVEL_W{1'b0}});
+  wire tau_above = (taus_s2 < TAUS_TOP) || (level_s2 == LEVEL_TOP);
+  wire [1:0] tau_class = (taus_s2 == 0) ? 2'd0 : ((tau_below && tau_above) ? 2'd2 : 2'd1);
+
   always @(*) begin
     cand_entry = {W{1'b0}};
+    cand_entry[MFB_ENTRY_HOLD_LSB+MFB_HOLD_CLASS_LSB+:2] = tau_class;
+    cand_entry[MFB_ENTRY_HOLD_LSB+MFB_HOLD_SNR_LSB+:MFB_SNR_W] =
+        cand_best_s2[MFB_BEST_SNR_LSB+:MFB_SNR_W];
+    cand_entry[MFB_ENTRY_HOLD_LSB+MFB_HOLD_LEVEL_LSB+:MFB_LEVEL_W] = level_s2;
+    cand_entry[MFB_ENTRY_HOLD_LSB+MFB_HOLD_TAUS_LSB+:MFB_TAUS_W] = taus_s2;
+    cand_entry[MFB_ENTRY_HOLD_LSB+MFB_HOLD_TAU8_LSB+:MFB_TAU8_W] =
+        cand_best_s2[MFB_BEST_TAU8_LSB+:MFB_TAU8_W];
     cand_entry[MFB_ENTRY_BEST_LSB+:MFB_BEST_W] = cand_best_s2;
     cand_entry[MFB_ENTRY_COUNT_LSB+:MFB_CLUS_COUNT_W] = 1;
     cand_entry[MFB_ENTRY_TRIAL_LO_LSB+:MFB_TRIAL_W] = trial_s2;

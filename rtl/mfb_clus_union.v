@@ -38,6 +38,22 @@ module mfb_clus_union (
     end
   endfunction
 
+  // Tau holder order, larger is better: higher class and S/N, then lower tau8, tau state and level
+  function [MFB_HOLD_W-1:0] hold_key;
+    input [MFB_HOLD_W-1:0] hold;
+    begin
+      hold_key = {
+        hold[MFB_HOLD_CLASS_LSB+:2],
+        ~hold[MFB_HOLD_SNR_LSB+MFB_SNR_W-1],
+        hold[MFB_HOLD_SNR_LSB+:MFB_SNR_W-1],
+        hold[MFB_HOLD_TAU8_LSB+MFB_TAU8_W-1],
+        ~hold[MFB_HOLD_TAU8_LSB+:MFB_TAU8_W-1],
+        ~hold[MFB_HOLD_TAUS_LSB+:MFB_TAUS_W],
+        ~hold[MFB_HOLD_LEVEL_LSB+:MFB_LEVEL_W]
+      };
+    end
+  endfunction
+
   // Times wrap, so order them by their signed difference
   function earlier;
     input [TW-1:0] first;
@@ -76,6 +92,8 @@ module mfb_clus_union (
   // field views
   wire [MFB_BEST_W-1:0] a_best = union_a_entry[MFB_ENTRY_BEST_LSB+:MFB_BEST_W];
   wire [MFB_BEST_W-1:0] b_best = union_b_entry[MFB_ENTRY_BEST_LSB+:MFB_BEST_W];
+  wire [MFB_HOLD_W-1:0] a_hold = union_a_entry[MFB_ENTRY_HOLD_LSB+:MFB_HOLD_W];
+  wire [MFB_HOLD_W-1:0] b_hold = union_b_entry[MFB_ENTRY_HOLD_LSB+:MFB_HOLD_W];
   wire [MFB_CLUS_COUNT_W-1:0] a_count = union_a_entry[MFB_ENTRY_COUNT_LSB+:MFB_CLUS_COUNT_W];
   wire [MFB_CLUS_COUNT_W-1:0] b_count = union_b_entry[MFB_ENTRY_COUNT_LSB+:MFB_CLUS_COUNT_W];
   wire [MFB_TRIAL_W-1:0] a_trial_lo = union_a_entry[MFB_ENTRY_TRIAL_LO_LSB+:MFB_TRIAL_W];
@@ -119,6 +137,8 @@ module mfb_clus_union (
       // members
       union_y_entry[MFB_ENTRY_BEST_LSB+:MFB_BEST_W] = (best_key(a_best) >= best_key(b_best)) ?
           a_best : b_best;
+      union_y_entry[MFB_ENTRY_HOLD_LSB+:MFB_HOLD_W] = (hold_key(a_hold) >= hold_key(b_hold)) ?
+          a_hold : b_hold;
       union_y_entry[MFB_ENTRY_COUNT_LSB+:MFB_CLUS_COUNT_W] =
           count_sum[MFB_CLUS_COUNT_W] ? {MFB_CLUS_COUNT_W{1'b1}} : count_sum[MFB_CLUS_COUNT_W-1:0];
       union_y_entry[MFB_ENTRY_TRIAL_LO_LSB+:MFB_TRIAL_W] =

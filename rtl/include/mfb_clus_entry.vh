@@ -16,7 +16,7 @@ localparam MFB_BEST_KEY_W = MFB_SNR_W + MFB_TOA_W + MFB_TRIAL_W + MFB_LEVEL_W + 
 localparam MFB_CLUS_TIME_W = 32;
 localparam MFB_CLUS_COUNT_W = 16;
 
-// Carry word: best member, count, ranges and the highest recorded trial
+// Carry word: best member, count, ranges, the highest recorded trial and the tau holder
 localparam MFB_ENTRY_BEST_LSB = 0;
 localparam MFB_ENTRY_COUNT_LSB = MFB_ENTRY_BEST_LSB + MFB_BEST_W;
 localparam MFB_ENTRY_TRIAL_LO_LSB = MFB_ENTRY_COUNT_LSB + MFB_CLUS_COUNT_W;
@@ -26,7 +26,16 @@ localparam MFB_ENTRY_LEVEL_HI_LSB = MFB_ENTRY_LEVEL_LO_LSB + MFB_LEVEL_W;
 localparam MFB_ENTRY_TIME_LO_LSB = MFB_ENTRY_LEVEL_HI_LSB + MFB_LEVEL_W;
 localparam MFB_ENTRY_TIME_HI_LSB = MFB_ENTRY_TIME_LO_LSB + MFB_CLUS_TIME_W;
 localparam MFB_ENTRY_RECORD_HI_LSB = MFB_ENTRY_TIME_HI_LSB + MFB_CLUS_TIME_W;
-localparam MFB_CARRY_W = MFB_ENTRY_RECORD_HI_LSB + MFB_TRIAL_W;
+localparam MFB_ENTRY_HOLD_LSB = MFB_ENTRY_RECORD_HI_LSB + MFB_TRIAL_W;
+
+// Tau holder: tau class, S/N, level, tau state and tau8 of one member
+localparam MFB_HOLD_CLASS_LSB = 0;
+localparam MFB_HOLD_SNR_LSB = MFB_HOLD_CLASS_LSB + 2;
+localparam MFB_HOLD_LEVEL_LSB = MFB_HOLD_SNR_LSB + MFB_SNR_W;
+localparam MFB_HOLD_TAUS_LSB = MFB_HOLD_LEVEL_LSB + MFB_LEVEL_W;
+localparam MFB_HOLD_TAU8_LSB = MFB_HOLD_TAUS_LSB + MFB_TAUS_W;
+localparam MFB_HOLD_W = MFB_HOLD_TAU8_LSB + MFB_TAU8_W;
+localparam MFB_CARRY_W = MFB_ENTRY_HOLD_LSB + MFB_HOLD_W;
 
 // Table only: last trial and member flags
 localparam MFB_ENTRY_LAST_LSB = MFB_CARRY_W;

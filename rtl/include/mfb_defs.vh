@@ -103,6 +103,7 @@ localparam MFB_CR_BEAM_LSB = 114;
 localparam MFB_CR_GAP_BIT = 120;
 localparam MFB_CR_CARRIED_BIT = 121;
 localparam MFB_CR_FORCED_BIT = 122;
+localparam MFB_CR_TAU_LEVEL_LSB = 123;
 localparam MFB_CR_MEMBERS_LSB = 128;
 localparam MFB_CR_TRIAL_LO_LSB = 144;
 localparam MFB_CR_TRIAL_HI_LSB = 154;
