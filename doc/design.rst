@@ -192,8 +192,10 @@ Clustering
 ``mfb_clus`` queues event bundles in a 64-entry FIFO and takes them apart into series start, candidate and series end
 steps. The table (``mfb_clus_table``) holds 64 open clusters in flops and takes one candidate per clock. It matches a
 candidate against every entry in one stage and updates the table in the next, with the pending update forwarded into
-the following match. Swept entries stay in place, marked as closing, until the drain takes them out one per clock in
-index order, either to the carry store (a RAM behind ``mfb_ram_sp``) or to top-K as candidate records.
+the following match. Its ready comes straight from a flop, because a one-candidate skid register in front of the
+match stage takes the candidate whenever that stage is held, so the FIFO's pop never waits on the update stage's
+decisions. Swept entries stay in place, marked as closing, until the drain takes them out one per clock in index
+order, either to the carry store (a RAM behind ``mfb_ram_sp``) or to top-K as candidate records.
 
 Extent window
   The specification gives every entry a time extent per trial, but a candidate of trial t only looks at trials t - 1,

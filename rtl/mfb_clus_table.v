@@ -198,6 +198,8 @@ module mfb_clus_table (
   wire [N*W-1:0] table_flat;
 
   // pipeline registers
+  reg skid_valid;
+  reg [MFB_BEST_W-1:0] skid_best;
   reg cand_valid_s1;
   reg [MFB_BEST_W-1:0] cand_best_s1;
   reg [TW-1:0] time_plus_s1;
@@ -214,7 +216,6 @@ module mfb_clus_table (
   reg [W-1:0] acc_s2;
   reg [MFB_RECORD_COUNT_W-1:0] record_count;
 
-  wire [TW-1:0] cand_time = table_cand_best[MFB_BEST_TOA_LSB+MFB_TOA_FRAC+:TW];
   wire [MFB_LEVEL_W-1:0] level_s1 = cand_best_s1[MFB_BEST_LEVEL_LSB+:MFB_LEVEL_W];
   wire [TW-1:0] time_s1 = cand_best_s1[MFB_BEST_TOA_LSB+MFB_TOA_FRAC+:TW];
   wire [MFB_LEVEL_W-1:0] level_s2 = cand_best_s2[MFB_BEST_LEVEL_LSB+:MFB_LEVEL_W];
@@ -254,6 +255,12 @@ module mfb_clus_table (
   wire [N-1:0] target_s2 = link_any_s2 ? fold_left_s2 : alloc_onehot;
   wire commit_s2 = cand_valid_s2 && !fold_many && (link_any_s2 || (alloc_any && !alloc_waits));
   wire s1_advance = cand_valid_s1 && (!cand_valid_s2 || commit_s2);
+
+  // The input is taken while the skid register is empty, so the ready is a flop
+  wire s1_free = !cand_valid_s1 || s1_advance;
+  wire s1_load = s1_free && (skid_valid || table_cand_valid);
+  wire [MFB_BEST_W-1:0] load_best = skid_valid ? skid_best : table_cand_best;
+  wire [TW-1:0] cand_time = load_best[MFB_BEST_TOA_LSB+MFB_TOA_FRAC+:TW];
   wire result_carried = |(link_s2 & carried);
   wire record_room = (record_count != MFB_RECORD);
 
@@ -272,8 +279,8 @@ module mfb_clus_table (
   assign table_drain_valid  = |closing_q;
   assign table_drain_index  = encode(drain_onehot);
   assign table_drain_early  = |(drain_onehot & early_q);
-  assign table_cand_ready   = !cand_valid_s1 || s1_advance;
-  assign table_pipe_empty   = !cand_valid_s1 && !cand_valid_s2;
+  assign table_cand_ready   = !skid_valid;
+  assign table_pipe_empty   = !skid_valid && !cand_valid_s1 && !cand_valid_s2;
   assign table_record_count = record_count;
 
   // Match terms
@@ -554,6 +561,7 @@ module mfb_clus_table (
   // Match, fold and update stages
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      skid_valid <= 1'b0;
       cand_valid_s1 <= 1'b0;
       cand_valid_s2 <= 1'b0;
       hold_s2 <= {HOLD_W{1'b0}};
@@ -563,7 +571,13 @@ module mfb_clus_table (
       table_fold_valid <= 1'b0;
       table_drop_valid <= 1'b0;
     end else begin
-      if (table_cand_valid && table_cand_ready) begin
+      if (table_cand_valid && table_cand_ready && !s1_free) begin
+        skid_valid <= 1'b1;
+      end else if (s1_free) begin
+        skid_valid <= 1'b0;
+      end
+
+      if (s1_load) begin
         cand_valid_s1 <= 1'b1;
       end else if (s1_advance) begin
         cand_valid_s1 <= 1'b0;
@@ -600,13 +614,16 @@ module mfb_clus_table (
 
   always @(posedge clk) begin
     if (table_cand_valid && table_cand_ready) begin
-      cand_best_s1  <= table_cand_best;
+      skid_best <= table_cand_best;
+    end
+    if (s1_load) begin
+      cand_best_s1  <= load_best;
       time_plus_s1  <= cand_time + {{(TW - MFB_LINK_W) {1'b0}}, table_link};
       time_minus_s1 <= cand_time - {{(TW - MFB_LINK_W) {1'b0}}, table_link} - 1'b1;
     end
 
     // distance to the block end and the horizon of the candidate's level
-    if (table_cand_valid && table_cand_ready) begin
+    if (s1_load) begin
       distance_s1 <= table_block_end - cand_time;
       horizon_s1  <= {2'b00, table_link} + LOOKBACK;
     end
