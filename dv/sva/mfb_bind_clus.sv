@@ -39,5 +39,8 @@ bind mfb_clus mfb_clus_checker u_clus_checker (
     .table_drop_valid   (u_table.table_drop_valid),
     .table_drop_addr    (u_table.table_drop_addr),
     .table_write_valid  (u_table.table_record_valid),
-    .table_write_addr   (u_table.table_record_addr)
+    .table_write_addr   (u_table.table_record_addr),
+    .table_skid_valid   (u_table.skid_valid),
+    .table_s1_free      (u_table.s1_free),
+    .table_cand_ready   (u_table.table_cand_ready)
 );

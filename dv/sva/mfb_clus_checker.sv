@@ -39,7 +39,10 @@ module mfb_clus_checker (
     table_drop_valid,
     table_drop_addr,
     table_write_valid,
-    table_write_addr
+    table_write_addr,
+    table_skid_valid,
+    table_s1_free,
+    table_cand_ready
 );
 
 `include "mfb_defs.vh"
@@ -88,6 +91,9 @@ module mfb_clus_checker (
   input logic [MFB_RECORD_W-1:0] table_drop_addr;
   input logic table_write_valid;
   input logic [MFB_RECORD_W-1:0] table_write_addr;
+  input logic table_skid_valid;
+  input logic table_s1_free;
+  input logic table_cand_ready;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -199,6 +205,19 @@ module mfb_clus_checker (
   fold_bounded :
   assert property (table_s1_advance |=> ##[0:OPEN] !table_fold_step)
   else $error("a fold ran past the table size");
+
+  // skid register in front of the match stage
+  ready_from_skid :
+  assert property (table_cand_ready == !table_skid_valid)
+  else $error("the table's ready does not follow its skid register");
+
+  skid_waits :
+  assert property (table_skid_valid && !table_s1_free |=> table_skid_valid)
+  else $error("the skid register lost its candidate while the match stage was held");
+
+  skid_empties :
+  assert property (table_skid_valid && table_s1_free |=> !table_skid_valid)
+  else $error("the skid register kept a candidate that the match stage took");
 
   // window and trace writes only while no candidate is in the table
   shift_when_empty :
