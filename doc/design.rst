@@ -202,12 +202,67 @@ Clustering
 ``mfb_clus`` queues event bundles in a 64-entry FIFO and takes them apart into series start, candidate and series end
 steps. The table (``mfb_clus_table``) holds 64 open clusters in flops and takes one candidate per clock. It matches a
 candidate against every entry in one stage and updates the table in the next, with the pending update forwarded into
-the following match. A candidate that links several entries holds the table while a merge tree combines them into the
-lowest index. Swept entries stay in place, marked as closing, until the drain takes them out one per clock in index
+the following match. Its ready comes straight from a flop, because a one-candidate skid register in front of the
+match stage takes the candidate whenever that stage is held, so the FIFO's pop never waits on the update stage's
+decisions. Swept entries stay in place, marked as closing, until the drain takes them out one per clock in index
 order, either to the carry store (a RAM behind ``mfb_ram_sp``) or to top-K as candidate records.
 
+Extent window
+  The specification gives every entry a time extent per trial, but a candidate of trial t only looks at trials t - 1,
+  t and t + 1, and candidates arrive in trial order. So every entry keeps just three extent slots, for the trials
+  around the current one, and all entries share that window. A start event moves the window up by the trial step
+  (slot t + 1 becomes slot t, and so on), and every slot that falls off simply disappears. Members of the current set
+  only ever land in the middle slot. The upper slot is there for recorded members of carried entries, which can lie
+  one trial ahead. Because the window is shared, an update is a plain slot-by-slot union and no entry needs its own
+  frontier trial. The sweep and the early close use a separate last-trial field.
+
+Serial fold
+  A candidate that links n entries merges them into the lowest one. Instead of a merge tree, the update stage folds
+  the linked entries one per clock, from the highest index down, into an accumulator that starts as the candidate's
+  own entry, and the last (lowest) entry is combined with the accumulator on the normal single-link write. So a single
+  link costs nothing extra and every further entry costs one clock. The freed entries stay valid until that write, so
+  the forwarding into the next match sees the table as it was and needs no change. Folding in that order also keeps the
+  lower index on a tie of best members, as the specification's merge into the lowest index does. One 64-way entry
+  multiplexer and one union block serve both the fold and the single-link write.
+
+Recorded members
+  Every entry that is not carried keeps one word of the member log (a RAM behind ``mfb_ram_sp``) for each trial in
+  which it has members within reach of the next block. The entry holds the extent of those members and the word's
+  address for the current trial, and each update that extends them rewrites the word. The first such member of a
+  trial takes the next free address. When two entries that both hold a word of the current trial merge, the lower one's
+  word is kept and the other is dropped. The log's owners are kept beside it in flops, one tag per word (valid,
+  carried, and a table index or carry slot). Tags are updated in parallel, so no loop ever searches the RAM.
+
+  * When entry j is folded into entry i, every valid tag that names table index j is renamed to i.
+  * When the drain decides the fate of entry k, every tag naming k either becomes carry slot c (the entry went into
+    the carry store at c) or is cleared (it closed).
+
+  A drained index is held (marked parked) until its fate has been applied, so a new entry at the same index never
+  meets an old entry's tags. At the close of a block set that carried anything, the log is copied in address order
+  into the beam's region of the trace RAM (carry slot, trial and extent per word, behind ``mfb_ram_sp``), keeping only
+  the words whose tag names a carry slot, and the number of words copied is kept per beam in flops. A new word is
+  only ever taken for the current trial, so each region is in trial order. When the log is full, the entry is marked
+  incomplete instead, and the sweep closes it forced if it would have been carried.
+
+  Members are recorded with the reach of the deepest level rather than their own, because a candidate links through
+  the entry's whole level range. A member at level l can be linked by a next-block candidate two levels deeper when the
+  entry also holds level l + 1, and that candidate reaches twice as far back.
+
+Trace delivery
+  When a block set opens, its carried entries are loaded into indices 0 upwards and a second set of 64 tags, one per
+  carry slot, maps each slot to the table index that now holds it. These tags are renamed by folds and cleared when
+  the entry closes, like the log's. After each start event the sequencer reads the beam's trace region in order,
+  up to the beam's word count, until it meets a word beyond the new trial plus one. Each word is unioned into the
+  window slot of its trial in the entry that its slot maps to, and words behind the window are dropped. A word costs
+  two clocks, and each word is read once per block set.
+
+Sizes
+  The log holds one word per trial of a beam (1,024 in the large build, 256 in the small one), so a single cluster
+  across every trial still fits. Its tags are one byte of flops and a comparator pair per word. Each beam's trace
+  region has as many words of 80 bits, about 655 kbit of RAM in the large build, which is the largest cost of this
+  scheme.
 Beside its best member every entry keeps a tau holder (tau class, S/N, level, tau state and ``tau8``, 35 bits), and
-a join or merge takes the best holder by class, then S/N, in the same stage and tree that pick the best member. The
+a join or a fold takes the best holder by class, then S/N, on the same compare path that picks the best member. The
 class is a function of the level and tau state, so the event bundle does not carry it. The holder travels through
 the carry store with the entry, and the record's tau fields come from it. We need it because a scattered pulse is
 usually reported best one level finer than it was injected at, where the bank's largest tau state is an octave too
