@@ -382,8 +382,14 @@ pointer's wrap bit toggles each time its index passes ``RING_SIZE - 1``. A list 
 only if ``1 + n`` records are free. Its records go to consecutive indices from the head, wrapping at ``RING_SIZE``, and
 the head advances by ``1 + n`` after the last write response of the list, so software never sees a record before it
 has landed. A list that does not fit is not written at all. It is counted in ``CNT_LIST_DROP``, its candidates in
-``CNT_CAND_DROP``, and ``IRQ_STATUS.list_drop`` is raised. Every record is written as its own two-beat burst, and a write error response is
-counted in ``CNT_RING_ERR`` (one for each record) and raises ``IRQ_STATUS.error``. The head still advances.
+``CNT_CAND_DROP``, and ``IRQ_STATUS.list_drop`` is raised. Every record is written as its own two-beat burst.
+
+A write error response (SLVERR or DECERR, both handled alike) is counted in ``CNT_RING_ERR``, one for each record,
+and raises ``IRQ_STATUS.error``. The record is not written again, and its list still counts as written: the list is
+counted in ``CNT_LIST``, raises ``IRQ_STATUS.list``, and the head advances by ``1 + n`` after the list's last write
+response, exactly as for a list without errors. Software that reads the record's slot finds whatever the memory
+kept there, which may be an older record or the new one, so it should look at ``CNT_RING_ERR`` before it trusts the
+records between tail and head. The list's triggers are not affected.
 
 Triggers
 ~~~~~~~~
@@ -430,9 +436,29 @@ A record is never fetched while the same series has a record loading or loaded, 
 retiring, waiting for its writeback, or written without a write response. With one active series every block
 therefore waits for the previous block's writeback response before its fetch. This keeps the order of the series'
 blocks in memory without forwarding. The two context banks are used in strict turn, every request uses ID 0, and a
-series starts only in header order. A write that ends with an error response is not retried. If the memory kept the
-old record, the series' next block finds the expected index one block behind and is a gap, and if only part of the
-burst landed, the sequence numbers differ and the record is absent.
+series starts only in header order.
+
+Write errors
+~~~~~~~~~~~~
+
+A writeback that ends with an error response (SLVERR or DECERR, both handled alike) is counted once in
+``CNT_CTX_ERR`` and raises ``IRQ_STATUS.error``. It is not retried, and it is the write response that the series'
+next fetch waits for, so neither the fetch nor the stream waits any longer because of it. The block whose state was
+being written is not affected: its candidates, its list and ``CNT_BLOCK`` are as if the write had succeeded. The
+series' next fetch judges the record by the rules above, on whatever the memory kept:
+
+=================================================== ==============================================================
+memory after the error                              next block of the series
+=================================================== ==============================================================
+the whole new record                                continuous
+the old record                                      a gap, because the old expected index is one block behind
+the new beat 0 but not the new beat 63              a seed block, because the sequence numbers differ, so the
+                                                    record is absent
+no record of this series and epoch                  a seed block, because the record is absent
+=================================================== ==============================================================
+
+A memory that kept the new beats 0 and 63 but not every beat in between leaves a record that the block cannot tell
+from a good one.
 
 Registers
 ---------
