@@ -85,7 +85,9 @@ Framing
 A header beat always ends the current block and starts a new one, and none of the cases below ever stalls the stream.
 
 * A block whose header names a beam at or above ``ACTIVE.beams`` or a trial at or above ``ACTIVE.trials`` is
-  discarded with its data beats and counted in ``CNT_RANGE``. It does not touch the block-set state.
+  discarded with its data beats and counted in ``CNT_RANGE``. It does not touch the block-set state. Only a header
+  beat ends the discard, so data beats of the block that arrive after a flush (see Control) are discarded too and
+  not counted again.
 * A block that ends before ``block/4`` data beats (by a ``tlast`` on an earlier data beat, or by the next header) is
   short. It is counted in ``CNT_SHORT`` and completed with zero samples, which are marked as padding (see the
   normalizer). Its series' next block is then a gap.
