@@ -4,8 +4,11 @@ Verification plan
 Murray-MFB is verified against one transaction-level reference model (``dv/model``), written from the interface
 specification without reading the RTL. The model takes the same beats as the block and produces every list record,
 trigger and counter. The top-level testbench (``dv/tb``) drives the block through cocotb and cocotbext-axi, lets the
-model see the same stimulus, and compares the ring contents and the trigger stream bit for bit. Where the ring or the
-trigger FIFO overflowed, the comparison reconciles the difference with the drop counters. The hardest units
+model see the same stimulus, and compares the ring contents and the trigger stream bit for bit. The ring room and the
+trigger FIFO depend on timing, so the model produces every list and trigger, and the comparison reconciles what is
+missing with the drop counters. A test whose ring and FIFO never fill allows no drop at all. Where they can fill, each
+dropped list must have met a ring that lacked room for it, with the room bounded from the head and the tail writes
+that software saw, and each dropped trigger must have met sixteen earlier triggers not yet sent. The hardest units
 (normalizer, filter bank, context manager, clustering) also have unit testbenches whose expected values come from
 independent Python code in the test, written from the specification.
 
@@ -50,7 +53,7 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
      - swap pending while a list on the old bank is in flight
    * - full ring while the trigger stream is stalled, then recovery
      - ``top_corner.test_full_ring_trigger_stall``
-     - list dropped, trigger dropped
+     - list dropped, trigger dropped, each only while the ring or FIFO lacked room
    * - pulse straddling a block boundary at the deepest level
      - ``review_cluster.test_review_straddle_deepest_level``, ``top_corner.test_straddle_deepest_level``
      - carried entry closing in the next set

@@ -13,8 +13,6 @@ RING_BASE = 0x0010_0000
 RING_SIZE = 512
 
 
-
-
 class Bench:
     def __init__(self, dut, seed=1, trace=False, **env_options):
         self.dut = dut
@@ -90,6 +88,14 @@ class Bench:
         accepted = self.env.stream_monitor.accepted
         return accepted[beat] if beat is not None and beat < len(accepted) else None
 
+    def list_earliest_cycle(self, number):
+        """No cycle before the last input beat of a model list's block set can have produced the list."""
+        header = decode_header(self.model.lists[number][0])
+        if header["flush"]:
+            return 0
+        cycle = self.set_close_cycle(header["beam"], header["index"])
+        return 0 if cycle is None else cycle
+
     def send_beats(self, beats):
         for tdata, tuser, tlast in beats:
             self.model.push_beat(tdata, tuser, bool(tlast))
@@ -128,10 +134,15 @@ class Bench:
         self.scoreboard.reconcile_counters(counters, seen_lists, seen_triggers)
         if self.driver.partial:
             env.error(f"a list in the ring stops after {len(self.driver.partial)} records")
-        if self.scoreboard.dropped_lists and not self.drops_allowed:
+        # Where the ring or the FIFO cannot fill nothing may be dropped, and elsewhere only for want of room
+        if self.drops_allowed:
+            self.scoreboard.check_list_drops(self.driver.ring_size, self.driver.freed_by, self.list_earliest_cycle)
+        elif self.scoreboard.dropped_lists:
             env.error(f"{len(self.scoreboard.dropped_lists)} lists missing from a ring that was never full")
-        if self.scoreboard.dropped_triggers and not self.trigger_drops_allowed:
-            env.error(f"{len(self.scoreboard.dropped_triggers)} triggers missing")
+        if self.trigger_drops_allowed:
+            self.scoreboard.check_trigger_drops(self.list_earliest_cycle)
+        elif self.scoreboard.dropped_triggers:
+            env.error(f"{len(self.scoreboard.dropped_triggers)} triggers missing, and the FIFO never filled")
         env.log.info("compared %d lists (%d dropped), %d triggers (%d dropped), %d model lists",
                      len(seen_lists), len(self.scoreboard.dropped_lists), len(seen_triggers),
                      len(self.scoreboard.dropped_triggers), len(self.model.lists))

@@ -106,6 +106,9 @@ class Driver:
         self.records = []
         self.lists = []
         self.partial = []
+        # (cycle, records freed in all) after each tail write, which has taken effect by then
+        self.tail_history = []
+        self.freed = 0
         self.log = env.log
 
     # registers
@@ -174,6 +177,8 @@ class Driver:
         self.ring_size = ring_size
         self.tail = 0
         self.records_seen = 0
+        self.tail_history = []
+        self.freed = 0
         self.env.ring_monitor.base = ring_base
         self.env.ring_monitor.size = ring_size
         self.env.ring_monitor.landed_records = 0
@@ -220,9 +225,21 @@ class Driver:
             self._take_record(int.from_bytes(raw, "little"))
         if fill and move_tail:
             new_tail = self.advance(self.tail, fill)
-            await self.write("RING_TAIL", new_tail, mirror=False, expect=RESP_OKAY)
+            resp = await self.write("RING_TAIL", new_tail, mirror=False, expect=RESP_OKAY)
             self.tail = new_tail
+            if resp == RESP_OKAY:
+                self.freed += fill
+                self.tail_history.append((self.env.cycle, self.freed))
         return fill
+
+    def freed_by(self, cycle):
+        """Records that tail writes had certainly freed by the cycle."""
+        freed = 0
+        for written, total in self.tail_history:
+            if written > cycle:
+                break
+            freed = total
+        return freed
 
     def advance(self, index, count):
         position = (index & (WRAP_BIT - 1)) + count

@@ -5,6 +5,11 @@ from mfb_driver import COUNTERS, record_count
 # Counters that depend on the room in the ring or the trigger FIFO, reconciled separately
 TIMING_COUNTERS = {"CNT_LIST", "CNT_LIST_DROP", "CNT_CAND_DROP", "CNT_TRIG", "CNT_TRIG_DROP"}
 
+TRIGGER_FIFO_DEPTH = 16
+
+# A trigger sent within this many clocks of another trigger's earliest offer still counts as waiting
+TRIGGER_SLACK = 2
+
 
 def describe(record, decode_header, decode_candidate):
     kind = (record >> 248) & 0xFF
@@ -39,6 +44,9 @@ class Scoreboard:
         self.dropped_lists = []
         self.matched_triggers = []
         self.dropped_triggers = []
+        # (model number, ring or stream position and cycle, or None when dropped) in model order
+        self.list_outcomes = []
+        self.trigger_outcomes = []
 
     def error(self, message):
         self.env.error(message)
@@ -57,9 +65,12 @@ class Scoreboard:
                 position = start
                 continue
             self.dropped_lists += expected_lists[start:position]
+            self.list_outcomes += [(skipped, None) for skipped in range(start, position)]
+            self.list_outcomes.append((position, number))
             self.matched_lists.append(seen)
             position += 1
         self.dropped_lists += expected_lists[position:]
+        self.list_outcomes += [(skipped, None) for skipped in range(position, len(expected_lists))]
         return len(seen_lists), len(self.dropped_lists)
 
     def _explain_list(self, seen, expected):
@@ -81,7 +92,7 @@ class Scoreboard:
         """Triggers seen must be the model's in order, less whole triggers dropped by the FIFO."""
         expected = [(int(a), int(b)) for a, b in self.model.triggers]
         position = 0
-        for number, (beat0, beat1, _cycle) in enumerate(seen_triggers):
+        for number, (beat0, beat1, cycle) in enumerate(seen_triggers):
             start = position
             while position < len(expected) and expected[position] != (beat0, beat1):
                 position += 1
@@ -90,9 +101,53 @@ class Scoreboard:
                 position = start
                 continue
             self.dropped_triggers += expected[start:position]
+            self.trigger_outcomes += [(skipped, None) for skipped in range(start, position)]
+            self.trigger_outcomes.append((position, cycle))
             self.matched_triggers.append((beat0, beat1))
             position += 1
         self.dropped_triggers += expected[position:]
+        self.trigger_outcomes += [(skipped, None) for skipped in range(position, len(expected))]
+
+    def check_list_drops(self, ring_size, freed_by, earliest_cycle):
+        """A list may be dropped only while the ring lacks room for all of it.
+
+        The room is bounded from the software side. Every earlier list that reached the ring counts as still
+        in it, less the records that tail writes completed by the list's earliest close had freed, so the
+        bound never exceeds the room that the block saw when it decided.
+        """
+        written = 0
+        checked = 0
+        for number, seen in self.list_outcomes:
+            records = len(self.model.lists[number])
+            if seen is not None:
+                written += records
+                continue
+            start = earliest_cycle(number)
+            freed = freed_by(start)
+            free = ring_size - (written - freed)
+            checked += 1
+            self.env.log.info("list %d of %d records dropped, at most %d of %d ring records free", number, records,
+                              max(free, 0), ring_size)
+            if free >= records:
+                self.error(f"model list {number} of {records} records was dropped with at least {free} of "
+                           f"{ring_size} ring records free ({written} written before it, {freed} freed by "
+                           f"cycle {start})")
+        return checked
+
+    def check_trigger_drops(self, earliest_cycle, depth=TRIGGER_FIFO_DEPTH):
+        """A trigger may be dropped only while the FIFO holds depth earlier triggers not yet sent whole."""
+        checked = 0
+        for position, (number, sent) in enumerate(self.trigger_outcomes):
+            if sent is not None:
+                continue
+            checked += 1
+            start = earliest_cycle(self.model.trigger_lists[number])
+            waiting = sum(1 for _, cycle in self.trigger_outcomes[:position]
+                          if cycle is not None and cycle >= start - TRIGGER_SLACK)
+            if waiting < depth:
+                self.error(f"model trigger {number} was dropped while at most {waiting} earlier triggers could "
+                           f"be in the FIFO of {depth} (earliest offer at cycle {start})")
+        return checked
 
     def reconcile_counters(self, counters, seen_lists, seen_triggers):
         model_counters = self.model.counters

@@ -17,7 +17,6 @@ async def run_random_pulses(dut, seed):
         for beam in order:
             pulses = traffic.random_pulses(period, beam, 3) if period else []
             blocks += traffic.block_set(period, beam, pulses)
-    bench.trigger_drops_allowed = True
     await bench.run(blocks)
     await bench.finish()
 

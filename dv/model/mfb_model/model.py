@@ -68,6 +68,7 @@ class MfbModel:
         self.lists = []
         self.written = []
         self.triggers = []
+        self.trigger_lists = []
         self.closed = []
         self.trace = [] if trace else None
         self.reset()
@@ -435,6 +436,7 @@ class MfbModel:
         for cluster, record in zip(kept, records):
             if cluster.best.snr >= trigger:
                 self.triggers.append(trigger_beats(record))
+                self.trigger_lists.append(len(self.lists) - 1)
                 self._count("CNT_TRIG")
 
     # Series-blocks
