@@ -42,6 +42,12 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
    * - short block on a negative baseline, long block, lost TLAST, out-of-range header
      - ``review_datapath.test_review_short_negative_baseline``, ``top_framing.*``
      - each framing counter moves
+   * - context writeback answered SLVERR or DECERR, with the whole, none or half of the record landing
+     - ``top_context.test_write_errors``, ``test_write_error_single_series``
+     - error response releasing the read-after-write wait
+   * - ring record writes answered SLVERR (data kept) and DECERR (data lost)
+     - ``top_corner.test_ring_write_errors``
+     - list counted as written with a failed record
    * - missing trial inside a block set with a carried cluster
      - ``review_cluster.test_review_missing_trial_with_carry``, ``top_framing.test_missing_trial``
      - forward trial jump

@@ -6,6 +6,7 @@ from collections import deque
 BEAT_BYTES = 16
 RESP_OKAY = 0
 RESP_SLVERR = 2
+RESP_DECERR = 3
 
 
 class ContextMemory:
@@ -27,6 +28,8 @@ class ContextMemory:
         # hooks
         self.read_error_addresses = set()
         self.write_error_addresses = set()
+        # burst address -> (response, beats that land), used by the next write burst to that address
+        self.write_faults = {}
         self.after_write = []
 
         # statistics
@@ -157,17 +160,19 @@ class ContextMemory:
         while self.w_queue and (self.w_current is not None or self.aw_queue):
             if self.w_current is None:
                 address, length = self.aw_queue.popleft()
-                self.w_current = [address, length, 0, RESP_OKAY]
+                resp, landed = self.write_faults.pop(address, (RESP_OKAY, length + 1))
+                self.w_current = [address, length, 0, resp, landed]
             data, last = self.w_queue.popleft()
-            address, length, beat, resp = self.w_current
+            address, length, beat, resp, landed = self.w_current
             beat_address = address + beat * BEAT_BYTES
-            self.write_word(beat_address, data)
+            if beat < landed:
+                self.write_word(beat_address, data)
             if beat_address in self.write_error_addresses:
                 self.write_error_addresses.discard(beat_address)
                 resp = RESP_SLVERR
             self._check(bool(last) == (beat == length), f"wlast {last} on beat {beat} of {length + 1}")
             beat += 1
-            self.w_current = [address, length, beat, resp]
+            self.w_current = [address, length, beat, resp, landed]
             if beat > length:
                 self.b_queue.append((self.cycle + self.write_latency, address, resp))
                 self.w_current = None

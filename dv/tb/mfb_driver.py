@@ -69,6 +69,24 @@ STATUS_ENABLED = 1 << 3
 IRQ_BITS = {"list": 0, "list_drop": 1, "trig_drop": 2, "error": 3, "gap": 4, "idle": 5}
 
 
+class LostRecord:
+    """A ring slot whose write had an error response and whose data never landed. It equals any record."""
+
+    def __eq__(self, other):
+        return True
+
+    def __ne__(self, other):
+        return False
+
+    __hash__ = None
+
+    def __repr__(self):
+        return "lost record"
+
+
+LOST_RECORD = LostRecord()
+
+
 def address_of(register):
     return REGISTERS[register][0] if isinstance(register, str) else register
 
@@ -221,7 +239,11 @@ class Driver:
             self.env.error(f"the head shows {self.records_seen} records, only {landed} have their write response")
         for step in range(fill):
             position = ((self.tail & (WRAP_BIT - 1)) + step) % self.ring_size
-            raw = self.env.ring_mem.read(self.ring_base + RECORD_BYTES * position, RECORD_BYTES)
+            address = self.ring_base + RECORD_BYTES * position
+            if address in self.env.ring_mem.unwritten:
+                self._take_record(LOST_RECORD)
+                continue
+            raw = self.env.ring_mem.read(address, RECORD_BYTES)
             self._take_record(int.from_bytes(raw, "little"))
         if fill and move_tail:
             new_tail = self.advance(self.tail, fill)
@@ -251,6 +273,13 @@ class Driver:
 
     def _take_record(self, record):
         self.records.append(record)
+        if record is LOST_RECORD:
+            if self.partial:
+                self.partial.append(record)
+                self._end_list()
+            else:
+                self.env.error("a lost ring record stands where a list header belongs")
+            return
         kind = record_type(record)
         if kind == RECORD_TYPE_HEADER:
             if self.partial:
@@ -262,6 +291,9 @@ class Driver:
         else:
             self.env.error(f"ring record of type {kind:#x} outside a list: {record:#066x}")
             return
+        self._end_list()
+
+    def _end_list(self):
         if len(self.partial) == record_count(self.partial[0]) + 1:
             self.lists.append(self.partial)
             self.partial = []

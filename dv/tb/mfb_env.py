@@ -145,6 +145,46 @@ class StreamMonitor:
             self.accepted.append(cycle)
 
 
+class RingMemory(AxiRamWrite):
+    """Ring memory that answers chosen record writes with an error response.
+
+    write_faults maps the ordinal of a record write (0 for the first the memory took) to a response and whether
+    its data lands. unwritten holds the record addresses whose latest write was lost.
+    """
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.write_faults = {}
+        self.unwritten = set()
+        self.bursts_seen = 0
+        self._fault = None
+        send = self.b_channel.send
+
+        async def send_response(response):
+            if self._fault is not None:
+                response.bresp = self._fault
+                self._fault = None
+            self.bursts_seen += 1
+            await send(response)
+
+        self.b_channel.send = send_response
+
+    async def _write(self, address, data):
+        record = address - address % 32
+        fault = self.write_faults.get(self.bursts_seen)
+        if fault is None:
+            self.unwritten.discard(record)
+            await super()._write(address, data)
+            return
+        resp, lands = fault
+        self._fault = resp
+        if lands:
+            self.unwritten.discard(record)
+            await super()._write(address, data)
+        else:
+            self.unwritten.add(record)
+
+
 class RingMonitor:
     """Checks the ring writes and counts the records whose write response has come back."""
 
@@ -155,8 +195,10 @@ class RingMonitor:
         self.size = 0
         self.cycle = 0
         self.bursts = []
+        self.addresses = []
         self.responses = 0
         self.landed_records = 0
+        self.error_responses = []
         ticker.add(self.step)
 
     def _check(self, condition, message):
@@ -168,6 +210,7 @@ class RingMonitor:
         self.cycle = cycle
         if in_reset:
             self.bursts = []
+            self.addresses = []
             self.responses = 0
             return
         if int(dut.m_axi_ring_awvalid.value) and int(dut.m_axi_ring_awready.value):
@@ -183,11 +226,15 @@ class RingMonitor:
             self._check(address >> 12 == (address + 16 * length - 1) >> 12,
                         f"ring burst at {address:#x} crosses 4 KB")
             self.bursts.append(length // 2)
+            self.addresses.append(address)
         if int(dut.m_axi_ring_wvalid.value) and int(dut.m_axi_ring_wready.value):
             self._check(int(dut.m_axi_ring_wstrb.value) == 0xFFFF, "ring write strobes not all set")
         if int(dut.m_axi_ring_bvalid.value) and int(dut.m_axi_ring_bready.value):
             if self.responses < len(self.bursts):
                 self.landed_records += self.bursts[self.responses]
+                resp = int(dut.m_axi_ring_bresp.value)
+                if resp:
+                    self.error_responses.append((cycle, self.addresses[self.responses], resp))
             else:
                 self._check(False, "ring write response with no burst outstanding")
             self.responses += 1
@@ -270,7 +317,7 @@ class MfbEnv:
                                      ready_probability=self.memory_ready,
                                      data_probability=min(1.0, self.memory_ready + 0.1))
 
-        self.ring_mem = AxiRamWrite(AxiWriteBus.from_prefix(dut, "m_axi_ring"), clk, rst,
+        self.ring_mem = RingMemory(AxiWriteBus.from_prefix(dut, "m_axi_ring"), clk, rst,
                                     reset_active_level=False, size=RING_MEMORY_BYTES)
         for channel in (self.ring_mem.aw_channel, self.ring_mem.w_channel, self.ring_mem.b_channel):
             self.pauses.add(channel, 1.0 - self.memory_ready)

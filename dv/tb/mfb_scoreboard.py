@@ -12,6 +12,8 @@ TRIGGER_SLACK = 2
 
 
 def describe(record, decode_header, decode_candidate):
+    if not isinstance(record, int):
+        return repr(record)
     kind = (record >> 248) & 0xFF
     try:
         fields = decode_header(record) if kind == 1 else decode_candidate(record)

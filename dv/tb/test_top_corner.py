@@ -3,7 +3,8 @@
 import cocotb
 
 from mfb_bench import Bench
-from mfb_driver import CTRL_ENABLE, STATUS_BANK, STATUS_SWAP_PENDING
+from mfb_ctx_mem import RESP_DECERR, RESP_SLVERR
+from mfb_driver import CTRL_ENABLE, IRQ_BITS, LOST_RECORD, STATUS_BANK, STATUS_SWAP_PENDING
 from mfb_stimulus import Pulse, Traffic, directed_pulses
 
 # Eight trials a beam keep these runs short, and every case still spans several trials
@@ -145,3 +146,34 @@ async def test_constant_input(dut):
         blocks += flat_set + noisy.block_set(period, 1, directed_pulses(noisy, period, 1))
     await bench.run(blocks)
     await bench.finish()
+
+
+@cocotb.test()
+async def test_ring_write_errors(dut):
+    """A list header answered SLVERR whose data landed and a candidate answered DECERR whose data was lost."""
+    bench = Bench(dut, seed=95)
+    await bench.start(trials=CORNER_TRIALS)
+    build = bench.build
+    ring = bench.env.ring_mem
+    traffic = Traffic(build, 95, trials=CORNER_TRIALS)
+    await bench.enable()
+    bench.send(traffic.periods(3, lambda period, beam: directed_pulses(traffic, period, beam)))
+
+    # Record writes are numbered in list order, as nothing is dropped from a ring drained this often
+    with_candidates = [number for number, records in enumerate(bench.model.lists) if len(records) > 1]
+    assert len(with_candidates) >= 2, "the traffic made fewer than two lists with candidates"
+    first, second = with_candidates[:2]
+    header_write = ring.bursts_seen + sum(len(records) for records in bench.model.lists[:first])
+    candidate_write = ring.bursts_seen + sum(len(records) for records in bench.model.lists[:second]) + 1
+    ring.write_faults = {header_write: (RESP_SLVERR, True), candidate_write: (RESP_DECERR, False)}
+    bench.model.ring_write_error(2)
+
+    await bench.drain_while_streaming()
+    await bench.finish()
+    errors = bench.env.ring_monitor.error_responses
+    assert [resp for _, _, resp in errors] == [RESP_SLVERR, RESP_DECERR], f"ring error responses seen: {errors}"
+    lost = [record for records in bench.driver.lists for record in records if record is LOST_RECORD]
+    assert len(lost) == 1, f"{len(lost)} lost records read from the ring, one expected"
+    irq_status = await bench.driver.read_value("IRQ_STATUS")
+    for name in ("error", "list"):
+        assert irq_status >> IRQ_BITS[name] & 1, f"IRQ_STATUS {irq_status:#x} does not show {name}"

@@ -7,7 +7,8 @@ records, header first), written (whether each list went to the ring), triggers (
 pairs), trigger_lists (the number of the list each trigger came from) and counters (by register
 name). flush() does what the block does after it is disabled and
 drained, invalidate_context(series) makes a series' record absent, context_write_error(series,
-memory) answers its last writeback with an error, and reset() is a block reset.
+memory) answers its last writeback with an error, ring_write_error(records) counts error responses
+on ring records, and reset() is a block reset.
 The ring fill, the trigger FIFO and bus errors depend on timing, so the model sends every trigger
 and decides ring room from its own head and tail (exact while software moves the tail only between
 bursts of traffic). The registers affected are listed in TIMING_DEPENDENT. model.closed holds every

@@ -317,6 +317,11 @@ class MfbModel:
         elif memory == "torn" and address in self.contexts:
             self.contexts[address].valid = False
 
+    def ring_write_error(self, records=1):
+        """Write error responses on ring records. Their lists still count as written."""
+        self._count("CNT_RING_ERR", records)
+        self.irq_status |= reg.IRQ_ERROR
+
     # Input stream
 
     def push_beat(self, tdata, tuser, tlast=False):
