@@ -42,6 +42,9 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
    * - short block on a negative baseline, long block, lost TLAST, out-of-range header
      - ``review_datapath.test_review_short_negative_baseline``, ``top_framing.*``
      - each framing counter moves
+   * - flush in the middle of an out-of-range block's data beats
+     - ``top_framing.test_flush_during_range_discard``
+     - discarded beats after the flush, no ``CNT_LONG``
    * - context writeback answered SLVERR or DECERR, with the whole, none or half of the record landing
      - ``top_context.test_write_errors``, ``test_write_error_single_series``
      - error response releasing the read-after-write wait

@@ -3,7 +3,7 @@
 import cocotb
 
 from mfb_bench import Bench
-from mfb_stimulus import Pulse, Traffic
+from mfb_stimulus import Block, Pulse, Traffic, noise_block, quantize
 
 BEAMS = 2
 TRIALS = 8
@@ -86,3 +86,36 @@ async def test_long_block_and_stray_beats(dut):
     blocks += second + traffic.block_set(2, 1) + clean_sets(traffic, [3])
     await bench.run(blocks)
     await finish_and_expect(bench, {"CNT_LONG": 2, "CNT_SHORT": 0, "CNT_GAP": 0, "CNT_ORDER": 0})
+
+
+@cocotb.test()
+async def test_flush_during_range_discard(dut):
+    """A flush in the middle of an out-of-range block's data beats, whose rest still goes uncounted after it."""
+    bench, traffic = await framing_bench(dut, 105)
+    env = bench.env
+    await bench.run(clean_sets(traffic, [0, 1]))
+
+    # An out-of-range trial with its data beats, then a clean block period, held back part way into the data
+    outside = Block(0, TRIALS + 1, traffic.period_index(2), quantize(noise_block(traffic.rng, bench.build.block, 24.0)))
+    beats = outside.beats(bench.rng)
+    after = clean_sets(traffic, [2])
+    for block in after:
+        beats += block.beats(bench.rng)
+    start = len(env.stream_monitor.accepted)
+    env.send_beats(beats)
+    await env.wait_until(lambda: len(env.stream_monitor.accepted) >= start + 12, 20000, "the discarded data beats")
+    env.pauses.set_probability(env.source, 1.0)
+    await env.wait_cycles(8)
+    taken = len(env.stream_monitor.accepted) - start
+    assert taken < len(beats) // 2, f"{taken} beats went in before the stream paused"
+
+    for tdata, tuser, tlast in beats[:taken]:
+        bench.model.push_beat(tdata, tuser, bool(tlast))
+    await bench.driver.disable_and_wait_idle(limit=60000)
+    bench.model.flush()
+    await bench.enable()
+    env.pauses.set_probability(env.source, env.stream_pause)
+    for tdata, tuser, tlast in beats[taken:]:
+        bench.model.push_beat(tdata, tuser, bool(tlast))
+    await bench.drain_while_streaming()
+    await finish_and_expect(bench, {"CNT_RANGE": 1, "CNT_LONG": 0, "CNT_SHORT": 0, "CNT_GAP": 0, "CNT_ORDER": 0})

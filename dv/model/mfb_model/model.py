@@ -547,7 +547,7 @@ class MfbModel:
         """What the block does once it has been disabled and has drained."""
         if self.block is not None:
             self._finish_block(short=True)
-        self.discarding = False
+        # A range discard ends only at the next header
         if self.open_set is not None:
             self._close_set(flush=True)
         for beam in range(self.build.beams):

@@ -175,3 +175,21 @@ def test_context_write_errors():
     assert model.counters["CNT_GAP"] == 1
     assert model.counters["CNT_CTX_ABSENT"] == 3 + 1
     assert model.read_reg(ADDRESS["IRQ_STATUS"])[0] & 0x8
+
+
+def test_range_discard_lasts_through_a_flush():
+    model = started_model(ACTIVE=1 | 4 << 16)
+    full_set(model, 0, 0, trials=range(4))
+    beats = block_beats(0, 6, 256, QUIET)
+    for beat in beats[:10]:
+        model.push_beat(*beat)
+    model.write_reg(ADDRESS["CTRL"], 0)
+    model.flush()
+    model.write_reg(ADDRESS["CTRL"], 1)
+    for beat in beats[10:]:
+        model.push_beat(*beat)
+    assert model.counters["CNT_RANGE"] == 1
+    assert model.counters["CNT_LONG"] == 0
+    full_set(model, 0, 256, trials=range(4))
+    assert model.counters["CNT_BLOCK"] == 8 and model.counters["CNT_GAP"] == 0
+    assert model.counters["CNT_LONG"] == 0
