@@ -77,7 +77,7 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
      - flush list
    * - large build with a few active series, 8 consecutive series at 100-cycle latency
      - ``top_large.test_large_short_traffic``, ``test_large_throughput``
-     - clocks per series-block printed
+     - clocks between header beats eight series apart, printed beside the target and the slot floor
 
 Formal proofs
 -------------

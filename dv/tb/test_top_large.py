@@ -6,6 +6,7 @@ from mfb_bench import Bench
 from mfb_stimulus import Pulse, Traffic
 
 CLOCKS_PER_SERIES_BLOCK_TARGET = 2100
+SLOTS_PER_SERIES_BLOCK = 2016
 THROUGHPUT_SERIES = 8
 
 
@@ -35,7 +36,7 @@ async def test_large_short_traffic(dut):
 
 @cocotb.test()
 async def test_large_throughput(dut):
-    """Clocks per series-block over eight consecutive series with 100 cycles of context read latency."""
+    """Clocks between the header beats of series i and i + 8 of one beam, at 100 cycles of context latency."""
     seed = 611
     trials = THROUGHPUT_SERIES + 2
     bench = Bench(dut, seed=seed, ctx_latency=100, stream_pause=0.0, memory_ready=1.0, trigger_ready=1.0)
@@ -43,16 +44,26 @@ async def test_large_throughput(dut):
     build = bench.build
     traffic = Traffic(build, seed, beams=1, trials=trials)
     await bench.enable()
-    await bench.run(traffic.periods(2))
+
+    # The first block period warms every series up, and the second is measured from its second header
+    base = bench.env.beats_sent
+    beats = bench.send(traffic.periods(2))
+    await bench.drain_while_streaming()
     await bench.finish()
 
-    writes = [cycle for cycle, _, _ in bench.env.ctx_mem.write_bursts]
-    assert len(writes) >= 2 * trials, f"{len(writes)} context writebacks for {2 * trials} series-blocks"
-    first = trials + 1
-    span = writes[first + THROUGHPUT_SERIES] - writes[first]
-    per_block = span / THROUGHPUT_SERIES
-    bench.env.log.info("%-48s %-22s %s", "target", "measured", "result")
-    bench.env.log.info("%-48s %-22s %s", "clocks per series-block <= 2,100 (large build)",
-                       f"{per_block:.1f}", "met" if per_block <= CLOCKS_PER_SERIES_BLOCK_TARGET else "MISSED")
+    headers = [number for number, (_, tuser, _) in enumerate(beats) if tuser & 1]
+    assert len(headers) == 2 * trials, f"{len(headers)} header beats for {2 * trials} series-blocks"
+    accepted = bench.env.stream_monitor.accepted
+    first = base + headers[trials + 1]
+    last = base + headers[trials + 1 + THROUGHPUT_SERIES]
+    idle = sum(accepted[beat + 1] - accepted[beat] - 1 for beat in range(first, last))
+    per_block = (accepted[last] - accepted[first]) / THROUGHPUT_SERIES
+    bench.env.log.info("%d beats and %d clocks without a beat between the measured headers", last - first, idle)
+    bench.env.log.info("%-56s %-10s %-10s %-10s %s", "quantity", "floor", "target", "measured", "result")
+    bench.env.log.info("%-56s %-10s %-10s %-10s %s", "clocks per series-block, header to header (large build)",
+                       f"{SLOTS_PER_SERIES_BLOCK:,}", f"{CLOCKS_PER_SERIES_BLOCK_TARGET:,}", f"{per_block:,.1f}",
+                       "met" if per_block <= CLOCKS_PER_SERIES_BLOCK_TARGET else "MISSED")
+    assert per_block >= SLOTS_PER_SERIES_BLOCK, \
+        f"{per_block:.1f} clocks per series-block is below the {SLOTS_PER_SERIES_BLOCK} slots that one takes"
     assert per_block <= CLOCKS_PER_SERIES_BLOCK_TARGET, \
         f"{per_block:.1f} clocks per series-block, the target is {CLOCKS_PER_SERIES_BLOCK_TARGET}"
