@@ -192,9 +192,55 @@ Clustering
 ``mfb_clus`` queues event bundles in a 64-entry FIFO and takes them apart into series start, candidate and series end
 steps. The table (``mfb_clus_table``) holds 64 open clusters in flops and takes one candidate per clock. It matches a
 candidate against every entry in one stage and updates the table in the next, with the pending update forwarded into
-the following match. A candidate that links several entries holds the table while a merge tree combines them into the
-lowest index. Swept entries stay in place, marked as closing, until the drain takes them out one per clock in index
-order, either to the carry store (a RAM behind ``mfb_ram_sp``) or to top-K as candidate records.
+the following match. Swept entries stay in place, marked as closing, until the drain takes them out one per clock in
+index order, either to the carry store (a RAM behind ``mfb_ram_sp``) or to top-K as candidate records.
+
+Extent window
+  The specification gives every entry a time extent per trial, but a candidate of trial t only looks at trials t - 1,
+  t and t + 1, and candidates arrive in trial order. So every entry keeps just three extent slots, for the trials
+  around the current one, and all entries share that window. A start event moves the window up by the trial step
+  (slot t + 1 becomes slot t, and so on), and every slot that falls off simply disappears. Members of the current set
+  only ever land in the middle slot. The upper slot is there for recorded members of carried entries, which can lie
+  one trial ahead. Because the window is shared, an update is a plain slot-by-slot union and no entry needs its own
+  frontier trial. The sweep and the early close use a separate last-trial field.
+
+Serial fold
+  A candidate that links n entries merges them into the lowest one. Instead of a merge tree, the update stage folds
+  the linked entries one per clock, from the highest index down, into an accumulator that starts as the candidate's
+  own entry, and the last (lowest) entry is combined with the accumulator on the normal single-link write. So a single
+  link costs nothing extra and every further entry costs one clock. The freed entries stay valid until that write, so
+  the forwarding into the next match sees the table as it was and needs no change. Folding in that order also keeps the
+  lower index on a tie of best members, as the specification's merge into the lowest index does. One 64-way entry
+  multiplexer and one union block serve both the fold and the single-link write.
+
+Recorded members
+  A near candidate that updates an entry that is not carried is written into the member log, a 512-word RAM behind
+  ``mfb_ram_sp`` holding trial and time, at the next free address of the block set. The log's owners are kept beside it
+  in flops, one owner tag per word (valid, carried, and a table index or carry slot). Tags are updated in parallel, so
+  no loop ever searches the RAM.
+
+  * When entry j is folded into entry i, every valid tag that names table index j is renamed to i.
+  * When the drain decides the fate of entry k, every tag naming k either becomes carry slot c (the entry went into
+    the carry store at c) or is cleared (it closed).
+
+  A drained index is held (marked parked) until its fate has been applied, so a new entry at the same index never
+  meets an old entry's tags. At the close of a block set that carried anything, the log is copied in address order
+  into the beam's region of the trace RAM (512 words of carry slot, trial and time per beam, behind ``mfb_ram_sp``),
+  keeping only the words whose tag names a carry slot. The log is written in candidate order, so each region is in
+  trial order. When the log is full, the entry is marked incomplete instead, and the sweep closes it forced.
+
+Trace delivery
+  When a block set opens, its carried entries are loaded into indices 0 upwards and a second set of 64 tags, one per
+  carry slot, maps each slot to the table index that now holds it. These tags are renamed by folds and cleared when
+  the entry closes, like the log's. After each start event the sequencer reads the beam's trace region in order
+  until it meets a word beyond the new trial plus one. Each word is unioned into the window slot of its trial in the
+  entry that its slot maps to, and words behind the window are dropped. A word costs two clocks, and each word is
+  read once per block set, so the delivery adds at most 1,024 clocks to a block set.
+
+Sizes
+  The log, its tags and the trace regions are sized for 512 recorded members, the specification's limit. The tags
+  are 512 times 8 flops with a comparator each, which is small beside the table itself. The trace RAM is 512 words
+  of 48 bits per beam (about 196 kbit in the large build), and it holds only carried members.
 
 Top-K
 ~~~~~

@@ -21,6 +21,7 @@ tau states (level samples)     0, 1, 2, 4 0, 2
 kept clusters per list (K)     16         4
 open clusters                  64         64
 carried clusters per beam      64         64
+recorded members per block set 512        512
 ============================== ========== ========
 
 Template k has width ``w = k & 1`` (FWHM 1 or 1.41 level samples) and tau state ``s = k >> 1``, so templates 0 and 1
@@ -265,51 +266,69 @@ produces a start event before its first candidate and an end event after its las
 clusters at indices 0 to 63.
 
 An entry holds its best member (by the sort key below), its member count (saturating at 65,535), the lowest and
-highest member trial, the lowest and highest member level, the lowest and highest member integer time, and a
-frontier. The frontier is its highest member trial T in the current set and, for trials T and T - 1, the lowest and
-highest integer time of the members in that trial (a trial with no member has no extent). An entry that was carried
-from the previous block set also has a box: its trial range and time range as they were when it was carried. Its last
-trial is the larger of T and the box's highest trial.
+highest member trial, the lowest and highest member level, the lowest and highest member integer time, its last trial
+and its time extent at each trial. The extent of an entry at trial s is the smallest time interval that contains every
+member at trial s that joined it in the current block set, and every recorded member at trial s that it brought from
+the previous block set (see Closing and carrying). A trial with neither has no extent. The last trial is the
+highest trial of either kind of member. Here, as everywhere in the clustering (lowest and highest times, extents and
+their unions), one time is earlier than another when their difference modulo 2^32 is negative as a signed 32-bit
+number.
 
 Link rule
 ~~~~~~~~~
 
-With ``D = LINK`` raw samples from the set's threshold bank, a candidate with trial t, level l and integer time x
-links to an entry when its level is within one of the entry's level range and either of the following holds. Here,
-as everywhere in the clustering (lowest and highest times, extents and box unions), one time is earlier than another
-when their difference modulo 2^32 is negative as a signed 32-bit number.
-
-* the frontier has an extent ``[lo, hi]`` for a trial within one of t, with ``x - lo >= -D`` and ``x - hi <= D``; or
-* the entry is carried, t lies within one of the box's trial range, and x lies within D of the box's time range in
-  the same sense.
+With ``D = LINK`` raw samples from the set's threshold bank, a candidate with trial t, level l and integer time x links
+to an entry when l is within one of the entry's level range and the entry has an extent ``[lo, hi]`` at trial t - 1,
+t or t + 1 with ``x - lo >= -D`` and ``x - hi <= D``. This is the only way to link, for open and carried entries alike.
+A carried entry has no box, so a candidate inside its trial and time range links to it only near one of its recorded
+members.
 
 A candidate that links no entry opens a new one at the lowest free index. When none is free, the entry with the
 lowest last trial (lowest index on a tie) is first closed early, flagged ``forced`` and counted in ``CNT_EARLY``. A
-candidate that links one or more entries merges them all into the lowest-index one, which takes the best of all
-best members, the sum of the counts and the union of the ranges. Its frontier becomes trial t, with the union of the
-merged entries' extents at t and the candidate's time, and trial t - 1, with the union of their extents at t - 1. The
-others are freed. A candidate that links a single entry joins it by the same rule. A carried entry that takes part in a merge passes its box and its carried flag to the result,
-and when two carried entries merge, the box is their union.
+candidate that links one or more entries merges them all into the lowest-index one and joins it. The result takes
+the best of all best members and the candidate, the sum of the counts plus one, the union of the ranges, the union of
+the extents trial by trial, and the highest last trial. It is carried when any merged entry was carried and
+incomplete when any was incomplete, and it keeps the recorded members of all of them. The others are freed. The
+result does not depend on the order in which the entries are combined. A candidate that links a single entry joins it
+by the same rule, and a new entry holds the candidate alone.
+
+For example, with ``D = 16`` a carried entry whose recorded members are at trial 4, time 1000, and trial 5, time
+1010, and whose trial range is 2 to 9 and time range 900 to 1100, links a candidate at trial 6, time 1020, but not
+one at trial 6, time 950 or one at trial 8, time 1010 (all at a level within its level range).
 
 Closing and carrying
 ~~~~~~~~~~~~~~~~~~~~
 
-The carry horizon of an entry is ``D + ((taps - 1) << min(level_hi + 1, levels - 1))`` raw samples, and the block
-end is the set's index plus the block length (low 32 bits). An entry is near the block end when
-``block_end - time_hi <= horizon`` as a signed 32-bit difference.
+The block end is the set's index plus the block length (low 32 bits). A candidate of level l at integer time x is
+near the block end when ``block_end - x <= D + ((taps - 1) << min(l + 1, levels - 1))`` as a signed 32-bit
+difference. The same test applied to an entry's highest time and highest level says whether the entry is near the
+block end.
+
+A near candidate is recorded (its trial and time are kept with its entry) when the entry that it opens or joins is
+not carried after the update. A block set records at most 512 candidates, counting from its opening, including those
+of entries that close later. A near candidate that would be recorded beyond that is not recorded, and its entry
+becomes incomplete. A candidate that joins a carried entry is never recorded, because that entry cannot be carried
+again.
 
 * At the end event of trial t, every entry whose last trial is below t is swept.
 * At the close of a block set, every remaining entry is swept.
 
-A swept entry that was not carried and is near the block end goes to the beam's carry store, unless the store already
-holds 64 entries of that beam, in which case the entry closes with the ``forced`` flag and is counted in
-``CNT_CARRY_FULL``. A swept carried entry always closes, because an entry is carried at most once. If it is near the
-block end again it gets the ``forced`` flag and is counted in ``CNT_FORCED``. Every other swept entry closes normally.
-Entries swept together are handled in index order, and each closed entry is handed to top-K.
+A swept entry that is carried always closes, because an entry is carried at most once. If it is near the block end it
+gets the ``forced`` flag and is counted in ``CNT_FORCED``. A swept entry that is not carried is handled as follows.
 
-When a block set of a beam opens, the beam's carried entries are loaded into the table in the order they were stored,
-with empty frontiers, and the beam's carry store is emptied. A carried cluster is reported in the list of the block
-set in which it closes.
+* With no recorded member and not incomplete, it closes normally.
+* When incomplete, it closes with the ``forced`` flag and is counted in ``CNT_CARRY_FULL``.
+* Otherwise it goes to the beam's carry store with its recorded members, unless the store already holds 64 entries of
+  that beam, in which case it closes with the ``forced`` flag and is counted in ``CNT_CARRY_FULL``.
+
+Entries swept together are handled in index order, and each closed entry is handed to top-K. A beam's carried entries
+hold at most 512 recorded members between them, because they all come from one block set.
+
+When a block set of a beam opens, the beam's carried entries are loaded into the table in the order they were stored
+(indices 0 upwards) and the beam's carry store is emptied. A loaded entry is carried, keeps its best member, count and
+ranges, has no member of the current set yet, and has its highest recorded trial as its last trial. Its recorded
+members give its extents as defined above. A carried cluster is reported in the list of the block set in which it
+closes.
 
 A block set closes after the end event of its last trial, before the start event of a block that opens another set,
 or at a flush. A flush closes every open entry instead of carrying it, and then, in ascending beam order, for every
@@ -319,6 +338,25 @@ gap and break flags are clear. Its entries close normally (not forced). At a flu
 ``forced`` flag and without a count, a carried one near the block end included, because nothing can extend it any
 more. A flush adds nothing to ``CNT_MISSING`` or ``CNT_ORDER``, and it waits for a block that was still in progress
 (ended short by a header that arrived while disabled) to be processed first.
+
+Candidate rate
+~~~~~~~~~~~~~~
+
+Peaks of one level are never adjacent, so the peak detector confirms at most one candidate per two level samples of
+each level. That is at most 1,008 candidates per series-block of 2,016 slots in the large build (240 per 480 in the
+small build), or one per two slots.
+
+The table accepts one candidate per clock. A candidate that links n entries holds it for n - 1 more clocks, one for
+each entry folded into the lowest one. Every folded entry was opened by an earlier candidate of the beam or loaded from
+the carry store, so over any run of candidates the folds add at most one clock per candidate plus one per loaded entry,
+and the table sustains at least one candidate per two clocks. The remaining costs are per event rather than per
+candidate. A start event takes a few clocks plus two for each recorded member delivered at that trial, an end event
+waits until the table and the drain are empty, every swept entry takes one clock in the drain, and a candidate that
+finds the table full waits a few clocks for the early close of the victim and its drain. The close of a block set that
+carried entries takes one more clock for each member recorded in the set.
+
+When the clustering falls behind, the candidate FIFO fills and the scheduler issues slots only while the FIFO can
+take a bundle from every slot in flight, so the datapath slows down and nothing is dropped or reordered.
 
 Top-K and lists
 ---------------
@@ -516,7 +554,7 @@ address   name                 access reset        fields
 0x120     ``CNT_CTX_ABSENT``   RO     0            records treated as absent
 0x124     ``CNT_CAND``         RO     0            candidates
 0x128     ``CNT_EARLY``        RO     0            early closes of a full table
-0x12C     ``CNT_CARRY_FULL``   RO     0            closes for a full carry store
+0x12C     ``CNT_CARRY_FULL``   RO     0            closes for a full carry store or member record
 0x130     ``CNT_FORCED``       RO     0            carried entries forced closed
 0x134     ``CNT_DISCARD``      RO     0            clusters discarded by top-K
 0x138     ``CNT_LIST``         RO     0            lists written to the ring
