@@ -16,6 +16,7 @@ class Build:
     K: int
     open: int = 64
     carry: int = 64
+    recorded: int = 512  # near members recorded per block set
 
     @classmethod
     def small(cls):

@@ -51,46 +51,39 @@ class Cluster:
     level_hi: int
     time_lo: int
     time_hi: int
-    frontier: int = None           # highest member trial in the current set
-    extents: dict = field(default_factory=dict)   # trial -> (lo, hi) for the frontier and the trial below
+    # trial -> (lo, hi) over the members of the current set and the recorded members brought from the last one
+    extents: dict = field(default_factory=dict)
+    recorded: list = field(default_factory=list)   # (trial, time) of near members, carried with the entry
     carried: bool = False
-    box: tuple = None              # (trial_lo, trial_hi, time_lo, time_hi) when carried
+    incomplete: bool = False
     forced: bool = False
 
     @classmethod
     def open(cls, member):
         return cls(best=member, count=1, trial_lo=member.trial, trial_hi=member.trial,
                    level_lo=member.level, level_hi=member.level, time_lo=member.time,
-                   time_hi=member.time, frontier=member.trial,
-                   extents={member.trial: (member.time, member.time)})
+                   time_hi=member.time, extents={member.trial: (member.time, member.time)})
 
     @property
     def last_trial(self):
-        trials = []
-        if self.frontier is not None:
-            trials.append(self.frontier)
-        if self.box is not None:
-            trials.append(self.box[1])
-        return max(trials)
+        return max(self.extents) if self.extents else -1
 
     def links(self, member, link):
         if not self.level_lo - 1 <= member.level <= self.level_hi + 1:
             return False
-        time = member.time
-        for trial, (low, high) in self.extents.items():
-            if abs(trial - member.trial) <= 1 and within(time, low, high, link):
-                return True
-        if self.carried:
-            trial_lo, trial_hi, low, high = self.box
-            if trial_lo - 1 <= member.trial <= trial_hi + 1 and within(time, low, high, link):
+        for trial in (member.trial - 1, member.trial, member.trial + 1):
+            extent = self.extents.get(trial)
+            if extent is not None and within(member.time, extent[0], extent[1], link):
                 return True
         return False
 
     def carry(self):
+        """Into the carry store. In the next set only the recorded members give extents."""
         self.carried = True
-        self.box = (self.trial_lo, self.trial_hi, self.time_lo, self.time_hi)
-        self.frontier = None
-        self.extents = {}
+        extents = {}
+        for trial, time in self.recorded:
+            extents[trial] = union_extent(extents.get(trial), (time, time))
+        self.extents = extents
 
 
 def within(time, low, high, link):
@@ -120,54 +113,58 @@ def combine(clusters, member):
         time_hi = later(time_hi, cluster.time_hi)
     target.time_lo, target.time_hi = time_lo, time_hi
 
-    # Frontier: the candidate's trial and the one below, each the union of the extents there
     extents = {member.trial: (member.time, member.time)}
     for cluster in clusters:
         for trial, extent in cluster.extents.items():
-            if trial in (member.trial, member.trial - 1):
-                extents[trial] = union_extent(extents.get(trial), extent)
-    target.frontier = member.trial
+            extents[trial] = union_extent(extents.get(trial), extent)
     target.extents = extents
-
-    boxes = [cluster.box for cluster in clusters if cluster.carried]
-    if boxes:
-        target.carried = True
-        box = boxes[0]
-        for other in boxes[1:]:
-            box = (min(box[0], other[0]), max(box[1], other[1]),
-                   earlier(box[2], other[2]), later(box[3], other[3]))
-        target.box = box
+    target.recorded = [entry for cluster in clusters for entry in cluster.recorded]
+    target.carried = any(cluster.carried for cluster in clusters)
+    target.incomplete = any(cluster.incomplete for cluster in clusters)
     return target
 
 
 class ClusterTable:
     """The open-cluster table. Closed clusters go to close_cluster(cluster, reason)."""
 
-    def __init__(self, size, close_cluster):
+    def __init__(self, size, close_cluster, record_limit=512):
         self.entries = [None] * size
         self.close_cluster = close_cluster
+        self.record_limit = record_limit
+        self.recorded = 0
 
     def occupied(self):
         return [(index, entry) for index, entry in enumerate(self.entries) if entry is not None]
 
     def load(self, clusters):
+        """Open a block set with the beam's carried clusters."""
+        self.recorded = 0
         for cluster in clusters:
             self.entries[self.entries.index(None)] = cluster
 
-    def insert(self, member, link):
+    def insert(self, member, link, near=False):
+        """Link, merge or open, then record the member if it is near the block end."""
         linked = [index for index, entry in self.occupied() if entry.links(member, link)]
         if linked:
-            combine([self.entries[index] for index in linked], member)
+            target = combine([self.entries[index] for index in linked], member)
             for index in linked[1:]:
                 self.entries[index] = None
-            return
-        if None not in self.entries:
-            victim = min(self.occupied(), key=lambda item: (item[1].last_trial, item[0]))[0]
-            cluster = self.entries[victim]
-            self.entries[victim] = None
-            cluster.forced = True
-            self.close_cluster(cluster, "early")
-        self.entries[self.entries.index(None)] = Cluster.open(member)
+        else:
+            if None not in self.entries:
+                victim = min(self.occupied(), key=lambda item: (item[1].last_trial, item[0]))[0]
+                cluster = self.entries[victim]
+                self.entries[victim] = None
+                cluster.forced = True
+                self.close_cluster(cluster, "early")
+            target = Cluster.open(member)
+            self.entries[self.entries.index(None)] = target
+        if near and not target.carried:
+            if self.recorded < self.record_limit:
+                target.recorded.append((member.trial, member.time))
+                self.recorded += 1
+            else:
+                target.incomplete = True
+        return target
 
     def take(self, predicate):
         """Remove and return, in index order, the entries that satisfy predicate."""

@@ -108,7 +108,7 @@ class MfbModel:
         self.carry = [[] for _ in range(build.beams)]
         self.carry_index = [0] * build.beams
         self.carry_bank = [0] * build.beams
-        self.table = ClusterTable(build.open, self._closed_early)
+        self.table = ClusterTable(build.open, self._closed_early, build.recorded)
 
     def _count(self, name, amount=1):
         self.counters[name] = min(self.counters[name] + amount, reg.COUNTER_MAX)
@@ -382,19 +382,28 @@ class MfbModel:
         self._count("CNT_EARLY")
         self.open_set.closed.append(cluster)
 
+    def _near_end(self, time, level):
+        """Whether a time at a level is within the carry horizon of the open set's block end."""
+        build = self.build
+        current = self.open_set
+        block_end = (current.index + build.block) & MASK32
+        horizon = self.thresholds[current.bank]["LINK"] + ((build.taps - 1) << min(level + 1, build.levels - 1))
+        return signed32(block_end - time) <= horizon
+
     def _sweep(self, clusters, flush=False):
         build = self.build
         current = self.open_set
-        link = self.thresholds[current.bank]["LINK"]
-        block_end = (current.index + build.block) & MASK32
         for cluster in clusters:
-            horizon = link + ((build.taps - 1) << min(cluster.level_hi + 1, build.levels - 1))
-            near = signed32(block_end - cluster.time_hi) <= horizon
-            if cluster.carried:
-                if near and not flush:
+            if flush:
+                pass
+            elif cluster.carried:
+                if self._near_end(cluster.time_hi, cluster.level_hi):
                     cluster.forced = True
                     self._count("CNT_FORCED")
-            elif near and not flush:
+            elif cluster.incomplete:
+                cluster.forced = True
+                self._count("CNT_CARRY_FULL")
+            elif cluster.recorded:
                 if len(self.carry[current.beam]) >= build.carry:
                     cluster.forced = True
                     self._count("CNT_CARRY_FULL")
@@ -523,7 +532,7 @@ class MfbModel:
                             tau_state=peak.tau_state, tau8=peak.tau8, gap=verdict == GAP)
             members.append((peak, member))
             self._count("CNT_CAND")
-            self.table.insert(member, link)
+            self.table.insert(member, link, self._near_end(member.time, member.level))
         if self.trace is not None:
             trace["peaks"] = members
             self.trace.append(trace)

@@ -1,5 +1,7 @@
 """Clustering rules of the model."""
 
+from dataclasses import replace
+
 import numpy as np
 
 from mfb_model import ADDRESS, Build, decode_candidate, decode_header
@@ -37,17 +39,18 @@ def test_link_across_time_wrap():
     assert signed32(8 - ((1 << 32) - 4)) == 12
 
 
-def test_frontier_keeps_two_trials():
+def test_extents_kept_at_every_trial():
     entries, _ = table()
     entries.insert(member(0, 0, 100), LINK)
     entries.insert(member(1, 0, 110), LINK)
     entries.insert(member(2, 0, 120), LINK)
     cluster = entries.entries[0]
-    assert cluster.frontier == 2 and sorted(cluster.extents) == [1, 2]
+    assert cluster.last_trial == 2 and cluster.extents == {0: (100, 100), 1: (110, 110), 2: (120, 120)}
     assert cluster.count == 3 and (cluster.time_lo, cluster.time_hi) == (100, 120)
-    # Trial 0's extent is gone, so trial 0 times no longer link through it
+    # Each trial links through its own neighbours' extents only
+    assert cluster.links(member(1, 0, 100 - LINK), LINK)
     assert not cluster.links(member(1, 0, 100 - LINK - 1), LINK)
-    assert cluster.links(member(1, 0, 110 - LINK), LINK)
+    assert not cluster.links(member(4, 0, 120), LINK)
 
 
 def test_bridge_merges_into_lowest_index():
@@ -61,7 +64,7 @@ def test_bridge_merges_into_lowest_index():
     assert entries.entries[1] is None and entries.entries[2] is not None
     assert merged.count == 3 and merged.best.snr == 900
     assert (merged.time_lo, merged.time_hi, merged.level_lo, merged.level_hi) == (100, 130, 0, 1)
-    assert merged.frontier == 1 and merged.extents == {1: (115, 115), 0: (100, 130)}
+    assert merged.last_trial == 1 and merged.extents == {1: (115, 115), 0: (100, 130)}
     # A new cluster takes the lowest free index
     entries.insert(member(1, 0, 1000), LINK)
     assert entries.entries[1].best.time == 1000
@@ -76,6 +79,56 @@ def test_full_table_closes_lowest_last_trial_early():
     cluster, reason = closed[0]
     assert reason == "early" and cluster.forced and cluster.best.time == 0
     assert entries.entries[0].best.time == 10 ** 6
+
+
+def carried_entry(recorded, trials, times, levels=(0, 0)):
+    cluster = Cluster.open(member(recorded[0][0], levels[0], recorded[0][1]))
+    cluster.trial_lo, cluster.trial_hi = trials
+    cluster.time_lo, cluster.time_hi = times
+    cluster.level_lo, cluster.level_hi = levels
+    cluster.recorded = list(recorded)
+    cluster.carry()
+    return cluster
+
+
+def test_carried_entry_links_only_near_recorded_members():
+    cluster = carried_entry([(4, 1000), (5, 1010)], (2, 9), (900, 1100))
+    assert cluster.carried and cluster.last_trial == 5
+    assert cluster.links(member(6, 0, 1020), LINK)
+    assert not cluster.links(member(6, 0, 950), LINK)
+    assert not cluster.links(member(8, 0, 1010), LINK)
+    assert cluster.links(member(3, 1, 1000 - LINK), LINK)
+    assert not cluster.links(member(3, 2, 1000), LINK)
+
+
+def test_near_members_are_recorded_up_to_the_limit():
+    closed = []
+    entries = ClusterTable(64, lambda cluster, reason: closed.append(cluster), record_limit=2)
+    far = entries.insert(member(0, 0, 100), LINK, near=False)
+    first = entries.insert(member(0, 0, 5000), LINK, near=True)
+    entries.insert(member(1, 0, 5005), LINK, near=True)
+    assert far.recorded == [] and not far.incomplete
+    assert first.recorded == [(0, 5000), (1, 5005)] and not first.incomplete
+    third = entries.insert(member(0, 0, 9000), LINK, near=True)
+    assert third.recorded == [] and third.incomplete
+    # A member that joins a carried entry is never recorded and never makes it incomplete
+    entries.load([carried_entry([(3, 20000)], (2, 3), (19990, 20000))])
+    carried = entries.insert(member(3, 0, 20010), LINK, near=True)
+    assert carried.carried and carried.recorded == [(3, 20000)] and not carried.incomplete
+    assert entries.recorded == 0 and carried.count == 2
+    assert carried.extents == {3: (20000, 20010)}
+
+
+def test_merge_with_a_carried_entry_is_carried_and_keeps_every_extent():
+    entries, _ = table()
+    entries.load([carried_entry([(2, 500), (3, 520)], (1, 3), (480, 520))])
+    opened = entries.insert(member(1, 0, 540), LINK, near=True)
+    assert entries.entries[1] is opened and not opened.carried
+    merged = entries.insert(member(2, 0, 530), LINK)
+    assert entries.entries[1] is None
+    assert merged.carried and merged.count == 3 and not merged.incomplete
+    assert merged.recorded == [(2, 500), (3, 520), (1, 540)] and merged.last_trial == 3
+    assert merged.extents == {1: (540, 540), 2: (500, 530), 3: (520, 520)}
 
 
 def test_top_k_order_and_discards():
@@ -123,6 +176,20 @@ def test_pulse_straddling_a_block_end_is_reported_once():
     owner = next(records for records in model.lists if any(
         abs(decode_candidate(record)["toa"] / 16 - arrival) < 32 for record in records[1:]))
     assert decode_header(owner[0])["index"] == 3 * build.block
+
+
+def test_record_limit_closes_the_entry_forced():
+    build = replace(Build.small(), recorded=1)
+    model = started_model(build, ACTIVE=1 | build.trials << 16)
+    arrival = 3 * build.block - 20.0
+    series = pulse_series(build, 4, arrival, build.levels - 1, 40, {6, 7, 8}, seed=11)
+    send(model, series, 4)
+    # The second near member finds the record full, so the cluster closes forced in its own set
+    assert model.counters["CNT_CARRY_FULL"] == 1 and model.counters["CNT_FORCED"] == 0
+    owner = [decode_candidate(record) for records in model.lists for record in records[1:]
+             if decode_header(records[0])["index"] == 2 * build.block
+             and abs(decode_candidate(record)["toa"] / 16 - arrival) < 32]
+    assert len(owner) == 1 and owner[0]["forced"] == 1 and owner[0]["carried"] == 0
 
 
 def test_flush_reports_carried_clusters_in_a_flush_list():
