@@ -66,6 +66,9 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
    * - pulse straddling a block boundary at the deepest level
      - ``review_cluster.test_review_straddle_deepest_level``, ``top_corner.test_straddle_deepest_level``
      - carried entry closing in the next set
+   * - carried drift with one or two unrelated pulses inside its old box, far from its members
+     - ``review_cluster.test_review_box_absorbs_unrelated_pulse``, ``test_review_box_keeps_close_clusters_apart``
+     - carried entry linking only near its recorded members
    * - candidate storm with many merges
      - ``top_corner.test_candidate_storm``
      - FIFO credit stalls the scheduler, merge of three or more entries
