@@ -4,8 +4,11 @@ Verification plan
 Murray-MFB is verified against one transaction-level reference model (``dv/model``), written from the interface
 specification without reading the RTL. The model takes the same beats as the block and produces every list record,
 trigger and counter. The top-level testbench (``dv/tb``) drives the block through cocotb and cocotbext-axi, lets the
-model see the same stimulus, and compares the ring contents and the trigger stream bit for bit. Where the ring or the
-trigger FIFO overflowed, the comparison reconciles the difference with the drop counters. The hardest units
+model see the same stimulus, and compares the ring contents and the trigger stream bit for bit. The ring room and the
+trigger FIFO depend on timing, so the model produces every list and trigger, and the comparison reconciles what is
+missing with the drop counters. A test whose ring and FIFO never fill allows no drop at all. Where they can fill, each
+dropped list must have met a ring that lacked room for it, with the room bounded from the head and the tail writes
+that software saw, and each dropped trigger must have met sixteen earlier triggers not yet sent. The hardest units
 (normalizer, filter bank, context manager, clustering) also have unit testbenches whose expected values come from
 independent Python code in the test, written from the specification.
 
@@ -39,6 +42,15 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
    * - short block on a negative baseline, long block, lost TLAST, out-of-range header
      - ``review_datapath.test_review_short_negative_baseline``, ``top_framing.*``
      - each framing counter moves
+   * - flush in the middle of an out-of-range block's data beats
+     - ``top_framing.test_flush_during_range_discard``
+     - discarded beats after the flush, no ``CNT_LONG``
+   * - context writeback answered SLVERR or DECERR, with the whole, none or half of the record landing
+     - ``top_context.test_write_errors``, ``test_write_error_single_series``
+     - error response releasing the read-after-write wait
+   * - ring record writes answered SLVERR (data kept) and DECERR (data lost)
+     - ``top_corner.test_ring_write_errors``
+     - list counted as written with a failed record
    * - missing trial inside a block set with a carried cluster
      - ``review_cluster.test_review_missing_trial_with_carry``, ``top_framing.test_missing_trial``
      - forward trial jump
@@ -50,10 +62,13 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
      - swap pending while a list on the old bank is in flight
    * - full ring while the trigger stream is stalled, then recovery
      - ``top_corner.test_full_ring_trigger_stall``
-     - list dropped, trigger dropped
+     - list dropped, trigger dropped, each only while the ring or FIFO lacked room
    * - pulse straddling a block boundary at the deepest level
      - ``review_cluster.test_review_straddle_deepest_level``, ``top_corner.test_straddle_deepest_level``
      - carried entry closing in the next set
+   * - carried drift with one or two unrelated pulses inside its old box, far from its members
+     - ``review_cluster.test_review_box_absorbs_unrelated_pulse``, ``test_review_box_keeps_close_clusters_apart``
+     - carried entry linking only near its recorded members
    * - candidate storm with many merges
      - ``top_corner.test_candidate_storm``
      - FIFO credit stalls the scheduler, merge of three or more entries
@@ -65,7 +80,7 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
      - flush list
    * - large build with a few active series, 8 consecutive series at 100-cycle latency
      - ``top_large.test_large_short_traffic``, ``test_large_throughput``
-     - clocks per series-block printed
+     - clocks between header beats eight series apart, printed beside the target and the slot floor
    * - every active beam closing its set back to back with a full list, a trigger on every record
      - ``top_measure.test_trigger_latency_worst``
      - trigger FIFO full while lists of other beams are still coming

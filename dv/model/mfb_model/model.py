@@ -68,6 +68,7 @@ class MfbModel:
         self.lists = []
         self.written = []
         self.triggers = []
+        self.trigger_lists = []
         self.closed = []
         self.trace = [] if trace else None
         self.reset()
@@ -107,7 +108,7 @@ class MfbModel:
         self.carry = [[] for _ in range(build.beams)]
         self.carry_index = [0] * build.beams
         self.carry_bank = [0] * build.beams
-        self.table = ClusterTable(build.open, self._closed_early)
+        self.table = ClusterTable(build.open, self._closed_early, build.recorded)
 
     def _count(self, name, amount=1):
         self.counters[name] = min(self.counters[name] + amount, reg.COUNTER_MAX)
@@ -316,6 +317,11 @@ class MfbModel:
         elif memory == "torn" and address in self.contexts:
             self.contexts[address].valid = False
 
+    def ring_write_error(self, records=1):
+        """Write error responses on ring records. Their lists still count as written."""
+        self._count("CNT_RING_ERR", records)
+        self.irq_status |= reg.IRQ_ERROR
+
     # Input stream
 
     def push_beat(self, tdata, tuser, tlast=False):
@@ -376,19 +382,28 @@ class MfbModel:
         self._count("CNT_EARLY")
         self.open_set.closed.append(cluster)
 
+    def _near_end(self, time, level):
+        """Whether a time at a level is within the carry horizon of the open set's block end."""
+        build = self.build
+        current = self.open_set
+        block_end = (current.index + build.block) & MASK32
+        horizon = self.thresholds[current.bank]["LINK"] + ((build.taps - 1) << min(level + 1, build.levels - 1))
+        return signed32(block_end - time) <= horizon
+
     def _sweep(self, clusters, flush=False):
         build = self.build
         current = self.open_set
-        link = self.thresholds[current.bank]["LINK"]
-        block_end = (current.index + build.block) & MASK32
         for cluster in clusters:
-            horizon = link + ((build.taps - 1) << min(cluster.level_hi + 1, build.levels - 1))
-            near = signed32(block_end - cluster.time_hi) <= horizon
-            if cluster.carried:
-                if near and not flush:
+            if flush:
+                pass
+            elif cluster.carried:
+                if self._near_end(cluster.time_hi, cluster.level_hi):
                     cluster.forced = True
                     self._count("CNT_FORCED")
-            elif near and not flush:
+            elif cluster.incomplete:
+                cluster.forced = True
+                self._count("CNT_CARRY_FULL")
+            elif cluster.recorded:
                 if len(self.carry[current.beam]) >= build.carry:
                     cluster.forced = True
                     self._count("CNT_CARRY_FULL")
@@ -435,6 +450,7 @@ class MfbModel:
         for cluster, record in zip(kept, records):
             if cluster.best.snr >= trigger:
                 self.triggers.append(trigger_beats(record))
+                self.trigger_lists.append(len(self.lists) - 1)
                 self._count("CNT_TRIG")
 
     # Series-blocks
@@ -517,7 +533,7 @@ class MfbModel:
                             tau_class=tau_class(build, peak.level, peak.tau_state))
             members.append((peak, member))
             self._count("CNT_CAND")
-            self.table.insert(member, link)
+            self.table.insert(member, link, self._near_end(member.time, member.level))
         if self.trace is not None:
             trace["peaks"] = members
             self.trace.append(trace)
@@ -541,7 +557,7 @@ class MfbModel:
         """What the block does once it has been disabled and has drained."""
         if self.block is not None:
             self._finish_block(short=True)
-        self.discarding = False
+        # A range discard ends only at the next header
         if self.open_set is not None:
             self._close_set(flush=True)
         for beam in range(self.build.beams):
