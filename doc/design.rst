@@ -129,7 +129,11 @@ Ingest
 
 ``mfb_ingest`` frames the input stream. A header beat always ends the current block, so a lost data beat or a lost
 ``tlast`` never costs the next block. A block that ends early is padded with zero beats marked as padding, and extra
-or stray data beats are dropped and counted. Each accepted header is checked against the open block set one clock
+or stray data beats are dropped and counted. ``s_axis_tready`` comes straight from a flop, so no input port reaches
+an output port through logic. The ready for the next clock is worked out from the framing state, the FIFO levels and
+the enable after this clock, and it cannot depend on whether the beat on offer is a header. A header that arrives in
+mid-block is therefore taken at once into a holding register, the block is padded, and the held header is taken up
+from there once the block is enabled and the header FIFO has room. Each accepted header is checked against the open block set one clock
 after it is captured, and its descriptor goes to the context manager through a short FIFO. That lets the descriptor
 run ahead of its samples, which wait in a 64-beat FIFO in front of the decimator, and gives the context manager about
 500 clocks of warning in the large build.
@@ -213,5 +217,9 @@ Records at or above the trigger threshold are queued as triggers whether or not 
 queue drops them, so neither output can hold up the other. ``mfb_regs`` is the AXI4-Lite slave. Reads take three
 clocks so that a coefficient read can pass through the filter bank's registered read port. Writes are checked in one
 clock and committed in the next, and a swap stays pending while any block set that opened on the old bank has not yet
-had its list sent. After the enable is cleared, the flush and the idle status wait until every unit has reported idle
+had its list sent. The ingest reports every block set it opens on ``ingest_bset_start`` together with the bank it gave
+the set (``ingest_bset_bank``), and shows on ``ingest_bank_next`` the bank it gives new sets. Both change on the same
+clock edge. The register file counts the open sets of each bank from these reports and settles a swap only once
+``ingest_bank_next`` shows the new bank and no set of the old bank is open or being reported, so neither unit relies
+on the other's pipeline depth. After the enable is cleared, the flush and the idle status wait until every unit has reported idle
 for four clocks in a row, so a unit that is idle for a clock between two handovers does not start the flush.

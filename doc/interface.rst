@@ -523,9 +523,12 @@ is pending is ignored. A write is checked against the state at the clock edge on
 Control
 ~~~~~~~
 
-Setting ``CTRL.enable``      starts the block. Clearing it lets the current block finish. The ingest keeps accepting that
-block's data beats. If a header beat arrives first, the block ends short as usual and the header beat is not accepted
-until the block is enabled again. After that ``tready`` stays low. Once the pipeline, the writebacks and the back end
+Setting ``CTRL.enable`` starts the block. Clearing it lets the current block finish. The ingest keeps accepting that
+block's data beats. If a header beat arrives first, the header beat is accepted and the block ends short as usual, but
+the header is held and only takes effect once the block is enabled again. Its beam and trial are then checked against
+``ACTIVE`` as it stands at that point, and it counts towards the block sets from then on. A held header is lost in a
+reset. After the block has ended ``tready`` stays low. ``tready`` follows the enable one clock late, so a beat can
+still be accepted in the clock in which the write response of the clearing write is offered. Once the pipeline, the writebacks and the back end
 have drained, the clustering is flushed (the open set closes and every carried entry is reported in a flush list),
 and when those lists and their triggers are out, ``STATUS.idle`` rises and ``IRQ_STATUS.idle`` is raised. Setting
 enable again clears idle. Changing ``ACTIVE``, ``EPOCH``, the bases or the ring size needs idle. Writing the ring base

@@ -2,7 +2,8 @@
 //
 // Header beats (tuser[0]) always end the current block, so a lost beat or TLAST never costs
 // the next block. A block that ends early is padded with zero beats, and extra or stray data
-// beats are dropped. Accepted headers are checked against the open block set one clock after
+// beats are dropped. A header that cuts a block short waits in a holding register while the
+// block is padded, and is taken from there once the block is enabled. Accepted headers are checked against the open block set one clock after
 // capture and go to the context manager through a short FIFO, ahead of their samples, which
 // wait in a 64-beat FIFO in front of the decimator.
 module mfb_ingest (
@@ -29,6 +30,8 @@ module mfb_ingest (
     ingest_smp_last,
     ingest_smp_short,
     ingest_bset_start,
+    ingest_bset_bank,
+    ingest_bank_next,
     ingest_cnt_short,
     ingest_cnt_long,
     ingest_cnt_range,
@@ -86,6 +89,8 @@ module mfb_ingest (
   output wire ingest_smp_short;
 
   output reg ingest_bset_start;
+  output reg ingest_bset_bank;
+  output reg ingest_bank_next;
   output reg ingest_cnt_short;
   output reg ingest_cnt_long;
   output reg ingest_cnt_range;
@@ -96,7 +101,12 @@ module mfb_ingest (
   // Framing state
   reg [1:0] ingest_state;
   reg [BEAT_W-1:0] ingest_beat;
-  reg ingest_live;
+  reg ingest_tready;
+
+  // Header that cut a block short, held while the block is padded
+  reg hold_valid;
+  reg [63:0] hold_data;
+  reg [MFB_TUSER_W-1:0] hold_user;
 
   // Captured header
   reg hdr_valid_s1;
@@ -129,36 +139,36 @@ module mfb_ingest (
   reg [SMP_W-1:0] smp_out1;
   wire [SMP_W-1:0] smp_ram_rdata;
 
-  // Beat classification
-  wire beat_header = s_axis_tuser[0];
-  wire [MFB_BEAM_W-1:0] beat_beam = s_axis_tuser[3:1];
-  wire [MFB_TRIAL_W-1:0] beat_trial = s_axis_tuser[13:4];
+  // Stream handshake
+  // tready comes straight from a flop, so it never depends on the beat on offer. A header
+  // that arrives in mid-block is therefore taken at once, into the holding register.
+  assign s_axis_tready = ingest_tready;
+
+  wire take = s_axis_tvalid && ingest_tready;
+  wire take_header = take && s_axis_tuser[0];
+  wire take_data = take && !s_axis_tuser[0];
+  wire between_blocks = (ingest_state == ST_NONE) || (ingest_state == ST_DROP);
+
+  wire hdr_room = ({1'b0, hdr_count} + hdr_valid_s1) < HDR_DEPTH;
+  wire hold_take = (ingest_state == ST_ACCEPT) && take_header;
+  wire hold_release = hold_valid && between_blocks && regs_enable && hdr_room;
+
+  // Header in effect, from the holding register or the stream
+  wire [63:0] hdr_data = hold_valid ? hold_data : s_axis_tdata;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MFB_TUSER_W-1:0] hdr_user = hold_valid ? hold_user : s_axis_tuser;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire hdr_take = hold_release || (between_blocks && take_header);
+  wire [MFB_BEAM_W-1:0] beat_beam = hdr_user[3:1];
+  wire [MFB_TRIAL_W-1:0] beat_trial = hdr_user[13:4];
   wire beat_in_range = ({1'b0, beat_beam} < regs_active_beams) &&
       ({1'b0, beat_trial} < regs_active_trials);
 
-  wire smp_room = (smp_count < SMP_DEPTH);
-  wire hdr_room = ({1'b0, hdr_count} + hdr_valid_s1) < HDR_DEPTH;
-  wire between_blocks = (ingest_state == ST_NONE) || (ingest_state == ST_DROP);
-
-  reg stream_ready;
-  always @(*) begin
-    case (ingest_state)
-      ST_ACCEPT: stream_ready = !beat_header && smp_room;
-      ST_PAD: stream_ready = 1'b0;
-      default: stream_ready = ingest_live && regs_enable && (!beat_header || hdr_room);
-    endcase
-  end
-
-  assign s_axis_tready = stream_ready;
-
-  wire take = s_axis_tvalid && stream_ready;
-  wire take_header = take && beat_header;
-  wire take_data = take && !beat_header;
-  wire cut_by_header = (ingest_state == ST_ACCEPT) && s_axis_tvalid && beat_header;
   wire cut_by_tlast = (ingest_state == ST_ACCEPT) && take_data && s_axis_tlast &&
       (ingest_beat != LAST_BEAT);
 
   // Sample FIFO write
+  wire smp_room = (smp_count < SMP_DEPTH);
   wire pad_push = (ingest_state == ST_PAD) && smp_room;
   wire data_push = (ingest_state == ST_ACCEPT) && take_data;
   wire smp_push = pad_push || data_push;
@@ -167,16 +177,47 @@ module mfb_ingest (
     pad_push && push_last, push_last, pad_push, pad_push ? 64'd0 : s_axis_tdata
   };
 
-  // Hold tready low in reset whatever regs_enable shows
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ingest_live <= 1'b0;
-    end else begin
-      ingest_live <= 1'b1;
-    end
+  // Framing
+  reg [1:0] state_next;
+  reg [BEAT_W-1:0] beat_next;
+
+  always @(*) begin
+    state_next = ingest_state;
+    beat_next  = ingest_beat;
+    case (ingest_state)
+      ST_ACCEPT: begin
+        if (hold_take) begin
+          state_next = ST_PAD;
+        end else if (data_push) begin
+          beat_next = ingest_beat + 1'b1;
+          if (push_last) begin
+            state_next = ST_NONE;
+          end else if (s_axis_tlast) begin
+            state_next = ST_PAD;
+          end
+        end
+      end
+
+      ST_PAD: begin
+        if (pad_push) begin
+          beat_next = ingest_beat + 1'b1;
+          if (push_last) begin
+            state_next = ST_NONE;
+          end
+        end
+      end
+
+      default: begin
+        if (hdr_take) begin
+          beat_next  = {BEAT_W{1'b0}};
+          state_next = beat_in_range ? ST_ACCEPT : ST_DROP;
+        end else if (take_data) begin
+          state_next = ST_DROP;
+        end
+      end
+    endcase
   end
 
-  // Framing
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ingest_state     <= ST_NONE;
@@ -185,42 +226,59 @@ module mfb_ingest (
       ingest_cnt_long  <= 1'b0;
       ingest_cnt_range <= 1'b0;
     end else begin
-      ingest_cnt_short <= cut_by_header || cut_by_tlast;
+      ingest_state     <= state_next;
+      ingest_beat      <= beat_next;
+      ingest_cnt_short <= hold_take || cut_by_tlast;
       ingest_cnt_long  <= (ingest_state == ST_NONE) && take_data;
-      ingest_cnt_range <= take_header && !beat_in_range;
+      ingest_cnt_range <= hdr_take && !beat_in_range;
+    end
+  end
 
-      case (ingest_state)
-        ST_ACCEPT: begin
-          if (cut_by_header) begin
-            ingest_state <= ST_PAD;
-          end else if (data_push) begin
-            ingest_beat <= ingest_beat + 1'b1;
-            if (push_last) begin
-              ingest_state <= ST_NONE;
-            end else if (s_axis_tlast) begin
-              ingest_state <= ST_PAD;
-            end
-          end
-        end
+  // Holding register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid <= 1'b0;
+    end else if (hold_take) begin
+      hold_valid <= 1'b1;
+    end else if (hold_release) begin
+      hold_valid <= 1'b0;
+    end
+  end
 
-        ST_PAD: begin
-          if (pad_push) begin
-            ingest_beat <= ingest_beat + 1'b1;
-            if (push_last) begin
-              ingest_state <= ST_NONE;
-            end
-          end
-        end
+  always @(posedge clk) begin
+    if (hold_take) begin
+      hold_data <= s_axis_tdata;
+      hold_user <= s_axis_tuser;
+    end
+  end
 
-        default: begin
-          if (take_header) begin
-            ingest_beat  <= {BEAT_W{1'b0}};
-            ingest_state <= beat_in_range ? ST_ACCEPT : ST_DROP;
-          end else if (take_data) begin
-            ingest_state <= ST_DROP;
-          end
-        end
-      endcase
+  // Occupancy after this clock, for the next clock's tready
+  wire hdr_pop = ingest_hdr_valid && ingest_hdr_ready;
+  wire hdr_valid_next = hdr_take && beat_in_range;
+  wire [HDR_ADDR_W:0] hdr_count_next = hdr_count + hdr_valid_s1 - hdr_pop;
+  wire hdr_room_next = ({1'b0, hdr_count_next} + hdr_valid_next) < HDR_DEPTH;
+  wire smp_pop = ingest_smp_valid && ingest_smp_ready;
+  // A RAM read is only started while the output buffer has a free place for it, so the read
+  // never waits on the decimator.
+  wire smp_read = (smp_count != 0) && ({1'b0, smp_out_count} + smp_rd_pending < 3'd2);
+  wire [SMP_ADDR_W:0] smp_count_next = smp_count + smp_push - smp_read;
+  wire hold_next = hold_take || (hold_valid && !hold_release);
+
+  // Data beats are taken in mid-block whatever the enable, headers only while enabled
+  reg ready_next;
+  always @(*) begin
+    case (state_next)
+      ST_ACCEPT: ready_next = (smp_count_next < SMP_DEPTH);
+      ST_PAD: ready_next = 1'b0;
+      default: ready_next = regs_enable && hdr_room_next;
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ingest_tready <= 1'b0;
+    end else begin
+      ingest_tready <= ready_next && !hold_next;
     end
   end
 
@@ -229,16 +287,16 @@ module mfb_ingest (
     if (!rst_n) begin
       hdr_valid_s1 <= 1'b0;
     end else begin
-      hdr_valid_s1 <= take_header && beat_in_range;
+      hdr_valid_s1 <= hdr_valid_next;
     end
   end
 
   always @(posedge clk) begin
-    if (take_header) begin
+    if (hdr_take) begin
       hdr_beam_s1  <= beat_beam;
       hdr_trial_s1 <= beat_trial;
-      hdr_index_s1 <= s_axis_tdata;
-      hdr_first_s1 <= s_axis_tuser[14];
+      hdr_index_s1 <= hdr_data;
+      hdr_first_s1 <= hdr_user[14];
     end
   end
 
@@ -254,7 +312,7 @@ module mfb_ingest (
   wire order_error = !bset_continue && (bset_open || (hdr_trial_s1 != 0));
   wire bset_end = (trial_ext == final_trial);
   wire desc_break = bset_continue ? bset_break : order_error;
-  wire desc_bank = bset_continue ? bset_bank : regs_bank_next;
+  wire desc_bank = bset_continue ? bset_bank : ingest_bank_next;
 
   reg [MFB_DESC_W-1:0] hdr_desc_s1;
   always @(*) begin
@@ -278,10 +336,14 @@ module mfb_ingest (
       bset_break         <= 1'b0;
       bset_bank          <= 1'b0;
       ingest_bset_start  <= 1'b0;
+      ingest_bset_bank   <= 1'b0;
+      ingest_bank_next   <= 1'b0;
       ingest_cnt_order   <= 1'b0;
       ingest_cnt_missing <= 11'd0;
     end else begin
       ingest_bset_start  <= hdr_valid_s1 && !bset_continue;
+      ingest_bset_bank   <= desc_bank;
+      ingest_bank_next   <= regs_bank_next;
       ingest_cnt_order   <= hdr_valid_s1 && order_error;
       ingest_cnt_missing <= hdr_valid_s1 ? missing : 11'd0;
       if (hdr_valid_s1) begin
@@ -298,8 +360,6 @@ module mfb_ingest (
   end
 
   // Header FIFO
-  wire hdr_pop = ingest_hdr_valid && ingest_hdr_ready;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hdr_wr_ptr <= {HDR_ADDR_W{1'b0}};
@@ -312,13 +372,7 @@ module mfb_ingest (
       if (hdr_pop) begin
         hdr_rd_ptr <= hdr_rd_ptr + 1'b1;
       end
-      case ({
-        hdr_valid_s1, hdr_pop
-      })
-        2'b10:   hdr_count <= hdr_count + 1'b1;
-        2'b01:   hdr_count <= hdr_count - 1'b1;
-        default: hdr_count <= hdr_count;
-      endcase
+      hdr_count <= hdr_count_next;
     end
   end
 
@@ -334,11 +388,6 @@ module mfb_ingest (
   assign ingest_hdr_first = hdr_head[MFB_DESC_W];
 
   // Sample FIFO
-  // A RAM read is only started while the output buffer has a free place for it, so the read
-  // never waits on the decimator.
-  wire smp_pop = ingest_smp_valid && ingest_smp_ready;
-  wire smp_read = (smp_count != 0) && ({1'b0, smp_out_count} + smp_rd_pending < 3'd2);
-
   mfb_ram_1r1w #(
       .WIDTH (SMP_W),
       .DEPTH (SMP_DEPTH),
@@ -368,13 +417,7 @@ module mfb_ingest (
       if (smp_read) begin
         smp_rd_ptr <= smp_rd_ptr + 1'b1;
       end
-      case ({
-        smp_push, smp_read
-      })
-        2'b10:   smp_count <= smp_count + 1'b1;
-        2'b01:   smp_count <= smp_count - 1'b1;
-        default: smp_count <= smp_count;
-      endcase
+      smp_count <= smp_count_next;
       case ({
         smp_rd_pending, smp_pop
       })

@@ -48,6 +48,8 @@ module mfb_regs (
     regs_coef_rd_addr,
     fir_coef_rd_data,
     ingest_bset_start,
+    ingest_bset_bank,
+    ingest_bank_next,
     out_set_done,
     out_set_bank,
     out_ring_head,
@@ -136,6 +138,8 @@ module mfb_regs (
 
   // Block sets, ring and drain
   input wire ingest_bset_start;
+  input wire ingest_bset_bank;
+  input wire ingest_bank_next;
   input wire out_set_done;
   input wire out_set_bank;
   input wire [20:0] out_ring_head;
@@ -259,7 +263,6 @@ module mfb_regs (
   reg [IRQ_W-1:0] irq_status;
   reg idle;
   reg swap_pending;
-  reg bank_prev;
   reg [SETS_W-1:0] sets_open[0:1];
   reg [1:0] drain_state;
   reg [COUNTER_W-1:0] counter[0:COUNTERS-1];
@@ -724,24 +727,26 @@ module mfb_regs (
   // Bank swaps
   // ------------------------------------------------------------------
 
-  // The ingest samples the next bank one clock before it reports the opened set
-  wire set_opened_old = ingest_bset_start && (bank_prev != regs_bank_next);
-  wire [SETS_W-1:0] old_sets = sets_open[!regs_bank_next];
+  // The ingest reports every set it opens with the bank it gave the set, and shows the bank
+  // that it gives new sets. A swap settles once the ingest shows the new bank and every set of
+  // the old one, including one reported in this clock, has sent its list.
+  wire old_bank = !regs_bank_next;
+  wire set_opened_old = ingest_bset_start && (ingest_bset_bank == old_bank);
+  wire [SETS_W-1:0] old_sets = sets_open[old_bank];
 
-  wire [1:0] set_opened = {ingest_bset_start && bank_prev, ingest_bset_start && !bank_prev};
+  wire [1:0] set_opened = {
+    ingest_bset_start && ingest_bset_bank, ingest_bset_start && !ingest_bset_bank
+  };
   wire [1:0] set_done = {out_set_done && out_set_bank, out_set_done && !out_set_bank};
   integer bank;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       regs_bank_next <= 1'b0;
-      bank_prev <= 1'b0;
-      swap_pending <= 1'b0;
-      sets_open[0] <= {SETS_W{1'b0}};
-      sets_open[1] <= {SETS_W{1'b0}};
+      swap_pending   <= 1'b0;
+      sets_open[0]   <= {SETS_W{1'b0}};
+      sets_open[1]   <= {SETS_W{1'b0}};
     end else begin
-      bank_prev <= regs_bank_next;
-
       for (bank = 0; bank < 2; bank = bank + 1) begin
         sets_open[bank] <= sets_open[bank] + {{(SETS_W - 1) {1'b0}}, set_opened[bank]} -
             {{(SETS_W - 1) {1'b0}}, set_done[bank]};
@@ -750,7 +755,8 @@ module mfb_regs (
       if (swap_request && !swap_pending) begin
         regs_bank_next <= !regs_bank_next;
         swap_pending   <= !idle;
-      end else if (swap_pending && old_sets == {SETS_W{1'b0}} && !set_opened_old) begin
+      end else if (swap_pending && (ingest_bank_next == regs_bank_next) &&
+                   old_sets == {SETS_W{1'b0}} && !set_opened_old) begin
         swap_pending <= 1'b0;
       end
     end

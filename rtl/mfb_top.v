@@ -130,6 +130,8 @@ module mfb_top #(
   wire                      ingest_smp_last;
   wire                      ingest_smp_short;
   wire                      ingest_bset_start;
+  wire                      ingest_bset_bank;
+  wire                      ingest_bank_next;
   wire                      ingest_cnt_short;
   wire                      ingest_cnt_long;
   wire                      ingest_cnt_range;
@@ -315,6 +317,8 @@ module mfb_top #(
       .ingest_smp_last   (ingest_smp_last),
       .ingest_smp_short  (ingest_smp_short),
       .ingest_bset_start (ingest_bset_start),
+      .ingest_bset_bank  (ingest_bset_bank),
+      .ingest_bank_next  (ingest_bank_next),
       .ingest_cnt_short  (ingest_cnt_short),
       .ingest_cnt_long   (ingest_cnt_long),
       .ingest_cnt_range  (ingest_cnt_range),
@@ -753,6 +757,8 @@ module mfb_top #(
       .regs_coef_rd_addr  (regs_coef_rd_addr),
       .fir_coef_rd_data   (fir_coef_rd_data),
       .ingest_bset_start  (ingest_bset_start),
+      .ingest_bset_bank   (ingest_bset_bank),
+      .ingest_bank_next   (ingest_bank_next),
       .out_set_done       (out_set_done),
       .out_set_bank       (out_set_bank),
       .out_ring_head      (out_ring_head),

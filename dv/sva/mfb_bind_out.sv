@@ -19,7 +19,10 @@ bind mfb_regs mfb_regs_checker u_regs_checker (
     .regs_coef_wr_valid(regs_coef_wr_valid),
     .regs_coef_wr_bank (regs_coef_wr_bank),
     .swap_pending      (swap_pending),
-    .idle              (idle)
+    .idle              (idle),
+    .ingest_bset_start (ingest_bset_start),
+    .ingest_bset_bank  (ingest_bset_bank),
+    .ingest_bank_next  (ingest_bank_next)
 );
 
 bind mfb_out mfb_out_checker u_out_checker (

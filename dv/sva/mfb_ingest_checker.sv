@@ -23,6 +23,11 @@ module mfb_ingest_checker (
     ingest_cnt_range,
     ingest_cnt_order,
     ingest_idle,
+    ingest_bset_start,
+    ingest_bset_bank,
+    ingest_bank_next,
+    ingest_state,
+    hold_valid,
     smp_push,
     smp_count,
     hdr_valid_s1,
@@ -32,6 +37,7 @@ module mfb_ingest_checker (
 `include "mfb_defs.vh"
 
   localparam int BEATS = MFB_BLOCK / 4;
+  localparam logic [1:0] ST_ACCEPT = 2'd1;
 
   input logic clk;
   input logic rst_n;
@@ -56,6 +62,11 @@ module mfb_ingest_checker (
   input logic ingest_cnt_range;
   input logic ingest_cnt_order;
   input logic ingest_idle;
+  input logic ingest_bset_start;
+  input logic ingest_bset_bank;
+  input logic ingest_bank_next;
+  input logic [1:0] ingest_state;
+  input logic hold_valid;
   input logic smp_push;
   input logic [6:0] smp_count;
   input logic hdr_valid_s1;
@@ -83,9 +94,24 @@ module mfb_ingest_checker (
     rst_n && s_axis_tvalid && !s_axis_tready |=> !rst_n ||
       (s_axis_tvalid && $stable(s_axis_tdata) && $stable(s_axis_tuser) && $stable(s_axis_tlast)));
 
+  // tready follows the enable a clock late, and in mid-block a header is always taken
   a_header_needs_enable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_axis_tvalid && s_axis_tready && s_axis_tuser[0] |-> regs_enable);
+    s_axis_tvalid && s_axis_tready && s_axis_tuser[0] |->
+      regs_enable || $past(regs_enable) || (ingest_state == ST_ACCEPT));
+
+  // A held header keeps the stream stopped until it has been taken up
+  a_hold_stops_stream :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_valid |-> !s_axis_tready);
+
+  a_hold_between_blocks :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_valid |-> ingest_state != ST_ACCEPT);
+
+  // A set is reported with the bank that the ingest showed when it opened the set, so the
+  // register file never sees a set of the old bank after the ingest has shown the new one
+  a_bset_bank_shown :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && $past(rst_n) && ingest_bset_start |-> ingest_bset_bank == $past(ingest_bank_next));
 
   // Header FIFO
   a_hdr_stable :
@@ -141,5 +167,6 @@ module mfb_ingest_checker (
   c_order : cover property (@(posedge clk) disable iff (!rst_n) ingest_cnt_order);
   c_smp_full : cover property (@(posedge clk) disable iff (!rst_n) smp_count == 64);
   c_hdr_full : cover property (@(posedge clk) disable iff (!rst_n) hdr_count == 4);
+  c_hold_disabled : cover property (@(posedge clk) disable iff (!rst_n) hold_valid && !regs_enable);
 
 endmodule

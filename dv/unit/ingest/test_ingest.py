@@ -451,11 +451,13 @@ async def test_disable(dut):
     dut.regs_enable.value = 0
     await bench.send(second[3:])
 
-    # The next header ends the block short but is not taken while disabled
+    # The next header ends the block short and is taken into the holding register, and nothing
+    # more is taken while disabled
     sender = cocotb.start_soon(bench.send(third))
     await ClockCycles(dut.clk, 4 * n)
-    assert bench.sent == len(first) + len(second), "header taken while disabled"
+    assert bench.sent == len(first) + len(second) + 1, "the header that ended the block was not taken"
     assert dut.s_axis_tready.value == 0, "tready high while disabled"
+    assert dut.hold_valid.value == 1, "the header that ended the block is not held"
     await bench.drain()
     assert dut.ingest_idle.value == 1
     model.cut_short()
@@ -467,6 +469,40 @@ async def test_disable(dut):
     await sender
     await bench.drain()
     bench.check(model)
+
+
+@cocotb.test()
+async def test_held_header_checked_at_enable(dut):
+    """A header held across a disable is checked against the active range in force when it is taken up"""
+    bench = await start(dut, 26)
+    n = bench.beats_per_block
+    rng = bench.rng
+    model = bench.model()
+    first = block_beats(n, rng, 1, 0, 40, data_beats=n // 4, tlast=False)
+    held = block_beats(n, rng, 1, 3, 40, data_beats=2)
+    after = block_beats(n, rng, 0, 0, 80) + block_beats(n, rng, 0, 1, 80)
+    for beat in first:
+        model.beat(beat)
+    await bench.send(first[:2])
+    dut.regs_enable.value = 0
+    await bench.send(first[2:])
+    sender = cocotb.start_soon(bench.send(held + after))
+    await bench.drain()
+    assert dut.hold_valid.value == 1, "the header that ended the block is not held"
+
+    # Fewer trials while idle, so the held header falls outside the range
+    bench.trials = 3
+    model.trials = 3
+    dut.regs_active_trials.value = 3
+    model.cut_short()
+    await ClockCycles(dut.clk, 10)
+    dut.regs_enable.value = 1
+    for beat in held + after:
+        model.beat(beat)
+    await sender
+    await bench.drain()
+    bench.check(model)
+    assert model.counters["range"] == 1
 
 
 @cocotb.test()

@@ -49,11 +49,27 @@ class FilterWindow:
                 dut.fir_coef_rd_data.value = self.words.get(key, 0)
 
 
+class IngestSide:
+    """The ingest's side of the bank handshake: it takes up the register's bank a clock later, unless held."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.hold = False
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if not self.hold:
+                dut.ingest_bank_next.value = int(dut.regs_bank_next.value)
+
+
 class RegsBench:
     def __init__(self, dut):
         self.dut = dut
         self.model = MfbModel(BUILD)
         self.window = FilterWindow(dut)
+        self.ingest = IngestSide(dut)
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n,
                                   reset_active_level=False)
         self.ring_resets = 0
@@ -65,7 +81,7 @@ class RegsBench:
         dut.rst_n.value = 0
         dut.fir_coef_rd_data.value = 0
         dut.out_ring_head.value = 0
-        for name in ("ingest_bset_start", "out_set_done", "out_set_bank", "out_irq_list",
+        for name in ("ingest_bset_start", "ingest_bset_bank", "ingest_bank_next", "out_set_done", "out_set_bank", "out_irq_list",
                      "clus_flush_done") + tuple(PULSE_INPUTS.values()):
             getattr(dut, name).value = 0
         for name, _ in AMOUNT_INPUTS.values():
@@ -75,6 +91,7 @@ class RegsBench:
         await ClockCycles(dut.clk, 3)
         dut.rst_n.value = 1
         cocotb.start_soon(self.window.run())
+        cocotb.start_soon(self.ingest.run())
         cocotb.start_soon(self.watch())
 
     async def watch(self):
@@ -108,6 +125,11 @@ class RegsBench:
         got = await self.read(address)
         assert got == expected, f"read 0x{address:03x}: 0x{got[0]:x} {got[1]}, model 0x{expected[0]:x} {expected[1]}"
         return got[0]
+
+    async def open_set(self):
+        """One block set opened by the ingest on the bank that it gives new sets."""
+        self.dut.ingest_bset_bank.value = int(self.dut.ingest_bank_next.value)
+        await self.pulse("ingest_bset_start")
 
     async def pulse(self, name, value=1, cycles=1):
         getattr(self.dut, name).value = value
@@ -227,8 +249,8 @@ async def swap_waits_for_the_old_sets(dut):
     bench = RegsBench(dut)
     await bench.start()
     assert await bench.write(ADDRESS["CTRL"], 0x1) == "OKAY"
-    await bench.pulse("ingest_bset_start")
-    await bench.pulse("ingest_bset_start")
+    await bench.open_set()
+    await bench.open_set()
     assert await bench.write(ADDRESS["CTRL"], 0x3) == "OKAY"
     status, _ = await bench.read(ADDRESS["STATUS"])
     assert status & 0x6 == 0x6, hex(status)
@@ -240,7 +262,8 @@ async def swap_waits_for_the_old_sets(dut):
     # A second request while pending is ignored, and a set on the new bank does not hold the swap
     assert await bench.write(ADDRESS["CTRL"], 0x3) == "OKAY"
     assert dut.regs_bank_next.value == 1
-    await bench.pulse("ingest_bset_start")
+    await bench.open_set()
+    assert dut.ingest_bset_bank.value == 1
     dut.out_set_bank.value = 0
     await bench.pulse("out_set_done")
     status, _ = await bench.read(ADDRESS["STATUS"])
@@ -253,6 +276,36 @@ async def swap_waits_for_the_old_sets(dut):
     assert await bench.write(coef_address(0, 0), 0x5) == "OKAY"
     assert bench.window.words[(0, 0)] == 0x5
     assert (int(dut.regs_thr_bank0.value) & 0xFFFFF) == 0x321
+
+
+@cocotb.test()
+async def swap_waits_for_the_ingest(dut):
+    """A swap stays pending until the ingest shows the new bank, and a set that it opens on the old bank meanwhile holds it."""
+    bench = RegsBench(dut)
+    await bench.start()
+    assert await bench.write(ADDRESS["CTRL"], 0x1) == "OKAY"
+    bench.ingest.hold = True
+    assert await bench.write(ADDRESS["CTRL"], 0x3) == "OKAY"
+    await ClockCycles(dut.clk, 20)
+    status, _ = await bench.read(ADDRESS["STATUS"])
+    assert status & 0x6 == 0x6, f"STATUS {status:#x}: the swap settled before the ingest took up the new bank"
+
+    # The ingest opens one more set on the old bank, then takes up the new one in the same clock
+    dut.ingest_bset_bank.value = 0
+    dut.ingest_bset_start.value = 1
+    bench.ingest.hold = False
+    await ClockCycles(dut.clk, 1)
+    dut.ingest_bset_start.value = 0
+    await ClockCycles(dut.clk, 20)
+    status, _ = await bench.read(ADDRESS["STATUS"])
+    assert status & 0x6 == 0x6, f"STATUS {status:#x}: the swap settled with a set of the old bank open"
+    assert await bench.write(ADDRESS["DET0"], 0x10) == "SLVERR"
+
+    dut.out_set_bank.value = 0
+    await bench.pulse("out_set_done")
+    status, _ = await bench.read(ADDRESS["STATUS"])
+    assert status & 0x6 == 0x2, f"STATUS {status:#x}: the swap did not settle once the old set sent its list"
+    assert await bench.write(ADDRESS["DET0"], 0x10) == "OKAY"
 
 
 @cocotb.test()
