@@ -214,7 +214,10 @@ Ring writer and registers
 ``mfb_out`` takes a list one record at a time. The header decides whether the whole list fits in the ring. If it
 does, every record is written as its own two-beat burst and the head advances once the last write response is back.
 Records at or above the trigger threshold are queued as triggers whether or not the list fits, and a full trigger
-queue drops them, so neither output can hold up the other. ``mfb_regs`` is the AXI4-Lite slave. Reads take three
+queue drops them, so neither output can hold up the other. The registers are three modules side by side in the top
+level. ``mfb_regs`` is the AXI4-Lite slave with the configuration, the threshold banks and the coefficient window,
+``mfb_regs_ctrl`` keeps the bank swaps, the drain after the enable is cleared and the interrupt status, and
+``mfb_regs_count`` holds the counters, which ``mfb_regs`` reads through an index. Reads take three
 clocks so that a coefficient read can pass through the filter bank's registered read port. Writes are checked in one
 clock and committed in the next, and a swap stays pending while any block set that opened on the old bank has not yet
 had its list sent. The ingest reports every block set it opens on ``ingest_bset_start`` together with the bank it gave

@@ -26,5 +26,7 @@ rtl/mfb_bitonic_sort.v
 rtl/mfb_bitonic_merge.v
 rtl/mfb_topk.v
 rtl/mfb_out.v
+rtl/mfb_regs_ctrl.v
+rtl/mfb_regs_count.v
 rtl/mfb_regs.v
 rtl/mfb_top.v

@@ -1,8 +1,8 @@
-// Register file: AXI4-Lite slave, threshold banks, bank swaps, counters and interrupts.
-// Reads take three clocks so that a coefficient read can go through the filter bank's
-// registered read port. Writes are checked in one clock and committed in the next, and the
-// response follows the commit. A swap stays pending while any block set that opened on the
-// old bank has not yet had its list sent by the ring writer.
+// Register file: AXI4-Lite slave, configuration and threshold banks and the coefficient
+// window. The bank swaps, the drain and the interrupt status sit in mfb_regs_ctrl and the
+// counters in mfb_regs_count, beside it in the top level. Reads take three clocks so that a
+// coefficient read can go through the filter bank's registered read port. Writes are checked
+// in one clock and committed in the next, and the response follows the commit.
 module mfb_regs (
     clk,
     rst_n,
@@ -25,7 +25,6 @@ module mfb_regs (
     s_axil_rresp,
     s_axil_rvalid,
     s_axil_rready,
-    irq,
     regs_enable,
     regs_active_beams,
     regs_active_trials,
@@ -38,7 +37,6 @@ module mfb_regs (
     regs_ring_size,
     regs_ring_tail,
     regs_ring_reset,
-    regs_flush,
     regs_coef_wr_valid,
     regs_coef_wr_bank,
     regs_coef_wr_addr,
@@ -47,41 +45,17 @@ module mfb_regs (
     regs_coef_rd_bank,
     regs_coef_rd_addr,
     fir_coef_rd_data,
-    ingest_bset_start,
-    ingest_bset_bank,
-    ingest_bank_next,
-    out_set_done,
-    out_set_bank,
-    out_ring_head,
-    out_irq_list,
-    clus_flush_done,
-    ingest_idle,
-    ctx_idle,
-    dec_idle,
-    norm_idle,
-    clus_idle,
-    topk_idle,
-    out_idle,
-    ingest_cnt_short,
-    ingest_cnt_long,
-    ingest_cnt_range,
-    ingest_cnt_order,
-    ingest_cnt_missing,
-    ctx_cnt_axi_err,
-    ctx_cnt_absent,
-    peak_cnt_cand,
-    time_cnt_gap,
-    time_cnt_block,
-    clus_cnt_early,
-    clus_cnt_carry_full,
-    clus_cnt_forced,
-    topk_cnt_discard,
-    out_cnt_list,
-    out_cnt_list_drop,
-    out_cnt_cand_drop,
-    out_cnt_trig,
-    out_cnt_trig_drop,
-    out_cnt_axi_err
+    regs_enable_rise,
+    regs_swap_request,
+    regs_irq_clear,
+    regs_irq_enable,
+    regs_count_clear,
+    regs_count_index,
+    regs_swap_pending,
+    regs_idle,
+    regs_irq_status,
+    regs_count_value,
+    out_ring_head
 );
 
   `include "mfb_defs.vh"
@@ -109,13 +83,11 @@ module mfb_regs (
   output reg [1:0] s_axil_rresp;
   output reg s_axil_rvalid;
   input wire s_axil_rready;
-  output wire irq;
 
   // Configuration
   output reg regs_enable;
   output reg [3:0] regs_active_beams;
   output reg [10:0] regs_active_trials;
-  output reg regs_bank_next;
   output wire [63:0] regs_ctx_base;
   output reg [15:0] regs_epoch;
   output wire [MFB_THR_W-1:0] regs_thr_bank0;
@@ -124,7 +96,6 @@ module mfb_regs (
   output reg [20:0] regs_ring_size;
   output reg [20:0] regs_ring_tail;
   output reg regs_ring_reset;
-  output reg regs_flush;
 
   // Coefficient window into the filter bank
   output reg regs_coef_wr_valid;
@@ -136,44 +107,19 @@ module mfb_regs (
   output wire [8:0] regs_coef_rd_addr;
   input wire [MFB_COEF_W-1:0] fir_coef_rd_data;
 
-  // Block sets, ring and drain
-  input wire ingest_bset_start;
-  input wire ingest_bset_bank;
-  input wire ingest_bank_next;
-  input wire out_set_done;
-  input wire out_set_bank;
+  // Control and counters
+  output wire regs_enable_rise;
+  output wire regs_swap_request;
+  output wire [5:0] regs_irq_clear;
+  output reg [5:0] regs_irq_enable;
+  output wire regs_count_clear;
+  output wire [4:0] regs_count_index;
+  input wire regs_bank_next;
+  input wire regs_swap_pending;
+  input wire regs_idle;
+  input wire [5:0] regs_irq_status;
+  input wire [31:0] regs_count_value;
   input wire [20:0] out_ring_head;
-  input wire out_irq_list;
-  input wire clus_flush_done;
-  input wire ingest_idle;
-  input wire ctx_idle;
-  input wire dec_idle;
-  input wire norm_idle;
-  input wire clus_idle;
-  input wire topk_idle;
-  input wire out_idle;
-
-  // Counter events
-  input wire ingest_cnt_short;
-  input wire ingest_cnt_long;
-  input wire ingest_cnt_range;
-  input wire ingest_cnt_order;
-  input wire [10:0] ingest_cnt_missing;
-  input wire ctx_cnt_axi_err;
-  input wire ctx_cnt_absent;
-  input wire peak_cnt_cand;
-  input wire time_cnt_gap;
-  input wire time_cnt_block;
-  input wire clus_cnt_early;
-  input wire clus_cnt_carry_full;
-  input wire clus_cnt_forced;
-  input wire [5:0] topk_cnt_discard;
-  input wire out_cnt_list;
-  input wire out_cnt_list_drop;
-  input wire [7:0] out_cnt_cand_drop;
-  input wire out_cnt_trig;
-  input wire out_cnt_trig_drop;
-  input wire out_cnt_axi_err;
 
   // Register addresses
   localparam [11:0] ADDR_ID = 12'h000;
@@ -204,48 +150,12 @@ module mfb_regs (
   localparam CTRL_SWAP_BIT = 1;
   localparam CTRL_CLEAR_BIT = 4;
   localparam IRQ_W = 6;
-  localparam IRQ_LIST_BIT = 0;
-  localparam IRQ_LIST_DROP_BIT = 1;
-  localparam IRQ_TRIG_DROP_BIT = 2;
-  localparam IRQ_ERROR_BIT = 3;
-  localparam IRQ_GAP_BIT = 4;
-  localparam IRQ_IDLE_BIT = 5;
   localparam RING_W = 21;
   localparam RING_INDEX_W = 20;
   localparam THR_FIELDS = 6;
   localparam COUNTERS = 20;
-  localparam COUNTER_W = 32;
-  localparam SETS_W = 8;
   localparam [15:0] ID_MAGIC = 16'h4D46;
   localparam [7:0] ID_VERSION = 8'd1;
-
-  // Counter numbers, in address order
-  localparam CNT_BLOCK = 0;
-  localparam CNT_GAP = 1;
-  localparam CNT_SHORT = 2;
-  localparam CNT_LONG = 3;
-  localparam CNT_RANGE = 4;
-  localparam CNT_ORDER = 5;
-  localparam CNT_MISSING = 6;
-  localparam CNT_CTX_ERR = 7;
-  localparam CNT_CTX_ABSENT = 8;
-  localparam CNT_CAND = 9;
-  localparam CNT_EARLY = 10;
-  localparam CNT_CARRY_FULL = 11;
-  localparam CNT_FORCED = 12;
-  localparam CNT_DISCARD = 13;
-  localparam CNT_LIST = 14;
-  localparam CNT_LIST_DROP = 15;
-  localparam CNT_CAND_DROP = 16;
-  localparam CNT_TRIG = 17;
-  localparam CNT_TRIG_DROP = 18;
-  localparam CNT_RING_ERR = 19;
-
-  // Drain sequence after the enable is cleared
-  localparam [1:0] DRAIN_RUN = 2'd0;
-  localparam [1:0] DRAIN_WAIT = 2'd1;
-  localparam [1:0] DRAIN_FLUSH = 2'd2;
-  localparam [1:0] DRAIN_LAST = 2'd3;
 
   // Write steps
   localparam [1:0] WR_IDLE = 2'd0;
@@ -259,13 +169,6 @@ module mfb_regs (
   reg [63:10] ctx_base;
   reg [63:5] ring_base;
   reg [MFB_THR_W-1:0] thr_bank[0:1];
-  reg [IRQ_W-1:0] irq_enable;
-  reg [IRQ_W-1:0] irq_status;
-  reg idle;
-  reg swap_pending;
-  reg [SETS_W-1:0] sets_open[0:1];
-  reg [1:0] drain_state;
-  reg [COUNTER_W-1:0] counter[0:COUNTERS-1];
 
   assign regs_ctx_base  = {ctx_base, 10'd0};
   assign regs_ring_base = {ring_base, 5'd0};
@@ -372,8 +275,7 @@ module mfb_regs (
 
   // Read multiplexer
   wire [20:0] ring_head = out_ring_head;
-  reg [31:0] rd_value;
-  integer count_read;
+  reg  [31:0] rd_value;
 
   always @* begin
     rd_value = 32'd0;
@@ -387,8 +289,9 @@ module mfb_regs (
           ADDR_SIZE1: rd_value = {MFB_TAPS[7:0], MFB_TEMPLATES[7:0], MFB_BLOCK[15:0]};
           ADDR_SIZE2:
           rd_value = {MFB_CARRY[7:0], MFB_TAU_STATES[7:0], MFB_OPEN[7:0], MFB_TOPK[7:0]};
-          ADDR_CTRL: rd_value = {30'd0, swap_pending, regs_enable};
-          ADDR_STATUS: rd_value = {28'd0, regs_enable, swap_pending, regs_bank_next, idle};
+          ADDR_CTRL: rd_value = {30'd0, regs_swap_pending, regs_enable};
+          ADDR_STATUS:
+          rd_value = {28'd0, regs_enable, regs_swap_pending, regs_bank_next, regs_idle};
           ADDR_EPOCH: rd_value = {16'd0, regs_epoch};
           ADDR_ACTIVE: rd_value = {5'd0, regs_active_trials, 12'd0, regs_active_beams};
           ADDR_CTX_BASE_LO: rd_value = {ctx_base[31:10], 10'd0};
@@ -398,8 +301,8 @@ module mfb_regs (
           ADDR_RING_SIZE: rd_value = {11'd0, regs_ring_size};
           ADDR_RING_HEAD: rd_value = {11'd0, ring_head};
           ADDR_RING_TAIL: rd_value = {11'd0, regs_ring_tail};
-          ADDR_IRQ_ENABLE: rd_value = {26'd0, irq_enable};
-          ADDR_IRQ_STATUS: rd_value = {26'd0, irq_status};
+          ADDR_IRQ_ENABLE: rd_value = {26'd0, regs_irq_enable};
+          ADDR_IRQ_STATUS: rd_value = {26'd0, regs_irq_status};
           default: rd_value = 32'd0;
         endcase
       end
@@ -413,13 +316,7 @@ module mfb_regs (
           default: rd_value = {16'd0, thr_bank[rd_addr[5]][MFB_THR_FLOOR_LSB+:MFB_FLOOR_W]};
         endcase
       end
-      KIND_COUNTER: begin
-        for (count_read = 0; count_read < COUNTERS; count_read = count_read + 1) begin
-          if (rd_addr[6:2] == count_read[4:0]) begin
-            rd_value = counter[count_read];
-          end
-        end
-      end
+      KIND_COUNTER: rd_value = regs_count_value;
       default: rd_value = 32'd0;
     endcase
   end
@@ -498,7 +395,7 @@ module mfb_regs (
       ADDR_RING_BASE_HI: wr_old = ring_base[63:32];
       ADDR_RING_SIZE: wr_old = {11'd0, regs_ring_size};
       ADDR_RING_TAIL: wr_old = {11'd0, regs_ring_tail};
-      ADDR_IRQ_ENABLE: wr_old = {26'd0, irq_enable};
+      ADDR_IRQ_ENABLE: wr_old = {26'd0, regs_irq_enable};
       default: wr_old = 32'd0;
     endcase
     if (wr_kind == KIND_THR) begin
@@ -536,17 +433,17 @@ module mfb_regs (
         })
           ADDR_CTRL, ADDR_IRQ_ENABLE, ADDR_IRQ_STATUS, ADDR_RING_TAIL: wr_allowed = 1'b1;
           ADDR_EPOCH, ADDR_CTX_BASE_LO, ADDR_CTX_BASE_HI, ADDR_RING_BASE_LO, ADDR_RING_BASE_HI:
-          wr_allowed = idle;
+          wr_allowed = regs_idle;
           ADDR_ACTIVE:
-          wr_allowed = idle && (wr_merged[3:0] != 4'd0) && (wr_merged[3:0] <= MFB_BEAMS) &&
+          wr_allowed = regs_idle && (wr_merged[3:0] != 4'd0) && (wr_merged[3:0] <= MFB_BEAMS) &&
               (wr_merged[26:16] != 11'd0) && (wr_merged[26:16] <= MFB_TRIALS);
           ADDR_RING_SIZE:
-          wr_allowed = idle && (wr_merged[20:0] != 21'd1) && (wr_merged[20:0] <= (21'd1 << 20));
+          wr_allowed = regs_idle && (wr_merged[20:0] != 21'd1) && (wr_merged[20:0] <= (21'd1 << 20));
           default: wr_allowed = 1'b0;
         endcase
       end
-      KIND_THR: wr_allowed = !swap_pending && (aw_addr[5] != regs_bank_next || idle);
-      KIND_GD, KIND_COEF: wr_allowed = !swap_pending;
+      KIND_THR: wr_allowed = !regs_swap_pending && (aw_addr[5] != regs_bank_next || regs_idle);
+      KIND_GD, KIND_COEF: wr_allowed = !regs_swap_pending;
       default: wr_allowed = 1'b0;
     endcase
   end
@@ -566,9 +463,9 @@ module mfb_regs (
   wire commit_named = wr_commit && commit_ok && (wr_kind == KIND_NAMED);
   wire [11:0] commit_addr = {aw_addr[11:2], 2'b00};
   wire write_ctrl = commit_named && (commit_addr == ADDR_CTRL);
-  wire swap_request = write_ctrl && wr_mask[CTRL_SWAP_BIT] && w_data[CTRL_SWAP_BIT];
-  wire clear_counters = write_ctrl && wr_mask[CTRL_CLEAR_BIT] && w_data[CTRL_CLEAR_BIT];
-  wire [IRQ_W-1:0] irq_clear = (commit_named && commit_addr == ADDR_IRQ_STATUS) ?
+  assign regs_swap_request = write_ctrl && wr_mask[CTRL_SWAP_BIT] && w_data[CTRL_SWAP_BIT];
+  assign regs_count_clear = write_ctrl && wr_mask[CTRL_CLEAR_BIT] && w_data[CTRL_CLEAR_BIT];
+  assign regs_irq_clear = (commit_named && commit_addr == ADDR_IRQ_STATUS) ?
       (w_data[IRQ_W-1:0] & wr_mask[IRQ_W-1:0]) : {IRQ_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
@@ -668,7 +565,7 @@ module mfb_regs (
       regs_ring_size <= 21'd0;
       regs_ring_tail <= 21'd0;
       regs_ring_reset <= 1'b0;
-      irq_enable <= {IRQ_W{1'b0}};
+      regs_irq_enable <= {IRQ_W{1'b0}};
       thr_bank[0] <= THR_RESET;
       thr_bank[1] <= THR_RESET;
     end else begin
@@ -704,7 +601,7 @@ module mfb_regs (
             regs_ring_reset <= 1'b1;
           end
           ADDR_RING_TAIL: regs_ring_tail <= wr_value[20:0];
-          ADDR_IRQ_ENABLE: irq_enable <= wr_value[IRQ_W-1:0];
+          ADDR_IRQ_ENABLE: regs_irq_enable <= wr_value[IRQ_W-1:0];
           default: ;
         endcase
       end
@@ -723,180 +620,12 @@ module mfb_regs (
     end
   end
 
-  // ------------------------------------------------------------------
-  // Bank swaps
-  // ------------------------------------------------------------------
 
-  // The ingest reports every set it opens with the bank it gave the set, and shows the bank
-  // that it gives new sets. A swap settles once the ingest shows the new bank and every set of
-  // the old one, including one reported in this clock, has sent its list.
-  wire old_bank = !regs_bank_next;
-  wire set_opened_old = ingest_bset_start && (ingest_bset_bank == old_bank);
-  wire [SETS_W-1:0] old_sets = sets_open[old_bank];
+  assign regs_count_index = rd_addr[6:2];
 
-  wire [1:0] set_opened = {
-    ingest_bset_start && ingest_bset_bank, ingest_bset_start && !ingest_bset_bank
-  };
-  wire [1:0] set_done = {out_set_done && out_set_bank, out_set_done && !out_set_bank};
-  integer bank;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      regs_bank_next <= 1'b0;
-      swap_pending   <= 1'b0;
-      sets_open[0]   <= {SETS_W{1'b0}};
-      sets_open[1]   <= {SETS_W{1'b0}};
-    end else begin
-      for (bank = 0; bank < 2; bank = bank + 1) begin
-        sets_open[bank] <= sets_open[bank] + {{(SETS_W - 1) {1'b0}}, set_opened[bank]} -
-            {{(SETS_W - 1) {1'b0}}, set_done[bank]};
-      end
-
-      if (swap_request && !swap_pending) begin
-        regs_bank_next <= !regs_bank_next;
-        swap_pending   <= !idle;
-      end else if (swap_pending && (ingest_bank_next == regs_bank_next) &&
-                   old_sets == {SETS_W{1'b0}} && !set_opened_old) begin
-        swap_pending <= 1'b0;
-      end
-    end
-  end
-
-  // ------------------------------------------------------------------
-  // Drain, flush and idle
-  // ------------------------------------------------------------------
-
-  wire front_idle = ingest_idle && ctx_idle && dec_idle && norm_idle;
-  wire back_idle = clus_idle && topk_idle && out_idle;
-  wire enable_rise = commit_named && commit_addr == ADDR_CTRL && wr_mask[CTRL_ENABLE_BIT] &&
+  // Enable rising with a committed write
+  assign regs_enable_rise = commit_named && commit_addr == ADDR_CTRL && wr_mask[CTRL_ENABLE_BIT] &&
       wr_value[CTRL_ENABLE_BIT] && !regs_enable;
-  reg idle_event;
-
-  // Every unit must report idle for a few clocks in a row, so that a hand-over between two
-  // units in the clock of a check is never taken for an empty pipeline.
-  localparam SETTLE_CLOCKS = 4;
-  reg [2:0] settle;
-  wire settled = (settle == SETTLE_CLOCKS);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      settle <= 3'd0;
-    end else if (!(front_idle && back_idle) || clus_flush_done || regs_flush) begin
-      settle <= 3'd0;
-    end else if (!settled) begin
-      settle <= settle + 3'd1;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      idle <= 1'b1;
-      regs_flush <= 1'b0;
-      drain_state <= DRAIN_RUN;
-      idle_event <= 1'b0;
-    end else begin
-      idle_event <= 1'b0;
-      if (enable_rise) begin
-        idle <= 1'b0;
-        regs_flush <= 1'b0;
-        drain_state <= DRAIN_RUN;
-      end else begin
-        case (drain_state)
-          DRAIN_RUN: begin
-            if (!regs_enable && !idle) begin
-              drain_state <= DRAIN_WAIT;
-            end
-          end
-          DRAIN_WAIT: begin
-            if (settled) begin
-              regs_flush  <= 1'b1;
-              drain_state <= DRAIN_FLUSH;
-            end
-          end
-          DRAIN_FLUSH: begin
-            if (clus_flush_done) begin
-              regs_flush  <= 1'b0;
-              drain_state <= DRAIN_LAST;
-            end
-          end
-          default: begin
-            if (settled) begin
-              idle <= 1'b1;
-              idle_event <= 1'b1;
-              drain_state <= DRAIN_RUN;
-            end
-          end
-        endcase
-      end
-    end
-  end
-
-  // ------------------------------------------------------------------
-  // Interrupts
-  // ------------------------------------------------------------------
-
-  wire [IRQ_W-1:0] irq_set;
-  assign irq_set[IRQ_LIST_BIT] = out_irq_list;
-  assign irq_set[IRQ_LIST_DROP_BIT] = out_cnt_list_drop;
-  assign irq_set[IRQ_TRIG_DROP_BIT] = out_cnt_trig_drop;
-  assign irq_set[IRQ_ERROR_BIT] = ctx_cnt_axi_err || out_cnt_axi_err;
-  assign irq_set[IRQ_GAP_BIT] = time_cnt_gap;
-  assign irq_set[IRQ_IDLE_BIT] = idle_event;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_status <= {IRQ_W{1'b0}};
-    end else begin
-      irq_status <= (irq_status & ~irq_clear) | irq_set;
-    end
-  end
-
-  assign irq = |(irq_status & irq_enable);
-
-  // ------------------------------------------------------------------
-  // Counters
-  // ------------------------------------------------------------------
-
-  wire [COUNTER_W-1:0] counter_step[0:COUNTERS-1];
-  assign counter_step[CNT_BLOCK] = {31'd0, time_cnt_block};
-  assign counter_step[CNT_GAP] = {31'd0, time_cnt_gap};
-  assign counter_step[CNT_SHORT] = {31'd0, ingest_cnt_short};
-  assign counter_step[CNT_LONG] = {31'd0, ingest_cnt_long};
-  assign counter_step[CNT_RANGE] = {31'd0, ingest_cnt_range};
-  assign counter_step[CNT_ORDER] = {31'd0, ingest_cnt_order};
-  assign counter_step[CNT_MISSING] = {21'd0, ingest_cnt_missing};
-  assign counter_step[CNT_CTX_ERR] = {31'd0, ctx_cnt_axi_err};
-  assign counter_step[CNT_CTX_ABSENT] = {31'd0, ctx_cnt_absent};
-  assign counter_step[CNT_CAND] = {31'd0, peak_cnt_cand};
-  assign counter_step[CNT_EARLY] = {31'd0, clus_cnt_early};
-  assign counter_step[CNT_CARRY_FULL] = {31'd0, clus_cnt_carry_full};
-  assign counter_step[CNT_FORCED] = {31'd0, clus_cnt_forced};
-  assign counter_step[CNT_DISCARD] = {26'd0, topk_cnt_discard};
-  assign counter_step[CNT_LIST] = {31'd0, out_cnt_list};
-  assign counter_step[CNT_LIST_DROP] = {31'd0, out_cnt_list_drop};
-  assign counter_step[CNT_CAND_DROP] = {24'd0, out_cnt_cand_drop};
-  assign counter_step[CNT_TRIG] = {31'd0, out_cnt_trig};
-  assign counter_step[CNT_TRIG_DROP] = {31'd0, out_cnt_trig_drop};
-  assign counter_step[CNT_RING_ERR] = {31'd0, out_cnt_axi_err};
-
-  genvar count_index;
-  generate
-    for (count_index = 0; count_index < COUNTERS; count_index = count_index + 1) begin : g_counter
-      wire [COUNTER_W:0] sum = {1'b0, counter[count_index]} + {1'b0, counter_step[count_index]};
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          counter[count_index] <= {COUNTER_W{1'b0}};
-        end else if (clear_counters) begin
-          counter[count_index] <= {COUNTER_W{1'b0}};
-        end else if (sum[COUNTER_W]) begin
-          counter[count_index] <= {COUNTER_W{1'b1}};
-        end else begin
-          counter[count_index] <= sum[COUNTER_W-1:0];
-        end
-      end
-    end
-  endgenerate
 
   // Protection and byte-offset bits carry no meaning here
   wire unused_inputs = ^{

@@ -18,11 +18,20 @@ bind mfb_regs mfb_regs_checker u_regs_checker (
     .regs_bank_next    (regs_bank_next),
     .regs_coef_wr_valid(regs_coef_wr_valid),
     .regs_coef_wr_bank (regs_coef_wr_bank),
-    .swap_pending      (swap_pending),
-    .idle              (idle),
-    .ingest_bset_start (ingest_bset_start),
-    .ingest_bset_bank  (ingest_bset_bank),
-    .ingest_bank_next  (ingest_bank_next)
+    .swap_pending      (regs_swap_pending),
+    .idle              (regs_idle)
+);
+
+bind mfb_regs_ctrl mfb_regs_ctrl_checker u_regs_ctrl_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .regs_bank_next   (regs_bank_next),
+    .regs_swap_pending(regs_swap_pending),
+    .ingest_bset_start(ingest_bset_start),
+    .ingest_bset_bank (ingest_bset_bank),
+    .ingest_bank_next (ingest_bank_next),
+    .sets_open_0      (sets_open[0]),
+    .sets_open_1      (sets_open[1])
 );
 
 bind mfb_out mfb_out_checker u_out_checker (

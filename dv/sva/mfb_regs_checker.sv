@@ -19,10 +19,7 @@ module mfb_regs_checker (
     regs_coef_wr_valid,
     regs_coef_wr_bank,
     swap_pending,
-    idle,
-    ingest_bset_start,
-    ingest_bset_bank,
-    ingest_bank_next
+    idle
 );
 
   input logic clk;
@@ -45,9 +42,6 @@ module mfb_regs_checker (
   input logic regs_coef_wr_bank;
   input logic swap_pending;
   input logic idle;
-  input logic ingest_bset_start;
-  input logic ingest_bset_bank;
-  input logic ingest_bank_next;
 
   // The inputs may toggle at random before the first reset, so nothing is checked until
   // one has been seen.
@@ -70,14 +64,6 @@ module mfb_regs_checker (
   // The coefficient window only ever writes the inactive bank
   assert property (regs_coef_wr_valid |-> regs_coef_wr_bank != regs_bank_next)
   else $error("coefficient write into the active bank");
-
-  // Bank handshake with the ingest. Once a swap has settled every set opens on the new bank,
-  // and a swap never settles before the ingest shows the new bank.
-  assert property (!swap_pending && ingest_bset_start |-> ingest_bset_bank == regs_bank_next)
-  else $error("block set opened on the old bank after the swap settled");
-
-  assert property ($fell(swap_pending) |-> ingest_bank_next == regs_bank_next)
-  else $error("swap settled before the ingest showed the new bank");
 
   // A swap is settled before the block reports idle
   assert property (idle |-> !swap_pending)

@@ -13,6 +13,7 @@ dv/sva/mfb_out_ring_checker.sv
 dv/sva/mfb_peak_checker.sv
 dv/sva/mfb_peak_div_checker.sv
 dv/sva/mfb_regs_checker.sv
+dv/sva/mfb_regs_ctrl_checker.sv
 dv/sva/mfb_sel_checker.sv
 dv/sva/mfb_time_checker.sv
 dv/sva/mfb_topk_checker.sv

@@ -377,7 +377,7 @@ async def counters_count_saturate_and_clear(dut):
     # Saturation: bring one counter near the top through its own input
     dut.ingest_cnt_missing.value = 2047
     top = (1 << 32) - 1
-    dut.counter[6].value = top - 3000
+    dut.u_regs_count.counter[6].value = top - 3000
     await RisingEdge(dut.clk)
     await ClockCycles(dut.clk, 3)
     dut.ingest_cnt_missing.value = 0
