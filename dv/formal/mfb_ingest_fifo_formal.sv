@@ -45,6 +45,8 @@ module mfb_ingest_fifo_formal (
       .ingest_smp_last   (),
       .ingest_smp_short  (),
       .ingest_bset_start (),
+      .ingest_bset_bank  (),
+      .ingest_bank_next  (),
       .ingest_cnt_short  (),
       .ingest_cnt_long   (),
       .ingest_cnt_range  (),
@@ -68,6 +70,7 @@ module mfb_ingest_fifo_formal (
       assert (!dut.smp_push || dut.smp_count < 7'd64);
       assert (dut.hdr_count <= 3'd4);
       assert (!(dut.hdr_valid_s1 && dut.hdr_count == 3'd4) || (ingest_hdr_valid && ingest_hdr_ready));
+      assert (!dut.hold_valid || !s_axis_tready);
     end
   end
 
