@@ -448,7 +448,8 @@ module mfb_ingest (
   assign ingest_smp_last = smp_out0[65];
   assign ingest_smp_short = smp_out0[66];
 
-  assign ingest_idle = between_blocks && !hdr_valid_s1 && (hdr_count == 0) && (smp_count == 0) &&
-      !smp_rd_pending && (smp_out_count == 0);
+  // A header held while disabled waits for the next enable and does not keep the block busy
+  assign ingest_idle = between_blocks && !(hold_valid && regs_enable) && !hdr_valid_s1 &&
+      (hdr_count == 0) && (smp_count == 0) && !smp_rd_pending && (smp_out_count == 0);
 
 endmodule
