@@ -528,11 +528,11 @@ block's data beats. If a header beat arrives first, the header beat is accepted 
 the header is held and only takes effect once the block is enabled again. Its beam and trial are then checked against
 ``ACTIVE`` as it stands at that point, and it counts towards the block sets from then on. A held header is lost in a
 reset. After the block has ended ``tready`` stays low. ``tready`` follows the enable one clock late, so a beat can
-still be accepted in the clock in which the write response of the clearing write is offered. Once the pipeline, the writebacks and the back end
-have drained, the clustering is flushed (the open set closes and every carried entry is reported in a flush list),
-and when those lists and their triggers are out, ``STATUS.idle`` rises and ``IRQ_STATUS.idle`` is raised. Setting
-enable again clears idle. Changing ``ACTIVE``, ``EPOCH``, the bases or the ring size needs idle. Writing the ring base
-or size sets head and tail to 0.
+still be accepted in the clock in which the write response of the clearing write is offered. Once the pipeline, the
+writebacks and the back end have drained, the clustering is flushed (the open set closes and every carried entry is
+reported in a flush list), and when those lists and their triggers are out, ``STATUS.idle`` rises and
+``IRQ_STATUS.idle`` is raised. Setting enable again clears idle. Changing ``ACTIVE``, ``EPOCH``, the bases or the ring
+size needs idle. Writing the ring base or size sets head and tail to 0.
 
 Software moves the tail by writing ``RING_TAIL``. A tail write is accepted when its index is below ``RING_SIZE`` and
 it moves the tail forward by no more than the current fill, and refused otherwise. A tail write and a head advance in the same clock both take effect, and
