@@ -158,10 +158,11 @@ module mfb_regs (
   localparam [7:0] ID_VERSION = 8'd1;
 
   // Write steps
-  localparam [1:0] WR_IDLE = 2'd0;
-  localparam [1:0] WR_CHECK = 2'd1;
-  localparam [1:0] WR_MERGE = 2'd2;
-  localparam [1:0] WR_COMMIT = 2'd3;
+  localparam [2:0] WR_IDLE = 3'd0;
+  localparam [2:0] WR_CHECK = 3'd1;
+  localparam [2:0] WR_VALUE = 3'd2;
+  localparam [2:0] WR_MERGE = 3'd3;
+  localparam [2:0] WR_COMMIT = 3'd4;
 
   localparam [MFB_THR_W-1:0] THR_RESET = {16'd16, 4'd3, 4'd3, 16'd16, 20'h01400, 20'h00A00};
 
@@ -366,7 +367,7 @@ module mfb_regs (
   reg w_held;
   reg [31:0] w_data;
   reg [3:0] w_strb;
-  reg [1:0] wr_state;
+  reg [2:0] wr_state;
   reg [3:0] wr_kind;
   reg [31:0] wr_mask;
   reg [31:0] wr_value;
@@ -412,17 +413,22 @@ module mfb_regs (
 
   wire [31:0] wr_merged = (wr_old & ~strobe_mask) | strobed;
 
-  // Tail move: forward by no more than the fill, inside the ring
+  // Tail move: forward by no more than the fill, inside the ring. The step is taken from the
+  // merged value a clock after the check, to keep the address decode and the strobe merge out
+  // of the ring arithmetic. Only a write changes the tail and the size, so the result is the
+  // same, while the fill is still taken in the checking clock.
   wire signed [RING_W+1:0] tail_step = ring_distance(
-      wr_merged[RING_W-1:0], regs_ring_tail, regs_ring_size
+      wr_value[RING_W-1:0], regs_ring_tail, regs_ring_size
   );
   wire signed [RING_W+1:0] ring_fill = ring_distance(ring_head, regs_ring_tail, regs_ring_size);
   reg signed [RING_W+1:0] tail_step_q;
   reg signed [RING_W+1:0] ring_fill_q;
   reg tail_inside_q;
 
-  // Rule of each register, checked against the state of the accepting clock
+  // Rule of each register, checked against the state of the accepting clock. The limits on the
+  // written value are checked in the next clock.
   reg wr_allowed;
+  reg value_ok;
 
   always @* begin
     wr_allowed = 1'b0;
@@ -434,11 +440,7 @@ module mfb_regs (
           ADDR_CTRL, ADDR_IRQ_ENABLE, ADDR_IRQ_STATUS, ADDR_RING_TAIL: wr_allowed = 1'b1;
           ADDR_EPOCH, ADDR_CTX_BASE_LO, ADDR_CTX_BASE_HI, ADDR_RING_BASE_LO, ADDR_RING_BASE_HI:
           wr_allowed = regs_idle;
-          ADDR_ACTIVE:
-          wr_allowed = regs_idle && (wr_merged[3:0] != 4'd0) && (wr_merged[3:0] <= MFB_BEAMS) &&
-              (wr_merged[26:16] != 11'd0) && (wr_merged[26:16] <= MFB_TRIALS);
-          ADDR_RING_SIZE:
-          wr_allowed = regs_idle && (wr_merged[20:0] != 21'd1) && (wr_merged[20:0] <= (21'd1 << 20));
+          ADDR_ACTIVE, ADDR_RING_SIZE: wr_allowed = regs_idle;
           default: wr_allowed = 1'b0;
         endcase
       end
@@ -446,6 +448,21 @@ module mfb_regs (
       KIND_GD, KIND_COEF: wr_allowed = !regs_swap_pending;
       default: wr_allowed = 1'b0;
     endcase
+  end
+
+  always @* begin
+    value_ok = 1'b1;
+    if (wr_kind == KIND_NAMED) begin
+      case ({
+        aw_addr[11:2], 2'b00
+      })
+        ADDR_ACTIVE:
+        value_ok = (wr_value[3:0] != 4'd0) && (wr_value[3:0] <= MFB_BEAMS) &&
+            (wr_value[26:16] != 11'd0) && (wr_value[26:16] <= MFB_TRIALS);
+        ADDR_RING_SIZE: value_ok = (wr_value[20:0] != 21'd1) && (wr_value[20:0] <= (21'd1 << 20));
+        default: value_ok = 1'b1;
+      endcase
+    end
   end
 
   wire wr_start = aw_held && w_held && !s_axil_bvalid && (wr_state == WR_IDLE);
@@ -517,11 +534,15 @@ module mfb_regs (
           wr_ok <= wr_allowed;
           wr_value <= wr_merged;
           wr_mask <= strobe_mask;
-          tail_step_q <= tail_step;
           ring_fill_q <= ring_fill;
+          wr_state <= WR_VALUE;
+        end
+        WR_VALUE: begin
+          wr_ok <= wr_ok && value_ok;
+          tail_step_q <= tail_step;
           tail_inside_q <= (regs_ring_size != 21'd0) &&
-              ({1'b0, wr_merged[RING_INDEX_W-1:0]} < regs_ring_size);
-          wr_state <= (wr_allowed && wr_partial_window) ? WR_MERGE : WR_COMMIT;
+              ({1'b0, wr_value[RING_INDEX_W-1:0]} < regs_ring_size);
+          wr_state <= (wr_ok && value_ok && wr_partial_window) ? WR_MERGE : WR_COMMIT;
         end
         WR_MERGE: begin
           if (wr_window_read_q) begin
