@@ -115,6 +115,16 @@ module mfb_top #(
   wire [               8:0] regs_coef_wr_addr;
   wire [    MFB_COEF_W-1:0] regs_coef_wr_data;
   wire                      regs_coef_rd_valid;
+  wire                      regs_enable_rise;
+  wire                      regs_swap_request;
+  wire [               5:0] regs_irq_clear;
+  wire [               5:0] regs_irq_enable;
+  wire                      regs_count_clear;
+  wire [               4:0] regs_count_index;
+  wire                      regs_swap_pending;
+  wire                      regs_idle;
+  wire [               5:0] regs_irq_status;
+  wire [              31:0] regs_count_value;
   wire                      regs_coef_rd_bank;
   wire [               8:0] regs_coef_rd_addr;
 
@@ -130,6 +140,8 @@ module mfb_top #(
   wire                      ingest_smp_last;
   wire                      ingest_smp_short;
   wire                      ingest_bset_start;
+  wire                      ingest_bset_bank;
+  wire                      ingest_bank_next;
   wire                      ingest_cnt_short;
   wire                      ingest_cnt_long;
   wire                      ingest_cnt_range;
@@ -315,6 +327,8 @@ module mfb_top #(
       .ingest_smp_last   (ingest_smp_last),
       .ingest_smp_short  (ingest_smp_short),
       .ingest_bset_start (ingest_bset_start),
+      .ingest_bset_bank  (ingest_bset_bank),
+      .ingest_bank_next  (ingest_bank_next),
       .ingest_cnt_short  (ingest_cnt_short),
       .ingest_cnt_long   (ingest_cnt_long),
       .ingest_cnt_range  (ingest_cnt_range),
@@ -709,62 +723,103 @@ module mfb_top #(
   );
 
   mfb_regs u_regs (
+      .clk               (clk),
+      .rst_n             (core_rst_n),
+      .s_axil_awaddr     (s_axil_awaddr),
+      .s_axil_awprot     (s_axil_awprot),
+      .s_axil_awvalid    (s_axil_awvalid),
+      .s_axil_awready    (s_axil_awready),
+      .s_axil_wdata      (s_axil_wdata),
+      .s_axil_wstrb      (s_axil_wstrb),
+      .s_axil_wvalid     (s_axil_wvalid),
+      .s_axil_wready     (s_axil_wready),
+      .s_axil_bresp      (s_axil_bresp),
+      .s_axil_bvalid     (s_axil_bvalid),
+      .s_axil_bready     (s_axil_bready),
+      .s_axil_araddr     (s_axil_araddr),
+      .s_axil_arprot     (s_axil_arprot),
+      .s_axil_arvalid    (s_axil_arvalid),
+      .s_axil_arready    (s_axil_arready),
+      .s_axil_rdata      (s_axil_rdata),
+      .s_axil_rresp      (s_axil_rresp),
+      .s_axil_rvalid     (s_axil_rvalid),
+      .s_axil_rready     (s_axil_rready),
+      .regs_enable       (regs_enable),
+      .regs_active_beams (regs_active_beams),
+      .regs_active_trials(regs_active_trials),
+      .regs_bank_next    (regs_bank_next),
+      .regs_ctx_base     (regs_ctx_base),
+      .regs_epoch        (regs_epoch),
+      .regs_thr_bank0    (regs_thr_bank0),
+      .regs_thr_bank1    (regs_thr_bank1),
+      .regs_ring_base    (regs_ring_base),
+      .regs_ring_size    (regs_ring_size),
+      .regs_ring_tail    (regs_ring_tail),
+      .regs_ring_reset   (regs_ring_reset),
+      .regs_coef_wr_valid(regs_coef_wr_valid),
+      .regs_coef_wr_bank (regs_coef_wr_bank),
+      .regs_coef_wr_addr (regs_coef_wr_addr),
+      .regs_coef_wr_data (regs_coef_wr_data),
+      .regs_coef_rd_valid(regs_coef_rd_valid),
+      .regs_coef_rd_bank (regs_coef_rd_bank),
+      .regs_coef_rd_addr (regs_coef_rd_addr),
+      .fir_coef_rd_data  (fir_coef_rd_data),
+      .regs_enable_rise  (regs_enable_rise),
+      .regs_swap_request (regs_swap_request),
+      .regs_irq_clear    (regs_irq_clear),
+      .regs_irq_enable   (regs_irq_enable),
+      .regs_count_clear  (regs_count_clear),
+      .regs_count_index  (regs_count_index),
+      .regs_swap_pending (regs_swap_pending),
+      .regs_idle         (regs_idle),
+      .regs_irq_status   (regs_irq_status),
+      .regs_count_value  (regs_count_value),
+      .out_ring_head     (out_ring_head)
+  );
+
+  // bank swaps, drain and interrupts
+  mfb_regs_ctrl u_regs_ctrl (
+      .clk              (clk),
+      .rst_n            (core_rst_n),
+      .regs_enable      (regs_enable),
+      .regs_enable_rise (regs_enable_rise),
+      .regs_swap_request(regs_swap_request),
+      .regs_irq_clear   (regs_irq_clear),
+      .regs_irq_enable  (regs_irq_enable),
+      .regs_bank_next   (regs_bank_next),
+      .regs_swap_pending(regs_swap_pending),
+      .regs_idle        (regs_idle),
+      .regs_flush       (regs_flush),
+      .regs_irq_status  (regs_irq_status),
+      .irq              (irq),
+      .ingest_bset_start(ingest_bset_start),
+      .ingest_bset_bank (ingest_bset_bank),
+      .ingest_bank_next (ingest_bank_next),
+      .out_set_done     (out_set_done),
+      .out_set_bank     (out_set_bank),
+      .out_irq_list     (out_irq_list),
+      .clus_flush_done  (clus_flush_done),
+      .ingest_idle      (ingest_idle),
+      .ctx_idle         (ctx_idle),
+      .dec_idle         (dec_idle),
+      .norm_idle        (norm_idle),
+      .clus_idle        (clus_idle),
+      .topk_idle        (topk_idle),
+      .out_idle         (out_idle),
+      .ctx_cnt_axi_err  (ctx_cnt_axi_err),
+      .time_cnt_gap     (time_cnt_gap),
+      .out_cnt_list_drop(out_cnt_list_drop),
+      .out_cnt_trig_drop(out_cnt_trig_drop),
+      .out_cnt_axi_err  (out_cnt_axi_err)
+  );
+
+  // counters
+  mfb_regs_count u_regs_count (
       .clk                (clk),
       .rst_n              (core_rst_n),
-      .s_axil_awaddr      (s_axil_awaddr),
-      .s_axil_awprot      (s_axil_awprot),
-      .s_axil_awvalid     (s_axil_awvalid),
-      .s_axil_awready     (s_axil_awready),
-      .s_axil_wdata       (s_axil_wdata),
-      .s_axil_wstrb       (s_axil_wstrb),
-      .s_axil_wvalid      (s_axil_wvalid),
-      .s_axil_wready      (s_axil_wready),
-      .s_axil_bresp       (s_axil_bresp),
-      .s_axil_bvalid      (s_axil_bvalid),
-      .s_axil_bready      (s_axil_bready),
-      .s_axil_araddr      (s_axil_araddr),
-      .s_axil_arprot      (s_axil_arprot),
-      .s_axil_arvalid     (s_axil_arvalid),
-      .s_axil_arready     (s_axil_arready),
-      .s_axil_rdata       (s_axil_rdata),
-      .s_axil_rresp       (s_axil_rresp),
-      .s_axil_rvalid      (s_axil_rvalid),
-      .s_axil_rready      (s_axil_rready),
-      .irq                (irq),
-      .regs_enable        (regs_enable),
-      .regs_active_beams  (regs_active_beams),
-      .regs_active_trials (regs_active_trials),
-      .regs_bank_next     (regs_bank_next),
-      .regs_ctx_base      (regs_ctx_base),
-      .regs_epoch         (regs_epoch),
-      .regs_thr_bank0     (regs_thr_bank0),
-      .regs_thr_bank1     (regs_thr_bank1),
-      .regs_ring_base     (regs_ring_base),
-      .regs_ring_size     (regs_ring_size),
-      .regs_ring_tail     (regs_ring_tail),
-      .regs_ring_reset    (regs_ring_reset),
-      .regs_flush         (regs_flush),
-      .regs_coef_wr_valid (regs_coef_wr_valid),
-      .regs_coef_wr_bank  (regs_coef_wr_bank),
-      .regs_coef_wr_addr  (regs_coef_wr_addr),
-      .regs_coef_wr_data  (regs_coef_wr_data),
-      .regs_coef_rd_valid (regs_coef_rd_valid),
-      .regs_coef_rd_bank  (regs_coef_rd_bank),
-      .regs_coef_rd_addr  (regs_coef_rd_addr),
-      .fir_coef_rd_data   (fir_coef_rd_data),
-      .ingest_bset_start  (ingest_bset_start),
-      .out_set_done       (out_set_done),
-      .out_set_bank       (out_set_bank),
-      .out_ring_head      (out_ring_head),
-      .out_irq_list       (out_irq_list),
-      .clus_flush_done    (clus_flush_done),
-      .ingest_idle        (ingest_idle),
-      .ctx_idle           (ctx_idle),
-      .dec_idle           (dec_idle),
-      .norm_idle          (norm_idle),
-      .clus_idle          (clus_idle),
-      .topk_idle          (topk_idle),
-      .out_idle           (out_idle),
+      .regs_count_clear   (regs_count_clear),
+      .regs_count_index   (regs_count_index),
+      .regs_count_value   (regs_count_value),
       .ingest_cnt_short   (ingest_cnt_short),
       .ingest_cnt_long    (ingest_cnt_long),
       .ingest_cnt_range   (ingest_cnt_range),
