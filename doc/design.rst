@@ -68,6 +68,8 @@ Every stateful unit (``mfb_norm``, ``mfb_fir``, ``mfb_peak``, ``mfb_time``) keep
 ``mfb_ctx`` owns the bank life cycle: it loads a free bank, hands the series to the scheduler with that bank number,
 waits for every unit to retire the bank, reads it out for the writeback, and only then treats it as free again.
 Units never refuse a load and never decide the state of a bank themselves.
+``mfb_fir`` and ``mfb_peak`` keep one state word per level and bank (the filter history and the peak look-back) in
+``mfb_level_bank``, which implements the load, clear, writeback read and retire rules below for both of them.
 
 Load bus
   ``ctx_ld_valid``, ``ctx_ld_bank``, ``ctx_ld_beat`` and ``ctx_ld_data`` carry one 128-bit beat of a record. A unit

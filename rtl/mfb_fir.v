@@ -81,9 +81,9 @@ module mfb_fir (
   input wire ctx_wb_valid;
   input wire ctx_wb_bank;
   input wire [MFB_CTX_BEAT_W-1:0] ctx_wb_beat;
-  output reg [MFB_CTX_DATA_W-1:0] fir_wb_data;
-  output reg fir_retire_valid;
-  output reg fir_retire_bank;
+  output wire [MFB_CTX_DATA_W-1:0] fir_wb_data;
+  output wire fir_retire_valid;
+  output wire fir_retire_bank;
 
   // slots out
   output wire fir_slot_valid;
@@ -108,8 +108,6 @@ module mfb_fir (
   localparam TREE_DEPTH = $clog2(MFB_TAPS);
   localparam SUM_W = PROD_W + TREE_DEPTH;
   localparam SCALED_W = SUM_W - MFB_COEF_FRAC;
-  localparam LEVEL_BEATS = MFB_CTX_FIR_LEVEL_BEATS;
-  localparam LEVEL_REC_W = LEVEL_BEATS * MFB_CTX_DATA_W;
   localparam COEF_TAPS = MFB_TEMPLATES * MFB_TAPS;
   localparam COEF_BANK_W = COEF_TAPS * MFB_COEF_W;
   localparam TAP_ADDR_W = 5;
@@ -153,8 +151,6 @@ module mfb_fir (
   // Delay lines, one per context bank and level. A gap or seed block clears every level of its
   // bank on its first slot, and that slot filters against the cleared history in the same clock.
   wire [ENTRIES*HIST_W-1:0] hist_all;
-  wire [ENTRIES*LEVEL_REC_W-1:0] hist_rec;
-  wire [ENTRIES*MFB_CTX_DATA_W-1:0] wb_parts;
   wire [MFB_LEVEL_W:0] slot_entry = norm_slot_bank ? BANK1_ENTRY + {1'b0, norm_slot_level} :
       {1'b0, norm_slot_level};
   reg [HIST_W-1:0] slot_hist;
@@ -171,95 +167,31 @@ module mfb_fir (
 
   wire [WINDOW_W-1:0] slot_window = {slot_hist, norm_slot_data};
 
-  genvar entry;
-  genvar beat;
-  generate
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_hist
-      localparam [0:0] ENTRY_BANK = entry >= MFB_LEVELS;
-      localparam ENTRY_LEVEL_INT = entry % MFB_LEVELS;
-      localparam [MFB_LEVEL_W-1:0] ENTRY_LEVEL = ENTRY_LEVEL_INT[MFB_LEVEL_W-1:0];
-      localparam FIRST_BEAT = MFB_CTX_FIR_BEAT + ENTRY_LEVEL_INT * LEVEL_BEATS;
-
-      reg [HIST_W-1:0] hist_q;
-      wire [HIST_W-1:0] load_next;
-      wire [LEVEL_BEATS-1:0] load_hit;
-      wire [LEVEL_BEATS*MFB_CTX_DATA_W-1:0] wb_beats;
-      reg [MFB_CTX_DATA_W-1:0] wb_entry;
-      integer beat_index;
-
-      wire shift_en = norm_slot_valid && (norm_slot_bank == ENTRY_BANK) &&
-          (norm_slot_level == ENTRY_LEVEL);
-      wire clear_en = slot_clear && (norm_slot_bank == ENTRY_BANK);
-
-      // Beats of this level from the context record, the last one partly used
-      for (beat = 0; beat < LEVEL_BEATS; beat = beat + 1) begin : g_load
-        localparam BEAT_LSB = beat * MFB_CTX_DATA_W;
-        localparam BEAT_W = (HIST_W - BEAT_LSB < MFB_CTX_DATA_W) ? HIST_W - BEAT_LSB : MFB_CTX_DATA_W;
-        localparam BEAT_INT = FIRST_BEAT + beat;
-        localparam [MFB_CTX_BEAT_W-1:0] BEAT_NUMBER = BEAT_INT[MFB_CTX_BEAT_W-1:0];
-        wire wb_hit = (ctx_wb_bank == ENTRY_BANK) && (ctx_wb_beat == BEAT_NUMBER);
-
-        assign load_hit[beat] = ctx_ld_valid && (ctx_ld_bank == ENTRY_BANK) &&
-            (ctx_ld_beat == BEAT_NUMBER);
-        assign wb_beats[BEAT_LSB+:MFB_CTX_DATA_W] = wb_hit ?
-            hist_rec[entry*LEVEL_REC_W+BEAT_LSB+:MFB_CTX_DATA_W] : {MFB_CTX_DATA_W{1'b0}};
-        assign load_next[BEAT_LSB+:BEAT_W] = load_hit[beat] ? ctx_ld_data[BEAT_W-1:0] :
-            hist_q[BEAT_LSB+:BEAT_W];
-      end
-
-      always @* begin
-        wb_entry = {MFB_CTX_DATA_W{1'b0}};
-        for (beat_index = 0; beat_index < LEVEL_BEATS; beat_index = beat_index + 1) begin
-          wb_entry = wb_entry | wb_beats[beat_index*MFB_CTX_DATA_W+:MFB_CTX_DATA_W];
-        end
-      end
-
-      assign wb_parts[entry*MFB_CTX_DATA_W+:MFB_CTX_DATA_W] = wb_entry;
-
-      always @(posedge clk) begin
-        if (shift_en) begin
-          hist_q <= slot_window[HIST_W-1:0];
-        end else if (clear_en) begin
-          hist_q <= {HIST_W{1'b0}};
-        end else if (|load_hit) begin
-          hist_q <= load_next;
-        end
-      end
-
-      assign hist_all[entry*HIST_W+:HIST_W] = hist_q;
-      assign hist_rec[entry*LEVEL_REC_W+:LEVEL_REC_W] = {{(LEVEL_REC_W - HIST_W) {1'b0}}, hist_q};
-    end
-  endgenerate
-
-  // Writeback read
-  reg [MFB_CTX_DATA_W-1:0] wb_next;
-  integer entry_part;
-
-  always @* begin
-    wb_next = {MFB_CTX_DATA_W{1'b0}};
-    for (entry_part = 0; entry_part < ENTRIES; entry_part = entry_part + 1) begin
-      wb_next = wb_next | wb_parts[entry_part*MFB_CTX_DATA_W+:MFB_CTX_DATA_W];
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fir_wb_data <= {MFB_CTX_DATA_W{1'b0}};
-    end else begin
-      fir_wb_data <= ctx_wb_valid ? wb_next : {MFB_CTX_DATA_W{1'b0}};
-    end
-  end
-
-  // Retire once the last slot has updated the history
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fir_retire_valid <= 1'b0;
-      fir_retire_bank  <= 1'b0;
-    end else begin
-      fir_retire_valid <= norm_slot_valid && norm_slot_last;
-      fir_retire_bank  <= norm_slot_bank;
-    end
-  end
+  mfb_level_bank #(
+      .STATE_W    (HIST_W),
+      .LEVEL_BEATS(MFB_CTX_FIR_LEVEL_BEATS),
+      .FIRST_BEAT (MFB_CTX_FIR_BEAT)
+  ) u_hist (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .bank_slot_valid  (norm_slot_valid),
+      .bank_slot_bank   (norm_slot_bank),
+      .bank_slot_level  (norm_slot_level),
+      .bank_slot_last   (norm_slot_last),
+      .bank_slot_clear  (slot_clear),
+      .bank_slot_next   (slot_window[HIST_W-1:0]),
+      .ctx_ld_valid     (ctx_ld_valid),
+      .ctx_ld_bank      (ctx_ld_bank),
+      .ctx_ld_beat      (ctx_ld_beat),
+      .ctx_ld_data      (ctx_ld_data),
+      .ctx_wb_valid     (ctx_wb_valid),
+      .ctx_wb_bank      (ctx_wb_bank),
+      .ctx_wb_beat      (ctx_wb_beat),
+      .bank_state_all   (hist_all),
+      .bank_wb_data     (fir_wb_data),
+      .bank_retire_valid(fir_retire_valid),
+      .bank_retire_bank (fir_retire_bank)
+  );
 
   // Coefficient and group delay banks
   wire coef_wr_tap = regs_coef_wr_valid && !regs_coef_wr_addr[GD_SELECT_BIT];

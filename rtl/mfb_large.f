@@ -10,6 +10,7 @@ rtl/mfb_oem_sort32.v
 rtl/mfb_norm_div.v
 rtl/mfb_norm_stats.v
 rtl/mfb_norm.v
+rtl/mfb_level_bank.v
 rtl/mfb_fir_tree.v
 rtl/mfb_fir.v
 rtl/mfb_sel.v

@@ -85,9 +85,9 @@ module mfb_peak (
   input wire ctx_wb_valid;
   input wire ctx_wb_bank;
   input wire [MFB_CTX_BEAT_W-1:0] ctx_wb_beat;
-  output reg [MFB_CTX_DATA_W-1:0] peak_wb_data;
-  output reg peak_retire_valid;
-  output reg peak_retire_bank;
+  output wire [MFB_CTX_DATA_W-1:0] peak_wb_data;
+  output wire peak_retire_valid;
+  output wire peak_retire_bank;
 
   // slots out
   output wire peak_slot_valid;
@@ -114,8 +114,6 @@ module mfb_peak (
   // Sizes
   localparam ENTRIES = 2 * MFB_LEVELS;
   localparam STATE_W = MFB_CTX_PEAK_STATE_W;
-  localparam LEVEL_BEATS = MFB_CTX_PEAK_LEVEL_BEATS;
-  localparam LEVEL_REC_W = LEVEL_BEATS * MFB_CTX_DATA_W;
   localparam DIV_W = MFB_SNR_W + 4;
   localparam FRAC_STEPS = MFB_FRAC_W;
   localparam TAU_STEPS = MFB_FRAC_W - 1;
@@ -174,8 +172,6 @@ module mfb_peak (
   // Look-back of the slot's level. A gap or seed block clears every level of its bank on its
   // first slot, and that slot reads the cleared state in the same clock.
   wire [ENTRIES*STATE_W-1:0] state_all;
-  wire [ENTRIES*LEVEL_REC_W-1:0] state_rec;
-  wire [ENTRIES*MFB_CTX_DATA_W-1:0] wb_parts;
   wire [MFB_LEVEL_W:0] slot_entry = sel_slot_bank ? BANK1_ENTRY + {1'b0, sel_slot_level} :
       {1'b0, sel_slot_level};
   reg [STATE_W-1:0] look;
@@ -237,97 +233,31 @@ module mfb_peak (
   assign look_next[ST_TMPL_LSB+:MFB_TMPL_W] = sel_slot_best_k;
   assign look_next[ST_GD_LSB+:MFB_GD_W] = new_gd;
 
-  genvar entry;
-  genvar beat;
-  generate
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_look
-      localparam [0:0] ENTRY_BANK = entry >= MFB_LEVELS;
-      localparam ENTRY_LEVEL_INT = entry % MFB_LEVELS;
-      localparam [MFB_LEVEL_W-1:0] ENTRY_LEVEL = ENTRY_LEVEL_INT[MFB_LEVEL_W-1:0];
-      localparam FIRST_BEAT = MFB_CTX_PEAK_BEAT + ENTRY_LEVEL_INT * LEVEL_BEATS;
-
-      reg [STATE_W-1:0] state_q;
-      wire [STATE_W-1:0] load_next;
-      wire [LEVEL_BEATS-1:0] load_hit;
-      wire [LEVEL_BEATS*MFB_CTX_DATA_W-1:0] wb_beats;
-      reg [MFB_CTX_DATA_W-1:0] wb_entry;
-      integer beat_index;
-
-      wire update_en = sel_slot_valid && (sel_slot_bank == ENTRY_BANK) &&
-          (sel_slot_level == ENTRY_LEVEL);
-      wire clear_en = slot_restart && (sel_slot_bank == ENTRY_BANK);
-
-      // Beats of this level from the context record, the last one partly used
-      for (beat = 0; beat < LEVEL_BEATS; beat = beat + 1) begin : g_load
-        localparam BEAT_LSB = beat * MFB_CTX_DATA_W;
-        localparam BEAT_W = (STATE_W - BEAT_LSB < MFB_CTX_DATA_W) ? STATE_W - BEAT_LSB : MFB_CTX_DATA_W;
-        localparam BEAT_INT = FIRST_BEAT + beat;
-        localparam [MFB_CTX_BEAT_W-1:0] BEAT_NUMBER = BEAT_INT[MFB_CTX_BEAT_W-1:0];
-        wire wb_hit = (ctx_wb_bank == ENTRY_BANK) && (ctx_wb_beat == BEAT_NUMBER);
-
-        assign load_hit[beat] = ctx_ld_valid && (ctx_ld_bank == ENTRY_BANK) &&
-            (ctx_ld_beat == BEAT_NUMBER);
-        assign wb_beats[BEAT_LSB+:MFB_CTX_DATA_W] = wb_hit ?
-            state_rec[entry*LEVEL_REC_W+BEAT_LSB+:MFB_CTX_DATA_W] : {MFB_CTX_DATA_W{1'b0}};
-        assign load_next[BEAT_LSB+:BEAT_W] = load_hit[beat] ? ctx_ld_data[BEAT_W-1:0] :
-            state_q[BEAT_LSB+:BEAT_W];
-      end
-
-      always @* begin
-        wb_entry = {MFB_CTX_DATA_W{1'b0}};
-        for (beat_index = 0; beat_index < LEVEL_BEATS; beat_index = beat_index + 1) begin
-          wb_entry = wb_entry | wb_beats[beat_index*MFB_CTX_DATA_W+:MFB_CTX_DATA_W];
-        end
-      end
-
-      assign wb_parts[entry*MFB_CTX_DATA_W+:MFB_CTX_DATA_W] = wb_entry;
-
-      always @(posedge clk) begin
-        if (update_en) begin
-          state_q <= look_next;
-        end else if (clear_en) begin
-          state_q <= {STATE_W{1'b0}};
-        end else if (|load_hit) begin
-          state_q <= load_next;
-        end
-      end
-
-      assign state_all[entry*STATE_W+:STATE_W] = state_q;
-      assign state_rec[entry*LEVEL_REC_W+:LEVEL_REC_W] = {
-        {(LEVEL_REC_W - STATE_W) {1'b0}}, state_q
-      };
-    end
-  endgenerate
-
-  // Writeback read
-  reg [MFB_CTX_DATA_W-1:0] wb_next;
-  integer entry_part;
-
-  always @* begin
-    wb_next = {MFB_CTX_DATA_W{1'b0}};
-    for (entry_part = 0; entry_part < ENTRIES; entry_part = entry_part + 1) begin
-      wb_next = wb_next | wb_parts[entry_part*MFB_CTX_DATA_W+:MFB_CTX_DATA_W];
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      peak_wb_data <= {MFB_CTX_DATA_W{1'b0}};
-    end else begin
-      peak_wb_data <= ctx_wb_valid ? wb_next : {MFB_CTX_DATA_W{1'b0}};
-    end
-  end
-
-  // Retire once the last slot has updated the look-back
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      peak_retire_valid <= 1'b0;
-      peak_retire_bank  <= 1'b0;
-    end else begin
-      peak_retire_valid <= sel_slot_valid && sel_slot_last;
-      peak_retire_bank  <= sel_slot_bank;
-    end
-  end
+  mfb_level_bank #(
+      .STATE_W    (STATE_W),
+      .LEVEL_BEATS(MFB_CTX_PEAK_LEVEL_BEATS),
+      .FIRST_BEAT (MFB_CTX_PEAK_BEAT)
+  ) u_look (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .bank_slot_valid  (sel_slot_valid),
+      .bank_slot_bank   (sel_slot_bank),
+      .bank_slot_level  (sel_slot_level),
+      .bank_slot_last   (sel_slot_last),
+      .bank_slot_clear  (slot_restart),
+      .bank_slot_next   (look_next),
+      .ctx_ld_valid     (ctx_ld_valid),
+      .ctx_ld_bank      (ctx_ld_bank),
+      .ctx_ld_beat      (ctx_ld_beat),
+      .ctx_ld_data      (ctx_ld_data),
+      .ctx_wb_valid     (ctx_wb_valid),
+      .ctx_wb_bank      (ctx_wb_bank),
+      .ctx_wb_beat      (ctx_wb_beat),
+      .bank_state_all   (state_all),
+      .bank_wb_data     (peak_wb_data),
+      .bank_retire_valid(peak_retire_valid),
+      .bank_retire_bank (peak_retire_bank)
+  );
 
   // Side band pipeline
   reg [LATENCY*SIDE_W-1:0] peak_side_pipe;
