@@ -46,7 +46,6 @@ module mfb_norm (
   `include "mfb_defs.vh"
 
   localparam X_W = MFB_LSAMP_W + MFB_STAT_FRAC;
-  localparam LIMIT_W = MFB_STAT_W + MFB_CLIPK_W + 1;
   localparam DIFF_W = MFB_STAT_W + 1;
   localparam PROD_W = DIFF_W + MFB_RECIP_W + 1;
   localparam RECIP_PART_W = 9;
@@ -56,10 +55,7 @@ module mfb_norm (
   localparam SLOT_SPACE = 2 << MFB_LEVEL_W;
   localparam LEVEL_SPACE = 1 << MFB_LEVEL_W;
   localparam [LEVEL_SPACE-1:0] LEVELS_ABSENT = {LEVEL_SPACE{1'b1}} << MFB_LEVELS;
-  localparam LOG_BLOCK = $clog2(MFB_BLOCK);
   localparam LOG_STRIDED = $clog2(MFB_STRIDED);
-  localparam integer STRIDE_TOP_INT = LOG_BLOCK - LOG_STRIDED;
-  localparam [MFB_LEVEL_W-1:0] STRIDE_TOP = STRIDE_TOP_INT[MFB_LEVEL_W-1:0];
   localparam INDEX_W = LOG_STRIDED;
   localparam COUNT_W = LOG_STRIDED + 1;
   localparam [INDEX_W-1:0] LAST_INDEX = {INDEX_W{1'b1}};
@@ -341,153 +337,50 @@ module mfb_norm (
     end
   end
 
-  // Strided collection: position test, clip limits, flags
-  wire [MFB_LEVEL_W-1:0] collect_shift_s1 = STRIDE_TOP - scale_level_s1;
-  wire [MFB_POS_W-1:0] collect_mask_s1 = ~({MFB_POS_W{1'b1}} << collect_shift_s1);
-  // The shifted position is below 32 at every level
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [MFB_POS_W-1:0] collect_index_s1 = scale_pos_s1 >> collect_shift_s1;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Strided collection
+  wire collect_valid_s4;
+  wire collect_bank_s4;
+  wire [MFB_LEVEL_W-1:0] collect_level_s4;
+  wire [INDEX_W-1:0] collect_index_s4;
+  wire collect_busy;
+  reg [MFB_LEVEL_W-1:0] launch_level_s5;
+  wire [MFB_STRIDED*X_W-1:0] launch_x_s5;
+  wire [MFB_STRIDED-1:0] launch_above_s5;
+  wire [MFB_STRIDED-1:0] launch_below_s5;
+  wire [COUNT_W-1:0] launch_count_above_s5;
+  wire [COUNT_W-1:0] launch_count_below_s5;
+  wire [X_W-1:0] launch_low_s5;
+  wire [X_W-1:0] launch_high_s5;
 
-  reg collect_valid_s2;
-  reg collect_bank_s2;
-  reg [MFB_LEVEL_W-1:0] collect_level_s2;
-  reg [INDEX_W-1:0] collect_index_s2;
-  reg signed [X_W-1:0] collect_x_s2;
-  reg signed [MFB_STAT_W-1:0] collect_baseline_s2;
-  reg [MFB_STAT_W-1:0] collect_sigma_s2;
-  reg [MFB_CLIPK_W-1:0] collect_clipk_s2;
-
-  reg collect_valid_s3;
-  reg collect_bank_s3;
-  reg [MFB_LEVEL_W-1:0] collect_level_s3;
-  reg [INDEX_W-1:0] collect_index_s3;
-  reg signed [X_W-1:0] collect_x_s3;
-  reg signed [MFB_STAT_W-1:0] collect_baseline_s3;
-  reg [MFB_STAT_W+1:0] collect_spread_low_s3;
-  reg [MFB_STAT_W+1:0] collect_spread_high_s3;
-
-  // k times sigma is two sums of two shifted terms, which the limits add in one step
-  wire signed [LIMIT_W-1:0] collect_spread_low_wide_s3 = {
-    {(LIMIT_W - MFB_STAT_W - 2) {1'b0}}, collect_spread_low_s3
-  };
-  wire signed [LIMIT_W-1:0] collect_spread_high_wide_s3 = {
-    {(LIMIT_W - MFB_STAT_W - 4) {1'b0}}, collect_spread_high_s3, 2'b00
-  };
-  wire signed [LIMIT_W-1:0] collect_baseline_wide_s3 = {
-    {(LIMIT_W - MFB_STAT_W) {collect_baseline_s3[MFB_STAT_W-1]}}, collect_baseline_s3
-  };
-
-  reg collect_valid_s4;
-  reg collect_bank_s4;
-  reg [MFB_LEVEL_W-1:0] collect_level_s4;
-  reg [INDEX_W-1:0] collect_index_s4;
-  reg signed [X_W-1:0] collect_x_s4;
-  reg signed [LIMIT_W-1:0] collect_low_s4;
-  reg signed [LIMIT_W-1:0] collect_high_s4;
-
-  wire signed [LIMIT_W-1:0] collect_x_wide_s4 = {
-    {(LIMIT_W - X_W) {collect_x_s4[X_W-1]}}, collect_x_s4
-  };
-  wire collect_above_s4 = collect_x_wide_s4 > collect_high_s4;
-  wire collect_below_s4 = collect_x_wide_s4 < collect_low_s4;
-
-  // Per-level collection buffers
-  // They are read all at once, so each level is a packed flop vector rather than an array
-  wire [MFB_LEVELS*MFB_STRIDED*X_W-1:0] level_x;
-  wire [MFB_LEVELS*MFB_STRIDED-1:0] level_above;
-  wire [MFB_LEVELS*MFB_STRIDED-1:0] level_below;
-  wire [MFB_LEVELS*COUNT_W-1:0] level_count_above;
-  wire [MFB_LEVELS*COUNT_W-1:0] level_count_below;
-  wire [MFB_LEVELS*X_W-1:0] level_low;
-  wire [MFB_LEVELS*X_W-1:0] level_high;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      collect_valid_s2 <= 1'b0;
-      collect_valid_s3 <= 1'b0;
-      collect_valid_s4 <= 1'b0;
-    end else begin
-      collect_valid_s2 <= scale_valid_s1 && ((scale_pos_s1 & collect_mask_s1) == 0);
-      collect_valid_s3 <= collect_valid_s2;
-      collect_valid_s4 <= collect_valid_s3;
-    end
-  end
-
-  always @(posedge clk) begin
-    collect_bank_s2 <= scale_bank_s1;
-    collect_level_s2 <= scale_level_s1;
-    collect_index_s2 <= collect_index_s1[INDEX_W-1:0];
-    collect_x_s2 <= scale_x_s1[X_W-1:0];
-    collect_baseline_s2 <= load_baseline[scale_slot_s1];
-    collect_sigma_s2 <= load_sigma[scale_slot_s1];
-    collect_clipk_s2 <= bank_clipk[scale_bank_s1];
-
-    // k times sigma
-    collect_bank_s3 <= collect_bank_s2;
-    collect_level_s3 <= collect_level_s2;
-    collect_index_s3 <= collect_index_s2;
-    collect_x_s3 <= collect_x_s2;
-    collect_baseline_s3 <= collect_baseline_s2;
-    collect_spread_low_s3 <= (collect_clipk_s2[0] ? {2'b00, collect_sigma_s2} : 0) +
-        (collect_clipk_s2[1] ? {1'b0, collect_sigma_s2, 1'b0} : 0);
-    collect_spread_high_s3 <= (collect_clipk_s2[2] ? {2'b00, collect_sigma_s2} : 0) +
-        (collect_clipk_s2[3] ? {1'b0, collect_sigma_s2, 1'b0} : 0);
-
-    // Limits
-    collect_bank_s4 <= collect_bank_s3;
-    collect_level_s4 <= collect_level_s3;
-    collect_index_s4 <= collect_index_s3;
-    collect_x_s4 <= collect_x_s3;
-    collect_low_s4 <= collect_baseline_wide_s3 - collect_spread_low_wide_s3 -
-        collect_spread_high_wide_s3;
-    collect_high_s4 <= collect_baseline_wide_s3 + collect_spread_low_wide_s3 +
-        collect_spread_high_wide_s3;
-  end
-
-  // Store the sample and its flags
-  genvar level_index;
-  generate
-    for (level_index = 0; level_index < MFB_LEVELS; level_index = level_index + 1) begin : g_level
-      reg [MFB_STRIDED*X_W-1:0] samples;
-      reg [MFB_STRIDED-1:0] above;
-      reg [MFB_STRIDED-1:0] below;
-      reg [COUNT_W-1:0] count_above;
-      reg [COUNT_W-1:0] count_below;
-      reg [X_W-1:0] low;
-      reg [X_W-1:0] high;
-
-      always @(posedge clk) begin
-        if (collect_valid_s4 && (collect_level_s4 == level_index)) begin
-          samples[collect_index_s4*X_W+:X_W] <= collect_x_s4;
-          above[collect_index_s4] <= collect_above_s4;
-          below[collect_index_s4] <= collect_below_s4;
-          low <= collect_low_s4[X_W-1:0];
-          high <= collect_high_s4[X_W-1:0];
-          if (collect_index_s4 == 0) begin
-            count_above <= {{(COUNT_W - 1) {1'b0}}, collect_above_s4};
-            count_below <= {{(COUNT_W - 1) {1'b0}}, collect_below_s4};
-          end else begin
-            count_above <= count_above + collect_above_s4;
-            count_below <= count_below + collect_below_s4;
-          end
-        end
-      end
-
-      assign level_x[level_index*MFB_STRIDED*X_W+:MFB_STRIDED*X_W] = samples;
-      assign level_above[level_index*MFB_STRIDED+:MFB_STRIDED] = above;
-      assign level_below[level_index*MFB_STRIDED+:MFB_STRIDED] = below;
-      assign level_count_above[level_index*COUNT_W+:COUNT_W] = count_above;
-      assign level_count_below[level_index*COUNT_W+:COUNT_W] = count_below;
-      assign level_low[level_index*X_W+:X_W] = low;
-      assign level_high[level_index*X_W+:X_W] = high;
-    end
-  endgenerate
+  mfb_norm_collect u_collect (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .scale_valid_s1       (scale_valid_s1),
+      .scale_bank_s1        (scale_bank_s1),
+      .scale_level_s1       (scale_level_s1),
+      .scale_pos_s1         (scale_pos_s1),
+      .collect_x_s1         (scale_x_s1[X_W-1:0]),
+      .collect_baseline_s1  (load_baseline[scale_slot_s1]),
+      .collect_sigma_s1     (load_sigma[scale_slot_s1]),
+      .collect_clipk_s1     (bank_clipk[scale_bank_s1]),
+      .collect_valid_s4     (collect_valid_s4),
+      .collect_bank_s4      (collect_bank_s4),
+      .collect_level_s4     (collect_level_s4),
+      .collect_index_s4     (collect_index_s4),
+      .collect_busy         (collect_busy),
+      .launch_level_s5      (launch_level_s5),
+      .launch_x_s5          (launch_x_s5),
+      .launch_above_s5      (launch_above_s5),
+      .launch_below_s5      (launch_below_s5),
+      .launch_count_above_s5(launch_count_above_s5),
+      .launch_count_below_s5(launch_count_below_s5),
+      .launch_low_s5        (launch_low_s5),
+      .launch_high_s5       (launch_high_s5)
+  );
 
   // Launch a complete level into the statistics engine
   reg launch_valid_s5;
   reg launch_bank_s5;
-  reg [MFB_LEVEL_W-1:0] launch_level_s5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -504,35 +397,6 @@ module mfb_norm (
 
   // A level is clipped unless k is zero, the block is a seed, or more than half of the set
   // lies beyond one limit, which lets the baseline follow a step
-  reg [MFB_STRIDED*X_W-1:0] launch_x_s5;
-  reg [MFB_STRIDED-1:0] launch_above_s5;
-  reg [MFB_STRIDED-1:0] launch_below_s5;
-  reg [COUNT_W-1:0] launch_count_above_s5;
-  reg [COUNT_W-1:0] launch_count_below_s5;
-  reg [X_W-1:0] launch_low_s5;
-  reg [X_W-1:0] launch_high_s5;
-
-  always @(*) begin
-    launch_x_s5 = level_x[0+:MFB_STRIDED*X_W];
-    launch_above_s5 = level_above[0+:MFB_STRIDED];
-    launch_below_s5 = level_below[0+:MFB_STRIDED];
-    launch_count_above_s5 = level_count_above[0+:COUNT_W];
-    launch_count_below_s5 = level_count_below[0+:COUNT_W];
-    launch_low_s5 = level_low[0+:X_W];
-    launch_high_s5 = level_high[0+:X_W];
-    for (slot = 1; slot < MFB_LEVELS; slot = slot + 1) begin
-      if (launch_level_s5 == slot[MFB_LEVEL_W-1:0]) begin
-        launch_x_s5 = level_x[slot*MFB_STRIDED*X_W+:MFB_STRIDED*X_W];
-        launch_above_s5 = level_above[slot*MFB_STRIDED+:MFB_STRIDED];
-        launch_below_s5 = level_below[slot*MFB_STRIDED+:MFB_STRIDED];
-        launch_count_above_s5 = level_count_above[slot*COUNT_W+:COUNT_W];
-        launch_count_below_s5 = level_count_below[slot*COUNT_W+:COUNT_W];
-        launch_low_s5 = level_low[slot*X_W+:X_W];
-        launch_high_s5 = level_high[slot*X_W+:X_W];
-      end
-    end
-  end
-
   wire launch_clip_s5 = !bank_seed[launch_bank_s5] && (bank_clipk[launch_bank_s5] != 0) &&
       (launch_count_above_s5 <= CLIP_MAJORITY) && (launch_count_below_s5 <= CLIP_MAJORITY);
 
@@ -587,107 +451,42 @@ module mfb_norm (
       .stats_busy      (stats_busy)
   );
 
-  // Smoothed update: differences, shifts, sums, floor
+  // Smoothed update
   wire [MFB_LEVEL_W:0] update_slot_u0 = {stats_out_level, stats_out_bank};
+  wire update_valid_u3;
+  wire update_bank_u3;
+  wire [MFB_LEVEL_W-1:0] update_level_u3;
+  wire [MFB_STAT_W-1:0] update_new_baseline_u3;
+  wire [MFB_STAT_W-1:0] update_new_sigma_u3;
+  wire update_busy;
 
-  reg update_valid_u1;
-  reg update_bank_u1;
-  reg [MFB_LEVEL_W-1:0] update_level_u1;
-  reg update_seed_u1;
-  reg [MFB_SHIFT_W-1:0] update_shift_u1;
-  reg signed [MFB_STAT_W-1:0] update_median_u1;
-  reg [MFB_STAT_W-1:0] update_sigma_u1;
-  reg signed [MFB_STAT_W-1:0] update_baseline_u1;
-  reg [MFB_STAT_W-1:0] update_old_sigma_u1;
-  reg signed [DIFF_W-1:0] update_base_step_u1;
-  reg signed [DIFF_W-1:0] update_sigma_step_u1;
+  mfb_norm_update u_update (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .stats_out_valid       (stats_out_valid),
+      .stats_out_bank        (stats_out_bank),
+      .stats_out_level       (stats_out_level),
+      .stats_out_median      (stats_out_median),
+      .stats_out_sigma       (stats_out_sigma),
+      .update_seed_u0        (bank_seed[stats_out_bank]),
+      .update_shift_u0       (bank_shift[stats_out_bank]),
+      .update_baseline_u0    (load_baseline[update_slot_u0]),
+      .update_sigma_u0       (load_sigma[update_slot_u0]),
+      .update_valid_u3       (update_valid_u3),
+      .update_bank_u3        (update_bank_u3),
+      .update_level_u3       (update_level_u3),
+      .update_new_baseline_u3(update_new_baseline_u3),
+      .update_new_sigma_u3   (update_new_sigma_u3),
+      .update_busy           (update_busy)
+  );
 
-  reg update_valid_u2;
-  reg update_bank_u2;
-  reg [MFB_LEVEL_W-1:0] update_level_u2;
-  reg update_seed_u2;
-  reg signed [MFB_STAT_W-1:0] update_median_u2;
-  reg [MFB_STAT_W-1:0] update_sigma_u2;
-  reg signed [MFB_STAT_W-1:0] update_baseline_u2;
-  reg [MFB_STAT_W-1:0] update_old_sigma_u2;
-  reg signed [DIFF_W-1:0] update_base_step_u2;
-  reg signed [DIFF_W-1:0] update_sigma_step_u2;
-
-  reg update_valid_u3;
-  reg update_bank_u3;
-  reg [MFB_LEVEL_W-1:0] update_level_u3;
-  reg [MFB_STAT_W-1:0] update_new_baseline_u3;
-  reg [MFB_STAT_W-1:0] update_new_sigma_u3;
-
+  // Floor and store
   wire [MFB_LEVEL_W:0] update_slot_u3 = {update_level_u3, update_bank_u3};
   wire [MFB_STAT_W-1:0] update_floor_u3 = {
     {(MFB_STAT_W - MFB_FLOOR_W) {1'b0}}, bank_floor[update_bank_u3]
   };
-  wire signed [DIFF_W-1:0] update_baseline_wide_u2 = {
-    update_baseline_u2[MFB_STAT_W-1], update_baseline_u2
-  };
-  wire signed [DIFF_W-1:0] update_old_sigma_wide_u2 = {1'b0, update_old_sigma_u2};
-  // Both sums lie between the old value and the new estimate, so their top bit is redundant
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [DIFF_W-1:0] update_base_sum_u2 = update_baseline_wide_u2 + update_base_step_u2;
-  wire signed [DIFF_W-1:0] update_sigma_sum_u2 = update_old_sigma_wide_u2 + update_sigma_step_u2;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      update_valid_u1 <= 1'b0;
-      update_valid_u2 <= 1'b0;
-      update_valid_u3 <= 1'b0;
-    end else begin
-      update_valid_u1 <= stats_out_valid;
-      update_valid_u2 <= update_valid_u1;
-      update_valid_u3 <= update_valid_u2;
-    end
-  end
 
   always @(posedge clk) begin
-    update_bank_u1 <= stats_out_bank;
-    update_level_u1 <= stats_out_level;
-    update_seed_u1 <= bank_seed[stats_out_bank];
-    update_shift_u1 <= bank_shift[stats_out_bank];
-    update_median_u1 <= {{(MFB_STAT_W - X_W) {stats_out_median[X_W-1]}}, stats_out_median};
-    update_sigma_u1 <= {{(MFB_STAT_W - X_W - 1) {1'b0}}, stats_out_sigma};
-    update_baseline_u1 <= load_baseline[update_slot_u0];
-    update_old_sigma_u1 <= load_sigma[update_slot_u0];
-    update_base_step_u1 <= $signed(
-        {stats_out_median[X_W-1], {(MFB_STAT_W - X_W) {stats_out_median[X_W-1]}}, stats_out_median}
-    ) - $signed(
-        {load_baseline[update_slot_u0][MFB_STAT_W-1], load_baseline[update_slot_u0]}
-    );
-    update_sigma_step_u1 <= $signed(
-        {{(DIFF_W - X_W - 1) {1'b0}}, stats_out_sigma}
-    ) - $signed(
-        {1'b0, load_sigma[update_slot_u0]}
-    );
-
-    // Arithmetic shifts
-    update_bank_u2 <= update_bank_u1;
-    update_level_u2 <= update_level_u1;
-    update_seed_u2 <= update_seed_u1;
-    update_median_u2 <= update_median_u1;
-    update_sigma_u2 <= update_sigma_u1;
-    update_baseline_u2 <= update_baseline_u1;
-    update_old_sigma_u2 <= update_old_sigma_u1;
-    update_base_step_u2 <= update_base_step_u1 >>> update_shift_u1;
-    update_sigma_step_u2 <= update_sigma_step_u1 >>> update_shift_u1;
-
-    // Sums, or the raw estimates of a seed block
-    update_bank_u3 <= update_bank_u2;
-    update_level_u3 <= update_level_u2;
-    if (update_seed_u2) begin
-      update_new_baseline_u3 <= update_median_u2;
-      update_new_sigma_u3 <= update_sigma_u2;
-    end else begin
-      update_new_baseline_u3 <= update_base_sum_u2[MFB_STAT_W-1:0];
-      update_new_sigma_u3 <= update_sigma_sum_u2[MFB_STAT_W-1:0];
-    end
-
-    // Floor and store
     if (update_valid_u3) begin
       next_baseline[update_slot_u3] <= update_new_baseline_u3;
       next_sigma[update_slot_u3] <= (update_new_sigma_u3 < update_floor_u3) ? update_floor_u3 :
@@ -867,9 +666,8 @@ module mfb_norm (
   end
 
   assign norm_idle = !dec_slot_valid && !scale_valid_s1 && !scale_valid_s2 && !scale_valid_s3 &&
-      !norm_slot_valid && !collect_valid_s2 && !collect_valid_s3 && !collect_valid_s4 &&
-      !launch_valid_s5 && !stats_in_valid && !stats_busy && !update_valid_u1 &&
-      !update_valid_u2 && !update_valid_u3 && !div_busy && !div_done && (recip_pending == 0) &&
+      !norm_slot_valid && !collect_busy && !launch_valid_s5 && !stats_in_valid && !stats_busy &&
+      !update_busy && !div_busy && !div_done && (recip_pending == 0) &&
       (floor_pending == 0) && (bank_active == 2'b00);
 
 endmodule
