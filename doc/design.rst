@@ -182,6 +182,14 @@ previous sample of its level as a peak when that sample rose above its predecess
 block set, and is not below the new one. The time fraction and the tau refinement are parabola vertices divided out
 in pipelined restoring dividers (``mfb_peak_div``), and the candidate leaves with the slot that confirmed it.
 
+The tau estimate needs one more vertex per template. We fit a parabola through each template's three outputs,
+round its vertex offset to sixteenths (one divider per template, and the quotient only has to be resolved up to 32,
+because the offset is clamped to one level sample), and evaluate the parabola there as an exact integer with two
+small multiplies. The largest of those vertex values picks the tau template, and the tau refinement then runs on
+vertex values instead of raw outputs. Comparing vertex values rather than the outputs at n matters because the tau
+1, 2 and 4 templates peak up to 0.6 level samples apart, so at a sub-sample arrival phase of about half a sample the
+output at n favours the wrong neighbour.
+
 Time of arrival
 ~~~~~~~~~~~~~~~
 
@@ -198,6 +206,14 @@ candidate against every entry in one stage and updates the table in the next, wi
 the following match. A candidate that links several entries holds the table while a merge tree combines them into the
 lowest index. Swept entries stay in place, marked as closing, until the drain takes them out one per clock in index
 order, either to the carry store (a RAM behind ``mfb_ram_sp``) or to top-K as candidate records.
+
+Beside its best member every entry keeps a tau holder (tau class, S/N, tau state and ``tau8``, 32 bits), and a join
+or merge takes the maximum of the holders by class, then S/N, in the same stage and tree that pick the best member.
+The holder travels through the carry store with the entry, and the record's tau fields come from it. We need it
+because a scattered pulse is usually reported best one level finer than it was injected at, where the bank's
+largest tau state is an octave too short, while the pulse's own level or the one above it sees an interior tau
+state at a few percent lower S/N. Preferring an interior state over the largest one fixes most of those cases
+without keeping per-level state in the table.
 
 Top-K
 ~~~~~

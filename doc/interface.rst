@@ -233,14 +233,36 @@ and ``c = y_k*[n+1]``. With ``num = c - a`` and ``den = 2 (2b - a - c)``, which 
 ``den = 0`` and otherwise ``sign(num) * ((q + 1) >> 1)`` with ``q = floor(32 |num| / den)``, so it is rounded to the
 nearest sixteenth of a level sample, halves away from zero.
 
-The tau state is ``s* = k* >> 1``. When ``s* = 0``, ``tau8 = 0``. Otherwise
-``tau8 = 8 (L + log2 tau(s*)) + r``, where ``tau(s)`` is the state's tau in level samples and ``r`` refines it. In the
-large build, when ``s* = 2`` (tau 2, the interior state), ``r`` is the same parabola over the best width's outputs at
-sample n for tau 1, 2 and 4 (templates ``k* - 2``, ``k*``, ``k* + 2``), with ``q = floor(16 |num| / den)`` and
-``r = sign(num) * ((q + 1) >> 1)``, which is -4 to 4 eighths of an octave. In every other case ``r = 0``.
+Tau
+~~~
+
+The tau estimate of a peak is made from the outputs of every template around it, ``a_k = y_k[n-1]``,
+``b_k = y_k[n]`` and ``c_k = y_k[n+1]``, because adjacent tau templates peak a fraction of a sample apart and their
+sample values at n alone favour whichever one happens to peak nearest to it. For every template k, with
+``num_k = c_k - a_k`` and ``den_k = 2 (2 b_k - a_k - c_k)``, the vertex offset ``d_k`` is 0 if ``den_k <= 0`` and
+otherwise ``sign(num_k) * ((q + 1) >> 1)`` with ``q = floor(32 |num_k| / den_k)``, clamped to -16 to 16 sixteenths of a
+level sample. The vertex value is
+
+``V_k = 512 b_k + 16 d_k (c_k - a_k) + d_k^2 (a_k + c_k - 2 b_k)``
+
+which is the parabola through the three outputs evaluated at ``d_k / 16``, in units of 1/512 of the output LSB. It
+is exact and fits in 32 signed bits. The tau template ``kt`` is the lowest k with the largest ``V_k``, and the tau
+state is ``st = kt >> 1``. Note that ``kt`` may differ from k*, which still gives the template, S/N, group delay and
+time fraction.
+
+When ``st = 0``, ``tau8 = 0``. Otherwise ``tau8 = 8 (L + log2 tau(st)) + r``, where ``tau(s)`` is the state's tau in
+level samples and ``r`` refines it. In the large build, when ``st = 2`` (tau 2, the interior state), ``r`` is the
+parabola over the vertex values of the same width for tau 1, 2 and 4 (``V_{kt-2}``, ``V_kt``, ``V_{kt+2}``, as
+a, b and c), with ``num = c - a``, ``den = 2 (2b - a - c)``, which is never negative, ``q = floor(16 |num| / den)``
+and ``r = sign(num) * ((q + 1) >> 1)``, or ``r = 0`` when ``den = 0``. That is -4 to 4 eighths of an octave. In
+every other case ``r = 0``.
+
+The tau class of a peak is 0 when ``st = 0``, 1 when ``st`` is the build's largest tau state (3 in the large build,
+1 in the small one) and 2 otherwise. A class-1 estimate may be cut short by the end of the grid, because the same
+pulse one level coarser can sit inside it, so the clustering prefers class 2 (see Clustering).
 
 The candidate carries its level L, its offset (n's position in the confirming block, which is -1 when the peak was
-confirmed by the next block), the fraction, k*, ``S[n]`` as its S/N, ``gd[k*]`` from n's own bank, ``s*`` and
+confirmed by the next block), the fraction, k*, ``S[n]`` as its S/N, ``gd[k*]`` from n's own bank, ``st`` and
 ``tau8``. ``CNT_CAND`` counts every candidate.
 
 Time of arrival
@@ -262,7 +284,7 @@ Candidates are clustered per beam and block set in the order in which they were 
 produces a start event before its first candidate and an end event after its last one. The table holds up to 64 open
 clusters at indices 0 to 63.
 
-An entry holds its best member (by the sort key below), its member count (saturating at 65,535), the lowest and
+An entry holds its best member (by the sort key below), its tau holder (see below), its member count (saturating at 65,535), the lowest and
 highest member trial, the lowest and highest member level, the lowest and highest member integer time, and a
 frontier. The frontier is its highest member trial T in the current set and, for trials T and T - 1, the lowest and
 highest integer time of the members in that trial (a trial with no member has no extent). An entry that was carried
@@ -288,6 +310,19 @@ best members, the sum of the counts and the union of the ranges. Its frontier be
 merged entries' extents at t and the candidate's time, and trial t - 1, with the union of their extents at t - 1. The
 others are freed. A candidate that links a single entry joins it by the same rule. A carried entry that takes part in a merge passes its box and its carried flag to the result,
 and when two carried entries merge, the box is their union.
+
+Tau holder
+~~~~~~~~~~
+
+The tau holder of an entry is the tau class, S/N, tau state ``st`` and ``tau8`` of one of its members. A new entry
+takes its candidate's. A join or merge keeps the best of the merged entries' holders and the candidate's, where a
+higher class wins, then a higher S/N, then a lower ``tau8`` (signed), then a lower tau state. Holders equal in all
+four are interchangeable. A carried entry keeps its holder, and the candidate record reports the holder's tau state
+and ``tau8`` while every other field comes from the best member.
+
+The holder exists because the best member by S/N often sits one level finer than the pulse. There the injected tau
+can be twice the largest tau of the bank, so the finer level's largest state (class 1) reports it an octave short,
+while the pulse's own level or the one above it still sees an interior state (class 2) at a slightly lower S/N.
 
 Closing and carrying
 ~~~~~~~~~~~~~~~~~~~~
@@ -357,8 +392,8 @@ word   bits    field
 1      23:4    S/N, Q8
 1      26:24   level
 1      29:27   template
-1      31:30   tau state
-1      39:32   ``tau8``
+1      31:30   tau state ``st`` of the tau holder
+1      39:32   ``tau8`` of the tau holder
 1      49:40   trial
 1      52:50   beam
 1      56      gap flag of the best member's block
