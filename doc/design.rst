@@ -207,13 +207,14 @@ the following match. A candidate that links several entries holds the table whil
 lowest index. Swept entries stay in place, marked as closing, until the drain takes them out one per clock in index
 order, either to the carry store (a RAM behind ``mfb_ram_sp``) or to top-K as candidate records.
 
-Beside its best member every entry keeps a tau holder (tau class, S/N, tau state and ``tau8``, 32 bits), and a join
-or merge takes the maximum of the holders by class, then S/N, in the same stage and tree that pick the best member.
-The holder travels through the carry store with the entry, and the record's tau fields come from it. We need it
-because a scattered pulse is usually reported best one level finer than it was injected at, where the bank's
-largest tau state is an octave too short, while the pulse's own level or the one above it sees an interior tau
-state at a few percent lower S/N. Preferring an interior state over the largest one fixes most of those cases
-without keeping per-level state in the table.
+Beside its best member every entry keeps a tau holder (tau class, S/N, level, tau state and ``tau8``, 35 bits), and
+a join or merge takes the best holder by class, then S/N, in the same stage and tree that pick the best member. The
+class is a function of the level and tau state, so the event bundle does not carry it. The holder travels through
+the carry store with the entry, and the record's tau fields come from it. We need it because a scattered pulse is
+usually reported best one level finer than it was injected at, where the bank's largest tau state is an octave too
+short, while the pulse's own level or the one above it sees the same tau inside its grid at a few percent lower S/N.
+Preferring an estimate bounded on both sides over a higher S/N fixes most of those cases without keeping per-level
+state in the table.
 
 Top-K
 ~~~~~

@@ -257,9 +257,12 @@ a, b and c), with ``num = c - a``, ``den = 2 (2b - a - c)``, which is never nega
 and ``r = sign(num) * ((q + 1) >> 1)``, or ``r = 0`` when ``den = 0``. That is -4 to 4 eighths of an octave. In
 every other case ``r = 0``.
 
-The tau class of a peak is 0 when ``st = 0``, 1 when ``st`` is the build's largest tau state (3 in the large build,
-1 in the small one) and 2 otherwise. A class-1 estimate may be cut short by the end of the grid, because the same
-pulse one level coarser can sit inside it, so the clustering prefers class 2 (see Clustering).
+The tau class of a peak says how far its tau state can be trusted. It is 0 when ``st = 0``. It is 2 when the state
+is bounded on both sides, which means that ``st`` has a scattered state below it or L is 0, and that ``st`` has a
+state above it or L is the deepest level. Every other scattered peak has class 1. In the large build class 2 is
+therefore tau 2 on every level, tau 1 on level 0 and tau 4 on level 5. The small build, with one scattered state,
+has no class 2. A class-1 estimate sits at an edge of its level's grid, and the pulse's tau may lie beyond it, because
+the same raw-sample tau appears on the neighbouring level inside the grid.
 
 The candidate carries its level L, its offset (n's position in the confirming block, which is -1 when the peak was
 confirmed by the next block), the fraction, k*, ``S[n]`` as its S/N, ``gd[k*]`` from n's own bank, ``st`` and
@@ -314,15 +317,18 @@ and when two carried entries merge, the box is their union.
 Tau holder
 ~~~~~~~~~~
 
-The tau holder of an entry is the tau class, S/N, tau state ``st`` and ``tau8`` of one of its members. A new entry
-takes its candidate's. A join or merge keeps the best of the merged entries' holders and the candidate's, where a
-higher class wins, then a higher S/N, then a lower ``tau8`` (signed), then a lower tau state. Holders equal in all
-four are interchangeable. A carried entry keeps its holder, and the candidate record reports the holder's tau state
-and ``tau8`` while every other field comes from the best member.
+The tau holder of an entry is the tau class, S/N, level, tau state ``st`` and ``tau8`` of one of its members. A new
+entry takes its candidate's. A join or merge keeps the best of the merged entries' holders and the candidate's, where
+a higher class wins, then a higher S/N, then a lower ``tau8`` (signed), then a lower tau state, then a lower level.
+Holders equal in all five are identical. A carried entry keeps its holder, and the candidate record reports the
+holder's level, tau state and ``tau8``, while every other field comes from the best member.
 
-The holder exists because the best member by S/N often sits one level finer than the pulse. There the injected tau
-can be twice the largest tau of the bank, so the finer level's largest state (class 1) reports it an octave short,
-while the pulse's own level or the one above it still sees an interior state (class 2) at a slightly lower S/N.
+The holder exists because the best member by S/N often sits one level finer than the pulse's own, where a wider
+pulse gains from finer bins, and there the pulse's tau can be twice the largest tau of the bank. The same tau sits
+inside the grid on the pulse's own level or the one above it, at a slightly lower S/N, so a bounded estimate is
+preferred over a larger S/N. Note that the tau state is 0 only when every member of the cluster chose an
+unscattered tau template. The bank cannot tell a narrow pulse scattered by about its own width from a wider
+unscattered pulse, so a bright unscattered pulse is usually reported with a small tau.
 
 Closing and carrying
 ~~~~~~~~~~~~~~~~~~~~
@@ -399,6 +405,7 @@ word   bits    field
 1      56      gap flag of the best member's block
 1      57      carried: the cluster was carried from the previous block set
 1      58      forced: the cluster was closed early
+1      61:59   level of the tau holder
 2      15:0    member count
 2      25:16   lowest member trial
 2      35:26   highest member trial

@@ -71,13 +71,13 @@ Tau grid across levels
 ----------------------
 
 A raw-sample tau appears on several levels: tau 4 at level L is tau 2 at level L + 1 and tau 1 at level L + 2. The
-pulse widths do not repeat the same way, because every level has the same two widths in its own samples. A
-scattered pulse is therefore matched exactly only at the level it was made at, but a finer level often gives a
-slightly higher S/N with a wider mismatched template, because its finer bins lose less of the pulse. There the
-injected tau can lie beyond the largest tau of the bank. The tau estimate of the interface specification deals with
-this by choosing a template by its vertex value on each level and by preferring, within a cluster, a member whose tau
-state is interior to the grid. A bank made from templates averaged over the sub-sample arrival phase was tried in the
-model and did not raise the share of right tau choices, so the templates stay on the sample grid.
+pulse widths do not repeat the same way, because every level has the same two widths in its own samples. A scattered
+pulse is therefore matched exactly only at the level it was made at, but a finer level often gives a slightly higher
+S/N with a wider mismatched template, because its finer bins lose less of the pulse. There the injected tau can lie
+beyond the largest tau of the bank. The tau estimate of the interface specification deals with this by choosing a
+template by its vertex value on each level and by preferring, within a cluster, a member whose tau state is bounded on
+both sides by the grid. A bank made from templates averaged over the sub-sample arrival phase was tried in the model
+and did not raise the share of right tau choices, so the templates stay on the sample grid.
 
 Test input
 ----------
