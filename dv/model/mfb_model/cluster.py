@@ -30,6 +30,11 @@ class Member:
     tau_state: int
     tau8: int
     gap: bool
+    tau_class: int = 0
+
+    @property
+    def tau(self):
+        return TauHolder(self.tau_class, self.snr, self.level, self.tau_state, self.tau8)
 
     @property
     def time(self):
@@ -41,9 +46,24 @@ class Member:
         return (-self.snr, self.toa, self.trial, self.level, self.template)
 
 
+@dataclass(frozen=True)
+class TauHolder:
+    tau_class: int
+    snr: int
+    level: int
+    tau_state: int
+    tau8: int
+
+    @property
+    def key(self):
+        # Larger is better: class, then S/N, then lower tau8, tau state and level
+        return (self.tau_class, self.snr, -self.tau8, -self.tau_state, -self.level)
+
+
 @dataclass
 class Cluster:
     best: Member
+    tau: TauHolder
     count: int
     trial_lo: int
     trial_hi: int
@@ -59,7 +79,7 @@ class Cluster:
 
     @classmethod
     def open(cls, member):
-        return cls(best=member, count=1, trial_lo=member.trial, trial_hi=member.trial,
+        return cls(best=member, tau=member.tau, count=1, trial_lo=member.trial, trial_hi=member.trial,
                    level_lo=member.level, level_hi=member.level, time_lo=member.time,
                    time_hi=member.time, frontier=member.trial,
                    extents={member.trial: (member.time, member.time)})
@@ -109,6 +129,7 @@ def combine(clusters, member):
     """Merge the linked clusters and the new member into the first cluster."""
     target = clusters[0]
     target.best = min([cluster.best for cluster in clusters] + [member], key=lambda item: item.key)
+    target.tau = max([cluster.tau for cluster in clusters] + [member.tau], key=lambda item: item.key)
     target.count = min(sum(cluster.count for cluster in clusters) + 1, COUNT_MAX)
     target.trial_lo = min([cluster.trial_lo for cluster in clusters] + [member.trial])
     target.trial_hi = max([cluster.trial_hi for cluster in clusters] + [member.trial])

@@ -174,15 +174,39 @@ def tau_refinement(narrower, peak, wider):
     return rounded_ratio(wider - narrower, 2 * (2 * peak - narrower - wider), 16)
 
 
-def tau8_of(build, level, template, outputs_at_peak):
+VERTEX_LIMIT = 16
+
+
+def vertex_value(before, peak, after):
+    """Parabola through three outputs at its vertex offset rounded to sixteenths, times 512."""
+    denominator = 2 * (2 * peak - before - after)
+    offset = 0
+    if denominator > 0:
+        offset = rounded_ratio(after - before, denominator, 32)
+        offset = max(-VERTEX_LIMIT, min(VERTEX_LIMIT, offset))
+    return 512 * peak + 16 * offset * (after - before) + offset * offset * (before + after - 2 * peak)
+
+
+def tau_choice(build, level, window):
+    """(tau state, tau8) of a peak from every template's outputs [templates, 3] at n - 1, n and n + 1."""
+    values = [vertex_value(int(row[0]), int(row[1]), int(row[2])) for row in window]
+    template = values.index(max(values))
     state = template >> 1
     if state == 0:
-        return 0
+        return 0, 0
     refine = 0
     if state == build.interior_state:
-        refine = tau_refinement(int(outputs_at_peak[template - 2]), int(outputs_at_peak[template]),
-                                int(outputs_at_peak[template + 2]))
-    return 8 * (level + build.tau_log2(state)) + refine
+        refine = tau_refinement(values[template - 2], values[template], values[template + 2])
+    return state, 8 * (level + build.tau_log2(state)) + refine
+
+
+def tau_class(build, level, state):
+    """2 when the tau state is bounded by the grid on both sides, 1 at an open edge, 0 when unscattered."""
+    if state == 0:
+        return 0
+    bounded_below = state > 1 or level == 0
+    bounded_above = state < build.tau_states - 1 or level == build.levels - 1
+    return 2 if bounded_below and bounded_above else 1
 
 
 def find_peaks(build, level, outputs, lookback, continues, seed, threshold, gd, slots):
@@ -221,10 +245,9 @@ def find_peaks(build, level, outputs, lookback, continues, seed, threshold, gd, 
                 delay = gd[template]
             frac = time_fraction(int(sequence[template, position - 1]), int(value),
                                  int(sequence[template, position + 1]))
+            state, tau8 = tau_choice(build, level, sequence[:, position - 1:position + 2])
             peaks.append(Peak(level=level, offset=sample, frac=frac, template=template, snr=int(value),
-                              gd=int(delay), tau_state=template >> 1,
-                              tau8=tau8_of(build, level, template, sequence[:, position]),
-                              slot=slots[(level, sample + 1)]))
+                              gd=int(delay), tau_state=state, tau8=tau8, slot=slots[(level, sample + 1)]))
 
     last = outputs[:, length - 1]
     best = int(last.max())

@@ -7,7 +7,7 @@ import numpy as np
 
 from . import registers as reg
 from .cluster import ClusterTable, Member, signed32, top_k, MASK32
-from .datapath import (LevelLookback, Stats, decimate, effective_coefficients, filter_level, find_peaks,
+from .datapath import (LevelLookback, Stats, decimate, effective_coefficients, filter_level, find_peaks, tau_class,
                        scale_level, slot_index, to_signed, toa_of, update_stats)
 from .records import encode_candidate, encode_header, trigger_beats
 
@@ -513,7 +513,8 @@ class MfbModel:
         for peak in peaks:
             member = Member(beam=block.beam, trial=block.trial, level=peak.level, template=peak.template,
                             snr=peak.snr, toa=toa_of(block.index, peak.level, peak.offset, peak.frac, peak.gd),
-                            tau_state=peak.tau_state, tau8=peak.tau8, gap=verdict == GAP)
+                            tau_state=peak.tau_state, tau8=peak.tau8, gap=verdict == GAP,
+                            tau_class=tau_class(build, peak.level, peak.tau_state))
             members.append((peak, member))
             self._count("CNT_CAND")
             self.table.insert(member, link)

@@ -36,6 +36,7 @@ CANDIDATE_FIELDS = (
     ("gap", 120, 1, False),
     ("carried", 121, 1, False),
     ("forced", 122, 1, False),
+    ("tau_level", 123, 3, False),
     ("members", 128, 16, False),
     ("trial_lo", 144, 10, False),
     ("trial_hi", 154, 10, False),
@@ -77,8 +78,8 @@ def encode_candidate(cluster):
     best = cluster.best
     return _pack(CANDIDATE_FIELDS, dict(
         toa_int=best.toa >> 4, toa_frac=best.toa & 15, snr=best.snr, level=best.level,
-        template=best.template, tau_state=best.tau_state, tau8=best.tau8, trial=best.trial,
-        beam=best.beam, gap=best.gap, carried=cluster.carried, forced=cluster.forced,
+        template=best.template, tau_state=cluster.tau.tau_state, tau8=cluster.tau.tau8, trial=best.trial,
+        beam=best.beam, gap=best.gap, carried=cluster.carried, forced=cluster.forced, tau_level=cluster.tau.level,
         members=cluster.count, trial_lo=cluster.trial_lo, trial_hi=cluster.trial_hi,
         level_lo=cluster.level_lo, level_hi=cluster.level_hi,
         span=(cluster.time_hi - cluster.time_lo) & MASK32, type=CANDIDATE_TYPE))

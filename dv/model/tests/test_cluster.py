@@ -3,7 +3,8 @@
 import numpy as np
 
 from mfb_model import ADDRESS, Build, decode_candidate, decode_header
-from mfb_model.cluster import Cluster, ClusterTable, Member, signed32, top_k
+from mfb_model.cluster import Cluster, ClusterTable, Member, TauHolder, signed32, top_k
+from mfb_model.records import encode_candidate
 
 from helpers import noise_series, push_block, started_model, to_samples, with_pulse
 
@@ -137,3 +138,47 @@ def test_flush_reports_carried_clusters_in_a_flush_list():
     header = decode_header(model.lists[-1][0])
     assert header["flush"] == 1 and header["index"] == 2 * build.block and header["count"] >= 1
     assert not model.carry[0]
+
+
+def scattered(trial, level, time, snr, state, tau8, tau_class):
+    return Member(beam=0, trial=trial, level=level, template=2 * state, snr=snr, toa=time << 4, tau_state=state,
+                  tau8=tau8, gap=False, tau_class=tau_class)
+
+
+def test_tau_holder_prefers_class_then_snr():
+    entries, _ = table()
+    entries.insert(scattered(0, 1, 100, 900, 3, 24, 1), LINK)
+    entries.insert(scattered(0, 2, 102, 700, 2, 26, 2), LINK)
+    entries.insert(scattered(0, 3, 104, 800, 0, 0, 0), LINK)
+    cluster = entries.entries[0]
+    assert cluster.count == 3 and cluster.best.snr == 900
+    assert (cluster.tau.level, cluster.tau.tau_state, cluster.tau.tau8) == (2, 2, 26)
+    entries.insert(scattered(0, 2, 103, 750, 2, 21, 2), LINK)
+    assert cluster.tau.tau8 == 21 and cluster.tau.snr == 750
+
+
+def test_tau_holder_ties():
+    # Equal class and S/N fall to the lower tau8, then the lower state, then the lower level
+    first = Cluster.open(scattered(0, 1, 100, 500, 2, 20, 2))
+    second = Cluster.open(scattered(1, 2, 101, 500, 2, 12, 2))
+    assert max(first.tau, second.tau, key=lambda holder: holder.key).tau8 == 12
+    third = Cluster.open(scattered(1, 2, 101, 500, 2, 20, 2))
+    assert max(first.tau, third.tau, key=lambda holder: holder.key).level == 1
+
+
+def test_tau_holder_survives_merges_and_reaches_the_record():
+    entries, _ = table()
+    entries.insert(scattered(0, 0, 100, 600, 1, 0, 2), LINK)
+    entries.insert(scattered(0, 0, 130, 900, 3, 16, 1), LINK)
+    assert entries.entries[1] is not None
+    entries.insert(scattered(1, 1, 115, 300, 0, 0, 0), LINK)
+    merged = entries.entries[0]
+    assert entries.entries[1] is None and merged.count == 3
+    assert merged.best.snr == 900 and merged.tau.tau8 == 0 and merged.tau.tau_class == 2
+
+    fields = decode_candidate(encode_candidate(merged))
+    assert (fields["template"], fields["level"], fields["snr"]) == (6, 0, 900)
+    assert (fields["tau_state"], fields["tau8"], fields["tau_level"]) == (1, 0, 0)
+    merged.tau = TauHolder(2, 100, 5, 3, 56)
+    fields = decode_candidate(encode_candidate(merged))
+    assert (fields["tau_state"], fields["tau8"], fields["tau_level"]) == (3, 56, 5)

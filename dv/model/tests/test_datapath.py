@@ -8,8 +8,8 @@ import pytest
 
 from mfb_model import Build
 from mfb_model.datapath import (Stats, decimate, effective_coefficients, filter_level, level_statistics,
-                                rounded_ratio, scale_level, slot_order, strided_positions, tau8_of, toa_of,
-                                update_stats)
+                                rounded_ratio, scale_level, slot_order, strided_positions, tau_choice, tau_class,
+                                toa_of, update_stats, vertex_value)
 
 BUILDS = [Build.small(), Build.large()]
 
@@ -185,26 +185,92 @@ def test_toa_wraps_at_68_bits():
     assert toa_of(0, 0, 0, 0, 1) == (1 << 68) - 1
 
 
-def test_tau8_refinement():
-    build = Build.large()
+def nearest_sixteenth(value):
+    magnitude = math.floor(abs(value) * 16 + Fraction(1, 2))
+    return -magnitude if value < 0 else magnitude
+
+
+def parabola_at(before, peak, after, x):
+    """Lagrange parabola through (-1, before), (0, peak), (1, after) at x."""
+    return (before * x * (x - 1) / 2) - (peak * (x + 1) * (x - 1)) + (after * (x + 1) * x / 2)
+
+
+def expected_vertex_value(before, peak, after):
+    curvature = 2 * peak - before - after
+    offset = 0
+    if curvature > 0:
+        offset = max(-16, min(16, nearest_sixteenth(Fraction(after - before, 2 * curvature))))
+    return parabola_at(before, peak, after, Fraction(offset, 16)) * 512
+
+
+def test_vertex_value_is_the_parabola_at_the_rounded_vertex():
+    rng = np.random.default_rng(11)
+    limit = 1 << 19
+    cases = [(0, 0, 0), (5, 5, 5), (-limit, limit - 1, -limit), (limit - 1, -limit, limit - 1),
+             (0, 100, 99), (99, 100, 0), (-3, 10, 4)]
+    cases += [tuple(int(value) for value in rng.integers(-limit, limit, 3)) for _ in range(2000)]
+    cases += [tuple(int(value) for value in rng.integers(-300, 3000, 3)) for _ in range(2000)]
+    for before, peak, after in cases:
+        got = vertex_value(before, peak, after)
+        assert got == expected_vertex_value(before, peak, after), (before, peak, after)
+        assert -(1 << 31) <= got < (1 << 31)
+
+
+def expected_tau(build, level, window):
+    values = [expected_vertex_value(*row) for row in window]
+    best = max(values)
+    template = values.index(best)
+    state = template >> 1
+    if state == 0:
+        return 0, 0
+    tau8 = 8 * (level + build.tau_log2(state))
+    if state == build.interior_state:
+        narrow, wide = values[template - 2], values[template + 2]
+        curvature = 2 * best - narrow - wide
+        if curvature:
+            step = Fraction(wide - narrow, 2 * curvature) * 8
+            magnitude = math.floor(abs(step) + Fraction(1, 2))
+            tau8 += -magnitude if step < 0 else magnitude
+    return state, tau8
+
+
+@pytest.mark.parametrize("build", BUILDS, ids=lambda build: build.name)
+def test_tau_choice(build):
     rng = np.random.default_rng(6)
-    for _ in range(500):
-        outputs = [int(value) for value in rng.integers(-1000, 5000, 8)]
-        level = int(rng.integers(0, 6))
-        for template in range(8):
-            state = template >> 1
-            got = tau8_of(build, level, template, outputs)
-            if state == 0:
-                assert got == 0
-                continue
-            expected = 8 * (level + build.tau_log2(state))
-            if state == 2:
-                narrow, peak, wide = outputs[template - 2], outputs[template], outputs[template + 2]
-                if peak < max(narrow, wide):
-                    continue
-                numerator, denominator = wide - narrow, 2 * (2 * peak - narrow - wide)
-                if denominator:
-                    magnitude = math.floor(Fraction(8 * abs(numerator), denominator) + Fraction(1, 2))
-                    expected += -magnitude if numerator < 0 else magnitude
-            assert got == expected
-    assert [tau8_of(Build.small(), 1, template, [0, 0, 9, 0]) for template in (2, 3)] == [16, 16]
+    refined = set()
+    for _ in range(600):
+        level = int(rng.integers(0, build.levels))
+        window = [[int(value) for value in rng.integers(-500, 4000, 3)] for _ in range(build.templates)]
+        state, tau8 = tau_choice(build, level, np.array(window))
+        assert (state, tau8) == expected_tau(build, level, window)
+        if state == build.interior_state:
+            refined.add(tau8 % 8)
+        if state:
+            assert abs(tau8 - 8 * (level + build.tau_log2(state))) <= 4
+    if build.interior_state is not None:
+        assert len(refined) > 4, sorted(refined)
+
+
+def test_tau_choice_uses_vertex_values():
+    # Template 4 has the larger output at n, but template 2 peaks higher just after n
+    build = Build.large()
+    window = np.zeros((8, 3), dtype=np.int64)
+    window[2] = (0, 100, 99)
+    window[4] = (60, 101, 60)
+    assert tau_choice(build, 2, window) == (1, 16)
+    window[4] = (60, 120, 60)
+    state, tau8 = tau_choice(build, 2, window)
+    assert state == 2 and 8 * 3 - 4 <= tau8 < 8 * 3
+    window[:] = 0
+    window[1] = (10, 30, 10)
+    assert tau_choice(build, 0, window) == (0, 0)
+
+
+def test_tau_class():
+    large = Build.large()
+    expected = {0: (0, 2, 2, 1), 1: (0, 1, 2, 1), 3: (0, 1, 2, 1), 5: (0, 1, 2, 2)}
+    for level, classes in expected.items():
+        assert tuple(tau_class(large, level, state) for state in range(4)) == classes, level
+    small = Build.small()
+    for level in range(small.levels):
+        assert (tau_class(small, level, 0), tau_class(small, level, 1)) == (0, 1)
