@@ -6,6 +6,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[3]
 MASK32 = (1 << 32) - 1
+# word 1 bits 61:59 of the candidate record
+TAU_LEVEL_LSB = 64 + 59
 
 
 def _evaluate(expression, values):
@@ -76,12 +78,26 @@ class Candidate:
         # higher S/N, then lower ToA, trial, level and template
         return (self.snr, -self.toa, -self.trial, -self.level, -self.tmpl)
 
+    def tau_class(self):
+        # 2 when the tau state has the grid on both sides (or the level range ends there), 1 at an open edge
+        if self.taus == 0:
+            return 0
+        below = self.taus > 1 or self.level == 0
+        above = self.taus < P["MFB_TAU_STATES"] - 1 or self.level == P["MFB_LEVELS"] - 1
+        return 2 if below and above else 1
+
+    def tau_key(self):
+        # the tau holder order: class, S/N, then lower tau8, tau state and level
+        tau8 = self.tau8 - 256 if self.tau8 & 0x80 else self.tau8
+        return (self.tau_class(), self.snr, -tau8, -self.taus, -self.level)
+
 
 class Cluster:
     """An open cluster, keeping every member trial's time extent in the current set."""
 
     def __init__(self):
         self.best = None
+        self.tau = None
         self.count = 0
         self.trial_lo = self.trial_hi = None
         self.level_lo = self.level_hi = None
@@ -94,6 +110,7 @@ class Cluster:
     def of(cls, candidate):
         cluster = cls()
         cluster.best = candidate
+        cluster.tau = candidate
         cluster.count = 1
         cluster.trial_lo = cluster.trial_hi = candidate.trial
         cluster.level_lo = cluster.level_hi = candidate.level
@@ -131,6 +148,8 @@ class Cluster:
     def absorb(self, other):
         if other.best.key() > self.best.key():
             self.best = other.best
+        if other.tau.tau_key() > self.tau.tau_key():
+            self.tau = other.tau
         self.count = min(self.count + other.count, 0xFFFF)
         self.trial_lo = min(self.trial_lo, other.trial_lo)
         self.trial_hi = max(self.trial_hi, other.trial_hi)
@@ -159,6 +178,7 @@ class Cluster:
     def carried_copy(self):
         cluster = Cluster()
         cluster.best = self.best
+        cluster.tau = self.tau
         cluster.count = self.count
         cluster.trial_lo, cluster.trial_hi = self.trial_lo, self.trial_hi
         cluster.level_lo, cluster.level_hi = self.level_lo, self.level_hi
@@ -176,8 +196,9 @@ def candidate_record(cluster, beam, forced):
     record = put(record, P["MFB_CR_SNR_LSB"], P["MFB_SNR_W"], best.snr)
     record = put(record, P["MFB_CR_LEVEL_LSB"], 3, best.level)
     record = put(record, P["MFB_CR_TMPL_LSB"], 3, best.tmpl)
-    record = put(record, P["MFB_CR_TAUS_LSB"], 2, best.taus)
-    record = put(record, P["MFB_CR_TAU8_LSB"], 8, best.tau8)
+    record = put(record, P["MFB_CR_TAUS_LSB"], 2, cluster.tau.taus)
+    record = put(record, P["MFB_CR_TAU8_LSB"], 8, cluster.tau.tau8)
+    record = put(record, TAU_LEVEL_LSB, 3, cluster.tau.level)
     record = put(record, P["MFB_CR_TRIAL_LSB"], 10, best.trial)
     record = put(record, P["MFB_CR_BEAM_LSB"], 3, beam)
     record = put(record, P["MFB_CR_GAP_BIT"], 1, best.gap)
@@ -239,10 +260,12 @@ class ClusterModel:
         self.forced = 0
         self.merges = 0
         self.chained = 0
+        self.tau_moved = 0
         self.last_slot = None
 
     # output
     def _close(self, cluster, forced):
+        self.tau_moved += cluster.tau is not cluster.best
         self.out.append((False, candidate_record(cluster, self.block_set.beam, forced)))
         self.block_set.closed += 1
         if forced:

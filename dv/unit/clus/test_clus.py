@@ -428,9 +428,9 @@ def random_stream(rng, sets):
                         (
                             min(P["MFB_LEVELS"] - 1, max(0, level + rng.randrange(-1, 2))),
                             toa,
-                            rng.randrange(-2000, 60000),
+                            rng.choice((700, 900)) if rng.random() < 0.2 else rng.randrange(-2000, 60000),
                             rng.randrange(4),
-                            rng.randrange(2),
+                            rng.randrange(P["MFB_TAU_STATES"]),
                             rng.randrange(256),
                             int(rng.random() < 0.1),
                         )
@@ -453,6 +453,7 @@ async def test_random(dut):
     await bench.run(stream.bundles, ready_chance=0.7, send_chance=0.8, flush=True, rng=rng)
     check(bench, stream.model)
     assert bench.counts["flush_done"] == 1
+    assert stream.model.tau_moved > 20, f"only {stream.model.tau_moved} records take their tau from another member"
 
 
 @cocotb.test()

@@ -39,6 +39,18 @@ def rounded_ratio(num, den, scale):
     return -magnitude if num < 0 else magnitude
 
 
+def vertex_value(before, peak, after):
+    """512 times the parabola through the three outputs, at its vertex rounded to sixteenths within one sample"""
+    curvature = 2 * peak - before - after
+    offset = 0
+    if curvature > 0:
+        offset = max(-16, min(16, rounded_ratio(after - before, 2 * curvature, 32)))
+    x = Fraction(offset, 16)
+    value = before * x * (x - 1) / 2 - peak * (x + 1) * (x - 1) + after * (x + 1) * x / 2
+    assert (value * 512).denominator == 1
+    return int(value * 512)
+
+
 class Build:
     def __init__(self, dut):
         self.templates = len(dut.sel_slot_y) // SNR_W
@@ -89,14 +101,17 @@ class Reference:
         k = peak["k"]
         a, b, c = before["y"][k], peak["S"], after["y"][k]
         frac = rounded_ratio(c - a, 2 * (2 * b - a - c), 32)
-        state = k >> 1
+        # The tau template is the one whose own parabola peaks highest
+        values = [vertex_value(before["y"][j], peak["y"][j], after["y"][j]) for j in range(len(peak["y"]))]
+        tau_template = values.index(max(values))
+        state = tau_template >> 1
         if state == 0:
             tau8 = 0
         else:
             refine = 0
             if self.build.interior and state == self.build.interior:
-                lower, upper = peak["y"][k - 2], peak["y"][k + 2]
-                refine = rounded_ratio(upper - lower, 2 * (2 * b - lower - upper), 16)
+                lower, middle, upper = values[tau_template - 2], values[tau_template], values[tau_template + 2]
+                refine = rounded_ratio(upper - lower, 2 * (2 * middle - lower - upper), 16)
             tau8 = 8 * (level + self.build.tau_log2[state]) + refine
         return {"level": level, "offset": pos - 1, "frac": frac, "tmpl": k, "snr": b, "gd": peak["gd"],
                 "taus": state, "tau8": tau8}
@@ -270,8 +285,10 @@ async def test_fraction_rounding(dut):
     if bench.build.interior:
         refined = {cand["tau8"] % 8 for _, cand in expected if cand["taus"] == bench.build.interior}
         assert len(refined) > 4, f"tau refinements reached: {sorted(refined)}"
+    moved = sum(1 for _, cand in expected if cand["taus"] != cand["tmpl"] >> 1)
+    assert moved > 10, f"only {moved} peaks have a tau template other than the winner"
     compare(dut, bench, expected)
-    dut._log.info(f"{len(expected)} candidates, fractions {sorted(fractions)}")
+    dut._log.info(f"{len(expected)} candidates, fractions {sorted(fractions)}, {moved} with another tau template")
 
 
 @cocotb.test()
