@@ -190,6 +190,10 @@ vertex values instead of raw outputs. Comparing vertex values rather than the ou
 1, 2 and 4 templates peak up to 0.6 level samples apart, so at a sub-sample arrival phase of about half a sample the
 output at n favours the wrong neighbour.
 
+In the RTL, ``mfb_peak_tau`` holds one ``mfb_peak_vertex`` per template and a compare tree with one level per stage.
+The interior refinement is divided for both widths while the tree is still deciding, and the winner's width picks one
+of the two quotients, so the candidate and its confirming slot leave ``mfb_peak`` 15 clocks after the slot enters.
+
 Time of arrival
 ~~~~~~~~~~~~~~~
 

@@ -17,6 +17,8 @@ rtl/mfb_fir_tree.v
 rtl/mfb_fir.v
 rtl/mfb_sel.v
 rtl/mfb_peak_div.v
+rtl/mfb_peak_vertex.v
+rtl/mfb_peak_tau.v
 rtl/mfb_peak.v
 rtl/mfb_time.v
 rtl/mfb_clus_fifo.v

@@ -117,13 +117,10 @@ module mfb_peak (
   localparam DIV_W = MFB_SNR_W + 4;
   localparam FRAC_STEPS = MFB_FRAC_W;
   localparam TAU_STEPS = MFB_FRAC_W - 1;
-  localparam TAU_ROUND_W = TAU_STEPS - 1;
-  localparam TAU_ON = (MFB_TAU_INTERIOR != 0);
+  localparam TAU_REFINE_W = TAU_STEPS;
   localparam TAU_LOG2_W = 3;
   localparam TAU8_FRAC = 3;
   localparam [MFB_LEVEL_W:0] BANK1_ENTRY = MFB_LEVELS;
-  localparam [MFB_TMPL_W-1:0] TAU_LOWER_BASE = TAU_ON ? 2 * (MFB_TAU_INTERIOR - 1) : 0;
-  localparam [MFB_TMPL_W-1:0] TAU_UPPER_BASE = TAU_ON ? 2 * (MFB_TAU_INTERIOR + 1) : 0;
 
   // Look-back fields of one level. The rise bit says that the latest sample rose within its run
   // and beat the threshold of its own block set, and it keeps its own group delay, so a peak
@@ -135,9 +132,13 @@ module mfb_peak (
   localparam ST_TMPL_LSB = 2 * MFB_Y_W + 2;
   localparam ST_GD_LSB = ST_TMPL_LSB + MFB_TMPL_W;
 
-  // Candidate pipeline: look-back read, differences, denominators, dividers, rounding, sign
+  // Candidate pipeline: look-back read, differences, denominators, dividers, rounding, then a
+  // wait for the tau template, which takes the vertex values and a second divide
   localparam DIV_FIRST = 4;
-  localparam LATENCY = DIV_FIRST + FRAC_STEPS + 1;
+  localparam ROUND_STAGE = DIV_FIRST + FRAC_STEPS;
+  localparam TAU_STAGE = FRAC_STEPS + TAU_STEPS + 5;
+  localparam LATENCY = TAU_STAGE + 1;
+  localparam LATE_STAGES = TAU_STAGE - ROUND_STAGE;
 
   // Side band: valid, first, last, bank, short, level, pos
   localparam SIDE_W = 5 + MFB_LEVEL_W + MFB_POS_W;
@@ -280,16 +281,11 @@ module mfb_peak (
   end
 
   // Parabola points
-  wire tau_interior = TAU_ON && ((look_tmpl >> 1) == MFB_TAU_INTERIOR);
-  wire [TAU_LOG2_W-1:0] tau_log2 = MFB_TAU_LOG2[(look_tmpl>>1)*TAU_LOG2_W+:TAU_LOG2_W];
-
   reg peak_s1;
   reg [MFB_LEVEL_W-1:0] level_s1;
   reg [MFB_POS_W-1:0] pos_s1;
   reg [MFB_TMPL_W-1:0] tmpl_s1;
   reg [MFB_GD_W-1:0] gd_s1;
-  reg tau_on_s1;
-  reg [TAU_LOG2_W-1:0] tau_log2_s1;
   reg signed [MFB_SNR_W-1:0] before_s1;
   reg signed [MFB_SNR_W-1:0] centre_s1;
   reg signed [MFB_SNR_W-1:0] after_s1;
@@ -307,8 +303,6 @@ module mfb_peak (
     pos_s1 <= sel_slot_pos;
     tmpl_s1 <= look_tmpl;
     gd_s1 <= look_gd;
-    tau_on_s1 <= tau_interior;
-    tau_log2_s1 <= tau_log2;
     before_s1 <= prev_of_winner;
     centre_s1 <= last_best;
     after_s1 <= new_of_winner;
@@ -320,7 +314,6 @@ module mfb_peak (
   reg signed [MFB_SNR_W:0] ends_s2;
   reg signed [MFB_SNR_W-1:0] centre_s2;
   reg [MFB_OFFSET_W-1:0] offset_s2;
-  reg [MFB_TAU8_W-1:0] tau_base_s2;
 
   always @(posedge clk) begin
     num_s2 <= after_s1 - before_s1;
@@ -328,8 +321,6 @@ module mfb_peak (
     ends_s2 <= after_s1 + before_s1;
     centre_s2 <= centre_s1;
     offset_s2 <= {1'b0, pos_s1} - 1'b1;
-    tau_base_s2 <= (tmpl_s1 >> 1) == 0 ? {MFB_TAU8_W{1'b0}} : ({{(MFB_TAU8_W - MFB_LEVEL_W) {1'b0}}, level_s1} +
-        {{(MFB_TAU8_W - TAU_LOG2_W) {1'b0}}, tau_log2_s1}) << TAU8_FRAC;
   end
 
   // Magnitudes and denominators
@@ -360,85 +351,21 @@ module mfb_peak (
       .div_quot(frac_quot)
   );
 
-  // Tau parabola over the winning width's neighbours at the peak sample, in step with the fraction
-  wire [TAU_STEPS-1:0] tau_quot;
-  wire tau_neg_s3;
-  wire tau_den_zero_s3;
+  // Tau template from every template's outputs around the peak
+  wire [MFB_TAUS_W-1:0] tau_state_s14;
+  wire signed [TAU_REFINE_W-1:0] tau_refine_s14;
 
-  generate
-    if (TAU_ON) begin : g_tau
-      wire [MFB_TMPL_W-1:0] tau_lower_k = TAU_LOWER_BASE | {{(MFB_TMPL_W - 1) {1'b0}}, look_tmpl[0]};
-      wire [MFB_TMPL_W-1:0] tau_upper_k = TAU_UPPER_BASE | {{(MFB_TMPL_W - 1) {1'b0}}, look_tmpl[0]};
-      reg signed [MFB_SNR_W-1:0] tau_lower_value;
-      reg signed [MFB_SNR_W-1:0] tau_upper_value;
-      integer index;
-
-      always @* begin
-        tau_lower_value = {MFB_SNR_W{1'b0}};
-        tau_upper_value = {MFB_SNR_W{1'b0}};
-        for (index = 0; index < MFB_TEMPLATES; index = index + 1) begin
-          if (tau_lower_k == index[MFB_TMPL_W-1:0]) begin
-            tau_lower_value = look_last[index*MFB_SNR_W+:MFB_SNR_W];
-          end
-          if (tau_upper_k == index[MFB_TMPL_W-1:0]) begin
-            tau_upper_value = look_last[index*MFB_SNR_W+:MFB_SNR_W];
-          end
-        end
-      end
-
-      reg signed [MFB_SNR_W-1:0] tau_lower_s1;
-      reg signed [MFB_SNR_W-1:0] tau_upper_s1;
-      reg signed [MFB_SNR_W:0] tau_num_s2;
-      reg signed [MFB_SNR_W:0] tau_num_neg_s2;
-      reg signed [MFB_SNR_W:0] tau_ends_s2;
-      reg [DIV_W-1:0] tau_mag_s3;
-      reg [DIV_W-1:0] tau_den_s3;
-      reg tau_neg_q;
-      reg [TAU_STEPS-1:0] tau_quot_q;
-      wire [TAU_STEPS-1:0] tau_quot_raw;
-
-      wire signed [DIV_W-1:0] tau_den_wide = ({{(DIV_W - MFB_SNR_W) {centre_s2[MFB_SNR_W-1]}}, centre_s2} <<< 2) -
-          ({{(DIV_W - MFB_SNR_W - 1) {tau_ends_s2[MFB_SNR_W]}}, tau_ends_s2} <<< 1);
-
-      always @(posedge clk) begin
-        tau_lower_s1 <= tau_lower_value;
-        tau_upper_s1 <= tau_upper_value;
-        tau_num_s2 <= tau_upper_s1 - tau_lower_s1;
-        tau_num_neg_s2 <= tau_lower_s1 - tau_upper_s1;
-        tau_ends_s2 <= tau_upper_s1 + tau_lower_s1;
-        tau_neg_q <= tau_num_s2[MFB_SNR_W];
-        tau_mag_s3 <= tau_num_s2[MFB_SNR_W] ? {{(DIV_W - MFB_SNR_W - 1) {1'b0}}, tau_num_neg_s2} :
-            {{(DIV_W - MFB_SNR_W - 1) {1'b0}}, tau_num_s2};
-        tau_den_s3 <= tau_den_wide;
-      end
-
-      mfb_peak_div #(
-          .WIDTH(DIV_W),
-          .STEPS(TAU_STEPS)
-      ) u_tau_div (
-          .clk     (clk),
-          .div_num (tau_mag_s3),
-          .div_den (tau_den_s3),
-          .div_quot(tau_quot_raw)
-      );
-
-      // The shorter divide waits one clock to line up with the time fraction
-      always @(posedge clk) begin
-        tau_quot_q <= tau_quot_raw;
-      end
-
-      assign tau_quot = tau_quot_q;
-      assign tau_neg_s3 = tau_neg_q;
-      assign tau_den_zero_s3 = tau_den_s3 == {DIV_W{1'b0}};
-    end else begin : g_no_tau
-      assign tau_quot = {TAU_STEPS{1'b0}};
-      assign tau_neg_s3 = 1'b0;
-      assign tau_den_zero_s3 = 1'b1;
-    end
-  endgenerate
+  mfb_peak_tau u_tau (
+      .clk           (clk),
+      .tau_before    (look_prev),
+      .tau_centre    (look_last),
+      .tau_after     (sel_slot_y),
+      .tau_state_s14 (tau_state_s14),
+      .tau_refine_s14(tau_refine_s14)
+  );
 
   // Values that wait for the dividers
-  localparam WAIT_W = 4 + MFB_OFFSET_W + MFB_TAU8_W + MFB_SNR_W + MFB_GD_W + MFB_TMPL_W + MFB_LEVEL_W;
+  localparam WAIT_W = 2 + MFB_OFFSET_W + MFB_SNR_W + MFB_GD_W + MFB_TMPL_W + MFB_LEVEL_W;
   localparam WAIT_STAGES = FRAC_STEPS;
 
   reg [WAIT_STAGES*WAIT_W-1:0] peak_wait_pipe;
@@ -448,14 +375,11 @@ module mfb_peak (
   reg [MFB_GD_W-1:0] gd_s3;
   reg [MFB_SNR_W-1:0] centre_s3;
   reg [MFB_OFFSET_W-1:0] offset_s3;
-  reg [MFB_TAU8_W-1:0] tau_base_s3;
-  reg tau_on_s3;
   reg peak_s2;
   reg peak_s3;
   reg [MFB_LEVEL_W-1:0] level_s2;
   reg [MFB_TMPL_W-1:0] tmpl_s2;
   reg [MFB_GD_W-1:0] gd_s2;
-  reg tau_on_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -473,22 +397,16 @@ module mfb_peak (
     level_s2 <= level_s1;
     tmpl_s2 <= tmpl_s1;
     gd_s2 <= gd_s1;
-    tau_on_s2 <= tau_on_s1;
     level_s3 <= level_s2;
     tmpl_s3 <= tmpl_s2;
     gd_s3 <= gd_s2;
     centre_s3 <= centre_s2;
     offset_s3 <= offset_s2;
-    tau_base_s3 <= tau_base_s2;
-    tau_on_s3 <= tau_on_s2;
     peak_wait_pipe <= {
       peak_wait_pipe[(WAIT_STAGES-1)*WAIT_W-1:0],
       neg_s3,
       den_s3 == {DIV_W{1'b0}},
-      tau_neg_s3,
-      tau_on_s3 && !tau_den_zero_s3,
       offset_s3,
-      tau_base_s3,
       centre_s3,
       gd_s3,
       tmpl_s3,
@@ -500,18 +418,13 @@ module mfb_peak (
   wire [WAIT_W-1:0] wait_out = peak_wait_pipe[(WAIT_STAGES-1)*WAIT_W+:WAIT_W];
   wire wait_neg = wait_out[WAIT_W-1];
   wire wait_den_zero = wait_out[WAIT_W-2];
-  wire wait_tau_neg = wait_out[WAIT_W-3];
-  wire wait_tau_on = wait_out[WAIT_W-4];
-  wire [WAIT_W-5:0] wait_fields = wait_out[WAIT_W-5:0];
+  wire [WAIT_W-3:0] wait_fields = wait_out[WAIT_W-3:0];
 
   wire [MFB_FRAC_W-1:0] frac_round = {1'b0, frac_quot[FRAC_STEPS-1:1]} + {{(FRAC_STEPS - 1) {1'b0}}, frac_quot[0]};
-  wire [TAU_STEPS-1:0] tau_round = {1'b0, tau_quot[TAU_STEPS-1:1]} + {{(TAU_STEPS - 1) {1'b0}}, tau_quot[0]};
 
   reg frac_neg_r;
-  reg tau_neg_r;
   reg [MFB_FRAC_W-1:0] frac_mag_r;
-  reg [TAU_ROUND_W:0] tau_mag_r;
-  reg [WAIT_W-5:0] fields_r;
+  reg [WAIT_W-3:0] fields_r;
   reg peak_r;
 
   always @(posedge clk or negedge rst_n) begin
@@ -524,38 +437,64 @@ module mfb_peak (
 
   always @(posedge clk) begin
     frac_neg_r <= wait_neg;
-    tau_neg_r  <= wait_tau_neg;
     frac_mag_r <= wait_den_zero ? {MFB_FRAC_W{1'b0}} : frac_round;
-    tau_mag_r  <= wait_tau_on ? tau_round : {(TAU_ROUND_W + 1) {1'b0}};
     fields_r   <= wait_fields;
   end
 
+  // Wait for the tau template
+  localparam LATE_W = 1 + MFB_FRAC_W + WAIT_W - 2;
+
+  reg [LATE_STAGES-1:0] peak_late_valid_pipe;
+  reg [LATE_STAGES*LATE_W-1:0] peak_late_pipe;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_late_valid_pipe <= {LATE_STAGES{1'b0}};
+    end else begin
+      peak_late_valid_pipe <= {peak_late_valid_pipe[LATE_STAGES-2:0], peak_r};
+    end
+  end
+
+  always @(posedge clk) begin
+    peak_late_pipe <= {
+      peak_late_pipe[(LATE_STAGES-1)*LATE_W-1:0], frac_neg_r, frac_mag_r, fields_r
+    };
+  end
+
   // Signs and the tau estimate
-  wire [MFB_LEVEL_W-1:0] fields_level = fields_r[0+:MFB_LEVEL_W];
-  wire [MFB_TMPL_W-1:0] fields_tmpl = fields_r[MFB_LEVEL_W+:MFB_TMPL_W];
-  wire [MFB_GD_W-1:0] fields_gd = fields_r[MFB_LEVEL_W+MFB_TMPL_W+:MFB_GD_W];
-  wire [MFB_SNR_W-1:0] fields_snr = fields_r[MFB_LEVEL_W+MFB_TMPL_W+MFB_GD_W+:MFB_SNR_W];
-  wire [MFB_TAU8_W-1:0] fields_tau_base = fields_r[MFB_LEVEL_W+MFB_TMPL_W+MFB_GD_W+MFB_SNR_W+:MFB_TAU8_W];
-  wire [MFB_OFFSET_W-1:0] fields_offset = fields_r[WAIT_W-5-:MFB_OFFSET_W];
-  wire [MFB_TAU8_W-1:0] tau_mag_wide = {{(MFB_TAU8_W - TAU_ROUND_W - 1) {1'b0}}, tau_mag_r};
+  wire [LATE_W-1:0] late_out = peak_late_pipe[(LATE_STAGES-1)*LATE_W+:LATE_W];
+  wire late_frac_neg = late_out[LATE_W-1];
+  wire [MFB_FRAC_W-1:0] late_frac_mag = late_out[LATE_W-2-:MFB_FRAC_W];
+  wire [MFB_LEVEL_W-1:0] fields_level = late_out[0+:MFB_LEVEL_W];
+  wire [MFB_TMPL_W-1:0] fields_tmpl = late_out[MFB_LEVEL_W+:MFB_TMPL_W];
+  wire [MFB_GD_W-1:0] fields_gd = late_out[MFB_LEVEL_W+MFB_TMPL_W+:MFB_GD_W];
+  wire [MFB_SNR_W-1:0] fields_snr = late_out[MFB_LEVEL_W+MFB_TMPL_W+MFB_GD_W+:MFB_SNR_W];
+  wire [MFB_OFFSET_W-1:0] fields_offset = late_out[MFB_LEVEL_W+MFB_TMPL_W+MFB_GD_W+MFB_SNR_W+:MFB_OFFSET_W];
+
+  wire [TAU_LOG2_W-1:0] tau_log2 = MFB_TAU_LOG2[tau_state_s14*TAU_LOG2_W+:TAU_LOG2_W];
+  wire [MFB_TAU8_W-1:0] tau_base = ({{(MFB_TAU8_W - MFB_LEVEL_W) {1'b0}}, fields_level} +
+      {{(MFB_TAU8_W - TAU_LOG2_W) {1'b0}}, tau_log2}) << TAU8_FRAC;
+  wire [MFB_TAU8_W-1:0] tau_refine_wide = {
+    {(MFB_TAU8_W - TAU_REFINE_W) {tau_refine_s14[TAU_REFINE_W-1]}}, tau_refine_s14
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       peak_cand_valid <= 1'b0;
     end else begin
-      peak_cand_valid <= peak_r;
+      peak_cand_valid <= peak_late_valid_pipe[LATE_STAGES-1];
     end
   end
 
   always @(posedge clk) begin
     peak_cand_level  <= fields_level;
     peak_cand_offset <= fields_offset;
-    peak_cand_frac   <= frac_neg_r ? -frac_mag_r : frac_mag_r;
+    peak_cand_frac   <= late_frac_neg ? -late_frac_mag : late_frac_mag;
     peak_cand_tmpl   <= fields_tmpl;
     peak_cand_snr    <= fields_snr;
     peak_cand_gd     <= fields_gd;
-    peak_cand_taus   <= fields_tmpl[MFB_TMPL_W-1:1];
-    peak_cand_tau8   <= tau_neg_r ? fields_tau_base - tau_mag_wide : fields_tau_base + tau_mag_wide;
+    peak_cand_taus   <= tau_state_s14;
+    peak_cand_tau8   <= (tau_state_s14 == 0) ? {MFB_TAU8_W{1'b0}} : tau_base + tau_refine_wide;
   end
 
   assign peak_cnt_cand = peak_cand_valid;

@@ -71,7 +71,8 @@ module mfb_peak_checker (
   input logic [MFB_TAU8_W-1:0] peak_cand_tau8;
   input logic peak_cnt_cand;
 
-  localparam int LATENCY = 4 + MFB_FRAC_W + 1;
+  // Vertex values after the offset divide, then the tau refinement divide and the output stage
+  localparam int LATENCY = (2 + MFB_FRAC_W + 2) + (1 + MFB_FRAC_W - 1) + 1;
   localparam int PEAK_BEATS = MFB_LEVELS * MFB_CTX_PEAK_LEVEL_BEATS;
   localparam logic [MFB_OFFSET_W-1:0] OFFSET_BEFORE = '1;
 
@@ -137,7 +138,9 @@ module mfb_peak_checker (
       peak_cand_frac
   ) <= 8);
   a_tau_state :
-  assert property (peak_cand_valid |-> peak_cand_taus == peak_cand_tmpl[MFB_TMPL_W-1:1]);
+  assert property (peak_cand_valid |-> peak_cand_taus < MFB_TAU_STATES);
+  a_tau_on_grid :
+  assert property (peak_cand_valid && peak_cand_taus != MFB_TAU_INTERIOR |-> peak_cand_tau8[2:0] == '0);
   a_tau_unscattered :
   assert property (peak_cand_valid && peak_cand_taus == 0 |-> peak_cand_tau8 == '0);
   a_template_range :
@@ -163,5 +166,7 @@ module mfb_peak_checker (
   cover property (peak_cand_valid && peak_cand_offset == OFFSET_BEFORE);
   c_fraction_limit :
   cover property (peak_cand_valid && $signed(peak_cand_frac) == 8);
+  c_tau_other_template :
+  cover property (peak_cand_valid && peak_cand_taus != peak_cand_tmpl[MFB_TMPL_W-1:1]);
 
 endmodule

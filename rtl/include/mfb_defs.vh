@@ -24,6 +24,7 @@ localparam MFB_FRAC_W = 5;
 localparam MFB_TAUS_W = 2;
 localparam MFB_TAU8_W = 8;
 localparam MFB_OFFSET_W = 11;
+localparam MFB_VERTEX_W = 32;
 
 // Normalizer arithmetic
 localparam MFB_STRIDED = 32;
