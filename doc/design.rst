@@ -188,7 +188,9 @@ because the offset is clamped to one level sample), and evaluate the parabola th
 small multiplies. The largest of those vertex values picks the tau template, and the tau refinement then runs on
 vertex values instead of raw outputs. Comparing vertex values rather than the outputs at n matters because the tau
 1, 2 and 4 templates peak up to 0.6 level samples apart, so at a sub-sample arrival phase of about half a sample the
-output at n favours the wrong neighbour.
+output at n favours the wrong neighbour. Every level also keeps the S/N of its last unscattered peak and a saturating 5-bit count of level
+samples since it, both in the context look-back, so that the scattered templates' second maximum behind an
+unscattered pulse can be recognized and its tau dropped.
 
 In the RTL, ``mfb_peak_tau`` holds one ``mfb_peak_vertex`` per template and a compare tree with one level per stage.
 The interior refinement is divided for both widths while the tree is still deciding, and the winner's width picks one

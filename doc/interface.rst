@@ -257,6 +257,14 @@ a, b and c), with ``num = c - a``, ``den = 2 (2b - a - c)``, which is never nega
 and ``r = sign(num) * ((q + 1) >> 1)``, or ``r = 0`` when ``den = 0``. That is -4 to 4 eighths of an octave. In
 every other case ``r = 0``.
 
+The scattered templates answer an unscattered pulse with a second, lower maximum about 13 level samples after the
+unscattered one in the large build (5 in the small one), the difference of their group delays, and that maximum is a
+peak of its own. To keep it from claiming a tau, every level keeps the S/N of its last peak whose tau template is
+unscattered, and its distance in level samples. A peak with ``st > 0`` is shadowed when such a peak lies at most
+``taps/2`` level samples before it in the same run and has an S/N at least as high as its own. A shadowed peak
+reports ``st = 0`` and ``tau8 = 0``, and it is not recorded as an unscattered peak itself. A restart of the run
+forgets the recorded peak.
+
 The tau class of a peak says how far its tau state can be trusted. It is 0 when ``st = 0``. It is 2 when the state
 is bounded on both sides, which means that ``st`` has a scattered state below it or L is 0, and that ``st`` has a
 state above it or L is the deepest level. Every other scattered peak has class 1. In the large build class 2 is
@@ -326,9 +334,12 @@ holder's level, tau state and ``tau8``, while every other field comes from the b
 The holder exists because the best member by S/N often sits one level finer than the pulse's own, where a wider
 pulse gains from finer bins, and there the pulse's tau can be twice the largest tau of the bank. The same tau sits
 inside the grid on the pulse's own level or the one above it, at a slightly lower S/N, so a bounded estimate is
-preferred over a larger S/N. Note that the tau state is 0 only when every member of the cluster chose an
-unscattered tau template. The bank cannot tell a narrow pulse scattered by about its own width from a wider
-unscattered pulse, so a bright unscattered pulse is usually reported with a small tau.
+preferred over a larger S/N. A cluster reports ``st = 0`` only when none of its members kept a scattered estimate.
+Shadowing removes an unscattered pulse's second maximum on its own level, but a finer level, where the pulse is
+wider than both unscattered templates, often still prefers a scattered template, so many bright unscattered pulses
+are reported with a small tau. Letting the best member decide whether a pulse is scattered would report tau 0 more
+often, but it would lose most scattered pulses at levels 0 and 1, whose best member is usually an unscattered
+template one level coarser.
 
 Closing and carrying
 ~~~~~~~~~~~~~~~~~~~~
@@ -459,7 +470,10 @@ The peak look-back of level L is concatenated like the filter history. With ``Y 
 hold every template output of the previous sample (template k at bit 20k), bits ``2Y-1:Y`` those of the latest sample,
 bit 2Y is set when the latest sample belongs to the current run, bit ``2Y+1`` is set when the latest sample rose above
 its predecessor in the same run and beat the detection threshold of its own block set, and the next 3 and 9 bits hold
-the latest sample's winning template and that template's group delay from its own bank. The rest is zero.
+the latest sample's winning template and that template's group delay from its own bank. The next 20 bits hold the
+S/N of the level's last peak with an unscattered tau template (see Tau) and the next 5 bits the number of level
+samples from that peak to the latest sample, saturating at 31, which stands for no such peak and then comes with an
+S/N of 0. The rest is zero.
 
 A record is absent when its magic, series number or epoch differs from what is expected, when the sequence numbers
 of beats 0 and 63 differ (a writeback torn by reset), or when any read beat returned an error response. An absent
