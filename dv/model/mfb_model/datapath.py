@@ -137,11 +137,16 @@ def filter_level(normalized, history, coefficients):
 
 # Peak detector
 
+SHADOW_NONE = 31
+
+
 @dataclass
 class LevelLookback:
     tail: object = None        # outputs [templates, 2] of the previous block's last two samples
     pending_above: bool = False
     pending_gd: int = 0
+    shadow_snr: int = 0        # S/N of the level's last unscattered peak
+    shadow_age: int = SHADOW_NONE   # level samples from that peak to the block's last sample
 
 
 @dataclass
@@ -217,6 +222,12 @@ def find_peaks(build, level, outputs, lookback, continues, seed, threshold, gd, 
     """
     length = outputs.shape[1]
     peaks = []
+    window = build.taps // 2
+
+    # The last unscattered peak, as a sample number of this block
+    shadow_snr, shadow_at = 0, None
+    if not seed and continues and lookback.tail is not None and lookback.shadow_age < SHADOW_NONE:
+        shadow_snr, shadow_at = lookback.shadow_snr, -1 - lookback.shadow_age
 
     if not seed:
         if continues and lookback.tail is not None:
@@ -246,14 +257,21 @@ def find_peaks(build, level, outputs, lookback, continues, seed, threshold, gd, 
             frac = time_fraction(int(sequence[template, position - 1]), int(value),
                                  int(sequence[template, position + 1]))
             state, tau8 = tau_choice(build, level, sequence[:, position - 1:position + 2])
+            if state == 0:
+                shadow_snr, shadow_at = int(value), sample
+            elif shadow_at is not None and sample - shadow_at <= window and shadow_snr >= value:
+                # The scattered templates' second maximum after a brighter unscattered peak
+                state, tau8 = 0, 0
             peaks.append(Peak(level=level, offset=sample, frac=frac, template=template, snr=int(value),
                               gd=int(delay), tau_state=state, tau8=tau8, slot=slots[(level, sample + 1)]))
 
     last = outputs[:, length - 1]
     best = int(last.max())
+    age = SHADOW_NONE if shadow_at is None else min(SHADOW_NONE, length - 1 - shadow_at)
     after = LevelLookback(tail=outputs[:, length - 2:].copy(),
                           pending_above=(not seed) and best > threshold,
-                          pending_gd=int(gd[int(last.argmax())]))
+                          pending_gd=int(gd[int(last.argmax())]),
+                          shadow_snr=shadow_snr if age < SHADOW_NONE else 0, shadow_age=age)
     return peaks, after
 
 

@@ -7,7 +7,8 @@ import numpy as np
 import pytest
 
 from mfb_model import Build
-from mfb_model.datapath import (Stats, decimate, effective_coefficients, filter_level, level_statistics,
+from mfb_model.datapath import (SHADOW_NONE, LevelLookback, Stats, decimate, effective_coefficients, filter_level,
+                                find_peaks, level_statistics, slot_index,
                                 rounded_ratio, scale_level, slot_order, strided_positions, tau_choice, tau_class,
                                 toa_of, update_stats, vertex_value)
 
@@ -274,3 +275,54 @@ def test_tau_class():
     small = Build.small()
     for level in range(small.levels):
         assert (tau_class(small, level, 0), tau_class(small, level, 1)) == (0, 1)
+
+
+def two_peaks(build, length, first, second, first_snr, second_snr):
+    """Outputs with an unscattered peak at sample first and a tau-1 peak at sample second."""
+    outputs = np.zeros((build.templates, length), dtype=np.int64)
+    for position, template, snr in ((first, 0, first_snr), (second, 2, second_snr)):
+        outputs[template, position - 1:position + 2] = (snr // 2, snr, snr // 2)
+    return outputs
+
+
+@pytest.mark.parametrize("build", BUILDS, ids=lambda build: build.name)
+def test_shadowed_second_maximum(build):
+    slots = slot_index(build)
+    length = build.block
+    gd = [0] * build.templates
+    window = build.taps // 2
+    cases = [(40, 40 + window, 5000, 4000, 0), (40, 40 + window, 5000, 5000, 0),
+             (40, 40 + window, 5000, 5001, 1), (40, 41 + window, 5000, 4000, 1)]
+    for first, second, first_snr, second_snr, state in cases:
+        outputs = two_peaks(build, length, first, second, first_snr, second_snr)
+        peaks, _ = find_peaks(build, 0, outputs, LevelLookback(), False, False, 100, gd, slots)
+        assert [(peak.offset, peak.template, peak.tau_state) for peak in peaks] == \
+            [(first, 0, 0), (second, 2, state)], (first, second, first_snr, second_snr)
+        if state == 0:
+            assert peaks[1].tau8 == 0
+
+
+@pytest.mark.parametrize("build", BUILDS, ids=lambda build: build.name)
+def test_shadow_carries_across_blocks_and_restarts(build):
+    slots = slot_index(build)
+    length = build.block
+    gd = [0] * build.templates
+    window = build.taps // 2
+    first = length - 4
+    outputs = two_peaks(build, length, first, 2, 5000, 1)
+    outputs[2] = 0
+    peaks, lookback = find_peaks(build, 0, outputs, LevelLookback(), False, False, 100, gd, slots)
+    assert [(peak.offset, peak.tau_state) for peak in peaks] == [(first, 0)]
+    assert (lookback.shadow_snr, lookback.shadow_age) == (5000, 3)
+
+    # The tau-1 peak comes window samples after the unscattered one, in the next block
+    second = window - 4
+    later = two_peaks(build, length, 200, second, 1, 4000)
+    later[0] = 0
+    peaks, after = find_peaks(build, 0, later, lookback, True, False, 100, gd, slots)
+    assert [(peak.offset, peak.tau_state) for peak in peaks] == [(second, 0)]
+    assert after.shadow_age == SHADOW_NONE and after.shadow_snr == 0
+
+    # A restart forgets it
+    peaks, _ = find_peaks(build, 0, later, lookback, False, False, 100, gd, slots)
+    assert [(peak.offset, peak.tau_state) for peak in peaks] == [(second, 1)]
