@@ -21,8 +21,8 @@ DESC_CBANK_BIT = 79
 DESC_W = 83
 THR_W = 80
 
-# templates -> levels, block, log2 tau by tau state, interior tau state
-BUILDS = {4: (4, 256, {1: 1}, 0), 8: (6, 1024, {1: 0, 2: 1, 3: 2}, 2)}
+# templates -> levels, block, log2 tau by tau state, interior tau state, taps
+BUILDS = {4: (4, 256, {1: 1}, 0, 16), 8: (6, 1024, {1: 0, 2: 1, 3: 2}, 2, 32)}
 
 
 def signed(value, bits):
@@ -54,7 +54,7 @@ def vertex_value(before, peak, after):
 class Build:
     def __init__(self, dut):
         self.templates = len(dut.sel_slot_y) // SNR_W
-        self.levels, self.block, self.tau_log2, self.interior = BUILDS[self.templates]
+        self.levels, self.block, self.tau_log2, self.interior, self.taps = BUILDS[self.templates]
 
     def slot_order(self):
         order = []
@@ -74,6 +74,10 @@ class Reference:
         self.build = build
         self.runs = [[] for _ in range(build.levels)]
         self.previous_seed = False
+        # per level: samples seen in the run, and (sample, S/N) of the last peak with an unscattered tau template
+        self.seen = [0] * build.levels
+        self.unscattered = [None] * build.levels
+        self.shadowed = 0
 
     def block(self, slots, verdict, det, gd_bank):
         restart = verdict != VERDICT_CONT or self.previous_seed
@@ -83,7 +87,10 @@ class Reference:
         for number, (level, pos, y) in enumerate(slots):
             if restart and level not in started:
                 self.runs[level] = []
+                self.seen[level] = 0
+                self.unscattered[level] = None
             started.add(level)
+            self.seen[level] += 1
             best = max(y)
             sample = {"y": y, "S": best, "k": y.index(best), "above": best > det, "seed": seed,
                       "gd": gd_bank[number][y.index(best)]}
@@ -92,10 +99,24 @@ class Reference:
             if len(run) >= 3:
                 before, peak, after = run[-3], run[-2], run[-1]
                 if before["S"] < peak["S"] >= after["S"] and peak["above"] and not peak["seed"]:
-                    candidates.append((number, self.candidate(level, pos, before, peak, after)))
+                    found = self.candidate(level, pos, before, peak, after)
+                    self.shadow(level, found)
+                    candidates.append((number, found))
             del run[:-3]
         self.previous_seed = seed
         return candidates
+
+    def shadow(self, level, found):
+        """Drops the tau of a scattered peak that closely follows a brighter unscattered one on its level"""
+        sample = self.seen[level] - 2
+        if found["taus"] == 0:
+            self.unscattered[level] = (sample, found["snr"])
+            return
+        last = self.unscattered[level]
+        if last is not None and sample - last[0] <= self.build.taps // 2 and last[1] >= found["snr"]:
+            found["taus"] = 0
+            found["tau8"] = 0
+            self.shadowed += 1
 
     def candidate(self, level, pos, before, peak, after):
         k = peak["k"]
@@ -242,6 +263,7 @@ async def run_series(dut, plan, det, idle=0.0, extreme=False):
     bench = PeakBench(dut)
     await bench.start(det[0], det[1])
     reference = Reference(bench.build)
+    bench.reference = reference
     expected = []
     offset = 0
     ctx_bank = 0
@@ -287,8 +309,10 @@ async def test_fraction_rounding(dut):
         assert len(refined) > 4, f"tau refinements reached: {sorted(refined)}"
     moved = sum(1 for _, cand in expected if cand["taus"] != cand["tmpl"] >> 1)
     assert moved > 10, f"only {moved} peaks have a tau template other than the winner"
+    assert bench.reference.shadowed > 10, f"only {bench.reference.shadowed} scattered peaks were shadowed"
     compare(dut, bench, expected)
-    dut._log.info(f"{len(expected)} candidates, fractions {sorted(fractions)}, {moved} with another tau template")
+    dut._log.info(f"{len(expected)} candidates, fractions {sorted(fractions)}, {moved} with another tau template, "
+                  f"{bench.reference.shadowed} shadowed")
 
 
 @cocotb.test()
@@ -337,6 +361,7 @@ async def test_reset_mid_block(dut):
     dut.rst_n.value = 1
 
     reference = Reference(bench.build)
+    bench.reference = reference
     expected = []
     offset = 0
     for step, verdict in enumerate((VERDICT_SEED, VERDICT_CONT)):
