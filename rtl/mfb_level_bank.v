@@ -1,7 +1,8 @@
 // Per-level series state in two context banks
 //
-// Every level of each context bank holds one state word. The context manager loads it beat by beat
-// from the series record and reads it back for the writeback, one clock after the beat address. A
+// Every level of each context bank holds one state word, at bit FIRST_BIT of the level's part of the
+// series record. The context manager loads it beat by beat and reads it back for the writeback, one
+// clock after the beat address. A
 // slot replaces its own level's word, a gap or seed block clears every level of its bank on its
 // first slot, and the bank retires one clock after the series' last slot.
 module mfb_level_bank (
@@ -31,6 +32,7 @@ module mfb_level_bank (
   parameter STATE_W = 32;
   parameter LEVEL_BEATS = 1;
   parameter FIRST_BEAT = 0;
+  parameter FIRST_BIT = 0;
 
   localparam ENTRIES = 2 * MFB_LEVELS;
   localparam LEVEL_REC_W = LEVEL_BEATS * MFB_CTX_DATA_W;
@@ -73,8 +75,12 @@ module mfb_level_bank (
       localparam ENTRY_BEAT = FIRST_BEAT + ENTRY_LEVEL_INT * LEVEL_BEATS;
 
       reg [STATE_W-1:0] state_q;
-      wire [LEVEL_REC_W-1:0] state_rec = {{(LEVEL_REC_W - STATE_W) {1'b0}}, state_q};
-      wire [STATE_W-1:0] load_next;
+      wire [LEVEL_REC_W-1:0] state_rec = {{(LEVEL_REC_W - STATE_W) {1'b0}}, state_q} << FIRST_BIT;
+      // Only the word's own bits of the loaded beats are kept
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [LEVEL_REC_W-1:0] load_rec;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [STATE_W-1:0] load_next = load_rec[FIRST_BIT+:STATE_W];
       wire [LEVEL_BEATS-1:0] load_hit;
       wire [LEVEL_BEATS*MFB_CTX_DATA_W-1:0] wb_beats;
       reg [MFB_CTX_DATA_W-1:0] wb_entry;
@@ -84,10 +90,9 @@ module mfb_level_bank (
           (bank_slot_level == ENTRY_LEVEL);
       wire clear_en = bank_slot_clear && (bank_slot_bank == ENTRY_BANK);
 
-      // Beats of this level in the record, the last one partly used
+      // Beats of this level in the record
       for (beat = 0; beat < LEVEL_BEATS; beat = beat + 1) begin : g_beat
         localparam BEAT_LSB = beat * MFB_CTX_DATA_W;
-        localparam BEAT_W = (STATE_W - BEAT_LSB < MFB_CTX_DATA_W) ? STATE_W - BEAT_LSB : MFB_CTX_DATA_W;
         localparam BEAT_INT = ENTRY_BEAT + beat;
         localparam [MFB_CTX_BEAT_W-1:0] BEAT_NUMBER = BEAT_INT[MFB_CTX_BEAT_W-1:0];
         wire wb_hit = (ctx_wb_bank == ENTRY_BANK) && (ctx_wb_beat == BEAT_NUMBER);
@@ -96,8 +101,8 @@ module mfb_level_bank (
             (ctx_ld_beat == BEAT_NUMBER);
         assign wb_beats[BEAT_LSB+:MFB_CTX_DATA_W] = wb_hit ? state_rec[BEAT_LSB+:MFB_CTX_DATA_W] :
             {MFB_CTX_DATA_W{1'b0}};
-        assign load_next[BEAT_LSB+:BEAT_W] = load_hit[beat] ? ctx_ld_data[BEAT_W-1:0] :
-            state_q[BEAT_LSB+:BEAT_W];
+        assign load_rec[BEAT_LSB+:MFB_CTX_DATA_W] = load_hit[beat] ? ctx_ld_data :
+            state_rec[BEAT_LSB+:MFB_CTX_DATA_W];
       end
 
       always @* begin

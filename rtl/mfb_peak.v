@@ -113,7 +113,12 @@ module mfb_peak (
 
   // Sizes
   localparam ENTRIES = 2 * MFB_LEVELS;
-  localparam STATE_W = MFB_CTX_PEAK_STATE_W;
+  localparam STATE_W = MFB_CTX_PEAK_STATE_W - MFB_PEAK_SHADOW_W;
+  localparam SHADOW_W = MFB_PEAK_SHADOW_W;
+  localparam COUNT_W = SHADOW_W - MFB_SNR_W;
+  localparam [COUNT_W-1:0] SHADOW_NONE = {COUNT_W{1'b1}};
+  localparam integer SHADOW_WINDOW_INT = MFB_TAPS / 2;
+  localparam [COUNT_W-1:0] SHADOW_WINDOW = SHADOW_WINDOW_INT[COUNT_W-1:0];
   localparam DIV_W = MFB_SNR_W + 4;
   localparam FRAC_STEPS = MFB_FRAC_W;
   localparam TAU_STEPS = MFB_FRAC_W - 1;
@@ -226,6 +231,16 @@ module mfb_peak (
   wire slot_peak = sel_slot_valid && look_run && look_rise && (last_best >= new_best);
   wire new_rise = !slot_seed && look_run && (last_best < new_best) && (new_best > det);
 
+  // The look-back retires with the shadow records, which are written at the end of the pipeline
+  wire [MFB_CTX_DATA_W-1:0] look_wb_data;
+  wire [MFB_CTX_DATA_W-1:0] shadow_wb_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire look_retire_valid;
+  wire look_retire_bank;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign peak_wb_data = look_wb_data | shadow_wb_data;
+
   wire [STATE_W-1:0] look_next;
   assign look_next[ST_PREV_LSB+:MFB_Y_W] = look_last;
   assign look_next[ST_LAST_LSB+:MFB_Y_W] = sel_slot_y;
@@ -255,9 +270,9 @@ module mfb_peak (
       .ctx_wb_bank      (ctx_wb_bank),
       .ctx_wb_beat      (ctx_wb_beat),
       .bank_state_all   (state_all),
-      .bank_wb_data     (peak_wb_data),
-      .bank_retire_valid(peak_retire_valid),
-      .bank_retire_bank (peak_retire_bank)
+      .bank_wb_data     (look_wb_data),
+      .bank_retire_valid(look_retire_valid),
+      .bank_retire_bank (look_retire_bank)
   );
 
   // Side band pipeline
@@ -478,23 +493,110 @@ module mfb_peak (
     {(MFB_TAU8_W - TAU_REFINE_W) {tau_refine_s14[TAU_REFINE_W-1]}}, tau_refine_s14
   };
 
+  // Shadow records, one per level and bank after the look-back in the record. Each slot updates its
+  // level's record at the end of the pipeline, in slot order, once its peak's tau template is known.
+  reg [(TAU_STAGE-1)*3-1:0] peak_flag_pipe;
+  reg [2:0] flags_s1;
+
+  always @(posedge clk) begin
+    flags_s1 <= {slot_restart, slot_seed, look_run};
+    peak_flag_pipe <= {peak_flag_pipe[(TAU_STAGE-2)*3-1:0], flags_s1};
+  end
+
+  wire [SIDE_W-1:0] side_s14 = peak_side_pipe[(TAU_STAGE-1)*SIDE_W+:SIDE_W];
+  wire slot_valid_s14 = side_s14[SIDE_VALID];
+  wire slot_last_s14 = side_s14[SIDE_LAST];
+  wire slot_bank_s14 = side_s14[SIDE_BANK];
+  wire [MFB_LEVEL_W-1:0] slot_level_s14 = side_s14[MFB_POS_W+:MFB_LEVEL_W];
+  wire [2:0] flags_s14 = peak_flag_pipe[(TAU_STAGE-2)*3+:3];
+  wire restart_s14 = flags_s14[2];
+  wire seed_s14 = flags_s14[1];
+  wire run_s14 = flags_s14[0];
+  wire peak_s14 = peak_late_valid_pipe[LATE_STAGES-1];
+
+  wire [ENTRIES*SHADOW_W-1:0] shadow_all;
+  wire [MFB_LEVEL_W:0] shadow_entry = slot_bank_s14 ? BANK1_ENTRY + {1'b0, slot_level_s14} :
+      {1'b0, slot_level_s14};
+  reg [SHADOW_W-1:0] shadow;
+
+  always @* begin
+    shadow = {SHADOW_W{1'b0}};
+    for (entry_index = 0; entry_index < ENTRIES; entry_index = entry_index + 1) begin
+      if (shadow_entry == entry_index[MFB_LEVEL_W:0]) begin
+        shadow = shadow_all[entry_index*SHADOW_W+:SHADOW_W];
+      end
+    end
+  end
+
+  wire signed [MFB_SNR_W-1:0] shadow_snr = shadow[MFB_SNR_W-1:0];
+  wire [COUNT_W-1:0] shadow_count = shadow[MFB_SNR_W+:COUNT_W];
+  wire signed [MFB_SNR_W-1:0] peak_snr_s14 = fields_snr;
+  wire shadow_known = run_s14 && (shadow_count != SHADOW_NONE);
+  wire peak_unscattered = tau_state_s14 == 0;
+  wire peak_shadowed = peak_s14 && !peak_unscattered && shadow_known &&
+      (shadow_count <= SHADOW_WINDOW) && (shadow_snr >= peak_snr_s14);
+  wire [COUNT_W-1:0] shadow_older = shadow_count + 1'b1;
+
+  // A seed records nothing, an unscattered peak starts a record, and a record ages to none
+  reg [SHADOW_W-1:0] shadow_next;
+
+  always @* begin
+    if (seed_s14) begin
+      shadow_next = {SHADOW_NONE, {MFB_SNR_W{1'b0}}};
+    end else if (peak_s14 && peak_unscattered) begin
+      shadow_next = {{{(COUNT_W - 1) {1'b0}}, 1'b1}, peak_snr_s14};
+    end else if (shadow_known && (shadow_older != SHADOW_NONE)) begin
+      shadow_next = {shadow_older, shadow_snr};
+    end else begin
+      shadow_next = {SHADOW_NONE, {MFB_SNR_W{1'b0}}};
+    end
+  end
+
+  mfb_level_bank #(
+      .STATE_W    (SHADOW_W),
+      .LEVEL_BEATS(MFB_CTX_PEAK_LEVEL_BEATS),
+      .FIRST_BEAT (MFB_CTX_PEAK_BEAT),
+      .FIRST_BIT  (STATE_W)
+  ) u_shadow (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .bank_slot_valid  (slot_valid_s14),
+      .bank_slot_bank   (slot_bank_s14),
+      .bank_slot_level  (slot_level_s14),
+      .bank_slot_last   (slot_last_s14),
+      .bank_slot_clear  (slot_valid_s14 && restart_s14),
+      .bank_slot_next   (shadow_next),
+      .ctx_ld_valid     (ctx_ld_valid),
+      .ctx_ld_bank      (ctx_ld_bank),
+      .ctx_ld_beat      (ctx_ld_beat),
+      .ctx_ld_data      (ctx_ld_data),
+      .ctx_wb_valid     (ctx_wb_valid),
+      .ctx_wb_bank      (ctx_wb_bank),
+      .ctx_wb_beat      (ctx_wb_beat),
+      .bank_state_all   (shadow_all),
+      .bank_wb_data     (shadow_wb_data),
+      .bank_retire_valid(peak_retire_valid),
+      .bank_retire_bank (peak_retire_bank)
+  );
+
+  // Candidates out
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       peak_cand_valid <= 1'b0;
     end else begin
-      peak_cand_valid <= peak_late_valid_pipe[LATE_STAGES-1];
+      peak_cand_valid <= peak_s14;
     end
   end
 
   always @(posedge clk) begin
-    peak_cand_level  <= fields_level;
+    peak_cand_level <= fields_level;
     peak_cand_offset <= fields_offset;
-    peak_cand_frac   <= late_frac_neg ? -late_frac_mag : late_frac_mag;
-    peak_cand_tmpl   <= fields_tmpl;
-    peak_cand_snr    <= fields_snr;
-    peak_cand_gd     <= fields_gd;
-    peak_cand_taus   <= tau_state_s14;
-    peak_cand_tau8   <= (tau_state_s14 == 0) ? {MFB_TAU8_W{1'b0}} : tau_base + tau_refine_wide;
+    peak_cand_frac <= late_frac_neg ? -late_frac_mag : late_frac_mag;
+    peak_cand_tmpl <= fields_tmpl;
+    peak_cand_snr <= fields_snr;
+    peak_cand_gd <= fields_gd;
+    peak_cand_taus <= peak_shadowed ? {MFB_TAUS_W{1'b0}} : tau_state_s14;
+    peak_cand_tau8   <= (peak_shadowed || peak_unscattered) ? {MFB_TAU8_W{1'b0}} : tau_base + tau_refine_wide;
   end
 
   assign peak_cnt_cand = peak_cand_valid;

@@ -149,12 +149,11 @@ module mfb_peak_checker (
   // Context banks
   a_load_bank_idle :
   assert property (ctx_ld_valid && sel_slot_valid |-> ctx_ld_bank != sel_slot_bank);
+  // The bank retires as the series' last slot leaves, once its shadow records are written
   a_retire :
-  assert property (sel_slot_valid && sel_slot_last |=> peak_retire_valid && peak_retire_bank == $past(
-      sel_slot_bank
-  ));
+  assert property (peak_slot_valid && peak_slot_last |-> peak_retire_valid && peak_retire_bank == peak_slot_bank);
   a_retire_only_after_last :
-  assert property (peak_retire_valid |-> $past(sel_slot_valid && sel_slot_last));
+  assert property (peak_retire_valid |-> peak_slot_valid && peak_slot_last);
   a_writeback_range :
   assert property (ctx_wb_valid && !(ctx_wb_beat >= MFB_CTX_PEAK_BEAT && ctx_wb_beat < MFB_CTX_PEAK_BEAT + PEAK_BEATS)
                    |=> peak_wb_data == '0);
