@@ -52,6 +52,13 @@ module mfb_norm (
   localparam PART_W = DIFF_W + RECIP_PART_W + 1;
   localparam RECIP_TOP_W = MFB_RECIP_W - 2 * RECIP_PART_W;
   localparam TOP_W = DIFF_W + RECIP_TOP_W + 1;
+  localparam DIFF_SPLIT = 17;
+  localparam DIFF_HIGH_W = DIFF_W - DIFF_SPLIT;
+  localparam LOW_PROD_W = DIFF_SPLIT + RECIP_PART_W + 2;
+  localparam LOW_TOP_W = DIFF_SPLIT + RECIP_TOP_W + 2;
+  localparam HIGH_PROD_W = DIFF_HIGH_W + RECIP_PART_W + 1;
+  localparam HIGH_TOP_W = DIFF_HIGH_W + RECIP_TOP_W + 1;
+  localparam SCALE_SIDE_W = MFB_LEVEL_W + MFB_POS_W + 4 + MFB_DESC_W + 1;
   localparam SLOT_SPACE = 2 << MFB_LEVEL_W;
   localparam LEVEL_SPACE = 1 << MFB_LEVEL_W;
   localparam [LEVEL_SPACE-1:0] LEVELS_ABSENT = {LEVEL_SPACE{1'b1}} << MFB_LEVELS;
@@ -173,7 +180,7 @@ module mfb_norm (
     end
   endgenerate
 
-  // Scaling pipeline: offset, partial products, sum, saturation
+  // Scaling pipeline: offset, half products, slice products, sum, saturation
   reg scale_valid_s1;
   reg [MFB_LEVEL_W-1:0] scale_level_s1;
   reg [MFB_POS_W-1:0] scale_pos_s1;
@@ -185,41 +192,31 @@ module mfb_norm (
   reg scale_pad_s1;
   reg [MFB_LSAMP_W-1:0] scale_data_s1;
 
+  // Side band from s2 on: level, pos, first, last, bank, desc, short, zero
   reg scale_valid_s2;
-  reg [MFB_LEVEL_W-1:0] scale_level_s2;
-  reg [MFB_POS_W-1:0] scale_pos_s2;
-  reg scale_first_s2;
-  reg scale_last_s2;
-  reg scale_bank_s2;
-  reg [MFB_DESC_W-1:0] scale_desc_s2;
-  reg scale_short_s2;
-  reg scale_zero_s2;
+  reg scale_valid_s3;
+  reg scale_valid_s4;
+  reg scale_valid_s5;
+  reg [SCALE_SIDE_W-1:0] scale_side_s2;
+  reg [SCALE_SIDE_W-1:0] scale_side_s3;
+  reg [SCALE_SIDE_W-1:0] scale_side_s4;
+  reg [SCALE_SIDE_W-1:0] scale_side_s5;
+
   reg signed [DIFF_W-1:0] scale_diff_s2;
   reg [MFB_RECIP_W-1:0] scale_recip_s2;
 
-  reg scale_valid_s3;
-  reg [MFB_LEVEL_W-1:0] scale_level_s3;
-  reg [MFB_POS_W-1:0] scale_pos_s3;
-  reg scale_first_s3;
-  reg scale_last_s3;
-  reg scale_bank_s3;
-  reg [MFB_DESC_W-1:0] scale_desc_s3;
-  reg scale_short_s3;
-  reg scale_zero_s3;
-  reg signed [PART_W-1:0] scale_part_low_s3;
-  reg signed [PART_W-1:0] scale_part_mid_s3;
-  reg signed [TOP_W-1:0] scale_part_high_s3;
+  reg signed [LOW_PROD_W-1:0] scale_low_low_s3;
+  reg signed [LOW_PROD_W-1:0] scale_low_mid_s3;
+  reg signed [LOW_TOP_W-1:0] scale_low_high_s3;
+  reg signed [HIGH_PROD_W-1:0] scale_high_low_s3;
+  reg signed [HIGH_PROD_W-1:0] scale_high_mid_s3;
+  reg signed [HIGH_TOP_W-1:0] scale_high_high_s3;
 
-  reg scale_valid_s4;
-  reg [MFB_LEVEL_W-1:0] scale_level_s4;
-  reg [MFB_POS_W-1:0] scale_pos_s4;
-  reg scale_first_s4;
-  reg scale_last_s4;
-  reg scale_bank_s4;
-  reg [MFB_DESC_W-1:0] scale_desc_s4;
-  reg scale_short_s4;
-  reg scale_zero_s4;
-  reg [PROD_W-17:0] scale_prod_s4;
+  reg signed [PART_W-1:0] scale_part_low_s4;
+  reg signed [PART_W-1:0] scale_part_mid_s4;
+  reg signed [TOP_W-1:0] scale_part_high_s4;
+
+  reg [PROD_W-17:0] scale_prod_s5;
 
   wire [MFB_LEVEL_W:0] scale_slot_s1 = {scale_level_s1, scale_bank_s1};
   wire signed [DIFF_W-1:0] scale_x_s1 = {
@@ -229,7 +226,8 @@ module mfb_norm (
     load_baseline[scale_slot_s1][MFB_STAT_W-1], load_baseline[scale_slot_s1]
   };
 
-  // The multiply is split into three 9-bit slices of the reciprocal to meet the clock
+  // The multiply is split into three 9-bit slices of the reciprocal and two halves of the
+  // difference to meet the clock, and the halves of each slice are added in the next stage
   wire signed [RECIP_PART_W:0] scale_recip_low_s2 = {1'b0, scale_recip_s2[0+:RECIP_PART_W]};
   wire signed [RECIP_PART_W:0] scale_recip_mid_s2 = {
     1'b0, scale_recip_s2[RECIP_PART_W+:RECIP_PART_W]
@@ -237,23 +235,26 @@ module mfb_norm (
   wire signed [RECIP_TOP_W:0] scale_recip_high_s2 = {
     1'b0, scale_recip_s2[2*RECIP_PART_W+:RECIP_TOP_W]
   };
+  wire signed [DIFF_SPLIT:0] scale_diff_low_s2 = {1'b0, scale_diff_s2[DIFF_SPLIT-1:0]};
+  wire signed [DIFF_HIGH_W-1:0] scale_diff_high_s2 = scale_diff_s2[DIFF_W-1:DIFF_SPLIT];
 
   // The 16 fraction bits of the product are dropped by the scaling rule
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [PROD_W-1:0] scale_full_prod_s3 = $signed(
-      {{(PROD_W - PART_W) {scale_part_low_s3[PART_W-1]}}, scale_part_low_s3}
+  wire signed [PROD_W-1:0] scale_full_prod_s4 = $signed(
+      {{(PROD_W - PART_W) {scale_part_low_s4[PART_W-1]}}, scale_part_low_s4}
   ) + $signed(
-      {{(PROD_W - PART_W - RECIP_PART_W) {scale_part_mid_s3[PART_W-1]}}, scale_part_mid_s3,
+      {{(PROD_W - PART_W - RECIP_PART_W) {scale_part_mid_s4[PART_W-1]}}, scale_part_mid_s4,
        {RECIP_PART_W{1'b0}}}
   ) + $signed(
-      {scale_part_high_s3, {(2 * RECIP_PART_W) {1'b0}}}
+      {scale_part_high_s4, {(2 * RECIP_PART_W) {1'b0}}}
   );
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire scale_fits_s4 = (&scale_prod_s4[PROD_W-17:MFB_NORM_W-1]) ||
-      !(|scale_prod_s4[PROD_W-17:MFB_NORM_W-1]);
-  wire scale_high_s4 = !scale_fits_s4 && !scale_prod_s4[PROD_W-17];
-  wire scale_low_s4 = !scale_fits_s4 && scale_prod_s4[PROD_W-17];
+  wire scale_fits_s5 = (&scale_prod_s5[PROD_W-17:MFB_NORM_W-1]) ||
+      !(|scale_prod_s5[PROD_W-17:MFB_NORM_W-1]);
+  wire scale_high_s5 = !scale_fits_s5 && !scale_prod_s5[PROD_W-17];
+  wire scale_low_s5 = !scale_fits_s5 && scale_prod_s5[PROD_W-17];
+  wire scale_zero_s5 = scale_side_s5[0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -261,13 +262,15 @@ module mfb_norm (
       scale_valid_s2  <= 1'b0;
       scale_valid_s3  <= 1'b0;
       scale_valid_s4  <= 1'b0;
+      scale_valid_s5  <= 1'b0;
       norm_slot_valid <= 1'b0;
     end else begin
       scale_valid_s1  <= dec_slot_valid;
       scale_valid_s2  <= scale_valid_s1;
       scale_valid_s3  <= scale_valid_s2;
       scale_valid_s4  <= scale_valid_s3;
-      norm_slot_valid <= scale_valid_s4;
+      scale_valid_s5  <= scale_valid_s4;
+      norm_slot_valid <= scale_valid_s5;
     end
   end
 
@@ -283,57 +286,61 @@ module mfb_norm (
     scale_data_s1 <= dec_slot_data;
 
     // Offset
-    scale_level_s2 <= scale_level_s1;
-    scale_pos_s2 <= scale_pos_s1;
-    scale_first_s2 <= scale_first_s1;
-    scale_last_s2 <= scale_last_s1;
-    scale_bank_s2 <= scale_bank_s1;
-    scale_desc_s2 <= scale_desc_s1;
-    scale_short_s2 <= scale_short_s1;
-    scale_zero_s2 <= scale_pad_s1 || bank_seed[scale_bank_s1];
+    scale_side_s2 <= {
+      scale_level_s1,
+      scale_pos_s1,
+      scale_first_s1,
+      scale_last_s1,
+      scale_bank_s1,
+      scale_desc_s1,
+      scale_short_s1,
+      scale_pad_s1 || bank_seed[scale_bank_s1]
+    };
     scale_diff_s2 <= scale_x_s1 - scale_baseline_s1;
     scale_recip_s2 <= load_recip[scale_slot_s1];
 
-    // Partial products
-    scale_level_s3 <= scale_level_s2;
-    scale_pos_s3 <= scale_pos_s2;
-    scale_first_s3 <= scale_first_s2;
-    scale_last_s3 <= scale_last_s2;
-    scale_bank_s3 <= scale_bank_s2;
-    scale_desc_s3 <= scale_desc_s2;
-    scale_short_s3 <= scale_short_s2;
-    scale_zero_s3 <= scale_zero_s2;
-    scale_part_low_s3 <= scale_diff_s2 * scale_recip_low_s2;
-    scale_part_mid_s3 <= scale_diff_s2 * scale_recip_mid_s2;
-    scale_part_high_s3 <= scale_diff_s2 * scale_recip_high_s2;
+    // Half products
+    scale_side_s3 <= scale_side_s2;
+    scale_low_low_s3 <= scale_diff_low_s2 * scale_recip_low_s2;
+    scale_low_mid_s3 <= scale_diff_low_s2 * scale_recip_mid_s2;
+    scale_low_high_s3 <= scale_diff_low_s2 * scale_recip_high_s2;
+    scale_high_low_s3 <= scale_diff_high_s2 * scale_recip_low_s2;
+    scale_high_mid_s3 <= scale_diff_high_s2 * scale_recip_mid_s2;
+    scale_high_high_s3 <= scale_diff_high_s2 * scale_recip_high_s2;
+
+    // Slice products
+    scale_side_s4 <= scale_side_s3;
+    scale_part_low_s4 <= $signed(
+        {scale_high_low_s3, {DIFF_SPLIT{1'b0}}}
+    ) + $signed(
+        {{(PART_W - LOW_PROD_W) {scale_low_low_s3[LOW_PROD_W-1]}}, scale_low_low_s3}
+    );
+    scale_part_mid_s4 <= $signed(
+        {scale_high_mid_s3, {DIFF_SPLIT{1'b0}}}
+    ) + $signed(
+        {{(PART_W - LOW_PROD_W) {scale_low_mid_s3[LOW_PROD_W-1]}}, scale_low_mid_s3}
+    );
+    scale_part_high_s4 <= $signed(
+        {scale_high_high_s3, {DIFF_SPLIT{1'b0}}}
+    ) + $signed(
+        {{(TOP_W - LOW_TOP_W) {scale_low_high_s3[LOW_TOP_W-1]}}, scale_low_high_s3}
+    );
 
     // Sum
-    scale_level_s4 <= scale_level_s3;
-    scale_pos_s4 <= scale_pos_s3;
-    scale_first_s4 <= scale_first_s3;
-    scale_last_s4 <= scale_last_s3;
-    scale_bank_s4 <= scale_bank_s3;
-    scale_desc_s4 <= scale_desc_s3;
-    scale_short_s4 <= scale_short_s3;
-    scale_zero_s4 <= scale_zero_s3;
-    scale_prod_s4 <= scale_full_prod_s3[PROD_W-1:16];
+    scale_side_s5 <= scale_side_s4;
+    scale_prod_s5 <= scale_full_prod_s4[PROD_W-1:16];
 
     // Saturate
-    norm_slot_level <= scale_level_s4;
-    norm_slot_pos <= scale_pos_s4;
-    norm_slot_first <= scale_first_s4;
-    norm_slot_last <= scale_last_s4;
-    norm_slot_bank <= scale_bank_s4;
-    norm_slot_desc <= scale_desc_s4;
-    norm_slot_short <= scale_short_s4;
-    if (scale_zero_s4) begin
+    {norm_slot_level, norm_slot_pos, norm_slot_first, norm_slot_last, norm_slot_bank,
+     norm_slot_desc, norm_slot_short} <= scale_side_s5[SCALE_SIDE_W-1:1];
+    if (scale_zero_s5) begin
       norm_slot_data <= {MFB_NORM_W{1'b0}};
-    end else if (scale_high_s4) begin
+    end else if (scale_high_s5) begin
       norm_slot_data <= {1'b0, {(MFB_NORM_W - 1) {1'b1}}};
-    end else if (scale_low_s4) begin
+    end else if (scale_low_s5) begin
       norm_slot_data <= {1'b1, {(MFB_NORM_W - 1) {1'b0}}};
     end else begin
-      norm_slot_data <= scale_prod_s4[MFB_NORM_W-1:0];
+      norm_slot_data <= scale_prod_s5[MFB_NORM_W-1:0];
     end
   end
 
@@ -666,7 +673,7 @@ module mfb_norm (
   end
 
   assign norm_idle = !dec_slot_valid && !scale_valid_s1 && !scale_valid_s2 && !scale_valid_s3 &&
-      !norm_slot_valid && !collect_busy && !launch_valid_s5 && !stats_in_valid && !stats_busy &&
+      !scale_valid_s4 && !scale_valid_s5 && !norm_slot_valid && !collect_busy && !launch_valid_s5 && !stats_in_valid && !stats_busy &&
       !update_busy && !div_busy && !div_done && (recip_pending == 0) &&
       (floor_pending == 0) && (bank_active == 2'b00);
 
