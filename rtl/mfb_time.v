@@ -237,7 +237,8 @@ module mfb_time (
   wire [MFB_DESC_W-1:0] desc_s3 = time_desc[bank_pipe[2]];
   wire [HALF_W-1:0] index_high_s1 = time_desc[bank_pipe[0]][MFB_DESC_INDEX_LSB+HALF_W+:HALF_W];
   wire [29:0] index_low_s2 = time_desc[bank_pipe[1]][MFB_DESC_INDEX_LSB+:30];
-  wire [MFB_INDEX_W-31:0] index_high_s3 = desc_s3[MFB_DESC_INDEX_LSB+30+:MFB_INDEX_W-30];
+  wire [MFB_INDEX_W-31:0] index_high_s2 = time_desc[bank_pipe[1]][MFB_DESC_INDEX_LSB+30+:MFB_INDEX_W-30];
+  reg [MFB_INDEX_W-31:0] index_high_s3;
   wire [MFB_TOA_W-1:0] shift_wide_s2 = {{(MFB_TOA_W - SCALED_W) {shift_s2[SCALED_W-1]}}, shift_s2};
   reg [MFB_TOA_W-LOW_W-1:0] shift_high_s3;
 
@@ -248,6 +249,7 @@ module mfb_time (
     shift_s2      <= scaled_s1 - delay_s1;
     toa_low_s3    <= {1'b0, index_low_s2, 4'd0} + {1'b0, shift_wide_s2[LOW_W-1:0]};
     shift_high_s3 <= shift_wide_s2[MFB_TOA_W-1:LOW_W];
+    index_high_s3 <= index_high_s2;
   end
 
   // Stage 4: upper half and the bundle
