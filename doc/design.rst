@@ -68,6 +68,8 @@ Every stateful unit (``mfb_norm``, ``mfb_fir``, ``mfb_peak``, ``mfb_time``) keep
 ``mfb_ctx`` owns the bank life cycle: it loads a free bank, hands the series to the scheduler with that bank number,
 waits for every unit to retire the bank, reads it out for the writeback, and only then treats it as free again.
 Units never refuse a load and never decide the state of a bank themselves.
+``mfb_fir`` and ``mfb_peak`` keep one state word per level and bank (the filter history and the peak look-back) in
+``mfb_level_bank``, which implements the load, clear, writeback read and retire rules below for both of them.
 
 Load bus
   ``ctx_ld_valid``, ``ctx_ld_bank``, ``ctx_ld_beat`` and ``ctx_ld_data`` carry one 128-bit beat of a record. A unit
@@ -160,11 +162,12 @@ Normalizer
 ~~~~~~~~~~
 
 ``mfb_norm`` scales every level sample by the baseline and reciprocal that were loaded with its series, so nothing is
-buffered. Meanwhile it collects each level's 32 strided samples with their clip flags. Once a level is complete, its
-set goes through the shared 32-input odd-even merge sorter twice (median, then the deviations for the MAD) in
-``mfb_norm_stats``, then through the smoothed update and the shared reciprocal divider ``mfb_norm_div``. New values go
-to a second set of per-bank registers that only the writeback reads, because the series that produced them is still
-being scaled by the old ones. The sorting networks and their proofs are described in ``sorting.rst``.
+buffered. Meanwhile ``mfb_norm_collect`` keeps each level's 32 strided samples with their clip flags. Once a level is
+complete, its set goes through the shared 32-input odd-even merge sorter twice (median, then the deviations for the
+MAD) in ``mfb_norm_stats``, then through the smoothed update (``mfb_norm_update``) and the shared reciprocal divider
+``mfb_norm_div``. New values go to a second set of per-bank registers that only the writeback reads, because the
+series that produced them is still being scaled by the old ones. The sorting networks and their proofs are described
+in ``sorting.rst``.
 
 Filter bank and selector
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -192,6 +195,13 @@ vertex values instead of raw outputs. Comparing vertex values rather than the ou
 output at n favours the wrong neighbour. Every level also keeps the S/N of its last unscattered peak and a saturating 5-bit count of level
 samples since it, both in the context look-back, so that the scattered templates' second maximum behind an
 unscattered pulse can be recognized and its tau dropped.
+
+In the RTL, ``mfb_peak_tau`` holds one ``mfb_peak_vertex`` per template and a compare tree with one level per stage.
+The interior refinement is divided for both widths while the tree is still deciding, and the winner's width picks one
+of the two quotients, so the candidate and its confirming slot leave ``mfb_peak`` 15 clocks after the slot enters.
+The shadow record of each level (the S/N of its last unscattered peak and the distance to it) needs the tau template
+of every peak, so it is kept in a second ``mfb_level_bank`` and updated at the end of that pipeline, in slot order.
+The bank therefore retires as the series' last slot leaves ``mfb_peak``, not one clock after it enters.
 
 Time of arrival
 ~~~~~~~~~~~~~~~

@@ -85,9 +85,9 @@ module mfb_peak (
   input wire ctx_wb_valid;
   input wire ctx_wb_bank;
   input wire [MFB_CTX_BEAT_W-1:0] ctx_wb_beat;
-  output reg [MFB_CTX_DATA_W-1:0] peak_wb_data;
-  output reg peak_retire_valid;
-  output reg peak_retire_bank;
+  output wire [MFB_CTX_DATA_W-1:0] peak_wb_data;
+  output wire peak_retire_valid;
+  output wire peak_retire_bank;
 
   // slots out
   output wire peak_slot_valid;
@@ -113,19 +113,19 @@ module mfb_peak (
 
   // Sizes
   localparam ENTRIES = 2 * MFB_LEVELS;
-  localparam STATE_W = MFB_CTX_PEAK_STATE_W;
-  localparam LEVEL_BEATS = MFB_CTX_PEAK_LEVEL_BEATS;
-  localparam LEVEL_REC_W = LEVEL_BEATS * MFB_CTX_DATA_W;
+  localparam STATE_W = MFB_CTX_PEAK_STATE_W - MFB_PEAK_SHADOW_W;
+  localparam SHADOW_W = MFB_PEAK_SHADOW_W;
+  localparam COUNT_W = SHADOW_W - MFB_SNR_W;
+  localparam [COUNT_W-1:0] SHADOW_NONE = {COUNT_W{1'b1}};
+  localparam integer SHADOW_WINDOW_INT = MFB_TAPS / 2;
+  localparam [COUNT_W-1:0] SHADOW_WINDOW = SHADOW_WINDOW_INT[COUNT_W-1:0];
   localparam DIV_W = MFB_SNR_W + 4;
   localparam FRAC_STEPS = MFB_FRAC_W;
   localparam TAU_STEPS = MFB_FRAC_W - 1;
-  localparam TAU_ROUND_W = TAU_STEPS - 1;
-  localparam TAU_ON = (MFB_TAU_INTERIOR != 0);
+  localparam TAU_REFINE_W = TAU_STEPS;
   localparam TAU_LOG2_W = 3;
   localparam TAU8_FRAC = 3;
   localparam [MFB_LEVEL_W:0] BANK1_ENTRY = MFB_LEVELS;
-  localparam [MFB_TMPL_W-1:0] TAU_LOWER_BASE = TAU_ON ? 2 * (MFB_TAU_INTERIOR - 1) : 0;
-  localparam [MFB_TMPL_W-1:0] TAU_UPPER_BASE = TAU_ON ? 2 * (MFB_TAU_INTERIOR + 1) : 0;
 
   // Look-back fields of one level. The rise bit says that the latest sample rose within its run
   // and beat the threshold of its own block set, and it keeps its own group delay, so a peak
@@ -137,9 +137,13 @@ module mfb_peak (
   localparam ST_TMPL_LSB = 2 * MFB_Y_W + 2;
   localparam ST_GD_LSB = ST_TMPL_LSB + MFB_TMPL_W;
 
-  // Candidate pipeline: look-back read, differences, denominators, dividers, rounding, sign
+  // Candidate pipeline: look-back read, differences, denominators, dividers, rounding, then a
+  // wait for the tau template, which takes the vertex values and a second divide
   localparam DIV_FIRST = 4;
-  localparam LATENCY = DIV_FIRST + FRAC_STEPS + 1;
+  localparam ROUND_STAGE = DIV_FIRST + FRAC_STEPS;
+  localparam TAU_STAGE = FRAC_STEPS + TAU_STEPS + 5;
+  localparam LATENCY = TAU_STAGE + 1;
+  localparam LATE_STAGES = TAU_STAGE - ROUND_STAGE;
 
   // Side band: valid, first, last, bank, short, level, pos
   localparam SIDE_W = 5 + MFB_LEVEL_W + MFB_POS_W;
@@ -174,8 +178,6 @@ module mfb_peak (
   // Look-back of the slot's level. A gap or seed block clears every level of its bank on its
   // first slot, and that slot reads the cleared state in the same clock.
   wire [ENTRIES*STATE_W-1:0] state_all;
-  wire [ENTRIES*LEVEL_REC_W-1:0] state_rec;
-  wire [ENTRIES*MFB_CTX_DATA_W-1:0] wb_parts;
   wire [MFB_LEVEL_W:0] slot_entry = sel_slot_bank ? BANK1_ENTRY + {1'b0, sel_slot_level} :
       {1'b0, sel_slot_level};
   reg [STATE_W-1:0] look;
@@ -229,6 +231,16 @@ module mfb_peak (
   wire slot_peak = sel_slot_valid && look_run && look_rise && (last_best >= new_best);
   wire new_rise = !slot_seed && look_run && (last_best < new_best) && (new_best > det);
 
+  // The look-back retires with the shadow records, which are written at the end of the pipeline
+  wire [MFB_CTX_DATA_W-1:0] look_wb_data;
+  wire [MFB_CTX_DATA_W-1:0] shadow_wb_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire look_retire_valid;
+  wire look_retire_bank;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign peak_wb_data = look_wb_data | shadow_wb_data;
+
   wire [STATE_W-1:0] look_next;
   assign look_next[ST_PREV_LSB+:MFB_Y_W] = look_last;
   assign look_next[ST_LAST_LSB+:MFB_Y_W] = sel_slot_y;
@@ -237,97 +249,31 @@ module mfb_peak (
   assign look_next[ST_TMPL_LSB+:MFB_TMPL_W] = sel_slot_best_k;
   assign look_next[ST_GD_LSB+:MFB_GD_W] = new_gd;
 
-  genvar entry;
-  genvar beat;
-  generate
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_look
-      localparam [0:0] ENTRY_BANK = entry >= MFB_LEVELS;
-      localparam ENTRY_LEVEL_INT = entry % MFB_LEVELS;
-      localparam [MFB_LEVEL_W-1:0] ENTRY_LEVEL = ENTRY_LEVEL_INT[MFB_LEVEL_W-1:0];
-      localparam FIRST_BEAT = MFB_CTX_PEAK_BEAT + ENTRY_LEVEL_INT * LEVEL_BEATS;
-
-      reg [STATE_W-1:0] state_q;
-      wire [STATE_W-1:0] load_next;
-      wire [LEVEL_BEATS-1:0] load_hit;
-      wire [LEVEL_BEATS*MFB_CTX_DATA_W-1:0] wb_beats;
-      reg [MFB_CTX_DATA_W-1:0] wb_entry;
-      integer beat_index;
-
-      wire update_en = sel_slot_valid && (sel_slot_bank == ENTRY_BANK) &&
-          (sel_slot_level == ENTRY_LEVEL);
-      wire clear_en = slot_restart && (sel_slot_bank == ENTRY_BANK);
-
-      // Beats of this level from the context record, the last one partly used
-      for (beat = 0; beat < LEVEL_BEATS; beat = beat + 1) begin : g_load
-        localparam BEAT_LSB = beat * MFB_CTX_DATA_W;
-        localparam BEAT_W = (STATE_W - BEAT_LSB < MFB_CTX_DATA_W) ? STATE_W - BEAT_LSB : MFB_CTX_DATA_W;
-        localparam BEAT_INT = FIRST_BEAT + beat;
-        localparam [MFB_CTX_BEAT_W-1:0] BEAT_NUMBER = BEAT_INT[MFB_CTX_BEAT_W-1:0];
-        wire wb_hit = (ctx_wb_bank == ENTRY_BANK) && (ctx_wb_beat == BEAT_NUMBER);
-
-        assign load_hit[beat] = ctx_ld_valid && (ctx_ld_bank == ENTRY_BANK) &&
-            (ctx_ld_beat == BEAT_NUMBER);
-        assign wb_beats[BEAT_LSB+:MFB_CTX_DATA_W] = wb_hit ?
-            state_rec[entry*LEVEL_REC_W+BEAT_LSB+:MFB_CTX_DATA_W] : {MFB_CTX_DATA_W{1'b0}};
-        assign load_next[BEAT_LSB+:BEAT_W] = load_hit[beat] ? ctx_ld_data[BEAT_W-1:0] :
-            state_q[BEAT_LSB+:BEAT_W];
-      end
-
-      always @* begin
-        wb_entry = {MFB_CTX_DATA_W{1'b0}};
-        for (beat_index = 0; beat_index < LEVEL_BEATS; beat_index = beat_index + 1) begin
-          wb_entry = wb_entry | wb_beats[beat_index*MFB_CTX_DATA_W+:MFB_CTX_DATA_W];
-        end
-      end
-
-      assign wb_parts[entry*MFB_CTX_DATA_W+:MFB_CTX_DATA_W] = wb_entry;
-
-      always @(posedge clk) begin
-        if (update_en) begin
-          state_q <= look_next;
-        end else if (clear_en) begin
-          state_q <= {STATE_W{1'b0}};
-        end else if (|load_hit) begin
-          state_q <= load_next;
-        end
-      end
-
-      assign state_all[entry*STATE_W+:STATE_W] = state_q;
-      assign state_rec[entry*LEVEL_REC_W+:LEVEL_REC_W] = {
-        {(LEVEL_REC_W - STATE_W) {1'b0}}, state_q
-      };
-    end
-  endgenerate
-
-  // Writeback read
-  reg [MFB_CTX_DATA_W-1:0] wb_next;
-  integer entry_part;
-
-  always @* begin
-    wb_next = {MFB_CTX_DATA_W{1'b0}};
-    for (entry_part = 0; entry_part < ENTRIES; entry_part = entry_part + 1) begin
-      wb_next = wb_next | wb_parts[entry_part*MFB_CTX_DATA_W+:MFB_CTX_DATA_W];
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      peak_wb_data <= {MFB_CTX_DATA_W{1'b0}};
-    end else begin
-      peak_wb_data <= ctx_wb_valid ? wb_next : {MFB_CTX_DATA_W{1'b0}};
-    end
-  end
-
-  // Retire once the last slot has updated the look-back
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      peak_retire_valid <= 1'b0;
-      peak_retire_bank  <= 1'b0;
-    end else begin
-      peak_retire_valid <= sel_slot_valid && sel_slot_last;
-      peak_retire_bank  <= sel_slot_bank;
-    end
-  end
+  mfb_level_bank #(
+      .STATE_W    (STATE_W),
+      .LEVEL_BEATS(MFB_CTX_PEAK_LEVEL_BEATS),
+      .FIRST_BEAT (MFB_CTX_PEAK_BEAT)
+  ) u_look (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .bank_slot_valid  (sel_slot_valid),
+      .bank_slot_bank   (sel_slot_bank),
+      .bank_slot_level  (sel_slot_level),
+      .bank_slot_last   (sel_slot_last),
+      .bank_slot_clear  (slot_restart),
+      .bank_slot_next   (look_next),
+      .ctx_ld_valid     (ctx_ld_valid),
+      .ctx_ld_bank      (ctx_ld_bank),
+      .ctx_ld_beat      (ctx_ld_beat),
+      .ctx_ld_data      (ctx_ld_data),
+      .ctx_wb_valid     (ctx_wb_valid),
+      .ctx_wb_bank      (ctx_wb_bank),
+      .ctx_wb_beat      (ctx_wb_beat),
+      .bank_state_all   (state_all),
+      .bank_wb_data     (look_wb_data),
+      .bank_retire_valid(look_retire_valid),
+      .bank_retire_bank (look_retire_bank)
+  );
 
   // Side band pipeline
   reg [LATENCY*SIDE_W-1:0] peak_side_pipe;
@@ -350,16 +296,11 @@ module mfb_peak (
   end
 
   // Parabola points
-  wire tau_interior = TAU_ON && ((look_tmpl >> 1) == MFB_TAU_INTERIOR);
-  wire [TAU_LOG2_W-1:0] tau_log2 = MFB_TAU_LOG2[(look_tmpl>>1)*TAU_LOG2_W+:TAU_LOG2_W];
-
   reg peak_s1;
   reg [MFB_LEVEL_W-1:0] level_s1;
   reg [MFB_POS_W-1:0] pos_s1;
   reg [MFB_TMPL_W-1:0] tmpl_s1;
   reg [MFB_GD_W-1:0] gd_s1;
-  reg tau_on_s1;
-  reg [TAU_LOG2_W-1:0] tau_log2_s1;
   reg signed [MFB_SNR_W-1:0] before_s1;
   reg signed [MFB_SNR_W-1:0] centre_s1;
   reg signed [MFB_SNR_W-1:0] after_s1;
@@ -377,8 +318,6 @@ module mfb_peak (
     pos_s1 <= sel_slot_pos;
     tmpl_s1 <= look_tmpl;
     gd_s1 <= look_gd;
-    tau_on_s1 <= tau_interior;
-    tau_log2_s1 <= tau_log2;
     before_s1 <= prev_of_winner;
     centre_s1 <= last_best;
     after_s1 <= new_of_winner;
@@ -390,7 +329,6 @@ module mfb_peak (
   reg signed [MFB_SNR_W:0] ends_s2;
   reg signed [MFB_SNR_W-1:0] centre_s2;
   reg [MFB_OFFSET_W-1:0] offset_s2;
-  reg [MFB_TAU8_W-1:0] tau_base_s2;
 
   always @(posedge clk) begin
     num_s2 <= after_s1 - before_s1;
@@ -398,8 +336,6 @@ module mfb_peak (
     ends_s2 <= after_s1 + before_s1;
     centre_s2 <= centre_s1;
     offset_s2 <= {1'b0, pos_s1} - 1'b1;
-    tau_base_s2 <= (tmpl_s1 >> 1) == 0 ? {MFB_TAU8_W{1'b0}} : ({{(MFB_TAU8_W - MFB_LEVEL_W) {1'b0}}, level_s1} +
-        {{(MFB_TAU8_W - TAU_LOG2_W) {1'b0}}, tau_log2_s1}) << TAU8_FRAC;
   end
 
   // Magnitudes and denominators
@@ -430,85 +366,21 @@ module mfb_peak (
       .div_quot(frac_quot)
   );
 
-  // Tau parabola over the winning width's neighbours at the peak sample, in step with the fraction
-  wire [TAU_STEPS-1:0] tau_quot;
-  wire tau_neg_s3;
-  wire tau_den_zero_s3;
+  // Tau template from every template's outputs around the peak
+  wire [MFB_TAUS_W-1:0] tau_state_s14;
+  wire signed [TAU_REFINE_W-1:0] tau_refine_s14;
 
-  generate
-    if (TAU_ON) begin : g_tau
-      wire [MFB_TMPL_W-1:0] tau_lower_k = TAU_LOWER_BASE | {{(MFB_TMPL_W - 1) {1'b0}}, look_tmpl[0]};
-      wire [MFB_TMPL_W-1:0] tau_upper_k = TAU_UPPER_BASE | {{(MFB_TMPL_W - 1) {1'b0}}, look_tmpl[0]};
-      reg signed [MFB_SNR_W-1:0] tau_lower_value;
-      reg signed [MFB_SNR_W-1:0] tau_upper_value;
-      integer index;
-
-      always @* begin
-        tau_lower_value = {MFB_SNR_W{1'b0}};
-        tau_upper_value = {MFB_SNR_W{1'b0}};
-        for (index = 0; index < MFB_TEMPLATES; index = index + 1) begin
-          if (tau_lower_k == index[MFB_TMPL_W-1:0]) begin
-            tau_lower_value = look_last[index*MFB_SNR_W+:MFB_SNR_W];
-          end
-          if (tau_upper_k == index[MFB_TMPL_W-1:0]) begin
-            tau_upper_value = look_last[index*MFB_SNR_W+:MFB_SNR_W];
-          end
-        end
-      end
-
-      reg signed [MFB_SNR_W-1:0] tau_lower_s1;
-      reg signed [MFB_SNR_W-1:0] tau_upper_s1;
-      reg signed [MFB_SNR_W:0] tau_num_s2;
-      reg signed [MFB_SNR_W:0] tau_num_neg_s2;
-      reg signed [MFB_SNR_W:0] tau_ends_s2;
-      reg [DIV_W-1:0] tau_mag_s3;
-      reg [DIV_W-1:0] tau_den_s3;
-      reg tau_neg_q;
-      reg [TAU_STEPS-1:0] tau_quot_q;
-      wire [TAU_STEPS-1:0] tau_quot_raw;
-
-      wire signed [DIV_W-1:0] tau_den_wide = ({{(DIV_W - MFB_SNR_W) {centre_s2[MFB_SNR_W-1]}}, centre_s2} <<< 2) -
-          ({{(DIV_W - MFB_SNR_W - 1) {tau_ends_s2[MFB_SNR_W]}}, tau_ends_s2} <<< 1);
-
-      always @(posedge clk) begin
-        tau_lower_s1 <= tau_lower_value;
-        tau_upper_s1 <= tau_upper_value;
-        tau_num_s2 <= tau_upper_s1 - tau_lower_s1;
-        tau_num_neg_s2 <= tau_lower_s1 - tau_upper_s1;
-        tau_ends_s2 <= tau_upper_s1 + tau_lower_s1;
-        tau_neg_q <= tau_num_s2[MFB_SNR_W];
-        tau_mag_s3 <= tau_num_s2[MFB_SNR_W] ? {{(DIV_W - MFB_SNR_W - 1) {1'b0}}, tau_num_neg_s2} :
-            {{(DIV_W - MFB_SNR_W - 1) {1'b0}}, tau_num_s2};
-        tau_den_s3 <= tau_den_wide;
-      end
-
-      mfb_peak_div #(
-          .WIDTH(DIV_W),
-          .STEPS(TAU_STEPS)
-      ) u_tau_div (
-          .clk     (clk),
-          .div_num (tau_mag_s3),
-          .div_den (tau_den_s3),
-          .div_quot(tau_quot_raw)
-      );
-
-      // The shorter divide waits one clock to line up with the time fraction
-      always @(posedge clk) begin
-        tau_quot_q <= tau_quot_raw;
-      end
-
-      assign tau_quot = tau_quot_q;
-      assign tau_neg_s3 = tau_neg_q;
-      assign tau_den_zero_s3 = tau_den_s3 == {DIV_W{1'b0}};
-    end else begin : g_no_tau
-      assign tau_quot = {TAU_STEPS{1'b0}};
-      assign tau_neg_s3 = 1'b0;
-      assign tau_den_zero_s3 = 1'b1;
-    end
-  endgenerate
+  mfb_peak_tau u_tau (
+      .clk           (clk),
+      .tau_before    (look_prev),
+      .tau_centre    (look_last),
+      .tau_after     (sel_slot_y),
+      .tau_state_s14 (tau_state_s14),
+      .tau_refine_s14(tau_refine_s14)
+  );
 
   // Values that wait for the dividers
-  localparam WAIT_W = 4 + MFB_OFFSET_W + MFB_TAU8_W + MFB_SNR_W + MFB_GD_W + MFB_TMPL_W + MFB_LEVEL_W;
+  localparam WAIT_W = 2 + MFB_OFFSET_W + MFB_SNR_W + MFB_GD_W + MFB_TMPL_W + MFB_LEVEL_W;
   localparam WAIT_STAGES = FRAC_STEPS;
 
   reg [WAIT_STAGES*WAIT_W-1:0] peak_wait_pipe;
@@ -518,14 +390,11 @@ module mfb_peak (
   reg [MFB_GD_W-1:0] gd_s3;
   reg [MFB_SNR_W-1:0] centre_s3;
   reg [MFB_OFFSET_W-1:0] offset_s3;
-  reg [MFB_TAU8_W-1:0] tau_base_s3;
-  reg tau_on_s3;
   reg peak_s2;
   reg peak_s3;
   reg [MFB_LEVEL_W-1:0] level_s2;
   reg [MFB_TMPL_W-1:0] tmpl_s2;
   reg [MFB_GD_W-1:0] gd_s2;
-  reg tau_on_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -543,22 +412,16 @@ module mfb_peak (
     level_s2 <= level_s1;
     tmpl_s2 <= tmpl_s1;
     gd_s2 <= gd_s1;
-    tau_on_s2 <= tau_on_s1;
     level_s3 <= level_s2;
     tmpl_s3 <= tmpl_s2;
     gd_s3 <= gd_s2;
     centre_s3 <= centre_s2;
     offset_s3 <= offset_s2;
-    tau_base_s3 <= tau_base_s2;
-    tau_on_s3 <= tau_on_s2;
     peak_wait_pipe <= {
       peak_wait_pipe[(WAIT_STAGES-1)*WAIT_W-1:0],
       neg_s3,
       den_s3 == {DIV_W{1'b0}},
-      tau_neg_s3,
-      tau_on_s3 && !tau_den_zero_s3,
       offset_s3,
-      tau_base_s3,
       centre_s3,
       gd_s3,
       tmpl_s3,
@@ -570,18 +433,13 @@ module mfb_peak (
   wire [WAIT_W-1:0] wait_out = peak_wait_pipe[(WAIT_STAGES-1)*WAIT_W+:WAIT_W];
   wire wait_neg = wait_out[WAIT_W-1];
   wire wait_den_zero = wait_out[WAIT_W-2];
-  wire wait_tau_neg = wait_out[WAIT_W-3];
-  wire wait_tau_on = wait_out[WAIT_W-4];
-  wire [WAIT_W-5:0] wait_fields = wait_out[WAIT_W-5:0];
+  wire [WAIT_W-3:0] wait_fields = wait_out[WAIT_W-3:0];
 
   wire [MFB_FRAC_W-1:0] frac_round = {1'b0, frac_quot[FRAC_STEPS-1:1]} + {{(FRAC_STEPS - 1) {1'b0}}, frac_quot[0]};
-  wire [TAU_STEPS-1:0] tau_round = {1'b0, tau_quot[TAU_STEPS-1:1]} + {{(TAU_STEPS - 1) {1'b0}}, tau_quot[0]};
 
   reg frac_neg_r;
-  reg tau_neg_r;
   reg [MFB_FRAC_W-1:0] frac_mag_r;
-  reg [TAU_ROUND_W:0] tau_mag_r;
-  reg [WAIT_W-5:0] fields_r;
+  reg [WAIT_W-3:0] fields_r;
   reg peak_r;
 
   always @(posedge clk or negedge rst_n) begin
@@ -594,38 +452,151 @@ module mfb_peak (
 
   always @(posedge clk) begin
     frac_neg_r <= wait_neg;
-    tau_neg_r  <= wait_tau_neg;
     frac_mag_r <= wait_den_zero ? {MFB_FRAC_W{1'b0}} : frac_round;
-    tau_mag_r  <= wait_tau_on ? tau_round : {(TAU_ROUND_W + 1) {1'b0}};
     fields_r   <= wait_fields;
   end
 
-  // Signs and the tau estimate
-  wire [MFB_LEVEL_W-1:0] fields_level = fields_r[0+:MFB_LEVEL_W];
-  wire [MFB_TMPL_W-1:0] fields_tmpl = fields_r[MFB_LEVEL_W+:MFB_TMPL_W];
-  wire [MFB_GD_W-1:0] fields_gd = fields_r[MFB_LEVEL_W+MFB_TMPL_W+:MFB_GD_W];
-  wire [MFB_SNR_W-1:0] fields_snr = fields_r[MFB_LEVEL_W+MFB_TMPL_W+MFB_GD_W+:MFB_SNR_W];
-  wire [MFB_TAU8_W-1:0] fields_tau_base = fields_r[MFB_LEVEL_W+MFB_TMPL_W+MFB_GD_W+MFB_SNR_W+:MFB_TAU8_W];
-  wire [MFB_OFFSET_W-1:0] fields_offset = fields_r[WAIT_W-5-:MFB_OFFSET_W];
-  wire [MFB_TAU8_W-1:0] tau_mag_wide = {{(MFB_TAU8_W - TAU_ROUND_W - 1) {1'b0}}, tau_mag_r};
+  // Wait for the tau template
+  localparam LATE_W = 1 + MFB_FRAC_W + WAIT_W - 2;
+
+  reg [LATE_STAGES-1:0] peak_late_valid_pipe;
+  reg [LATE_STAGES*LATE_W-1:0] peak_late_pipe;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      peak_cand_valid <= 1'b0;
+      peak_late_valid_pipe <= {LATE_STAGES{1'b0}};
     end else begin
-      peak_cand_valid <= peak_r;
+      peak_late_valid_pipe <= {peak_late_valid_pipe[LATE_STAGES-2:0], peak_r};
     end
   end
 
   always @(posedge clk) begin
-    peak_cand_level  <= fields_level;
+    peak_late_pipe <= {
+      peak_late_pipe[(LATE_STAGES-1)*LATE_W-1:0], frac_neg_r, frac_mag_r, fields_r
+    };
+  end
+
+  // Signs and the tau estimate
+  wire [LATE_W-1:0] late_out = peak_late_pipe[(LATE_STAGES-1)*LATE_W+:LATE_W];
+  wire late_frac_neg = late_out[LATE_W-1];
+  wire [MFB_FRAC_W-1:0] late_frac_mag = late_out[LATE_W-2-:MFB_FRAC_W];
+  wire [MFB_LEVEL_W-1:0] fields_level = late_out[0+:MFB_LEVEL_W];
+  wire [MFB_TMPL_W-1:0] fields_tmpl = late_out[MFB_LEVEL_W+:MFB_TMPL_W];
+  wire [MFB_GD_W-1:0] fields_gd = late_out[MFB_LEVEL_W+MFB_TMPL_W+:MFB_GD_W];
+  wire [MFB_SNR_W-1:0] fields_snr = late_out[MFB_LEVEL_W+MFB_TMPL_W+MFB_GD_W+:MFB_SNR_W];
+  wire [MFB_OFFSET_W-1:0] fields_offset = late_out[MFB_LEVEL_W+MFB_TMPL_W+MFB_GD_W+MFB_SNR_W+:MFB_OFFSET_W];
+
+  wire [TAU_LOG2_W-1:0] tau_log2 = MFB_TAU_LOG2[tau_state_s14*TAU_LOG2_W+:TAU_LOG2_W];
+  wire [MFB_TAU8_W-1:0] tau_base = ({{(MFB_TAU8_W - MFB_LEVEL_W) {1'b0}}, fields_level} +
+      {{(MFB_TAU8_W - TAU_LOG2_W) {1'b0}}, tau_log2}) << TAU8_FRAC;
+  wire [MFB_TAU8_W-1:0] tau_refine_wide = {
+    {(MFB_TAU8_W - TAU_REFINE_W) {tau_refine_s14[TAU_REFINE_W-1]}}, tau_refine_s14
+  };
+
+  // Shadow records, one per level and bank after the look-back in the record. Each slot updates its
+  // level's record at the end of the pipeline, in slot order, once its peak's tau template is known.
+  reg [(TAU_STAGE-1)*3-1:0] peak_flag_pipe;
+  reg [2:0] flags_s1;
+
+  always @(posedge clk) begin
+    flags_s1 <= {slot_restart, slot_seed, look_run};
+    peak_flag_pipe <= {peak_flag_pipe[(TAU_STAGE-2)*3-1:0], flags_s1};
+  end
+
+  wire [SIDE_W-1:0] side_s14 = peak_side_pipe[(TAU_STAGE-1)*SIDE_W+:SIDE_W];
+  wire slot_valid_s14 = side_s14[SIDE_VALID];
+  wire slot_last_s14 = side_s14[SIDE_LAST];
+  wire slot_bank_s14 = side_s14[SIDE_BANK];
+  wire [MFB_LEVEL_W-1:0] slot_level_s14 = side_s14[MFB_POS_W+:MFB_LEVEL_W];
+  wire [2:0] flags_s14 = peak_flag_pipe[(TAU_STAGE-2)*3+:3];
+  wire restart_s14 = flags_s14[2];
+  wire seed_s14 = flags_s14[1];
+  wire run_s14 = flags_s14[0];
+  wire peak_s14 = peak_late_valid_pipe[LATE_STAGES-1];
+
+  wire [ENTRIES*SHADOW_W-1:0] shadow_all;
+  wire [MFB_LEVEL_W:0] shadow_entry = slot_bank_s14 ? BANK1_ENTRY + {1'b0, slot_level_s14} :
+      {1'b0, slot_level_s14};
+  reg [SHADOW_W-1:0] shadow;
+
+  always @* begin
+    shadow = {SHADOW_W{1'b0}};
+    for (entry_index = 0; entry_index < ENTRIES; entry_index = entry_index + 1) begin
+      if (shadow_entry == entry_index[MFB_LEVEL_W:0]) begin
+        shadow = shadow_all[entry_index*SHADOW_W+:SHADOW_W];
+      end
+    end
+  end
+
+  wire signed [MFB_SNR_W-1:0] shadow_snr = shadow[MFB_SNR_W-1:0];
+  wire [COUNT_W-1:0] shadow_count = shadow[MFB_SNR_W+:COUNT_W];
+  wire signed [MFB_SNR_W-1:0] peak_snr_s14 = fields_snr;
+  wire shadow_known = run_s14 && (shadow_count != SHADOW_NONE);
+  wire peak_unscattered = tau_state_s14 == 0;
+  wire peak_shadowed = peak_s14 && !peak_unscattered && shadow_known &&
+      (shadow_count <= SHADOW_WINDOW) && (shadow_snr >= peak_snr_s14);
+  wire [COUNT_W-1:0] shadow_older = shadow_count + 1'b1;
+
+  // A seed records nothing, an unscattered peak starts a record, and a record ages to none
+  reg [SHADOW_W-1:0] shadow_next;
+
+  always @* begin
+    if (seed_s14) begin
+      shadow_next = {SHADOW_NONE, {MFB_SNR_W{1'b0}}};
+    end else if (peak_s14 && peak_unscattered) begin
+      shadow_next = {{{(COUNT_W - 1) {1'b0}}, 1'b1}, peak_snr_s14};
+    end else if (shadow_known && (shadow_older != SHADOW_NONE)) begin
+      shadow_next = {shadow_older, shadow_snr};
+    end else begin
+      shadow_next = {SHADOW_NONE, {MFB_SNR_W{1'b0}}};
+    end
+  end
+
+  mfb_level_bank #(
+      .STATE_W    (SHADOW_W),
+      .LEVEL_BEATS(MFB_CTX_PEAK_LEVEL_BEATS),
+      .FIRST_BEAT (MFB_CTX_PEAK_BEAT),
+      .FIRST_BIT  (STATE_W)
+  ) u_shadow (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .bank_slot_valid  (slot_valid_s14),
+      .bank_slot_bank   (slot_bank_s14),
+      .bank_slot_level  (slot_level_s14),
+      .bank_slot_last   (slot_last_s14),
+      .bank_slot_clear  (slot_valid_s14 && restart_s14),
+      .bank_slot_next   (shadow_next),
+      .ctx_ld_valid     (ctx_ld_valid),
+      .ctx_ld_bank      (ctx_ld_bank),
+      .ctx_ld_beat      (ctx_ld_beat),
+      .ctx_ld_data      (ctx_ld_data),
+      .ctx_wb_valid     (ctx_wb_valid),
+      .ctx_wb_bank      (ctx_wb_bank),
+      .ctx_wb_beat      (ctx_wb_beat),
+      .bank_state_all   (shadow_all),
+      .bank_wb_data     (shadow_wb_data),
+      .bank_retire_valid(peak_retire_valid),
+      .bank_retire_bank (peak_retire_bank)
+  );
+
+  // Candidates out
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_cand_valid <= 1'b0;
+    end else begin
+      peak_cand_valid <= peak_s14;
+    end
+  end
+
+  always @(posedge clk) begin
+    peak_cand_level <= fields_level;
     peak_cand_offset <= fields_offset;
-    peak_cand_frac   <= frac_neg_r ? -frac_mag_r : frac_mag_r;
-    peak_cand_tmpl   <= fields_tmpl;
-    peak_cand_snr    <= fields_snr;
-    peak_cand_gd     <= fields_gd;
-    peak_cand_taus   <= fields_tmpl[MFB_TMPL_W-1:1];
-    peak_cand_tau8   <= tau_neg_r ? fields_tau_base - tau_mag_wide : fields_tau_base + tau_mag_wide;
+    peak_cand_frac <= late_frac_neg ? -late_frac_mag : late_frac_mag;
+    peak_cand_tmpl <= fields_tmpl;
+    peak_cand_snr <= fields_snr;
+    peak_cand_gd <= fields_gd;
+    peak_cand_taus <= peak_shadowed ? {MFB_TAUS_W{1'b0}} : tau_state_s14;
+    peak_cand_tau8   <= (peak_shadowed || peak_unscattered) ? {MFB_TAU8_W{1'b0}} : tau_base + tau_refine_wide;
   end
 
   assign peak_cnt_cand = peak_cand_valid;

@@ -9,11 +9,16 @@ rtl/mfb_dec.v
 rtl/mfb_oem_sort32.v
 rtl/mfb_norm_div.v
 rtl/mfb_norm_stats.v
+rtl/mfb_norm_collect.v
+rtl/mfb_norm_update.v
 rtl/mfb_norm.v
+rtl/mfb_level_bank.v
 rtl/mfb_fir_tree.v
 rtl/mfb_fir.v
 rtl/mfb_sel.v
 rtl/mfb_peak_div.v
+rtl/mfb_peak_vertex.v
+rtl/mfb_peak_tau.v
 rtl/mfb_peak.v
 rtl/mfb_time.v
 rtl/mfb_clus_fifo.v

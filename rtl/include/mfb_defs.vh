@@ -24,6 +24,7 @@ localparam MFB_FRAC_W = 5;
 localparam MFB_TAUS_W = 2;
 localparam MFB_TAU8_W = 8;
 localparam MFB_OFFSET_W = 11;
+localparam MFB_VERTEX_W = 32;
 
 // Normalizer arithmetic
 localparam MFB_STRIDED = 32;
@@ -137,7 +138,8 @@ localparam MFB_CTX_NORM_BEAT = 2;
 localparam MFB_CTX_FIR_BEAT = 8;
 localparam MFB_CTX_FIR_LEVEL_BEATS = (MFB_HIST * MFB_NORM_W + 127) / 128;
 localparam MFB_CTX_PEAK_BEAT = 32;
-localparam MFB_CTX_PEAK_STATE_W = 2 * MFB_Y_W + 2 + MFB_TMPL_W + MFB_GD_W;
+localparam MFB_PEAK_SHADOW_W = MFB_SNR_W + 5;
+localparam MFB_CTX_PEAK_STATE_W = 2 * MFB_Y_W + 2 + MFB_TMPL_W + MFB_GD_W + MFB_PEAK_SHADOW_W;
 localparam MFB_CTX_PEAK_LEVEL_BEATS = (MFB_CTX_PEAK_STATE_W + 127) / 128;
 localparam MFB_CTX_TRAILER_BEAT = 63;
 localparam [15:0] MFB_CTX_MAGIC = 16'h4D46;
