@@ -16,11 +16,34 @@ wrappers, which carry points of their own, are left out of the report.
 
 Verilator's line point is a block of statements that always run together, so a ``line`` figure of 40/42 means 40 of
 42 such blocks ran at least once, not 40 source lines. A branch point is one arm of an ``if``, a ``case`` item or one
-side of a ``?:``, and an ``if`` without an ``else`` still has two points. Note that the user points of the test
-plan's cover points are not part of either figure.
+side of a ``?:``, and an ``if`` without an ``else`` still has two points. The cover points below are not part of
+either figure.
 
 A file that no run compiled has no points at all. It is reported as having no coverage data and fails the check,
 because leaving it out would raise the total.
+
+Cover points
+------------
+
+The test plan's cover points are ``cover property`` statements, which Verilator counts with ``--coverage-user`` and
+writes to the same data files as user points. Most sit in the unit checkers in ``dv/sva``. The ones that need
+signals of several units, or of the ports, are in ``dv/coverage/mfb_plan_cover.sv``, which is bound into ``mfb_top``
+and compiled into the coverage models only. ``dv/coverage/cover_points.txt`` names every point of the plan, as
+``<checker module>.<cover label>``, with the plan's words beside it. The check ``coverage-covers`` adds up each
+point's hits over every instance and every Verilator run, lists the runs that hit it, and fails on a point that no
+run hits or that is missing from the data. Cover properties of the checkers that the plan does not name are printed
+with their hits but do not decide the check.
+
+Two of the plan's points have no cover property yet, because the signals they need are inside a unit: a merge of
+three or more clustering entries (inside the clustering table) and the clip fallback (inside the normalizer's
+statistics). They are listed as ``none.merge_three`` and ``none.clip_fallback`` and fail the check until a checker
+of those units covers them.
+
+Three points are observed from outside the unit that decides them. A refused register write is classified by its
+address and by the idle, swap-pending and bank state when its data was accepted. The gap verdict with a pending peak
+pairs each verdict with the context record read before it, in read order, and takes the pending bit of every level's
+peak look-back from that record as the specification lays it out. A list on the old bank is one whose header bank bit
+differs from the bank for new block sets while a swap is pending.
 
 Running it
 ----------
@@ -29,14 +52,16 @@ Running it
 command                                     effect
 =========================================== ========================================================================
 ``make test VERILATOR_COVERAGE=1``          runs every test, the Verilator runs on coverage models
-``make coverage``                           runs only the Verilator tests, on coverage models
+``make coverage``                           builds the coverage models and runs only the Verilator entries, then
+                                            both checks below
 ``make coverage-rtl``                       merges the data already written, prints the table and records the result
+``make coverage-covers``                    reports the cover points from the data already written
 =========================================== ========================================================================
 
-``coverage-rtl`` waits for every registered test to finish (the tests are its order-only prerequisites) and then
-merges their data. ``make ci`` runs the tests on coverage models and this check after them. It fails when a Verilator test has no data, or when its data is older than any
-file in ``rtl/``, because such data measured another design. The merged data, the per-file tables and the log are
-placed in ``$(BUILD)/coverage/rtl/``.
+Both checks wait for every Verilator entry to finish (the entries are their order-only prerequisites) and then read
+their data. ``make ci`` runs the tests on coverage models and these checks after them. ``coverage-rtl`` fails when a
+Verilator entry has no data, or when its data is older than any file in ``rtl/``, because such data measured another
+design. The merged data, the per-file tables and the logs are placed in ``$(BUILD)/coverage/``.
 
 Exclusions
 ----------

@@ -1,0 +1,3 @@
++incdir+dv/coverage
+dv/coverage/mfb_plan_cover.sv
+dv/coverage/mfb_bind_plan_cover.sv
