@@ -32,7 +32,7 @@ include tools/tools.mk
 
 # Check lists
 LINT_CHECKS := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b)) lint-format
-TEST_CHECKS := $(addprefix test-,$(TESTS))
+TEST_CHECKS = $(MODEL_CHECKS) $(SIM_CHECKS) $(VERILATOR_CHECKS)
 ELAB_CHECKS := $(addprefix elab-,$(BUILDS))
 MUTANT_CHECKS = $(addprefix mutant-,$(shell $(PYTHON) dv/mutants/run.py --list-enabled))
 
@@ -40,18 +40,27 @@ MUTANT_CHECKS = $(addprefix mutant-,$(shell $(PYTHON) dv/mutants/run.py --list-e
 # $(1) checks
 define run_checks
 	@mkdir -p $(SUMMARY)
-	@rm -f $(patsubst %,$(SUMMARY)/%.tsv,$(1))
+	@rm -f $(patsubst %,$(SUMMARY)/%.*,$(1))
 	-@$(MAKE) --no-print-directory -k $(1) $(2)
 	@$(RESULTS) report $(patsubst %,$(SUMMARY)/%.tsv,$(1))
 endef
 
-# Every unit runs at the top level, so CI also proves the formal jobs and measures coverage
-ci:
-	$(call run_checks,$(LINT_CHECKS) $(TEST_CHECKS) $(ELAB_CHECKS) $(MUTANT_CHECKS) $(FORMAL_CHECKS) \
-	  $(COVERAGE_CHECKS),VERILATOR_COVERAGE=1)
+# Every unit runs at the top level, so CI also proves the formal jobs and measures coverage.
+# The Verilator models are built first, on their own. A parallel make passes over its goals in
+# order and comes back to a goal that was waiting for a prerequisite only after starting all
+# the others, so a test waiting for its model would start near the end of the run. After the
+# models, the entries that take longest start first, so that the cores stay busy to the end
+# (doc/verification.rst gives the times behind this order).
+CI_CHECKS = $(LINT_CHECKS) $(SIM_CHECKS) $(VERILATOR_CHECKS) $(ELAB_CHECKS) $(MUTANT_CHECKS) \
+  $(FORMAL_CHECKS) $(COVERAGE_CHECKS)
+CI_ORDER = $(foreach entry,$(CI_LONGEST),$(filter $(entry),$(CI_CHECKS))) $(filter-out $(CI_LONGEST),$(CI_CHECKS))
 
-# Coverage is merged once every test has written its data
-$(COVERAGE_CHECKS): | $(TEST_CHECKS)
+ci:
+	@mkdir -p $(SUMMARY)
+	@rm -f $(patsubst %,$(SUMMARY)/%.*,$(MODEL_CHECKS) $(CI_CHECKS))
+	-@$(MAKE) --no-print-directory -k $(MODEL_CHECKS) VERILATOR_COVERAGE=1
+	-@$(MAKE) --no-print-directory -k $(CI_ORDER) VERILATOR_COVERAGE=1 MODELS_BUILT=1
+	@$(RESULTS) report $(patsubst %,$(SUMMARY)/%.tsv,$(MODEL_CHECKS) $(CI_CHECKS))
 
 lint:
 	$(call run_checks,$(LINT_CHECKS))
@@ -67,6 +76,7 @@ mutants:
 
 # Lint
 lint-verilator-%:
+	@$(entry_start)
 	@mkdir -p $(BUILD)/lint $(SUMMARY)
 	@echo "lint $* (Verilator)"
 	@if $(VERILATOR) --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f rtl/mfb_$*.f \
@@ -75,6 +85,7 @@ lint-verilator-%:
 	    --log $(BUILD)/lint/verilator-$*.log --out $(SUMMARY)/$@.tsv
 
 lint-slang-%:
+	@$(entry_start)
 	@mkdir -p $(BUILD)/lint $(SUMMARY)
 	@echo "lint $* (slang)"
 	@if $(SLANG) --top $(TOP) -Werror -f rtl/mfb_$*.f \
@@ -84,6 +95,7 @@ lint-slang-%:
 
 # A file that the formatter would change fails
 lint-format:
+	@$(entry_start)
 	@mkdir -p $(BUILD)/lint $(SUMMARY)
 	@echo "lint format (Verible)"
 	@status=pass; : > $(BUILD)/lint/format.log; \
@@ -98,6 +110,7 @@ lint-format:
 
 # Elaboration
 elab-%:
+	@$(entry_start)
 	@mkdir -p $(BUILD)/elab $(SUMMARY)
 	@echo "elab $*"
 	@$(call elab_command,$(TOP),rtl/mfb_$*.f) > $(BUILD)/elab/$*.log 2>&1; result=$$?; \
@@ -107,31 +120,70 @@ elab-%:
 	    --log $(BUILD)/elab/$*.log --out $(SUMMARY)/$@.tsv
 
 # Tests
+# Every registered test is an entry on the simulator (sim-NAME) and, with _VERILATOR := 1, an
+# entry on a Verilator model (verilator-NAME). A test that lists its cocotb tests in _CASES runs
+# one entry per case (sim-NAME.CASE), so that a long test spreads over the cores, and
+# _VERILATOR_CASES limits its Verilator run to the cases named. make test-NAME runs all of them.
 COCOTB_LIBPYTHON = $(shell $(PYTHON) -m cocotb_tools.config --libpython)
 COCOTB_ENTRY = $(shell $(PYTHON) -m cocotb_tools.config --pygpi-entry-point)
 COCOTB_LIB_DIR = $(shell $(PYTHON) -m cocotb_tools.config --lib-dir)
 COCOTB_SHARE = $(shell $(PYTHON) -m cocotb_tools.config --share)
 
-# $(1) test name, $(2) results file
+# Entry names, and the test and case of an entry
+# $(1) test name, or entry stem
+sim_stems = $(if $($(1)_CASES),$(addprefix $(1).,$($(1)_CASES)),$(1))
+verilator_stems = $(if $(filter 1,$($(1)_VERILATOR)),$(if \
+  $($(1)_VERILATOR_CASES),$(addprefix $(1).,$($(1)_VERILATOR_CASES)),$(call sim_stems,$(1))))
+test_of = $(firstword $(subst ., ,$(1)))
+case_of = $(word 2,$(subst ., ,$(1)))
+
+# $(1) entry stem, $(2) results file
 cocotb_env = PYGPI_PYTHON_BIN=$$($(PYTHON) -m cocotb_tools.config --python-bin) \
   GPI_USERS="$(COCOTB_LIBPYTHON);$(COCOTB_ENTRY)" \
-  COCOTB_TEST_MODULES=$($(1)_MODULE) COCOTB_TOPLEVEL=$($(1)_TOP) \
+  COCOTB_TEST_MODULES=$($(call test_of,$(1))_MODULE) COCOTB_TOPLEVEL=$($(call test_of,$(1))_TOP) \
+  $(if $(call case_of,$(1)),COCOTB_TEST_FILTER='\.$(call case_of,$(1))$$') \
   COCOTB_RESULTS_FILE=$(2) COCOTB_RANDOM_SEED=$(SEED) \
-  PYTHONPATH=$(CURDIR)/dv/model:$(CURDIR)/$($(1)_DIR)$${PYTHONPATH:+:$$PYTHONPATH}
+  PYTHONPATH=$(CURDIR)/dv/model:$(CURDIR)/$($(call test_of,$(1))_DIR)$${PYTHONPATH:+:$$PYTHONPATH}
 
-# $(1) test name
-test_sources = -f $(BUILD)/tests/$(1)/files.f $(addprefix -f ,$(SVA_LIST)) $($(1)_SRCS)
+# $(1) folder of the file list, $(2) test name
+test_sources = -f $(1)/files.f $(addprefix -f ,$(SVA_LIST)) $($(2)_SRCS)
 
 # Units land one at a time, so a test compiles the files of its build that
 # exist and names the others. A unit that it needs and that is missing still
 # fails to compile.
-# $(1) test name
+# $(1) folder, $(2) test name
 define test_file_list
-	@mkdir -p $(BUILD)/tests/$(1)
+	@mkdir -p $(1)
 	@awk '/^[+-]/ || /^\/\// || NF == 0 { print; next } \
 	  { if (system("test -e " $$1) == 0) print; else print "  not yet present: " $$1 > "/dev/stderr" }' \
-	  rtl/mfb_$($(1)_BUILD).f > $(BUILD)/tests/$(1)/files.f
+	  rtl/mfb_$($(2)_BUILD).f > $(1)/files.f
 endef
+
+# Start time of an entry, read when its outcome is recorded
+entry_start = mkdir -p $(SUMMARY) && date +%s.%N > $(SUMMARY)/$@.start
+
+.SECONDEXPANSION:
+
+test-%: $$(addprefix sim-,$$(call sim_stems,$$*)) \
+  $$(if $$(filter 1,$$(RUN_VERILATOR)),$$(addprefix verilator-,$$(call verilator_stems,$$*)))
+	@:
+
+sim-%:
+	@$(if $(filter $(call test_of,$*),$(TESTS)),,echo "no test named $(call test_of,$*) is registered"; exit 1)
+	@$(entry_start)
+	@mkdir -p $(BUILD)/tests/$*/sim
+	@rm -f $(BUILD)/tests/$*/sim/results.xml
+	@echo "test $* (simulator)"
+	$(call test_file_list,$(BUILD)/tests/$*,$(call test_of,$*))
+	@$(call cocotb_env,$*,$(CURDIR)/$(BUILD)/tests/$*/sim/results.xml) \
+	  timeout $(TEST_TIMEOUT) $(call sim_command,$($(call test_of,$*)_TOP),$(or \
+	    $($(call test_of,$*)_DUT),$($(call test_of,$*)_TOP)),$(SEED),$(call \
+	    test_sources,$(BUILD)/tests/$*,$(call test_of,$*))) \
+	  > $(BUILD)/tests/$*/sim/sim.log 2>&1; result=$$?; \
+	  $(call sim_errors,$(BUILD)/tests/$*/sim/sim.log); \
+	  $(RESULTS) check --name $(call test_of,$*) --case "$(call case_of,$*)" \
+	    --results $(BUILD)/tests/$*/sim/results.xml --exit $$result \
+	    --log $(BUILD)/tests/$*/sim/sim.log --known $(KNOWN_FAILURES) --out $(SUMMARY)/$@.tsv
 
 # Verilator starts every register from its own random value as well
 VERILATOR_TEST_FLAGS := --assert --x-initial unique --x-assign unique -Wno-fatal -Wno-lint \
@@ -141,90 +193,69 @@ VERILATOR_TEST_FLAGS := --assert --x-initial unique --x-assign unique -Wno-fatal
 VERILATOR_OPT ?= -O1
 VERILATOR_COVERAGE ?= 0
 ifeq ($(VERILATOR_COVERAGE),1)
-VERILATOR_TEST_FLAGS += --coverage-line --coverage-user $(COVERAGE_WAIVERS)
+VERILATOR_TEST_FLAGS += --coverage-line --coverage-user $(COVERAGE_WAIVERS) -f dv/coverage/cover.f
 endif
 
-test-%:
-	@$(if $(filter $*,$(TESTS)),,echo "no test named $* is registered"; exit 1)
-	@mkdir -p $(BUILD)/tests/$*/sim $(SUMMARY)
-	@rm -f $(BUILD)/tests/$*/sim/results.xml
-	@echo "test $* (simulator)"
-	$(call test_file_list,$*)
-	@$(call cocotb_env,$*,$(CURDIR)/$(BUILD)/tests/$*/sim/results.xml) \
-	  timeout $(TEST_TIMEOUT) $(call sim_command,$($*_TOP),$(or $($*_DUT),$($*_TOP)),$(SEED),$(call test_sources,$*)) \
-	  > $(BUILD)/tests/$*/sim/sim.log 2>&1; result=$$?; \
-	  $(call sim_errors,$(BUILD)/tests/$*/sim/sim.log); \
-	  $(RESULTS) check --name $* --results $(BUILD)/tests/$*/sim/results.xml --exit $$result \
-	    --log $(BUILD)/tests/$*/sim/sim.log --known $(KNOWN_FAILURES) --out $(SUMMARY)/$@.tsv \
-	  $(if $(filter 1,$(RUN_VERILATOR)),$(if $(filter 1,$($*_VERILATOR)),; first=$$?; $(MAKE) --no-print-directory verilator-$* || first=1; exit $$first))
+# Tests with one top and build share one Verilator model, built once as an entry of its own
+# (verilate-TOP-BUILD), so a test waiting for it holds no job slot.
+# $(1) test name, or model name
+model_key = $($(1)_TOP)-$($(1)_BUILD)
+model_dir = $(BUILD)/verilator/$(1)$(if $(filter 1,$(VERILATOR_COVERAGE)),-coverage)
+VERILATOR_TESTS := $(foreach test,$(TESTS),$(if $(filter 1,$($(test)_VERILATOR)),$(test)))
+$(foreach test,$(VERILATOR_TESTS),$(eval MODEL_TEST_$(call model_key,$(test)) ?= $(test)))
+$(foreach test,$(VERILATOR_TESTS),$(if $(subst $(strip $($(test)_SRCS)),,$(strip \
+  $($(MODEL_TEST_$(call model_key,$(test)))_SRCS)))$(subst $(strip $($(MODEL_TEST_$(call \
+  model_key,$(test)))_SRCS)),,$(strip $($(test)_SRCS))),$(error $(test) shares a Verilator model \
+  with $(MODEL_TEST_$(call model_key,$(test))) but names other sources)))
 
-# Tests with the same top, build and sources share one Verilator model, built under a lock
-# so that parallel tests wait for it instead of building it twice.
-# $(1) test name
-verilator_model = $(BUILD)/verilator/$($(1)_TOP)-$($(1)_BUILD)$(if $(strip $($(1)_SRCS)),-$(1))$(if \
-  $(filter 1,$(VERILATOR_COVERAGE)),-coverage)
+SIM_CHECKS := $(addprefix sim-,$(foreach test,$(TESTS),$(call sim_stems,$(test))))
+VERILATOR_CHECKS := $(addprefix verilator-,$(foreach test,$(TESTS),$(call verilator_stems,$(test))))
+MODEL_CHECKS := $(sort $(foreach test,$(VERILATOR_TESTS),verilate-$(call model_key,$(test))))
 
-# The model build gets jobs of its own, because the tests that wait for its lock hold the
-# parallel make's job slots and would leave it to compile one file at a time.
+# A model build has its own jobs, because the parallel make's slots are taken by other entries
+# and would leave it to compile one file at a time.
 VERILATOR_BUILD_JOBS ?= $(shell nproc)
 
-verilator-%:
-	@mkdir -p $(BUILD)/tests/$*/verilator $(call verilator_model,$*)
-	@rm -f $(BUILD)/tests/$*/verilator/results.xml $(BUILD)/tests/$*/verilator/sim.log
+verilate-%:
+	@$(entry_start)
+	@echo "model $* (Verilator)"
+	$(call test_file_list,$(call model_dir,$*),$(MODEL_TEST_$*))
+	@$(VERILATOR) -cc --exe -Mdir $(call model_dir,$*) --top-module $($(MODEL_TEST_$*)_TOP) \
+	    $(VERILATOR_TEST_FLAGS) -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
+	    $(call test_sources,$(call model_dir,$*),$(MODEL_TEST_$*)) $(COCOTB_SHARE)/lib/verilator/verilator.cpp \
+	    > $(call model_dir,$*)/build.log 2>&1 \
+	  && $(MAKE) --no-print-directory -j$(VERILATOR_BUILD_JOBS) -C $(call model_dir,$*) -f Vtop.mk \
+	    OPT_FAST=$(VERILATOR_OPT) OPT_SLOW=$(VERILATOR_OPT) >> $(call model_dir,$*)/build.log 2>&1; \
+	  if [ $$? -eq 0 ]; then status=pass; else status=fail; fi; \
+	  $(RESULTS) record --name model.$* --status $$status --log $(call model_dir,$*)/build.log \
+	    --out $(SUMMARY)/$@.tsv
+
+# MODELS_BUILT=1 leaves the model out of the prerequisites, for a run that built it already
+verilator-%: $$(if $$(MODELS_BUILT),,$$(addprefix verilate-,$$(call model_key,$$(call test_of,$$*))))
+	@$(entry_start)
+	@mkdir -p $(BUILD)/tests/$*/verilator
+	@rm -f $(addprefix $(BUILD)/tests/$*/verilator/,results.xml sim.log coverage.dat)
 	@echo "test $* (Verilator)"
-	$(call test_file_list,$*)
-	@flock $(call verilator_model,$*)/.lock sh -c '\
-	  $(VERILATOR) -cc --exe -Mdir $(call verilator_model,$*) --top-module $($*_TOP) $(VERILATOR_TEST_FLAGS) \
-	    -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
-	    $(call test_sources,$*) $(COCOTB_SHARE)/lib/verilator/verilator.cpp \
-	  && $(MAKE) --no-print-directory -j$(VERILATOR_BUILD_JOBS) -C $(call verilator_model,$*) -f Vtop.mk \
-	    OPT_FAST=$(VERILATOR_OPT) OPT_SLOW=$(VERILATOR_OPT)' \
-	    > $(BUILD)/tests/$*/verilator/build.log 2>&1 \
-	  && $(call cocotb_env,$*,$(CURDIR)/$(BUILD)/tests/$*/verilator/results.xml) \
-	  timeout $(TEST_TIMEOUT) $(call verilator_model,$*)/Vtop +verilator+rand+reset+2 +verilator+seed+$(SEED) \
-	    +verilator+error+limit+100 +verilator+coverage+file+$(BUILD)/tests/$*/verilator/coverage.dat \
+	@$(call cocotb_env,$*,$(CURDIR)/$(BUILD)/tests/$*/verilator/results.xml) \
+	  timeout $(TEST_TIMEOUT) $(call model_dir,$(call model_key,$(call test_of,$*)))/Vtop \
+	    +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+error+limit+100 \
+	    +verilator+coverage+file+$(BUILD)/tests/$*/verilator/coverage.dat \
 	  > $(BUILD)/tests/$*/verilator/sim.log 2>&1; result=$$?; \
 	  grep -E -A1 '%Error' $(BUILD)/tests/$*/verilator/sim.log 2> /dev/null | head -40; \
-	  log=$(BUILD)/tests/$*/verilator/sim.log; [ -s $$log ] || log=$(BUILD)/tests/$*/verilator/build.log; \
-	  $(RESULTS) check --name $*.verilator --results $(BUILD)/tests/$*/verilator/results.xml \
-	    --exit $$result --log $$log --known $(KNOWN_FAILURES) \
-	    --out $(or $(VERILATOR_SUMMARY),$(SUMMARY)/test-$*.tsv) --append
+	  $(RESULTS) check --name $(call test_of,$*).verilator --case "$(call case_of,$*)" \
+	    --results $(BUILD)/tests/$*/verilator/results.xml --exit $$result \
+	    --log $(BUILD)/tests/$*/verilator/sim.log --known $(KNOWN_FAILURES) --out $(SUMMARY)/$@.tsv
 
-# Line and branch coverage of the RTL, from the tests that also run under Verilator
-COVERAGE_TESTS = $(foreach test,$(TESTS),$(if $(filter 1,$($(test)_VERILATOR)),$(test)))
-COVERAGE_MIN ?= 90
+# Coverage of the RTL and of the test plan's cover points, merged once every Verilator entry has
+# written its data
+$(COVERAGE_CHECKS): | $(VERILATOR_CHECKS)
 
 coverage:
-	@mkdir -p $(SUMMARY)
-	@rm -f $(SUMMARY)/coverage-*.tsv
-	-@$(MAKE) --no-print-directory -k $(addprefix coverage-run-,$(COVERAGE_TESTS))
-	-@$(MAKE) --no-print-directory coverage-report
-	@$(RESULTS) report $(patsubst %,$(SUMMARY)/coverage-run-%.tsv,$(COVERAGE_TESTS)) \
-	  $(SUMMARY)/coverage-report.tsv
-
-coverage-run-%:
-	@rm -f $(BUILD)/tests/$*/verilator/coverage.dat
-	@$(MAKE) --no-print-directory verilator-$* VERILATOR_COVERAGE=1 \
-	  VERILATOR_SUMMARY=$(SUMMARY)/coverage-run-$*.tsv
-
-coverage-report:
-	@mkdir -p $(BUILD)/coverage $(SUMMARY)
-	@rm -f $(SUMMARY)/$@.tsv
-	@verilator_coverage --write $(BUILD)/coverage/merged.dat \
-	    $(wildcard $(patsubst %,$(BUILD)/tests/%/verilator/coverage.dat,$(COVERAGE_TESTS))) \
-	  && verilator_coverage --annotate $(BUILD)/coverage/annotated --annotate-min 1 \
-	    $(BUILD)/coverage/merged.dat > $(BUILD)/coverage/summary.log 2>&1; \
-	  cat $(BUILD)/coverage/summary.log; \
-	  for kind in line branch; do \
-	    percent=$$(awk -v kind=$$kind '$$1 == kind { sub("%", "", $$3); print $$3 }' $(BUILD)/coverage/summary.log); \
-	    if [ -n "$$percent" ] && awk -v p=$$percent -v min=$(COVERAGE_MIN) 'BEGIN { exit !(p >= min) }'; \
-	    then status=pass; else status=fail; fi; \
-	    $(RESULTS) record --name coverage.$$kind --status $$status --append \
-	      --detail "$${percent:-no data}% of $$kind points, $(COVERAGE_MIN)% needed" --out $(SUMMARY)/$@.tsv; \
-	  done
+	$(call run_checks,$(MODEL_CHECKS) $(VERILATOR_CHECKS) $(COVERAGE_CHECKS),VERILATOR_COVERAGE=1)
 
 # Mutants, each applied to its own copy of the RTL
 mutant-%:
+	@$(entry_start)
 	@mkdir -p $(SUMMARY)
 	@$(PYTHON) dv/mutants/run.py --id $* --out $(SUMMARY)/$@.tsv
 
@@ -241,6 +272,7 @@ synth:
 	$(call run_checks,synth-$(TOP))
 
 synth-%:
+	@$(entry_start)
 	@mkdir -p $(BUILD)/synth/$(SYNTH_BUILD)/$* $(SUMMARY)
 	@echo "synthesis $* ($(SYNTH_BUILD) build)"
 	@$(call synth_command,$*,$(SYNTH_LIST),syn/mfb.sdc,$(BUILD)/synth/$(SYNTH_BUILD)/$*) \
@@ -258,6 +290,7 @@ formal:
 	$(call run_checks,$(patsubst dv/formal/%.sby,formal-%,$(FORMAL_JOBS)))
 
 formal-%:
+	@$(entry_start)
 	@mkdir -p $(BUILD)/formal $(SUMMARY)
 	@echo "formal $*"
 	@if timeout 300 sby -f -d $(BUILD)/formal/$* dv/formal/$*.sby > $(BUILD)/formal/$*.log 2>&1; \
@@ -269,6 +302,7 @@ model:
 	$(call run_checks,$(patsubst dv/murphi/%.m,model-%,$(MODELS)))
 
 model-%:
+	@$(entry_start)
 	@mkdir -p $(BUILD)/model $(SUMMARY)
 	@echo "model $*"
 	@if rumur --output $(BUILD)/model/$*.c dv/murphi/$*.m > $(BUILD)/model/$*.log 2>&1 \

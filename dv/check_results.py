@@ -3,12 +3,14 @@
 
 import argparse
 import sys
+import time
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 PASS = "PASS"
 FAIL = "FAIL"
 KNOWN = "KNOWN"
+TIME = "TIME"
 
 
 def read_known(path):
@@ -61,6 +63,12 @@ def write_lines(out, rows, append):
         for status, check, detail in rows:
             handle.write(f"{status}\t{check}\t{detail}\n")
 
+        # The entry's recipe writes its start time beside its summary file
+        start = Path(out).with_suffix(".start")
+        if start.is_file():
+            seconds = time.time() - float(start.read_text().split()[0])
+            handle.write(f"{TIME}\t{Path(out).stem}\t{seconds:.0f}\n")
+
 
 def show(rows):
     for status, check, detail in rows:
@@ -77,19 +85,20 @@ def command_check(args):
     known = read_known(args.known)
     outcomes = []
     results = Path(args.results)
+    run = f"{args.name}.{args.case}" if args.case else args.name
 
     if not results.is_file() and args.exit == 124:
-        outcomes.append((args.name, False, "ran past the time limit"))
+        outcomes.append((run, False, "ran past the time limit"))
     elif not results.is_file():
-        outcomes.append((args.name, False, "no results file, so the simulation did not build or start"))
+        outcomes.append((run, False, "no results file, so the simulation did not build or start"))
     else:
         try:
             cases = parse_cases(results)
         except ElementTree.ParseError as error:
             cases = None
-            outcomes.append((args.name, False, f"results file unreadable: {error}"))
+            outcomes.append((run, False, f"results file unreadable: {error}"))
         if cases is not None and not cases:
-            outcomes.append((args.name, False, "no test case ran"))
+            outcomes.append((run, False, "no test case ran"))
         for case, passed, message in cases or []:
             outcomes.append((f"{args.name}.{case}", passed, message[0] if message else ""))
 
@@ -97,11 +106,9 @@ def command_check(args):
     # but leave the cocotb case that was running marked as passed.
     if results.is_file():
         if args.exit == 0:
-            outcomes.append((f"{args.name}.simulator", True, ""))
+            outcomes.append((f"{run}.simulator", True, ""))
         else:
-            outcomes.append(
-                (f"{args.name}.simulator", False, f"exit status {args.exit}, see {args.log}")
-            )
+            outcomes.append((f"{run}.simulator", False, f"exit status {args.exit}, see {args.log}"))
 
     rows = []
     for check, passed, detail in outcomes:
@@ -133,8 +140,66 @@ def command_record(args):
     return 1 if status == FAIL else 0
 
 
+def read_cover_points(path):
+    """Cover property name -> hits, from one Verilator coverage data file."""
+    hits = {}
+    for line in Path(path).read_text(errors="replace").splitlines():
+        if not line.startswith("C '"):
+            continue
+        keys, count = line[3:].rsplit("' ", 1)
+        fields = dict(field.split("\x02", 1) for field in keys.split("\x01") if "\x02" in field)
+        if fields.get("t") == "user":
+            name = fields.get("page", "").replace("v_user/", "") + "." + fields.get("o", "")
+            hits[name] = hits.get(name, 0) + int(count)
+    return hits
+
+
+def command_covers(args):
+    plan = read_known(args.plan)
+    runs = {}
+    for data in args.data:
+        # build/tests/<entry>/verilator/coverage.dat
+        runs[Path(data).parent.parent.name] = read_cover_points(data)
+
+    rows = [] if plan else [(FAIL, "cover", f"{args.plan} lists no cover point")]
+    for point, meaning in plan.items():
+        entries = sorted(entry for entry, hits in runs.items() if hits.get(point))
+        total = sum(hits.get(point, 0) for hits in runs.values())
+        if point.startswith("none."):
+            rows.append((FAIL, f"cover.{point[5:]}", f"{meaning}: no cover property measures it"))
+        elif not any(point in hits for hits in runs.values()):
+            rows.append((FAIL, f"cover.{point}", f"{meaning}: not in the coverage data"))
+        elif total == 0:
+            rows.append((FAIL, f"cover.{point}", f"{meaning}: no test hits it"))
+        else:
+            shown = ", ".join(entries[:3]) + (f" and {len(entries) - 3} more" if len(entries) > 3 else "")
+            rows.append((PASS, f"cover.{point}", f"{total} hits in {shown}"))
+
+    # Cover properties of the unit checkers that the plan does not name are reported only
+    others = sorted({point for hits in runs.values() for point in hits} - set(plan))
+    for point in others:
+        total = sum(hits.get(point, 0) for hits in runs.values())
+        print(f"  {'hit' if total else 'not hit':7} {point} ({total}), outside the test plan")
+
+    write_lines(args.out, rows, False)
+    show(rows)
+    return 1 if any(status == FAIL for status, _, _ in rows) else 0
+
+
+def show_times(times):
+    """Wall time of every entry, longest first, and what they add up to."""
+    if not times:
+        return
+    print("Wall time per entry, longest first")
+    for entry, seconds in sorted(times.items(), key=lambda item: -item[1]):
+        print(f"  {seconds // 60:4d}:{seconds % 60:02d}  {entry}")
+    total = sum(times.values())
+    print(f"  {total // 60:4d}:{total % 60:02d}  all entries together (minutes:seconds)")
+
+
 def command_report(args):
     rows = []
+    times = {}
     for name in args.files:
         path = Path(name)
         if not path.is_file():
@@ -142,11 +207,14 @@ def command_report(args):
             continue
         for line in path.read_text().splitlines():
             fields = line.split("\t")
-            if len(fields) == 3:
+            if len(fields) == 3 and fields[0] == TIME and fields[2].isdigit():
+                times[fields[1]] = max(times.get(fields[1], 0), int(fields[2]))
+            elif len(fields) == 3 and fields[0] in (PASS, FAIL, KNOWN):
                 rows.append(tuple(fields))
             elif line.strip():
                 rows.append((FAIL, path.stem, f"unreadable summary line: {line}"))
 
+    show_times(times)
     print("Summary")
     show(rows)
     passed = sum(1 for row in rows if row[0] == PASS)
@@ -167,6 +235,7 @@ def main():
 
     check = commands.add_parser("check", help="read one cocotb results file")
     check.add_argument("--name", required=True)
+    check.add_argument("--case", default="", help="the one cocotb test that the run was given")
     check.add_argument("--results", required=True)
     check.add_argument("--exit", type=int, required=True, help="simulator exit status")
     check.add_argument("--log", default="")
@@ -183,11 +252,18 @@ def main():
     record.add_argument("--out", required=True)
     record.add_argument("--append", action="store_true")
 
+    covers = commands.add_parser("covers", help="hits of the test plan's cover points")
+    covers.add_argument("--plan", required=True, help="cover point, then what it stands for")
+    covers.add_argument("--out", required=True)
+    covers.add_argument("data", nargs="*", help="coverage data of every Verilator run")
+
     report = commands.add_parser("report", help="print summary files and the totals")
     report.add_argument("files", nargs="*")
 
     args = parser.parse_args()
-    handlers = {"check": command_check, "record": command_record, "report": command_report}
+    handlers = {
+        "check": command_check, "record": command_record, "covers": command_covers, "report": command_report,
+    }
     sys.exit(handlers[args.command](args))
 
 

@@ -1,14 +1,17 @@
-# Line and branch coverage of the RTL, merged from the data that the Verilator runs write
+# Line and branch coverage of the RTL and the test plan's cover points, from the data that the
+# Verilator runs write
 COVERAGE_TARGET := 90
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
+COVER_POINTS := dv/coverage/cover_points.txt
 COVERAGE_RTL := $(sort $(wildcard rtl/*.v))
-COVERAGE_RUNS = $(foreach test,$(TESTS),$(if $(filter 1,$($(test)_VERILATOR)),$(test)))
-COVERAGE_CHECKS := coverage-rtl
+COVERAGE_RUNS = $(patsubst verilator-%,%,$(VERILATOR_CHECKS))
+COVERAGE_CHECKS := coverage-rtl coverage-covers
 
-.PHONY: coverage-rtl
+.PHONY: coverage-rtl coverage-covers
 
 # Data older than any RTL file would measure another design, so it counts as missing
 coverage-rtl:
+	@$(entry_start)
 	@mkdir -p $(BUILD)/coverage/rtl $(SUMMARY)
 	@echo "coverage (Verilator, RTL lines and branches)"
 	@log=$(BUILD)/coverage/rtl/coverage.log; : > $$log; rm -f $(BUILD)/coverage/rtl/report.txt; \
@@ -32,3 +35,12 @@ coverage-rtl:
 	    $(BUILD)/coverage/rtl/report.txt 2> /dev/null); \
 	  $(RESULTS) record --name coverage.rtl --status $$status \
 	    --detail "$${total:-no figure}, $(COVERAGE_TARGET)% needed" --log $$log --out $(SUMMARY)/$@.tsv
+
+# Every cover point of the test plan must be hit by at least one Verilator run
+coverage-covers:
+	@$(entry_start)
+	@mkdir -p $(BUILD)/coverage
+	@echo "coverage (Verilator, test plan cover points)"
+	@$(RESULTS) covers --plan $(COVER_POINTS) --out $(SUMMARY)/$@.tsv \
+	  $(wildcard $(patsubst %,$(BUILD)/tests/%/verilator/coverage.dat,$(COVERAGE_RUNS))) \
+	  > $(BUILD)/coverage/covers.log 2>&1; status=$$?; cat $(BUILD)/coverage/covers.log; exit $$status
