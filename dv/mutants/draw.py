@@ -10,7 +10,7 @@ from pathlib import Path
 
 import mutants
 
-RANDOM_SEED = b"murray-mfb mutants"
+FIRST_SEED = "murray-mfb mutants"
 CONTROL_WORDS = {
     "state", "fsm", "valid", "vld", "ready", "rdy", "count", "cnt", "busy", "done", "start",
     "full", "empty", "ptr", "head", "tail", "req", "ack", "grant", "en", "enable", "last",
@@ -190,12 +190,12 @@ def candidates(path, unit):
     return found
 
 
-def random_source(path, size=1 << 20):
+def random_source(path, seed, size=1 << 20):
     # shuf needs a byte stream, and this one is the same on every machine
     stream = bytearray()
     counter = 0
     while len(stream) < size:
-        stream += hashlib.sha256(RANDOM_SEED + counter.to_bytes(8, "little")).digest()
+        stream += hashlib.sha256(seed + counter.to_bytes(8, "little")).digest()
         counter += 1
     Path(path).parent.mkdir(parents=True, exist_ok=True)
     Path(path).write_bytes(bytes(stream))
@@ -211,31 +211,52 @@ def shuffled(keys, source):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--count", type=int, default=30, help="rows to draw, half of them control")
-    parser.add_argument("--add", action="store_true", help="add rows to an existing table")
+    parser.add_argument("--seed", default=FIRST_SEED, help="text that seeds shuf's random source")
+    parser.add_argument("--no-build", nargs="*", default=[], metavar="ID",
+                        help="rows that a mutant run reported as not building")
     parser.add_argument("--top-test", default=None, help="test for units without a test of their own")
     parser.add_argument("--work", default="build/mutants")
     args = parser.parse_args()
 
+    # Rows leave only when their line is gone or they do not build, and are listed with the reason
     table = mutants.read_table()
-    if table and not args.add:
-        sys.exit("the table already holds rows, and a draw only adds to it (--add)")
+    ids = {row["id"] for row in table}
+    unknown = set(args.no_build) - ids
+    if unknown:
+        sys.exit(f"no rows {' '.join(sorted(unknown))} in {mutants.TABLE}")
+    kept = []
+    left = mutants.read_left()
+    for row in table:
+        lines = Path(row["file"]).read_text().splitlines() if Path(row["file"]).is_file() else []
+        if mutants.locate(lines, row) is None:
+            left.append(dict(row, reason="line gone"))
+        elif row["id"] in args.no_build:
+            left.append(dict(row, reason="does not build"))
+        else:
+            kept.append(row)
+    for row in left[len(mutants.read_left()):]:
+        print(f"{row['id']}  leaves the table: {row['reason']}")
+
+    # Draw as many rows of each kind as have left, so the table keeps its size and balance
+    wanted = {"control": (mutants.SIZE + 1) // 2, "datapath": mutants.SIZE // 2}
+    for row in kept:
+        wanted[row["kind"]] -= 1
 
     tests = mutants.registered_tests()
     top_test = args.top_test or mutants.first_top_test(tests)
     pool = []
     for path, unit in mutants.unit_files():
         pool.extend(candidates(path, unit))
-    taken = {(row["file"], row["old"]) for row in table}
+    taken = {(row["file"], row["old"]) for row in table + left}
     pool = [entry for entry in pool if (entry["file"], entry["old"]) not in taken]
 
     source = Path(args.work) / "random-source"
-    random_source(source)
+    random_source(source, args.seed.encode())
     rows = []
-    next_id = 1 + max((int(row["id"][1:]) for row in table), default=0)
-    for kind, share in (("control", (args.count + 1) // 2), ("datapath", args.count // 2)):
+    next_id = 1 + max((int(row["id"][1:]) for row in table + left), default=0)
+    for kind in ("control", "datapath"):
         entries = {f"{entry['file']}:{entry['line']}": entry for entry in pool if entry["kind"] == kind}
-        for key in shuffled(sorted(entries), source)[:share]:
+        for key in shuffled(sorted(entries), source)[:max(wanted[kind], 0)]:
             entry = entries[key]
             name, new = entry["options"][entry["line"] % len(entry["options"])]
             test = tests.get(entry["unit"], top_test)
@@ -248,9 +269,12 @@ def main():
             })
             next_id += 1
 
-    mutants.write_table(table + rows)
+    mutants.write_table(kept + rows)
+    if len(left) > len(mutants.read_left()):
+        mutants.write_left(left)
     for row in rows:
         print(f"{row['id']}  {row['unit']:7} {row['kind']:8} {row['file']}:{row['line']}  {row['operator']}")
+    print(f"{len(rows)} rows drawn with seed '{args.seed}', {len(kept) + len(rows)} in the table")
 
 
 if __name__ == "__main__":

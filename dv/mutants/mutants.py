@@ -6,6 +6,8 @@ from pathlib import Path
 TABLE = Path("dv/mutants/table.tsv")
 ENABLED = Path("dv/mutants/enabled.txt")
 WAIVED = Path("dv/mutants/waived.txt")
+LEFT = Path("dv/mutants/left.tsv")
+SIZE = 30
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "kind", "operator"]
 UNITS = [
     "ingest", "ctx", "dec", "norm", "fir", "sel", "peak", "time", "clus", "topk", "out", "regs",
@@ -28,6 +30,35 @@ def write_table(rows):
     for row in rows:
         text += "\t".join(row[column].replace("\t", " ") for column in COLUMNS) + "\n"
     TABLE.write_text(text)
+
+
+def read_left():
+    """Rows that have left the table, with the reason in a column of their own."""
+    if not LEFT.is_file():
+        return []
+    return [dict(zip(COLUMNS + ["reason"], line.split("\t"))) for line in LEFT.read_text().splitlines()[1:]]
+
+
+def write_left(rows):
+    text = "\t".join(COLUMNS + ["reason"]) + "\n"
+    for row in rows:
+        text += "\t".join(row[column] for column in COLUMNS + ["reason"]) + "\n"
+    LEFT.write_text(text)
+
+
+def locate(lines, row):
+    """Index of the mutated line, following it by its text if other edits moved it."""
+    number = int(row["line"]) - 1
+
+    def code(line):
+        return line.split("//", 1)[0].strip()
+
+    if 0 <= number < len(lines) and code(lines[number]) == row["old"]:
+        return number
+
+    # Of several lines with the same text, the nearest to the recorded one
+    matches = [index for index, line in enumerate(lines) if code(line) == row["old"]]
+    return min(matches, key=lambda index: abs(index - number), default=None)
 
 
 def read_list(path):

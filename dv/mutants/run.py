@@ -14,19 +14,6 @@ import mutants  # noqa: E402
 RESULTS = [sys.executable, "dv/check_results.py"]
 
 
-def locate(lines, row):
-    """Index of the mutated line, following it if other edits moved it."""
-    number = int(row["line"]) - 1
-
-    def code(line):
-        return line.split("//", 1)[0].strip()
-
-    if 0 <= number < len(lines) and code(lines[number]) == row["old"]:
-        return number
-    matches = [index for index, line in enumerate(lines) if code(line) == row["old"]]
-    return matches[0] if len(matches) == 1 else None
-
-
 def prepare(row, root):
     if root.exists():
         shutil.rmtree(root)
@@ -37,7 +24,7 @@ def prepare(row, root):
 
     path = root / row["file"]
     lines = path.read_text().splitlines()
-    index = locate(lines, row)
+    index = mutants.locate(lines, row)
     if index is None:
         return f"line gone from {row['file']}"
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
@@ -49,7 +36,7 @@ def prepare(row, root):
 def judge(row, root, timeout):
     command = [
         "timeout", str(timeout + 60), "make", "--no-print-directory", "-C", str(root),
-        f"test-{row['test']}", "RUN_VERILATOR=0", "BUILD=build", "SUMMARY=build/summary",
+        f"sim-{row['test']}", "BUILD=build", "SUMMARY=build/summary",
         f"TEST_TIMEOUT={timeout}",
     ]
     log = root / "run.log"
@@ -58,7 +45,7 @@ def judge(row, root, timeout):
     if result.returncode == 124:
         return False, f"survived: {row['test']} ran past {timeout} s"
 
-    summary = root / "build" / "summary" / f"test-{row['test']}.tsv"
+    summary = root / "build" / "summary" / f"sim-{row['test']}.tsv"
     rows = [line.split("\t") for line in summary.read_text().splitlines()] if summary.is_file() else []
     if any("time limit" in fields[-1] for fields in rows):
         return False, f"survived: {row['test']} ran past {timeout} s"
