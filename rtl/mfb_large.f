@@ -2,6 +2,9 @@
 +incdir+rtl/large
 rtl/mfb_rst_sync.v
 rtl/mfb_ram_sp.v
+rtl/macros/fakeregfile_32x46.v
+rtl/macros/fakeregfile_64x64.v
+rtl/macros/fakeram7_128x64.v
 rtl/mfb_ram_1r1w.v
 rtl/mfb_ingest.v
 rtl/mfb_ctx.v

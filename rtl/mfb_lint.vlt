@@ -5,3 +5,6 @@ lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'MFB_*"
 
 // The synchronizer's flops take the raw reset asynchronously and drive the core reset by design
 lint_off -rule SYNCASYNCNET -file "*mfb_rst_sync.v"
+
+// The last column of RAM macros is wider than the word, and its spare read bits are left open
+lint_off -rule UNUSEDSIGNAL -file "*mfb_ram_*.v" -match "Bits of signal are not used: 'tile_rdata'*"
