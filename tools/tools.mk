@@ -17,6 +17,11 @@ sim_command = $(POPPY) sim $(SIM_FLAGS) -vpi $(COCOTB_VPI) --top $(1) \
 # Lines of a simulation log that report a failed assertion or $$error
 sim_errors = grep -E -A1 '^(ERROR|FATAL)' $(1) | head -40
 
+# A gate-level run starts in four states, so every register is unknown until reset,
+# and leaves the cells' timing paths and checks out.
+# $(1) top module, $(2) sources
+gls_command = $(POPPY) sim $(SIM_FLAGS) -vpi $(COCOTB_VPI) --top $(1) -nospecify $(2)
+
 # Elaboration check
 ELAB_FLAGS ?= --rules chip --no-latches
 ELAB_BLACKBOX ?=
@@ -28,11 +33,28 @@ elab_command = $(GATESYN) lint --top $(1) $(ELAB_FLAGS) $(addprefix --blackbox ,
 elab_findings = grep -E '^(Warning|ERROR)' $(1)
 
 # Synthesis
-SYNTH_FLAGS ?= --same-polarity --threads 4
-# $(1) top module, $(2) file list, $(3) constraints, $(4) output folder
-synth_command = $(GATESYN) --top $(1) $(addprefix --lib ,$(SYNTH_LIBS)) \
-  $(addprefix --dont-use ,$(SYNTH_DONT_USE)) --sdc $(3) $(SYNTH_FLAGS) \
-  --stat $(4)/cells.txt -o $(4)/netlist.v -f $(2)
+SYNTH_THREADS ?= 4
+# $(1) top module, $(2) file list, $(3) constraints, $(4) output folder, $(5) modules kept whole
+synth_command = ( SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_LIBS="$(SYNTH_LIBS)" \
+  SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" SYNTH_MACROS="$(SYNTH_MACROS)" \
+  SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
+  $(GATESYN) tools/synth.tcl $(1) $(2) $(3) $(4) "$(5)" \
+  && SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
+  $(GATESYN) tools/paths.tcl $(1) $(4)/netlist_flat.v $(3) $(4) )
+
+# Tables of cells, slack and flop arrays for each unit, from the reports of a run
+# $(1) output folder of the run, $(2) instance=module pairs, comma separated
+synth_tables = ( $(PYTHON) tools/synth_tables.py $(1) --instances $(2) > $(1)/tables.rst )
 
 # A run that meets the clock says so in its summary line
 synth_met = grep -E 'FLOW-040.*clock of [0-9]+ ps is met' $(1)
+
+# Layout runs the stock flow with the router's own executable in place of openroad
+LAYPNR ?= laypnr
+LAYOUT_EXE = $(shell command -v $(LAYPNR))
+
+# Equivalence of a netlist with its RTL
+# $(1) top module, $(2) file list, $(3) netlist, $(4) stages of its synthesis, $(5) work folder
+equiv_command = SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
+  SYNTH_MACROS="$(SYNTH_MACROS)" EQUIV_THREADS=$(SYNTH_THREADS) \
+  sh tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
