@@ -27,7 +27,7 @@ include $(sort $(wildcard dv/*/test.mk dv/*/*/test.mk dv/*/*/*/test.mk))
 include $(wildcard dv/formal/*.mk dv/coverage/*.mk)
 include tools/tools.mk
 
-.PHONY: all ci lint test elab mutants coverage synth formal model clean
+.PHONY: all ci lint test elab mutants coverage synth pnr gls formal model clean
 .DEFAULT_GOAL := ci
 
 # Check lists
@@ -236,6 +236,14 @@ SYNTH_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.li
   INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
   SIMPLE_RVT_SS_nldm_211120.lib.gz)
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+# RAM macros behind the wrappers, whose simulation models in rtl/macros are not built
+SYNTH_MACROS := fakeregfile_32x46 fakeregfile_64x64 fakeram7_128x64
+SYNTH_MACRO_LIBS := $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(SYNTH_MACROS)))
+# The units of the top stay whole, so that the reports count each one
+SYNTH_UNITS := mfb_rst_sync mfb_ingest mfb_ctx mfb_dec mfb_norm mfb_fir mfb_sel mfb_peak mfb_time \
+  mfb_clus mfb_topk mfb_out mfb_regs
+comma := ,
+SYNTH_INSTANCES = $(subst $(eval) ,$(comma),$(foreach unit,$(SYNTH_UNITS),$(patsubst mfb_%,u_%,$(unit))=$(unit)))
 
 synth:
 	$(call run_checks,synth-$(TOP))
@@ -243,12 +251,82 @@ synth:
 synth-%:
 	@mkdir -p $(BUILD)/synth/$(SYNTH_BUILD)/$* $(SUMMARY)
 	@echo "synthesis $* ($(SYNTH_BUILD) build)"
-	@$(call synth_command,$*,$(SYNTH_LIST),syn/mfb.sdc,$(BUILD)/synth/$(SYNTH_BUILD)/$*) \
+	@$(call synth_command,$*,$(SYNTH_LIST),syn/mfb.sdc,$(BUILD)/synth/$(SYNTH_BUILD)/$*,$(if \
+	    $(filter $(TOP),$*),$(SYNTH_UNITS))) \
 	    > $(BUILD)/synth/$(SYNTH_BUILD)/$*/synth.log 2>&1; result=$$?; \
-	  if [ $$result -eq 0 ] && $(call synth_met,$(BUILD)/synth/$(SYNTH_BUILD)/$*/synth.log); \
+	  if [ $$result -eq 0 ] && $(call synth_met,$(BUILD)/synth/$(SYNTH_BUILD)/$*/synth.log) \
+	    $(if $(filter $(TOP),$*),&& $(call synth_tables,$(BUILD)/synth/$(SYNTH_BUILD)/$*,$(SYNTH_INSTANCES)) \
+	      >> $(BUILD)/synth/$(SYNTH_BUILD)/$*/synth.log 2>&1); \
 	  then status=pass; else status=fail; fi; \
 	  $(RESULTS) record --name synth.$(SYNTH_BUILD).$* --status $$status \
 	    --log $(BUILD)/synth/$(SYNTH_BUILD)/$*/synth.log --out $(SUMMARY)/$@.tsv
+
+# Layout of single units under OpenROAD-flow-scripts, outside CI. Each unit is synthesized
+# alone with the block's constraints, laid out at both corners, checked from the flow's
+# reports and proved equal to its RTL.
+PNR_BUILD ?= small
+PNR_UNITS ?= mfb_topk mfb_sel mfb_dec mfb_time mfb_ingest mfb_ctx mfb_out mfb_regs mfb_peak mfb_fir
+NUM_CORES ?= 4
+FLOW_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile
+# $(1) unit
+pnr_dir = $(CURDIR)/$(BUILD)/pnr/$(PNR_BUILD)/$(1)
+pnr_results = $(call pnr_dir,$(1))/results/asap7/mfb_$(PNR_BUILD)_$(1)/base
+pnr_reports = $(call pnr_dir,$(1))/reports/asap7/mfb_$(PNR_BUILD)_$(1)/base
+pnr_flow = $(FLOW_MAKE) DESIGN_CONFIG=$(CURDIR)/syn/layout/config.mk DESIGN_NAME=$(1) \
+  MFB_LAYOUT_BUILD=$(PNR_BUILD) MFB_SYN_DIR=$(CURDIR)/syn MFB_LAYOUT_MACROS="$(SYNTH_MACROS)" \
+  WORK_HOME=$(call pnr_dir,$(1)) FLOW_VARIANT=base NUM_CORES=$(NUM_CORES) OPENROAD_EXE=$(LAYOUT_EXE) \
+  -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc
+
+pnr:
+	$(call run_checks,$(addprefix pnr-,$(PNR_UNITS)))
+
+pnr-%:
+	@rm -rf $(call pnr_dir,$*)
+	@mkdir -p $(call pnr_dir,$*)/synth $(call pnr_results,$*) $(SUMMARY)
+	@echo "layout $* ($(PNR_BUILD) build)"
+	@log=$(call pnr_dir,$*)/pnr.log; : > $$log; status=fail; \
+	  if $(call synth_command,$*,rtl/mfb_$(PNR_BUILD).f,syn/mfb.sdc,$(call pnr_dir,$*)/synth,) >> $$log 2>&1 \
+	    && cp $(call pnr_dir,$*)/synth/netlist.v $(call pnr_results,$*)/1_2_yosys.v \
+	    && cp syn/mfb.sdc $(call pnr_results,$*)/1_2_yosys.sdc \
+	    && $(call pnr_flow,$*) finish >> $$log 2>&1 \
+	    && $(call pnr_flow,$*) run RUN_SCRIPT=$(CURDIR)/syn/layout/final_checks.tcl \
+	      RUN_LOG_NAME_STEM=7_final_checks >> $$log 2>&1 \
+	    && $(PYTHON) syn/layout/check_reports.py --reports $(call pnr_reports,$*) \
+	      --logs $(call pnr_dir,$*)/logs/asap7/mfb_$(PNR_BUILD)_$*/base >> $$log 2>&1 \
+	    && $(call equiv_command,$*,rtl/mfb_$(PNR_BUILD).f,$(call pnr_results,$*)/6_final.v,$(call \
+	      pnr_dir,$*)/synth/stages,$(call pnr_dir,$*)/equiv) >> $$log 2>&1; \
+	  then status=pass; fi; \
+	  $(RESULTS) record --name pnr.$(PNR_BUILD).$* --status $$status --log $$log --out $(SUMMARY)/$@.tsv
+
+# Gate-level tests of the small build's synthesized netlist (from make synth), outside CI.
+# Registers start unknown, and the cells' own models run without timing.
+GLS_NETLIST ?= $(BUILD)/synth/small/$(TOP)/netlist.v
+GLS_CELL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_SOURCES = $(GLS_NETLIST) $(wildcard $(GLS_CELL_DIR)/*_RVT_*.v) $(GLS_CELL_DIR)/empty.v \
+  $(addprefix rtl/macros/,$(addsuffix .v,$(SYNTH_MACROS)))
+GLS_TESTS := gls_reset gls_traffic
+gls_reset_TOP := $(TOP)
+gls_reset_MODULE := test_gls_reset
+gls_reset_DIR := dv/gls
+gls_reset_FILTER := test_reset_from_unknown
+gls_traffic_TOP := $(TOP)
+gls_traffic_MODULE := test_top_traffic
+gls_traffic_DIR := dv/tb
+gls_traffic_FILTER := test_single_series
+
+gls:
+	$(call run_checks,$(GLS_TESTS))
+
+gls_%:
+	@mkdir -p $(BUILD)/gls/$@ $(SUMMARY)
+	@rm -f $(BUILD)/gls/$@/results.xml
+	@echo "gate-level test $@"
+	@test -s $(GLS_NETLIST) || { echo "no netlist at $(GLS_NETLIST): run make synth first"; exit 1; }; \
+	  $(call cocotb_env,$@,$(CURDIR)/$(BUILD)/gls/$@/results.xml) COCOTB_TEST_FILTER=$($@_FILTER) \
+	  timeout $(TEST_TIMEOUT) $(call gls_command,$($@_TOP),$(GLS_SOURCES)) \
+	  > $(BUILD)/gls/$@/sim.log 2>&1; result=$$?; \
+	  $(RESULTS) check --name $@ --results $(BUILD)/gls/$@/results.xml --exit $$result \
+	    --log $(BUILD)/gls/$@/sim.log --known $(KNOWN_FAILURES) --out $(SUMMARY)/$@.tsv
 
 # Proofs and protocol models, outside CI
 FORMAL_JOBS := $(wildcard dv/formal/*.sby)
@@ -279,4 +357,4 @@ model-%:
 	    --log $(BUILD)/model/$*.log --out $(SUMMARY)/$@.tsv
 
 clean:
-	rm -rf $(addprefix $(BUILD)/,summary lint elab tests verilator mutants coverage synth formal model)
+	rm -rf $(addprefix $(BUILD)/,summary lint elab tests verilator mutants coverage synth pnr gls formal model)

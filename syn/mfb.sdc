@@ -3,7 +3,10 @@
 set clock_period 2604
 set clock_port [get_ports clk]
 create_clock -name clk -period $clock_period $clock_port
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+# A hold check launches and captures on the same edge, so jitter drops out of it and
+# only a skew margin is kept.
+set_clock_uncertainty -hold 10 [get_clocks clk]
 
 # Bus and stream ports
 # The neighbours of the block are registered, so each side gets a third of the period
