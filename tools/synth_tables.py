@@ -130,7 +130,7 @@ def main():
                  f"{sum(u['flops'] for n, u in units.items() if n != 'total'):,}",
                  sum(sum(u["macros"].values()) for n, u in units.items() if n != "total"),
                  f"{min(p['slack'] for p in paths.values()):.0f}", ""])
-    print(table(["unit", "cells", "area (um2)", "flops", "RAM macros", "worst slack (ps)", "levels"], rows))
+    print(table(["unit", "cells", "area (um2)", "flops", "RAM macros", "worst slack (ps)", "cells on path"], rows))
     print()
     rows = []
     for instance in paths:
