@@ -74,7 +74,7 @@ the design, and the test or run that covers it. Test names are written as ``<mak
      - The flop-or-RAM rule contradicted the arrays that must be read in parallel.
      - low
      - Arrays read in parallel stay in flops. Arrays read one word a clock over 4,096 bits use the RAM wrapper.
-     - open: the synthesis report of flop arrays and macros was not run
+     - ``make synth`` in both builds: the table of flop arrays and RAM macros in ``doc/synthesis.rst``
    * - R2-1
      - A baseline step of a few level sigmas clipped all 32 strided samples to one limit, so the MAD was zero, sigma decayed to the floor and the level produced false candidates.
      - high
