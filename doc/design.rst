@@ -214,10 +214,12 @@ Serial fold
   multiplexer and one union block serve both the fold and the single-link write.
 
 Recorded members
-  A near candidate that updates an entry that is not carried is written into the member log, a 512-word RAM behind
-  ``mfb_ram_sp`` holding trial and time, at the next free address of the block set. The log's owners are kept beside it
-  in flops, one owner tag per word (valid, carried, and a table index or carry slot). Tags are updated in parallel, so
-  no loop ever searches the RAM.
+  Every entry that is not carried keeps one word of the member log (a RAM behind ``mfb_ram_sp``) for each trial in
+  which it has members within reach of the next block. The entry holds the extent of those members and the word's
+  address for the current trial, and each update that extends them rewrites the word. The first such member of a
+  trial takes the next free address. When two entries that both hold a word of the current trial merge, the lower one's
+  word is kept and the other is dropped. The log's owners are kept beside it in flops, one tag per word (valid,
+  carried, and a table index or carry slot). Tags are updated in parallel, so no loop ever searches the RAM.
 
   * When entry j is folded into entry i, every valid tag that names table index j is renamed to i.
   * When the drain decides the fate of entry k, every tag naming k either becomes carry slot c (the entry went into
@@ -225,22 +227,28 @@ Recorded members
 
   A drained index is held (marked parked) until its fate has been applied, so a new entry at the same index never
   meets an old entry's tags. At the close of a block set that carried anything, the log is copied in address order
-  into the beam's region of the trace RAM (512 words of carry slot, trial and time per beam, behind ``mfb_ram_sp``),
-  keeping only the words whose tag names a carry slot. The log is written in candidate order, so each region is in
-  trial order. When the log is full, the entry is marked incomplete instead, and the sweep closes it forced.
+  into the beam's region of the trace RAM (carry slot, trial and extent per word, behind ``mfb_ram_sp``), keeping only
+  the words whose tag names a carry slot, and the number of words copied is kept per beam in flops. A new word is
+  only ever taken for the current trial, so each region is in trial order. When the log is full, the entry is marked
+  incomplete instead, and the sweep closes it forced if it would have been carried.
+
+  Members are recorded with the reach of the deepest level rather than their own, because a candidate links through
+  the entry's whole level range. A member at level l can be linked by a next-block candidate two levels deeper when the
+  entry also holds level l + 1, and that candidate reaches twice as far back.
 
 Trace delivery
   When a block set opens, its carried entries are loaded into indices 0 upwards and a second set of 64 tags, one per
   carry slot, maps each slot to the table index that now holds it. These tags are renamed by folds and cleared when
-  the entry closes, like the log's. After each start event the sequencer reads the beam's trace region in order
-  until it meets a word beyond the new trial plus one. Each word is unioned into the window slot of its trial in the
-  entry that its slot maps to, and words behind the window are dropped. A word costs two clocks, and each word is
-  read once per block set, so the delivery adds at most 1,024 clocks to a block set.
+  the entry closes, like the log's. After each start event the sequencer reads the beam's trace region in order,
+  up to the beam's word count, until it meets a word beyond the new trial plus one. Each word is unioned into the
+  window slot of its trial in the entry that its slot maps to, and words behind the window are dropped. A word costs
+  two clocks, and each word is read once per block set.
 
 Sizes
-  The log, its tags and the trace regions are sized for 512 recorded members, the specification's limit. The tags
-  are 512 times 8 flops with a comparator each, which is small beside the table itself. The trace RAM is 512 words
-  of 48 bits per beam (about 196 kbit in the large build), and it holds only carried members.
+  The log holds one word per trial of a beam (1,024 in the large build, 256 in the small one), so a single cluster
+  across every trial still fits. Its tags are one byte of flops and a comparator pair per word. Each beam's trace
+  region has as many words of 80 bits, about 655 kbit of RAM in the large build, which is the largest cost of this
+  scheme.
 
 Top-K
 ~~~~~

@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it and were given only the requirements and
 the plan. They worked concrete cases through it and reported only faults they could show with a failing case. A
-second reading of the plan later added the cases marked R2. The table keeps each case, its severity, the fix now in
+second reading of the plan later added the cases marked R2, and the review of the serial merge fold and the member
+records for carried clusters added those marked R3. The table keeps each case, its severity, the fix now in
 the design, and the test or run that covers it. Test names are written as ``<make test>.<cocotb test>``.
 
 .. list-table::
@@ -105,3 +106,28 @@ the design, and the test or run that covers it. Test names are written as ``<mak
      - medium
      - After disable and drain the clustering is flushed. The open set closes without carrying, and every carried entry is reported in a flush list before idle rises.
      - ``review_cluster.test_review_disable_with_carry``, ``unit_clus.test_flush``
+   * - R3-1
+     - A bright pulse at the two deepest levels of 257 trials (large build) gave 514 members within reach. With one record per member the 512 records were used up, the cluster closed forced and its next-block members opened a second cluster, and every later cluster of the set that reached the deep levels was forced the same way.
+     - high
+     - One log word per entry and trial, holding the extent of its recorded members, and one word per trial of a beam (1,024 in the large build, 256 in the small one). An entry that still misses a word closes forced and is counted, as any overflow must be. Keeping it carried with a box would bring back R2-5 for that entry.
+     - ``unit_clus.test_record_full``, ``unit_clus_large.test_record_full``
+   * - R3-2
+     - A member was recorded only within its own level's horizon, yet a candidate links through the entry's whole level range. A level l+2 candidate of the next block, which reaches twice as far back, missed level-l members that exact friends-of-friends links, and the pulse was reported twice.
+     - medium
+     - Every candidate is recorded within the reach of the deepest level. The entry's carry test is unchanged, and the specification states that both tests assume no group delay above taps - 1 level samples.
+     - ``unit_clus.test_deep_candidate_links_shallow_member``
+   * - R3-3
+     - After a fold the freed entries were thought to stay matchable, so the next candidate could fold one again or find the table full.
+     - none
+     - No change. The forwarding masks every entry of the pending linked set out of the next match, and the freed indices are free in the first match after the write.
+     - ``unit_clus.test_fold_then_open_full_table``
+   * - R3-4
+     - The trace region was thought to have no length, so delivery would read stale or uninitialized words.
+     - none
+     - No change in the design. Each beam's word count is kept in flops, reset to zero, written at the copy and zero after a set that carried nothing, and delivery stops at it. The design notes now say so.
+     - ``unit_clus.test_random``, ``unit_clus.test_reset_mid_traffic``
+   * - R3-5
+     - The stated rate of one candidate per two clocks was not a bound: early closes in a full table and folds of entries from earlier trials cost more, and the figure left no margin against the peak detector.
+     - low
+     - The specification states the fold cost counted from the set's opening, the early-close cost, and that a storm slows the datapath through the FIFO credit.
+     - ``unit_clus.test_dense``, ``unit_clus.test_fold_storm``, ``top_corner.test_candidate_storm`` (printed rate)

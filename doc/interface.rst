@@ -21,7 +21,7 @@ tau states (level samples)     0, 1, 2, 4 0, 2
 kept clusters per list (K)     16         4
 open clusters                  64         64
 carried clusters per beam      64         64
-recorded members per block set 512        512
+log words per block set        1,024      256
 ============================== ========== ========
 
 Template k has width ``w = k & 1`` (FWHM 1 or 1.41 level samples) and tau state ``s = k >> 1``, so templates 0 and 1
@@ -299,30 +299,32 @@ one at trial 6, time 950 or one at trial 8, time 1010 (all at a level within its
 Closing and carrying
 ~~~~~~~~~~~~~~~~~~~~
 
-The block end is the set's index plus the block length (low 32 bits). A candidate of level l at integer time x is
-near the block end when ``block_end - x <= D + ((taps - 1) << min(l + 1, levels - 1))`` as a signed 32-bit
-difference. The same test applied to an entry's highest time and highest level says whether the entry is near the
-block end.
+The block end is the set's index plus the block length (low 32 bits). An entry is near the block end when
+``block_end - time_hi <= D + ((taps - 1) << min(level_hi + 1, levels - 1))`` as a signed 32-bit difference, with its
+highest member time and level. A candidate at integer time x is within reach of the next block when
+``block_end - x <= D + ((taps - 1) << (levels - 1))``, which is the reach of the next block's deepest level. Both
+tests assume that no group delay exceeds ``taps - 1`` level samples.
 
-A near candidate is recorded (its trial and time are kept with its entry) when the entry that it opens or joins is
-not carried after the update. A block set records at most 512 candidates, counting from its opening, including those
-of entries that close later. A near candidate that would be recorded beyond that is not recorded, and its entry
-becomes incomplete. A candidate that joins a carried entry is never recorded, because that entry cannot be carried
-again.
+A candidate within reach is recorded (its trial and time are kept with its entry) when the entry that it opens or
+joins is not carried after the update. A candidate that joins a carried entry is never recorded, because that entry
+cannot be carried again. Records are kept as log words, one per entry and trial. A recorded candidate takes a new
+word when none of the entries that it merges holds a word of its trial, and a block set takes at most the build's
+number of log words, counting from its opening. Words of entries that close later stay counted, and so does one of
+two words of the same trial when their entries merge. A candidate that would need a word beyond the limit is not
+recorded, and its entry becomes incomplete.
 
 * At the end event of trial t, every entry whose last trial is below t is swept.
 * At the close of a block set, every remaining entry is swept.
 
-A swept entry that is carried always closes, because an entry is carried at most once. If it is near the block end it
-gets the ``forced`` flag and is counted in ``CNT_FORCED``. A swept entry that is not carried is handled as follows.
+A swept entry that is not near the block end closes normally. A near one that is carried closes too, because an entry
+is carried at most once, but it gets the ``forced`` flag and is counted in ``CNT_FORCED``. A near entry that is not
+carried goes to the beam's carry store with its recorded members, unless it is incomplete or the store already holds
+64 entries of that beam. In those two cases it closes with the ``forced`` flag and is counted in ``CNT_CARRY_FULL``.
+A near entry always has a recorded member, because its highest member is within reach.
 
-* With no recorded member and not incomplete, it closes normally.
-* When incomplete, it closes with the ``forced`` flag and is counted in ``CNT_CARRY_FULL``.
-* Otherwise it goes to the beam's carry store with its recorded members, unless the store already holds 64 entries of
-  that beam, in which case it closes with the ``forced`` flag and is counted in ``CNT_CARRY_FULL``.
-
-Entries swept together are handled in index order, and each closed entry is handed to top-K. A beam's carried entries
-hold at most 512 recorded members between them, because they all come from one block set.
+Entries swept together are handled in index order, and each closed entry is handed to top-K. The recorded members of
+a beam's carried entries fit in one block set's log words, because they all come from one block set, and only the
+records of the previous block set are ever delivered.
 
 When a block set of a beam opens, the beam's carried entries are loaded into the table in the order they were stored
 (indices 0 upwards) and the beam's carry store is emptied. A loaded entry is carried, keeps its best member, count and
@@ -347,16 +349,19 @@ each level. That is at most 1,008 candidates per series-block of 2,016 slots in 
 small build), or one per two slots.
 
 The table accepts one candidate per clock. A candidate that links n entries holds it for n - 1 more clocks, one for
-each entry folded into the lowest one. Every folded entry was opened by an earlier candidate of the beam or loaded from
-the carry store, so over any run of candidates the folds add at most one clock per candidate plus one per loaded entry,
-and the table sustains at least one candidate per two clocks. The remaining costs are per event rather than per
-candidate. A start event takes a few clocks plus two for each recorded member delivered at that trial, an end event
-waits until the table and the drain are empty, every swept entry takes one clock in the drain, and a candidate that
-finds the table full waits a few clocks for the early close of the victim and its drain. The close of a block set that
-carried entries takes one more clock for each member recorded in the set.
+each entry folded into the lowest one. Every folded entry was opened by an earlier candidate of the same block set or
+loaded from the carry store at its opening, so counted from the opening of the set, the folds add at most one clock
+per candidate plus one per loaded entry. A single candidate can still cost many clocks, and on average the table
+alone takes up to two clocks per candidate, which is the peak detector's worst case with no margin.
 
-When the clustering falls behind, the candidate FIFO fills and the scheduler issues slots only while the FIFO can
-take a bundle from every slot in flight, so the datapath slows down and nothing is dropped or reordered.
+Other costs come on top. A candidate that opens an entry in a full table waits at least three more clocks for the
+early close of the victim, and then for its drain. A start event takes a few clocks plus two for each log word
+delivered at that trial, an end event waits until the table and the drain are empty, every swept entry takes one clock
+in the drain, and the close of a block set that carried entries takes one clock for each log word of the set.
+
+So a candidate storm makes the clustering fall behind. The candidate FIFO then fills, and the scheduler issues slots
+only while the FIFO can take a bundle from every slot in flight, so the datapath slows down and nothing is dropped or
+reordered.
 
 Top-K and lists
 ---------------
