@@ -16,7 +16,7 @@ class Build:
     K: int
     open: int = 64
     carry: int = 64
-    recorded: int = 512  # near members recorded per block set
+    log_words: int = 256  # words of recorded members per block set, one per entry and trial
 
     @classmethod
     def small(cls):
@@ -24,7 +24,8 @@ class Build:
 
     @classmethod
     def large(cls):
-        return cls("large", beams=8, trials=1024, block=1024, levels=6, templates=8, taps=32, taus=(0, 1, 2, 4), K=16)
+        return cls("large", beams=8, trials=1024, block=1024, levels=6, templates=8, taps=32, taus=(0, 1, 2, 4), K=16,
+                   log_words=1024)
 
     @property
     def large_build(self):

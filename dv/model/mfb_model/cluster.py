@@ -53,7 +53,7 @@ class Cluster:
     time_hi: int
     # trial -> (lo, hi) over the members of the current set and the recorded members brought from the last one
     extents: dict = field(default_factory=dict)
-    recorded: list = field(default_factory=list)   # (trial, time) of near members, carried with the entry
+    recorded: list = field(default_factory=list)   # (trial, time) of members within reach, carried with the entry
     carried: bool = False
     incomplete: bool = False
     forced: bool = False
@@ -127,24 +127,26 @@ def combine(clusters, member):
 class ClusterTable:
     """The open-cluster table. Closed clusters go to close_cluster(cluster, reason)."""
 
-    def __init__(self, size, close_cluster, record_limit=512):
+    def __init__(self, size, close_cluster, log_words=256):
         self.entries = [None] * size
         self.close_cluster = close_cluster
-        self.record_limit = record_limit
-        self.recorded = 0
+        self.log_words = log_words
+        self.words = 0
 
     def occupied(self):
         return [(index, entry) for index, entry in enumerate(self.entries) if entry is not None]
 
     def load(self, clusters):
         """Open a block set with the beam's carried clusters."""
-        self.recorded = 0
+        self.words = 0
         for cluster in clusters:
             self.entries[self.entries.index(None)] = cluster
 
-    def insert(self, member, link, near=False):
-        """Link, merge or open, then record the member if it is near the block end."""
+    def insert(self, member, link, reach=False):
+        """Link, merge or open, then record the member if it is within reach of the next block."""
         linked = [index for index, entry in self.occupied() if entry.links(member, link)]
+        # A merged entry that already holds a word of the member's trial lends it
+        has_word = any(trial == member.trial for index in linked for trial, _ in self.entries[index].recorded)
         if linked:
             target = combine([self.entries[index] for index in linked], member)
             for index in linked[1:]:
@@ -158,10 +160,10 @@ class ClusterTable:
                 self.close_cluster(cluster, "early")
             target = Cluster.open(member)
             self.entries[self.entries.index(None)] = target
-        if near and not target.carried:
-            if self.recorded < self.record_limit:
+        if reach and not target.carried:
+            if has_word or self.words < self.log_words:
                 target.recorded.append((member.trial, member.time))
-                self.recorded += 1
+                self.words += 0 if has_word else 1
             else:
                 target.incomplete = True
         return target

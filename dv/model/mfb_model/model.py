@@ -108,7 +108,7 @@ class MfbModel:
         self.carry = [[] for _ in range(build.beams)]
         self.carry_index = [0] * build.beams
         self.carry_bank = [0] * build.beams
-        self.table = ClusterTable(build.open, self._closed_early, build.recorded)
+        self.table = ClusterTable(build.open, self._closed_early, build.log_words)
 
     def _count(self, name, amount=1):
         self.counters[name] = min(self.counters[name] + amount, reg.COUNTER_MAX)
@@ -382,37 +382,38 @@ class MfbModel:
         self._count("CNT_EARLY")
         self.open_set.closed.append(cluster)
 
-    def _near_end(self, time, level):
-        """Whether a time at a level is within the carry horizon of the open set's block end."""
-        build = self.build
+    def _before_end(self, time, shift):
+        """Whether a time lies within LINK plus (taps - 1) << shift raw samples of the open set's block end."""
         current = self.open_set
-        block_end = (current.index + build.block) & MASK32
-        horizon = self.thresholds[current.bank]["LINK"] + ((build.taps - 1) << min(level + 1, build.levels - 1))
+        block_end = (current.index + self.build.block) & MASK32
+        horizon = self.thresholds[current.bank]["LINK"] + ((self.build.taps - 1) << shift)
         return signed32(block_end - time) <= horizon
+
+    def _near_end(self, cluster):
+        return self._before_end(cluster.time_hi, min(cluster.level_hi + 1, self.build.levels - 1))
+
+    def _within_reach(self, time):
+        # The next block's deepest level reaches this far back
+        return self._before_end(time, self.build.levels - 1)
 
     def _sweep(self, clusters, flush=False):
         build = self.build
         current = self.open_set
         for cluster in clusters:
-            if flush:
+            if flush or not self._near_end(cluster):
                 pass
             elif cluster.carried:
-                if self._near_end(cluster.time_hi, cluster.level_hi):
-                    cluster.forced = True
-                    self._count("CNT_FORCED")
-            elif cluster.incomplete:
+                cluster.forced = True
+                self._count("CNT_FORCED")
+            elif cluster.incomplete or len(self.carry[current.beam]) >= build.carry:
                 cluster.forced = True
                 self._count("CNT_CARRY_FULL")
-            elif cluster.recorded:
-                if len(self.carry[current.beam]) >= build.carry:
-                    cluster.forced = True
-                    self._count("CNT_CARRY_FULL")
-                else:
-                    cluster.carry()
-                    self.carry[current.beam].append(cluster)
-                    self.carry_index[current.beam] = current.index
-                    self.carry_bank[current.beam] = current.bank
-                    continue
+            else:
+                cluster.carry()
+                self.carry[current.beam].append(cluster)
+                self.carry_index[current.beam] = current.index
+                self.carry_bank[current.beam] = current.bank
+                continue
             current.closed.append(cluster)
 
     def _close_set(self, flush=False):
@@ -532,7 +533,7 @@ class MfbModel:
                             tau_state=peak.tau_state, tau8=peak.tau8, gap=verdict == GAP)
             members.append((peak, member))
             self._count("CNT_CAND")
-            self.table.insert(member, link, self._near_end(member.time, member.level))
+            self.table.insert(member, link, self._within_reach(member.time))
         if self.trace is not None:
             trace["peaks"] = members
             self.trace.append(trace)

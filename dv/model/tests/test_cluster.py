@@ -101,28 +101,39 @@ def test_carried_entry_links_only_near_recorded_members():
     assert not cluster.links(member(3, 2, 1000), LINK)
 
 
-def test_near_members_are_recorded_up_to_the_limit():
+def test_members_within_reach_take_one_log_word_per_entry_and_trial():
     closed = []
-    entries = ClusterTable(64, lambda cluster, reason: closed.append(cluster), record_limit=2)
-    far = entries.insert(member(0, 0, 100), LINK, near=False)
-    first = entries.insert(member(0, 0, 5000), LINK, near=True)
-    entries.insert(member(1, 0, 5005), LINK, near=True)
-    assert far.recorded == [] and not far.incomplete
-    assert first.recorded == [(0, 5000), (1, 5005)] and not first.incomplete
-    third = entries.insert(member(0, 0, 9000), LINK, near=True)
+    entries = ClusterTable(64, lambda cluster, reason: closed.append(cluster), log_words=2)
+    far = entries.insert(member(0, 0, 100), LINK, reach=False)
+    first = entries.insert(member(0, 0, 5000), LINK, reach=True)
+    entries.insert(member(1, 0, 5005), LINK, reach=True)
+    assert far.recorded == [] and not far.incomplete and entries.words == 2
+    # Both words are taken, but a member of a trial that already has a word is still recorded
+    entries.insert(member(1, 1, 5012), LINK, reach=True)
+    assert first.recorded == [(0, 5000), (1, 5005), (1, 5012)] and not first.incomplete and entries.words == 2
+    third = entries.insert(member(1, 0, 9000), LINK, reach=True)
     assert third.recorded == [] and third.incomplete
     # A member that joins a carried entry is never recorded and never makes it incomplete
     entries.load([carried_entry([(3, 20000)], (2, 3), (19990, 20000))])
-    carried = entries.insert(member(3, 0, 20010), LINK, near=True)
+    carried = entries.insert(member(3, 0, 20010), LINK, reach=True)
     assert carried.carried and carried.recorded == [(3, 20000)] and not carried.incomplete
-    assert entries.recorded == 0 and carried.count == 2
+    assert entries.words == 0 and carried.count == 2
     assert carried.extents == {3: (20000, 20010)}
+
+
+def test_merged_words_of_one_trial_stay_counted():
+    entries, _ = table()
+    entries.insert(member(2, 0, 1000), LINK, reach=True)
+    entries.insert(member(2, 0, 1030), LINK, reach=True)
+    merged = entries.insert(member(2, 0, 1015), LINK, reach=True)
+    assert entries.entries[1] is None and merged.count == 3
+    assert entries.words == 2 and sorted(merged.recorded) == [(2, 1000), (2, 1015), (2, 1030)]
 
 
 def test_merge_with_a_carried_entry_is_carried_and_keeps_every_extent():
     entries, _ = table()
     entries.load([carried_entry([(2, 500), (3, 520)], (1, 3), (480, 520))])
-    opened = entries.insert(member(1, 0, 540), LINK, near=True)
+    opened = entries.insert(member(1, 0, 540), LINK, reach=True)
     assert entries.entries[1] is opened and not opened.carried
     merged = entries.insert(member(2, 0, 530), LINK)
     assert entries.entries[1] is None
@@ -179,12 +190,12 @@ def test_pulse_straddling_a_block_end_is_reported_once():
 
 
 def test_record_limit_closes_the_entry_forced():
-    build = replace(Build.small(), recorded=1)
+    build = replace(Build.small(), log_words=1)
     model = started_model(build, ACTIVE=1 | build.trials << 16)
     arrival = 3 * build.block - 20.0
     series = pulse_series(build, 4, arrival, build.levels - 1, 40, {6, 7, 8}, seed=11)
     send(model, series, 4)
-    # The second near member finds the record full, so the cluster closes forced in its own set
+    # The second trial's member finds no log word left, so the cluster closes forced in its own set
     assert model.counters["CNT_CARRY_FULL"] == 1 and model.counters["CNT_FORCED"] == 0
     owner = [decode_candidate(record) for records in model.lists for record in records[1:]
              if decode_header(records[0])["index"] == 2 * build.block
