@@ -275,6 +275,7 @@ Sizes
   across every trial still fits. Its tags are one byte of flops and a comparator pair per word. Each beam's trace
   region has as many words of 80 bits, about 655 kbit of RAM in the large build, which is the largest cost of this
   scheme.
+
 Beside its best member every entry keeps a tau holder (tau class, S/N, level, tau state and ``tau8``, 35 bits), and
 a join or a fold takes the best holder by class, then S/N, on the same compare path that picks the best member. The
 class is a function of the level and tau state, so the event bundle does not carry it. The holder travels through
