@@ -237,7 +237,7 @@ SYNTH_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.li
   SIMPLE_RVT_SS_nldm_211120.lib.gz)
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # RAM macros behind the wrappers, whose simulation models in rtl/macros are not built
-SYNTH_MACROS := fakeregfile_32x46 fakeregfile_64x64 fakeram7_128x64
+SYNTH_MACROS := fakeregfile_32x46 fakeregfile_64x64 fakeram7_128x64 fakeram7_256x32 fakeram7_2048x39
 SYNTH_MACRO_LIBS := $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(SYNTH_MACROS)))
 # The units of the top stay whole, so that the reports count each one
 SYNTH_UNITS := mfb_rst_sync mfb_ingest mfb_ctx mfb_dec mfb_norm mfb_fir mfb_sel mfb_peak mfb_time \

@@ -76,7 +76,8 @@ The large build's ``mfb_norm`` and ``mfb_topk`` were synthesized alone at the sl
 cells, with the record store left as a macro. Both met the 2.604 ns clock at high synthesis effort, with cell areas
 of about 12,000 and 15,000 square microns. At medium effort the final adders came out as ripple chains and the
 scaling products missed by up to 0.16 ns, which is why the scaling multiply is split into three slices of the
-reciprocal. No layout has been run on these units.
+reciprocal. The small build's ``mfb_topk`` has been laid out by ``make pnr`` (see the layout section of the
+synthesis notes). ``mfb_norm`` has not been laid out.
 
 Proofs
 ------

@@ -1,8 +1,9 @@
 // Single-port RAM wrapper, one read or write a clock, read data valid the clock after a read.
 // An array of up to 4,096 bits is built from flops. A larger one is tiled from the
-// platform's 128x64 single-port macros, with the row of a read registered to steer the
-// read data. The read data of a macro is undefined after a write, so no reader may rely
-// on it past the clock after its read.
+// platform's single-port macros, 128x64 up to 128 words, 256x32 up to 1,024 words and
+// 2048x39 beyond, with the row of a read registered to steer the read data. The read
+// data of a macro is undefined after a write, so no reader may rely on it past the
+// clock after its read.
 module mfb_ram_sp #(
     parameter WIDTH  = 32,
     parameter DEPTH  = 64,
@@ -19,9 +20,13 @@ module mfb_ram_sp #(
   localparam FLOP_BITS = 4096;
 
   // macro tiling
-  localparam MACRO_DEPTH = 128;
-  localparam MACRO_WIDTH = 64;
-  localparam MACRO_ADDR_W = 7;
+  localparam [1:0] KIND_128X64 = 2'd0;
+  localparam [1:0] KIND_256X32 = 2'd1;
+  localparam [1:0] KIND_2048X39 = 2'd2;
+  localparam [1:0] KIND = (DEPTH <= 128) ? KIND_128X64 : (DEPTH <= 1024) ? KIND_256X32 : KIND_2048X39;
+  localparam MACRO_DEPTH = (KIND == KIND_128X64) ? 128 : (KIND == KIND_256X32) ? 256 : 2048;
+  localparam MACRO_WIDTH = (KIND == KIND_128X64) ? 64 : (KIND == KIND_256X32) ? 32 : 39;
+  localparam MACRO_ADDR_W = (KIND == KIND_128X64) ? 7 : (KIND == KIND_256X32) ? 8 : 11;
   localparam COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
@@ -74,14 +79,34 @@ module mfb_ram_sp #(
         wire row_en = ram_en && (access_row == ROW_ID);
 
         for (col = 0; col < COLS; col = col + 1) begin : g_col
-          fakeram7_128x64 u_macro (
-              .clk    (clk),
-              .ce_in  (row_en),
-              .we_in  (ram_we),
-              .addr_in(macro_addr),
-              .wd_in  (tile_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
-              .rd_out (tile_rdata[row*TILE_W+col*MACRO_WIDTH+:MACRO_WIDTH])
-          );
+          if (KIND == KIND_128X64) begin : g_128x64
+            fakeram7_128x64 u_macro (
+                .clk    (clk),
+                .ce_in  (row_en),
+                .we_in  (ram_we),
+                .addr_in(macro_addr),
+                .wd_in  (tile_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out (tile_rdata[row*TILE_W+col*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end else if (KIND == KIND_256X32) begin : g_256x32
+            fakeram7_256x32 u_macro (
+                .clk    (clk),
+                .ce_in  (row_en),
+                .we_in  (ram_we),
+                .addr_in(macro_addr),
+                .wd_in  (tile_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out (tile_rdata[row*TILE_W+col*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end else begin : g_2048x39
+            fakeram7_2048x39 u_macro (
+                .clk    (clk),
+                .ce_in  (row_en),
+                .we_in  (ram_we),
+                .addr_in(macro_addr),
+                .wd_in  (tile_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
+                .rd_out (tile_rdata[row*TILE_W+col*MACRO_WIDTH+:MACRO_WIDTH])
+            );
+          end
         end
       end
 

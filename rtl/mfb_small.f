@@ -5,6 +5,8 @@ rtl/mfb_ram_sp.v
 rtl/macros/fakeregfile_32x46.v
 rtl/macros/fakeregfile_64x64.v
 rtl/macros/fakeram7_128x64.v
+rtl/macros/fakeram7_256x32.v
+rtl/macros/fakeram7_2048x39.v
 rtl/mfb_ram_1r1w.v
 rtl/mfb_ingest.v
 rtl/mfb_ctx.v
