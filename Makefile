@@ -51,9 +51,13 @@ endef
 # the others, so a test waiting for its model would start near the end of the run. After the
 # models, the entries that take longest start first, so that the cores stay busy to the end
 # (doc/verification.rst gives the times behind this order).
+CI_LONGEST := %top_measure.test_tau_choice sim-top_measure.% verilator-top_measure.% sim-top_large.% \
+  verilator-top_large.% formal-mfb_ctx_raw formal-mfb_oem_sort32 formal-mfb_peak_div sim-unit_fir_large \
+  sim-top_% sim-review_% verilator-top_%
 CI_CHECKS = $(LINT_CHECKS) $(SIM_CHECKS) $(VERILATOR_CHECKS) $(ELAB_CHECKS) $(MUTANT_CHECKS) \
   $(FORMAL_CHECKS) $(COVERAGE_CHECKS)
-CI_ORDER = $(foreach entry,$(CI_LONGEST),$(filter $(entry),$(CI_CHECKS))) $(filter-out $(CI_LONGEST),$(CI_CHECKS))
+CI_ORDER = $(call uniq,$(foreach entry,$(CI_LONGEST),$(filter $(entry),$(CI_CHECKS))) $(CI_CHECKS))
+uniq = $(if $(1),$(firstword $(1)) $(call uniq,$(filter-out $(firstword $(1)),$(1))))
 
 ci:
 	@mkdir -p $(SUMMARY)
@@ -212,9 +216,9 @@ SIM_CHECKS := $(addprefix sim-,$(foreach test,$(TESTS),$(call sim_stems,$(test))
 VERILATOR_CHECKS := $(addprefix verilator-,$(foreach test,$(TESTS),$(call verilator_stems,$(test))))
 MODEL_CHECKS := $(sort $(foreach test,$(VERILATOR_TESTS),verilate-$(call model_key,$(test))))
 
-# A model build has its own jobs, because the parallel make's slots are taken by other entries
-# and would leave it to compile one file at a time.
-VERILATOR_BUILD_JOBS ?= $(shell nproc)
+# A model compiles in the parallel make's own job slots, unless VERILATOR_BUILD_JOBS gives it a
+# number of jobs of its own.
+VERILATOR_BUILD_JOBS ?=
 
 verilate-%:
 	@$(entry_start)
@@ -224,7 +228,7 @@ verilate-%:
 	    $(VERILATOR_TEST_FLAGS) -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
 	    $(call test_sources,$(call model_dir,$*),$(MODEL_TEST_$*)) $(COCOTB_SHARE)/lib/verilator/verilator.cpp \
 	    > $(call model_dir,$*)/build.log 2>&1 \
-	  && $(MAKE) --no-print-directory -j$(VERILATOR_BUILD_JOBS) -C $(call model_dir,$*) -f Vtop.mk \
+	  && $(MAKE) --no-print-directory $(addprefix -j,$(VERILATOR_BUILD_JOBS)) -C $(call model_dir,$*) -f Vtop.mk \
 	    OPT_FAST=$(VERILATOR_OPT) OPT_SLOW=$(VERILATOR_OPT) >> $(call model_dir,$*)/build.log 2>&1; \
 	  if [ $$? -eq 0 ]; then status=pass; else status=fail; fi; \
 	  $(RESULTS) record --name model.$* --status $$status --log $(call model_dir,$*)/build.log \

@@ -115,3 +115,112 @@ Mutants
 Thirty one-line faults were drawn once across the units, half in control logic (``dv/mutants/table.tsv``). Each is
 applied to a copy of the RTL and run against the test named in its row. Two survivors are waived as equivalent, with
 their reasons in ``dv/mutants/waived.txt``. ``make mutants`` runs the units listed in ``dv/mutants/enabled.txt``.
+
+Continuous integration
+----------------------
+
+``make ci``, which ``.ci/run`` calls once it has installed its packages, runs every check as an entry of its own and
+ends with a summary. Each entry records its wall time, and the summary lists the entries longest first before the
+totals, so every run shows where its time went.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - entry
+     - what it runs
+   * - ``verilate-TOP-BUILD``
+     - builds one Verilator model, shared by every test with that top and build
+   * - ``sim-TEST``, ``sim-TEST.CASE``
+     - one test on the simulator, or one cocotb test of a test that lists its ``_CASES``
+   * - ``verilator-TEST``, ``verilator-TEST.CASE``
+     - the same on the Verilator model, for the tests and cases chosen below
+   * - ``lint-*``, ``elab-*``
+     - lint and elaboration of each build
+   * - ``mutant-ID``, ``formal-JOB``
+     - one mutant against its test, one proof
+   * - ``coverage-rtl``, ``coverage-covers``
+     - line and branch coverage, and the test plan's cover points
+
+The run has two parts. The Verilator models are built first, all of them compiling in the make's job slots. A
+parallel make passes over its goals in order and comes back to a goal that waited for a prerequisite only after it has
+started all the others, so a test waiting for its model would otherwise start near the end of the run. Then every other
+entry starts, the longest first (``CI_LONGEST`` in the ``Makefile``), so that the eight cores stay busy until the last
+minutes. Every top-level test is split into one entry per cocotb test, because a cocotb test resets the block and
+starts again, and a split test no longer runs its cases one after another on one core.
+
+
+Second simulator
+~~~~~~~~~~~~~~~~
+
+Verilator runs a test for the line, branch and cover point figures, and its own model build costs far more than the
+run itself (about 1,300 CPU seconds for the small build's coverage model against 10 to 50 for one top-level case). A
+test therefore runs on Verilator only where it adds coverage. To choose, every unit test and every case of the small
+build's top-level tests was run once on the coverage model, each with its own data file, and a greedy cover picked
+cases until every line, branch and cover point hit by any of them was hit again. The registrations keep those cases
+in ``_VERILATOR_CASES`` and set ``_VERILATOR := 0`` for the unit tests that add nothing. The data came from one run of each, on the seeds of the tests and the RTL of this
+revision, and the result was:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - cases on Verilator
+   * - ``top_regs``
+     - all three
+   * - ``top_reset``
+     - all six, kept although they add no point, because reset in mid-traffic is where the two simulators' start
+       states and scheduling differ most (the context checker's reset assertion failed first on Verilator)
+   * - ``top_corner``
+     - ``test_bank_swap_under_traffic``, ``test_full_ring_trigger_stall``, ``test_constant_input``
+   * - ``top_order``
+     - ``test_order_break``
+   * - ``review_datapath``
+     - ``test_review_gap_after_rising_pulse``, ``test_review_baseline_step``
+   * - ``review_cluster``
+     - ``test_review_missing_trial_with_carry``
+   * - ``top_traffic``, ``top_random``, ``top_framing``, ``top_context``
+     - none, because every point they hit is hit by the cases above
+   * - unit tests
+     - all but ``unit_fir`` and ``unit_sel``, which add no point
+   * - ``top_large``, ``top_measure``
+     - all four cases, not part of the selection, because the large build's coverage model was not ready in time to
+       measure them
+
+In the data, the 47 runs hit 1,227 distinct points (a point is counted once for its file, line and kind, whatever
+the instance), and the kept runs hit every one of them.
+
+Every case that leaves Verilator still runs on the simulator with the same checkers, so no check is lost. The choice
+rests on one set of data, so when a coverage figure drops after an RTL change, the dropped cases are the first place to
+look, and ``make coverage`` with ``_VERILATOR_CASES`` emptied measures them all again.
+
+Time of a run
+~~~~~~~~~~~~~
+
+A complete run could not be timed while this was written, because the machine was shared by other jobs and carried
+two to three times its cores in load. Every entry was instead run on its own or two at a time, with the make's shell
+wrapped in ``/usr/bin/time``, and the estimate below adds up CPU seconds (user and system), which the load does not
+inflate. The wall time of the same entries was two to four times longer. On the idle cores of CI, an entry's wall
+time is close to its CPU time, because each simulation, build step and proof runs on one core.
+
+=================================== ======= ================ ==========================================================
+part                                entries CPU seconds      note
+=================================== ======= ================ ==========================================================
+Verilator models (first part)       11      about 4,300      1,305 for the small top, 1,190 for the nine unit models,
+                                                             and about 1,800 for the large top, scaled from its
+                                                             generated C++ (70 MB against 53 MB)
+top-level cases on the simulator    40      1,590            the longest is ``top_measure.test_tau_choice`` (213)
+top-level cases on Verilator        20      about 880        the large build's four estimated at 1.13 times their
+                                                             simulator time, the ratio over the small build's cases
+unit tests on both simulators       32      290              the longest is ``unit_fir_large`` (60)
+mutants                             30      about 400        4 measured, 6 to 19 each
+proofs                              10      176              the longest is ``mfb_ctx_raw`` (72)
+lint, elaboration, coverage         9       about 40
+=================================== ======= ================ ==========================================================
+
+The first part keeps the eight cores compiling and takes about 4,300 / 8 s, or 9 minutes. The second part holds
+about 3,400 CPU seconds, or 7 minutes on eight cores, and its longest entries start first and take under 4 minutes
+each, so no single entry stretches it. With the package installation (1 to 2 minutes) and some loss in packing and
+process start-up, a complete run is expected to take 20 to 25 minutes on eight cores, against the 64 minutes measured
+before the models were shared and the tests split. The README gives the figure of a complete run.

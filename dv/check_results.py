@@ -2,6 +2,7 @@
 """Turn test results and check outcomes into summary lines, and report them."""
 
 import argparse
+import re
 import sys
 import time
 import xml.etree.ElementTree as ElementTree
@@ -149,7 +150,9 @@ def read_cover_points(path):
         keys, count = line[3:].rsplit("' ", 1)
         fields = dict(field.split("\x02", 1) for field in keys.split("\x01") if "\x02" in field)
         if fields.get("t") == "user":
-            name = fields.get("page", "").replace("v_user/", "") + "." + fields.get("o", "")
+            # A parameterized checker's module name carries a suffix such as __K13
+            module = re.sub(r"__\w+$", "", fields.get("page", "").replace("v_user/", ""))
+            name = module + "." + fields.get("o", "")
             hits[name] = hits.get(name, 0) + int(count)
     return hits
 

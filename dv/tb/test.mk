@@ -1,3 +1,4 @@
+# A cocotb test runs on Verilator only where it adds coverage (doc/verification.rst)
 TESTS += top_regs
 top_regs_TOP    := mfb_top
 top_regs_MODULE := test_top_regs
@@ -25,7 +26,7 @@ top_traffic_MODULE := test_top_traffic
 top_traffic_DIR    := dv/tb
 top_traffic_BUILD  := small
 top_traffic_SRCS   :=
-top_traffic_VERILATOR := 1
+top_traffic_VERILATOR := 0
 top_traffic_CASES     := test_directed_pulses test_single_series test_sample_index_gap
 
 TESTS += top_random
@@ -34,7 +35,7 @@ top_random_MODULE := test_top_random
 top_random_DIR    := dv/tb
 top_random_BUILD  := small
 top_random_SRCS   :=
-top_random_VERILATOR := 1
+top_random_VERILATOR := 0
 top_random_CASES     := test_random_pulses_seed21 test_random_pulses_seed22
 
 TESTS += top_corner
@@ -44,6 +45,7 @@ top_corner_DIR    := dv/tb
 top_corner_BUILD  := small
 top_corner_SRCS   :=
 top_corner_VERILATOR := 1
+top_corner_VERILATOR_CASES := test_bank_swap_under_traffic test_full_ring_trigger_stall test_constant_input
 top_corner_CASES     := \
   test_bank_swap_under_traffic test_full_ring_trigger_stall test_straddle_deepest_level \
   test_candidate_storm test_constant_input
@@ -54,7 +56,7 @@ top_context_MODULE := test_top_context
 top_context_DIR    := dv/tb
 top_context_BUILD  := small
 top_context_SRCS   :=
-top_context_VERILATOR := 1
+top_context_VERILATOR := 0
 top_context_CASES     := test_bad_records
 
 TESTS += top_framing
@@ -63,7 +65,7 @@ top_framing_MODULE := test_top_framing
 top_framing_DIR    := dv/tb
 top_framing_BUILD  := small
 top_framing_SRCS   :=
-top_framing_VERILATOR := 1
+top_framing_VERILATOR := 0
 top_framing_CASES     := \
   test_short_block_by_tlast test_short_block_by_header test_lost_tlast \
   test_long_block_and_stray_beats
@@ -75,6 +77,7 @@ top_order_DIR    := dv/tb
 top_order_BUILD  := small
 top_order_SRCS   :=
 top_order_VERILATOR := 1
+top_order_VERILATOR_CASES := test_order_break
 top_order_CASES     := test_out_of_range_header test_missing_trial test_order_break
 
 TESTS += top_measure
