@@ -32,7 +32,8 @@ and compiled into the coverage models only. ``dv/coverage/cover_points.txt`` nam
 ``<checker module>.<cover label>``, with the plan's words beside it. The check ``coverage-covers`` adds up each
 point's hits over every instance and every Verilator run, lists the runs that hit it, and fails on a point that no
 run hits or that is missing from the data. Cover properties of the checkers that the plan does not name are printed
-with their hits but do not decide the check.
+with their hits but do not decide the check. A point that no test hits yet stays in the list and is named in
+``dv/known_failures.txt`` with its reason, so that every run reports it as a known failure until a test hits it.
 
 Two of the plan's points have no cover property yet, because the signals they need are inside a unit: a merge of
 three or more clustering entries (inside the clustering table) and the clip fallback (inside the normalizer's

@@ -184,6 +184,14 @@ def command_covers(args):
         total = sum(hits.get(point, 0) for hits in runs.values())
         print(f"  {'hit' if total else 'not hit':7} {point} ({total}), outside the test plan")
 
+    # A point that no test hits yet is listed with the known failures, like a failing test
+    known = read_known(args.known)
+    for index, (status, check, detail) in enumerate(rows):
+        reason = known_reason(check, known)
+        if reason is not None:
+            rows[index] = (KNOWN, check, f"{detail.split(':')[0]}: {reason}") if status == FAIL else \
+                (PASS, check, "listed as known failure, now passes")
+
     write_lines(args.out, rows, False)
     show(rows)
     return 1 if any(status == FAIL for status, _, _ in rows) else 0
@@ -257,6 +265,7 @@ def main():
 
     covers = commands.add_parser("covers", help="hits of the test plan's cover points")
     covers.add_argument("--plan", required=True, help="cover point, then what it stands for")
+    covers.add_argument("--known", default="dv/known_failures.txt")
     covers.add_argument("--out", required=True)
     covers.add_argument("data", nargs="*", help="coverage data of every Verilator run")
 

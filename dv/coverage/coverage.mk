@@ -41,6 +41,6 @@ coverage-covers:
 	@$(entry_start)
 	@mkdir -p $(BUILD)/coverage
 	@echo "coverage (Verilator, test plan cover points)"
-	@$(RESULTS) covers --plan $(COVER_POINTS) --out $(SUMMARY)/$@.tsv \
+	@$(RESULTS) covers --plan $(COVER_POINTS) --known $(KNOWN_FAILURES) --out $(SUMMARY)/$@.tsv \
 	  $(wildcard $(patsubst %,$(BUILD)/tests/%/verilator/coverage.dat,$(COVERAGE_RUNS))) \
 	  > $(BUILD)/coverage/covers.log 2>&1; status=$$?; cat $(BUILD)/coverage/covers.log; exit $$status

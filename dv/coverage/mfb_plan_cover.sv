@@ -172,6 +172,8 @@ module mfb_plan_cover (
   end
 
   c_reset_with_bursts_open : cover property (!rst_n && ctx_read_open && ring_write_open);
+  c_reset_with_read_open : cover property (!rst_n && ctx_read_open);
+  c_reset_with_write_open : cover property (!rst_n && ring_write_open);
 
   // Pending-peak bit of each level's look-back in a context record being read. The records'
   // verdicts come back in the order of the reads, so two are queued.
