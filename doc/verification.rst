@@ -155,11 +155,11 @@ Second simulator
 
 Verilator runs a test for the line, branch and cover point figures, and its own model build costs far more than the
 run itself (about 1,300 CPU seconds for the small build's coverage model against 10 to 50 for one top-level case). A
-test therefore runs on Verilator only where it adds coverage. To choose, every unit test and every case of the small
-build's top-level tests was run once on the coverage model, each with its own data file, and a greedy cover picked
-cases until every line, branch and cover point hit by any of them was hit again. The registrations keep those cases
-in ``_VERILATOR_CASES`` and set ``_VERILATOR := 0`` for the unit tests that add nothing. The data came from one run of each, on the seeds of the tests and the RTL of this
-revision, and the result was:
+test therefore runs on Verilator only where it adds coverage. To choose, every unit test, ``unit_peak_large`` and every
+top-level case was run once on the coverage models, each with its own data file, and a greedy cover picked cases
+until every line, branch and cover point hit by any of them was hit again. The registrations keep those cases
+in ``_VERILATOR_CASES`` and set ``_VERILATOR := 0`` for the tests that add nothing. The data came from one run of
+each, on the seeds of the tests and the RTL of this revision, and the result was:
 
 .. list-table::
    :header-rows: 1
@@ -183,17 +183,20 @@ revision, and the result was:
    * - ``top_traffic``, ``top_random``, ``top_framing``, ``top_context``
      - none, because every point they hit is hit by the cases above
    * - unit tests
-     - all but ``unit_fir`` and ``unit_sel``, which add no point
+     - the small build's, except ``unit_fir`` and ``unit_sel``, which add no point, and ``unit_peak_large``, because
+       it hits the ten lines and branches of the peak detector that only the large build has (the interior tau
+       refinement)
    * - ``top_large``, ``top_measure``
-     - all four cases, not part of the selection, because the large build's coverage model was not ready in time to
-       measure them
+     - none, because every point they hit is hit by the cases above, so the large build's top-level model (about
+       2,600 CPU seconds to build) is not needed
 
-In the data, the 47 runs hit 1,227 distinct points (a point is counted once for its file, line and kind, whatever
+In the data, the 52 runs hit 1,233 distinct points (a point is counted once for its file, line and kind, whatever
 the instance), and the kept runs hit every one of them.
 
 Every case that leaves Verilator still runs on the simulator with the same checkers, so no check is lost. The choice
 rests on one set of data, so when a coverage figure drops after an RTL change, the dropped cases are the first place to
-look, and ``make coverage`` with ``_VERILATOR_CASES`` emptied measures them all again.
+look. Setting every test's ``_VERILATOR`` to 1 and emptying its ``_VERILATOR_CASES`` measures them all
+again with ``make coverage``.
 
 Time of a run
 ~~~~~~~~~~~~~
@@ -204,23 +207,45 @@ wrapped in ``/usr/bin/time``, and the estimate below adds up CPU seconds (user a
 inflate. The wall time of the same entries was two to four times longer. On the idle cores of CI, an entry's wall
 time is close to its CPU time, because each simulation, build step and proof runs on one core.
 
-=================================== ======= ================ ==========================================================
-part                                entries CPU seconds      note
-=================================== ======= ================ ==========================================================
-Verilator models (first part)       11      about 4,300      1,305 for the small top, 1,190 for the nine unit models,
-                                                             and about 1,800 for the large top, scaled from its
-                                                             generated C++ (70 MB against 53 MB)
-top-level cases on the simulator    40      1,590            the longest is ``top_measure.test_tau_choice`` (213)
-top-level cases on Verilator        20      about 880        the large build's four estimated at 1.13 times their
-                                                             simulator time, the ratio over the small build's cases
-unit tests on both simulators       32      290              the longest is ``unit_fir_large`` (60)
-mutants                             30      about 400        4 measured, 6 to 19 each
-proofs                              10      176              the longest is ``mfb_ctx_raw`` (72)
-lint, elaboration, coverage         9       about 40
-=================================== ======= ================ ==========================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 14 42
 
-The first part keeps the eight cores compiling and takes about 4,300 / 8 s, or 9 minutes. The second part holds
-about 3,400 CPU seconds, or 7 minutes on eight cores, and its longest entries start first and take under 4 minutes
-each, so no single entry stretches it. With the package installation (1 to 2 minutes) and some loss in packing and
-process start-up, a complete run is expected to take 20 to 25 minutes on eight cores, against the 64 minutes measured
-before the models were shared and the tests split. The README gives the figure of a complete run.
+   * - part
+     - entries
+     - CPU seconds
+     - note
+   * - Verilator models (first part)
+     - 11
+     - about 2,550
+     - 1,305 for the small build's top, 720 for the clustering unit, about 520 for the nine other units
+   * - top-level cases on the simulator
+     - 40
+     - 1,590
+     - the longest is ``top_measure.test_tau_choice`` (213)
+   * - top-level cases on Verilator
+     - 16
+     - 456
+     - the longest is ``top_corner.test_full_ring_trigger_stall`` (73)
+   * - unit tests on both simulators, model self-checks
+     - 34
+     - about 310
+     - the longest is ``unit_fir_large`` (60)
+   * - mutants
+     - 30
+     - about 400
+     - 4 measured, 6 to 19 each
+   * - proofs
+     - 10
+     - 176
+     - the longest is ``mfb_ctx_raw`` (72)
+   * - lint, elaboration, coverage
+     - 9
+     - about 40
+     -
+
+The first part keeps the eight cores compiling and takes about 2,550 / 8 s, or 5 to 6 minutes. The second part holds
+about 2,970 CPU seconds, or about 6 minutes on eight cores, and its longest entries start first and take under 4
+minutes each, so no single entry stretches it. With the package installation (1 to 2 minutes) and some loss in
+packing and process start-up, a complete run is expected to take 15 to 20 minutes on eight cores, against the 64
+minutes measured before the models were shared, the tests split and the second simulator limited. The README gives the figure of a complete run.

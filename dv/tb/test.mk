@@ -86,7 +86,7 @@ top_measure_MODULE := test_top_measure
 top_measure_DIR    := dv/tb
 top_measure_BUILD  := large
 top_measure_SRCS   :=
-top_measure_VERILATOR := 1
+top_measure_VERILATOR := 0
 top_measure_CASES     := test_time_and_snr_accuracy test_tau_choice
 
 TESTS += top_large
@@ -95,5 +95,5 @@ top_large_MODULE := test_top_large
 top_large_DIR    := dv/tb
 top_large_BUILD  := large
 top_large_SRCS   :=
-top_large_VERILATOR := 1
+top_large_VERILATOR := 0
 top_large_CASES     := test_large_short_traffic test_large_throughput

@@ -12,4 +12,4 @@ unit_peak_large_MODULE    := test_peak
 unit_peak_large_DIR       := dv/unit/peak
 unit_peak_large_BUILD     := large
 unit_peak_large_SRCS      :=
-unit_peak_large_VERILATOR := 0
+unit_peak_large_VERILATOR := 1
