@@ -125,17 +125,23 @@ elab-%:
 
 # Tests
 # Every registered test is an entry on the simulator (sim-NAME) and, with _VERILATOR := 1, an
-# entry on a Verilator model (verilator-NAME). A test that lists its cocotb tests in _CASES runs
-# one entry per case (sim-NAME.CASE), so that a long test spreads over the cores, and
-# _VERILATOR_CASES limits its Verilator run to the cases named. make test-NAME runs all of them.
+# entry on a Verilator model (verilator-NAME). A split test runs one entry per cocotb test
+# (sim-NAME.CASE), so that a long test spreads over the cores, and _VERILATOR_CASES limits its
+# Verilator run to the cases named. make test-NAME runs all of them.
 COCOTB_LIBPYTHON = $(shell $(PYTHON) -m cocotb_tools.config --libpython)
 COCOTB_ENTRY = $(shell $(PYTHON) -m cocotb_tools.config --pygpi-entry-point)
 COCOTB_LIB_DIR = $(shell $(PYTHON) -m cocotb_tools.config --lib-dir)
 COCOTB_SHARE = $(shell $(PYTHON) -m cocotb_tools.config --share)
 
-# Entry names, and the test and case of an entry
+# Entry names, and the test and case of an entry. A test with _SPLIT := 1 gets one entry for
+# every cocotb test in its modules, read from the modules themselves so that a new one is never
+# left out.
 # $(1) test name, or entry stem
-sim_stems = $(if $($(1)_CASES),$(addprefix $(1).,$($(1)_CASES)),$(1))
+comma := ,
+module_cases = $(shell awk '/^@cocotb\.test/ { pending = 1; next } /^@/ { next } \
+  pending && /^async def / { sub(/^async def /, ""); sub(/[^A-Za-z0-9_].*/, ""); print } { pending = 0 }' \
+  $(patsubst %,$($(1)_DIR)/%.py,$(subst $(comma), ,$($(1)_MODULE))))
+sim_stems = $(if $(filter 1,$($(1)_SPLIT)),$(or $(addprefix $(1).,$(call module_cases,$(1))),$(1)),$(1))
 verilator_stems = $(if $(filter 1,$($(1)_VERILATOR)),$(if \
   $($(1)_VERILATOR_CASES),$(addprefix $(1).,$($(1)_VERILATOR_CASES)),$(call sim_stems,$(1))))
 test_of = $(firstword $(subst ., ,$(1)))

@@ -132,7 +132,7 @@ totals, so every run shows where its time went.
    * - ``verilate-TOP-BUILD``
      - builds one Verilator model, shared by every test with that top and build
    * - ``sim-TEST``, ``sim-TEST.CASE``
-     - one test on the simulator, or one cocotb test of a test that lists its ``_CASES``
+     - one test on the simulator, or one cocotb test of a test registered with ``_SPLIT := 1``
    * - ``verilator-TEST``, ``verilator-TEST.CASE``
      - the same on the Verilator model, for the tests and cases chosen below
    * - ``lint-*``, ``elab-*``
@@ -147,7 +147,10 @@ parallel make passes over its goals in order and comes back to a goal that waite
 started all the others, so a test waiting for its model would otherwise start near the end of the run. Then every other
 entry starts, the longest first (``CI_LONGEST`` in the ``Makefile``), so that the eight cores stay busy until the last
 minutes. Every top-level test is split into one entry per cocotb test, because a cocotb test resets the block and
-starts again, and a split test no longer runs its cases one after another on one core.
+starts again, and a split test no longer runs its cases one after another on one core. The entries are read from the
+``@cocotb.test`` functions of the test's modules at every run, so a new case gets its own entry without any list to
+update. On Verilator, a split test runs only the cases named in its ``_VERILATOR_CASES`` (below), so a new case runs
+on the simulator alone until its coverage has been looked at.
 
 
 Second simulator

@@ -6,8 +6,7 @@ top_regs_DIR    := dv/tb
 top_regs_BUILD  := small
 top_regs_SRCS   :=
 top_regs_VERILATOR := 1
-top_regs_CASES     := \
-  test_reset_values test_refused_writes test_strobes_interrupts_and_counter_clear
+top_regs_SPLIT     := 1
 
 TESTS += top_reset
 top_reset_TOP    := mfb_top
@@ -16,9 +15,7 @@ top_reset_DIR    := dv/tb
 top_reset_BUILD  := small
 top_reset_SRCS   :=
 top_reset_VERILATOR := 1
-top_reset_CASES     := \
-  test_reset_alone test_reset_during_context_write test_reset_during_context_read \
-  test_reset_during_ring_write test_reset_during_trigger test_access_first_cycle_after_reset
+top_reset_SPLIT     := 1
 
 TESTS += top_traffic
 top_traffic_TOP    := mfb_top
@@ -27,7 +24,7 @@ top_traffic_DIR    := dv/tb
 top_traffic_BUILD  := small
 top_traffic_SRCS   :=
 top_traffic_VERILATOR := 0
-top_traffic_CASES     := test_directed_pulses test_single_series test_sample_index_gap
+top_traffic_SPLIT     := 1
 
 TESTS += top_random
 top_random_TOP    := mfb_top
@@ -36,7 +33,7 @@ top_random_DIR    := dv/tb
 top_random_BUILD  := small
 top_random_SRCS   :=
 top_random_VERILATOR := 0
-top_random_CASES     := test_random_pulses_seed21 test_random_pulses_seed22
+top_random_SPLIT     := 1
 
 TESTS += top_corner
 top_corner_TOP    := mfb_top
@@ -46,9 +43,7 @@ top_corner_BUILD  := small
 top_corner_SRCS   :=
 top_corner_VERILATOR := 1
 top_corner_VERILATOR_CASES := test_bank_swap_under_traffic test_full_ring_trigger_stall test_constant_input
-top_corner_CASES     := \
-  test_bank_swap_under_traffic test_full_ring_trigger_stall test_straddle_deepest_level \
-  test_candidate_storm test_constant_input
+top_corner_SPLIT     := 1
 
 TESTS += top_context
 top_context_TOP    := mfb_top
@@ -57,7 +52,7 @@ top_context_DIR    := dv/tb
 top_context_BUILD  := small
 top_context_SRCS   :=
 top_context_VERILATOR := 0
-top_context_CASES     := test_bad_records
+top_context_SPLIT     := 1
 
 TESTS += top_framing
 top_framing_TOP    := mfb_top
@@ -66,9 +61,7 @@ top_framing_DIR    := dv/tb
 top_framing_BUILD  := small
 top_framing_SRCS   :=
 top_framing_VERILATOR := 0
-top_framing_CASES     := \
-  test_short_block_by_tlast test_short_block_by_header test_lost_tlast \
-  test_long_block_and_stray_beats
+top_framing_SPLIT     := 1
 
 TESTS += top_order
 top_order_TOP    := mfb_top
@@ -78,7 +71,7 @@ top_order_BUILD  := small
 top_order_SRCS   :=
 top_order_VERILATOR := 1
 top_order_VERILATOR_CASES := test_order_break
-top_order_CASES     := test_out_of_range_header test_missing_trial test_order_break
+top_order_SPLIT     := 1
 
 TESTS += top_measure
 top_measure_TOP    := mfb_top
@@ -87,7 +80,7 @@ top_measure_DIR    := dv/tb
 top_measure_BUILD  := large
 top_measure_SRCS   :=
 top_measure_VERILATOR := 0
-top_measure_CASES     := test_time_and_snr_accuracy test_tau_choice
+top_measure_SPLIT     := 1
 
 TESTS += top_large
 top_large_TOP    := mfb_top
@@ -96,4 +89,4 @@ top_large_DIR    := dv/tb
 top_large_BUILD  := large
 top_large_SRCS   :=
 top_large_VERILATOR := 0
-top_large_CASES     := test_large_short_traffic test_large_throughput
+top_large_SPLIT     := 1
