@@ -1,4 +1,6 @@
-// Test plan cover points, watching the ports and the units' boundaries
+// Test plan cover points, watching the ports and the wires between the units. The register
+// file's idle and swap-pending state is taken from its checker's ports, which keep their names
+// however the register file is divided.
 bind mfb_top mfb_plan_cover u_plan_cover (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -25,18 +27,18 @@ bind mfb_top mfb_plan_cover u_plan_cover (
     .m_axi_ring_bready (m_axi_ring_bready),
     .m_axis_trig_tvalid(m_axis_trig_tvalid),
     .m_axis_trig_tready(m_axis_trig_tready),
-    .regs_idle         (u_regs.idle),
-    .regs_swap_pending (u_regs.swap_pending),
-    .regs_bank_next    (u_regs.regs_bank_next),
-    .time_verdict_valid(u_time.time_verdict_valid),
-    .time_verdict      (u_time.time_verdict),
-    .topk_lst_valid    (u_out.topk_lst_valid),
-    .topk_lst_ready    (u_out.topk_lst_ready),
-    .topk_lst_rec      (u_out.topk_lst_rec),
-    .topk_lst_first    (u_out.topk_lst_first),
-    .topk_lst_last     (u_out.topk_lst_last),
-    .out_cnt_list_drop (u_regs.out_cnt_list_drop),
-    .out_cnt_trig_drop (u_regs.out_cnt_trig_drop),
-    .ingest_cnt_missing(u_regs.ingest_cnt_missing),
-    .ingest_cnt_order  (u_regs.ingest_cnt_order)
+    .regs_idle         (u_regs.u_regs_checker.idle),
+    .regs_swap_pending (u_regs.u_regs_checker.swap_pending),
+    .regs_bank_next    (regs_bank_next),
+    .time_verdict_valid(time_verdict_valid),
+    .time_verdict      (time_verdict),
+    .topk_lst_valid    (topk_lst_valid),
+    .topk_lst_ready    (topk_lst_ready),
+    .topk_lst_rec      (topk_lst_rec),
+    .topk_lst_first    (topk_lst_first),
+    .topk_lst_last     (topk_lst_last),
+    .out_cnt_list_drop (out_cnt_list_drop),
+    .out_cnt_trig_drop (out_cnt_trig_drop),
+    .ingest_cnt_missing(ingest_cnt_missing),
+    .ingest_cnt_order  (ingest_cnt_order)
 );
