@@ -51,7 +51,8 @@ endef
 # the others, so a test waiting for its model would start near the end of the run. After the
 # models, the entries that take longest start first, so that the cores stay busy to the end
 # (doc/verification.rst gives the times behind this order).
-CI_LONGEST := sim-top_measure.test_tau_choice sim-top_measure.% sim-top_large.% formal-mfb_ctx_raw \
+CI_LONGEST := sim-top_measure.test_tau_choice sim-top_measure.% sim-top_large.% verilator-top_large.% \
+  formal-mfb_ctx_raw \
   verilator-top_corner.% formal-mfb_oem_sort32 formal-mfb_peak_div sim-unit_fir_large sim-top_% sim-review_% \
   verilator-%
 CI_CHECKS = $(LINT_CHECKS) $(SIM_CHECKS) $(VERILATOR_CHECKS) $(ELAB_CHECKS) $(MUTANT_CHECKS) \

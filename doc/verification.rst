@@ -160,9 +160,11 @@ Verilator runs a test for the line, branch and cover point figures, and its own 
 run itself (about 1,300 CPU seconds for the small build's coverage model against 10 to 50 for one top-level case). A
 test therefore runs on Verilator only where it adds coverage. To choose, every unit test, ``unit_peak_large`` and every
 top-level case was run once on the coverage models, each with its own data file, and a greedy cover picked cases
-until every line, branch and cover point hit by any of them was hit again. The registrations keep those cases
-in ``_VERILATOR_CASES`` and set ``_VERILATOR := 0`` for the tests that add nothing. The data came from one run of
-each, on the seeds of the tests and the RTL of this revision, and the result was:
+until every line, branch and cover point hit by any of them was hit again. A point is counted as the coverage check
+counts it, once for each instance, so a unit test's points and the same lines inside ``mfb_top`` are different points.
+The registrations keep the chosen cases in ``_VERILATOR_CASES`` and set ``_VERILATOR := 0`` for the tests that add
+nothing. The data came from one run of each, on the seeds of the tests and the RTL of this revision, and the result
+was:
 
 .. list-table::
    :header-rows: 1
@@ -170,31 +172,30 @@ each, on the seeds of the tests and the RTL of this revision, and the result was
 
    * - test
      - cases on Verilator
-   * - ``top_regs``
-     - all three
+   * - ``top_regs``, ``review_datapath``, ``top_context``
+     - all of them
    * - ``top_reset``
      - all six, kept although they add no point, because reset in mid-traffic is where the two simulators' start
        states and scheduling differ most (the context checker's reset assertion failed first on Verilator)
-   * - ``top_corner``
-     - ``test_bank_swap_under_traffic``, ``test_full_ring_trigger_stall``, ``test_constant_input``
-   * - ``top_order``
-     - ``test_order_break``
-   * - ``review_datapath``
-     - ``test_review_gap_after_rising_pulse``, ``test_review_baseline_step``
    * - ``review_cluster``
-     - ``test_review_missing_trial_with_carry``
-   * - ``top_traffic``, ``top_random``, ``top_framing``, ``top_context``
+     - ``test_review_missing_trial_with_carry``, ``test_review_repeating_interference``,
+       ``test_review_disable_with_carry``
+   * - ``top_corner``
+     - ``test_full_ring_trigger_stall``, ``test_constant_input``
+   * - ``top_framing``
+     - ``test_short_block_by_header``
+   * - ``top_order``
+     - ``test_out_of_range_header``, ``test_order_break``
+   * - ``top_large``
+     - ``test_large_short_traffic``, the shortest of the four large-build cases, each of which adds the same 14
+       points that only the large build's top level has
+   * - ``top_traffic``, ``top_random``, ``top_measure``
      - none, because every point they hit is hit by the cases above
    * - unit tests
-     - the small build's, except ``unit_fir`` and ``unit_sel``, which add no point, and ``unit_peak_large``, because
-       it hits the ten lines and branches of the peak detector that only the large build has (the interior tau
-       refinement)
-   * - ``top_large``, ``top_measure``
-     - none, because every point they hit is hit by the cases above, so the large build's top-level model (about
-       2,600 CPU seconds to build) is not needed
+     - every small-build unit test, and ``unit_peak_large``, which adds the peak detector's large-build lines
 
-In the data, the 52 runs hit 1,233 distinct points (a point is counted once for its file, line and kind, whatever
-the instance), and the kept runs hit every one of them.
+In the data, the 52 runs hit 2,252 points, and the kept runs hit every one of them. ``unit_peak_large`` was not on
+Verilator before, so the line and branch figures now also count its points.
 
 Every case that leaves Verilator still runs on the simulator with the same checkers, so no check is lost. The choice
 rests on one set of data, so when a coverage figure drops after an RTL change, the dropped cases are the first place to
@@ -219,17 +220,19 @@ time is close to its CPU time, because each simulation, build step and proof run
      - CPU seconds
      - note
    * - Verilator models (first part)
-     - 11
-     - about 2,550
-     - 1,305 for the small build's top, 720 for the clustering unit, about 520 for the nine other units
+     - 13
+     - about 5,200
+     - 2,593 for the large build's top, 1,305 for the small build's top, 720 for the clustering unit, about 600
+       for the ten other units
    * - top-level cases on the simulator
      - 40
      - 1,590
      - the longest is ``top_measure.test_tau_choice`` (213)
    * - top-level cases on Verilator
-     - 16
-     - 456
-     - the longest is ``top_corner.test_full_ring_trigger_stall`` (73)
+     - 23
+     - 709
+     - the longest are ``top_corner.test_full_ring_trigger_stall`` (73) and ``top_large.test_large_short_traffic``
+       (68)
    * - unit tests on both simulators, model self-checks
      - 34
      - about 310
@@ -247,8 +250,8 @@ time is close to its CPU time, because each simulation, build step and proof run
      - about 40
      -
 
-The first part keeps the eight cores compiling and takes about 2,550 / 8 s, or 5 to 6 minutes. The second part holds
-about 2,970 CPU seconds, or about 6 minutes on eight cores, and its longest entries start first and take under 4
+The first part keeps the eight cores compiling and takes about 5,200 / 8 s, or 11 minutes. The second part holds
+about 3,200 CPU seconds, or about 7 minutes on eight cores, and its longest entries start first and take under 4
 minutes each, so no single entry stretches it. With the package installation (1 to 2 minutes) and some loss in
-packing and process start-up, a complete run is expected to take 15 to 20 minutes on eight cores, against the 64
+packing and process start-up, a complete run is expected to take 20 to 25 minutes on eight cores, against the 64
 minutes measured before the models were shared, the tests split and the second simulator limited. The README gives the figure of a complete run.

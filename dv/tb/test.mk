@@ -42,7 +42,7 @@ top_corner_DIR    := dv/tb
 top_corner_BUILD  := small
 top_corner_SRCS   :=
 top_corner_VERILATOR := 1
-top_corner_VERILATOR_CASES := test_bank_swap_under_traffic test_full_ring_trigger_stall test_constant_input
+top_corner_VERILATOR_CASES := test_full_ring_trigger_stall test_constant_input
 top_corner_SPLIT     := 1
 
 TESTS += top_context
@@ -51,7 +51,7 @@ top_context_MODULE := test_top_context
 top_context_DIR    := dv/tb
 top_context_BUILD  := small
 top_context_SRCS   :=
-top_context_VERILATOR := 0
+top_context_VERILATOR := 1
 top_context_SPLIT     := 1
 
 TESTS += top_framing
@@ -60,7 +60,8 @@ top_framing_MODULE := test_top_framing
 top_framing_DIR    := dv/tb
 top_framing_BUILD  := small
 top_framing_SRCS   :=
-top_framing_VERILATOR := 0
+top_framing_VERILATOR := 1
+top_framing_VERILATOR_CASES := test_short_block_by_header
 top_framing_SPLIT     := 1
 
 TESTS += top_order
@@ -70,7 +71,7 @@ top_order_DIR    := dv/tb
 top_order_BUILD  := small
 top_order_SRCS   :=
 top_order_VERILATOR := 1
-top_order_VERILATOR_CASES := test_order_break
+top_order_VERILATOR_CASES := test_out_of_range_header test_order_break
 top_order_SPLIT     := 1
 
 TESTS += top_measure
@@ -88,5 +89,6 @@ top_large_MODULE := test_top_large
 top_large_DIR    := dv/tb
 top_large_BUILD  := large
 top_large_SRCS   :=
-top_large_VERILATOR := 0
+top_large_VERILATOR := 1
+top_large_VERILATOR_CASES := test_large_short_traffic
 top_large_SPLIT     := 1
