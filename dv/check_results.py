@@ -2,6 +2,7 @@
 """Turn test results and check outcomes into summary lines, and report them."""
 
 import argparse
+import re
 import sys
 import time
 import xml.etree.ElementTree as ElementTree
@@ -149,7 +150,9 @@ def read_cover_points(path):
         keys, count = line[3:].rsplit("' ", 1)
         fields = dict(field.split("\x02", 1) for field in keys.split("\x01") if "\x02" in field)
         if fields.get("t") == "user":
-            name = fields.get("page", "").replace("v_user/", "") + "." + fields.get("o", "")
+            # A parameterized checker's module name carries a suffix such as __K13
+            module = re.sub(r"__\w+$", "", fields.get("page", "").replace("v_user/", ""))
+            name = module + "." + fields.get("o", "")
             hits[name] = hits.get(name, 0) + int(count)
     return hits
 
@@ -180,6 +183,14 @@ def command_covers(args):
     for point in others:
         total = sum(hits.get(point, 0) for hits in runs.values())
         print(f"  {'hit' if total else 'not hit':7} {point} ({total}), outside the test plan")
+
+    # A point that no test hits yet is listed with the known failures, like a failing test
+    known = read_known(args.known)
+    for index, (status, check, detail) in enumerate(rows):
+        reason = known_reason(check, known)
+        if reason is not None:
+            rows[index] = (KNOWN, check, f"{detail.split(':')[0]}: {reason}") if status == FAIL else \
+                (PASS, check, "listed as known failure, now passes")
 
     write_lines(args.out, rows, False)
     show(rows)
@@ -254,6 +265,7 @@ def main():
 
     covers = commands.add_parser("covers", help="hits of the test plan's cover points")
     covers.add_argument("--plan", required=True, help="cover point, then what it stands for")
+    covers.add_argument("--known", default="dv/known_failures.txt")
     covers.add_argument("--out", required=True)
     covers.add_argument("data", nargs="*", help="coverage data of every Verilator run")
 
