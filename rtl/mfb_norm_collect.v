@@ -33,7 +33,8 @@ module mfb_norm_collect (
   `include "mfb_defs.vh"
 
   localparam X_W = MFB_LSAMP_W + MFB_STAT_FRAC;
-  localparam LIMIT_W = MFB_STAT_W + MFB_CLIPK_W + 1;
+  localparam SPREAD_W = MFB_STAT_W + MFB_CLIPK_W;
+  localparam LIMIT_W = SPREAD_W + 1;
   localparam LOG_BLOCK = $clog2(MFB_BLOCK);
   localparam LOG_STRIDED = $clog2(MFB_STRIDED);
   localparam integer STRIDE_TOP_INT = LOG_BLOCK - LOG_STRIDED;
@@ -96,15 +97,12 @@ module mfb_norm_collect (
   reg [INDEX_W-1:0] collect_index_s3;
   reg signed [X_W-1:0] collect_x_s3;
   reg signed [MFB_STAT_W-1:0] collect_baseline_s3;
-  reg [MFB_STAT_W+1:0] collect_spread_low_s3;
-  reg [MFB_STAT_W+1:0] collect_spread_high_s3;
+  reg [SPREAD_W-1:0] collect_spread_s3;
 
-  // k times sigma is two sums of two shifted terms, which the limits add in one step
-  wire signed [LIMIT_W-1:0] collect_spread_low_wide_s3 = {
-    {(LIMIT_W - MFB_STAT_W - 2) {1'b0}}, collect_spread_low_s3
-  };
-  wire signed [LIMIT_W-1:0] collect_spread_high_wide_s3 = {
-    {(LIMIT_W - MFB_STAT_W - 4) {1'b0}}, collect_spread_high_s3, 2'b00
+  // k times sigma is the sum of sigma shifted by each set bit of k
+  wire [SPREAD_W-1:0] collect_sigma_wide_s2 = {{(SPREAD_W - MFB_STAT_W) {1'b0}}, collect_sigma_s2};
+  wire signed [LIMIT_W-1:0] collect_spread_wide_s3 = {
+    {(LIMIT_W - SPREAD_W) {1'b0}}, collect_spread_s3
   };
   wire signed [LIMIT_W-1:0] collect_baseline_wide_s3 = {
     {(LIMIT_W - MFB_STAT_W) {collect_baseline_s3[MFB_STAT_W-1]}}, collect_baseline_s3
@@ -147,20 +145,18 @@ module mfb_norm_collect (
     collect_index_s3 <= collect_index_s2;
     collect_x_s3 <= collect_x_s2;
     collect_baseline_s3 <= collect_baseline_s2;
-    collect_spread_low_s3 <= (collect_clipk_s2[0] ? {2'b00, collect_sigma_s2} : 0) +
-        (collect_clipk_s2[1] ? {1'b0, collect_sigma_s2, 1'b0} : 0);
-    collect_spread_high_s3 <= (collect_clipk_s2[2] ? {2'b00, collect_sigma_s2} : 0) +
-        (collect_clipk_s2[3] ? {1'b0, collect_sigma_s2, 1'b0} : 0);
+    collect_spread_s3 <= (collect_clipk_s2[0] ? collect_sigma_wide_s2 : {SPREAD_W{1'b0}}) +
+        (collect_clipk_s2[1] ? collect_sigma_wide_s2 << 1 : {SPREAD_W{1'b0}}) +
+        (collect_clipk_s2[2] ? collect_sigma_wide_s2 << 2 : {SPREAD_W{1'b0}}) +
+        (collect_clipk_s2[3] ? collect_sigma_wide_s2 << 3 : {SPREAD_W{1'b0}});
 
     // Limits
     collect_bank_s4 <= collect_bank_s3;
     collect_level_s4 <= collect_level_s3;
     collect_index_s4 <= collect_index_s3;
     collect_x_s4 <= collect_x_s3;
-    collect_low_s4 <= collect_baseline_wide_s3 - collect_spread_low_wide_s3 -
-        collect_spread_high_wide_s3;
-    collect_high_s4 <= collect_baseline_wide_s3 + collect_spread_low_wide_s3 +
-        collect_spread_high_wide_s3;
+    collect_low_s4 <= collect_baseline_wide_s3 - collect_spread_wide_s3;
+    collect_high_s4 <= collect_baseline_wide_s3 + collect_spread_wide_s3;
   end
 
   assign collect_busy = collect_valid_s2 || collect_valid_s3 || collect_valid_s4;
