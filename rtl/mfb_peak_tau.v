@@ -10,8 +10,8 @@ module mfb_peak_tau (
     tau_before,
     tau_centre,
     tau_after,
-    tau_state_s14,
-    tau_refine_s14
+    tau_state_s15,
+    tau_refine_s15
 );
 
   `include "mfb_defs.vh"
@@ -25,8 +25,8 @@ module mfb_peak_tau (
   localparam DIFF_W = MFB_VERTEX_W + 1;
   localparam ROUND_W = REFINE_STEPS - 1;
 
-  // Stages: vertex values at 9, then the tree, and the refinement divide ending at 14
-  localparam VERTEX_STAGE = 9;
+  // Stages: vertex values at 10, then the tree, and the refinement divide ending at 15
+  localparam VERTEX_STAGE = 10;
   localparam REFINE_STAGE = VERTEX_STAGE + 1 + REFINE_STEPS;
   localparam TREE_WAIT = REFINE_STAGE - VERTEX_STAGE - DEPTH;
   localparam [MFB_TMPL_W-1:0] LOWER_BASE = TAU_ON ? 2 * (MFB_TAU_INTERIOR - 1) : 0;
@@ -38,8 +38,8 @@ module mfb_peak_tau (
   input wire [MFB_Y_W-1:0] tau_before;
   input wire [MFB_Y_W-1:0] tau_centre;
   input wire [MFB_Y_W-1:0] tau_after;
-  output wire [MFB_TAUS_W-1:0] tau_state_s14;
-  output wire [ROUND_W:0] tau_refine_s14;
+  output wire [MFB_TAUS_W-1:0] tau_state_s15;
+  output wire [ROUND_W:0] tau_refine_s15;
 
   // Outputs of every template at n - 1, n and n + 1
   reg [MFB_Y_W-1:0] before_s1;
@@ -53,7 +53,7 @@ module mfb_peak_tau (
   end
 
   // Vertex values
-  wire [MFB_TEMPLATES*MFB_VERTEX_W-1:0] value_s9;
+  wire [MFB_TEMPLATES*MFB_VERTEX_W-1:0] value_s10;
 
   genvar tmpl;
   generate
@@ -63,7 +63,7 @@ module mfb_peak_tau (
           .vertex_before_s1(before_s1[tmpl*MFB_SNR_W+:MFB_SNR_W]),
           .vertex_centre_s1(centre_s1[tmpl*MFB_SNR_W+:MFB_SNR_W]),
           .vertex_after_s1 (after_s1[tmpl*MFB_SNR_W+:MFB_SNR_W]),
-          .vertex_value_s9 (value_s9[tmpl*MFB_VERTEX_W+:MFB_VERTEX_W])
+          .vertex_value_s10(value_s10[tmpl*MFB_VERTEX_W+:MFB_VERTEX_W])
       );
     end
   endgenerate
@@ -80,7 +80,7 @@ module mfb_peak_tau (
     for (node = 0; node < MFB_TEMPLATES; node = node + 1) begin : g_leaf
       wire [MFB_TMPL_W-1:0] leaf_index = node;
       assign tau_node[node*NODE_W+:NODE_W] = {
-        value_s9[node*MFB_VERTEX_W+:MFB_VERTEX_W], leaf_index
+        value_s10[node*MFB_VERTEX_W+:MFB_VERTEX_W], leaf_index
       };
     end
 
@@ -115,18 +115,18 @@ module mfb_peak_tau (
 
   // The width bit only picks the refinement, which the small build does not have
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [MFB_TMPL_W-1:0] tmpl_s14 = tau_tmpl_pipe[(TREE_WAIT-1)*MFB_TMPL_W+:MFB_TMPL_W];
+  wire [MFB_TMPL_W-1:0] tmpl_s15 = tau_tmpl_pipe[(TREE_WAIT-1)*MFB_TMPL_W+:MFB_TMPL_W];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [MFB_TAUS_W-1:0] state_s14 = tmpl_s14[MFB_TMPL_W-1:1];
+  wire [MFB_TAUS_W-1:0] state_s15 = tmpl_s15[MFB_TMPL_W-1:1];
 
-  assign tau_state_s14 = state_s14;
+  assign tau_state_s15 = state_s15;
 
   // Interior refinement for both widths, r = sign(c - a) ((floor(16 |c - a| / den) + 1) >> 1)
   generate
     if (TAU_ON) begin : g_refine
-      wire [2*REFINE_STEPS-1:0] quot_s14;
-      wire [1:0] neg_s14;
-      wire [1:0] zero_s14;
+      wire [2*REFINE_STEPS-1:0] quot_s15;
+      wire [1:0] neg_s15;
+      wire [1:0] zero_s15;
       genvar width;
 
       for (width = 0; width < 2; width = width + 1) begin : g_width
@@ -134,34 +134,34 @@ module mfb_peak_tau (
         localparam MIDDLE_INT = MIDDLE_BASE + width;
         localparam UPPER_INT = UPPER_BASE + width;
 
-        wire signed [MFB_VERTEX_W-1:0] lower_s9 = value_s9[LOWER_INT*MFB_VERTEX_W+:MFB_VERTEX_W];
-        wire signed [MFB_VERTEX_W-1:0] middle_s9 = value_s9[MIDDLE_INT*MFB_VERTEX_W+:MFB_VERTEX_W];
-        wire signed [MFB_VERTEX_W-1:0] upper_s9 = value_s9[UPPER_INT*MFB_VERTEX_W+:MFB_VERTEX_W];
-        wire signed [DIFF_W-1:0] lower_wide = {lower_s9[MFB_VERTEX_W-1], lower_s9};
-        wire signed [DIFF_W-1:0] upper_wide = {upper_s9[MFB_VERTEX_W-1], upper_s9};
+        wire signed [MFB_VERTEX_W-1:0] lower_s10 = value_s10[LOWER_INT*MFB_VERTEX_W+:MFB_VERTEX_W];
+        wire signed [MFB_VERTEX_W-1:0] middle_s10 = value_s10[MIDDLE_INT*MFB_VERTEX_W+:MFB_VERTEX_W];
+        wire signed [MFB_VERTEX_W-1:0] upper_s10 = value_s10[UPPER_INT*MFB_VERTEX_W+:MFB_VERTEX_W];
+        wire signed [DIFF_W-1:0] lower_wide = {lower_s10[MFB_VERTEX_W-1], lower_s10};
+        wire signed [DIFF_W-1:0] upper_wide = {upper_s10[MFB_VERTEX_W-1], upper_s10};
         wire signed [DIFF_W-1:0] rise = upper_wide - lower_wide;
         wire signed [DIFF_W-1:0] fall = lower_wide - upper_wide;
         wire signed [DIFF_W-1:0] ends = upper_wide + lower_wide;
         wire signed [REFINE_W-1:0] middle_four = {
-          {(REFINE_W - MFB_VERTEX_W - 2) {middle_s9[MFB_VERTEX_W-1]}}, middle_s9, 2'b00
+          {(REFINE_W - MFB_VERTEX_W - 2) {middle_s10[MFB_VERTEX_W-1]}}, middle_s10, 2'b00
         };
         wire signed [REFINE_W-1:0] ends_two = {
           {(REFINE_W - DIFF_W - 1) {ends[DIFF_W-1]}}, ends, 1'b0
         };
         wire signed [REFINE_W-1:0] den_wide = middle_four - ends_two;
 
-        reg [REFINE_W-1:0] mag_s10;
-        reg [REFINE_W-1:0] den_s10;
-        reg neg_s10;
+        reg [REFINE_W-1:0] mag_s11;
+        reg [REFINE_W-1:0] den_s11;
+        reg neg_s11;
         reg [REFINE_STEPS-1:0] neg_pipe;
         reg [REFINE_STEPS-1:0] zero_pipe;
 
         always @(posedge clk) begin
-          mag_s10   <= {{(REFINE_W - DIFF_W) {1'b0}}, rise[DIFF_W-1] ? fall : rise};
-          den_s10   <= den_wide;
-          neg_s10   <= rise[DIFF_W-1];
-          neg_pipe  <= {neg_pipe[REFINE_STEPS-2:0], neg_s10};
-          zero_pipe <= {zero_pipe[REFINE_STEPS-2:0], den_s10 == {REFINE_W{1'b0}}};
+          mag_s11   <= {{(REFINE_W - DIFF_W) {1'b0}}, rise[DIFF_W-1] ? fall : rise};
+          den_s11   <= den_wide;
+          neg_s11   <= rise[DIFF_W-1];
+          neg_pipe  <= {neg_pipe[REFINE_STEPS-2:0], neg_s11};
+          zero_pipe <= {zero_pipe[REFINE_STEPS-2:0], den_s11 == {REFINE_W{1'b0}}};
         end
 
         mfb_peak_div #(
@@ -169,26 +169,26 @@ module mfb_peak_tau (
             .STEPS(REFINE_STEPS)
         ) u_div (
             .clk     (clk),
-            .div_num (mag_s10),
-            .div_den (den_s10),
-            .div_quot(quot_s14[width*REFINE_STEPS+:REFINE_STEPS])
+            .div_num (mag_s11),
+            .div_den (den_s11),
+            .div_quot(quot_s15[width*REFINE_STEPS+:REFINE_STEPS])
         );
 
-        assign neg_s14[width]  = neg_pipe[REFINE_STEPS-1];
-        assign zero_s14[width] = zero_pipe[REFINE_STEPS-1];
+        assign neg_s15[width]  = neg_pipe[REFINE_STEPS-1];
+        assign zero_s15[width] = zero_pipe[REFINE_STEPS-1];
       end
 
       // Rounding to the nearest eighth, halves away from zero
-      wire width_s14 = tmpl_s14[0];
-      wire [REFINE_STEPS-1:0] quot = quot_s14[width_s14*REFINE_STEPS+:REFINE_STEPS];
+      wire width_s15 = tmpl_s15[0];
+      wire [REFINE_STEPS-1:0] quot = quot_s15[width_s15*REFINE_STEPS+:REFINE_STEPS];
       wire [ROUND_W:0] rounded = {1'b0, quot[REFINE_STEPS-1:1]} + {{ROUND_W{1'b0}}, quot[0]};
-      wire refine_on = (state_s14 == INTERIOR) && !zero_s14[width_s14];
+      wire refine_on = (state_s15 == INTERIOR) && !zero_s15[width_s15];
 
-      wire [ROUND_W:0] signed_round = neg_s14[width_s14] ? -rounded : rounded;
+      wire [ROUND_W:0] signed_round = neg_s15[width_s15] ? -rounded : rounded;
 
-      assign tau_refine_s14 = refine_on ? signed_round : {(ROUND_W + 1) {1'b0}};
+      assign tau_refine_s15 = refine_on ? signed_round : {(ROUND_W + 1) {1'b0}};
     end else begin : g_no_refine
-      assign tau_refine_s14 = {(ROUND_W + 1) {1'b0}};
+      assign tau_refine_s15 = {(ROUND_W + 1) {1'b0}};
     end
   endgenerate
 

@@ -2,14 +2,14 @@
 //
 // The template's own outputs at n - 1, n and n + 1 are fitted like the time fraction, with the
 // vertex offset d clamped to one level sample either side, and the parabola is evaluated at d.
-// The value is 512 times the output there, exact in MFB_VERTEX_W bits, eight clocks after the
+// The value is 512 times the output there, exact in MFB_VERTEX_W bits, nine clocks after the
 // outputs. With d of the sign of c - a, the terms are 512 b + 16 |d| |c - a| - d^2 (2b - a - c).
 module mfb_peak_vertex (
     clk,
     vertex_before_s1,
     vertex_centre_s1,
     vertex_after_s1,
-    vertex_value_s9
+    vertex_value_s10
 );
 
   `include "mfb_defs.vh"
@@ -28,7 +28,7 @@ module mfb_peak_vertex (
   input wire [MFB_SNR_W-1:0] vertex_before_s1;
   input wire [MFB_SNR_W-1:0] vertex_centre_s1;
   input wire [MFB_SNR_W-1:0] vertex_after_s1;
-  output reg signed [MFB_VERTEX_W-1:0] vertex_value_s9;
+  output reg signed [MFB_VERTEX_W-1:0] vertex_value_s10;
 
   // Magnitude of c - a and the denominator 2 (2b - a - c)
   wire signed [MAG_W-1:0] before_wide = {vertex_before_s1[MFB_SNR_W-1], vertex_before_s1};
@@ -88,37 +88,51 @@ module mfb_peak_vertex (
   wire [MAG_W-1:0] mag_s7 = wait_s7[HALF_W+:MAG_W];
   wire signed [HALF_W-1:0] half_s7 = wait_s7[HALF_W-1:0];
 
-  // Offset, its square and the two products
+  // Offset and its square
   wire [OFFSET_W-1:0] offset_round_s7 = {1'b0, quot_s7[STEPS-1:1]} + {{(OFFSET_W - 1) {1'b0}}, quot_s7[0]};
   wire [OFFSET_W-1:0] offset_open_s7 = full_s7 ? OFFSET_MAX : offset_round_s7;
   wire [OFFSET_W-1:0] offset_s7 = flat_s7 ? {OFFSET_W{1'b0}} : offset_open_s7;
   wire [SQUARE_W-1:0] offset_wide_s7 = {{(SQUARE_W - OFFSET_W) {1'b0}}, offset_s7};
-  wire [SQUARE_W-1:0] square_s7 = offset_wide_s7 * offset_wide_s7;
 
-  reg [MAG_W+OFFSET_W-1:0] slope_s8;
-  reg signed [MFB_VERTEX_W-1:0] bend_s8;
+  reg [OFFSET_W-1:0] offset_s8;
+  reg [SQUARE_W-1:0] square_s8;
   reg signed [MFB_SNR_W-1:0] centre_s8;
+  reg [MAG_W-1:0] mag_s8;
+  reg signed [HALF_W-1:0] half_s8;
 
   always @(posedge clk) begin
-    slope_s8 <= {{OFFSET_W{1'b0}}, mag_s7} * {{MAG_W{1'b0}}, offset_s7};
-    bend_s8 <= $signed(
-        {{(MFB_VERTEX_W - SQUARE_W) {1'b0}}, square_s7}
-    ) * $signed(
-        {{(MFB_VERTEX_W - HALF_W) {half_s7[HALF_W-1]}}, half_s7}
-    );
+    offset_s8 <= offset_s7;
+    square_s8 <= offset_wide_s7 * offset_wide_s7;
     centre_s8 <= centre_s7;
+    mag_s8 <= mag_s7;
+    half_s8 <= half_s7;
+  end
+
+  // Products
+  reg [MAG_W+OFFSET_W-1:0] slope_s9;
+  reg signed [MFB_VERTEX_W-1:0] bend_s9;
+  reg signed [MFB_SNR_W-1:0] centre_s9;
+
+  always @(posedge clk) begin
+    slope_s9 <= {{OFFSET_W{1'b0}}, mag_s8} * {{MAG_W{1'b0}}, offset_s8};
+    bend_s9 <= $signed(
+        {{(MFB_VERTEX_W - SQUARE_W) {1'b0}}, square_s8}
+    ) * $signed(
+        {{(MFB_VERTEX_W - HALF_W) {half_s8[HALF_W-1]}}, half_s8}
+    );
+    centre_s9 <= centre_s8;
   end
 
   // Sum
-  wire signed [MFB_VERTEX_W-1:0] centre_term_s8 = {
-    {(MFB_VERTEX_W - MFB_SNR_W - 9) {centre_s8[MFB_SNR_W-1]}}, centre_s8, 9'd0
+  wire signed [MFB_VERTEX_W-1:0] centre_term_s9 = {
+    {(MFB_VERTEX_W - MFB_SNR_W - 9) {centre_s9[MFB_SNR_W-1]}}, centre_s9, 9'd0
   };
-  wire signed [MFB_VERTEX_W-1:0] slope_term_s8 = {
-    {(MFB_VERTEX_W - MAG_W - OFFSET_W - 4) {1'b0}}, slope_s8, 4'd0
+  wire signed [MFB_VERTEX_W-1:0] slope_term_s9 = {
+    {(MFB_VERTEX_W - MAG_W - OFFSET_W - 4) {1'b0}}, slope_s9, 4'd0
   };
 
   always @(posedge clk) begin
-    vertex_value_s9 <= centre_term_s8 + slope_term_s8 - bend_s8;
+    vertex_value_s10 <= centre_term_s9 + slope_term_s9 - bend_s9;
   end
 
 endmodule
