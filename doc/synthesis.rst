@@ -7,7 +7,7 @@ clock of 2,604 ps, with the constraints in ``syn/mfb.sdc``. ``make synth`` runs 
 counts each one, while timing is still done over the whole block. The run writes its reports and a file of tables
 (``tables.rst``) into ``build/synth/<build>/mfb_top``, and the tables below are copied from there.
 
-Every figure here is from synthesis, before layout. Two timing figures come out of a run. The synthesis summary
+The figures up to the layout section are from synthesis, before layout. Two timing figures come out of a run. The synthesis summary
 estimates the layout (wire loads, clock tree, port buffers) and says whether the clock is met. The timer then times
 the written netlist with wires estimated from the cell area and with high-fanout nets not yet buffered, which is the
 stricter of the two, and its slacks are the ones in the tables. A path with negative slack there is pipelined in the
@@ -237,5 +237,6 @@ Gate level
 cell models and the macro models, timing checks off, and every register starting unknown. ``gls_reset`` first checks
 that the control outputs are unknown before any reset (all 16 were), holds reset for eight clocks, and then requires
 every control output (valid, ready and ``irq`` of each port) to be known on every one of the next 200 clocks. It
-passes. ``gls_traffic`` runs the top-level test ``test_single_series`` on the same netlist. It has not passed yet: the
-netlist simulates at a few clocks a second, and a run under a limit of 4,800 s had not ended after 45 minutes.
+passes. ``gls_traffic`` runs the top-level test ``test_single_series`` on the same netlist. It has not passed yet. The
+210 clocks of ``gls_reset`` took 145 s with the start-up, and a run of ``gls_traffic`` under a limit of 4,800 s had
+not ended after 45 minutes.
