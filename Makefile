@@ -24,7 +24,7 @@ COVERAGE_WAIVERS := dv/coverage.vlt
 # Tests register themselves in a test.mk beside their sources
 TESTS :=
 include $(sort $(wildcard dv/*/test.mk dv/*/*/test.mk dv/*/*/*/test.mk))
-include $(wildcard dv/formal/*.mk dv/coverage/*.mk)
+include $(wildcard dv/formal/*.mk dv/coverage/*.mk dv/tb/measure.mk)
 include tools/tools.mk
 
 .PHONY: all ci lint test elab mutants coverage synth pnr gls formal model clean

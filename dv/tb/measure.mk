@@ -4,7 +4,6 @@ MEASURE_PULSES ?= 240
 MEASURE_PERIODS ?= 8
 MEASURE_TIMEOUT ?= 21600
 MEASURE_DIR ?= $(BUILD)/measure
-MEASURE_LOG = $(MEASURE_DIR)/tests/top_measure/sim/sim.log
 
 .PHONY: measure
 
@@ -13,7 +12,8 @@ measure:
 	-@MFB_MEASURE_PULSES=$(MEASURE_PULSES) MFB_MEASURE_PERIODS=$(MEASURE_PERIODS) \
 	  $(MAKE) --no-print-directory test-top_measure BUILD=$(MEASURE_DIR) RUN_VERILATOR=0 \
 	  TEST_TIMEOUT=$(MEASURE_TIMEOUT)
-	@if grep -q 'MEASURE ' $(MEASURE_LOG) 2> /dev/null; then \
-	  sed -n 's/^.*MEASURE \(.*\)$$/\1/p' $(MEASURE_LOG); \
-	else echo "no measurement table in $(MEASURE_LOG)"; exit 1; fi
-	@$(RESULTS) report $(MEASURE_DIR)/summary/test-top_measure.tsv
+	@logs="$$(ls $(MEASURE_DIR)/tests/top_measure*/sim/sim.log 2> /dev/null)"; \
+	if [ -n "$$logs" ] && grep -q 'MEASURE ' $$logs; then \
+	  sed -n 's/^.*MEASURE \(.*\)$$/\1/p' $$logs; \
+	else echo "no measurement table under $(MEASURE_DIR)/tests"; exit 1; fi
+	@$(RESULTS) report $(MEASURE_DIR)/summary/sim-top_measure*.tsv
