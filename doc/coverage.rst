@@ -35,10 +35,12 @@ run hits or that is missing from the data. Cover properties of the checkers that
 with their hits but do not decide the check. A point that no test hits yet stays in the list and is named in
 ``dv/known_failures.txt`` with its reason, so that every run reports it as a known failure until a test hits it.
 
-Two of the plan's points have no cover property yet, because the signals they need are inside a unit: a merge of
-three or more clustering entries (inside the clustering table) and the clip fallback (inside the normalizer's
-statistics). They are listed as ``none.merge_three`` and ``none.clip_fallback`` and fail the check until a checker
-of those units covers them.
+Two of the plan's points need signals inside a unit, which the unit's bind passes to its checker. A merge of three
+or more clustering entries (``mfb_clus_checker.cover_merge_three``) is the commit of a candidate that linked at least
+three table entries, after its fold. The clip fallback (``mfb_norm_checker.c_clip_fallback``) is a level launched to
+the statistics while clipping is on (a non-seed block with k above zero) and more than 16 of its 32 strided samples
+lie beyond one limit, so the median and MAD are taken over the unclipped values. In our runs ``unit_clus`` hits the
+first and ``unit_norm`` the second.
 
 Three points are observed from outside the unit that decides them. A refused register write is classified by its
 address and by the idle, swap-pending and bank state when its data was accepted. The gap verdict with a pending peak

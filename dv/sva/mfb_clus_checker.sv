@@ -272,6 +272,7 @@ module mfb_clus_checker (
   cover_carry_full : cover property (carry_count == 64);
   cover_out_stall : cover property (clus_out_valid && !clus_out_ready);
   cover_fold_three : cover property (table_fold_step ##1 table_fold_step);
+  cover_merge_three : cover property (table_commit && $countones(table_link_s2) >= 3);
   cover_record_full : cover property (table_record_count == MFB_RECORD);
   cover_word_drop : cover property (table_drop_valid);
   cover_trace_write : cover property (table_trace_valid);

@@ -26,6 +26,11 @@ module mfb_norm_checker (
     stats_in_valid,
     stats_dist_valid,
     stats_hold_valid,
+    launch_valid,
+    launch_seed,
+    launch_clipk,
+    launch_count_above,
+    launch_count_below,
     div_start,
     div_busy
 );
@@ -61,6 +66,11 @@ module mfb_norm_checker (
   input logic stats_in_valid;
   input logic stats_dist_valid;
   input logic stats_hold_valid;
+  input logic launch_valid;
+  input logic launch_seed;
+  input logic [MFB_CLIPK_W-1:0] launch_clipk;
+  input logic [$clog2(MFB_STRIDED):0] launch_count_above;
+  input logic [$clog2(MFB_STRIDED):0] launch_count_below;
   input logic div_start;
   input logic div_busy;
 
@@ -150,6 +160,12 @@ module mfb_norm_checker (
   c_seed_series :
   cover property (@(posedge clk) disable iff (!rst_n)
       norm_retire_valid && seed[norm_retire_bank]);
+
+  // More than half of the strided set beyond one limit, so the level keeps its unclipped values
+  c_clip_fallback :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      launch_valid && !launch_seed && launch_clipk != 0 &&
+      (launch_count_above > MFB_STRIDED / 2 || launch_count_below > MFB_STRIDED / 2));
 
   c_hold_used :
   cover property (@(posedge clk) disable iff (!rst_n) stats_hold_valid && stats_in_valid);
