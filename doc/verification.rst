@@ -31,7 +31,7 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
      - ``top_traffic.test_directed_pulses``, ``test_random_pulses_seed21``, ``test_random_pulses_seed22``
      - lists with 0 and K candidates, trigger FIFO non-empty with ready low
    * - reset alone, reset in mid-traffic, an access on every port in the first cycle after reset
-     - ``top_regs.test_reset_alone``, ``test_reset_during_context_write``, ``test_reset_during_context_read``, ``test_reset_during_ring_write``, ``test_reset_during_trigger``, ``test_access_first_cycle_after_reset``
+     - ``top_reset.test_reset_alone``, ``test_reset_during_context_write``, ``test_reset_during_context_read``, ``test_reset_during_ring_write``, ``test_reset_during_trigger``, ``test_reset_with_context_read_and_ring_write``, ``test_access_first_cycle_after_reset``
      - reset with a context read and a ring write outstanding
    * - register reset values and refused writes
      - ``top_regs.test_reset_values``, ``test_refused_writes``, ``test_strobes_interrupts_and_counter_clear``
@@ -57,9 +57,9 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
    * - single active series over several blocks
      - ``top_traffic.test_single_series``
      - fetch held by the read-after-write check
-   * - bank swap under traffic with a peak on a block's last sample
-     - ``review_datapath.test_review_swap_last_sample_peak``, ``top_corner.test_bank_swap_under_traffic``
-     - swap pending while a list on the old bank is in flight
+   * - bank swap under traffic with a peak on a block's last sample, and a swap requested inside an open block set
+     - ``review_datapath.test_review_swap_last_sample_peak``, ``top_corner.test_bank_swap_under_traffic``, ``test_bank_writes_while_swap_pending``
+     - swap pending while a list on the old bank is in flight, SLVERR for a bank write while a swap is pending
    * - full ring while the trigger stream is stalled, then recovery
      - ``top_corner.test_full_ring_trigger_stall``
      - list dropped, trigger dropped, each only while the ring or FIFO lacked room

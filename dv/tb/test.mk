@@ -42,7 +42,7 @@ top_corner_DIR    := dv/tb
 top_corner_BUILD  := small
 top_corner_SRCS   :=
 top_corner_VERILATOR := 1
-top_corner_VERILATOR_CASES := test_full_ring_trigger_stall test_constant_input
+top_corner_VERILATOR_CASES := test_full_ring_trigger_stall test_constant_input test_bank_writes_while_swap_pending
 top_corner_SPLIT     := 1
 
 TESTS += top_context

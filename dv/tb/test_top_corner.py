@@ -4,7 +4,8 @@ import cocotb
 
 from mfb_bench import Bench
 from mfb_ctx_mem import RESP_DECERR, RESP_SLVERR
-from mfb_driver import CTRL_ENABLE, IRQ_BITS, LOST_RECORD, STATUS_BANK, STATUS_SWAP_PENDING
+from mfb_driver import (COEF_BASE, CTRL_ENABLE, CTRL_SWAP, GD_BASE, IRQ_BITS, LOST_RECORD, RESP_OKAY, RESP_SLVERR,
+                        STATUS_BANK, STATUS_SWAP_PENDING, address_of)
 from mfb_stimulus import Pulse, Traffic, directed_pulses
 
 # Eight trials a beam keep these runs short, and every case still spans several trials
@@ -50,6 +51,54 @@ async def test_bank_swap_under_traffic(dut):
     await bench.finish()
     banks = {(records[0] >> 131) & 1 for records in bench.driver.lists}
     assert banks == {0, 1}, f"lists used banks {banks}, both expected"
+
+
+@cocotb.test()
+async def test_bank_writes_while_swap_pending(dut):
+    """A swap requested inside an open block set stays pending, refuses bank writes, and lets the old list out."""
+    bench = Bench(dut, seed=53)
+    await bench.start(trials=CORNER_TRIALS)
+    build = bench.build
+    driver = bench.driver
+    traffic = Traffic(build, 53, trials=CORNER_TRIALS)
+    await bench.enable()
+
+    # first half of a set on the old bank, taken in by the block
+    blocks = traffic.block_set(0, 0) + traffic.block_set(0, 1)
+    open_set = traffic.block_set(1, 0, directed_pulses(traffic, 1, 0))
+    half = CORNER_TRIALS // 2
+    await bench.run(blocks + open_set[:half])
+    await bench.env.wait_stream_drained()
+
+    old_bank = (await driver.read_value("STATUS") & STATUS_BANK) >> 1
+    await driver.load_thresholds(1 - old_bank, {"DET": 0x00C00, "TRIG": 0x01000})
+    await driver.write("CTRL", CTRL_ENABLE | CTRL_SWAP, expect=RESP_OKAY)
+    status = await driver.read_value("STATUS")
+    assert status & STATUS_SWAP_PENDING, f"STATUS {status:#x}: no swap pending with a set open on the old bank"
+    assert (status & STATUS_BANK) >> 1 == 1 - old_bank, f"STATUS {status:#x}: the bank did not flip at once"
+
+    # Every write to either threshold bank or the window is refused and changes nothing, as in the model
+    refused = [f"DET{old_bank}", f"TRIG{1 - old_bank}", f"LINK{1 - old_bank}", GD_BASE + 4,
+               COEF_BASE + 4 * (32 * (build.templates - 1) + 3)]
+    for register in refused:
+        await driver.write(register, 0x155, expect=RESP_SLVERR)
+    for register in refused:
+        value = await driver.read_value(register)
+        expected, _ = bench.model.read_reg(address_of(register))
+        assert value == expected, f"{register} reads {value:#x} after a refused write, the model {expected:#x}"
+    status = await driver.read_value("STATUS")
+    assert status & STATUS_SWAP_PENDING, f"STATUS {status:#x}: the swap ended before the open set was sent"
+
+    # rest of the set, whose list carries the old bank, then sets on the new bank
+    blocks = open_set[half:] + traffic.block_set(1, 1, directed_pulses(traffic, 1, 1))
+    for beam in range(build.beams):
+        blocks += traffic.block_set(2, beam, directed_pulses(traffic, 2, beam))
+    await bench.run(blocks)
+    await bench.finish()
+    status = await driver.read_value("STATUS")
+    assert not status & STATUS_SWAP_PENDING, f"STATUS {status:#x}: the swap still pends at idle"
+    banks = [(records[0] >> 131) & 1 for records in bench.driver.lists]
+    assert old_bank in banks and 1 - old_bank in banks, f"lists used banks {banks}, both expected"
 
 
 @cocotb.test()

@@ -1,6 +1,7 @@
 """Reset alone, reset in the middle of traffic, and an access on every port in the first cycle after reset."""
 
 import cocotb
+from cocotb.triggers import Timer
 
 from mfb_bench import Bench
 from mfb_driver import REGISTERS, RESP_OKAY, build_reset_values
@@ -96,6 +97,52 @@ async def test_reset_during_trigger(dut):
         bench.env.trig_sink.ready_probability = 0.0
         return int(bench.dut.m_axis_trig_tvalid.value) == 1
     await traffic_then_reset(dut, 314, stalled, "a trigger")
+
+
+@cocotb.test()
+async def test_reset_with_context_read_and_ring_write(dut):
+    """Reset with a context read and a ring write both outstanding, a register access waiting on its first cycle."""
+    seed = 315
+    bench = Bench(dut, seed=seed, axil_pause=0.0)
+    env = bench.env
+    await bench.start(trials=RESET_TRIALS)
+    traffic = Traffic(bench.build, seed, trials=RESET_TRIALS)
+    await bench.enable()
+    bench.send(traffic.periods(3, pulses_for(traffic)))
+
+    # We hold the ring's write responses once a record burst is out, so that the reset still finds it open
+    ring = env.ring_monitor
+    await env.wait_until(lambda: len(ring.bursts) > ring.responses, 200000, "a ring write")
+    env.pauses.set_probability(env.ring_mem.b_channel, 1.0)
+    reading = env.ctx_mem
+    await env.wait_until(lambda: reading.r_current is not None and reading.r_current[2] < reading.r_current[1] - 4,
+                         20000, "a context read beside the ring write")
+    assert len(ring.bursts) > ring.responses, "the ring write was answered while its responses were held"
+
+    await Timer(1, unit="ns")
+    dut.rst_n.value = 0
+    env.source.clear()
+    await env.wait_cycles(4)
+    env.pauses.set_probability(env.ring_mem.b_channel, 1.0 - env.memory_ready)
+    epoch = seed & 0xFFFF
+    write = cocotb.start_soon(env.axil.write(REGISTERS["EPOCH"][0], epoch.to_bytes(4, "little")))
+    read = cocotb.start_soon(env.axil.read(REGISTERS["STATUS"][0], 4))
+    await env.release_reset()
+    env.beats_sent = len(env.stream_monitor.accepted)
+
+    response = await write
+    assert int(response.resp) == RESP_OKAY, "the EPOCH write in the first cycle after reset was refused"
+    response = await read
+    status = int.from_bytes(response.data, "little")
+    assert int(response.resp) == RESP_OKAY and status == REGISTERS["STATUS"][2], \
+        f"STATUS reads {status:#x} in the first cycle after reset, expected {REGISTERS['STATUS'][2]:#x}"
+
+    # Records written before the reset carry another epoch, so a fresh model sees them as absent like the block
+    await bench.program(epoch=epoch, trials=RESET_TRIALS)
+    await bench.enable()
+    after = Traffic(bench.build, seed + 1, trials=RESET_TRIALS, start_index=traffic.period_index(8))
+    await bench.run(after.periods(3, pulses_for(after)))
+    await bench.finish()
 
 
 @cocotb.test()
