@@ -235,9 +235,13 @@ Serial fold
   the linked entries one per clock, from the highest index down, into an accumulator that starts as the candidate's
   own entry, and the last (lowest) entry is combined with the accumulator on the normal single-link write. So a single
   link costs nothing extra and every further entry costs one clock. The freed entries stay valid until that write, so
-  the forwarding into the next match sees the table as it was and needs no change. Folding in that order also keeps the
-  lower index on a tie of best members, as the specification's merge into the lowest index does. One 64-way entry
-  multiplexer and one union block serve both the fold and the single-link write.
+  the forwarding into the next match sees the table as it was and needs no change. Folding in that order also keeps
+  the lower index on a tie of best members, as the specification's merge into the lowest index does. One 64-way entry
+  multiplexer and one union block serve both the fold and the single-link write. The select of that multiplexer is a
+  register holding the next entry to fold, so no priority encoder sits in front of it and a fold still takes one
+  clock. After each fold it is loaded with the highest entry left. As a candidate enters the update stage it is loaded
+  with the highest linked entry, found among the plainly linked entries in parallel with the forwarded link, which
+  arrives last and decides only whether the pending target beats them.
 
 Recorded members
   Every entry that is not carried keeps one word of the member log (a RAM behind ``mfb_ram_sp``) for each trial in

@@ -179,6 +179,23 @@ module mfb_clus_table (
     end
   endfunction
 
+  // highest set bit from a log-depth OR of the bits above each one
+  function [N-1:0] highest_bit_tree;
+    input [N-1:0] bits;
+    reg [N-1:0] above;
+    integer step;
+    integer bit_index;
+    begin
+      above = {1'b0, bits[N-1:1]};
+      for (step = 1; step < N; step = step * 2) begin
+        for (bit_index = 0; bit_index + step < N; bit_index = bit_index + 1) begin
+          above[bit_index] = above[bit_index] | above[bit_index+step];
+        end
+      end
+      highest_bit_tree = bits & ~above;
+    end
+  endfunction
+
   function [MFB_OPEN_W-1:0] encode;
     input [N-1:0] onehot;
     integer bit_index;
@@ -211,6 +228,7 @@ module mfb_clus_table (
   reg near_s2;
   reg [N-1:0] link_s2;
   reg [N-1:0] fold_left_s2;
+  reg [N-1:0] fold_pick_s2;
   reg [HOLD_W-1:0] hold_s2;
   reg acc_valid_s2;
   reg [W-1:0] acc_s2;
@@ -251,7 +269,7 @@ module mfb_clus_table (
   wire link_any_s2 = |link_s2;
   wire fold_many = at_least_two(fold_left_s2);
   wire fold_step = cand_valid_s2 && fold_many;
-  wire [N-1:0] fold_pick = fold_many ? highest_bit(fold_left_s2) : fold_left_s2;
+  wire [N-1:0] fold_pick = fold_pick_s2;
   wire [N-1:0] target_s2 = link_any_s2 ? fold_left_s2 : alloc_onehot;
   wire commit_s2 = cand_valid_s2 && !fold_many && (link_any_s2 || (alloc_any && !alloc_waits));
   wire s1_advance = cand_valid_s1 && (!cand_valid_s2 || commit_s2);
@@ -360,6 +378,16 @@ module mfb_clus_table (
   wire pend_link = pend_level_low && pend_level_high && |pend_extent_link;
   wire [N-1:0] link_s1 = !cand_valid_s2 ? plain_link :
       ((plain_link & ~pending_set & ~target_s2) | (target_s2 & {N{pend_link}}));
+
+  // First entry to fold for the candidate entering the update stage
+  //
+  // This is the highest bit of link_s1, but the forwarded link arrives last, so we take the
+  // priority over the other links and let the target win only when nothing above it is linked.
+  wire [N-1:0] pick_rest = !cand_valid_s2 ? plain_link : (plain_link & ~pending_set & ~target_s2);
+  wire [N-1:0] pick_target = cand_valid_s2 ? target_s2 : {N{1'b0}};
+  wire [N-1:0] pick_above_target = ~((pick_target - 1'b1) | pick_target);
+  wire pick_keeps_target = pend_link && |pick_target && !(|(pick_rest & pick_above_target));
+  wire [N-1:0] pick_s1 = pick_keeps_target ? pick_target : highest_bit_tree(pick_rest);
 
   // Fold and single-link update share one entry multiplexer and one union
   reg [W-1:0] picked_entry;
@@ -637,6 +665,14 @@ module mfb_clus_table (
     end else if (fold_step) begin
       fold_left_s2 <= fold_left_s2 & ~fold_pick;
     end
+
+    // The pick is registered so that the entry multiplexer does not wait for a priority encoder
+    if (s1_advance) begin
+      fold_pick_s2 <= pick_s1;
+    end else if (fold_step) begin
+      fold_pick_s2 <= highest_bit(fold_left_s2 & ~fold_pick);
+    end
+
     if (fold_step) begin
       acc_s2 <= new_entry;
     end

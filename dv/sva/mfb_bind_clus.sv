@@ -27,6 +27,7 @@ bind mfb_clus mfb_clus_checker u_clus_checker (
     .table_link_s2      (u_table.link_s2),
     .table_fold_left    (u_table.fold_left_s2),
     .table_fold_step    (u_table.fold_step),
+    .table_fold_pick    (u_table.fold_pick_s2),
     .table_commit       (u_table.commit_s2),
     .table_s1_advance   (u_table.s1_advance),
     .table_pipe_empty   (u_table.table_pipe_empty),

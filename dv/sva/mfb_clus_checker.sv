@@ -27,6 +27,7 @@ module mfb_clus_checker (
     table_link_s2,
     table_fold_left,
     table_fold_step,
+    table_fold_pick,
     table_commit,
     table_s1_advance,
     table_pipe_empty,
@@ -78,6 +79,7 @@ module mfb_clus_checker (
   input logic [OPEN-1:0] table_link_s2;
   input logic [OPEN-1:0] table_fold_left;
   input logic table_fold_step;
+  input logic [OPEN-1:0] table_fold_pick;
   input logic table_commit;
   input logic table_s1_advance;
   input logic table_pipe_empty;
@@ -183,6 +185,12 @@ module mfb_clus_checker (
   fold_step_needs_many :
   assert property (table_fold_step |-> table_cand_valid_s2 && !$onehot0(table_fold_left))
   else $error("a fold step with fewer than two entries left");
+
+  fold_pick_highest :
+  assert property (table_cand_valid_s2 |-> (table_fold_left == '0) ? (table_fold_pick == '0) :
+                   ($onehot(table_fold_pick) && (table_fold_pick & table_fold_left) != '0 &&
+                    (table_fold_left & ~(table_fold_pick | (table_fold_pick - 1'b1))) == '0))
+  else $error("the registered pick is not the highest entry left to fold");
 
   fold_removes_one :
   assert property (table_fold_step |=> table_cand_valid_s2 &&
