@@ -57,6 +57,31 @@ def judge(row, root, timeout):
     return False, f"survived {row['test']}"
 
 
+EQUIV = Path("dv/mutants/equiv")
+
+
+def prove_equivalent(row, root, detail):
+    """Prove a survivor equal to the unit with a miter from reset, for a fault no test can see."""
+    stage = root / "equiv"
+    if stage.exists():
+        shutil.rmtree(stage)
+    (stage / "include").mkdir(parents=True)
+    module = Path(row["file"]).stem
+    shutil.copy(row["file"], stage / "gold.v")
+    mutant = (root / row["file"]).read_text().replace(f"module {module} (", f"module {module}_mutant (", 1)
+    (stage / "mutant.v").write_text(mutant)
+    for header in list(Path("rtl/include").glob("*.vh")) + [Path("rtl/small/mfb_build.vh")]:
+        shutil.copy(header, stage / "include" / header.name)
+    for name in (f"{row['id']}.sby", f"{row['id']}.sv"):
+        shutil.copy(EQUIV / name, stage / name)
+    with open(stage / "sby.log", "w") as handle:
+        result = subprocess.run(["timeout", "900", "sby", "-f", f"{row['id']}.sby"], cwd=stage,
+                                stdout=handle, stderr=subprocess.STDOUT)
+    if result.returncode == 0:
+        return True, f"{detail}, proved equivalent by {EQUIV / row['id']}.sby"
+    return False, f"{detail}, and its equivalence proof did not pass (exit {result.returncode})"
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--id")
@@ -85,6 +110,8 @@ def main():
         killed, detail = judge(row, Path(args.work) / row["id"], args.timeout)
 
     name = f"mutant.{row['id']}.{row['unit']}"
+    if not killed and not problem and (EQUIV / f"{row['id']}.sby").is_file():
+        killed, detail = prove_equivalent(row, Path(args.work) / row["id"], detail)
     waived = mutants.read_list(mutants.WAIVED)
     if not killed and row["id"] in waived:
         with open(args.out, "w") as handle:
