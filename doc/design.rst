@@ -162,12 +162,13 @@ Normalizer
 ~~~~~~~~~~
 
 ``mfb_norm`` scales every level sample by the baseline and reciprocal that were loaded with its series, so nothing is
-buffered. Meanwhile ``mfb_norm_collect`` keeps each level's 32 strided samples with their clip flags. Once a level is
-complete, its set goes through the shared 32-input odd-even merge sorter twice (median, then the deviations for the
-MAD) in ``mfb_norm_stats``, then through the smoothed update (``mfb_norm_update``) and the shared reciprocal divider
-``mfb_norm_div``. New values go to a second set of per-bank registers that only the writeback reads, because the
-series that produced them is still being scaled by the old ones. The sorting networks and their proofs are described
-in ``sorting.rst``.
+buffered. A slot leaves ``mfb_norm`` seven clocks after it enters, because the scaling multiply is cut into short
+slice products whose sum is split over two stages. Meanwhile ``mfb_norm_collect`` keeps each level's 32 strided
+samples with their clip flags. Once a level is complete, its set goes through the shared 32-input odd-even merge
+sorter twice (median, then the deviations for the MAD) in ``mfb_norm_stats``, then through the smoothed update
+(``mfb_norm_update``) and the shared reciprocal divider ``mfb_norm_div``. New values go to a second set of per-bank
+registers that only the writeback reads, because the series that produced them is still being scaled by the old ones.
+The sorting networks and their proofs are described in ``sorting.rst``.
 
 Filter bank and selector
 ~~~~~~~~~~~~~~~~~~~~~~~~

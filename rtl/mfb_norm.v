@@ -59,6 +59,10 @@ module mfb_norm (
   localparam HIGH_PROD_W = DIFF_HIGH_W + RECIP_PART_W + 1;
   localparam HIGH_TOP_W = DIFF_HIGH_W + RECIP_TOP_W + 1;
   localparam SCALE_SIDE_W = MFB_LEVEL_W + MFB_POS_W + 4 + MFB_DESC_W + 1;
+  localparam SCALE_FRAC = 16;
+  localparam SCALE_SPLIT = 34;
+  localparam UPPER_W = PROD_W - SCALE_SPLIT;
+  localparam LOWER_W = SCALE_SPLIT + 1 - SCALE_FRAC;
   localparam SLOT_SPACE = 2 << MFB_LEVEL_W;
   localparam LEVEL_SPACE = 1 << MFB_LEVEL_W;
   localparam [LEVEL_SPACE-1:0] LEVELS_ABSENT = {LEVEL_SPACE{1'b1}} << MFB_LEVELS;
@@ -180,7 +184,7 @@ module mfb_norm (
     end
   endgenerate
 
-  // Scaling pipeline: offset, half products, slice products, sum, saturation
+  // Scaling pipeline: offset, half products, slice products, lower sum, upper sum, saturation
   reg scale_valid_s1;
   reg [MFB_LEVEL_W-1:0] scale_level_s1;
   reg [MFB_POS_W-1:0] scale_pos_s1;
@@ -197,10 +201,12 @@ module mfb_norm (
   reg scale_valid_s3;
   reg scale_valid_s4;
   reg scale_valid_s5;
+  reg scale_valid_s6;
   reg [SCALE_SIDE_W-1:0] scale_side_s2;
   reg [SCALE_SIDE_W-1:0] scale_side_s3;
   reg [SCALE_SIDE_W-1:0] scale_side_s4;
   reg [SCALE_SIDE_W-1:0] scale_side_s5;
+  reg [SCALE_SIDE_W-1:0] scale_side_s6;
 
   reg signed [DIFF_W-1:0] scale_diff_s2;
   reg [MFB_RECIP_W-1:0] scale_recip_s2;
@@ -216,7 +222,11 @@ module mfb_norm (
   reg signed [PART_W-1:0] scale_part_mid_s4;
   reg signed [TOP_W-1:0] scale_part_high_s4;
 
-  reg [PROD_W-17:0] scale_prod_s5;
+  reg [UPPER_W-1:0] scale_sum_s5;
+  reg [UPPER_W-1:0] scale_carry_s5;
+  reg [LOWER_W-1:0] scale_lower_s5;
+
+  reg [PROD_W-17:0] scale_prod_s6;
 
   wire [MFB_LEVEL_W:0] scale_slot_s1 = {scale_level_s1, scale_bank_s1};
   wire signed [DIFF_W-1:0] scale_x_s1 = {
@@ -238,23 +248,34 @@ module mfb_norm (
   wire signed [DIFF_SPLIT:0] scale_diff_low_s2 = {1'b0, scale_diff_s2[DIFF_SPLIT-1:0]};
   wire signed [DIFF_HIGH_W-1:0] scale_diff_high_s2 = scale_diff_s2[DIFF_W-1:DIFF_SPLIT];
 
-  // The 16 fraction bits of the product are dropped by the scaling rule
+  // The timer sees a ripple-carry adder, so the three slices are first reduced to a sum and a carry
+  // word, and their lower bits are added in the same stage and the upper bits in the next. The 16
+  // fraction bits of the product are dropped by the scaling rule.
+  wire [PROD_W-1:0] scale_low_word_s4 = {
+    {(PROD_W - PART_W) {scale_part_low_s4[PART_W-1]}}, scale_part_low_s4
+  };
+  wire [PROD_W-1:0] scale_mid_word_s4 = {
+    {(PROD_W - PART_W - RECIP_PART_W) {scale_part_mid_s4[PART_W-1]}},
+    scale_part_mid_s4,
+    {RECIP_PART_W{1'b0}}
+  };
+  wire [PROD_W-1:0] scale_high_word_s4 = {scale_part_high_s4, {(2 * RECIP_PART_W) {1'b0}}};
+  wire [PROD_W-1:0] scale_save_sum_s4 = scale_low_word_s4 ^ scale_mid_word_s4 ^ scale_high_word_s4;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [PROD_W-1:0] scale_full_prod_s4 = $signed(
-      {{(PROD_W - PART_W) {scale_part_low_s4[PART_W-1]}}, scale_part_low_s4}
-  ) + $signed(
-      {{(PROD_W - PART_W - RECIP_PART_W) {scale_part_mid_s4[PART_W-1]}}, scale_part_mid_s4,
-       {RECIP_PART_W{1'b0}}}
-  ) + $signed(
-      {scale_part_high_s4, {(2 * RECIP_PART_W) {1'b0}}}
-  );
+  wire [PROD_W-1:0] scale_majority_s4 = (scale_low_word_s4 & scale_mid_word_s4) |
+      (scale_low_word_s4 & scale_high_word_s4) | (scale_mid_word_s4 & scale_high_word_s4);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [PROD_W-1:0] scale_save_carry_s4 = {scale_majority_s4[PROD_W-2:0], 1'b0};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SCALE_SPLIT:0] scale_lower_sum_s4 = {1'b0, scale_save_sum_s4[SCALE_SPLIT-1:0]} +
+      {1'b0, scale_save_carry_s4[SCALE_SPLIT-1:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire scale_fits_s5 = (&scale_prod_s5[PROD_W-17:MFB_NORM_W-1]) ||
-      !(|scale_prod_s5[PROD_W-17:MFB_NORM_W-1]);
-  wire scale_high_s5 = !scale_fits_s5 && !scale_prod_s5[PROD_W-17];
-  wire scale_low_s5 = !scale_fits_s5 && scale_prod_s5[PROD_W-17];
-  wire scale_zero_s5 = scale_side_s5[0];
+  wire scale_fits_s6 = (&scale_prod_s6[PROD_W-17:MFB_NORM_W-1]) ||
+      !(|scale_prod_s6[PROD_W-17:MFB_NORM_W-1]);
+  wire scale_high_s6 = !scale_fits_s6 && !scale_prod_s6[PROD_W-17];
+  wire scale_low_s6 = !scale_fits_s6 && scale_prod_s6[PROD_W-17];
+  wire scale_zero_s6 = scale_side_s6[0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -263,6 +284,7 @@ module mfb_norm (
       scale_valid_s3  <= 1'b0;
       scale_valid_s4  <= 1'b0;
       scale_valid_s5  <= 1'b0;
+      scale_valid_s6  <= 1'b0;
       norm_slot_valid <= 1'b0;
     end else begin
       scale_valid_s1  <= dec_slot_valid;
@@ -270,7 +292,8 @@ module mfb_norm (
       scale_valid_s3  <= scale_valid_s2;
       scale_valid_s4  <= scale_valid_s3;
       scale_valid_s5  <= scale_valid_s4;
-      norm_slot_valid <= scale_valid_s5;
+      scale_valid_s6  <= scale_valid_s5;
+      norm_slot_valid <= scale_valid_s6;
     end
   end
 
@@ -326,21 +349,30 @@ module mfb_norm (
         {{(TOP_W - LOW_TOP_W) {scale_low_high_s3[LOW_TOP_W-1]}}, scale_low_high_s3}
     );
 
-    // Sum
+    // Lower sum
     scale_side_s5 <= scale_side_s4;
-    scale_prod_s5 <= scale_full_prod_s4[PROD_W-1:16];
+    scale_sum_s5 <= scale_save_sum_s4[PROD_W-1:SCALE_SPLIT];
+    scale_carry_s5 <= scale_save_carry_s4[PROD_W-1:SCALE_SPLIT];
+    scale_lower_s5 <= scale_lower_sum_s4[SCALE_SPLIT:SCALE_FRAC];
+
+    // Upper sum
+    scale_side_s6 <= scale_side_s5;
+    scale_prod_s6 <= {
+      scale_sum_s5 + scale_carry_s5 + {{(UPPER_W - 1) {1'b0}}, scale_lower_s5[LOWER_W-1]},
+      scale_lower_s5[LOWER_W-2:0]
+    };
 
     // Saturate
     {norm_slot_level, norm_slot_pos, norm_slot_first, norm_slot_last, norm_slot_bank,
-     norm_slot_desc, norm_slot_short} <= scale_side_s5[SCALE_SIDE_W-1:1];
-    if (scale_zero_s5) begin
+     norm_slot_desc, norm_slot_short} <= scale_side_s6[SCALE_SIDE_W-1:1];
+    if (scale_zero_s6) begin
       norm_slot_data <= {MFB_NORM_W{1'b0}};
-    end else if (scale_high_s5) begin
+    end else if (scale_high_s6) begin
       norm_slot_data <= {1'b0, {(MFB_NORM_W - 1) {1'b1}}};
-    end else if (scale_low_s5) begin
+    end else if (scale_low_s6) begin
       norm_slot_data <= {1'b1, {(MFB_NORM_W - 1) {1'b0}}};
     end else begin
-      norm_slot_data <= scale_prod_s5[MFB_NORM_W-1:0];
+      norm_slot_data <= scale_prod_s6[MFB_NORM_W-1:0];
     end
   end
 
@@ -673,7 +705,7 @@ module mfb_norm (
   end
 
   assign norm_idle = !dec_slot_valid && !scale_valid_s1 && !scale_valid_s2 && !scale_valid_s3 &&
-      !scale_valid_s4 && !scale_valid_s5 && !norm_slot_valid && !collect_busy && !launch_valid_s5 && !stats_in_valid && !stats_busy &&
+      !scale_valid_s4 && !scale_valid_s5 && !scale_valid_s6 && !norm_slot_valid && !collect_busy && !launch_valid_s5 && !stats_in_valid && !stats_busy &&
       !update_busy && !div_busy && !div_done && (recip_pending == 0) &&
       (floor_pending == 0) && (bank_active == 2'b00);
 

@@ -37,7 +37,7 @@ module mfb_norm_checker (
 
 `include "mfb_defs.vh"
 
-  localparam int LATENCY = 6;
+  localparam int LATENCY = 7;
   localparam int BLOCK_CLOCKS = 2 * MFB_SLOTS + 400;
 
   input logic clk;
