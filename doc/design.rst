@@ -198,7 +198,8 @@ unscattered pulse can be recognized and its tau dropped.
 
 In the RTL, ``mfb_peak_tau`` holds one ``mfb_peak_vertex`` per template and a compare tree with one level per stage.
 The interior refinement is divided for both widths while the tree is still deciding, and the winner's width picks one
-of the two quotients, so the candidate and its confirming slot leave ``mfb_peak`` 16 clocks after the slot enters.
+of the two quotients. Its 36-bit denominator takes two stages, because its two adds in a row do not fit in
+one clock. The candidate and its confirming slot leave ``mfb_peak`` 17 clocks after the slot enters.
 The shadow record of each level (the S/N of its last unscattered peak and the distance to it) needs the tau template
 of every peak, so it is kept in a second ``mfb_level_bank`` and updated at the end of that pipeline, in slot order.
 The bank therefore retires as the series' last slot leaves ``mfb_peak``, not one clock after it enters.

@@ -71,8 +71,9 @@ module mfb_peak_checker (
   input logic [MFB_TAU8_W-1:0] peak_cand_tau8;
   input logic peak_cnt_cand;
 
-  // Vertex values after the offset divide, then the tau refinement divide and the output stage
-  localparam int LATENCY = (2 + MFB_FRAC_W + 3) + (1 + MFB_FRAC_W - 1) + 1;
+  // Vertex values after the offset divide, then the refinement denominator in two stages, its divide
+  // and the output stage
+  localparam int LATENCY = (2 + MFB_FRAC_W + 3) + (2 + MFB_FRAC_W - 1) + 1;
   localparam int PEAK_BEATS = MFB_LEVELS * MFB_CTX_PEAK_LEVEL_BEATS;
   localparam logic [MFB_OFFSET_W-1:0] OFFSET_BEFORE = '1;
 
