@@ -114,21 +114,41 @@ module mfb_plan_cover (
     return ADDR_UNMAPPED;
   endfunction
 
-  // Address and state of the write in flight, taken when its data is accepted
+  // Address and state of the write in flight, taken when its address and data are both in. The
+  // two channels are accepted independently, so the data can come first.
   addr_class_t write_class;
   logic [MFB_AXIL_ADDR_W-1:0] write_addr;
   logic write_idle;
   logic write_swap_pending;
   logic write_active_bank;
+  logic aw_taken;
+  logic w_taken;
+
+  wire aw_accept = s_axil_awvalid && s_axil_awready;
+  wire w_accept = s_axil_wvalid && s_axil_wready;
+  wire pair_in = (aw_accept || aw_taken) && (w_accept || w_taken);
+  wire [MFB_AXIL_ADDR_W-1:0] pair_addr = aw_accept ? s_axil_awaddr : write_addr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_taken <= 1'b0;
+      w_taken  <= 1'b0;
+    end else if (pair_in) begin
+      aw_taken <= 1'b0;
+      w_taken  <= 1'b0;
+    end else begin
+      if (aw_accept) aw_taken <= 1'b1;
+      if (w_accept) w_taken <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
-    if (s_axil_awvalid && s_axil_awready) write_addr <= s_axil_awaddr;
-    if (s_axil_wvalid && s_axil_wready) begin
-      write_class <= class_of(s_axil_awvalid && s_axil_awready ? s_axil_awaddr : write_addr);
+    if (aw_accept) write_addr <= s_axil_awaddr;
+    if (pair_in) begin
+      write_class <= class_of(pair_addr);
       write_idle <= regs_idle;
       write_swap_pending <= regs_swap_pending;
-      write_active_bank <= (s_axil_awvalid && s_axil_awready ? s_axil_awaddr[5] : write_addr[5])
-          == regs_bank_next;
+      write_active_bank <= pair_addr[5] == regs_bank_next;
     end
   end
 
