@@ -39,78 +39,85 @@ every output          868 ps     20 ps
 Results
 -------
 
-The small build (``make synth``) has 543,929 cells, 79,594 square microns and 103,781 flops. The synthesis summary
-meets the clock with 79 ps to spare, and the timer's worst path misses it by 139 ps, in ``mfb_norm``.
+The small build (``make synth``) has 427,462 cells, 68,809 square microns and 90,639 flops. The synthesis summary
+meets the clock with 113 ps to spare. The timer's worst paths miss it by 136 ps in ``mfb_fir`` and 84 ps in
+``mfb_clus``.
+
+============  =======  ==========  ======  ==========  ================  =============
+unit          cells    area (um2)  flops   RAM macros  worst slack (ps)  cells on path
+============  =======  ==========  ======  ==========  ================  =============
+mfb_rst_sync  4        1           2       0           2413              1
+mfb_ingest    2,909    889         756     2           725               22
+mfb_ctx       5,261    741         1,352   0           1040              4
+mfb_dec       949      155         267     0           457               26
+mfb_norm      71,560   11,178      22,568  0           1                 44
+mfb_fir       39,452   6,052       7,326   0           -136              43
+mfb_sel       1,079    177         415     0           1399              15
+mfb_peak      20,359   3,241       6,158   0           74                33
+mfb_time      2,844    448         837     0           5                 38
+mfb_clus      246,923  40,472      41,415  17          -84               48
+mfb_topk      20,695   3,112       5,727   0           288               46
+mfb_out       9,111    1,383       2,544   0           453               44
+mfb_regs      2,859    444         600     0           534               29
+whole block   427,462  68,809      90,639  19          -136
+============  =======  ==========  ======  ==========  ================  =============
+
+The large build (``make synth SYNTH_BUILD=large``) finished as a whole in about ten minutes on four threads. It has
+730,591 cells, 160,481 square microns and 152,762 flops. The summary meets the clock with 8 ps to spare, and the
+timer's worst path misses it by 96 ps, in ``mfb_time``.
 
 ============  =======  ==========  =======  ==========  ================  =============
 unit          cells    area (um2)  flops    RAM macros  worst slack (ps)  cells on path
 ============  =======  ==========  =======  ==========  ================  =============
 mfb_rst_sync  4        1           2        0           2412              1
-mfb_ingest    2,643    847         675      2           908               22
-mfb_ctx       5,308    744         1,352    0           914               6
-mfb_dec       959      156         267      0           446               24
-mfb_norm      70,508   11,043      22,188   0           -139              45
-mfb_fir       39,333   6,033       7,326    0           117               39
-mfb_sel       1,077    177         415      0           1389              14
-mfb_peak      8,899    1,404       2,518    0           415               29
-mfb_time      2,786    432         799      0           31                39
-mfb_clus      376,503  53,347      58,696   7           236               39
-mfb_topk      20,496   3,064       5,727    0           182               49
-mfb_out       9,083    1,383       2,544    0           490               44
-mfb_regs      6,205    950         1,272    0           112               36
-whole block   543,929  79,594      103,781  9           -139
+mfb_ingest    2,897    887         758      2           664               24
+mfb_ctx       5,280    744         1,349    0           950               6
+mfb_dec       1,194    186         317      0           377               27
+mfb_norm      84,693   13,158      26,356   0           -64               44
+mfb_fir       157,480  24,009      26,875   0           -14               42
+mfb_sel       2,414    391         984      0           1384              14
+mfb_peak      43,932   6,973       12,741   0           -31               33
+mfb_time      2,864    453         853      0           -96               35
+mfb_clus      303,058  94,149      48,211   45          -34               46
+mfb_topk      111,197  17,152      30,448   6           214               44
+mfb_out       9,238    1,417       2,596    0           457               44
+mfb_regs      2,873    445         600      0           372               33
+whole block   730,591  160,481     152,762  53          -96
 ============  =======  ==========  =======  ==========  ================  =============
 
-The large build (``make synth SYNTH_BUILD=large``) finished as a whole, in about ten minutes on four threads. It has
-787,924 cells, 120,224 square microns and 155,886 flops. The summary meets the clock with 23 ps to spare, and the
-timer's worst path misses it by 228 ps, again in ``mfb_norm``.
-
-============  =======  ==========  =======  ==========  ================  =============
-unit          cells    area (um2)  flops    RAM macros  worst slack (ps)  cells on path
-============  =======  ==========  =======  ==========  ================  =============
-mfb_rst_sync  4        1           2        0           2412              1
-mfb_ingest    2,619    845         677      2           748               9
-mfb_ctx       5,272    744         1,349    0           1047              5
-mfb_dec       1,191    186         317      0           356               26
-mfb_norm      84,147   13,049      25,976   0           -228              45
-mfb_fir       157,309  24,030      26,875   0           7                 42
-mfb_sel       2,416    391         984      0           1387              14
-mfb_peak      20,587   3,269       5,446    0           141               27
-mfb_time      2,785    438         815      0           -20               34
-mfb_clus      383,910  57,672      59,129   17          32                36
-mfb_topk      112,069  17,215      30,448   6           367               45
-mfb_out       9,266    1,420       2,596    0           496               44
-mfb_regs      6,224    950         1,272    0           -48               36
-whole block   787,924  120,224     155,886  25          -228
-============  =======  ==========  =======  ==========  ================  =============
-
-Cell counts hold every cell of the unit, flops and macros included. The area is the cell area before layout. The
-last column counts the logic cells on the unit's worst path, without its launch flop.
+Cell counts hold every cell of the unit, flops and macros included. The area is the cell area before layout and
+includes the RAM macros. The last column counts the logic cells on the unit's worst path, without its launch flop.
+``mfb_regs`` is the AXI4-Lite slave and register file alone, and its control and counters (``mfb_regs_ctrl``,
+``mfb_regs_count``) are counted in the whole block.
 
 Paths that miss the clock
 -------------------------
 
-These paths have negative slack at the timer and have to be pipelined in the RTL. None of them is fixed yet.
+Two rounds of cuts were made in the RTL after the first runs. The first took the normalizer's scaling product,
+the time unit's upper index half and the register file's tail step into stages of their own. The second split the
+normalizer's slice sum over two stages, formed the tau refinement's denominator over two stages and registered the
+clustering fold's pick. These paths still have negative slack at the timer in the runs above.
 
-==============  =====  ===================================  ==================================  =======  =====
-unit            build  startpoint                           endpoint                            slack    cells
-==============  =====  ===================================  ==================================  =======  =====
-``mfb_norm``    small  ``scale_diff_s2[3]``                 ``scale_part_mid_s3[41]``           -139 ps  45
-``mfb_norm``    large  ``scale_recip_s2[1]``                ``scale_part_low_s3[40]``           -228 ps  45
-``mfb_regs``    large  ``aw_addr[5]``                       ``tail_step_q[21]``                 -48 ps   36
-``mfb_time``    large  ``bank_pipe[1]``                     ``toa_low_s3[33]``                  -20 ps   34
-==============  =====  ===================================  ==================================  =======  =====
+==============  =====  =============================================  ========================================  =======
+unit            build  startpoint                                     endpoint                                  slack
+==============  =====  =============================================  ========================================  =======
+``mfb_fir``     small  ``fir_side_pipe[32]``                          ``g_filter[2].product_s3[84]``            -136 ps
+``mfb_clus``    small  ``u_table.link_s2[15]``                        ``u_table.fold_pick_s2[52]``              -84 ps
+``mfb_time``    large  ``shift_high_s3[0]``                           ``time_ev_data[180]``                     -96 ps
+``mfb_norm``    large  ``u_stats.stats_out_level[0]``                 ``u_update.update_base_step_u1[31]``      -64 ps
+``mfb_clus``    large  ``u_table.link_s2[55]``                        ``u_table.fold_pick_s2[20]``              -34 ps
+``mfb_peak``    large  ``g_vertex[0].u_vertex.square_s8[3]``          ``g_vertex[0].u_vertex.bend_s9[30]``      -31 ps
+``mfb_fir``     large  ``fir_side_pipe[32]``                          ``g_filter[0].product_s3[56]``            -14 ps
+==============  =====  =============================================  ========================================  =======
 
-The normalizer's path is the 33-bit by 10-bit product of the level scaling. Splitting the reciprocal into shorter
-parts, or keeping the partial products in carry-save form for one more stage, takes it under the clock. The time
-unit selects the series descriptor by its bank and adds a half of the time of arrival in the same clock. The register
-file computes the ring tail step in the same clock as the write decode and the strobe merge.
-
-The worst paths move between runs, because any change of the text draws the cells anew. An earlier run of the large
-build, before the carry store moved to the 256x32 macros, had the normalizer at -191 ps, a path of ``mfb_clus`` from
-the table's entry state through its ready into the candidate FIFO's count at -108 ps, ``mfb_time`` at -41 ps and
-``mfb_regs`` at -16 ps. The paths of ``mfb_fir`` (7 ps in the large build) and ``mfb_time`` in the small build (31 ps)
-pass with little margin.
+The filter's path is the 12 by 17 bit multiply and its carry chain. Copying the bank select per multiplier and
+picking the coefficient a clock early were tried and left it near -75 ps in a run of the unit alone, so the multiply
+itself has to be split over two stages, which adds a clock to the filter's latency. The clustering path runs from the
+link vector through the first fold pick, the time unit's path is the 34-bit add of the time of arrival's upper half,
+the normalizer's is the smoothed baseline step after the statistics, and the peak detector's is the bend term of the
+vertex value. The worst paths move between runs, because any change of the text draws the cells anew, and slacks of
+the same path differ by up to about 100 ps from run to run (the time unit's path has 5 ps to spare in the small build
+and -96 ps in the large one).
 
 Flops and RAM macros
 --------------------
@@ -120,48 +127,53 @@ An array that is read one word a clock and holds more than 4,096 bits sits behin
 macros have simulation models of their own in ``rtl/macros``, which the testbenches and the gate-level runs use and
 synthesis replaces with the library cells.
 
-=======================  ===============  =================  ===========================  =========================
-array                    unit             words x bits       small build                  large build
-=======================  ===============  =================  ===========================  =========================
-sample FIFO              ``mfb_ingest``   64 x 67            2 x ``fakeregfile_64x64``    2 x ``fakeregfile_64x64``
-candidate FIFO           ``mfb_clus``     64 x 192           3 x ``fakeregfile_64x64``    3 x ``fakeregfile_64x64``
-carry store              ``mfb_clus``     beams x 64 x 221   4 x ``fakeram7_128x64``      14 x ``fakeram7_256x32``
-record store             ``mfb_topk``     2K x 256           flops (2,048 bits)           6 x ``fakeregfile_32x46``
-=======================  ===============  =================  ===========================  =========================
+=======================  ===============  ======================================  ==================================
+array                    unit             words                                   read
+=======================  ===============  ======================================  ==================================
+sample FIFO              ``mfb_ingest``   64                                      one word a clock
+candidate FIFO           ``mfb_clus``     64                                      one word a clock
+carry store              ``mfb_clus``     64 a beam                               one entry a clock, at a set's ends
+member log               ``mfb_clus``     one a trial (256 small, 1,024 large)    one word a clock
+trace regions            ``mfb_clus``     one a trial and beam                    one word a clock, in trial order
+record store             ``mfb_topk``     2,048 (large)                           one record a clock
+=======================  ===============  ======================================  ==================================
 
-The carry store is single-ported because a beam's carried clusters are written as the block set closes and read
-back as the next one opens, never both at once. The wrapper takes the 128x64 macro up to 128 words, 256x32 up to
-1,024 words and 2048x39 beyond. The large carry store is two rows of seven 256x32 macros, with the row of a read
-registered to steer the read data.
+The small build holds 19 macros (five 128x64 and nine 256x32 RAMs, five 64x64 register files) and the large build
+53 (twelve 2048x39 and thirty 256x32 RAMs, five 64x64 and six 32x46 register files). The small build's record store
+is 2,048 bits and stays in flops. The carry store, the member log and the trace regions are single-ported because
+each is either written or read at any one time.
 
 Every other array over 4,096 bits is read in parallel every clock and stays in flops. The figures are the flop bits
-that synthesis kept, from its register record.
+that synthesis kept, from its register record of the large build.
 
-=============================================  ==========  ==========  =============================================
-flop array                                     small bits  large bits  why flops
-=============================================  ==========  ==========  =============================================
-clustering table entries                       28,544      28,544      every entry is matched against each candidate
-clustering merge tree nodes                    27,528      27,528      pipeline registers of the merge reduction
-normalizer sort network levels                 11,482      12,442      pipeline registers of the 32-input network
-top-K sort network levels                      1,296       17,600      pipeline registers of the bitonic sort
-top-K merge network levels                     864         7,040       pipeline registers of the bitonic merge
-filter adder tree sums                         1,318       6,428       pipeline registers of the adder trees
-filter products                                1,358       6,302       pipeline registers after the multipliers
-filter coefficient banks                       1,536       6,144       every tap of both banks is read every clock
-filter delay lines                             1,920       5,952       every tap is read every clock
-=============================================  ==========  ==========  =============================================
+=============================================  ==========  =============================================
+flop array                                     large bits  why flops
+=============================================  ==========  =============================================
+clustering table entries                       35,200      every entry is matched against each candidate
+top-K sort network levels                      17,600      pipeline registers of the bitonic sort
+normalizer sort network levels                 12,442      pipeline registers of the 32-input network
+top-K merge network levels                     7,040       pipeline registers of the bitonic merge
+filter adder tree sums                         6,428       pipeline registers of the adder trees
+filter products                                6,302       pipeline registers after the multipliers
+filter coefficient banks                       6,144       every tap of both banks is read every clock
+member log owner tags                          6,144       every tag is renamed in parallel by a fold
+filter delay lines                             5,952       every tap is read every clock
+=============================================  ==========  =============================================
 
 Units out of proportion
 -----------------------
 
 Three units hold far more logic than their throughput asks for.
 
-* ``mfb_clus`` is 376,503 cells (69% of the small build) and 383,910 cells in the large one. Its table holds 28,544
-  flop bits and its merge tree 27,528. The merge tree is being replaced by a serial fold.
-* ``mfb_norm`` is 70,508 cells and 22,188 flops in the small build (84,147 and 25,976 in the large one). Its 32-input
+* ``mfb_clus`` is 246,923 cells in the small build and 303,058 in the large one (58% and 41% of the block). The
+  serial fold replaced the merge tree, whose nodes held 27,528 flop bits, so the unit shrank from 376,503 cells in the
+  small build. Most of what is left is the table's parallel match, 768 time comparisons of 32 bits, and the member
+  log's owner tags with their comparators.
+* ``mfb_norm`` is 71,560 cells and 22,568 flops in the small build (84,693 and 26,356 in the large one). Its 32-input
   sort network is pipelined at every level, yet it sorts only twice per level and series block, twelve times in
-  some 2,000 clocks in the large build. A network that reuses one level of compare-exchange cells over several clocks would do.
-* ``mfb_topk`` is 112,069 cells and 30,448 flops in the large build, for one merge of 16 new clusters into the 16
+  some 2,000 clocks in the large build. A network that reuses one level of compare-exchange cells over several clocks
+  would do.
+* ``mfb_topk`` is 111,197 cells and 30,448 flops in the large build, for one merge of 16 new clusters into the 16
   kept ones per beam and block set. Its bitonic sort and merge are pipelined at every level, while a list arrives at
   most once per block set and beam. Folding the networks the same way would save most of it.
 
@@ -169,9 +181,8 @@ Port to port
 ------------
 
 No path may run from an input port to an output port. The synthesis run times every path from ``all_inputs`` to
-``all_outputs`` of the flat netlist (``port_to_port.txt`` in the run folder). Both builds show exactly one such path,
-from ``s_axis_tuser[0]`` through three cells of ``mfb_ingest`` to ``s_axis_tready``, with 706 ps of slack. Once ``s_axis_tready`` is driven from a flop, the same report must list no path. That run has
-not been made yet.
+``all_outputs`` of the flat netlist (``port_to_port.txt`` in the run folder). In both builds the report says that no
+path is found, now that ``s_axis_tready`` comes from a flop.
 
 Layout
 ------
