@@ -43,7 +43,8 @@ lie beyond one limit, so the median and MAD are taken over the unclipped values.
 first and ``unit_norm`` the second.
 
 Three points are observed from outside the unit that decides them. A refused register write is classified by its
-address and by the idle, swap-pending and bank state when its data was accepted. The gap verdict with a pending peak
+address and by the idle, swap-pending and bank state in the clock in which both its address and its data are in,
+because the two channels are accepted independently. The gap verdict with a pending peak
 pairs each verdict with the context record read before it, in read order, and takes the pending bit of every level's
 peak look-back from that record as the specification lays it out. A list on the old bank is one whose header bank bit
 differs from the bank for new block sets while a swap is pending.
@@ -77,41 +78,47 @@ which holds instances and wires only.
 Measured figures
 ----------------
 
-The figures below come from one run of ``make coverage`` on the small build's unit tests and the
-``review_datapath`` top-level test. The other top-level tests and ``unit_clus`` had not written data when the run
-was cut off, so the check failed as it should, and these figures are not the sign-off result. The top-level runs add
-points in every unit, so we expect the total to rise, mostly in ``mfb_regs.v`` and ``mfb_clus.v``.
+The figures below come from a complete ``.ci/run`` on the RTL as submitted, with every Verilator entry of
+``make ci`` writing its data. Every point of the test plan was hit in that run once the refused-write classification
+was corrected, which was checked by running ``top_regs.test_refused_writes`` again on the corrected coverage model
+and the cover check over the data of the whole run.
 
-==================== =============== ===============
-file                 lines           branches
-==================== =============== ===============
-mfb_bitonic_merge.v  12/12 (100%)    32/32 (100%)
-mfb_bitonic_sort.v   8/8 (100%)      24/24 (100%)
-mfb_clus.v           13/16 (81.2%)   61/72 (84.7%)
-mfb_clus_align.v     1/1 (100%)      2/2 (100%)
-mfb_clus_fifo.v      3/3 (100%)      12/14 (85.7%)
-mfb_clus_merge.v     1/1 (100%)      no branches
-mfb_clus_table.v     30/30 (100%)    41/42 (97.6%)
-mfb_clus_union.v     6/6 (100%)      42/42 (100%)
-mfb_ctx.v            58/58 (100%)    199/200 (99.5%)
-mfb_dec.v            42/42 (100%)    64/64 (100%)
-mfb_fir.v            74/74 (100%)    75/76 (98.7%)
-mfb_fir_tree.v       2/2 (100%)      no branches
-mfb_ingest.v         59/60 (98.3%)   106/108 (98.1%)
-mfb_norm.v           71/72 (98.6%)   130/132 (98.5%)
-mfb_norm_div.v       8/8 (100%)      20/20 (100%)
-mfb_norm_stats.v     22/22 (100%)    32/32 (100%)
-mfb_oem_sort32.v     6/6 (100%)      18/18 (100%)
-mfb_out.v            7/7 (100%)      46/50 (92.0%)
-mfb_peak.v           52/52 (100%)    100/100 (100%)
-mfb_peak_div.v       4/4 (100%)      4/4 (100%)
-mfb_ram_1r1w.v       5/5 (100%)      20/20 (100%)
-mfb_ram_sp.v         1/1 (100%)      3/4 (75.0%)
-mfb_regs.v           84/114 (73.7%)  60/68 (88.2%)
-mfb_rst_sync.v       1/1 (100%)      2/2 (100%)
-mfb_sel.v            10/10 (100%)    12/12 (100%)
-mfb_time.v           48/48 (100%)    36/36 (100%)
-mfb_top.v            excluded        excluded
-mfb_topk.v           36/38 (94.7%)   76/84 (90.5%)
-total                664/701 (94.7%) 1217/1258 (96.7%)
-==================== =============== ===============
+=================== =============== =================
+file                lines           branches
+=================== =============== =================
+mfb_bitonic_merge.v 15/15 (100.0%)  40/40 (100.0%)
+mfb_bitonic_sort.v  10/10 (100.0%)  30/30 (100.0%)
+mfb_clus.v          34/36 (94.4%)   160/164 (97.6%)
+mfb_clus_fifo.v     6/6 (100.0%)    28/28 (100.0%)
+mfb_clus_table.v    108/112 (96.4%) 152/156 (97.4%)
+mfb_clus_trace.v    25/26 (96.2%)   75/76 (98.7%)
+mfb_clus_union.v    18/18 (100.0%)  62/64 (96.9%)
+mfb_ctx.v           58/58 (100.0%)  200/200 (100.0%)
+mfb_dec.v           42/42 (100.0%)  64/64 (100.0%)
+mfb_fir.v           56/56 (100.0%)  52/52 (100.0%)
+mfb_fir_tree.v      3/3 (100.0%)    no branches
+mfb_ingest.v        58/58 (100.0%)  124/124 (100.0%)
+mfb_level_bank.v    81/81 (100.0%)  108/108 (100.0%)
+mfb_norm.v          59/60 (98.3%)   107/108 (99.1%)
+mfb_norm_collect.v  10/10 (100.0%)  16/16 (100.0%)
+mfb_norm_div.v      8/8 (100.0%)    20/20 (100.0%)
+mfb_norm_stats.v    33/33 (100.0%)  48/48 (100.0%)
+mfb_norm_update.v   4/4 (100.0%)    8/8 (100.0%)
+mfb_oem_sort32.v    8/8 (100.0%)    24/24 (100.0%)
+mfb_out.v           7/7 (100.0%)    49/50 (98.0%)
+mfb_peak.v          54/54 (100.0%)  84/84 (100.0%)
+mfb_peak_div.v      8/8 (100.0%)    8/8 (100.0%)
+mfb_peak_tau.v      10/10 (100.0%)  12/12 (100.0%)
+mfb_peak_vertex.v   10/10 (100.0%)  8/8 (100.0%)
+mfb_ram_1r1w.v      2/2 (100.0%)    8/8 (100.0%)
+mfb_ram_sp.v        5/5 (100.0%)    10/10 (100.0%)
+mfb_regs.v          98/100 (98.0%)  44/48 (91.7%)
+mfb_regs_count.v    6/7 (85.7%)     2/2 (100.0%)
+mfb_regs_ctrl.v     12/12 (100.0%)  20/20 (100.0%)
+mfb_rst_sync.v      1/1 (100.0%)    2/2 (100.0%)
+mfb_sel.v           10/10 (100.0%)  12/12 (100.0%)
+mfb_time.v          48/48 (100.0%)  36/36 (100.0%)
+mfb_top.v           excluded        excluded
+mfb_topk.v          36/38 (94.7%)   80/84 (95.2%)
+total               943/956 (98.6%) 1693/1714 (98.8%)
+=================== =============== =================
