@@ -100,7 +100,7 @@ the design, and the test or run that covers it. Test names are written as ``<mak
      - The bounding box of a carried cluster absorbed unrelated pulses near it in trial and time that no member was near.
      - medium
      - A carried entry has no box. Near members are recorded per trial with their time, carried with the entry, and delivered into a shared three-trial extent window as the next set advances, so a candidate links a carried entry only within one trial and the link length of a recorded member. A full member record closes the entry forced and counts it in ``CNT_CARRY_FULL``.
-     - ``review_cluster.test_review_box_absorbs_unrelated_pulse``, ``unit_clus.test_carried_unrelated_pulse``, ``unit_clus.test_drift_between_carried``, ``unit_clus.test_record_full``
+     - ``review_cluster.test_review_box_absorbs_unrelated_pulse``, ``review_cluster.test_review_box_keeps_close_clusters_apart``, ``unit_clus.test_carried_unrelated_pulse``, ``unit_clus.test_drift_between_carried``, ``unit_clus.test_record_full``
    * - R2-6
      - Carried clusters were stranded when the stream stopped or the block was disabled, and reappeared in the next observation.
      - medium
