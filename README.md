@@ -161,3 +161,5 @@ run and are reported without failing CI.
 - The peak unit testbench waits a fixed 16 clocks before it moves the context record, one clock less than the peak
   detector's latency of 17, so it passes with less margin than it was written for.
 - Units laid out alone meet their neighbours only through the port delays of `syn/mfb.sdc`.
+- `make pnr` must run without `-j`. With parallel jobs the layout flow's own make stops early on a missing floorplan
+  constraint file, and the unit fails.
