@@ -89,10 +89,10 @@ submitted unless the note says otherwise.
 | test-plan cover points hit | every one | 28 of 28 | `make ci` (`coverage-covers`) |
 | formal proofs | all pass | 10 of 10 (the context read-after-write proof bounded at depth 30) | `make formal` |
 | mutants | every one killed or proved equivalent, at most two waived | 30 of 30: 27 killed, 1 proved equivalent (m31), 2 waived as equivalent (m19, m22) | `make mutants` |
-| whole CI run on eight cores | about half an hour | 21 minutes 37 seconds | `.ci/run` |
+| whole CI run on eight cores | about half an hour | 20 minutes 17 seconds | `.ci/run` |
 | synthesis, small build, slow corner, 2,604 ps | no negative slack | 427,462 cells, 68,809 um², 19 RAM macros; the layout estimate meets the clock by 113 ps, the timer misses it by 136 ps (`mfb_fir`) and 84 ps (`mfb_clus`) | `make synth` |
 | synthesis, large build, slow corner, 2,604 ps | no negative slack | 730,591 cells, 160,481 um², 53 RAM macros; the layout estimate meets the clock by 8 ps, the timer misses it by up to 96 ps in five units | `make synth SYNTH_BUILD=large` |
-| layout of single units, both corners, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | 12 of 12 small-build units and 8 of 8 large-build units laid out pass; `mfb_norm` and `mfb_clus` (both builds), and `mfb_fir` and `mfb_topk` (large build) were not laid out | `make pnr`, `make pnr PNR_BUILD=large` |
+| layout of single units, both corners, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | 12 of 12 small-build units and 10 of 10 large-build units laid out pass; `mfb_norm` and `mfb_clus` (both builds), and `mfb_fir` and `mfb_topk` (large build) were not laid out | `make pnr`, `make pnr PNR_BUILD=large` |
 | gate level, small build netlist started from unknowns | every control output known after reset | 16 of 16 control outputs known on every clock after reset | `make gls_reset` |
 
 Every candidate's time of arrival, every list record, every trigger and every counter is compared bit for bit with the
@@ -100,24 +100,24 @@ reference model in the top-level tests. `make measure` ran on the simulator alon
 the normalizer's scaling sum and the peak detector's tau refinement), which change no value. The layout runs took each
 unit alone from one `syn/layout/config.mk` and `syn/mfb.sdc`: in the small build `mfb_ingest`, `mfb_ctx`, `mfb_dec`,
 `mfb_fir`, `mfb_sel`, `mfb_peak`, `mfb_time`, `mfb_topk`, `mfb_out`, `mfb_regs`, `mfb_regs_ctrl` and `mfb_regs_count`,
-and in the large build `mfb_ingest`, `mfb_ctx`, `mfb_dec`, `mfb_sel`, `mfb_peak`, `mfb_time`, `mfb_out` and
-`mfb_regs`. Synthesis and layout figures are in `doc/synthesis.rst`.
+and in the large build `mfb_ingest`, `mfb_ctx`, `mfb_dec`, `mfb_sel`, `mfb_peak`, `mfb_time`, `mfb_out`, `mfb_regs`,
+`mfb_regs_ctrl` and `mfb_regs_count`. Synthesis and layout figures are in `doc/synthesis.rst`.
 
 ## What has not been run
 
-The submitted tree passed two complete runs of `.ci/run` on eight cores, the first with one failing cover point that
-was then corrected. `make synth` ran on both builds, `make pnr` on the units listed in `doc/synthesis.rst`, each with
-the equivalence check of its routed netlist, `make gls_reset` on the small build's netlist, and `make measure` once.
+Two complete runs of `.ci/run` were made on eight cores in fresh clones with an empty HOME. The first, on the RTL as
+submitted, failed one cover point, whose classification of refused register writes was then corrected. The second, on
+the tree as submitted but for later edits of the documents and of the layout target's unit list, passed every check
+(623 passed, 0 failed, in 20 minutes 17 seconds, with layout and a gate-level run going on beside it). `make synth`
+ran on both builds, `make pnr` on the units listed above, each with the equivalence check of its routed netlist, `make
+gls_reset` on the small build's netlist, and `make measure` once.
 These were not run or not finished:
 
 - Layout of `mfb_norm` and `mfb_clus` in either build, and of `mfb_fir` (157,480 cells) and `mfb_topk` (111,197
   cells) in the large build. The block is far past the 40,000 cells that the layout flow takes whole, so layout is
   done unit by unit, and these units are too large or were not reached.
-- Layout of the large build's `mfb_ingest`, `mfb_regs`, `mfb_time` and `mfb_peak` on their final RTL. The large-build
-  figures of those units come from the RTL before the last changes, and `mfb_regs_ctrl` and `mfb_regs_count` were laid
-  out in the small build only.
 - The gate-level traffic test (`make gls_traffic`, `test_single_series` on the small build's netlist). An earlier run
-  had not ended after 45 minutes, and it was not run on the final netlist.
+  had not ended after 45 minutes, and a run on the final netlist had not ended when these figures were written.
 - The Murphi models (`make model`) were not run again, because the context ordering did not change.
 - `make measure` ran before the last two timing cuts, which change no value, so its figures stand for the RTL as
   submitted but were not printed by it.
@@ -155,7 +155,7 @@ run and are reported without failing CI.
   worst-case clustering rate is shown only by `unit_clus.test_dense` and `unit_clus.test_fold_storm`.
 - Which cases run on Verilator was chosen from one set of coverage data (`doc/verification.rst`), and must be chosen
   again when the coverage figure drops.
-- CI spends its first eleven minutes mostly building the large top-level Verilator model on one core, because every
+- CI spends its first eleven minutes or so mostly building the large top-level Verilator model on one core, because every
   model is built before any test starts. Starting the simulator entries alongside the model builds would shorten it.
 - `mfb_clus_table.v` holds about 627 lines of logic and `mfb_norm.v` about 604, at the house limit of about 600.
 - The peak unit testbench waits a fixed 16 clocks before it moves the context record, one clock less than the peak
