@@ -94,6 +94,7 @@ submitted unless the note says otherwise.
 | synthesis, large build, slow corner, 2,604 ps | no negative slack | 730,591 cells, 160,481 um², 53 RAM macros; the layout estimate meets the clock by 8 ps, the timer misses it by up to 96 ps in five units | `make synth SYNTH_BUILD=large` |
 | layout of single units, both corners, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | 12 of 12 small-build units and 10 of 10 large-build units laid out pass; `mfb_norm` and `mfb_clus` (both builds), and `mfb_fir` and `mfb_topk` (large build) were not laid out | `make pnr`, `make pnr PNR_BUILD=large` |
 | gate level, small build netlist started from unknowns | every control output known after reset | 16 of 16 control outputs known on every clock after reset | `make gls_reset` |
+| gate level, small build netlist, one top-level test | passes | `test_single_series` passes, 7 lists and 5 triggers equal to the model, in 29 minutes | `make gls_traffic` |
 
 Every candidate's time of arrival, every list record, every trigger and every counter is compared bit for bit with the
 reference model in the top-level tests. `make measure` ran on the simulator alone, before the last two timing cuts (in
@@ -110,14 +111,12 @@ submitted, failed one cover point, whose classification of refused register writ
 the tree as submitted but for later edits of the documents and of the layout target's unit list, passed every check
 (623 passed, 0 failed, in 20 minutes 17 seconds, with layout and a gate-level run going on beside it). `make synth`
 ran on both builds, `make pnr` on the units listed above, each with the equivalence check of its routed netlist, `make
-gls_reset` on the small build's netlist, and `make measure` once.
+gls` on the small build's netlist, and `make measure` once.
 These were not run or not finished:
 
 - Layout of `mfb_norm` and `mfb_clus` in either build, and of `mfb_fir` (157,480 cells) and `mfb_topk` (111,197
   cells) in the large build. The block is far past the 40,000 cells that the layout flow takes whole, so layout is
   done unit by unit, and these units are too large or were not reached.
-- The gate-level traffic test (`make gls_traffic`, `test_single_series` on the small build's netlist). An earlier run
-  had not ended after 45 minutes, and a run on the final netlist had not ended when these figures were written.
 - The Murphi models (`make model`) were not run again, because the context ordering did not change.
 - `make measure` ran before the last two timing cuts, which change no value, so its figures stand for the RTL as
   submitted but were not printed by it.
