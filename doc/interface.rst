@@ -515,7 +515,7 @@ beats        owner        content
                           sample h (h = 1 the most recent) in bits ``16 (h - 1)`` up of the concatenated beats
 32 to 55     peak         level L from beat ``32 + L * pb``: look-back of the level (outputs of the last two
                           samples, restart and pending state)
-63           ctx          ``[15:0]`` series, ``[47:32]`` sequence, ``[127:112]`` 0x4D46
+63           ctx          ``[15:0]`` series, ``[47:32]`` sequence, ``[95:64]`` check word, ``[127:112]`` 0x4D46
 ============ ============ ==========================================================================
 
 The peak look-back of level L is concatenated like the filter history. With ``Y = 20 * templates``, bits ``Y-1:0``
@@ -527,8 +527,14 @@ S/N of the level's last peak with an unscattered tau template (see Tau) and the 
 samples from that peak to the latest sample, saturating at 31, which stands for no such peak and then comes with an
 S/N of 0. The rest is zero.
 
+The check word is the CRC-32/MPEG-2 of the record's first 1,008 bytes (beats 0 to 62) in address order, so byte b
+of beat n is bits ``[8b+7:8b]`` of the beat. It uses the polynomial 0x04C11DB7, starts from 0xFFFFFFFF, feeds every
+byte most significant bit first and applies no reflection and no final XOR. The CRC of the ASCII bytes
+``123456789`` is 0x0376E6E7.
+
 A record is absent when its magic, series number or epoch differs from what is expected, when the sequence numbers
-of beats 0 and 63 differ (a writeback torn by reset), or when any read beat returned an error response. An absent
+of beats 0 and 63 differ (a writeback torn by reset), when the check word differs from the CRC of the beats read,
+or when any read beat returned an error response. An absent
 record is counted in ``CNT_CTX_ABSENT`` and the block becomes a seed block. ``CNT_CTX_ERR`` counts one for every
 read burst with an error beat and one for every write error response, and each raises ``IRQ_STATUS.error``. Each
 writeback stores the previous sequence number plus
@@ -556,11 +562,13 @@ the whole new record                                continuous
 the old record                                      a gap, because the old expected index is one block behind
 the new beat 0 but not the new beat 63              a seed block, because the sequence numbers differ, so the
                                                     record is absent
+the new beats 0 and 63 but an old beat in between   a seed block, because the check word differs, so the record
+                                                    is absent
 no record of this series and epoch                  a seed block, because the record is absent
 =================================================== ==============================================================
 
-A memory that kept the new beats 0 and 63 but not every beat in between leaves a record that the block cannot tell
-from a good one.
+A record whose beats between 0 and 63 were partly lost is taken as good only if the old beats equal the new ones, or
+in the rare case (about one in 2\ :sup:`32` for random contents) that the mixed beats give the same check word.
 
 Registers
 ---------
@@ -655,7 +663,9 @@ Setting ``CTRL.enable`` starts the block. Clearing it lets the current block fin
 block's data beats. If a header beat arrives first, the header beat is accepted and the block ends short as usual, but
 the header is held and only takes effect once the block is enabled again. Its beam and trial are then checked against
 ``ACTIVE`` as it stands at that point, and it counts towards the block sets from then on. A held header is lost in a
-reset. After the block has ended ``tready`` stays low. ``tready`` follows the enable one clock late, so a beat can
+reset. After the block has ended ``tready`` stays low. A block that is being discarded (out of range, or data beats
+past the block's end) is not the current block in this sense. While disabled, ``tready`` stays low in such a
+discard, and its data beats are taken and discarded once the block is enabled again. ``tready`` follows the enable one clock late, so a beat can
 still be accepted in the clock in which the write response of the clearing write is offered. Once the pipeline, the
 writebacks and the back end have drained, the clustering is flushed (the open set closes and every carried entry is
 reported in a flush list), and when those lists and their triggers are out, ``STATUS.idle`` rises and

@@ -146,6 +146,8 @@ localparam [15:0] MFB_CTX_MAGIC = 16'h4D46;
 localparam MFB_CTX_SERIES_LSB = 0;
 localparam MFB_CTX_EPOCH_LSB = 16;
 localparam MFB_CTX_SEQ_LSB = 32;
+localparam MFB_CTX_CHECK_LSB = 64;
+localparam MFB_CTX_CHECK_W = 32;
 localparam MFB_CTX_MAGIC_LSB = 112;
 
 // AXI
