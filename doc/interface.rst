@@ -647,19 +647,26 @@ Banks and swaps
 
 There are two threshold banks (``DET0`` to ``FLOOR0`` and ``DET1`` to ``FLOOR1``) and two coefficient banks. Each block
 set uses the bank that ``STATUS[1]`` showed when it opened, and every unit uses that bank for the whole set. The other
-bank is inactive. A write to the inactive threshold bank or to the coefficient window (which always addresses the
+bank is inactive. A set opens with the first of its headers, and at the ports the bank follows from the clock in which
+that header beat is accepted. A header accepted before the clock in which the response of the swap write is first
+offered opens its set on the old bank, and one accepted in that clock or later opens it on the new bank. A header that
+ends a block short, or is held while the block is disabled, takes the bank that shows when its block starts instead. A write to the inactive threshold bank or to the coefficient window (which always addresses the
 inactive coefficient bank) is accepted while no swap is pending. A write to the active threshold bank is refused,
 except while idle.
 
 Writing 1 to ``CTRL[1]`` requests a swap. ``STATUS[1]`` flips at once, so every block set that opens from then on
 uses the other bank. The swap stays pending, and writes to either bank are refused, until every block set that opened
-on the old bank has sent its list and its triggers, which is at once when none is in flight (always so while idle). A second request while one
-is pending is ignored. A write is checked against the state at the clock edge on which it is accepted.
+on the old bank has written its list to the ring or dropped it, which is at once when none is in flight (always so
+while idle). The list's triggers have been queued or dropped by then, and triggers still waiting on the trigger stream
+no longer depend on the bank, so a stalled trigger stream never holds a swap. A second request while one is pending is
+ignored. A write is checked against the state at the clock edge on which it is accepted.
 
 Control
 ~~~~~~~
 
-Setting ``CTRL.enable`` starts the block. Clearing it lets the current block finish. The ingest keeps accepting that
+Setting ``CTRL.enable`` starts the block. Clearing it lets the current block finish. A write that sets the enable
+again while the block drains (the enable clear and ``STATUS.idle`` clear) is refused, so software waits for idle
+before it enables the block again. The ingest keeps accepting that
 block's data beats. If a header beat arrives first, the header beat is accepted and the block ends short as usual, but
 the header is held and only takes effect once the block is enabled again. Its beam and trial are then checked against
 ``ACTIVE`` as it stands at that point, and it counts towards the block sets from then on. A held header is lost in a

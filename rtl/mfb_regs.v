@@ -437,7 +437,10 @@ module mfb_regs (
         case ({
           aw_addr[11:2], 2'b00
         })
-          ADDR_CTRL, ADDR_IRQ_ENABLE, ADDR_IRQ_STATUS, ADDR_RING_TAIL: wr_allowed = 1'b1;
+          ADDR_CTRL:
+          wr_allowed = !(strobe_mask[CTRL_ENABLE_BIT] && w_data[CTRL_ENABLE_BIT] &&
+              !regs_enable && !regs_idle);
+          ADDR_IRQ_ENABLE, ADDR_IRQ_STATUS, ADDR_RING_TAIL: wr_allowed = 1'b1;
           ADDR_EPOCH, ADDR_CTX_BASE_LO, ADDR_CTX_BASE_HI, ADDR_RING_BASE_LO, ADDR_RING_BASE_HI:
           wr_allowed = regs_idle;
           ADDR_ACTIVE, ADDR_RING_SIZE: wr_allowed = regs_idle;

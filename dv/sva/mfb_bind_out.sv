@@ -60,5 +60,8 @@ bind mfb_out mfb_out_checker u_out_checker (
     .m_axis_trig_tvalid(m_axis_trig_tvalid),
     .m_axis_trig_tlast (m_axis_trig_tlast),
     .m_axis_trig_tready(m_axis_trig_tready),
-    .out_ring_head     (out_ring_head)
+    .out_ring_head     (out_ring_head),
+    .trig_count        (trig_count),
+    .trig_push         (trig_push),
+    .trig_pop          (trig_pop)
 );

@@ -25,7 +25,10 @@ module mfb_out_checker (
     m_axis_trig_tvalid,
     m_axis_trig_tlast,
     m_axis_trig_tready,
-    out_ring_head
+    out_ring_head,
+    trig_count,
+    trig_push,
+    trig_pop
 );
 
 `include "mfb_defs.vh"
@@ -56,6 +59,9 @@ module mfb_out_checker (
   input logic m_axis_trig_tlast;
   input logic m_axis_trig_tready;
   input logic [20:0] out_ring_head;
+  input logic [4:0] trig_count;
+  input logic trig_push;
+  input logic trig_pop;
 
   localparam int INDEX_W = 20;
   localparam int PAGE_BYTES = 4096;
@@ -96,6 +102,36 @@ module mfb_out_checker (
                    topk_lst_valid && $stable(topk_lst_rec) && $stable(topk_lst_first) &&
                    $stable(topk_lst_last))
   else $error("list record changed before it was taken");
+
+  // Trigger queue: sixteen entries of two beats each
+  localparam int TRIG_DEPTH = 16;
+
+  assert property (trig_count <= TRIG_DEPTH)
+  else $error("trigger queue holds %0d entries", trig_count);
+
+  assert property (trig_push && !trig_pop |-> trig_count < TRIG_DEPTH)
+  else $error("trigger pushed into a full queue");
+
+  assert property (trig_pop |-> trig_count != 0)
+  else $error("trigger popped from an empty queue");
+
+  assert property (##1 trig_count == $past(trig_count) + $past(trig_push) - $past(trig_pop))
+  else $error("trigger queue count lost track of a push or pop");
+
+  assert property (m_axis_trig_tvalid == (trig_count != 0))
+  else $error("trigger stream valid disagrees with the queue");
+
+  logic trig_second_beat;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trig_second_beat <= 1'b0;
+    end else if (m_axis_trig_tvalid && m_axis_trig_tready) begin
+      trig_second_beat <= !trig_second_beat;
+    end
+  end
+
+  assert property (m_axis_trig_tvalid |-> m_axis_trig_tlast == trig_second_beat)
+  else $error("trigger tlast not on the second beat of its entry");
 
   // Bursts: two 16-byte beats inside the ring and inside one 4 KB page
   assert property (m_axi_ring_awvalid |-> m_axi_ring_awlen == 8'd1 && m_axi_ring_awsize == 3'd4 &&
