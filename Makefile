@@ -397,7 +397,7 @@ model-%:
 	@echo "model $*"
 	@if rumur --output $(BUILD)/model/$*.c dv/murphi/$*.m > $(BUILD)/model/$*.log 2>&1 \
 	  && cc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread >> $(BUILD)/model/$*.log 2>&1 \
-	  && timeout 600 $(BUILD)/model/$* >> $(BUILD)/model/$*.log 2>&1; \
+	  && timeout 300 $(BUILD)/model/$* >> $(BUILD)/model/$*.log 2>&1; \
 	  then status=pass; else status=fail; fi; \
 	  $(RESULTS) record --name model.$* --status $$status \
 	    --log $(BUILD)/model/$*.log --out $(SUMMARY)/$@.tsv

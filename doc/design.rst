@@ -150,6 +150,12 @@ series sits in any bank that is not free or in a write whose response has not ar
 quickly always reads its own writeback. The rules were model-checked in Murphi before the RTL was written (see
 ``ctx_model.rst``).
 
+The record holds less than the plan's list of per-series state. A block is a whole number of samples at the deepest
+level (1,024 raw samples make 32 at level 5), so the decimator never has a partial sum left at a block end and keeps
+none in the record. Open clusters are per beam, not per series, so they stay on chip in the clustering unit's carry
+store and are never fetched. Beat 63 carries a CRC of the other beats, which catches a record whose middle beats were
+lost in a failed writeback.
+
 Decimator and scheduler
 ~~~~~~~~~~~~~~~~~~~~~~~
 

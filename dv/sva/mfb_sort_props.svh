@@ -13,7 +13,7 @@ function automatic logic [PROP_ELEM_WIDTH-1:0] prop_elem(input logic [PROP_SET_W
   return set[index*PROP_ELEM_WIDTH+:PROP_ELEM_WIDTH];
 endfunction
 
-// Keys compare as unsigned result_set the sign bit is flipped
+// Keys compare as unsigned once the sign bit is flipped
 function automatic logic [KEY_WIDTH-1:0] prop_key(input logic [PROP_SET_WIDTH-1:0] set,
                                                   input int index);
   logic [KEY_WIDTH-1:0] key;
