@@ -5,6 +5,7 @@
 // units have retired a bank we read it back through the writeback bus and send it as one 64-beat
 // write. A fetch waits while its series sits in a bank that is not free or in a write that has
 // not been answered on B, so a series that comes back quickly always reads its own writeback.
+// The check word in the last beat is a CRC of the beats before it, run as they pass both ways.
 module mfb_ctx #(
     parameter AXI_ID_W = 4,
     // Formal runs use shorter records, everything else keeps the 64 beats
@@ -349,13 +350,16 @@ module mfb_ctx #(
   wire ld_series_ok = (ctx_ld_data[MFB_CTX_SERIES_LSB+:16] == {{(16 - MFB_SERIES_W) {1'b0}}, ld_series});
   wire ld_epoch_ok = (ctx_ld_data[MFB_CTX_EPOCH_LSB+:16] == regs_epoch);
   wire [SEQ_W-1:0] ld_seq = ctx_ld_data[MFB_CTX_SEQ_LSB+:SEQ_W];
+  wire [MFB_CTX_CHECK_W-1:0] ld_check = ctx_ld_data[MFB_CTX_CHECK_LSB+:MFB_CTX_CHECK_W];
+  wire [MFB_CTX_CHECK_W-1:0] ld_crc;
 
   reg rec_bad;
   reg rec_err;
   reg [SEQ_W-1:0] rec_seq;
 
   wire beat_bad = ld_err_s1 || !ld_rlast_ok_s1 || ((ld_first_beat || ld_last_beat) && !(ld_magic_ok && ld_series_ok))
-                  || (ld_first_beat && !ld_epoch_ok) || (ld_last_beat && (ld_seq != rec_seq));
+                  || (ld_first_beat && !ld_epoch_ok)
+                  || (ld_last_beat && ((ld_seq != rec_seq) || (ld_check != ld_crc)));
   wire record_bad = (ld_first_beat ? 1'b0 : rec_bad) || beat_bad;
   wire record_err = (ld_first_beat ? 1'b0 : rec_err) || ld_err_s1;
   wire load_done = ctx_ld_valid && ld_last_beat;
@@ -591,10 +595,30 @@ module mfb_ctx #(
   wire [SEQ_W-1:0] wb_seq = bank_absent[wb_bank] ? {SEQ_W{1'b0}} : bank_seq[wb_bank] + 1'b1;
   wire [15:0] wb_series16 = {{(16 - MFB_SERIES_W) {1'b0}}, bank_series[wb_bank]};
   wire [127:0] wb_header_word = {MFB_CTX_MAGIC, 64'd0, wb_seq, regs_epoch, wb_series16};
-  wire [127:0] wb_trailer_word = {MFB_CTX_MAGIC, 64'd0, wb_seq, 16'd0, wb_series16};
-  wire [127:0] wb_own_word = (wb_resp_beat == MFB_CTX_HDR_BEAT) ? wb_header_word :
-                             (wb_resp_beat == LAST_BEAT) ? wb_trailer_word : 128'd0;
+  wire [MFB_CTX_CHECK_W-1:0] wb_crc;
+  wire [127:0] wb_trailer_word = {MFB_CTX_MAGIC, 16'd0, wb_crc, 16'd0, wb_seq, 16'd0, wb_series16};
+  wire wb_resp_last = (wb_resp_beat == LAST_BEAT);
+  wire wb_resp_first = (wb_resp_beat == MFB_CTX_HDR_BEAT);
+  wire [127:0] wb_own_word = wb_resp_first ? wb_header_word :
+                             wb_resp_last ? wb_trailer_word : 128'd0;
   wire [127:0] wb_word = wb_own_word | norm_wb_data | fir_wb_data | peak_wb_data | time_wb_data;
+
+  // Check words, from the beats as read and as written
+  mfb_ctx_crc u_ld_crc (
+      .clk      (clk),
+      .crc_valid(ctx_ld_valid),
+      .crc_first(ld_first_beat),
+      .crc_data (ctx_ld_data),
+      .crc_value(ld_crc)
+  );
+
+  mfb_ctx_crc u_wb_crc (
+      .clk      (clk),
+      .crc_valid(wb_resp_valid && !wb_resp_last),
+      .crc_first(wb_resp_first),
+      .crc_data (wb_word),
+      .crc_value(wb_crc)
+  );
 
   // W buffer in front of the write channel
   reg [MFB_CTX_DATA_W-1:0] wb_fifo_data[0:WB_DEPTH-1];
@@ -622,7 +646,7 @@ module mfb_ctx #(
   always @(posedge clk) begin
     if (wb_resp_valid) begin
       wb_fifo_data[wb_wr_ptr] <= wb_word;
-      wb_fifo_last[wb_wr_ptr] <= (wb_resp_beat == LAST_BEAT);
+      wb_fifo_last[wb_wr_ptr] <= wb_resp_last;
     end
   end
 

@@ -9,6 +9,7 @@ rtl/macros/fakeram7_256x32.v
 rtl/macros/fakeram7_2048x39.v
 rtl/mfb_ram_1r1w.v
 rtl/mfb_ingest.v
+rtl/mfb_ctx_crc.v
 rtl/mfb_ctx.v
 rtl/mfb_dec.v
 rtl/mfb_oem_sort32.v
