@@ -45,6 +45,12 @@ RETIRE_DELAY = {"fir": (1, 30), "peak": (1, 40), "time": (1, 40)}
 # The one beat of a record that an injected read error hits
 ERROR_BEAT = 5
 
+# Check word in the last beat
+CHECK_LSB = 64
+MASK32 = (1 << 32) - 1
+CRC_POLY = 0x04C11DB7
+CRC_INIT = 0xFFFFFFFF
+
 
 def series_number(beam, trial):
     return beam * TRIALS + trial
@@ -66,6 +72,35 @@ def frame_word(series, epoch, seq, with_epoch):
     return word
 
 
+def crc32_mpeg2(data, crc=CRC_INIT):
+    """CRC-32/MPEG-2: bytes in order, most significant bit first, no reflection, no final XOR."""
+    for byte in data:
+        crc ^= byte << 24
+        for _ in range(8):
+            crc = ((crc << 1) ^ CRC_POLY) if crc & 0x8000_0000 else crc << 1
+            crc &= MASK32
+    return crc
+
+
+assert crc32_mpeg2(b"123456789") == 0x0376E6E7
+
+
+def record_check(beats):
+    """Check word of a record: the CRC of beats 0 to 62 in address order (byte b of a beat is bits 8b+7:8b)."""
+    return crc32_mpeg2(b"".join(beat.to_bytes(BEAT_BYTES, "little") for beat in beats[:BEATS - 1]))
+
+
+def stored_check(beats):
+    return (beats[BEATS - 1] >> CHECK_LSB) & MASK32
+
+
+def seal(beats):
+    """Write the check word of beats 0 to 62 into beat 63, in place."""
+    last = beats[BEATS - 1] & ~(MASK32 << CHECK_LSB)
+    beats[BEATS - 1] = last | (record_check(beats) << CHECK_LSB)
+    return beats
+
+
 def record_present(beats, series, epoch):
     """Presence rule of the specification, without the error responses."""
     first = beats[0]
@@ -73,7 +108,8 @@ def record_present(beats, series, epoch):
     return ((first >> 112) & MASK16) == MAGIC and ((last >> 112) & MASK16) == MAGIC \
         and (first & MASK16) == series and (last & MASK16) == series \
         and ((first >> 16) & MASK16) == epoch \
-        and ((first >> 32) & MASK16) == ((last >> 32) & MASK16)
+        and ((first >> 32) & MASK16) == ((last >> 32) & MASK16) \
+        and stored_check(beats) == record_check(beats)
 
 
 def unit_result(unit, beat, old, series, index, verdict):
@@ -145,6 +181,8 @@ class CtxBench:
         self.absent_seen = 0
         self.error_seen = 0
         self.loads = []
+        self.w_beats = []
+        self.w_checked = 0
         self.strict = True
         self.in_reset = False
         self.cycle = 0
@@ -191,7 +229,7 @@ class CtxBench:
             beats[beat] = fill(beat)
         beats[0] = frame_word(series, self.epoch, seq, True)
         beats[BEATS - 1] = frame_word(series, self.epoch, seq, False)
-        return beats
+        return seal(beats)
 
     def set_pauses(self, read=0.0, read_address=0.0, write=0.0, write_address=0.0, response=0.0, hold=(1, 1)):
         def pauses(probability):
@@ -276,6 +314,7 @@ class CtxBench:
         self.loaded = [dict(), dict()]
         self.pending_writes = {}
         self.aw_queue.clear()
+        self.w_beats = []
         self.fetch_order.clear()
         self.sent_descs = []
         self.hdr_taken = False
@@ -332,6 +371,15 @@ class CtxBench:
             self.aw_queue.append(((address - self.base) & MASK64) // RECORD_BYTES)
         if int(dut.m_axi_ctx_wvalid.value) and int(dut.m_axi_ctx_wready.value):
             self.check(int(dut.m_axi_ctx_wstrb.value) == 0xFFFF, "write strobes")
+            self.w_beats.append(int(dut.m_axi_ctx_wdata.value))
+            if int(dut.m_axi_ctx_wlast.value):
+                beats, self.w_beats = self.w_beats, []
+                self.check(len(beats) == BEATS, f"write burst of {len(beats)} beats")
+                if len(beats) == BEATS:
+                    self.check(stored_check(beats) == record_check(beats),
+                               f"written check word {stored_check(beats):#010x}, "
+                               f"CRC of the written beats {record_check(beats):#010x}")
+                    self.w_checked += 1
         if int(dut.m_axi_ctx_bvalid.value) and int(dut.m_axi_ctx_bready.value):
             if not self.aw_queue:
                 self.check(False, "write response with no write outstanding")
@@ -511,7 +559,7 @@ class CtxBench:
                     record[beat] = self.banks[owner][bank][beat]
                 record[0] = frame_word(series, self.epoch, new_seq, True)
                 record[BEATS - 1] = frame_word(series, self.epoch, new_seq, False)
-                self.pending_writes[series] = record
+                self.pending_writes[series] = seal(record)
 
     def _headers(self):
         dut = self.dut

@@ -3,8 +3,8 @@
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
-from ctx_bench import (BEATS, BLOCK, MAGIC, MASK16, VERDICT_CONT, VERDICT_GAP, VERDICT_SEED, CtxBench, Series,
-                       frame_word)
+from ctx_bench import (BEATS, BLOCK, CHECK_LSB, MAGIC, MASK16, VERDICT_CONT, VERDICT_GAP, VERDICT_SEED, CtxBench,
+                       Series, frame_word, record_check, seal, stored_check)
 
 
 def verdicts_of(bench, series):
@@ -118,6 +118,8 @@ async def test_absent_records(dut):
             record[0] = frame_word(series.number, bench.epoch ^ 1, seq, True)
         elif name == "magic":
             record[BEATS - 1] &= ~(MASK16 << 112)
+        # every case but its own rule is met, the check word included
+        seal(record)
         bench.write_record(series.number, record)
         if name == "good":
             bench.expected_records[series.number] = record
@@ -205,4 +207,91 @@ async def test_first_block_flag(dut):
     assert verdicts_of(bench, series.number) == [VERDICT_SEED, VERDICT_CONT, VERDICT_SEED, VERDICT_CONT]
     stored = bench.read_record(series.number)
     assert (stored[0] >> 32) & MASK16 == 3
+    bench.finish()
+
+
+def continuing_record(bench, series, seq, salt):
+    """A good record whose time state continues into the series' next header."""
+    record = bench.good_record(series.number, seq, lambda beat: ((beat * 0x1111) << 8) ^ (salt << 100))
+    record[1] = (1 << 64) | series.index
+    return seal(record)
+
+
+@cocotb.test()
+async def test_check_word(dut):
+    """A good record is used, and one flipped bit in beat 30 or a wrong check word makes a record absent."""
+    bench = CtxBench(dut, seed=20)
+    bench.set_pauses(read=0.2, write=0.2, response=0.2, hold=(1, 4))
+    await bench.start()
+    cases = {
+        "good": Series(1, 4, 0x2_0000),
+        "flip": Series(1, 5, 0x2_0000),
+        "check": Series(1, 6, 0x2_0000),
+    }
+    for salt, (name, series) in enumerate(cases.items()):
+        record = continuing_record(bench, series, 40 + salt, salt)
+        if name == "flip":
+            record[30] ^= 1 << 77
+        elif name == "check":
+            record[BEATS - 1] ^= 1 << (CHECK_LSB + 31)
+        assert (stored_check(record) == record_check(record)) == (name == "good"), name
+        bench.write_record(series.number, record)
+        if name == "good":
+            bench.expected_records[series.number] = record
+    await run_blocks(bench, list(cases.values()), 2)
+    presence = dict(bench.loads[:len(cases)])
+    for name, series in cases.items():
+        verdicts = verdicts_of(bench, series.number)
+        if name == "good":
+            assert presence[series.number] == 1 and verdicts == [VERDICT_CONT] * 2, (name, verdicts)
+        else:
+            assert presence[series.number] == 0 and verdicts == [VERDICT_SEED, VERDICT_CONT], (name, verdicts)
+    assert bench.absent_seen == 2
+    assert bench.w_checked == 2 * len(cases)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_stale_beat(dut):
+    """A record with one middle beat left over from the series' previous writeback is absent."""
+    bench = CtxBench(dut, seed=21)
+    await bench.start()
+    series = Series(0, 9, 0x6_0000)
+    await run_blocks(bench, [series], 1)
+    older = bench.read_record(series.number)
+    await run_blocks(bench, [series], 1)
+    newer = bench.read_record(series.number)
+
+    # frame words and check word of the newer writeback, one filter history beat of the older one
+    stale_beat = 20
+    assert older[stale_beat] != newer[stale_beat]
+    mixed = list(newer)
+    mixed[stale_beat] = older[stale_beat]
+    assert stored_check(mixed) != record_check(mixed)
+    bench.write_record(series.number, mixed)
+    bench.expected_records[series.number] = mixed
+
+    await run_blocks(bench, [series], 2)
+    assert verdicts_of(bench, series.number) == [VERDICT_SEED, VERDICT_CONT, VERDICT_SEED, VERDICT_CONT]
+    assert [present for number, present in bench.loads] == [0, 1, 0, 1]
+    assert bench.absent_seen == 2
+    stored = bench.read_record(series.number)
+    assert (stored[0] >> 32) & MASK16 == 1
+    bench.finish()
+
+
+@cocotb.test()
+async def test_written_check_word(dut):
+    """Every writeback's last beat carries the CRC of the beats 0 to 62 as they were written."""
+    bench = CtxBench(dut, seed=22)
+    bench.set_pauses(read=0.3, write=0.5, response=0.3, hold=(1, 6))
+    bench.series_length = (20, 80)
+    await bench.start()
+    group = [Series(1, trial, 0x1_0000) for trial in range(3)]
+    await run_blocks(bench, group, 3)
+    assert bench.w_checked == 9 and len(bench.written) == 9
+    for series in group:
+        stored = bench.read_record(series.number)
+        assert stored_check(stored) == record_check(stored), series.number
+        assert verdicts_of(bench, series.number) == [VERDICT_SEED] + [VERDICT_CONT] * 2
     bench.finish()
