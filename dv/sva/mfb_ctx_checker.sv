@@ -1,4 +1,4 @@
-// Context manager checks: AXI handshakes and bursts, bank use, read-after-write order
+// Context manager checks: AXI handshakes and bursts, bank use, read-after-write order, check words
 module mfb_ctx_checker (
     clk,
     rst_n,
@@ -9,6 +9,7 @@ module mfb_ctx_checker (
     m_axi_ctx_arburst,
     m_axi_ctx_arvalid,
     m_axi_ctx_arready,
+    m_axi_ctx_rdata,
     m_axi_ctx_rlast,
     m_axi_ctx_rvalid,
     m_axi_ctx_rready,
@@ -28,6 +29,7 @@ module mfb_ctx_checker (
     ctx_ld_valid,
     ctx_ld_bank,
     ctx_chk_valid,
+    ctx_chk_present,
     ctx_ser_valid,
     ctx_ser_ready,
     ctx_ser_desc,
@@ -57,6 +59,19 @@ module mfb_ctx_checker (
   localparam logic [2:0] BANK_WRITING = 3'd6;
   localparam int LAST = MFB_CTX_BEATS - 1;
   localparam int SHADOW = 4;
+  localparam logic [31:0] CRC_POLY = 32'h04C1_1DB7;
+  localparam logic [31:0] CRC_INIT = 32'hFFFF_FFFF;
+
+  // CRC-32/MPEG-2 of one beat, a byte at a time in address order
+  function automatic logic [31:0] crc_beat(logic [31:0] crc, logic [127:0] data);
+    for (int lane = 0; lane < 16; lane++) begin
+      crc = crc ^ {data[8*lane+:8], 24'd0};
+      for (int step = 0; step < 8; step++) begin
+        crc = crc[31] ? {crc[30:0], 1'b0} ^ CRC_POLY : {crc[30:0], 1'b0};
+      end
+    end
+    return crc;
+  endfunction
 
   input logic clk;
   input logic rst_n;
@@ -67,6 +82,7 @@ module mfb_ctx_checker (
   input logic [1:0] m_axi_ctx_arburst;
   input logic m_axi_ctx_arvalid;
   input logic m_axi_ctx_arready;
+  input logic [127:0] m_axi_ctx_rdata;
   input logic m_axi_ctx_rlast;
   input logic m_axi_ctx_rvalid;
   input logic m_axi_ctx_rready;
@@ -86,6 +102,7 @@ module mfb_ctx_checker (
   input logic ctx_ld_valid;
   input logic ctx_ld_bank;
   input logic ctx_chk_valid;
+  input logic ctx_chk_present;
   input logic ctx_ser_valid;
   input logic ctx_ser_ready;
   input logic [MFB_DESC_W-1:0] ctx_ser_desc;
@@ -124,6 +141,21 @@ module mfb_ctx_checker (
       if (m_axi_ctx_rvalid && m_axi_ctx_rready) r_beats <= m_axi_ctx_rlast ? 0 : r_beats + 1;
       if (m_axi_ctx_wvalid && m_axi_ctx_wready) w_beats <= m_axi_ctx_wlast ? 0 : w_beats + 1;
     end
+  end
+
+  // CRC of the beats before the last of each read and write burst, and whether a read's check word matched
+  wire r_take = m_axi_ctx_rvalid && m_axi_ctx_rready;
+  wire w_take = m_axi_ctx_wvalid && m_axi_ctx_wready;
+  wire r_last_take = r_take && r_beats == LAST;
+  wire [31:0] r_check = m_axi_ctx_rdata[MFB_CTX_CHECK_LSB+:MFB_CTX_CHECK_W];
+  wire [31:0] w_check = m_axi_ctx_wdata[MFB_CTX_CHECK_LSB+:MFB_CTX_CHECK_W];
+  logic [31:0] r_crc;
+  logic [31:0] w_crc;
+  logic r_check_ok;
+  always_ff @(posedge clk) begin
+    if (r_take) r_crc <= crc_beat((r_beats == 0) ? CRC_INIT : r_crc, m_axi_ctx_rdata);
+    if (r_last_take) r_check_ok <= (r_check == r_crc);
+    if (w_take) w_crc <= crc_beat((w_beats == 0) ? CRC_INIT : w_crc, m_axi_ctx_wdata);
   end
 
   // Write addresses sent and not yet answered, oldest first
@@ -216,6 +248,23 @@ module mfb_ctx_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axi_ctx_rvalid |-> m_axi_ctx_rlast == (r_beats == LAST));
 
+  // Check words: every writeback carries the CRC of its beats, and a record whose check word
+  // differs is never taken as present
+  a_written_check :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    w_take && w_beats == LAST |-> w_check == w_crc);
+
+  a_present_checked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctx_chk_valid && ctx_chk_present |-> r_check_ok);
+
+  // One verdict request per fetched record, two clocks after its last beat
+  a_verdict_per_record :
+  assert property (@(posedge clk) disable iff (!rst_n) r_last_take |=> ##1 ctx_chk_valid);
+
+  a_verdict_has_record :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_chk_valid |-> $past(r_last_take, 2));
+
   a_b_expected :
   assert property (@(posedge clk) disable iff (!rst_n) b_take |-> shadow_count > 0);
 
@@ -260,6 +309,7 @@ module mfb_ctx_checker (
   c_wait_on_response :
   cover property (@(posedge clk) disable iff (!rst_n)
     wr_valid[0] && wr_series0 == hdr_series && bank_state0 == BANK_FREE && bank_state1 == BANK_FREE);
+  c_check_mismatch : cover property (@(posedge clk) disable iff (!rst_n) ctx_chk_valid && !r_check_ok);
   c_two_writes : cover property (@(posedge clk) disable iff (!rst_n) wr_valid == 2'b11);
   c_both_queued :
   cover property (@(posedge clk) disable iff (!rst_n)
