@@ -1,5 +1,7 @@
 // Checker of the context manager
-bind mfb_ctx mfb_ctx_checker u_ctx_checker (
+bind mfb_ctx mfb_ctx_checker #(
+    .WB_DEPTH(WB_DEPTH)
+) u_ctx_checker (
     .clk              (clk),
     .rst_n            (rst_n),
     .ingest_hdr_ready (ingest_hdr_ready),
@@ -47,5 +49,9 @@ bind mfb_ctx mfb_ctx_checker u_ctx_checker (
     .wr_series0       (wr_series[0]),
     .wr_series1       (wr_series[1]),
     .hdr_series       (hdr_series),
-    .fetch_go         (fetch_go)
+    .fetch_go         (fetch_go),
+    .wb_count         (wb_count),
+    .wb_resp_valid    (wb_resp_valid),
+    .wb_resp_last     (wb_resp_last),
+    .wb_word          (wb_word)
 );

@@ -1,5 +1,8 @@
-// Context manager checks: AXI handshakes and bursts, bank use, read-after-write order, check words
-module mfb_ctx_checker (
+// Context manager checks: AXI handshakes and bursts, bank use, read-after-write order, check words,
+// write buffer
+module mfb_ctx_checker #(
+    parameter int WB_DEPTH = 4
+) (
     clk,
     rst_n,
     ingest_hdr_ready,
@@ -47,7 +50,11 @@ module mfb_ctx_checker (
     wr_series0,
     wr_series1,
     hdr_series,
-    fetch_go
+    fetch_go,
+    wb_count,
+    wb_resp_valid,
+    wb_resp_last,
+    wb_word
 );
 
 `include "mfb_defs.vh"
@@ -121,6 +128,10 @@ module mfb_ctx_checker (
   input logic [MFB_SERIES_W-1:0] wr_series1;
   input logic [MFB_SERIES_W-1:0] hdr_series;
   input logic fetch_go;
+  input logic [$clog2(WB_DEPTH):0] wb_count;
+  input logic wb_resp_valid;
+  input logic wb_resp_last;
+  input logic [127:0] wb_word;
 
   // Sampled states of the banks named on each bus
   wire [2:0] ld_state = ctx_ld_bank ? bank_state1 : bank_state0;
@@ -156,6 +167,31 @@ module mfb_ctx_checker (
     if (r_take) r_crc <= crc_beat((r_beats == 0) ? CRC_INIT : r_crc, m_axi_ctx_rdata);
     if (r_last_take) r_check_ok <= (r_check == r_crc);
     if (w_take) w_crc <= crc_beat((w_beats == 0) ? CRC_INIT : w_crc, m_axi_ctx_wdata);
+  end
+
+  // Write buffer entries in push order, kept one deeper than the buffer so an overrun shows
+  localparam int WB_SHADOW = WB_DEPTH + 1;
+  logic [128:0] wb_shadow[WB_SHADOW];
+  int wb_shadow_count;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_shadow_count <= 0;
+    end else begin
+      logic [128:0] entries[WB_SHADOW];
+      int count;
+      entries = wb_shadow;
+      count   = wb_shadow_count;
+      if (w_take && count > 0) begin
+        for (int i = 0; i < WB_SHADOW - 1; i++) entries[i] = entries[i+1];
+        count--;
+      end
+      if (wb_resp_valid && count < WB_SHADOW) begin
+        entries[count] = {wb_resp_last, wb_word};
+        count++;
+      end
+      wb_shadow       <= entries;
+      wb_shadow_count <= count;
+    end
   end
 
   // Write addresses sent and not yet answered, oldest first
@@ -258,6 +294,23 @@ module mfb_ctx_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
     ctx_chk_valid && ctx_chk_present |-> r_check_ok);
 
+  // Write buffer: within its depth, no push when full unless a beat leaves, no pop when empty,
+  // the count follows pushes and pops, and beats leave in the order they came
+  a_wbuf_depth : assert property (@(posedge clk) disable iff (!rst_n) wb_count <= WB_DEPTH);
+
+  a_wbuf_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_resp_valid |-> wb_count < WB_DEPTH || w_take);
+
+  a_wbuf_pop_filled : assert property (@(posedge clk) disable iff (!rst_n) w_take |-> wb_count != 0);
+
+  a_wbuf_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##1 wb_count == $past(wb_count) + $past(wb_resp_valid) - $past(w_take));
+
+  a_wbuf_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    w_take |-> wb_shadow_count > 0 && {m_axi_ctx_wlast, m_axi_ctx_wdata} == wb_shadow[0]);
+
   // One verdict request per fetched record, two clocks after its last beat
   a_verdict_per_record :
   assert property (@(posedge clk) disable iff (!rst_n) r_last_take |=> ##1 ctx_chk_valid);
@@ -311,6 +364,7 @@ module mfb_ctx_checker (
     wr_valid[0] && wr_series0 == hdr_series && bank_state0 == BANK_FREE && bank_state1 == BANK_FREE);
   c_check_mismatch : cover property (@(posedge clk) disable iff (!rst_n) ctx_chk_valid && !r_check_ok);
   c_two_writes : cover property (@(posedge clk) disable iff (!rst_n) wr_valid == 2'b11);
+  c_wbuf_full : cover property (@(posedge clk) disable iff (!rst_n) wb_count == WB_DEPTH);
   c_both_queued :
   cover property (@(posedge clk) disable iff (!rst_n)
     (bank_state0 == BANK_QUEUED || bank_state0 == BANK_WRITING) &&
