@@ -107,7 +107,8 @@ Checks on the RTL
 Each finding above is a directed test in ``dv/unit/ctx/test_ctx.py``, run against an AXI memory with random
 latency and backpressure. The bound checker ``mfb_ctx_checker`` carries the read-after-write order as concurrent SVA
 in every unit test, both at the port (no read of an address with a write sent and not answered) and at the fetch
-decision.
+decision. It also runs its own CRC over every burst on the bus, so each writeback's check word and each presence
+verdict is checked against the beats that were actually moved.
 
 ``dv/formal/mfb_ctx_raw.sby`` checks the same order with SymbiYosys on two series and records shortened to four
 beats (the ``RECORD_BEATS`` parameter), with the memory, the scheduler and the retire pulses left free. Record data,
@@ -119,7 +120,7 @@ depth covers a whole fetch, run and writeback. Unbounded runs with PDR, on four-
 check                                         command                                       result
 ============================================= ============================================= ========================
 Murphi models, one and two series             ``make model``                                2 passed, 0 failed
-unit tests with the checker bound             ``make test-unit_ctx``                        9 of 9 passed in the
+unit tests with the checker bound             ``make test-unit_ctx``                        12 of 12 passed in the
                                                                                             simulator and in
                                                                                             Verilator
 line and branch coverage of the unit tests    ``make test-unit_ctx VERILATOR_COVERAGE=1``   100% of lines and

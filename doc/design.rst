@@ -150,6 +150,13 @@ series sits in any bank that is not free or in a write whose response has not ar
 quickly always reads its own writeback. The rules were model-checked in Murphi before the RTL was written (see
 ``ctx_model.rst``).
 
+Beat 63 carries the record's check word, the CRC of beats 0 to 62. Two instances of ``mfb_ctx_crc`` keep a running
+CRC, one over the beats as they enter the write buffer and one over the beats on the load bus. The writeback puts
+its CRC into beat 63. On a fetch the CRC is already in a register when beat 63 arrives, so its compare joins the
+other frame checks of that beat and the verdict request goes out at the same clock as before. A CRC step takes a
+whole beat in one clock. It is linear in the running CRC and the 128 data bits, so a function works out at
+elaboration which of the 160 inputs feed each CRC bit (70 to 89 of them), and synthesis builds one XOR tree per bit.
+
 Decimator and scheduler
 ~~~~~~~~~~~~~~~~~~~~~~~
 

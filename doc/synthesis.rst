@@ -90,6 +90,11 @@ includes the RAM macros. The last column counts the logic cells on the unit's wo
 ``mfb_regs`` is the AXI4-Lite slave and register file alone, and its control and counters (``mfb_regs_ctrl``,
 ``mfb_regs_count``) are counted in the whole block.
 
+Both whole-block runs were made before the context record got its check word. The two CRC units that it added to
+``mfb_ctx`` are not in these tables. Synthesized alone by ``make pnr``, ``mfb_ctx`` now has 6,952 cells (small build)
+and 6,979 (large build), and the strict timer's worst CRC path, from the writeback beat number through the XOR
+tree, has 672 ps of slack in the small build and 681 ps in the large one.
+
 Paths that miss the clock
 -------------------------
 
@@ -200,15 +205,15 @@ get a halo of 2 um.
 
 The table gives the small build. Every unit listed has every net routed, no router DRC violation, and a routed
 netlist that the equivalence checker proved equal to the RTL. The rows marked with an asterisk were laid out again
-on the RTL as submitted (after the flop-driven ``s_axis_tready``, the register file split, the tau estimate and the
-timing cuts), and their cell column is the unit's synthesized count. The other rows are from the first layout runs,
+on the RTL as submitted (after the flop-driven ``s_axis_tready``, the register file split, the tau estimate, the
+timing cuts and the context check word), and their cell column is the unit's synthesized count. The other rows are from the first layout runs,
 counted after layout without fill and tap cells, on RTL that has not changed since in those units.
 
 ================  ======  ==========  ==========  ========  ==========  ========
 unit              cells   area (um2)  setup WC    hold WC   setup BC    hold BC
 ================  ======  ==========  ==========  ========  ==========  ========
 mfb_ingest *      2,885   970         718.15 ps   34.27 ps  769.27 ps   17.56 ps
-mfb_ctx           7,204   918         863.70 ps   30.76 ps  1291.52 ps  24.03 ps
+mfb_ctx *         6,952   1,176       847.43 ps   36.63 ps  1283.40 ps  23.94 ps
 mfb_dec           1,299   182         342.06 ps   37.77 ps  582.15 ps   25.80 ps
 mfb_fir *         38,724  6,482       407.73 ps   45.32 ps  1245.83 ps  18.72 ps
 mfb_sel           1,835   239         1107.66 ps  32.67 ps  1398.59 ps  19.34 ps
@@ -238,7 +243,7 @@ build.
 unit              cells   area (um2)  setup WC    hold WC   setup BC    hold BC
 ================  ======  ==========  ==========  ========  ==========  ========
 mfb_ingest *      2,887   960         720.23 ps   28.19 ps  770.26 ps   20.94 ps
-mfb_ctx           7,296   923         820.62 ps   41.60 ps  1271.14 ps  25.00 ps
+mfb_ctx *         6,979   1,177       757.24 ps   41.44 ps  1231.88 ps  23.32 ps
 mfb_dec           1,540   216         408.94 ps   37.58 ps  613.69 ps   30.81 ps
 mfb_sel           3,927   518         1071.52 ps  26.38 ps  1392.22 ps  19.18 ps
 mfb_peak *        44,033  7,905       465.23 ps   47.90 ps  1110.47 ps  17.28 ps
