@@ -72,14 +72,18 @@ Exclusions
 
 A line can be taken out of the figures only through ``dv/coverage/exclusions.txt``, one entry per line in the form
 ``rtl/<file>.v:<line>`` followed by the reason, and all points on that line are dropped. An entry of a file name alone
-lets a file without points pass, and an entry without a reason fails the check. The only entry is ``rtl/mfb_top.v``,
-which holds instances and wires only.
+lets a file without points pass, and an entry without a reason fails the check. There are two kinds of entry. The
+file ``rtl/mfb_top.v`` holds instances and wires only. The five line points of the CRC matrix function in
+``rtl/mfb_ctx_crc.v`` are excluded because the function runs only at elaboration, to set a constant, so no
+simulation ever executes it. Verilator reports these points at the first line of each block, and the entries name
+those lines.
 
 Measured figures
 ----------------
 
-The figures below come from a complete ``.ci/run`` on the RTL as submitted, with every Verilator entry of
-``make ci`` writing its data. Every point of the test plan was hit in that run once the refused-write classification
+The figures below come from a complete ``.ci/run`` made before the context check word was added, with every
+Verilator entry of ``make ci`` writing its data. ``mfb_ctx_crc.v`` did not exist then, and ``mfb_ctx.v`` has changed
+since. Every point of the test plan was hit in that run once the refused-write classification
 was corrected, which was checked by running ``top_regs.test_refused_writes`` again on the corrected coverage model
 and the cover check over the data of the whole run.
 
