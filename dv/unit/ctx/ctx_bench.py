@@ -14,7 +14,8 @@ BLOCK = 256
 BEATS = 64
 BEAT_BYTES = 16
 RECORD_BYTES = 1024
-WATCHDOG_CYCLES = 20000
+# The passing tests go at most about 1,600 cycles without a handshake, so a hang fails after 5,000
+WATCHDOG_CYCLES = 5000
 MAGIC = 0x4D46
 MASK16 = (1 << 16) - 1
 MASK64 = (1 << 64) - 1

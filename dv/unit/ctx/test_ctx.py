@@ -3,8 +3,8 @@
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
-from ctx_bench import (BEATS, BLOCK, CHECK_LSB, MAGIC, MASK16, VERDICT_CONT, VERDICT_GAP, VERDICT_SEED, CtxBench,
-                       Series, frame_word, record_check, seal, stored_check)
+from ctx_bench import (BEATS, BLOCK, CHECK_LSB, MAGIC, MASK16, VERDICT_CONT, VERDICT_GAP, VERDICT_SEED,
+                       WATCHDOG_CYCLES, CtxBench, Series, frame_word, record_check, seal, stored_check)
 
 
 def verdicts_of(bench, series):
@@ -179,6 +179,7 @@ async def test_reset_mid_traffic(dut):
         await RisingEdge(dut.clk)
         if int(dut.m_axi_ctx_wvalid.value) and len(bench.written) >= 3:
             break
+        assert bench.cycle - bench.last_progress <= WATCHDOG_CYCLES, "hung before the reset"
     await ClockCycles(dut.clk, 7)
     bench.headers.clear()
     await bench.reset()
