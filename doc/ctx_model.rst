@@ -124,6 +124,6 @@ unit tests with the checker bound             ``make test-unit_ctx``            
                                                                                             simulator and in
                                                                                             Verilator
 line and branch coverage of the unit tests    ``make test-unit_ctx VERILATOR_COVERAGE=1``   100% of lines and
-                                                                                            branches, 4 of 4 covers
+                                                                                            branches, 6 of 6 covers
 read-after-write order, bounded, depth 30     ``make formal-mfb_ctx_raw``                   PASS
 ============================================= ============================================= ========================
