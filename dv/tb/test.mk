@@ -52,6 +52,7 @@ top_context_DIR    := dv/tb
 top_context_BUILD  := small
 top_context_SRCS   :=
 top_context_VERILATOR := 1
+top_context_VERILATOR_CASES := test_bad_records test_write_errors test_write_error_single_series
 top_context_SPLIT     := 1
 
 TESTS += top_framing
@@ -92,3 +93,12 @@ top_large_SRCS   :=
 top_large_VERILATOR := 1
 top_large_VERILATOR_CASES := test_large_short_traffic
 top_large_SPLIT     := 1
+
+TESTS += top_storm
+top_storm_TOP    := mfb_top
+top_storm_MODULE := test_top_storm
+top_storm_DIR    := dv/tb
+top_storm_BUILD  := small
+top_storm_SRCS   :=
+top_storm_VERILATOR := 0
+top_storm_SPLIT     := 1
