@@ -3,6 +3,7 @@
 import cocotb
 
 from mfb_bench import Bench
+from mfb_driver import RESP_OKAY, STATUS_IDLE
 from mfb_stimulus import Block, Pulse, Traffic, noise_block, quantize
 
 BEAMS = 2
@@ -119,3 +120,113 @@ async def test_flush_during_range_discard(dut):
         bench.model.push_beat(tdata, tuser, bool(tlast))
     await bench.drain_while_streaming()
     await finish_and_expect(bench, {"CNT_RANGE": 1, "CNT_LONG": 0, "CNT_SHORT": 0, "CNT_GAP": 0, "CNT_ORDER": 0})
+
+
+class StallWatch:
+    """Counts the clocks in which the stream offers a beat that the block does not take."""
+
+    def __init__(self, env):
+        self.dut = env.dut
+        self.offered = 0
+        env.ticker.add(self.step)
+
+    def step(self, cycle, in_reset):
+        if not in_reset and int(self.dut.s_axis_tvalid.value) and not int(self.dut.s_axis_tready.value):
+            self.offered += 1
+
+
+async def disable_inside_discard(bench, beats, cut, hold_cycles=400):
+    """Send beats with no source pause, clear enable once cut of them are in, and enable again after idle.
+
+    Returns the number of beats the block took before it stopped, which must fall inside the discard.
+    """
+    env = bench.env
+    driver = bench.driver
+    monitor = env.stream_monitor
+    watch = StallWatch(env)
+    env.pauses.set_probability(env.source, 0.0)
+    start = len(monitor.accepted)
+    env.send_beats(beats)
+    await env.wait_until(lambda: len(monitor.accepted) >= start + cut, 20000, "the beats before the disable")
+
+    # tready follows the enable one clock late, so one more beat may go in with the write response
+    await driver.write("CTRL", 0, expect=RESP_OKAY)
+    response_cycle = env.cycle
+    for _ in range(60000 // 64):
+        await env.wait_cycles(64)
+        await driver.drain_ring()
+        if await driver.read_value("STATUS") & STATUS_IDLE:
+            break
+    else:
+        raise AssertionError("STATUS.idle did not rise after the disable")
+    await driver.drain_ring()
+    stalled_before = watch.offered
+    await env.wait_cycles(hold_cycles)
+    late = [cycle for cycle in monitor.accepted[start:] if cycle > response_cycle + 1]
+    assert not late, f"{len(late)} beats taken while disabled, the first at cycle {late[0]} " \
+                     f"(write response at cycle {response_cycle})"
+    assert watch.offered - stalled_before >= hold_cycles - 1, \
+        f"the stream offered a beat in only {watch.offered - stalled_before} of {hold_cycles} disabled clocks"
+    taken = len(monitor.accepted) - start
+    env.log.info("disabled after %d of %d beats, write response at cycle %d, %d clocks offered and refused",
+                 taken, len(beats), response_cycle, watch.offered)
+
+    # The model sees what went in, drains and flushes as the block did, and takes the rest after the enable
+    for tdata, tuser, tlast in beats[:taken]:
+        bench.model.push_beat(tdata, tuser, bool(tlast))
+    bench.model.flush()
+    await bench.enable()
+    env.pauses.set_probability(env.source, env.stream_pause)
+    for tdata, tuser, tlast in beats[taken:]:
+        bench.model.push_beat(tdata, tuser, bool(tlast))
+    await bench.drain_while_streaming()
+    return taken
+
+
+@cocotb.test()
+async def test_disable_during_range_discard(dut):
+    """An out-of-range block whose data beats straddle a clear of enable stalls, then is discarded once."""
+    bench = Bench(dut, seed=106, axil_pause=0.0)
+    await bench.start(beams=BEAMS, trials=TRIALS)
+    traffic = Traffic(bench.build, 106, beams=BEAMS, trials=TRIALS)
+    await bench.enable()
+    await bench.run(clean_sets(traffic, [0, 1]))
+    await bench.env.wait_stream_drained()
+
+    # out-of-range trial and its data beats, then an in-range period with pulses
+    outside = Block(1, TRIALS + 2, traffic.period_index(2), quantize(noise_block(traffic.rng, bench.build.block, 24.0)))
+    beats = outside.beats(bench.rng)
+    data_beats = len(beats) - 1
+    for block in clean_sets(traffic, [2, 3]):
+        beats += block.beats(bench.rng)
+    taken = await disable_inside_discard(bench, beats, 1 + data_beats // 4)
+    assert 1 < taken < 1 + data_beats, f"the block stopped after {taken} beats, outside the discarded data beats"
+    counters = await finish_and_expect(bench, {"CNT_RANGE": 1, "CNT_LONG": 0, "CNT_SHORT": 0, "CNT_GAP": 0,
+                                               "CNT_ORDER": 0})
+    assert counters["CNT_CAND"] > 0, "the in-range blocks after the discard produced no candidate"
+
+
+@cocotb.test()
+async def test_disable_during_long_discard(dut):
+    """Data beats past a block's end that straddle a clear of enable stall, then are discarded and counted once."""
+    bench = Bench(dut, seed=107, axil_pause=0.0)
+    await bench.start(beams=BEAMS, trials=TRIALS)
+    traffic = Traffic(bench.build, 107, beams=BEAMS, trials=TRIALS)
+    await bench.enable()
+    await bench.run(clean_sets(traffic, [0, 1]))
+    await bench.env.wait_stream_drained()
+
+    # the last trial of a set runs long, and the next beam's set follows
+    blocks = traffic.block_set(2, 0, pulses_on(traffic, 2, 0))
+    extra = 40
+    blocks[-1].extra_beats = extra
+    beats = []
+    for block in blocks:
+        beats += block.beats(bench.rng)
+    end_of_block = len(beats) - extra
+    for block in traffic.block_set(2, 1, pulses_on(traffic, 2, 1)) + clean_sets(traffic, [3]):
+        beats += block.beats(bench.rng)
+    taken = await disable_inside_discard(bench, beats, end_of_block + 6)
+    assert end_of_block < taken < end_of_block + extra, \
+        f"the block stopped after {taken} beats, outside the {extra} beats past the block's end at {end_of_block}"
+    await finish_and_expect(bench, {"CNT_LONG": 1, "CNT_RANGE": 0, "CNT_SHORT": 0, "CNT_GAP": 0, "CNT_ORDER": 0})
