@@ -28,9 +28,15 @@ class ContextMemory:
         # hooks
         self.read_error_addresses = set()
         self.write_error_addresses = set()
-        # burst address -> (response, beats that land), used by the next write burst to that address
+        # burst address -> (response, beats that land), used by the next write burst to that address. The beats
+        # that land are a count from beat 0 or a set of beat numbers.
         self.write_faults = {}
         self.after_write = []
+        # burst address -> every beat of the last complete write burst, landed or not
+        self.last_write = {}
+        # Called with the address and beats of every complete write burst, returns a list of faults
+        self.write_check = None
+        self.writes_checked = 0
 
         # statistics
         self.cycle = 0
@@ -58,6 +64,7 @@ class ContextMemory:
         self.r_current = None
         self.r_valid_out = False
         self.w_current = None
+        self.w_beats = []
         self.b_valid_out = False
 
     # byte storage, 16-byte words, random where never written
@@ -162,11 +169,14 @@ class ContextMemory:
                 address, length = self.aw_queue.popleft()
                 resp, landed = self.write_faults.pop(address, (RESP_OKAY, length + 1))
                 self.w_current = [address, length, 0, resp, landed]
+                self.w_beats = []
             data, last = self.w_queue.popleft()
             address, length, beat, resp, landed = self.w_current
             beat_address = address + beat * BEAT_BYTES
-            if beat < landed:
+            lands = beat in landed if isinstance(landed, (set, frozenset)) else beat < landed
+            if lands:
                 self.write_word(beat_address, data)
+            self.w_beats.append(data)
             if beat_address in self.write_error_addresses:
                 self.write_error_addresses.discard(beat_address)
                 resp = RESP_SLVERR
@@ -176,6 +186,14 @@ class ContextMemory:
             if beat > length:
                 self.b_queue.append((self.cycle + self.write_latency, address, resp))
                 self.w_current = None
+                self._finish_write(address, self.w_beats)
+
+    def _finish_write(self, address, beats):
+        self.last_write[address] = beats
+        if self.write_check is not None:
+            self.writes_checked += 1
+            for fault in self.write_check(address, beats):
+                self.errors.append(f"cycle {self.cycle}: write burst at {address:#x}: {fault}")
 
     def _sample_r(self):
         sig = self.signal

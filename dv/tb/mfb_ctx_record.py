@@ -1,0 +1,97 @@
+"""Context record layout, check word and the fields the testbench looks at."""
+
+RECORD_BYTES = 1024
+BEAT_BYTES = 16
+RECORD_BEATS = RECORD_BYTES // BEAT_BYTES
+CHECKED_BEATS = RECORD_BEATS - 1
+MAGIC = 0x4D46
+NORM_BEATS = 6
+FIR_FIRST_BEAT = 8
+FIR_LAST_BEAT = 31
+PEAK_LAST_BEAT = 55
+
+CRC_POLY = 0x04C11DB7
+CRC_INIT = 0xFFFFFFFF
+CRC_CHECK_VALUE = 0x0376E6E7
+
+
+def _crc_table():
+    table = []
+    for byte in range(256):
+        value = byte << 24
+        for _ in range(8):
+            value = ((value << 1) ^ CRC_POLY) if value & 0x80000000 else value << 1
+            value &= 0xFFFFFFFF
+        table.append(value)
+    return table
+
+
+CRC_TABLE = _crc_table()
+
+
+def crc32_mpeg2(data):
+    """CRC-32/MPEG-2: most significant bit first, no reflection and no final XOR."""
+    crc = CRC_INIT
+    for byte in data:
+        crc = ((crc << 8) & 0xFFFFFFFF) ^ CRC_TABLE[(crc >> 24) ^ byte]
+    return crc
+
+
+def field(value, high, low):
+    return (value >> low) & ((1 << (high - low + 1)) - 1)
+
+
+def record_crc(beats):
+    """CRC of beats 0 to 62 in address order, each beat's byte b being its bits 8b+7 to 8b."""
+    data = b"".join(beat.to_bytes(BEAT_BYTES, "little") for beat in beats[:CHECKED_BEATS])
+    return crc32_mpeg2(data)
+
+
+def check_word(beats):
+    return field(beats[RECORD_BEATS - 1], 95, 64)
+
+
+def sequence(beats):
+    return field(beats[0], 47, 32)
+
+
+def record_errors(beats, series, epoch, build):
+    """What is wrong with a record as written, by the specification's layout. Empty when nothing is."""
+    errors = []
+    first = beats[0]
+    last = beats[RECORD_BEATS - 1]
+
+    # framing beats
+    if field(first, 127, 112) != MAGIC or field(last, 127, 112) != MAGIC:
+        errors.append(f"magic {field(first, 127, 112):#x} and {field(last, 127, 112):#x}, expected {MAGIC:#x}")
+    if field(first, 15, 0) != series or field(last, 15, 0) != series:
+        errors.append(f"series {field(first, 15, 0)} and {field(last, 15, 0)}, expected {series}")
+    if field(first, 31, 16) != epoch:
+        errors.append(f"epoch {field(first, 31, 16)}, expected {epoch}")
+    if field(first, 47, 32) != field(last, 47, 32):
+        errors.append(f"sequence {field(first, 47, 32)} in beat 0 and {field(last, 47, 32)} in beat 63")
+    expected_check = record_crc(beats)
+    if check_word(beats) != expected_check:
+        errors.append(f"check word {check_word(beats):#010x}, the CRC of beats 0 to 62 is {expected_check:#010x}")
+
+    # unused bits
+    zero_fields = [(0, 111, 48), (1, 127, 65), (RECORD_BEATS - 1, 31, 16), (RECORD_BEATS - 1, 63, 48),
+                   (RECORD_BEATS - 1, 111, 96)]
+    for level in range(NORM_BEATS):
+        zero_fields.append((2 + level, 127, 89 if level < build.levels else 0))
+    history_beats = -(-16 * (build.taps - 1) // 128)
+    history_bits = 16 * (build.taps - 1)
+    for level in range(build.levels):
+        for part in range(history_beats):
+            low = max(history_bits - 128 * part, 0)
+            if low < 128:
+                zero_fields.append((FIR_FIRST_BEAT + level * history_beats + part, 127, low))
+    for beat in range(FIR_FIRST_BEAT + build.levels * history_beats, FIR_LAST_BEAT + 1):
+        zero_fields.append((beat, 127, 0))
+    for beat in range(PEAK_LAST_BEAT + 1, RECORD_BEATS - 1):
+        zero_fields.append((beat, 127, 0))
+    for beat, high, low in zero_fields:
+        value = field(beats[beat], high, low)
+        if value:
+            errors.append(f"unused bits {high}:{low} of beat {beat} hold {value:#x}")
+    return errors
