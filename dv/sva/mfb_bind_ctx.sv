@@ -1,5 +1,7 @@
 // Checker of the context manager
-bind mfb_ctx mfb_ctx_checker u_ctx_checker (
+bind mfb_ctx mfb_ctx_checker #(
+    .WB_DEPTH(WB_DEPTH)
+) u_ctx_checker (
     .clk              (clk),
     .rst_n            (rst_n),
     .ingest_hdr_ready (ingest_hdr_ready),
@@ -9,6 +11,7 @@ bind mfb_ctx mfb_ctx_checker u_ctx_checker (
     .m_axi_ctx_arburst(m_axi_ctx_arburst),
     .m_axi_ctx_arvalid(m_axi_ctx_arvalid),
     .m_axi_ctx_arready(m_axi_ctx_arready),
+    .m_axi_ctx_rdata  (m_axi_ctx_rdata),
     .m_axi_ctx_rlast  (m_axi_ctx_rlast),
     .m_axi_ctx_rvalid (m_axi_ctx_rvalid),
     .m_axi_ctx_rready (m_axi_ctx_rready),
@@ -28,6 +31,7 @@ bind mfb_ctx mfb_ctx_checker u_ctx_checker (
     .ctx_ld_valid     (ctx_ld_valid),
     .ctx_ld_bank      (ctx_ld_bank),
     .ctx_chk_valid    (ctx_chk_valid),
+    .ctx_chk_present  (ctx_chk_present),
     .ctx_ser_valid    (ctx_ser_valid),
     .ctx_ser_ready    (ctx_ser_ready),
     .ctx_ser_desc     (ctx_ser_desc),
@@ -45,5 +49,9 @@ bind mfb_ctx mfb_ctx_checker u_ctx_checker (
     .wr_series0       (wr_series[0]),
     .wr_series1       (wr_series[1]),
     .hdr_series       (hdr_series),
-    .fetch_go         (fetch_go)
+    .fetch_go         (fetch_go),
+    .wb_count         (wb_count),
+    .wb_resp_valid    (wb_resp_valid),
+    .wb_resp_last     (wb_resp_last),
+    .wb_word          (wb_word)
 );

@@ -1,5 +1,8 @@
-// Context manager checks: AXI handshakes and bursts, bank use, read-after-write order
-module mfb_ctx_checker (
+// Context manager checks: AXI handshakes and bursts, bank use, read-after-write order, check words,
+// write buffer
+module mfb_ctx_checker #(
+    parameter int WB_DEPTH = 4
+) (
     clk,
     rst_n,
     ingest_hdr_ready,
@@ -9,6 +12,7 @@ module mfb_ctx_checker (
     m_axi_ctx_arburst,
     m_axi_ctx_arvalid,
     m_axi_ctx_arready,
+    m_axi_ctx_rdata,
     m_axi_ctx_rlast,
     m_axi_ctx_rvalid,
     m_axi_ctx_rready,
@@ -28,6 +32,7 @@ module mfb_ctx_checker (
     ctx_ld_valid,
     ctx_ld_bank,
     ctx_chk_valid,
+    ctx_chk_present,
     ctx_ser_valid,
     ctx_ser_ready,
     ctx_ser_desc,
@@ -45,7 +50,11 @@ module mfb_ctx_checker (
     wr_series0,
     wr_series1,
     hdr_series,
-    fetch_go
+    fetch_go,
+    wb_count,
+    wb_resp_valid,
+    wb_resp_last,
+    wb_word
 );
 
 `include "mfb_defs.vh"
@@ -57,6 +66,19 @@ module mfb_ctx_checker (
   localparam logic [2:0] BANK_WRITING = 3'd6;
   localparam int LAST = MFB_CTX_BEATS - 1;
   localparam int SHADOW = 4;
+  localparam logic [31:0] CRC_POLY = 32'h04C1_1DB7;
+  localparam logic [31:0] CRC_INIT = 32'hFFFF_FFFF;
+
+  // CRC-32/MPEG-2 of one beat, a byte at a time in address order
+  function automatic logic [31:0] crc_beat(logic [31:0] crc, logic [127:0] data);
+    for (int lane = 0; lane < 16; lane++) begin
+      crc = crc ^ {data[8*lane+:8], 24'd0};
+      for (int step = 0; step < 8; step++) begin
+        crc = crc[31] ? {crc[30:0], 1'b0} ^ CRC_POLY : {crc[30:0], 1'b0};
+      end
+    end
+    return crc;
+  endfunction
 
   input logic clk;
   input logic rst_n;
@@ -67,6 +89,7 @@ module mfb_ctx_checker (
   input logic [1:0] m_axi_ctx_arburst;
   input logic m_axi_ctx_arvalid;
   input logic m_axi_ctx_arready;
+  input logic [127:0] m_axi_ctx_rdata;
   input logic m_axi_ctx_rlast;
   input logic m_axi_ctx_rvalid;
   input logic m_axi_ctx_rready;
@@ -86,6 +109,7 @@ module mfb_ctx_checker (
   input logic ctx_ld_valid;
   input logic ctx_ld_bank;
   input logic ctx_chk_valid;
+  input logic ctx_chk_present;
   input logic ctx_ser_valid;
   input logic ctx_ser_ready;
   input logic [MFB_DESC_W-1:0] ctx_ser_desc;
@@ -104,6 +128,10 @@ module mfb_ctx_checker (
   input logic [MFB_SERIES_W-1:0] wr_series1;
   input logic [MFB_SERIES_W-1:0] hdr_series;
   input logic fetch_go;
+  input logic [$clog2(WB_DEPTH):0] wb_count;
+  input logic wb_resp_valid;
+  input logic wb_resp_last;
+  input logic [127:0] wb_word;
 
   // Sampled states of the banks named on each bus
   wire [2:0] ld_state = ctx_ld_bank ? bank_state1 : bank_state0;
@@ -123,6 +151,46 @@ module mfb_ctx_checker (
     end else begin
       if (m_axi_ctx_rvalid && m_axi_ctx_rready) r_beats <= m_axi_ctx_rlast ? 0 : r_beats + 1;
       if (m_axi_ctx_wvalid && m_axi_ctx_wready) w_beats <= m_axi_ctx_wlast ? 0 : w_beats + 1;
+    end
+  end
+
+  // CRC of the beats before the last of each read and write burst, and whether a read's check word matched
+  wire r_take = m_axi_ctx_rvalid && m_axi_ctx_rready;
+  wire w_take = m_axi_ctx_wvalid && m_axi_ctx_wready;
+  wire r_last_take = r_take && r_beats == LAST;
+  wire [31:0] r_check = m_axi_ctx_rdata[MFB_CTX_CHECK_LSB+:MFB_CTX_CHECK_W];
+  wire [31:0] w_check = m_axi_ctx_wdata[MFB_CTX_CHECK_LSB+:MFB_CTX_CHECK_W];
+  logic [31:0] r_crc;
+  logic [31:0] w_crc;
+  logic r_check_ok;
+  always_ff @(posedge clk) begin
+    if (r_take) r_crc <= crc_beat((r_beats == 0) ? CRC_INIT : r_crc, m_axi_ctx_rdata);
+    if (r_last_take) r_check_ok <= (r_check == r_crc);
+    if (w_take) w_crc <= crc_beat((w_beats == 0) ? CRC_INIT : w_crc, m_axi_ctx_wdata);
+  end
+
+  // Write buffer entries in push order, kept one deeper than the buffer so an overrun shows
+  localparam int WB_SHADOW = WB_DEPTH + 1;
+  logic [128:0] wb_shadow[WB_SHADOW];
+  int wb_shadow_count;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_shadow_count <= 0;
+    end else begin
+      logic [128:0] entries[WB_SHADOW];
+      int count;
+      entries = wb_shadow;
+      count   = wb_shadow_count;
+      if (w_take && count > 0) begin
+        for (int i = 0; i < WB_SHADOW - 1; i++) entries[i] = entries[i+1];
+        count--;
+      end
+      if (wb_resp_valid && count < WB_SHADOW) begin
+        entries[count] = {wb_resp_last, wb_word};
+        count++;
+      end
+      wb_shadow       <= entries;
+      wb_shadow_count <= count;
     end
   end
 
@@ -216,6 +284,40 @@ module mfb_ctx_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axi_ctx_rvalid |-> m_axi_ctx_rlast == (r_beats == LAST));
 
+  // Check words: every writeback carries the CRC of its beats, and a record whose check word
+  // differs is never taken as present
+  a_written_check :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    w_take && w_beats == LAST |-> w_check == w_crc);
+
+  a_present_checked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctx_chk_valid && ctx_chk_present |-> r_check_ok);
+
+  // Write buffer: within its depth, no push when full unless a beat leaves, no pop when empty,
+  // the count follows pushes and pops, and beats leave in the order they came
+  a_wbuf_depth : assert property (@(posedge clk) disable iff (!rst_n) wb_count <= WB_DEPTH);
+
+  a_wbuf_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_resp_valid |-> wb_count < WB_DEPTH || w_take);
+
+  a_wbuf_pop_filled : assert property (@(posedge clk) disable iff (!rst_n) w_take |-> wb_count != 0);
+
+  a_wbuf_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##1 wb_count == $past(wb_count) + $past(wb_resp_valid) - $past(w_take));
+
+  a_wbuf_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    w_take |-> wb_shadow_count > 0 && {m_axi_ctx_wlast, m_axi_ctx_wdata} == wb_shadow[0]);
+
+  // One verdict request per fetched record, two clocks after its last beat
+  a_verdict_per_record :
+  assert property (@(posedge clk) disable iff (!rst_n) r_last_take |=> ##1 ctx_chk_valid);
+
+  a_verdict_has_record :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_chk_valid |-> $past(r_last_take, 2));
+
   a_b_expected :
   assert property (@(posedge clk) disable iff (!rst_n) b_take |-> shadow_count > 0);
 
@@ -260,7 +362,9 @@ module mfb_ctx_checker (
   c_wait_on_response :
   cover property (@(posedge clk) disable iff (!rst_n)
     wr_valid[0] && wr_series0 == hdr_series && bank_state0 == BANK_FREE && bank_state1 == BANK_FREE);
+  c_check_mismatch : cover property (@(posedge clk) disable iff (!rst_n) ctx_chk_valid && !r_check_ok);
   c_two_writes : cover property (@(posedge clk) disable iff (!rst_n) wr_valid == 2'b11);
+  c_wbuf_full : cover property (@(posedge clk) disable iff (!rst_n) wb_count == WB_DEPTH);
   c_both_queued :
   cover property (@(posedge clk) disable iff (!rst_n)
     (bank_state0 == BANK_QUEUED || bank_state0 == BANK_WRITING) &&
