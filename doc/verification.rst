@@ -45,9 +45,23 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
    * - flush in the middle of an out-of-range block's data beats
      - ``top_framing.test_flush_during_range_discard``
      - discarded beats after the flush, no ``CNT_LONG``
+   * - enable cleared while the stream offers the data beats of an out-of-range block, or beats past a block's end
+     - ``top_framing.test_disable_during_range_discard``, ``test_disable_during_long_discard``
+     - none yet (each test asserts that ``tready`` stayed low with a beat offered on every disabled clock, and that
+       the cut fell inside the discard)
    * - context writeback answered SLVERR or DECERR, with the whole, none or half of the record landing
      - ``top_context.test_write_errors``, ``test_write_error_single_series``
      - error response releasing the read-after-write wait
+   * - context writeback answered with an error that keeps the new beats 0 and 63 and an old beat between them
+     - ``top_context.test_write_error_mixed_record``
+     - none yet (the test asserts that the kept record mixes old and new beats and fails its check word)
+   * - one bit flipped in a stored record between two blocks of its series (filter history, peak look-back, an
+       unused beat, the check word)
+     - ``top_context.test_flipped_record_bit``
+     - none yet
+   * - the check word, framing, sequence and unused bits of every record written
+     - ``top_context.test_record_check_word``
+     - none yet (the test asserts that every writeback was checked)
    * - ring record writes answered SLVERR (data kept) and DECERR (data lost)
      - ``top_corner.test_ring_write_errors``
      - list counted as written with a failed record
@@ -72,6 +86,10 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
    * - candidate storm with many merges
      - ``top_corner.test_candidate_storm``
      - FIFO credit stalls the scheduler, merge of three or more entries
+   * - candidate storm near the worst-case rate, with merges and with a full table, backpressure on the ring and the
+       trigger stream
+     - ``top_storm.test_dense_storm_merges``, ``test_dense_storm_full_table``
+     - none yet (each test prints its rate and asserts at least 90% of the bound of 240 candidates a series-block)
    * - baseline step at every level
      - ``review_datapath.test_review_baseline_step``
      - clip fallback
@@ -100,6 +118,23 @@ The tau target is measured on the large build. The small build has a single scat
 is bounded on both sides by the grid, and the tau holder cannot correct a finer level's estimate there.
 ``model.test_tau_study`` measures the tau choice of both builds in the reference model alone, over pulses at every
 level, width, tau state and sub-sample phase, and the small build's figure is listed among the known issues.
+
+Context records and storms
+--------------------------
+
+The testbench reads the context records that the block writes, so it has its own CRC-32/MPEG-2 (``dv/tb/mfb_ctx_record.py``),
+written from the specification and checked against its check value for ``123456789``. ``top_context.test_record_check_word``
+checks every writeback of ordinary traffic against it, together with the framing beats, the sequence count and the
+unused bits (the peak look-back's unused bits are not checked, because the specification gives no beat count for it).
+The other context cases change the memory behind the block, and the model is told which record became absent.
+
+The storm cases drive a square wave at every level, each with twice the period and a quarter of the height of the one
+below, so that every level alternates on every level sample. With the detection and trigger thresholds at their lowest
+value every local maximum is a candidate, and the small build then sees about 228 candidates a series-block of the 240
+that the specification allows. The first case links everything into a few large clusters, and the second has a time
+link of zero, which keeps the table full and closes an entry early for most candidates. Few lists come out of either,
+so the record comparison is short, and the weight of these cases is on the counters and on the datapath slowing down
+without a loss.
 
 Formal proofs
 -------------
@@ -206,8 +241,10 @@ was:
 
    * - test
      - cases on Verilator
-   * - ``top_regs``, ``review_datapath``, ``top_context``
+   * - ``top_regs``, ``review_datapath``
      - all of them
+   * - ``top_context``
+     - ``test_bad_records``, ``test_write_errors``, ``test_write_error_single_series``
    * - ``top_reset``
      - all six, kept although they add no point, because reset in mid-traffic is where the two simulators' start
        states and scheduling differ most (the context checker's reset assertion failed first on Verilator)
@@ -225,6 +262,8 @@ was:
        points that only the large build's top level has
    * - ``top_traffic``, ``top_random``, ``top_measure``
      - none, because every point they hit is hit by the cases above
+   * - ``top_storm``, and the context and framing cases added with the check word and the disabled discard
+     - none, because they came after the coverage data and have not been run on Verilator
    * - unit tests
      - every small-build unit test, and ``unit_peak_large``, which adds the peak detector's large-build lines
 
