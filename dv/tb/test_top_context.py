@@ -222,7 +222,7 @@ async def test_write_error_mixed_record(dut):
                 for trial in (2, 5)]
 
     # series -> (response, beats kept from the old record); beat 1 always changes, beat 9 holds filter history
-    faults = {2: (RESP_SLVERR, {9}), trials + 5: (RESP_DECERR, {1, 30, 40})}
+    faults = {2: (RESP_SLVERR, {9}), build.trials + 5: (RESP_DECERR, {1, 30, 40})}
     mixed = {}
 
     def arm(series, response, old_beats):
@@ -285,7 +285,7 @@ async def test_flipped_record_bit(dut):
                 for trial in (1, 3, 6)]
 
     # series -> (beat, bit): filter history, peak look-back, an unused beat and the check word itself
-    flips = {1: (9, 77), 3: (33, 5), trials + 1: (60, 100), trials + 6: (63, 64 + 13)}
+    flips = {1: (9, 77), 3: (33, 5), build.trials + 1: (60, 100), build.trials + 6: (63, 64 + 13)}
     hooks = []
     for series, (beat, bit) in flips.items():
         address = CTX_BASE + RECORD_BYTES * series + BEAT_BYTES * beat
