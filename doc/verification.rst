@@ -60,7 +60,7 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
      - ``top_context.test_flipped_record_bit``
      - none yet
    * - the check word, framing, sequence and unused bits of every record written
-     - ``top_context.test_record_check_word``
+     - every top-level test, and ``top_context.test_record_check_word`` for the sequence count
      - none yet (the test asserts that every writeback was checked)
    * - ring record writes answered SLVERR (data kept) and DECERR (data lost)
      - ``top_corner.test_ring_write_errors``
@@ -122,11 +122,13 @@ level, width, tau state and sub-sample phase, and the small build's figure is li
 Context records and storms
 --------------------------
 
-The testbench reads the context records that the block writes, so it has its own CRC-32/MPEG-2 (``dv/tb/mfb_ctx_record.py``),
-written from the specification and checked against its check value for ``123456789``. ``top_context.test_record_check_word``
-checks every writeback of ordinary traffic against it, together with the framing beats, the sequence count and the
-unused bits (the peak look-back's unused bits are not checked, because the specification gives no beat count for it).
-The other context cases change the memory behind the block, and the model is told which record became absent.
+The testbench reads the context records that the block writes, so it has its own CRC-32/MPEG-2
+(``dv/tb/mfb_ctx_record.py``), written from the specification and checked against its check value for ``123456789``.
+In every top-level test the context memory checks each complete write burst against it, together with the magic,
+series, epoch and sequence fields of the framing beats and the unused bits. The peak look-back's unused bits are not
+checked, because the specification gives no beat count for it. ``top_context.test_record_check_word`` makes sure
+that the check saw every writeback and that each record's sequence counts up from 0. The other context cases change
+the memory behind the block, and the model is told which record became absent.
 
 The storm cases drive a square wave at every level, each with twice the period and a quarter of the height of the one
 below, so that every level alternates on every level sample. With the detection and trigger thresholds at their lowest

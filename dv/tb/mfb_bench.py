@@ -4,6 +4,7 @@ import numpy as np
 
 from mfb_model import Build, MfbModel, decode_candidate, decode_header, make_templates
 
+from mfb_ctx_record import RECORD_BEATS, RECORD_BYTES, record_errors
 from mfb_driver import (RESP_OKAY, STATUS_BANK, STATUS_IDLE, Driver, build_reset_values)
 from mfb_env import MfbEnv
 from mfb_scoreboard import Scoreboard
@@ -64,6 +65,18 @@ class Bench:
             for bank in (0, 1):
                 await self.driver.load_thresholds(bank, thresholds)
         await self.driver.configure(ctx_base, ring_base, ring_size, self.beams, self.trials, epoch)
+        self.check_records(ctx_base)
+
+    def check_records(self, ctx_base):
+        """Check the layout and check word of every context record the block writes, under the model's epoch."""
+        build = self.build
+
+        def check(address, beats):
+            series, offset = divmod(address - ctx_base, RECORD_BYTES)
+            if offset or not 0 <= series < build.series or len(beats) != RECORD_BEATS:
+                return [f"{len(beats)} beats at offset {offset} of the record of series {series}"]
+            return record_errors(beats, series, self.model.epoch, build)
+        self.env.ctx_mem.write_check = check
 
     def template_bank(self):
         bank = make_templates(self.build)

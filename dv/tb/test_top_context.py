@@ -5,7 +5,7 @@ import cocotb
 from mfb_bench import CTX_BASE, Bench
 from mfb_ctx_mem import RESP_DECERR, RESP_SLVERR
 from mfb_ctx_record import (BEAT_BYTES, CRC_CHECK_VALUE, RECORD_BEATS, RECORD_BYTES, check_word, crc32_mpeg2,
-                            record_crc, record_errors, sequence)
+                            record_crc, sequence)
 from mfb_driver import IRQ_BITS
 from mfb_stimulus import Pulse, Traffic, directed_pulses
 
@@ -148,19 +148,6 @@ async def test_write_error_single_series(dut):
     assert counters["CNT_GAP"] == 1, f"CNT_GAP is {counters['CNT_GAP']}, the old record kept should give one gap"
 
 
-def check_records(bench, epoch=0):
-    """Check the layout and check word of every record the block writes."""
-    memory = bench.env.ctx_mem
-    build = bench.build
-
-    def check(address, beats):
-        series, offset = divmod(address - CTX_BASE, RECORD_BYTES)
-        if offset or len(beats) != RECORD_BEATS:
-            return [f"{len(beats)} beats at offset {offset} of a record"]
-        return record_errors(beats, series, epoch, build)
-    memory.write_check = check
-
-
 def check_error_flag(bench, irq_status):
     seen = irq_status >> IRQ_BITS["error"] & 1
     expected = bench.model.irq_status >> IRQ_BITS["error"] & 1
@@ -173,7 +160,11 @@ def record_beats(memory, address):
 
 @cocotb.test()
 async def test_record_check_word(dut):
-    """Every record written carries the CRC of its beats 0 to 62, and its sequence counts up from 0."""
+    """Every record written carries the CRC of its beats 0 to 62, and its sequence counts up from 0.
+
+    The bench checks the layout and check word of every record written in every top-level test, and this case
+    makes sure that the check saw every writeback.
+    """
     seed = 404
     trials = 8
     bench = Bench(dut, seed=seed)
@@ -182,7 +173,6 @@ async def test_record_check_word(dut):
     memory = bench.env.ctx_mem
     traffic = Traffic(build, seed, trials=trials)
     assert crc32_mpeg2(b"123456789") == CRC_CHECK_VALUE, "the CRC does not give the specification's check value"
-    check_records(bench)
 
     # sequence numbers of each record's writebacks, in order
     sequences = {}
@@ -212,7 +202,6 @@ async def test_write_error_mixed_record(dut):
     build = bench.build
     memory = bench.env.ctx_mem
     traffic = Traffic(build, seed, trials=trials)
-    check_records(bench)
     await bench.enable()
 
     def pulses(period, beam):
@@ -275,7 +264,6 @@ async def test_flipped_record_bit(dut):
     build = bench.build
     memory = bench.env.ctx_mem
     traffic = Traffic(build, seed, trials=trials)
-    check_records(bench)
     await bench.enable()
 
     def pulses(period, beam):
