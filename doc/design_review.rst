@@ -30,12 +30,12 @@ the design, and the test or run that covers it. Test names are written as ``<mak
      - Reset with AXI transactions outstanding. Late read data, a late write response or a torn write burst corrupted later records.
      - high
      - The block's reset is the ARESETn of every bus. A record holds its series number and a sequence number in its first and last beats, and a mismatch makes it absent.
-     - ``top_regs.test_reset_during_context_write``, ``top_regs.test_reset_during_context_read``, ``top_regs.test_reset_during_ring_write``, ``top_corner.test_bad_records``, ``unit_ctx.test_absent_records``
+     - ``top_reset.test_reset_during_context_write``, ``top_reset.test_reset_during_context_read``, ``top_reset.test_reset_during_ring_write``, ``top_context.test_bad_records``, ``unit_ctx.test_absent_records``
    * - 4
      - A lost TLAST made the ingest discard the next block's header and samples.
      - medium
      - A header beat always ends the current block. Only data beats are discarded.
-     - ``top_framing.test_lost_tlast``, ``test_short_block_by_tlast``, ``test_short_block_by_header``, ``test_long_block_and_stray_beats``, ``test_out_of_range_header``
+     - ``top_framing.test_lost_tlast``, ``test_short_block_by_tlast``, ``test_short_block_by_header``, ``test_long_block_and_stray_beats``, ``top_order.test_out_of_range_header``
    * - 5
      - A full candidate FIFO dropped a candidate between two trials and split one event into two clusters.
      - high
@@ -50,7 +50,7 @@ the design, and the test or run that covers it. Test names are written as ``<mak
      - The deepest level's statistics finish after the next series has started, so the writeback carried old statistics or the results landed in the wrong bank.
      - high
      - The normalizer retires its bank only after its last sorts and reciprocal, and the writeback waits for every unit.
-     - ``top_traffic.test_random_pulses_seed21``, ``top_traffic.test_random_pulses_seed22``, ``unit_ctx.test_two_series_late_retire``
+     - ``top_random.test_random_pulses_seed21``, ``top_random.test_random_pulses_seed22``, ``unit_ctx.test_two_series_late_retire``
    * - 8
      - A seed block clipped against absent statistics and left sigma at zero for ever.
      - medium

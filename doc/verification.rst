@@ -28,7 +28,7 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
      - test
      - cover point
    * - white-noise blocks with pulses over every series, several block periods, backpressure on every port
-     - ``top_traffic.test_directed_pulses``, ``test_random_pulses_seed21``, ``test_random_pulses_seed22``
+     - ``top_traffic.test_directed_pulses``, ``top_random.test_random_pulses_seed21``, ``test_random_pulses_seed22``
      - lists with 0 and K candidates, trigger FIFO non-empty with ready low
    * - reset alone, reset in mid-traffic, an access on every port in the first cycle after reset
      - ``top_reset.test_reset_alone``, ``test_reset_during_context_write``, ``test_reset_during_context_read``, ``test_reset_during_ring_write``, ``test_reset_during_trigger``, ``test_reset_with_context_read_and_ring_write``, ``test_access_first_cycle_after_reset``
@@ -40,7 +40,7 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
      - ``review_datapath.test_review_gap_after_rising_pulse``, ``top_traffic.test_sample_index_gap``
      - gap verdict with a pending peak
    * - short block on a negative baseline, long block, lost TLAST, out-of-range header
-     - ``review_datapath.test_review_short_negative_baseline``, ``top_framing.*``
+     - ``review_datapath.test_review_short_negative_baseline``, ``top_framing.*``, ``top_order.test_out_of_range_header``
      - each framing counter moves
    * - flush in the middle of an out-of-range block's data beats
      - ``top_framing.test_flush_during_range_discard``
@@ -52,7 +52,7 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
      - ``top_corner.test_ring_write_errors``
      - list counted as written with a failed record
    * - missing trial inside a block set with a carried cluster
-     - ``review_cluster.test_review_missing_trial_with_carry``, ``top_framing.test_missing_trial``
+     - ``review_cluster.test_review_missing_trial_with_carry``, ``top_order.test_missing_trial``
      - forward trial jump
    * - single active series over several blocks
      - ``top_traffic.test_single_series``
