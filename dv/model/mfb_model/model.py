@@ -90,6 +90,9 @@ class MfbModel:
         self.idle = True
         self.bank = 0
         self.swap_pending = False
+        self.swap_open_set = None
+        self.swap_lists = set()
+        self.lists_out = set(range(len(self.lists)))
         self.epoch = 0
         self.active_beams = build.beams
         self.active_trials = build.trials
@@ -251,17 +254,32 @@ class MfbModel:
         return "OKAY"
 
     def _write_ctrl(self, written, enable):
-        was_idle = self.idle
+        # Enabling again is refused until the drain has reached idle
+        if enable and not self.enabled and not self.idle:
+            return "SLVERR"
         if written & reg.CTRL_SWAP and not self.swap_pending:
             self.bank ^= 1
-            # Only a set still using the old bank keeps the swap pending
-            self.swap_pending = not was_idle and self.open_set is not None
+            # The open set and every list not yet out still use the old bank, and nothing is in flight while idle
+            if self.idle:
+                self.lists_out.update(range(len(self.lists)))
+            self.swap_open_set = None if self.idle else self.open_set
+            self.swap_lists = {number for number in range(len(self.lists)) if number not in self.lists_out}
+            self._settle_swap()
         if written & reg.CTRL_CLEAR:
             self.counters = {name: 0 for name in reg.COUNTERS}
         if enable and not self.enabled:
             self.idle = False
         self.enabled = bool(enable)
         return "OKAY"
+
+    def list_out(self, number):
+        """The list with this number has been written to the ring or dropped, as seen at the ring port."""
+        self.lists_out.add(number)
+        self._settle_swap()
+
+    def _settle_swap(self):
+        self.swap_lists -= self.lists_out
+        self.swap_pending = self.swap_open_set is not None or bool(self.swap_lists)
 
     def _ring_fill(self, head, tail):
         same_lap = (head & reg.RING_WRAP) == (tail & reg.RING_WRAP)
@@ -422,8 +440,10 @@ class MfbModel:
         self._emit_list(current.beam, current.index, current.closed, current.bank, current.gap,
                         current.brk, False)
         self.open_set = None
-        if self.swap_pending and current.bank != self.bank:
-            self.swap_pending = False
+        if current is self.swap_open_set:
+            self.swap_open_set = None
+            self.swap_lists.add(len(self.lists) - 1)
+            self._settle_swap()
 
     def _emit_list(self, beam, index, closed, bank, gap, brk, flush):
         self.closed.extend(closed)
@@ -565,7 +585,10 @@ class MfbModel:
             if self.carry[beam]:
                 closed, self.carry[beam] = self.carry[beam], []
                 self._emit_list(beam, self.carry_index[beam], closed, self.carry_bank[beam], False, False, True)
-        self.swap_pending = False
+        # Every list is out once the block has drained
+        self.lists_out.update(range(len(self.lists)))
+        self.swap_open_set = None
+        self._settle_swap()
         if not self.enabled:
             self.idle = True
             self.irq_status |= reg.IRQ_IDLE

@@ -83,7 +83,7 @@ def test_coefficient_window_and_swaps():
     assert model.write_reg(ADDRESS["DET0"], 0x900) == "OKAY"
 
 
-def test_swap_under_traffic_stays_pending_until_the_old_set_closes():
+def test_swap_under_traffic_stays_pending_until_the_old_list_is_out():
     model = started_model(ACTIVE=1 | 2 << 16)
     quiet = [0] * 256
     push_block(model, 0, 0, 0, quiet)
@@ -92,12 +92,57 @@ def test_swap_under_traffic_stays_pending_until_the_old_set_closes():
     assert model.write_reg(ADDRESS["DET1"], 1) == "SLVERR"
     assert model.write_reg(coef_address(0, 0), 1) == "SLVERR"
     assert model.write_reg(ADDRESS["CTRL"], 0x3) == "OKAY"
+
+    # The old set closes, and its list still holds the swap until the ring has it
     push_block(model, 0, 1, 0, quiet)
-    assert model.read_reg(ADDRESS["STATUS"])[0] & 0x6 == 0x0
+    assert len(model.lists) == 1
+    assert model.read_reg(ADDRESS["STATUS"])[0] & 0x6 == 0x4
+    assert model.write_reg(ADDRESS["DET1"], 1) == "SLVERR"
     push_block(model, 0, 0, 256, quiet)
+    assert model.read_reg(ADDRESS["STATUS"])[0] & 0x6 == 0x4
+    model.list_out(0)
+    assert model.read_reg(ADDRESS["STATUS"])[0] & 0x6 == 0x0
+    assert model.write_reg(ADDRESS["DET1"], 1) == "OKAY"
     banks = [(records[0] >> 131) & 1 for records in model.lists]
     assert banks == [1]
     assert model.open_set.bank == 0
+
+
+def test_swap_with_only_lists_in_flight():
+    model = started_model(ACTIVE=1 | 1 << 16)
+    push_block(model, 0, 0, 0, [0] * 256)
+    push_block(model, 0, 0, 256, [0] * 256)
+    model.list_out(0)
+    assert model.write_reg(ADDRESS["CTRL"], 0x3) == "OKAY"
+    assert model.read_reg(ADDRESS["STATUS"])[0] & 0x6 == 0x4
+    model.list_out(1)
+    assert model.read_reg(ADDRESS["STATUS"])[0] & 0x6 == 0x0
+
+    # With every list out the next swap settles at once
+    assert model.write_reg(ADDRESS["CTRL"], 0x3) == "OKAY"
+    assert model.read_reg(ADDRESS["STATUS"])[0] & 0x6 == 0x2
+
+
+def test_enable_refused_while_draining():
+    model = started_model(ACTIVE=1 | 2 << 16)
+    push_block(model, 0, 0, 0, [0] * 256)
+    assert model.write_reg(ADDRESS["CTRL"], 0x0) == "OKAY"
+    assert model.read_reg(ADDRESS["STATUS"])[0] & 0x9 == 0x0
+    bank = model.bank
+    blocks = model.counters["CNT_BLOCK"]
+    assert model.write_reg(ADDRESS["CTRL"], 0x13) == "SLVERR"
+    assert model.write_reg(ADDRESS["CTRL"], 0x1) == "SLVERR"
+    assert model.bank == bank and model.counters["CNT_BLOCK"] == blocks
+    assert model.read_reg(ADDRESS["CTRL"])[0] == 0
+
+    # A write that leaves the enable clear is taken while draining
+    assert model.write_reg(ADDRESS["IRQ_ENABLE"], 0x20) == "OKAY"
+    assert model.write_reg(ADDRESS["CTRL"], 0x0) == "OKAY"
+    model.flush()
+    assert model.read_reg(ADDRESS["STATUS"])[0] & 0x9 == 0x1
+    assert model.irq
+    assert model.write_reg(ADDRESS["CTRL"], 0x1) == "OKAY"
+    assert model.read_reg(ADDRESS["STATUS"])[0] & 0x9 == 0x8
 
 
 def test_ring_tail_and_irq():
