@@ -6,6 +6,7 @@ from mfb_model import Build, MfbModel, decode_candidate, decode_header, make_tem
 
 from mfb_driver import (RESP_OKAY, STATUS_BANK, STATUS_IDLE, Driver, build_reset_values)
 from mfb_env import MfbEnv
+from mfb_port_order import PortOrderFeed
 from mfb_scoreboard import Scoreboard
 
 CTX_BASE = 0x2_4000_0000
@@ -14,8 +15,11 @@ RING_SIZE = 512
 
 
 class Bench:
-    def __init__(self, dut, seed=1, trace=False, **env_options):
+    def __init__(self, dut, seed=1, trace=False, port_order=False, **env_options):
         self.dut = dut
+        # Hand the model each beat at the clock the port accepts it, rather than when it is queued
+        self.port_order = port_order
+        self.feed = None
         self.trace = trace
         self.set_last_beat = {}
         self.block_samples = {}
@@ -49,6 +53,8 @@ class Bench:
         # Ring room is timing dependent, so the model produces every list and the counters account for drops
         self.model = MfbModel(self.build, trace=self.trace, ring_capacity=False)
         self.driver.model = self.model
+        self.feed = PortOrderFeed(self.env, self.model)
+        self.driver.feed = self.feed
         self.beams = self.build.beams if beams is None else beams
         self.trials = self.build.trials if trials is None else trials
         self.coefficients, self.group_delays = self.template_bank()
@@ -97,9 +103,16 @@ class Bench:
         return 0 if cycle is None else cycle
 
     def send_beats(self, beats):
-        for tdata, tuser, tlast in beats:
-            self.model.push_beat(tdata, tuser, bool(tlast))
+        if self.port_order:
+            self.feed.queue(self.env.beats_sent, beats)
+        else:
+            for tdata, tuser, tlast in beats:
+                self.model.push_beat(tdata, tuser, bool(tlast))
         self.env.send_beats(beats)
+
+    def sync_model(self):
+        """Bring the model up to every beat and list the ports have seen so far."""
+        self.feed.sync()
 
     async def run(self, blocks, drain_every=512):
         """Send blocks and keep the ring drained until the stream has gone in."""
@@ -117,6 +130,7 @@ class Bench:
         """Stop the block, flush the model and compare everything."""
         await self.env.wait_stream_drained()
         await self.driver.disable_and_wait_idle()
+        self.sync_model()
         self.model.flush()
         await self.driver.drain_ring()
         counters = await self.driver.counters()

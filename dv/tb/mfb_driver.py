@@ -117,6 +117,8 @@ class Driver:
         self.axil = env.axil
         self.model = model
         self.check_model = check_model
+        # With a feed, writes reach the model in the clock order of the ports (mfb_port_order)
+        self.feed = None
         self.ring_base = 0
         self.ring_size = 0
         self.tail = 0
@@ -138,10 +140,14 @@ class Driver:
             raise ValueError("a write needs at least one strobe")
         if lanes != list(range(lanes[0], lanes[-1] + 1)):
             raise ValueError("the bus master only makes contiguous strobes")
+        issued = self.env.cycle
         response = await self.axil.write(address + lanes[0], data[lanes[0]:lanes[-1] + 1])
         resp = int(response.resp)
         if self.model is not None and mirror:
-            model_resp = self.model.write_reg(address, value & 0xFFFFFFFF, strb)
+            if self.feed is not None:
+                model_resp = await self.feed.mirror_write(address, value & 0xFFFFFFFF, strb, resp, issued)
+            else:
+                model_resp = self.model.write_reg(address, value & 0xFFFFFFFF, strb)
             model_resp = RESP_OKAY if model_resp == "OKAY" else RESP_SLVERR
             if self.check_model and model_resp != resp:
                 self.env.error(f"write {register} = {value:#x}: block answered {RESP_NAMES[resp]}, "
