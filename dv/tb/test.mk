@@ -45,6 +45,15 @@ top_corner_VERILATOR := 1
 top_corner_VERILATOR_CASES := test_full_ring_trigger_stall test_constant_input test_bank_writes_while_swap_pending
 top_corner_SPLIT     := 1
 
+TESTS += top_swap
+top_swap_TOP    := mfb_top
+top_swap_MODULE := test_top_swap
+top_swap_DIR    := dv/tb
+top_swap_BUILD  := small
+top_swap_SRCS   :=
+top_swap_VERILATOR := 0
+top_swap_SPLIT     := 1
+
 TESTS += top_context
 top_context_TOP    := mfb_top
 top_context_MODULE := test_top_context
