@@ -27,21 +27,22 @@ async def test_bank_swap_under_traffic(dut):
 
     blocks = traffic.block_set(0, 0) + traffic.block_set(0, 1)
     blocks += traffic.block_set(1, 0, last_sample_pulse(1, 0)) + traffic.block_set(1, 1, last_sample_pulse(1, 1))
-    await bench.run(blocks)
-    await bench.env.wait_cycles(200)
+    bench.send(blocks)
 
-    # new thresholds and group delays in the inactive bank, then the swap
-    status = await driver.read_value("STATUS")
-    old_bank = (status & STATUS_BANK) >> 1
+    # new thresholds and group delays in the inactive bank while the stream runs, then the swap once it has gone in
+    old_bank = bench.model.bank
     await driver.load_thresholds(1 - old_bank, {"DET": 0x00C00, "TRIG": 0x01000, "LINK": 24})
     shifted = [gd + 16 for gd in bench.group_delays]
     await driver.load_coefficients(bench.coefficients, shifted)
-    await driver.write("CTRL", CTRL_ENABLE | 2)
+    await bench.drain_while_streaming(drain_every=64)
+    await driver.write("CTRL", CTRL_ENABLE | CTRL_SWAP, expect=RESP_OKAY)
     status = await driver.read_value("STATUS")
     assert (status & STATUS_BANK) >> 1 == 1 - old_bank, f"STATUS {status:#x}: new block sets still use the old bank"
-    if status & STATUS_SWAP_PENDING:
-        await driver.write("DET0", 0x00B00, mirror=False, expect=2)
-        await driver.write(0x400, 0, mirror=False, expect=2)
+
+    # The last lists of the old bank are still on their way to the ring, so the model refuses both writes
+    assert bench.model.swap_pending, "every old list was in the ring before the swap, so the case was not reached"
+    await driver.write(f"DET{old_bank}", 0x00B00)
+    await driver.write(GD_BASE, 0)
 
     blocks = []
     for period in (2, 3):
