@@ -15,6 +15,28 @@ independent Python code in the test, written from the specification.
 Every test runs from a random initial state with the bound SystemVerilog checkers compiled in, on fixed seeds, and
 under a cycle watchdog that fails a test which stops making progress.
 
+Port order
+----------
+
+By default the testbench hands every input beat to the model when the beat is queued, which is right as long as no
+register write that changes the datapath meets the stream. The swap and enable tests need more, so their bench
+(``port_order=True``) gives the model each beat in the clock in which the port accepts it. A register write reaches
+the model in the clock in which its response is first offered, after the beats accepted before that clock and ahead
+of those accepted in it or later, which is the specification's rule for the bank of a set opened near a swap.
+
+A monitor of the ring port (``dv/tb/mfb_port_order.py``) notes the clock of every list's last write response, and
+the model counts a list as written from the next clock on, which ends a pending swap as the specification says. The
+specification does not say how many clocks after that response the block clears the pending bit, so the testbench
+takes the block's answer for a bank write accepted within 8 clocks of it (``SWAP_SETTLE_CLOCKS``) and checks every
+other bank write against the model. In both pending tests of ``make test-top_swap`` the first bank write that the
+block accepted was accepted 5 clocks after the response. Where the old list is dropped, the ring port shows nothing,
+so ``top_swap.test_swap_settles_when_the_old_list_is_dropped`` times the drop by the ``irq`` of
+``IRQ_STATUS.list_drop``. It does not judge writes accepted in the 2 clocks before that ``irq``, and it gives the
+same 8 clocks after it. The first write accepted there came 8 clocks after the ``irq``, at the edge of that
+allowance. Lists that the block drops for a full ring are seen only when a later
+list is written, so a test that drops lists and writes a bank under a pending swap would need more than this
+monitor, and none does.
+
 Test plan
 ---------
 
@@ -60,6 +82,22 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
    * - bank swap under traffic with a peak on a block's last sample, and a swap requested inside an open block set
      - ``review_datapath.test_review_swap_last_sample_peak``, ``top_corner.test_bank_swap_under_traffic``, ``test_bank_writes_while_swap_pending``
      - swap pending while a list on the old bank is in flight, SLVERR for a bank write while a swap is pending
+   * - five bank swaps with the source never pausing, each answered within three clocks of the first header of a
+       block set (on seed 701 the header came 3 and 2 clocks before, in the same clock, and 1 and 2 clocks after),
+       with other thresholds, coefficients and group delays loaded into the old bank between swaps
+     - ``top_swap.test_swaps_with_the_stream_flowing``
+     - none (the test asserts that a set's first header came within two clocks of a swap response)
+   * - bank writes and ``STATUS`` reads back to back from a swap inside an open set until 300 clocks after its list
+       is written, with the trigger stream running or stalled
+     - ``top_swap.test_swap_pending_until_the_list_is_written``, ``test_swap_settles_with_the_trigger_stream_stalled``
+     - SLVERR for a bank write while a swap is pending
+   * - the same with the ring left full, so that the old set's list is dropped, timed by the ``irq`` of
+       ``IRQ_STATUS.list_drop``
+     - ``top_swap.test_swap_settles_when_the_old_list_is_dropped``
+     - list dropped
+   * - enable set again while the block drains, then after idle
+     - ``top_swap.test_enable_refused_while_draining``
+     - flush list
    * - full ring while the trigger stream is stalled, then recovery
      - ``top_corner.test_full_ring_trigger_stall``
      - list dropped, trigger dropped, each only while the ring or FIFO lacked room
@@ -228,7 +266,8 @@ was:
    * - unit tests
      - every small-build unit test, and ``unit_peak_large``, which adds the peak detector's large-build lines
 
-In the data, the 52 runs hit 2,252 points, and the kept runs hit every one of them. ``unit_peak_large`` was not on
+``top_swap`` was written after the data was taken, and it runs on the simulator alone until its coverage has been
+measured. In the data, the 52 runs hit 2,252 points, and the kept runs hit every one of them. ``unit_peak_large`` was not on
 Verilator before, so the line and branch figures now also count its points.
 
 Every case that leaves Verilator still runs on the simulator with the same checkers, so no check is lost. The choice

@@ -259,6 +259,91 @@ async def test_swap_settles_with_the_trigger_stream_stalled(dut):
     await pending_against_ring(dut, 712, stall_triggers=True)
 
 
+IRQ_LIST_DROP = 1 << 1
+
+# The interrupt follows the drop through IRQ_STATUS, so a write accepted this close before it is not judged
+DROP_IRQ_CLOCKS = 2
+
+
+@cocotb.test()
+async def test_swap_settles_when_the_old_list_is_dropped(dut):
+    """With the ring left full, the old set's list is dropped, and the swap stops pending at the drop."""
+    seed = 713
+    bench = Bench(dut, seed=seed, port_order=True, axil_pause=0.0)
+    await bench.start(ring_size=4, trials=TRIALS)
+    bench.drops_allowed = True
+    env = bench.env
+    driver = bench.driver
+    traffic = Traffic(bench.build, seed, trials=TRIALS)
+    await driver.write("IRQ_ENABLE", IRQ_LIST_DROP, expect=RESP_OKAY)
+    await bench.enable()
+
+    def pulses(period, beam):
+        if period == 0:
+            return []
+        return [Pulse(beam, trial, traffic.period_index(period), 60.5 + 40 * trial, 1, 0, 0, 30.0)
+                for trial in (1, 2, 5)]
+
+    # Nobody reads the ring, so the lists of period 1 find it full
+    bench.send(traffic.periods(2, pulses))
+    held = traffic.block_set(2, 0, pulses(2, 0))
+    bench.send(held[:TRIALS // 2])
+    await env.wait_stream_drained()
+    for _ in range(200):
+        if await driver.read_value("CNT_LIST") + await driver.read_value("CNT_LIST_DROP") == 2 * bench.beams:
+            break
+        await env.wait_cycles(64)
+    else:
+        raise AssertionError("the lists of periods 0 and 1 were never written or dropped")
+
+    # Swap with the set of period 2 open on the old bank, then watch for the next drop
+    old_bank = bench.model.bank
+    await driver.write("CTRL", CTRL_ENABLE | CTRL_SWAP, expect=RESP_OKAY)
+    await driver.write("IRQ_STATUS", 0x3F, expect=RESP_OKAY)
+    await env.wait_cycles(4)
+    assert int(dut.irq.value) == 0, "irq stays high after IRQ_STATUS was cleared"
+    watch = IrqWatch(env)
+
+    def stop():
+        return watch.rose is not None and env.cycle > watch.rose + 300
+
+    probe_det = cocotb.start_soon(probe_pending(bench, f"DET{old_bank}", [0x00F00, 0x00E80], stop))
+    probe_window = cocotb.start_soon(probe_pending(bench, GD_BASE, [0x55, 0x66], stop))
+    status = cocotb.start_soon(poll_status(bench, stop))
+    bench.send(held[TRIALS // 2:] + traffic.block_set(2, 1, pulses(2, 1)))
+    await env.wait_until(stop, 200000, "the old set's list to be dropped and 300 clocks after it")
+    probes = await probe_det + await probe_window
+    reads = await status
+    dropped = watch.rose
+    index = traffic.period_index(2)
+    assert not [header for _, header in bench.feed.list_cycles()
+                if decode_header(header)["index"] == index and decode_header(header)["beam"] == 0], \
+        "the old set's list reached the ring, so the case was not reached"
+
+    accepted_at = None
+    for transfer, resp in sorted(probes, key=lambda probe: probe[0].accepted):
+        if transfer.accepted < dropped - DROP_IRQ_CLOCKS:
+            assert resp == RESP_SLVERR, (f"a bank write accepted at cycle {transfer.accepted} was answered {resp}, "
+                                         f"before the drop raised irq at cycle {dropped}")
+        elif transfer.accepted > dropped + SWAP_SETTLE_CLOCKS:
+            assert resp == RESP_OKAY, (f"a bank write accepted at cycle {transfer.accepted} was refused, "
+                                       f"{transfer.accepted - dropped} clocks after the drop raised irq")
+        if resp == RESP_OKAY and accepted_at is None:
+            accepted_at = transfer.accepted
+        assert resp == RESP_OKAY or accepted_at is None, f"a bank write was refused again at {transfer.accepted}"
+    assert sum(1 for transfer, _ in probes if transfer.accepted < dropped) >= 10, "too few probes before the drop"
+    env.log.info("old list dropped, irq at cycle %d, first bank write accepted at cycle %d (%+d), %d probes",
+                 dropped, accepted_at, accepted_at - dropped, len(probes))
+    for transfer, value in reads:
+        if transfer.offered < dropped - DROP_IRQ_CLOCKS:
+            assert value & STATUS_SWAP_PENDING, f"STATUS {value:#x} at cycle {transfer.offered} before the drop"
+        elif transfer.accepted > dropped + SWAP_SETTLE_CLOCKS:
+            assert not value & STATUS_SWAP_PENDING, f"STATUS {value:#x} at cycle {transfer.accepted} after the drop"
+
+    # The probes leave the old bank, which no set uses any more, so the model is not told of them
+    await bench.finish()
+
+
 class IrqWatch:
     def __init__(self, env):
         self.dut = env.dut
