@@ -15,6 +15,28 @@ independent Python code in the test, written from the specification.
 Every test runs from a random initial state with the bound SystemVerilog checkers compiled in, on fixed seeds, and
 under a cycle watchdog that fails a test which stops making progress.
 
+Port order
+----------
+
+By default the testbench hands every input beat to the model when the beat is queued, which is right as long as no
+register write that changes the datapath meets the stream. The swap and enable tests need more, so their bench
+(``port_order=True``) gives the model each beat in the clock in which the port accepts it. A register write reaches
+the model in the clock in which its response is first offered, after the beats accepted before that clock and ahead
+of those accepted in it or later, which is the specification's rule for the bank of a set opened near a swap.
+
+A monitor of the ring port (``dv/tb/mfb_port_order.py``) notes the clock of every list's last write response, and
+the model counts a list as written from the next clock on, which ends a pending swap as the specification says. The
+specification does not say how many clocks after that response the block clears the pending bit, so the testbench
+takes the block's answer for a bank write accepted within 8 clocks of it (``SWAP_SETTLE_CLOCKS``) and checks every
+other bank write against the model. In both pending tests of ``make test-top_swap`` the first bank write that the
+block accepted was accepted 5 clocks after the response. Where the old list is dropped, the ring port shows nothing,
+so ``top_swap.test_swap_settles_when_the_old_list_is_dropped`` times the drop by the ``irq`` of
+``IRQ_STATUS.list_drop``. It does not judge writes accepted in the 2 clocks before that ``irq``, and it gives the
+same 8 clocks after it. The first write accepted there came 8 clocks after the ``irq``, at the edge of that
+allowance. Lists that the block drops for a full ring are seen only when a later
+list is written, so a test that drops lists and writes a bank under a pending swap would need more than this
+monitor, and none does.
+
 Test plan
 ---------
 
@@ -28,7 +50,7 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
      - test
      - cover point
    * - white-noise blocks with pulses over every series, several block periods, backpressure on every port
-     - ``top_traffic.test_directed_pulses``, ``test_random_pulses_seed21``, ``test_random_pulses_seed22``
+     - ``top_traffic.test_directed_pulses``, ``top_random.test_random_pulses_seed21``, ``test_random_pulses_seed22``
      - lists with 0 and K candidates, trigger FIFO non-empty with ready low
    * - reset alone, reset in mid-traffic, an access on every port in the first cycle after reset
      - ``top_reset.test_reset_alone``, ``test_reset_during_context_write``, ``test_reset_during_context_read``, ``test_reset_during_ring_write``, ``test_reset_during_trigger``, ``test_reset_with_context_read_and_ring_write``, ``test_access_first_cycle_after_reset``
@@ -40,7 +62,7 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
      - ``review_datapath.test_review_gap_after_rising_pulse``, ``top_traffic.test_sample_index_gap``
      - gap verdict with a pending peak
    * - short block on a negative baseline, long block, lost TLAST, out-of-range header
-     - ``review_datapath.test_review_short_negative_baseline``, ``top_framing.*``
+     - ``review_datapath.test_review_short_negative_baseline``, ``top_framing.*``, ``top_order.test_out_of_range_header``
      - each framing counter moves
    * - flush in the middle of an out-of-range block's data beats
      - ``top_framing.test_flush_during_range_discard``
@@ -66,7 +88,7 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
      - ``top_corner.test_ring_write_errors``
      - list counted as written with a failed record
    * - missing trial inside a block set with a carried cluster
-     - ``review_cluster.test_review_missing_trial_with_carry``, ``top_framing.test_missing_trial``
+     - ``review_cluster.test_review_missing_trial_with_carry``, ``top_order.test_missing_trial``
      - forward trial jump
    * - single active series over several blocks
      - ``top_traffic.test_single_series``
@@ -74,6 +96,22 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
    * - bank swap under traffic with a peak on a block's last sample, and a swap requested inside an open block set
      - ``review_datapath.test_review_swap_last_sample_peak``, ``top_corner.test_bank_swap_under_traffic``, ``test_bank_writes_while_swap_pending``
      - swap pending while a list on the old bank is in flight, SLVERR for a bank write while a swap is pending
+   * - five bank swaps with the source never pausing, each answered within three clocks of the first header of a
+       block set (on seed 701 the header came 3 and 2 clocks before, in the same clock, and 1 and 2 clocks after),
+       with other thresholds, coefficients and group delays loaded into the old bank between swaps
+     - ``top_swap.test_swaps_with_the_stream_flowing``
+     - none (the test asserts that a set's first header came within two clocks of a swap response)
+   * - bank writes and ``STATUS`` reads back to back from a swap inside an open set until 300 clocks after its list
+       is written, with the trigger stream running or stalled
+     - ``top_swap.test_swap_pending_until_the_list_is_written``, ``test_swap_settles_with_the_trigger_stream_stalled``
+     - SLVERR for a bank write while a swap is pending
+   * - the same with the ring left full, so that the old set's list is dropped, timed by the ``irq`` of
+       ``IRQ_STATUS.list_drop``
+     - ``top_swap.test_swap_settles_when_the_old_list_is_dropped``
+     - list dropped
+   * - enable set again while the block drains, then after idle
+     - ``top_swap.test_enable_refused_while_draining``
+     - flush list
    * - full ring while the trigger stream is stalled, then recovery
      - ``top_corner.test_full_ring_trigger_stall``
      - list dropped, trigger dropped, each only while the ring or FIFO lacked room
@@ -269,7 +307,8 @@ was:
    * - unit tests
      - every small-build unit test, and ``unit_peak_large``, which adds the peak detector's large-build lines
 
-In the data, the 52 runs hit 2,252 points, and the kept runs hit every one of them. ``unit_peak_large`` was not on
+``top_swap`` was written after the data was taken, and it runs on the simulator alone until its coverage has been
+measured. In the data, the 52 runs hit 2,252 points, and the kept runs hit every one of them. ``unit_peak_large`` was not on
 Verilator before, so the line and branch figures now also count its points.
 
 Every case that leaves Verilator still runs on the simulator with the same checkers, so no check is lost. The choice
