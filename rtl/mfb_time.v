@@ -2,10 +2,10 @@
 //
 // When a record is loaded we compare its expected index with the new header and return the
 // verdict two clocks later. Every slot from the peak detector then passes a four-stage
-// pipeline that stamps its candidate, splitting the 68-bit sum into two halves, and leaves as
-// one bundle (series start, candidate, series end) for the clustering FIFO. The expected index
-// and continuity bit of each context bank are rewritten during the series and read back on
-// record beat 1.
+// pipeline that stamps its candidate, adding the offset to the low index bits and only stepping
+// the upper bits by one, and leaves as one bundle (series start, candidate, series end) for the
+// clustering FIFO. The expected index and continuity bit of each context bank are rewritten
+// during the series and read back on record beat 1.
 module mfb_time (
     clk,
     rst_n,
@@ -53,8 +53,9 @@ module mfb_time (
   `include "mfb_defs.vh"
 
   localparam HALF_W = 32;
-  localparam LOW_W = 34;
   localparam SCALED_W = 23;
+  localparam INDEX_LOW_W = SCALED_W - 4;
+  localparam UPPER_W = MFB_TOA_W - SCALED_W;
   localparam [HALF_W:0] BLOCK_STEP = MFB_BLOCK;
 
   input wire clk;
@@ -232,28 +233,49 @@ module mfb_time (
   reg [SCALED_W-1:0] scaled_s1;
   reg [SCALED_W-1:0] delay_s1;
   reg [SCALED_W-1:0] shift_s2;
-  reg [LOW_W:0] toa_low_s3;
+  reg [SCALED_W:0] toa_low_s3;
 
   wire [MFB_DESC_W-1:0] desc_s3 = time_desc[bank_pipe[2]];
   wire [HALF_W-1:0] index_high_s1 = time_desc[bank_pipe[0]][MFB_DESC_INDEX_LSB+HALF_W+:HALF_W];
-  wire [29:0] index_low_s2 = time_desc[bank_pipe[1]][MFB_DESC_INDEX_LSB+:30];
-  wire [MFB_INDEX_W-31:0] index_high_s2 = time_desc[bank_pipe[1]][MFB_DESC_INDEX_LSB+30+:MFB_INDEX_W-30];
-  reg [MFB_INDEX_W-31:0] index_high_s3;
-  wire [MFB_TOA_W-1:0] shift_wide_s2 = {{(MFB_TOA_W - SCALED_W) {shift_s2[SCALED_W-1]}}, shift_s2};
-  reg [MFB_TOA_W-LOW_W-1:0] shift_high_s3;
+  wire [INDEX_LOW_W-1:0] index_low_s2 = time_desc[bank_pipe[1]][MFB_DESC_INDEX_LSB+:INDEX_LOW_W];
+  wire [UPPER_W-1:0] index_upper_s2 = time_desc[bank_pipe[1]][MFB_DESC_INDEX_LSB+INDEX_LOW_W+:UPPER_W];
+  wire shift_negative_s2 = shift_s2[SCALED_W-1];
 
-  // Stages 2 and 3: offset less group delay, then the lower half of the stamp
+  // Stages 2 and 3: offset less group delay, then the lower part of the stamp
   always @(posedge clk) begin
-    scaled_s1     <= cand_scaled;
-    delay_s1      <= gd_scaled - half_bin;
-    shift_s2      <= scaled_s1 - delay_s1;
-    toa_low_s3    <= {1'b0, index_low_s2, 4'd0} + {1'b0, shift_wide_s2[LOW_W-1:0]};
-    shift_high_s3 <= shift_wide_s2[MFB_TOA_W-1:LOW_W];
-    index_high_s3 <= index_high_s2;
+    scaled_s1  <= cand_scaled;
+    delay_s1   <= gd_scaled - half_bin;
+    shift_s2   <= scaled_s1 - delay_s1;
+    toa_low_s3 <= {1'b0, index_low_s2, 4'd0} + {1'b0, shift_s2};
   end
 
-  // Stage 4: upper half and the bundle
-  wire [MFB_TOA_W-LOW_W-1:0] toa_high = index_high_s3 + shift_high_s3 + toa_low_s3[LOW_W];
+  // Above the shift's own bits the stamp is the index plus the shift's sign extension and the low
+  // carry, so it is the index less one, the index or the index plus one. Each bank keeps its index
+  // stepped both ways, a clock behind its descriptor and so in time for the first slot's stage 2.
+  // Stage 3 picks two by the sign and stage 4 one by the carry, because a full add behind the
+  // carry missed the clock.
+  reg [UPPER_W-1:0] time_upper_less[0:1];
+  reg [UPPER_W-1:0] time_upper_more[0:1];
+  reg [UPPER_W-1:0] toa_high_plain_s3;
+  reg [UPPER_W-1:0] toa_high_carry_s3;
+
+  wire [UPPER_W-1:0] bank0_upper = time_desc[0][MFB_DESC_INDEX_LSB+INDEX_LOW_W+:UPPER_W];
+  wire [UPPER_W-1:0] bank1_upper = time_desc[1][MFB_DESC_INDEX_LSB+INDEX_LOW_W+:UPPER_W];
+
+  always @(posedge clk) begin
+    time_upper_less[0] <= bank0_upper - 1'b1;
+    time_upper_more[0] <= bank0_upper + 1'b1;
+    time_upper_less[1] <= bank1_upper - 1'b1;
+    time_upper_more[1] <= bank1_upper + 1'b1;
+  end
+
+  always @(posedge clk) begin
+    toa_high_plain_s3 <= shift_negative_s2 ? time_upper_less[bank_pipe[1]] : index_upper_s2;
+    toa_high_carry_s3 <= shift_negative_s2 ? index_upper_s2 : time_upper_more[bank_pipe[1]];
+  end
+
+  // Stage 4: upper part and the bundle
+  wire [UPPER_W-1:0] toa_high = toa_low_s3[SCALED_W] ? toa_high_carry_s3 : toa_high_plain_s3;
   wire gap_s3 = (desc_s3[MFB_DESC_VERDICT_LSB+:2] == MFB_VERDICT_GAP);
 
   reg [MFB_EV_W-1:0] bundle;
@@ -267,7 +289,7 @@ module mfb_time (
     bundle[MFB_EV_LEVEL_LSB+:MFB_LEVEL_W] = level_pipe[2];
     bundle[MFB_EV_TMPL_LSB+:MFB_TMPL_W] = tmpl_pipe[2];
     bundle[MFB_EV_SNR_LSB+:MFB_SNR_W] = snr_pipe[2];
-    bundle[MFB_EV_TOA_LSB+:MFB_TOA_W] = {toa_high, toa_low_s3[LOW_W-1:0]};
+    bundle[MFB_EV_TOA_LSB+:MFB_TOA_W] = {toa_high, toa_low_s3[SCALED_W-1:0]};
     bundle[MFB_EV_TAUS_LSB+:MFB_TAUS_W] = taus_pipe[2];
     bundle[MFB_EV_TAU8_LSB+:MFB_TAU8_W] = tau8_pipe[2];
     bundle[MFB_EV_GAP_BIT] = gap_s3;
