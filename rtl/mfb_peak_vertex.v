@@ -20,6 +20,9 @@ module mfb_peak_vertex (
   localparam HALF_W = DIV_W - 1;
   localparam OFFSET_W = MFB_FRAC_W;
   localparam SQUARE_W = 2 * OFFSET_W - 1;
+  localparam HALF_LOW_W = 12;
+  localparam BEND_LOW_W = SQUARE_W + HALF_LOW_W;
+  localparam BEND_HIGH_W = SQUARE_W + HALF_W - HALF_LOW_W;
   localparam WAIT_STAGES = STEPS;
   localparam WAIT_W = 2 + MFB_SNR_W + MAG_W + HALF_W;
   localparam [OFFSET_W-1:0] OFFSET_MAX = 1 << (OFFSET_W - 1);
@@ -108,18 +111,21 @@ module mfb_peak_vertex (
     half_s8 <= half_s7;
   end
 
-  // Products
+  // Products. The bend is split into partial products of the lower and upper bits of the half
+  // denominator, which the sum subtracts apart, because one 9 by 23 bit multiply missed the clock.
   reg [MAG_W+OFFSET_W-1:0] slope_s9;
-  reg signed [MFB_VERTEX_W-1:0] bend_s9;
+  reg [BEND_LOW_W-1:0] bend_low_s9;
+  reg signed [BEND_HIGH_W-1:0] bend_high_s9;
   reg signed [MFB_SNR_W-1:0] centre_s9;
+
+  wire signed [SQUARE_W:0] square_signed_s8 = {1'b0, square_s8};
+  wire signed [HALF_LOW_W:0] half_low_s8 = {1'b0, half_s8[HALF_LOW_W-1:0]};
+  wire signed [HALF_W-HALF_LOW_W-1:0] half_high_s8 = half_s8[HALF_W-1:HALF_LOW_W];
 
   always @(posedge clk) begin
     slope_s9 <= {{OFFSET_W{1'b0}}, mag_s8} * {{MAG_W{1'b0}}, offset_s8};
-    bend_s9 <= $signed(
-        {{(MFB_VERTEX_W - SQUARE_W) {1'b0}}, square_s8}
-    ) * $signed(
-        {{(MFB_VERTEX_W - HALF_W) {half_s8[HALF_W-1]}}, half_s8}
-    );
+    bend_low_s9 <= square_signed_s8 * half_low_s8;
+    bend_high_s9 <= square_signed_s8 * half_high_s8;
     centre_s9 <= centre_s8;
   end
 
@@ -130,9 +136,16 @@ module mfb_peak_vertex (
   wire signed [MFB_VERTEX_W-1:0] slope_term_s9 = {
     {(MFB_VERTEX_W - MAG_W - OFFSET_W - 4) {1'b0}}, slope_s9, 4'd0
   };
+  wire signed [MFB_VERTEX_W-1:0] bend_low_term_s9 = {
+    {(MFB_VERTEX_W - BEND_LOW_W) {1'b0}}, bend_low_s9
+  };
+  wire signed [MFB_VERTEX_W-1:0] bend_high_wide_s9 = {
+    {(MFB_VERTEX_W - BEND_HIGH_W) {bend_high_s9[BEND_HIGH_W-1]}}, bend_high_s9
+  };
+  wire signed [MFB_VERTEX_W-1:0] bend_high_term_s9 = bend_high_wide_s9 <<< HALF_LOW_W;
 
   always @(posedge clk) begin
-    vertex_value_s10 <= centre_term_s9 + slope_term_s9 - bend_s9;
+    vertex_value_s10 <= centre_term_s9 + slope_term_s9 - bend_low_term_s9 - bend_high_term_s9;
   end
 
 endmodule
