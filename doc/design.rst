@@ -189,8 +189,8 @@ in pipelined restoring dividers (``mfb_peak_div``), and the candidate leaves wit
 
 The tau estimate needs one more vertex per template. We fit a parabola through each template's three outputs,
 round its vertex offset to sixteenths (one divider per template, and the quotient only has to be resolved up to 32,
-because the offset is clamped to one level sample), and evaluate the parabola there as an exact integer with two
-small multiplies. The largest of those vertex values picks the tau template, and the tau refinement then runs on
+because the offset is clamped to one level sample), and evaluate the parabola there as an exact integer with small
+multiplies. The largest of those vertex values picks the tau template, and the tau refinement then runs on
 vertex values instead of raw outputs. Comparing vertex values rather than the outputs at n matters because the tau
 1, 2 and 4 templates peak up to 0.6 level samples apart, so at a sub-sample arrival phase of about half a sample the
 output at n favours the wrong neighbour. Every level also keeps the S/N of its last unscattered peak and a saturating 5-bit count of level
@@ -200,7 +200,9 @@ unscattered pulse can be recognized and its tau dropped.
 In the RTL, ``mfb_peak_tau`` holds one ``mfb_peak_vertex`` per template and a compare tree with one level per stage.
 The interior refinement is divided for both widths while the tree is still deciding, and the winner's width picks one
 of the two quotients. Its 36-bit denominator takes two stages, because its two adds in a row do not fit in
-one clock. The candidate and its confirming slot leave ``mfb_peak`` 17 clocks after the slot enters.
+one clock. For the same reason the vertex value's bend term (the square of the offset times half the denominator)
+is formed as two partial products, of the lower 12 and the upper 11 bits of the half denominator, which the final
+sum subtracts apart. The candidate and its confirming slot leave ``mfb_peak`` 17 clocks after the slot enters.
 The shadow record of each level (the S/N of its last unscattered peak and the distance to it) needs the tau template
 of every peak, so it is kept in a second ``mfb_level_bank`` and updated at the end of that pipeline, in slot order.
 The bank therefore retires as the series' last slot leaves ``mfb_peak``, not one clock after it enters.
@@ -209,8 +211,11 @@ Time of arrival
 ~~~~~~~~~~~~~~~
 
 ``mfb_time`` returns the continuity verdict two clocks after a record is loaded. Every slot then passes a four-stage
-pipeline that stamps its candidate, with the 68-bit sum split into two halves, and leaves as one event bundle for the
-clustering FIFO.
+pipeline that stamps its candidate and leaves as one event bundle for the clustering FIFO. Only the low 23 bits of
+the 68-bit stamp need an add, because the scaled offset less the group delay fits in 23 bits. Above them the stamp is
+the index less one, the index or the index plus one, depending on the offset's sign and the carry out of the low
+add. Each context bank keeps its index stepped both ways, one clock after its descriptor arrives, and the pipeline
+only picks among the three values.
 
 Clustering
 ~~~~~~~~~~
