@@ -20,6 +20,9 @@ module mfb_peak_vertex (
   localparam HALF_W = DIV_W - 1;
   localparam OFFSET_W = MFB_FRAC_W;
   localparam SQUARE_W = 2 * OFFSET_W - 1;
+  localparam MAG_LOW_W = 11;
+  localparam SLOPE_LOW_W = MAG_LOW_W + OFFSET_W;
+  localparam SLOPE_HIGH_W = MAG_W - MAG_LOW_W + OFFSET_W;
   localparam HALF_LOW_W = 12;
   localparam BEND_LOW_W = SQUARE_W + HALF_LOW_W;
   localparam BEND_HIGH_W = SQUARE_W + HALF_W - HALF_LOW_W;
@@ -111,9 +114,11 @@ module mfb_peak_vertex (
     half_s8 <= half_s7;
   end
 
-  // Products. The bend is split into partial products of the lower and upper bits of the half
-  // denominator, which the sum subtracts apart, because one 9 by 23 bit multiply missed the clock.
-  reg [MAG_W+OFFSET_W-1:0] slope_s9;
+  // Products. Both are split into partial products of the lower and upper bits of their wide
+  // operand, and the sum takes each part on its own, because one 9 by 23 bit multiply for the
+  // bend missed the clock.
+  reg [SLOPE_LOW_W-1:0] slope_low_s9;
+  reg [SLOPE_HIGH_W-1:0] slope_high_s9;
   reg [BEND_LOW_W-1:0] bend_low_s9;
   reg signed [BEND_HIGH_W-1:0] bend_high_s9;
   reg signed [MFB_SNR_W-1:0] centre_s9;
@@ -123,7 +128,9 @@ module mfb_peak_vertex (
   wire signed [HALF_W-HALF_LOW_W-1:0] half_high_s8 = half_s8[HALF_W-1:HALF_LOW_W];
 
   always @(posedge clk) begin
-    slope_s9 <= {{OFFSET_W{1'b0}}, mag_s8} * {{MAG_W{1'b0}}, offset_s8};
+    slope_low_s9 <= {{OFFSET_W{1'b0}}, mag_s8[MAG_LOW_W-1:0]} * {{MAG_LOW_W{1'b0}}, offset_s8};
+    slope_high_s9 <= {{OFFSET_W{1'b0}}, mag_s8[MAG_W-1:MAG_LOW_W]} *
+        {{(MAG_W - MAG_LOW_W) {1'b0}}, offset_s8};
     bend_low_s9 <= square_signed_s8 * half_low_s8;
     bend_high_s9 <= square_signed_s8 * half_high_s8;
     centre_s9 <= centre_s8;
@@ -133,8 +140,11 @@ module mfb_peak_vertex (
   wire signed [MFB_VERTEX_W-1:0] centre_term_s9 = {
     {(MFB_VERTEX_W - MFB_SNR_W - 9) {centre_s9[MFB_SNR_W-1]}}, centre_s9, 9'd0
   };
-  wire signed [MFB_VERTEX_W-1:0] slope_term_s9 = {
-    {(MFB_VERTEX_W - MAG_W - OFFSET_W - 4) {1'b0}}, slope_s9, 4'd0
+  wire signed [MFB_VERTEX_W-1:0] slope_low_term_s9 = {
+    {(MFB_VERTEX_W - SLOPE_LOW_W - 4) {1'b0}}, slope_low_s9, 4'd0
+  };
+  wire signed [MFB_VERTEX_W-1:0] slope_high_term_s9 = {
+    {(MFB_VERTEX_W - SLOPE_HIGH_W - MAG_LOW_W - 4) {1'b0}}, slope_high_s9, {(MAG_LOW_W + 4) {1'b0}}
   };
   wire signed [MFB_VERTEX_W-1:0] bend_low_term_s9 = {
     {(MFB_VERTEX_W - BEND_LOW_W) {1'b0}}, bend_low_s9
@@ -145,7 +155,8 @@ module mfb_peak_vertex (
   wire signed [MFB_VERTEX_W-1:0] bend_high_term_s9 = bend_high_wide_s9 <<< HALF_LOW_W;
 
   always @(posedge clk) begin
-    vertex_value_s10 <= centre_term_s9 + slope_term_s9 - bend_low_term_s9 - bend_high_term_s9;
+    vertex_value_s10 <= centre_term_s9 + slope_low_term_s9 + slope_high_term_s9 - bend_low_term_s9 -
+        bend_high_term_s9;
   end
 
 endmodule
