@@ -200,9 +200,13 @@ unscattered pulse can be recognized and its tau dropped.
 In the RTL, ``mfb_peak_tau`` holds one ``mfb_peak_vertex`` per template and a compare tree with one level per stage.
 The interior refinement is divided for both widths while the tree is still deciding, and the winner's width picks one
 of the two quotients. Its 36-bit denominator takes two stages, because its two adds in a row do not fit in
-one clock. For the same reason the vertex value's bend term (the square of the offset times half the denominator)
-is formed as two partial products, of the lower 12 and the upper 11 bits of the half denominator, which the final
-sum subtracts apart. The candidate and its confirming slot leave ``mfb_peak`` 17 clocks after the slot enters.
+one clock. The refinement divider gives each quotient step two clocks, the lower half of its 36-bit trial subtract
+in the first and the upper half and the remainder pick in the second, because the whole borrow chain and the pick
+left too little margin in one. The vertex value's two
+products (the offset times the magnitude of c - a, and the square of the offset times half the denominator) are
+each formed as two partial products, of the lower and upper bits of their wide operand, and the final sum takes
+all four. The candidate and its confirming slot leave ``mfb_peak`` 21 clocks after the slot enters, in both builds,
+although the small build has no refinement to wait for.
 The shadow record of each level (the S/N of its last unscattered peak and the distance to it) needs the tau template
 of every peak, so it is kept in a second ``mfb_level_bank`` and updated at the end of that pipeline, in slot order.
 The bank therefore retires as the series' last slot leaves ``mfb_peak``, not one clock after it enters.

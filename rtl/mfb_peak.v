@@ -141,7 +141,7 @@ module mfb_peak (
   // wait for the tau template, which takes the vertex values and a second divide
   localparam DIV_FIRST = 4;
   localparam ROUND_STAGE = DIV_FIRST + FRAC_STEPS;
-  localparam TAU_STAGE = FRAC_STEPS + TAU_STEPS + 7;
+  localparam TAU_STAGE = FRAC_STEPS + 2 * TAU_STEPS + 7;
   localparam LATENCY = TAU_STAGE + 1;
   localparam LATE_STAGES = TAU_STAGE - ROUND_STAGE;
 
@@ -367,16 +367,16 @@ module mfb_peak (
   );
 
   // Tau template from every template's outputs around the peak
-  wire [MFB_TAUS_W-1:0] tau_state_s16;
-  wire signed [TAU_REFINE_W-1:0] tau_refine_s16;
+  wire [MFB_TAUS_W-1:0] tau_state_s20;
+  wire signed [TAU_REFINE_W-1:0] tau_refine_s20;
 
   mfb_peak_tau u_tau (
       .clk           (clk),
       .tau_before    (look_prev),
       .tau_centre    (look_last),
       .tau_after     (sel_slot_y),
-      .tau_state_s16 (tau_state_s16),
-      .tau_refine_s16(tau_refine_s16)
+      .tau_state_s20 (tau_state_s20),
+      .tau_refine_s20(tau_refine_s20)
   );
 
   // Values that wait for the dividers
@@ -486,11 +486,11 @@ module mfb_peak (
   wire [MFB_SNR_W-1:0] fields_snr = late_out[MFB_LEVEL_W+MFB_TMPL_W+MFB_GD_W+:MFB_SNR_W];
   wire [MFB_OFFSET_W-1:0] fields_offset = late_out[MFB_LEVEL_W+MFB_TMPL_W+MFB_GD_W+MFB_SNR_W+:MFB_OFFSET_W];
 
-  wire [TAU_LOG2_W-1:0] tau_log2 = MFB_TAU_LOG2[tau_state_s16*TAU_LOG2_W+:TAU_LOG2_W];
+  wire [TAU_LOG2_W-1:0] tau_log2 = MFB_TAU_LOG2[tau_state_s20*TAU_LOG2_W+:TAU_LOG2_W];
   wire [MFB_TAU8_W-1:0] tau_base = ({{(MFB_TAU8_W - MFB_LEVEL_W) {1'b0}}, fields_level} +
       {{(MFB_TAU8_W - TAU_LOG2_W) {1'b0}}, tau_log2}) << TAU8_FRAC;
   wire [MFB_TAU8_W-1:0] tau_refine_wide = {
-    {(MFB_TAU8_W - TAU_REFINE_W) {tau_refine_s16[TAU_REFINE_W-1]}}, tau_refine_s16
+    {(MFB_TAU8_W - TAU_REFINE_W) {tau_refine_s20[TAU_REFINE_W-1]}}, tau_refine_s20
   };
 
   // Shadow records, one per level and bank after the look-back in the record. Each slot updates its
@@ -503,20 +503,20 @@ module mfb_peak (
     peak_flag_pipe <= {peak_flag_pipe[(TAU_STAGE-2)*3-1:0], flags_s1};
   end
 
-  wire [SIDE_W-1:0] side_s16 = peak_side_pipe[(TAU_STAGE-1)*SIDE_W+:SIDE_W];
-  wire slot_valid_s16 = side_s16[SIDE_VALID];
-  wire slot_last_s16 = side_s16[SIDE_LAST];
-  wire slot_bank_s16 = side_s16[SIDE_BANK];
-  wire [MFB_LEVEL_W-1:0] slot_level_s16 = side_s16[MFB_POS_W+:MFB_LEVEL_W];
-  wire [2:0] flags_s16 = peak_flag_pipe[(TAU_STAGE-2)*3+:3];
-  wire restart_s16 = flags_s16[2];
-  wire seed_s16 = flags_s16[1];
-  wire run_s16 = flags_s16[0];
-  wire peak_s16 = peak_late_valid_pipe[LATE_STAGES-1];
+  wire [SIDE_W-1:0] side_s20 = peak_side_pipe[(TAU_STAGE-1)*SIDE_W+:SIDE_W];
+  wire slot_valid_s20 = side_s20[SIDE_VALID];
+  wire slot_last_s20 = side_s20[SIDE_LAST];
+  wire slot_bank_s20 = side_s20[SIDE_BANK];
+  wire [MFB_LEVEL_W-1:0] slot_level_s20 = side_s20[MFB_POS_W+:MFB_LEVEL_W];
+  wire [2:0] flags_s20 = peak_flag_pipe[(TAU_STAGE-2)*3+:3];
+  wire restart_s20 = flags_s20[2];
+  wire seed_s20 = flags_s20[1];
+  wire run_s20 = flags_s20[0];
+  wire peak_s20 = peak_late_valid_pipe[LATE_STAGES-1];
 
   wire [ENTRIES*SHADOW_W-1:0] shadow_all;
-  wire [MFB_LEVEL_W:0] shadow_entry = slot_bank_s16 ? BANK1_ENTRY + {1'b0, slot_level_s16} :
-      {1'b0, slot_level_s16};
+  wire [MFB_LEVEL_W:0] shadow_entry = slot_bank_s20 ? BANK1_ENTRY + {1'b0, slot_level_s20} :
+      {1'b0, slot_level_s20};
   reg [SHADOW_W-1:0] shadow;
 
   always @* begin
@@ -530,21 +530,21 @@ module mfb_peak (
 
   wire signed [MFB_SNR_W-1:0] shadow_snr = shadow[MFB_SNR_W-1:0];
   wire [COUNT_W-1:0] shadow_count = shadow[MFB_SNR_W+:COUNT_W];
-  wire signed [MFB_SNR_W-1:0] peak_snr_s16 = fields_snr;
-  wire shadow_known = run_s16 && (shadow_count != SHADOW_NONE);
-  wire peak_unscattered = tau_state_s16 == 0;
-  wire peak_shadowed = peak_s16 && !peak_unscattered && shadow_known &&
-      (shadow_count <= SHADOW_WINDOW) && (shadow_snr >= peak_snr_s16);
+  wire signed [MFB_SNR_W-1:0] peak_snr_s20 = fields_snr;
+  wire shadow_known = run_s20 && (shadow_count != SHADOW_NONE);
+  wire peak_unscattered = tau_state_s20 == 0;
+  wire peak_shadowed = peak_s20 && !peak_unscattered && shadow_known &&
+      (shadow_count <= SHADOW_WINDOW) && (shadow_snr >= peak_snr_s20);
   wire [COUNT_W-1:0] shadow_older = shadow_count + 1'b1;
 
   // A seed records nothing, an unscattered peak starts a record, and a record ages to none
   reg [SHADOW_W-1:0] shadow_next;
 
   always @* begin
-    if (seed_s16) begin
+    if (seed_s20) begin
       shadow_next = {SHADOW_NONE, {MFB_SNR_W{1'b0}}};
-    end else if (peak_s16 && peak_unscattered) begin
-      shadow_next = {{{(COUNT_W - 1) {1'b0}}, 1'b1}, peak_snr_s16};
+    end else if (peak_s20 && peak_unscattered) begin
+      shadow_next = {{{(COUNT_W - 1) {1'b0}}, 1'b1}, peak_snr_s20};
     end else if (shadow_known && (shadow_older != SHADOW_NONE)) begin
       shadow_next = {shadow_older, shadow_snr};
     end else begin
@@ -560,11 +560,11 @@ module mfb_peak (
   ) u_shadow (
       .clk              (clk),
       .rst_n            (rst_n),
-      .bank_slot_valid  (slot_valid_s16),
-      .bank_slot_bank   (slot_bank_s16),
-      .bank_slot_level  (slot_level_s16),
-      .bank_slot_last   (slot_last_s16),
-      .bank_slot_clear  (slot_valid_s16 && restart_s16),
+      .bank_slot_valid  (slot_valid_s20),
+      .bank_slot_bank   (slot_bank_s20),
+      .bank_slot_level  (slot_level_s20),
+      .bank_slot_last   (slot_last_s20),
+      .bank_slot_clear  (slot_valid_s20 && restart_s20),
       .bank_slot_next   (shadow_next),
       .ctx_ld_valid     (ctx_ld_valid),
       .ctx_ld_bank      (ctx_ld_bank),
@@ -584,7 +584,7 @@ module mfb_peak (
     if (!rst_n) begin
       peak_cand_valid <= 1'b0;
     end else begin
-      peak_cand_valid <= peak_s16;
+      peak_cand_valid <= peak_s20;
     end
   end
 
@@ -595,7 +595,7 @@ module mfb_peak (
     peak_cand_tmpl <= fields_tmpl;
     peak_cand_snr <= fields_snr;
     peak_cand_gd <= fields_gd;
-    peak_cand_taus <= peak_shadowed ? {MFB_TAUS_W{1'b0}} : tau_state_s16;
+    peak_cand_taus <= peak_shadowed ? {MFB_TAUS_W{1'b0}} : tau_state_s20;
     peak_cand_tau8   <= (peak_shadowed || peak_unscattered) ? {MFB_TAU8_W{1'b0}} : tau_base + tau_refine_wide;
   end
 

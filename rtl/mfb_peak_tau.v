@@ -10,8 +10,8 @@ module mfb_peak_tau (
     tau_before,
     tau_centre,
     tau_after,
-    tau_state_s16,
-    tau_refine_s16
+    tau_state_s20,
+    tau_refine_s20
 );
 
   `include "mfb_defs.vh"
@@ -23,11 +23,12 @@ module mfb_peak_tau (
   localparam REFINE_STEPS = MFB_FRAC_W - 1;
   localparam REFINE_W = MFB_VERTEX_W + 4;
   localparam DIFF_W = MFB_VERTEX_W + 1;
+  localparam REFINE_DELAY = 2 * REFINE_STEPS;
   localparam ROUND_W = REFINE_STEPS - 1;
 
-  // Stages: vertex values at 10, then the tree, and the refinement divide ending at 16
+  // Stages: vertex values at 10, then the tree, and the refinement divide ending at 20
   localparam VERTEX_STAGE = 10;
-  localparam REFINE_STAGE = VERTEX_STAGE + 2 + REFINE_STEPS;
+  localparam REFINE_STAGE = VERTEX_STAGE + 2 + REFINE_DELAY;
   localparam TREE_WAIT = REFINE_STAGE - VERTEX_STAGE - DEPTH;
   localparam [MFB_TMPL_W-1:0] LOWER_BASE = TAU_ON ? 2 * (MFB_TAU_INTERIOR - 1) : 0;
   localparam [MFB_TMPL_W-1:0] MIDDLE_BASE = TAU_ON ? 2 * MFB_TAU_INTERIOR : 0;
@@ -38,8 +39,8 @@ module mfb_peak_tau (
   input wire [MFB_Y_W-1:0] tau_before;
   input wire [MFB_Y_W-1:0] tau_centre;
   input wire [MFB_Y_W-1:0] tau_after;
-  output wire [MFB_TAUS_W-1:0] tau_state_s16;
-  output wire [ROUND_W:0] tau_refine_s16;
+  output wire [MFB_TAUS_W-1:0] tau_state_s20;
+  output wire [ROUND_W:0] tau_refine_s20;
 
   // Outputs of every template at n - 1, n and n + 1
   reg [MFB_Y_W-1:0] before_s1;
@@ -115,18 +116,18 @@ module mfb_peak_tau (
 
   // The width bit only picks the refinement, which the small build does not have
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [MFB_TMPL_W-1:0] tmpl_s16 = tau_tmpl_pipe[(TREE_WAIT-1)*MFB_TMPL_W+:MFB_TMPL_W];
+  wire [MFB_TMPL_W-1:0] tmpl_s20 = tau_tmpl_pipe[(TREE_WAIT-1)*MFB_TMPL_W+:MFB_TMPL_W];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [MFB_TAUS_W-1:0] state_s16 = tmpl_s16[MFB_TMPL_W-1:1];
+  wire [MFB_TAUS_W-1:0] state_s20 = tmpl_s20[MFB_TMPL_W-1:1];
 
-  assign tau_state_s16 = state_s16;
+  assign tau_state_s20 = state_s20;
 
   // Interior refinement for both widths, r = sign(c - a) ((floor(16 |c - a| / den) + 1) >> 1)
   generate
     if (TAU_ON) begin : g_refine
-      wire [2*REFINE_STEPS-1:0] quot_s16;
-      wire [1:0] neg_s16;
-      wire [1:0] zero_s16;
+      wire [2*REFINE_STEPS-1:0] quot_s20;
+      wire [1:0] neg_s20;
+      wire [1:0] zero_s20;
       genvar width;
 
       for (width = 0; width < 2; width = width + 1) begin : g_width
@@ -168,42 +169,43 @@ module mfb_peak_tau (
         reg [REFINE_W-1:0] mag_s12;
         reg [REFINE_W-1:0] den_s12;
         reg neg_s12;
-        reg [REFINE_STEPS-1:0] neg_pipe;
-        reg [REFINE_STEPS-1:0] zero_pipe;
+        reg [REFINE_DELAY-1:0] neg_pipe;
+        reg [REFINE_DELAY-1:0] zero_pipe;
 
         always @(posedge clk) begin
           mag_s12   <= {{(REFINE_W - DIFF_W) {1'b0}}, rise_s11[DIFF_W-1] ? fall_s11 : rise_s11};
           den_s12   <= den_wide;
           neg_s12   <= rise_s11[DIFF_W-1];
-          neg_pipe  <= {neg_pipe[REFINE_STEPS-2:0], neg_s12};
-          zero_pipe <= {zero_pipe[REFINE_STEPS-2:0], den_s12 == {REFINE_W{1'b0}}};
+          neg_pipe  <= {neg_pipe[REFINE_DELAY-2:0], neg_s12};
+          zero_pipe <= {zero_pipe[REFINE_DELAY-2:0], den_s12 == {REFINE_W{1'b0}}};
         end
 
         mfb_peak_div #(
             .WIDTH(REFINE_W),
-            .STEPS(REFINE_STEPS)
+            .STEPS(REFINE_STEPS),
+            .SPLIT(1)
         ) u_div (
             .clk     (clk),
             .div_num (mag_s12),
             .div_den (den_s12),
-            .div_quot(quot_s16[width*REFINE_STEPS+:REFINE_STEPS])
+            .div_quot(quot_s20[width*REFINE_STEPS+:REFINE_STEPS])
         );
 
-        assign neg_s16[width]  = neg_pipe[REFINE_STEPS-1];
-        assign zero_s16[width] = zero_pipe[REFINE_STEPS-1];
+        assign neg_s20[width]  = neg_pipe[REFINE_DELAY-1];
+        assign zero_s20[width] = zero_pipe[REFINE_DELAY-1];
       end
 
       // Rounding to the nearest eighth, halves away from zero
-      wire width_s16 = tmpl_s16[0];
-      wire [REFINE_STEPS-1:0] quot = quot_s16[width_s16*REFINE_STEPS+:REFINE_STEPS];
+      wire width_s20 = tmpl_s20[0];
+      wire [REFINE_STEPS-1:0] quot = quot_s20[width_s20*REFINE_STEPS+:REFINE_STEPS];
       wire [ROUND_W:0] rounded = {1'b0, quot[REFINE_STEPS-1:1]} + {{ROUND_W{1'b0}}, quot[0]};
-      wire refine_on = (state_s16 == INTERIOR) && !zero_s16[width_s16];
+      wire refine_on = (state_s20 == INTERIOR) && !zero_s20[width_s20];
 
-      wire [ROUND_W:0] signed_round = neg_s16[width_s16] ? -rounded : rounded;
+      wire [ROUND_W:0] signed_round = neg_s20[width_s20] ? -rounded : rounded;
 
-      assign tau_refine_s16 = refine_on ? signed_round : {(ROUND_W + 1) {1'b0}};
+      assign tau_refine_s20 = refine_on ? signed_round : {(ROUND_W + 1) {1'b0}};
     end else begin : g_no_refine
-      assign tau_refine_s16 = {(ROUND_W + 1) {1'b0}};
+      assign tau_refine_s20 = {(ROUND_W + 1) {1'b0}};
     end
   endgenerate
 

@@ -1,4 +1,5 @@
-// Proof harness for the restoring divider: every quotient is the floor of the scaled ratio
+// Proof harness for the restoring divider, one step a clock and two: every quotient is the floor
+// of the scaled ratio
 module mfb_peak_div_formal (
     input logic       clk,
     input logic [7:0] num,
@@ -8,40 +9,45 @@ module mfb_peak_div_formal (
   localparam int WIDTH = 8;
   localparam int STEPS = 5;
 
-  logic [STEPS-1:0] quot;
-  logic [STEPS*WIDTH-1:0] history_num;
-  logic [STEPS*WIDTH-1:0] history_den;
-  logic [STEPS:0] filled = '0;
+  for (genvar split = 0; split < 2; split++) begin : g_split
+    localparam int LATENCY = (split + 1) * STEPS;
 
-  mfb_peak_div #(
-      .WIDTH(WIDTH),
-      .STEPS(STEPS)
-  ) dut (
-      .clk     (clk),
-      .div_num (num),
-      .div_den (den),
-      .div_quot(quot)
-  );
+    logic [STEPS-1:0] quot;
+    logic [LATENCY*WIDTH-1:0] history_num;
+    logic [LATENCY*WIDTH-1:0] history_den;
+    logic [LATENCY:0] filled = '0;
 
-  // Operands as they entered
-  always_ff @(posedge clk) begin
-    history_num <= {history_num[(STEPS-1)*WIDTH-1:0], num};
-    history_den <= {history_den[(STEPS-1)*WIDTH-1:0], den};
-    filled <= {filled[STEPS-1:0], 1'b1};
-  end
+    mfb_peak_div #(
+        .WIDTH(WIDTH),
+        .STEPS(STEPS),
+        .SPLIT(split)
+    ) dut (
+        .clk     (clk),
+        .div_num (num),
+        .div_den (den),
+        .div_quot(quot)
+    );
 
-  wire [WIDTH-1:0] old_num = history_num[(STEPS-1)*WIDTH+:WIDTH];
-  wire [WIDTH-1:0] old_den = history_den[(STEPS-1)*WIDTH+:WIDTH];
-  wire [WIDTH+STEPS:0] scaled = {old_num, {STEPS{1'b0}}};
-  wire [WIDTH+STEPS:0] low = quot * old_den;
-  wire [WIDTH+STEPS:0] high = (quot + 1) * old_den;
-  wire checked = filled[STEPS-1] && old_den != 0 && old_num < old_den;
+    // Operands as they entered
+    always_ff @(posedge clk) begin
+      history_num <= {history_num[(LATENCY-1)*WIDTH-1:0], num};
+      history_den <= {history_den[(LATENCY-1)*WIDTH-1:0], den};
+      filled <= {filled[LATENCY-1:0], 1'b1};
+    end
 
-  // q * den <= num * 2^STEPS < (q + 1) * den
-  always_ff @(posedge clk) begin
-    if (checked) begin
-      assert (low <= scaled);
-      assert (scaled < high);
+    wire [WIDTH-1:0] old_num = history_num[(LATENCY-1)*WIDTH+:WIDTH];
+    wire [WIDTH-1:0] old_den = history_den[(LATENCY-1)*WIDTH+:WIDTH];
+    wire [WIDTH+STEPS:0] scaled = {old_num, {STEPS{1'b0}}};
+    wire [WIDTH+STEPS:0] low = quot * old_den;
+    wire [WIDTH+STEPS:0] high = (quot + 1) * old_den;
+    wire checked = filled[LATENCY-1] && old_den != 0 && old_num < old_den;
+
+    // q * den <= num * 2^STEPS < (q + 1) * den
+    always_ff @(posedge clk) begin
+      if (checked) begin
+        assert (low <= scaled);
+        assert (scaled < high);
+      end
     end
   end
 

@@ -92,7 +92,8 @@ bind mfb_peak mfb_peak_checker u_peak_checker (
 
 bind mfb_peak_div mfb_peak_div_checker #(
     .WIDTH(WIDTH),
-    .STEPS(STEPS)
+    .STEPS(STEPS),
+    .SPLIT(SPLIT)
 ) u_peak_div_checker (
     .clk     (clk),
     .div_num (div_num),

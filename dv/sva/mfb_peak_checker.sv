@@ -72,8 +72,8 @@ module mfb_peak_checker (
   input logic peak_cnt_cand;
 
   // Vertex values after the offset divide, then the refinement denominator in two stages, its divide
-  // and the output stage
-  localparam int LATENCY = (2 + MFB_FRAC_W + 3) + (2 + MFB_FRAC_W - 1) + 1;
+  // at two clocks a step and the output stage
+  localparam int LATENCY = (2 + MFB_FRAC_W + 3) + (2 + 2 * (MFB_FRAC_W - 1)) + 1;
   localparam int PEAK_BEATS = MFB_LEVELS * MFB_CTX_PEAK_LEVEL_BEATS;
   localparam logic [MFB_OFFSET_W-1:0] OFFSET_BEFORE = '1;
 
