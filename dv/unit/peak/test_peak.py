@@ -21,6 +21,9 @@ DESC_CBANK_BIT = 79
 DESC_W = 83
 THR_W = 80
 
+# A bank that has not retired this many clocks after its last slot went in counts as hung
+RETIRE_TIMEOUT = 200
+
 # templates -> levels, block, log2 tau by tau state, interior tau state, taps
 BUILDS = {4: (4, 256, {1: 1}, 0, 16), 8: (6, 1024, {1: 0, 2: 1, 3: 2}, 2, 32)}
 
@@ -145,6 +148,9 @@ class PeakBench:
         self.slots = []
         self.candidates = []
         self.retires = []
+        self.clock = 0
+        self.last_slot_clock = None
+        self.latencies = []
 
     async def start(self, det0, det1):
         dut = self.dut
@@ -168,8 +174,14 @@ class PeakBench:
         dut = self.dut
         while True:
             await RisingEdge(dut.clk)
+            self.clock += 1
+            if int(dut.sel_slot_valid.value) and int(dut.sel_slot_last.value):
+                self.last_slot_clock = self.clock
             if int(dut.peak_retire_valid.value):
                 self.retires.append(int(dut.peak_retire_bank.value))
+                if self.last_slot_clock is not None:
+                    self.latencies.append(self.clock - self.last_slot_clock)
+                    self.last_slot_clock = None
             if int(dut.peak_cand_valid.value):
                 assert int(dut.peak_slot_valid.value), "a candidate left without its confirming slot"
                 assert int(dut.peak_cnt_cand.value) == 1
@@ -237,6 +249,16 @@ class PeakBench:
             await RisingEdge(dut.clk)
         dut.sel_slot_valid.value = 0
 
+    async def wait_retire(self, count):
+        """Wait until the detector has retired count banks. The bank of a series retires as its last
+        slot leaves, so every candidate of that series is out by then."""
+        for _ in range(RETIRE_TIMEOUT):
+            if len(self.retires) >= count:
+                break
+            await RisingEdge(self.dut.clk)
+        assert len(self.retires) >= count, f"bank {count} not retired within {RETIRE_TIMEOUT} clocks"
+        assert len(set(self.latencies)) == 1, f"latency from last slot to retire varies: {self.latencies}"
+
     async def move_record(self, source, target):
         """Write back one bank and load its beats into the other, as the context manager does"""
         dut = self.dut
@@ -274,11 +296,11 @@ async def run_series(dut, plan, det, idle=0.0, extreme=False):
         expected += [(offset + number, cand) for number, cand in block_expected]
         offset += len(slots)
         await bench.run_block(ctx_bank, slots, gd_bank, verdict, cbank, idle)
-        await ClockCycles(dut.clk, 16)
+        await bench.wait_retire(step + 1)
         if step + 1 < len(plan):
             await bench.move_record(ctx_bank, 1 - ctx_bank)
             ctx_bank = 1 - ctx_bank
-    await ClockCycles(dut.clk, 16)
+    dut._log.info(f"bank retired {bench.latencies[0]} clocks after the series' last slot")
     return bench, expected
 
 
@@ -370,10 +392,9 @@ async def test_reset_mid_block(dut):
         expected += [(offset + number, cand) for number, cand in reference.block(slots, verdict, 2500, gd_bank)]
         offset += len(slots)
         await bench.run_block(step, slots, gd_bank, verdict, 0)
-        await ClockCycles(dut.clk, 16)
+        await bench.wait_retire(step + 1)
         if step == 0:
             await bench.move_record(0, 1)
-    await ClockCycles(dut.clk, 16)
     assert len(bench.slots) == offset, f"{len(bench.slots)} slots out after the reset, {offset} sent"
     assert len(expected) > 100
     compare(dut, bench, expected)
