@@ -56,6 +56,7 @@ module mfb_time (
   localparam SCALED_W = 23;
   localparam INDEX_LOW_W = SCALED_W - 4;
   localparam UPPER_W = MFB_TOA_W - SCALED_W;
+  localparam STEP_LOW_W = UPPER_W / 2;
   localparam [HALF_W:0] BLOCK_STEP = MFB_BLOCK;
 
   input wire clk;
@@ -238,44 +239,61 @@ module mfb_time (
   wire [MFB_DESC_W-1:0] desc_s3 = time_desc[bank_pipe[2]];
   wire [HALF_W-1:0] index_high_s1 = time_desc[bank_pipe[0]][MFB_DESC_INDEX_LSB+HALF_W+:HALF_W];
   wire [INDEX_LOW_W-1:0] index_low_s2 = time_desc[bank_pipe[1]][MFB_DESC_INDEX_LSB+:INDEX_LOW_W];
-  wire [UPPER_W-1:0] index_upper_s2 = time_desc[bank_pipe[1]][MFB_DESC_INDEX_LSB+INDEX_LOW_W+:UPPER_W];
+  wire [UPPER_W-1:0] index_upper_s3 = desc_s3[MFB_DESC_INDEX_LSB+INDEX_LOW_W+:UPPER_W];
   wire shift_negative_s2 = shift_s2[SCALED_W-1];
+  reg shift_negative_s3;
 
   // Stages 2 and 3: offset less group delay, then the lower part of the stamp
   always @(posedge clk) begin
-    scaled_s1  <= cand_scaled;
-    delay_s1   <= gd_scaled - half_bin;
-    shift_s2   <= scaled_s1 - delay_s1;
-    toa_low_s3 <= {1'b0, index_low_s2, 4'd0} + {1'b0, shift_s2};
+    scaled_s1         <= cand_scaled;
+    delay_s1          <= gd_scaled - half_bin;
+    shift_s2          <= scaled_s1 - delay_s1;
+    toa_low_s3        <= {1'b0, index_low_s2, 4'd0} + {1'b0, shift_s2};
+    shift_negative_s3 <= shift_negative_s2;
   end
 
   // Above the shift's own bits the stamp is the index plus the shift's sign extension and the low
-  // carry, so it is the index less one, the index or the index plus one. Each bank keeps its index
-  // stepped both ways, a clock behind its descriptor and so in time for the first slot's stage 2.
-  // Stage 3 picks two by the sign and stage 4 one by the carry, because a full add behind the
-  // carry missed the clock.
+  // carry, so it is the index less one, the index or the index plus one. Each bank keeps its upper
+  // index stepped both ways, the lower half a clock after its descriptor and the upper half a
+  // clock later, in time for the first slot's stage 4, which only picks by the sign and the
+  // carry, because a full add behind the carry missed the clock.
+  reg [STEP_LOW_W:0] step_less_low[0:1];
+  reg [STEP_LOW_W:0] step_more_low[0:1];
   reg [UPPER_W-1:0] time_upper_less[0:1];
   reg [UPPER_W-1:0] time_upper_more[0:1];
-  reg [UPPER_W-1:0] toa_high_plain_s3;
-  reg [UPPER_W-1:0] toa_high_carry_s3;
 
   wire [UPPER_W-1:0] bank0_upper = time_desc[0][MFB_DESC_INDEX_LSB+INDEX_LOW_W+:UPPER_W];
   wire [UPPER_W-1:0] bank1_upper = time_desc[1][MFB_DESC_INDEX_LSB+INDEX_LOW_W+:UPPER_W];
 
   always @(posedge clk) begin
-    time_upper_less[0] <= bank0_upper - 1'b1;
-    time_upper_more[0] <= bank0_upper + 1'b1;
-    time_upper_less[1] <= bank1_upper - 1'b1;
-    time_upper_more[1] <= bank1_upper + 1'b1;
-  end
-
-  always @(posedge clk) begin
-    toa_high_plain_s3 <= shift_negative_s2 ? time_upper_less[bank_pipe[1]] : index_upper_s2;
-    toa_high_carry_s3 <= shift_negative_s2 ? index_upper_s2 : time_upper_more[bank_pipe[1]];
+    step_less_low[0] <= {1'b0, bank0_upper[STEP_LOW_W-1:0]} - 1'b1;
+    step_more_low[0] <= {1'b0, bank0_upper[STEP_LOW_W-1:0]} + 1'b1;
+    step_less_low[1] <= {1'b0, bank1_upper[STEP_LOW_W-1:0]} - 1'b1;
+    step_more_low[1] <= {1'b0, bank1_upper[STEP_LOW_W-1:0]} + 1'b1;
+    time_upper_less[0] <= {
+      bank0_upper[UPPER_W-1:STEP_LOW_W] - step_less_low[0][STEP_LOW_W],
+      step_less_low[0][STEP_LOW_W-1:0]
+    };
+    time_upper_more[0] <= {
+      bank0_upper[UPPER_W-1:STEP_LOW_W] + step_more_low[0][STEP_LOW_W],
+      step_more_low[0][STEP_LOW_W-1:0]
+    };
+    time_upper_less[1] <= {
+      bank1_upper[UPPER_W-1:STEP_LOW_W] - step_less_low[1][STEP_LOW_W],
+      step_less_low[1][STEP_LOW_W-1:0]
+    };
+    time_upper_more[1] <= {
+      bank1_upper[UPPER_W-1:STEP_LOW_W] + step_more_low[1][STEP_LOW_W],
+      step_more_low[1][STEP_LOW_W-1:0]
+    };
   end
 
   // Stage 4: upper part and the bundle
-  wire [UPPER_W-1:0] toa_high = toa_low_s3[SCALED_W] ? toa_high_carry_s3 : toa_high_plain_s3;
+  wire [UPPER_W-1:0] upper_less_s3 = time_upper_less[bank_pipe[2]];
+  wire [UPPER_W-1:0] upper_more_s3 = time_upper_more[bank_pipe[2]];
+  wire [UPPER_W-1:0] toa_high_plain = shift_negative_s3 ? upper_less_s3 : index_upper_s3;
+  wire [UPPER_W-1:0] toa_high_carry = shift_negative_s3 ? index_upper_s3 : upper_more_s3;
+  wire [UPPER_W-1:0] toa_high = toa_low_s3[SCALED_W] ? toa_high_carry : toa_high_plain;
   wire gap_s3 = (desc_s3[MFB_DESC_VERDICT_LSB+:2] == MFB_VERDICT_GAP);
 
   reg [MFB_EV_W-1:0] bundle;
