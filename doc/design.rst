@@ -218,8 +218,8 @@ Time of arrival
 pipeline that stamps its candidate and leaves as one event bundle for the clustering FIFO. Only the low 23 bits of
 the 68-bit stamp need an add, because the scaled offset less the group delay fits in 23 bits. Above them the stamp is
 the index less one, the index or the index plus one, depending on the offset's sign and the carry out of the low
-add. Each context bank keeps its index stepped both ways, one clock after its descriptor arrives, and the pipeline
-only picks among the three values.
+add. Each context bank keeps its upper index stepped both ways, formed over the two clocks after its descriptor
+arrives (the lower half first), so the pipeline's last stage only picks among the three values.
 
 Clustering
 ~~~~~~~~~~
