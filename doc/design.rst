@@ -174,9 +174,12 @@ Filter bank and selector
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``mfb_fir`` shifts every normalized sample into its level's history in the series' context bank and registers the
-whole window of taps. The unscattered templates fold their symmetric taps with a pre-adder, every template multiplies
-all its taps in one stage, and a pipelined adder tree (``mfb_fir_tree``) sums the products with one adder level per
-stage. Both coefficient banks are flops, and the group delays of the block set's bank travel with every slot.
+whole window of taps. The unscattered templates fold their symmetric taps with a pre-adder. Every template multiplies
+all its taps over two stages, and a pipelined adder tree (``mfb_fir_tree``) sums the products with one adder level per
+stage. A whole 12 by 17 bit product does not fit in one clock, so the sample is cut into two unsigned six-bit slices
+and a signed top slice, the three partial products are registered, and the next stage adds them up. Both coefficient
+banks are flops, and the group delays of the block set's bank travel with every slot. A slot leaves ``mfb_fir``
+5 + log2(taps) clocks after it enters, which is 9 clocks in the small build and 10 in the large one.
 ``mfb_sel`` is a pipelined argmax with ties to the lower index.
 
 Peak detector

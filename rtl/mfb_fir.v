@@ -2,8 +2,9 @@
 //
 // Every slot shifts its normalized sample into its level's history in the series' context bank, and
 // the whole window of taps is registered. The unscattered templates fold their symmetric taps with a
-// pre-adder, then all templates multiply all their taps in one stage and each sums its products in a
-// pipelined adder tree. The sum is scaled to S/N in Q8 and saturated, and the group delays of the
+// pre-adder. Every used tap is multiplied over two stages, as three partial products of six-bit
+// slices of the sample and then their sum, and each template sums its products in a pipelined adder
+// tree. The sum is scaled to S/N in Q8 and saturated, and the group delays of the
 // block set's coefficient bank travel with every slot.
 module mfb_fir (
     clk,
@@ -107,6 +108,9 @@ module mfb_fir (
   localparam PROD_W = MFB_COEF_W + PRE_W;
   localparam TREE_DEPTH = $clog2(MFB_TAPS);
   localparam SUM_W = PROD_W + TREE_DEPTH;
+  localparam SLICE = 6;
+  localparam SLICE_PROD_W = MFB_COEF_W + SLICE + 1;
+  localparam HIGH_PROD_W = PROD_W - 2 * SLICE;
   localparam SCALED_W = SUM_W - MFB_COEF_FRAC;
   localparam COEF_TAPS = MFB_TEMPLATES * MFB_TAPS;
   localparam COEF_BANK_W = COEF_TAPS * MFB_COEF_W;
@@ -123,7 +127,7 @@ module mfb_fir (
   localparam SIDE_BANK = SIDE_W - 4;
   localparam SIDE_SHORT = SIDE_W - 5;
   localparam SIDE_CBANK = SIDE_W - 6;
-  localparam LATENCY = 4 + TREE_DEPTH;
+  localparam LATENCY = 5 + TREE_DEPTH;
 
   localparam signed [SCALED_W-1:0] SNR_MAX = (1 <<< (MFB_SNR_W - 1)) - 1;
   localparam signed [SCALED_W-1:0] SNR_MIN = -(1 <<< (MFB_SNR_W - 1));
@@ -335,36 +339,55 @@ module mfb_fir (
   end
 
   // Products and adder trees
+  // A whole 12 by 17 bit multiply does not fit in one clock, so each one is cut into three
+  // partial products of six-bit slices of the sample, which are registered and then summed.
   wire [MFB_TEMPLATES*SUM_W-1:0] sum_all;
 
   generate
     for (tmpl = 0; tmpl < MFB_TEMPLATES; tmpl = tmpl + 1) begin : g_filter
-      reg [MFB_TAPS*PROD_W-1:0] product_s3;
+      reg [MFB_TAPS*PROD_W-1:0] product_s4;
 
       for (tap = 0; tap < MFB_TAPS; tap = tap + 1) begin : g_product
-        if (tmpl >= FOLDED) begin : g_direct
+        if ((tmpl >= FOLDED) || (tap < HALF)) begin : g_used
+          localparam SAMPLE_W = (tmpl >= FOLDED) ? MFB_NORM_W : PRE_W;
+
           wire signed [MFB_COEF_W-1:0] coef = cbank_s2 ?
               coef_bank[(COEF_TAPS+tmpl*MFB_TAPS+tap)*MFB_COEF_W+:MFB_COEF_W] :
               coef_bank[(tmpl*MFB_TAPS+tap)*MFB_COEF_W+:MFB_COEF_W];
-          wire signed [MFB_NORM_W-1:0] sample = window_s2[tap*MFB_NORM_W+:MFB_NORM_W];
-          wire signed [PROD_W-1:0] product = coef * sample;
+          wire [SAMPLE_W-1:0] sample;
 
-          always @(posedge clk) begin
-            product_s3[tap*PROD_W+:PROD_W] <= product;
+          if (tmpl >= FOLDED) begin : g_direct
+            assign sample = window_s2[tap*MFB_NORM_W+:MFB_NORM_W];
+          end else begin : g_folded
+            assign sample = folded_s2[tap*PRE_W+:PRE_W];
           end
-        end else if (tap < HALF) begin : g_folded
-          wire signed [MFB_COEF_W-1:0] coef = cbank_s2 ?
-              coef_bank[(COEF_TAPS+tmpl*MFB_TAPS+tap)*MFB_COEF_W+:MFB_COEF_W] :
-              coef_bank[(tmpl*MFB_TAPS+tap)*MFB_COEF_W+:MFB_COEF_W];
-          wire signed [PRE_W-1:0] sample = folded_s2[tap*PRE_W+:PRE_W];
-          wire signed [PROD_W-1:0] product = coef * sample;
+
+          // The two lower slices are unsigned, so each gets a zero sign bit
+          wire signed [SAMPLE_W-2*SLICE-1:0] slice_high = sample[SAMPLE_W-1:2*SLICE];
+          wire signed [SLICE:0] slice_middle = {1'b0, sample[2*SLICE-1:SLICE]};
+          wire signed [SLICE:0] slice_low = {1'b0, sample[SLICE-1:0]};
+          reg [HIGH_PROD_W-1:0] high_s3;
+          reg [SLICE_PROD_W-1:0] middle_s3;
+          reg [SLICE_PROD_W-1:0] low_s3;
 
           always @(posedge clk) begin
-            product_s3[tap*PROD_W+:PROD_W] <= product;
+            high_s3   <= coef * slice_high;
+            middle_s3 <= coef * slice_middle;
+            low_s3    <= coef * slice_low;
+          end
+
+          wire [PROD_W-1:0] high_term = {high_s3, {(2 * SLICE) {1'b0}}};
+          wire [PROD_W-1:0] middle_term = {
+            {(PROD_W - SLICE_PROD_W - SLICE) {middle_s3[SLICE_PROD_W-1]}}, middle_s3, {SLICE{1'b0}}
+          };
+          wire [PROD_W-1:0] low_term = {{(PROD_W - SLICE_PROD_W) {low_s3[SLICE_PROD_W-1]}}, low_s3};
+
+          always @(posedge clk) begin
+            product_s4[tap*PROD_W+:PROD_W] <= high_term + middle_term + low_term;
           end
         end else begin : g_unused
           always @(posedge clk) begin
-            product_s3[tap*PROD_W+:PROD_W] <= {PROD_W{1'b0}};
+            product_s4[tap*PROD_W+:PROD_W] <= {PROD_W{1'b0}};
           end
         end
       end
@@ -375,7 +398,7 @@ module mfb_fir (
           .OUT_W(SUM_W)
       ) u_tree (
           .clk     (clk),
-          .tree_in (product_s3),
+          .tree_in (product_s4),
           .tree_sum(sum_all[tmpl*SUM_W+:SUM_W])
       );
     end

@@ -59,7 +59,7 @@ module mfb_fir_checker (
   input logic [MFB_DESC_W-1:0] fir_slot_desc;
   input logic fir_slot_short;
 
-  localparam int LATENCY = 4 + $clog2(MFB_TAPS);
+  localparam int LATENCY = 5 + $clog2(MFB_TAPS);
   localparam int FIR_BEATS = MFB_LEVELS * MFB_CTX_FIR_LEVEL_BEATS;
 
   default clocking cb @(posedge clk);
