@@ -110,14 +110,21 @@ unit            build  startpoint                                     endpoint  
 ``mfb_fir``     large  ``fir_side_pipe[32]``                          ``g_filter[0].product_s3[56]``            -14 ps
 ==============  =====  =============================================  ========================================  =======
 
-The filter's path is the 12 by 17 bit multiply and its carry chain. Copying the bank select per multiplier and
-picking the coefficient a clock early were tried and left it near -75 ps in a run of the unit alone, so the multiply
-itself has to be split over two stages, which adds a clock to the filter's latency. The clustering path runs from the
-link vector through the first fold pick, the time unit's path is the 34-bit add of the time of arrival's upper half,
-the normalizer's is the smoothed baseline step after the statistics, and the peak detector's is the bend term of the
-vertex value. The worst paths move between runs, because any change of the text draws the cells anew, and slacks of
-the same path differ by up to about 100 ps from run to run (the time unit's path has 5 ps to spare in the small build
-and -96 ps in the large one).
+The filter's path was the 12 by 17 bit multiply and its carry chain. Copying the bank select per multiplier and
+picking the coefficient a clock early were tried and left it near -75 ps in a run of the unit alone. Splitting the
+sample in two halves did not help either (-80 ps), because synthesis spends the time that the split frees on a smaller
+and slower multiplier, and cutting the coefficient in two instead met the clock by only 73 ps. The multiply is now cut
+into three partial products of six-bit sample slices, which are registered and added in the next stage, and that adds
+a clock to the filter's latency. In the synthesis step of ``make pnr``, which takes the unit alone, the filter's worst
+path at the timer is then an adder of the tree, with 326 ps to spare in the small build and 198 ps in the large one,
+and the partial products have 673 ps and 381 ps. Synthesized alone, the small build's unit grew from 38,724 to 49,554
+cells, and the large build's unit now has 208,786 cells, where the whole-block run above counted 157,480. The whole
+block has not been synthesized again since this change, so the filter's rows in the tables above are from the earlier
+RTL. The clustering path runs from the link vector through the first fold pick, the time unit's path is the 34-bit add
+of the time of arrival's upper half, the normalizer's is the smoothed baseline step after the statistics, and the peak
+detector's is the bend term of the vertex value. The worst paths move between runs, because any change of the text
+draws the cells anew, and slacks of the same path differ by up to about 100 ps from run to run (the time unit's path
+has 5 ps to spare in the small build and -96 ps in the large one).
 
 Flops and RAM macros
 --------------------
@@ -210,7 +217,7 @@ unit              cells   area (um2)  setup WC    hold WC   setup BC    hold BC
 mfb_ingest *      2,885   970         718.15 ps   34.27 ps  769.27 ps   17.56 ps
 mfb_ctx           7,204   918         863.70 ps   30.76 ps  1291.52 ps  24.03 ps
 mfb_dec           1,299   182         342.06 ps   37.77 ps  582.15 ps   25.80 ps
-mfb_fir *         38,724  6,482       407.73 ps   45.32 ps  1245.83 ps  18.72 ps
+mfb_fir *         49,554  8,168       565.88 ps   36.77 ps  1221.22 ps  18.63 ps
 mfb_sel           1,835   239         1107.66 ps  32.67 ps  1398.59 ps  19.34 ps
 mfb_peak *        20,663  3,715       600.19 ps   38.57 ps  1163.39 ps  17.54 ps
 mfb_time *        2,928   529         453.92 ps   27.62 ps  1306.44 ps  18.79 ps
@@ -221,33 +228,35 @@ mfb_regs_ctrl *   151     28          633.69 ps   59.41 ps  732.52 ps   23.71 ps
 mfb_regs_count *  3,236   520         369.36 ps   51.31 ps  609.84 ps   31.18 ps
 ================  ======  ==========  ==========  ========  ==========  ========
 
-The area includes the two register file macros of ``mfb_ingest``. The filter bank's path that the synthesis timer
-shows at -136 ps meets the clock with 408 ps to spare once the unit is placed, buffered and routed. A unit laid out alone meets
-its neighbours only through the port delays of ``syn/mfb.sdc``, so a path that crosses units is checked against that
-budget and not as a whole. ``mfb_norm`` (71,560 cells) and ``mfb_clus`` (246,923 cells) were not laid out in either
-build, and the reset synchronizer (four cells) was not laid out alone.
+The area includes the two register file macros of ``mfb_ingest``. The filter bank was laid out again after its
+multiply was split over two stages, and its ``make pnr`` run took 21 minutes on two cores of a busy machine. A unit
+laid out alone meets its neighbours only through the port delays of ``syn/mfb.sdc``, so a path that crosses units is
+checked against that budget and not as a whole. ``mfb_norm`` (71,560 cells) and ``mfb_clus`` (246,923 cells) were not
+laid out in either build, and the reset synchronizer (four cells) was not laid out alone.
 
 The large build's units were laid out the same way (``make pnr PNR_BUILD=large``), with the same outcome for each:
 every net routed, no router DRC violation, no negative slack at either corner, and a routed netlist equal to the RTL.
 The rows marked with an asterisk were laid out again on the RTL as submitted, and their cell column is the unit's
 synthesized count. ``mfb_peak`` (44,033 cells) is past 40,000 cells and was laid out alone like every other unit.
-``mfb_fir`` (157,480 cells), ``mfb_topk`` (111,197), ``mfb_norm`` and ``mfb_clus`` were not laid out in the large
-build.
+``mfb_fir`` (208,786 cells after its multiply was split) was laid out alone as well, and its ``make pnr`` run took
+57 minutes on two cores of a busy machine. ``mfb_topk`` (111,197 cells), ``mfb_norm`` and ``mfb_clus`` were not
+laid out in the large build.
 
-================  ======  ==========  ==========  ========  ==========  ========
-unit              cells   area (um2)  setup WC    hold WC   setup BC    hold BC
-================  ======  ==========  ==========  ========  ==========  ========
-mfb_ingest *      2,887   960         720.23 ps   28.19 ps  770.26 ps   20.94 ps
-mfb_ctx           7,296   923         820.62 ps   41.60 ps  1271.14 ps  25.00 ps
-mfb_dec           1,540   216         408.94 ps   37.58 ps  613.69 ps   30.81 ps
-mfb_sel           3,927   518         1071.52 ps  26.38 ps  1392.22 ps  19.18 ps
-mfb_peak *        44,033  7,905       465.23 ps   47.90 ps  1110.47 ps  17.28 ps
-mfb_time *        2,913   529         472.14 ps   30.40 ps  1293.15 ps  19.50 ps
-mfb_out           11,078  1,587       284.14 ps   32.87 ps  1054.14 ps  19.88 ps
-mfb_regs *        2,846   512         388.85 ps   30.76 ps  774.19 ps   30.01 ps
-mfb_regs_ctrl *   151     28          633.69 ps   59.41 ps  732.52 ps   23.71 ps
-mfb_regs_count *  3,236   520         369.36 ps   51.31 ps  609.84 ps   31.18 ps
-================  ======  ==========  ==========  ========  ==========  ========
+================  =======  ==========  ==========  ========  ==========  ========
+unit              cells    area (um2)  setup WC    hold WC   setup BC    hold BC
+================  =======  ==========  ==========  ========  ==========  ========
+mfb_ingest *      2,887    960         720.23 ps   28.19 ps  770.26 ps   20.94 ps
+mfb_ctx           7,296    923         820.62 ps   41.60 ps  1271.14 ps  25.00 ps
+mfb_dec           1,540    216         408.94 ps   37.58 ps  613.69 ps   30.81 ps
+mfb_fir *         208,786  34,034      466.34 ps   43.41 ps  1119.15 ps  18.38 ps
+mfb_sel           3,927    518         1071.52 ps  26.38 ps  1392.22 ps  19.18 ps
+mfb_peak *        44,033   7,905       465.23 ps   47.90 ps  1110.47 ps  17.28 ps
+mfb_time *        2,913    529         472.14 ps   30.40 ps  1293.15 ps  19.50 ps
+mfb_out           11,078   1,587       284.14 ps   32.87 ps  1054.14 ps  19.88 ps
+mfb_regs *        2,846    512         388.85 ps   30.76 ps  774.19 ps   30.01 ps
+mfb_regs_ctrl *   151      28          633.69 ps   59.41 ps  732.52 ps   23.71 ps
+mfb_regs_count *  3,236    520         369.36 ps   51.31 ps  609.84 ps   31.18 ps
+================  =======  ==========  ==========  ========  ==========  ========
 
 Gate level
 ----------
