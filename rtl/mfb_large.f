@@ -16,6 +16,7 @@ rtl/mfb_norm_div.v
 rtl/mfb_norm_stats.v
 rtl/mfb_norm_collect.v
 rtl/mfb_norm_update.v
+rtl/mfb_norm_scale.v
 rtl/mfb_norm.v
 rtl/mfb_level_bank.v
 rtl/mfb_fir_tree.v

@@ -1,11 +1,12 @@
 // Normalizer
 //
 // Every level sample is scaled by the baseline and reciprocal sigma that were loaded with its
-// series, so nothing is buffered. Meanwhile we collect each level's 32 strided samples with
-// their clip flags, and once a level is complete its clipped set goes to the statistics engine
-// (median and sigma from the shared sorter) and the smoothed update, then to the shared divider
-// for the new reciprocal. New values go to a second set of per-bank registers, which only the
-// writeback reads, so they never reach the scaling of the series that produced them.
+// series (mfb_norm_scale), so nothing is buffered. Meanwhile we collect each level's 32 strided
+// samples with their clip flags, and once a level is complete its clipped set goes to the
+// statistics engine (median and sigma from the shared sorter) and the smoothed update, then to
+// the shared divider for the new reciprocal. New values go to a second set of per-bank
+// registers, which only the writeback reads, so they never reach the scaling of the series that
+// produced them.
 module mfb_norm (
     clk,
     rst_n,
@@ -46,23 +47,6 @@ module mfb_norm (
   `include "mfb_defs.vh"
 
   localparam X_W = MFB_LSAMP_W + MFB_STAT_FRAC;
-  localparam DIFF_W = MFB_STAT_W + 1;
-  localparam PROD_W = DIFF_W + MFB_RECIP_W + 1;
-  localparam RECIP_PART_W = 9;
-  localparam PART_W = DIFF_W + RECIP_PART_W + 1;
-  localparam RECIP_TOP_W = MFB_RECIP_W - 2 * RECIP_PART_W;
-  localparam TOP_W = DIFF_W + RECIP_TOP_W + 1;
-  localparam DIFF_SPLIT = 17;
-  localparam DIFF_HIGH_W = DIFF_W - DIFF_SPLIT;
-  localparam LOW_PROD_W = DIFF_SPLIT + RECIP_PART_W + 2;
-  localparam LOW_TOP_W = DIFF_SPLIT + RECIP_TOP_W + 2;
-  localparam HIGH_PROD_W = DIFF_HIGH_W + RECIP_PART_W + 1;
-  localparam HIGH_TOP_W = DIFF_HIGH_W + RECIP_TOP_W + 1;
-  localparam SCALE_SIDE_W = MFB_LEVEL_W + MFB_POS_W + 4 + MFB_DESC_W + 1;
-  localparam SCALE_FRAC = 16;
-  localparam SCALE_SPLIT = 34;
-  localparam UPPER_W = PROD_W - SCALE_SPLIT;
-  localparam LOWER_W = SCALE_SPLIT + 1 - SCALE_FRAC;
   localparam SLOT_SPACE = 2 << MFB_LEVEL_W;
   localparam LEVEL_SPACE = 1 << MFB_LEVEL_W;
   localparam [LEVEL_SPACE-1:0] LEVELS_ABSENT = {LEVEL_SPACE{1'b1}} << MFB_LEVELS;
@@ -107,15 +91,15 @@ module mfb_norm (
   output reg norm_retire_valid;
   output reg norm_retire_bank;
 
-  output reg norm_slot_valid;
-  output reg [MFB_LEVEL_W-1:0] norm_slot_level;
-  output reg [MFB_POS_W-1:0] norm_slot_pos;
-  output reg norm_slot_first;
-  output reg norm_slot_last;
-  output reg norm_slot_bank;
-  output reg [MFB_DESC_W-1:0] norm_slot_desc;
-  output reg norm_slot_short;
-  output reg [MFB_NORM_W-1:0] norm_slot_data;
+  output wire norm_slot_valid;
+  output wire [MFB_LEVEL_W-1:0] norm_slot_level;
+  output wire [MFB_POS_W-1:0] norm_slot_pos;
+  output wire norm_slot_first;
+  output wire norm_slot_last;
+  output wire norm_slot_bank;
+  output wire [MFB_DESC_W-1:0] norm_slot_desc;
+  output wire norm_slot_short;
+  output wire [MFB_NORM_W-1:0] norm_slot_data;
   output wire norm_idle;
 
   integer slot;
@@ -184,197 +168,53 @@ module mfb_norm (
     end
   endgenerate
 
-  // Scaling pipeline: offset, half products, slice products, lower sum, upper sum, saturation
-  reg scale_valid_s1;
-  reg [MFB_LEVEL_W-1:0] scale_level_s1;
-  reg [MFB_POS_W-1:0] scale_pos_s1;
-  reg scale_first_s1;
-  reg scale_last_s1;
-  reg scale_bank_s1;
-  reg [MFB_DESC_W-1:0] scale_desc_s1;
-  reg scale_short_s1;
-  reg scale_pad_s1;
-  reg [MFB_LSAMP_W-1:0] scale_data_s1;
+  // Scaling, with the statistics of each slot looked up in its own clock. A bank is loaded
+  // only while it is free, so reading it a clock ahead of the offset stage changes nothing.
+  wire [MFB_LEVEL_W:0] scale_slot_s0 = {dec_slot_level, dec_slot_bank};
+  wire scale_valid_s1;
+  wire [MFB_LEVEL_W-1:0] scale_level_s1;
+  wire [MFB_POS_W-1:0] scale_pos_s1;
+  wire scale_bank_s1;
+  wire [X_W-1:0] scale_x_s1;
+  wire [MFB_STAT_W-1:0] scale_baseline_s1;
+  wire [MFB_STAT_W-1:0] scale_sigma_s1;
+  wire scale_busy;
 
-  // Side band from s2 on: level, pos, first, last, bank, desc, short, zero
-  reg scale_valid_s2;
-  reg scale_valid_s3;
-  reg scale_valid_s4;
-  reg scale_valid_s5;
-  reg scale_valid_s6;
-  reg [SCALE_SIDE_W-1:0] scale_side_s2;
-  reg [SCALE_SIDE_W-1:0] scale_side_s3;
-  reg [SCALE_SIDE_W-1:0] scale_side_s4;
-  reg [SCALE_SIDE_W-1:0] scale_side_s5;
-  reg [SCALE_SIDE_W-1:0] scale_side_s6;
-
-  reg signed [DIFF_W-1:0] scale_diff_s2;
-  reg [MFB_RECIP_W-1:0] scale_recip_s2;
-
-  reg signed [LOW_PROD_W-1:0] scale_low_low_s3;
-  reg signed [LOW_PROD_W-1:0] scale_low_mid_s3;
-  reg signed [LOW_TOP_W-1:0] scale_low_high_s3;
-  reg signed [HIGH_PROD_W-1:0] scale_high_low_s3;
-  reg signed [HIGH_PROD_W-1:0] scale_high_mid_s3;
-  reg signed [HIGH_TOP_W-1:0] scale_high_high_s3;
-
-  reg signed [PART_W-1:0] scale_part_low_s4;
-  reg signed [PART_W-1:0] scale_part_mid_s4;
-  reg signed [TOP_W-1:0] scale_part_high_s4;
-
-  reg [UPPER_W-1:0] scale_sum_s5;
-  reg [UPPER_W-1:0] scale_carry_s5;
-  reg [LOWER_W-1:0] scale_lower_s5;
-
-  reg [PROD_W-17:0] scale_prod_s6;
-
-  wire [MFB_LEVEL_W:0] scale_slot_s1 = {scale_level_s1, scale_bank_s1};
-  wire signed [DIFF_W-1:0] scale_x_s1 = {
-    {(DIFF_W - X_W) {scale_data_s1[MFB_LSAMP_W-1]}}, scale_data_s1, {MFB_STAT_FRAC{1'b0}}
-  };
-  wire signed [DIFF_W-1:0] scale_baseline_s1 = {
-    load_baseline[scale_slot_s1][MFB_STAT_W-1], load_baseline[scale_slot_s1]
-  };
-
-  // The multiply is split into three 9-bit slices of the reciprocal and two halves of the
-  // difference to meet the clock, and the halves of each slice are added in the next stage
-  wire signed [RECIP_PART_W:0] scale_recip_low_s2 = {1'b0, scale_recip_s2[0+:RECIP_PART_W]};
-  wire signed [RECIP_PART_W:0] scale_recip_mid_s2 = {
-    1'b0, scale_recip_s2[RECIP_PART_W+:RECIP_PART_W]
-  };
-  wire signed [RECIP_TOP_W:0] scale_recip_high_s2 = {
-    1'b0, scale_recip_s2[2*RECIP_PART_W+:RECIP_TOP_W]
-  };
-  wire signed [DIFF_SPLIT:0] scale_diff_low_s2 = {1'b0, scale_diff_s2[DIFF_SPLIT-1:0]};
-  wire signed [DIFF_HIGH_W-1:0] scale_diff_high_s2 = scale_diff_s2[DIFF_W-1:DIFF_SPLIT];
-
-  // The timer sees a ripple-carry adder, so the three slices are first reduced to a sum and a carry
-  // word, and their lower bits are added in the same stage and the upper bits in the next. The 16
-  // fraction bits of the product are dropped by the scaling rule.
-  wire [PROD_W-1:0] scale_low_word_s4 = {
-    {(PROD_W - PART_W) {scale_part_low_s4[PART_W-1]}}, scale_part_low_s4
-  };
-  wire [PROD_W-1:0] scale_mid_word_s4 = {
-    {(PROD_W - PART_W - RECIP_PART_W) {scale_part_mid_s4[PART_W-1]}},
-    scale_part_mid_s4,
-    {RECIP_PART_W{1'b0}}
-  };
-  wire [PROD_W-1:0] scale_high_word_s4 = {scale_part_high_s4, {(2 * RECIP_PART_W) {1'b0}}};
-  wire [PROD_W-1:0] scale_save_sum_s4 = scale_low_word_s4 ^ scale_mid_word_s4 ^ scale_high_word_s4;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [PROD_W-1:0] scale_majority_s4 = (scale_low_word_s4 & scale_mid_word_s4) |
-      (scale_low_word_s4 & scale_high_word_s4) | (scale_mid_word_s4 & scale_high_word_s4);
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [PROD_W-1:0] scale_save_carry_s4 = {scale_majority_s4[PROD_W-2:0], 1'b0};
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [SCALE_SPLIT:0] scale_lower_sum_s4 = {1'b0, scale_save_sum_s4[SCALE_SPLIT-1:0]} +
-      {1'b0, scale_save_carry_s4[SCALE_SPLIT-1:0]};
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  wire scale_fits_s6 = (&scale_prod_s6[PROD_W-17:MFB_NORM_W-1]) ||
-      !(|scale_prod_s6[PROD_W-17:MFB_NORM_W-1]);
-  wire scale_high_s6 = !scale_fits_s6 && !scale_prod_s6[PROD_W-17];
-  wire scale_low_s6 = !scale_fits_s6 && scale_prod_s6[PROD_W-17];
-  wire scale_zero_s6 = scale_side_s6[0];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scale_valid_s1  <= 1'b0;
-      scale_valid_s2  <= 1'b0;
-      scale_valid_s3  <= 1'b0;
-      scale_valid_s4  <= 1'b0;
-      scale_valid_s5  <= 1'b0;
-      scale_valid_s6  <= 1'b0;
-      norm_slot_valid <= 1'b0;
-    end else begin
-      scale_valid_s1  <= dec_slot_valid;
-      scale_valid_s2  <= scale_valid_s1;
-      scale_valid_s3  <= scale_valid_s2;
-      scale_valid_s4  <= scale_valid_s3;
-      scale_valid_s5  <= scale_valid_s4;
-      scale_valid_s6  <= scale_valid_s5;
-      norm_slot_valid <= scale_valid_s6;
-    end
-  end
-
-  always @(posedge clk) begin
-    scale_level_s1 <= dec_slot_level;
-    scale_pos_s1 <= dec_slot_pos;
-    scale_first_s1 <= dec_slot_first;
-    scale_last_s1 <= dec_slot_last;
-    scale_bank_s1 <= dec_slot_bank;
-    scale_desc_s1 <= dec_slot_desc;
-    scale_short_s1 <= dec_slot_short;
-    scale_pad_s1 <= dec_slot_pad;
-    scale_data_s1 <= dec_slot_data;
-
-    // Offset
-    scale_side_s2 <= {
-      scale_level_s1,
-      scale_pos_s1,
-      scale_first_s1,
-      scale_last_s1,
-      scale_bank_s1,
-      scale_desc_s1,
-      scale_short_s1,
-      scale_pad_s1 || bank_seed[scale_bank_s1]
-    };
-    scale_diff_s2 <= scale_x_s1 - scale_baseline_s1;
-    scale_recip_s2 <= load_recip[scale_slot_s1];
-
-    // Half products
-    scale_side_s3 <= scale_side_s2;
-    scale_low_low_s3 <= scale_diff_low_s2 * scale_recip_low_s2;
-    scale_low_mid_s3 <= scale_diff_low_s2 * scale_recip_mid_s2;
-    scale_low_high_s3 <= scale_diff_low_s2 * scale_recip_high_s2;
-    scale_high_low_s3 <= scale_diff_high_s2 * scale_recip_low_s2;
-    scale_high_mid_s3 <= scale_diff_high_s2 * scale_recip_mid_s2;
-    scale_high_high_s3 <= scale_diff_high_s2 * scale_recip_high_s2;
-
-    // Slice products
-    scale_side_s4 <= scale_side_s3;
-    scale_part_low_s4 <= $signed(
-        {scale_high_low_s3, {DIFF_SPLIT{1'b0}}}
-    ) + $signed(
-        {{(PART_W - LOW_PROD_W) {scale_low_low_s3[LOW_PROD_W-1]}}, scale_low_low_s3}
-    );
-    scale_part_mid_s4 <= $signed(
-        {scale_high_mid_s3, {DIFF_SPLIT{1'b0}}}
-    ) + $signed(
-        {{(PART_W - LOW_PROD_W) {scale_low_mid_s3[LOW_PROD_W-1]}}, scale_low_mid_s3}
-    );
-    scale_part_high_s4 <= $signed(
-        {scale_high_high_s3, {DIFF_SPLIT{1'b0}}}
-    ) + $signed(
-        {{(TOP_W - LOW_TOP_W) {scale_low_high_s3[LOW_TOP_W-1]}}, scale_low_high_s3}
-    );
-
-    // Lower sum
-    scale_side_s5 <= scale_side_s4;
-    scale_sum_s5 <= scale_save_sum_s4[PROD_W-1:SCALE_SPLIT];
-    scale_carry_s5 <= scale_save_carry_s4[PROD_W-1:SCALE_SPLIT];
-    scale_lower_s5 <= scale_lower_sum_s4[SCALE_SPLIT:SCALE_FRAC];
-
-    // Upper sum
-    scale_side_s6 <= scale_side_s5;
-    scale_prod_s6 <= {
-      scale_sum_s5 + scale_carry_s5 + {{(UPPER_W - 1) {1'b0}}, scale_lower_s5[LOWER_W-1]},
-      scale_lower_s5[LOWER_W-2:0]
-    };
-
-    // Saturate
-    {norm_slot_level, norm_slot_pos, norm_slot_first, norm_slot_last, norm_slot_bank,
-     norm_slot_desc, norm_slot_short} <= scale_side_s6[SCALE_SIDE_W-1:1];
-    if (scale_zero_s6) begin
-      norm_slot_data <= {MFB_NORM_W{1'b0}};
-    end else if (scale_high_s6) begin
-      norm_slot_data <= {1'b0, {(MFB_NORM_W - 1) {1'b1}}};
-    end else if (scale_low_s6) begin
-      norm_slot_data <= {1'b1, {(MFB_NORM_W - 1) {1'b0}}};
-    end else begin
-      norm_slot_data <= scale_prod_s6[MFB_NORM_W-1:0];
-    end
-  end
+  mfb_norm_scale u_scale (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .dec_slot_valid   (dec_slot_valid),
+      .dec_slot_level   (dec_slot_level),
+      .dec_slot_pos     (dec_slot_pos),
+      .dec_slot_first   (dec_slot_first),
+      .dec_slot_last    (dec_slot_last),
+      .dec_slot_bank    (dec_slot_bank),
+      .dec_slot_desc    (dec_slot_desc),
+      .dec_slot_short   (dec_slot_short),
+      .dec_slot_pad     (dec_slot_pad),
+      .dec_slot_data    (dec_slot_data),
+      .scale_baseline_s0(load_baseline[scale_slot_s0]),
+      .scale_sigma_s0   (load_sigma[scale_slot_s0]),
+      .scale_recip_s0   (load_recip[scale_slot_s0]),
+      .scale_seed_s1    (bank_seed[scale_bank_s1]),
+      .scale_valid_s1   (scale_valid_s1),
+      .scale_level_s1   (scale_level_s1),
+      .scale_pos_s1     (scale_pos_s1),
+      .scale_bank_s1    (scale_bank_s1),
+      .scale_x_s1       (scale_x_s1),
+      .scale_baseline_s1(scale_baseline_s1),
+      .scale_sigma_s1   (scale_sigma_s1),
+      .scale_busy       (scale_busy),
+      .norm_slot_valid  (norm_slot_valid),
+      .norm_slot_level  (norm_slot_level),
+      .norm_slot_pos    (norm_slot_pos),
+      .norm_slot_first  (norm_slot_first),
+      .norm_slot_last   (norm_slot_last),
+      .norm_slot_bank   (norm_slot_bank),
+      .norm_slot_desc   (norm_slot_desc),
+      .norm_slot_short  (norm_slot_short),
+      .norm_slot_data   (norm_slot_data)
+  );
 
   // Strided collection
   wire collect_valid_s4;
@@ -398,9 +238,9 @@ module mfb_norm (
       .scale_bank_s1        (scale_bank_s1),
       .scale_level_s1       (scale_level_s1),
       .scale_pos_s1         (scale_pos_s1),
-      .collect_x_s1         (scale_x_s1[X_W-1:0]),
-      .collect_baseline_s1  (load_baseline[scale_slot_s1]),
-      .collect_sigma_s1     (load_sigma[scale_slot_s1]),
+      .collect_x_s1         (scale_x_s1),
+      .collect_baseline_s1  (scale_baseline_s1),
+      .collect_sigma_s1     (scale_sigma_s1),
       .collect_clipk_s1     (bank_clipk[scale_bank_s1]),
       .collect_valid_s4     (collect_valid_s4),
       .collect_bank_s4      (collect_bank_s4),
@@ -492,11 +332,11 @@ module mfb_norm (
 
   // Smoothed update
   wire [MFB_LEVEL_W:0] update_slot_u0 = {stats_out_level, stats_out_bank};
-  wire update_valid_u3;
-  wire update_bank_u3;
-  wire [MFB_LEVEL_W-1:0] update_level_u3;
-  wire [MFB_STAT_W-1:0] update_new_baseline_u3;
-  wire [MFB_STAT_W-1:0] update_new_sigma_u3;
+  wire update_valid_u4;
+  wire update_bank_u4;
+  wire [MFB_LEVEL_W-1:0] update_level_u4;
+  wire [MFB_STAT_W-1:0] update_new_baseline_u4;
+  wire [MFB_STAT_W-1:0] update_new_sigma_u4;
   wire update_busy;
 
   mfb_norm_update u_update (
@@ -511,25 +351,25 @@ module mfb_norm (
       .update_shift_u0       (bank_shift[stats_out_bank]),
       .update_baseline_u0    (load_baseline[update_slot_u0]),
       .update_sigma_u0       (load_sigma[update_slot_u0]),
-      .update_valid_u3       (update_valid_u3),
-      .update_bank_u3        (update_bank_u3),
-      .update_level_u3       (update_level_u3),
-      .update_new_baseline_u3(update_new_baseline_u3),
-      .update_new_sigma_u3   (update_new_sigma_u3),
+      .update_valid_u4       (update_valid_u4),
+      .update_bank_u4        (update_bank_u4),
+      .update_level_u4       (update_level_u4),
+      .update_new_baseline_u4(update_new_baseline_u4),
+      .update_new_sigma_u4   (update_new_sigma_u4),
       .update_busy           (update_busy)
   );
 
   // Floor and store
-  wire [MFB_LEVEL_W:0] update_slot_u3 = {update_level_u3, update_bank_u3};
-  wire [MFB_STAT_W-1:0] update_floor_u3 = {
-    {(MFB_STAT_W - MFB_FLOOR_W) {1'b0}}, bank_floor[update_bank_u3]
+  wire [MFB_LEVEL_W:0] update_slot_u4 = {update_level_u4, update_bank_u4};
+  wire [MFB_STAT_W-1:0] update_floor_u4 = {
+    {(MFB_STAT_W - MFB_FLOOR_W) {1'b0}}, bank_floor[update_bank_u4]
   };
 
   always @(posedge clk) begin
-    if (update_valid_u3) begin
-      next_baseline[update_slot_u3] <= update_new_baseline_u3;
-      next_sigma[update_slot_u3] <= (update_new_sigma_u3 < update_floor_u3) ? update_floor_u3 :
-          update_new_sigma_u3;
+    if (update_valid_u4) begin
+      next_baseline[update_slot_u4] <= update_new_baseline_u4;
+      next_sigma[update_slot_u4] <= (update_new_sigma_u4 < update_floor_u4) ? update_floor_u4 :
+          update_new_sigma_u4;
     end
   end
 
@@ -647,8 +487,8 @@ module mfb_norm (
         bank_short[dec_slot_bank] <= dec_slot_short;
       end
 
-      if (update_valid_u3) begin
-        recip_pending[update_slot_u3] <= 1'b1;
+      if (update_valid_u4) begin
+        recip_pending[update_slot_u4] <= 1'b1;
       end
 
       if (div_start && div_pick_floor) begin
@@ -704,9 +544,8 @@ module mfb_norm (
     end
   end
 
-  assign norm_idle = !dec_slot_valid && !scale_valid_s1 && !scale_valid_s2 && !scale_valid_s3 &&
-      !scale_valid_s4 && !scale_valid_s5 && !scale_valid_s6 && !norm_slot_valid && !collect_busy && !launch_valid_s5 && !stats_in_valid && !stats_busy &&
-      !update_busy && !div_busy && !div_done && (recip_pending == 0) &&
-      (floor_pending == 0) && (bank_active == 2'b00);
+  assign norm_idle = !dec_slot_valid && !scale_busy && !collect_busy && !launch_valid_s5 &&
+      !stats_in_valid && !stats_busy && !update_busy && !div_busy && !div_done &&
+      (recip_pending == 0) && (floor_pending == 0) && (bank_active == 2'b00);
 
 endmodule

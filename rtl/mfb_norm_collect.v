@@ -88,8 +88,8 @@ module mfb_norm_collect (
   reg [INDEX_W-1:0] collect_index_s2;
   reg signed [X_W-1:0] collect_x_s2;
   reg signed [MFB_STAT_W-1:0] collect_baseline_s2;
-  reg [MFB_STAT_W-1:0] collect_sigma_s2;
-  reg [MFB_CLIPK_W-1:0] collect_clipk_s2;
+  reg [SPREAD_W-1:0] collect_pair_low_s2;
+  reg [SPREAD_W-1:0] collect_pair_high_s2;
 
   reg collect_valid_s3;
   reg collect_bank_s3;
@@ -99,8 +99,8 @@ module mfb_norm_collect (
   reg signed [MFB_STAT_W-1:0] collect_baseline_s3;
   reg [SPREAD_W-1:0] collect_spread_s3;
 
-  // k times sigma is the sum of sigma shifted by each set bit of k
-  wire [SPREAD_W-1:0] collect_sigma_wide_s2 = {{(SPREAD_W - MFB_STAT_W) {1'b0}}, collect_sigma_s2};
+  // k times sigma is the sum of sigma shifted by each set bit of k, added in pairs
+  wire [SPREAD_W-1:0] collect_sigma_wide_s1 = {{(SPREAD_W - MFB_STAT_W) {1'b0}}, collect_sigma_s1};
   wire signed [LIMIT_W-1:0] collect_spread_wide_s3 = {
     {(LIMIT_W - SPREAD_W) {1'b0}}, collect_spread_s3
   };
@@ -136,8 +136,10 @@ module mfb_norm_collect (
     collect_index_s2 <= collect_index_s1[INDEX_W-1:0];
     collect_x_s2 <= collect_x_s1;
     collect_baseline_s2 <= collect_baseline_s1;
-    collect_sigma_s2 <= collect_sigma_s1;
-    collect_clipk_s2 <= collect_clipk_s1;
+    collect_pair_low_s2 <= (collect_clipk_s1[0] ? collect_sigma_wide_s1 : {SPREAD_W{1'b0}}) +
+        (collect_clipk_s1[1] ? collect_sigma_wide_s1 << 1 : {SPREAD_W{1'b0}});
+    collect_pair_high_s2 <= (collect_clipk_s1[2] ? collect_sigma_wide_s1 << 2 : {SPREAD_W{1'b0}}) +
+        (collect_clipk_s1[3] ? collect_sigma_wide_s1 << 3 : {SPREAD_W{1'b0}});
 
     // k times sigma
     collect_bank_s3 <= collect_bank_s2;
@@ -145,10 +147,7 @@ module mfb_norm_collect (
     collect_index_s3 <= collect_index_s2;
     collect_x_s3 <= collect_x_s2;
     collect_baseline_s3 <= collect_baseline_s2;
-    collect_spread_s3 <= (collect_clipk_s2[0] ? collect_sigma_wide_s2 : {SPREAD_W{1'b0}}) +
-        (collect_clipk_s2[1] ? collect_sigma_wide_s2 << 1 : {SPREAD_W{1'b0}}) +
-        (collect_clipk_s2[2] ? collect_sigma_wide_s2 << 2 : {SPREAD_W{1'b0}}) +
-        (collect_clipk_s2[3] ? collect_sigma_wide_s2 << 3 : {SPREAD_W{1'b0}});
+    collect_spread_s3 <= collect_pair_low_s2 + collect_pair_high_s2;
 
     // Limits
     collect_bank_s4 <= collect_bank_s3;
