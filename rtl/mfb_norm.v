@@ -4,7 +4,7 @@
 // series (mfb_norm_scale), so nothing is buffered. Meanwhile we collect each level's 32 strided
 // samples with their clip flags, and once a level is complete its clipped set goes to the
 // statistics engine (median and sigma from the shared sorter) and the smoothed update, then to
-// the shared divider for the new reciprocal. New values go to a second set of per-bank
+// one of two dividers for the new reciprocal. New values go to a second set of per-bank
 // registers, which only the writeback reads, so they never reach the scaling of the series that
 // produced them.
 module mfb_norm (
@@ -48,6 +48,7 @@ module mfb_norm (
 
   localparam X_W = MFB_LSAMP_W + MFB_STAT_FRAC;
   localparam SLOT_SPACE = 2 << MFB_LEVEL_W;
+  localparam DIVIDERS = 2;
   localparam LEVEL_SPACE = 1 << MFB_LEVEL_W;
   localparam [LEVEL_SPACE-1:0] LEVELS_ABSENT = {LEVEL_SPACE{1'b1}} << MFB_LEVELS;
   localparam LOG_STRIDED = $clog2(MFB_STRIDED);
@@ -104,7 +105,9 @@ module mfb_norm (
 
   integer slot;
   integer elem;
+  integer divider;
   genvar bank_index;
+  genvar div_index;
 
   // Statistics loaded with each bank, indexed {level, bank}
   reg [MFB_STAT_W-1:0] load_baseline[0:SLOT_SPACE-1];
@@ -167,6 +170,18 @@ module mfb_norm (
       end
     end
   endgenerate
+
+  // The clip factor of each slot is registered beside its statistics, with the new series'
+  // factor on a first slot, so the k-sigma sums start from a flop
+  reg [MFB_CLIPK_W-1:0] collect_clipk_s1;
+
+  always @(posedge clk) begin
+    if (dec_slot_valid && dec_slot_first) begin
+      collect_clipk_s1 <= first_clipk;
+    end else begin
+      collect_clipk_s1 <= bank_clipk[dec_slot_bank];
+    end
+  end
 
   // Scaling, with the statistics of each slot looked up in its own clock. A bank is loaded
   // only while it is free, so reading it a clock ahead of the offset stage changes nothing.
@@ -241,7 +256,7 @@ module mfb_norm (
       .collect_x_s1         (scale_x_s1),
       .collect_baseline_s1  (scale_baseline_s1),
       .collect_sigma_s1     (scale_sigma_s1),
-      .collect_clipk_s1     (bank_clipk[scale_bank_s1]),
+      .collect_clipk_s1     (collect_clipk_s1),
       .collect_valid_s4     (collect_valid_s4),
       .collect_bank_s4      (collect_bank_s4),
       .collect_level_s4     (collect_level_s4),
@@ -373,18 +388,23 @@ module mfb_norm (
     end
   end
 
-  // Shared divider, lowest request first, floors before levels
+  // Two shared dividers, because every level of a block completes near its end and the
+  // reciprocals would otherwise queue. A request goes to the first free divider, lowest
+  // request first, floors before levels.
   reg div_pick_any;
   reg div_pick_floor;
   reg div_pick_bank;
   reg [MFB_LEVEL_W:0] div_pick_slot;
-  reg div_target_floor;
-  reg div_target_bank;
-  reg [MFB_LEVEL_W:0] div_target_slot;
-  wire div_busy;
-  wire div_done;
-  wire [MFB_RECIP_W-1:0] div_quotient;
-  wire div_start = div_pick_any && !div_busy && !div_done;
+  reg [DIVIDERS-1:0] div_target_floor;
+  reg [DIVIDERS-1:0] div_target_bank;
+  reg [MFB_LEVEL_W:0] div_target_slot[0:DIVIDERS-1];
+  wire [DIVIDERS-1:0] div_running;
+  wire [DIVIDERS-1:0] div_done;
+  wire [MFB_RECIP_W-1:0] div_quotient[0:DIVIDERS-1];
+  wire [DIVIDERS-1:0] div_free = ~div_running & ~div_done;
+  wire div_busy = !(|div_free);
+  wire div_start = div_pick_any && !div_busy;
+  wire [DIVIDERS-1:0] div_launch = {div_start && !div_free[0], div_start && div_free[0]};
 
   always @(*) begin
     div_pick_any   = 1'b0;
@@ -410,27 +430,33 @@ module mfb_norm (
   wire [MFB_STAT_W-1:0] div_divisor = div_pick_floor ?
       {{(MFB_STAT_W - MFB_FLOOR_W) {1'b0}}, bank_floor[div_pick_bank]} : next_sigma[div_pick_slot];
 
-  mfb_norm_div u_div (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .div_start   (div_start),
-      .div_divisor (div_divisor),
-      .div_busy    (div_busy),
-      .div_done    (div_done),
-      .div_quotient(div_quotient)
-  );
+  generate
+    for (div_index = 0; div_index < DIVIDERS; div_index = div_index + 1) begin : g_div
+      mfb_norm_div u_div (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .div_start   (div_launch[div_index]),
+          .div_divisor (div_divisor),
+          .div_busy    (div_running[div_index]),
+          .div_done    (div_done[div_index]),
+          .div_quotient(div_quotient[div_index])
+      );
+    end
+  endgenerate
 
   always @(posedge clk) begin
-    if (div_start) begin
-      div_target_floor <= div_pick_floor;
-      div_target_bank  <= div_pick_bank;
-      div_target_slot  <= div_pick_slot;
-    end
-    if (div_done && !div_target_floor) begin
-      next_recip[div_target_slot] <= div_quotient;
-    end
-    if (div_done && div_target_floor) begin
-      bank_floor_recip[div_target_bank] <= div_quotient;
+    for (divider = 0; divider < DIVIDERS; divider = divider + 1) begin
+      if (div_launch[divider]) begin
+        div_target_floor[divider] <= div_pick_floor;
+        div_target_bank[divider]  <= div_pick_bank;
+        div_target_slot[divider]  <= div_pick_slot;
+      end
+      if (div_done[divider] && !div_target_floor[divider]) begin
+        next_recip[div_target_slot[divider]] <= div_quotient[divider];
+      end
+      if (div_done[divider] && div_target_floor[divider]) begin
+        bank_floor_recip[div_target_bank[divider]] <= div_quotient[divider];
+      end
     end
   end
 
@@ -499,12 +525,14 @@ module mfb_norm (
         recip_pending[div_pick_slot] <= 1'b0;
       end
 
-      if (div_done && div_target_floor) begin
-        bank_floor_done[div_target_bank] <= 1'b1;
-      end
+      for (divider = 0; divider < DIVIDERS; divider = divider + 1) begin
+        if (div_done[divider] && div_target_floor[divider]) begin
+          bank_floor_done[div_target_bank[divider]] <= 1'b1;
+        end
 
-      if (div_done && !div_target_floor) begin
-        bank_level_done[div_target_bank][div_target_slot[MFB_LEVEL_W:1]] <= 1'b1;
+        if (div_done[divider] && !div_target_floor[divider]) begin
+          bank_level_done[div_target_bank[divider]][div_target_slot[divider][MFB_LEVEL_W:1]] <= 1'b1;
+        end
       end
     end
   end
@@ -545,7 +573,7 @@ module mfb_norm (
   end
 
   assign norm_idle = !dec_slot_valid && !scale_busy && !collect_busy && !launch_valid_s5 &&
-      !stats_in_valid && !stats_busy && !update_busy && !div_busy && !div_done &&
+      !stats_in_valid && !stats_busy && !update_busy && (div_running == 0) && (div_done == 0) &&
       (recip_pending == 0) && (floor_pending == 0) && (bank_active == 2'b00);
 
 endmodule
