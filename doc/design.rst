@@ -162,13 +162,17 @@ Normalizer
 ~~~~~~~~~~
 
 ``mfb_norm`` scales every level sample by the baseline and reciprocal that were loaded with its series, so nothing is
-buffered. A slot leaves ``mfb_norm`` seven clocks after it enters, because the scaling multiply is cut into short
-slice products whose sum is split over two stages. Meanwhile ``mfb_norm_collect`` keeps each level's 32 strided
-samples with their clip flags. Once a level is complete, its set goes through the shared 32-input odd-even merge
-sorter twice (median, then the deviations for the MAD) in ``mfb_norm_stats``, then through the smoothed update
-(``mfb_norm_update``) and the shared reciprocal divider ``mfb_norm_div``. New values go to a second set of per-bank
-registers that only the writeback reads, because the series that produced them is still being scaled by the old ones.
-The sorting networks and their proofs are described in ``sorting.rst``.
+buffered. The scaling pipeline sits in ``mfb_norm_scale``. A slot leaves ``mfb_norm`` seven clocks after it enters,
+because the scaling multiply is cut into short slice products whose sum is split over two stages. The loaded
+statistics are looked up by level and bank in the slot's own clock and registered, so the offset subtract starts
+from flops. This is safe because a bank is only loaded while it is free. Meanwhile ``mfb_norm_collect`` keeps each
+level's 32 strided samples with their clip flags. Once a level is complete, its set goes through the shared 32-input
+odd-even merge sorter twice (median, then the deviations for the MAD) in ``mfb_norm_stats``, then through the
+smoothed update (``mfb_norm_update``) and one of two reciprocal dividers (``mfb_norm_div``). The update registers
+its operands before it subtracts, for the same reason as the scaling, and its result is ready four clocks after the
+new median and sigma. New values go to a second set of per-bank registers that only the writeback reads, because the
+series that produced them is still being scaled by the old ones. The sorting networks and their proofs are described
+in ``sorting.rst``.
 
 Filter bank and selector
 ~~~~~~~~~~~~~~~~~~~~~~~~

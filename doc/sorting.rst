@@ -44,7 +44,7 @@ streams. When the last strided sample of a level arrives, the clip decision is m
 clipped set enters the sorter at once, which frees the collection buffer for the next series. The sorted set gives
 the median. Its lower half lies at or below the median and its upper half at or above it, so the distances for the
 second pass are one subtraction each, with no absolute value. The second pass gives the MAD and sigma, then the
-smoothed update, and the shared divider finds ``floor(2^24 / S')``.
+smoothed update, and one of the two dividers finds ``floor(2^24 / S')``.
 
 Levels of one series finish at least two clocks apart, and a second pass is ready a fixed time after its first pass.
 We therefore give a first pass the sorter input whenever it arrives and let a second pass wait one clock in a hold
@@ -55,8 +55,17 @@ values, which scale every sample of the series, and its next values, which only 
 finishes early (level 0 finishes about 30 raw samples before the block ends) therefore cannot change the scaling of
 the rest of its own block. A short block writes back its loaded values, and a short seed block writes back
 ``B = 0``, ``S = F`` and ``floor(2^24 / F)``, whose divide is started at the first slot of every series. The bank
-retires once its last slot has passed, every level has its reciprocal and the floor reciprocal is done. With one
-divider at one quotient bit per clock this is about 200 clocks after the last slot in the large build.
+retires once its last slot has passed, every level has its reciprocal and the floor reciprocal is done.
+
+Every level of a block completes within its last few dozen slots, so the reciprocals arrive together. A divider takes
+26 clocks for one reciprocal at one quotient bit per clock. With a single divider the six reciprocals of the large
+build queued behind each other, and in the continuous-series case of the unit test the bank retired 149 clocks after
+the last slot (143 in the small build, and the first series of the case about 27 clocks later). Two dividers now take
+a request each, the first free one first. The bank retires 76 clocks after the last slot in every case of the large
+build's unit test and at most 91 in the small build's. The stall of a single active series at every block boundary
+should shrink by the same amount, which was not measured at the top level. The delays were read from the simulator
+runs of ``make test-unit_norm`` and ``make test-unit_norm_large`` in a copy of the testbench with a probe added that
+logs the clocks from the last slot to the retire pulse. The probe is not part of the repository.
 
 Top-K
 -----
@@ -76,8 +85,8 @@ The large build's ``mfb_norm`` and ``mfb_topk`` were synthesized alone at the sl
 cells, with the record store left as a macro. Both met the 2.604 ns clock at high synthesis effort, with cell areas
 of about 12,000 and 15,000 square microns. At medium effort the final adders came out as ripple chains and the
 scaling products missed by up to 0.16 ns, which is why the scaling multiply is split into three slices of the
-reciprocal. The small build's ``mfb_topk`` has been laid out by ``make pnr`` (see the layout section of the
-synthesis notes). ``mfb_norm`` has not been laid out.
+reciprocal. The small build's ``mfb_topk`` and both builds' ``mfb_norm`` have been laid out by ``make pnr`` (see the
+layout section of the synthesis notes).
 
 Proofs
 ------
