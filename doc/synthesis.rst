@@ -119,6 +119,16 @@ vertex value. The worst paths move between runs, because any change of the text 
 the same path differ by up to about 100 ps from run to run (the time unit's path has 5 ps to spare in the small build
 and -96 ps in the large one).
 
+The normalizer's path was cut after these runs, and the whole block has not been synthesized again since. Its
+smoothed update now registers its operands before the baseline step, and the scaling, the k-sigma sums and the update
+all start from flops instead of from the level and bank mux of the loaded statistics. In the synthesis step of ``make
+pnr PNR_BUILD=large``, which synthesizes the unit alone, the large build's ``mfb_norm`` has 85,105 cells and its worst
+path has 128 ps to spare at the timer (``u_scale.scale_recip_s2[1]`` to ``u_scale.scale_high_low_s3[24]``, a slice
+product of the scaling multiply). The baseline step has 550 ps to spare, where the same unit alone
+(``make synth-mfb_norm SYNTH_BUILD=large``) missed by 17 ps before the cut. The same step of ``make pnr``
+in the small build gives 72,302 cells and 139 ps to spare on the same slice product, where the baseline step had
+missed by 4 ps before the cut.
+
 Flops and RAM macros
 --------------------
 
@@ -210,6 +220,7 @@ unit              cells   area (um2)  setup WC    hold WC   setup BC    hold BC
 mfb_ingest *      2,885   970         718.15 ps   34.27 ps  769.27 ps   17.56 ps
 mfb_ctx           7,204   918         863.70 ps   30.76 ps  1291.52 ps  24.03 ps
 mfb_dec           1,299   182         342.06 ps   37.77 ps  582.15 ps   25.80 ps
+mfb_norm *        72,302  12,262      493.77 ps   46.85 ps  748.01 ps   17.40 ps
 mfb_fir *         38,724  6,482       407.73 ps   45.32 ps  1245.83 ps  18.72 ps
 mfb_sel           1,835   239         1107.66 ps  32.67 ps  1398.59 ps  19.34 ps
 mfb_peak *        20,663  3,715       600.19 ps   38.57 ps  1163.39 ps  17.54 ps
@@ -224,15 +235,19 @@ mfb_regs_count *  3,236   520         369.36 ps   51.31 ps  609.84 ps   31.18 ps
 The area includes the two register file macros of ``mfb_ingest``. The filter bank's path that the synthesis timer
 shows at -136 ps meets the clock with 408 ps to spare once the unit is placed, buffered and routed. A unit laid out alone meets
 its neighbours only through the port delays of ``syn/mfb.sdc``, so a path that crosses units is checked against that
-budget and not as a whole. ``mfb_norm`` (71,560 cells) and ``mfb_clus`` (246,923 cells) were not laid out in either
-build, and the reset synchronizer (four cells) was not laid out alone.
+budget and not as a whole. ``mfb_norm`` was laid out for the first time on the RTL as submitted, and its run (``make
+pnr PNR_UNITS=mfb_norm NUM_CORES=2``) took 14 minutes from synthesis to the equivalence verdict on a heavily loaded
+machine. ``mfb_clus`` (246,923 cells) was not laid out in either build, and the reset synchronizer (four cells) was
+not laid out alone.
 
 The large build's units were laid out the same way (``make pnr PNR_BUILD=large``), with the same outcome for each:
 every net routed, no router DRC violation, no negative slack at either corner, and a routed netlist equal to the RTL.
 The rows marked with an asterisk were laid out again on the RTL as submitted, and their cell column is the unit's
-synthesized count. ``mfb_peak`` (44,033 cells) is past 40,000 cells and was laid out alone like every other unit.
-``mfb_fir`` (157,480 cells), ``mfb_topk`` (111,197), ``mfb_norm`` and ``mfb_clus`` were not laid out in the large
-build.
+synthesized count. ``mfb_peak`` (44,033 cells) and ``mfb_norm`` (85,105 cells) are past 40,000 cells and were laid
+out alone like every other unit. ``mfb_norm`` was laid out for the first time on the RTL as submitted, and its run
+(``make pnr PNR_UNITS=mfb_norm PNR_BUILD=large NUM_CORES=2``) took 23 minutes from synthesis to the equivalence
+verdict on a heavily loaded machine. ``mfb_fir`` (157,480 cells), ``mfb_topk`` (111,197) and ``mfb_clus`` were not
+laid out in the large build.
 
 ================  ======  ==========  ==========  ========  ==========  ========
 unit              cells   area (um2)  setup WC    hold WC   setup BC    hold BC
@@ -240,6 +255,7 @@ unit              cells   area (um2)  setup WC    hold WC   setup BC    hold BC
 mfb_ingest *      2,887   960         720.23 ps   28.19 ps  770.26 ps   20.94 ps
 mfb_ctx           7,296   923         820.62 ps   41.60 ps  1271.14 ps  25.00 ps
 mfb_dec           1,540   216         408.94 ps   37.58 ps  613.69 ps   30.81 ps
+mfb_norm *        85,105  14,358      441.61 ps   50.11 ps  642.18 ps   17.79 ps
 mfb_sel           3,927   518         1071.52 ps  26.38 ps  1392.22 ps  19.18 ps
 mfb_peak *        44,033  7,905       465.23 ps   47.90 ps  1110.47 ps  17.28 ps
 mfb_time *        2,913   529         472.14 ps   30.40 ps  1293.15 ps  19.50 ps
