@@ -309,7 +309,7 @@ synth-%:
 # reports and proved equal to its RTL.
 PNR_BUILD ?= small
 PNR_UNITS ?= mfb_topk mfb_sel mfb_dec mfb_time mfb_ingest mfb_ctx mfb_out mfb_regs mfb_regs_ctrl mfb_regs_count \
-  mfb_peak mfb_fir
+  mfb_peak mfb_fir mfb_norm
 NUM_CORES ?= 4
 FLOW_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile
 # $(1) unit
