@@ -311,7 +311,11 @@ PNR_BUILD ?= small
 PNR_UNITS ?= mfb_topk mfb_sel mfb_dec mfb_time mfb_ingest mfb_ctx mfb_out mfb_regs mfb_regs_ctrl mfb_regs_count \
   mfb_peak mfb_fir
 NUM_CORES ?= 4
-FLOW_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile
+# The flow's make always runs serially, even under make -j. Its rule for the floorplan's
+# constraints names 2_1_floorplan.sdc, which only the floorplan step writes and no rule makes,
+# so a parallel flow make can reach that rule early and stop. Units still lay out side by side,
+# one flow make each, in the job slots of make pnr.
+FLOW_MAKE = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile
 # $(1) unit
 pnr_dir = $(CURDIR)/$(BUILD)/pnr/$(PNR_BUILD)/$(1)
 pnr_results = $(call pnr_dir,$(1))/results/asap7/mfb_$(PNR_BUILD)_$(1)/base

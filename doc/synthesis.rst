@@ -190,7 +190,9 @@ Layout
 The block is far past the 40,000 cells that a layout run takes whole, so ``make pnr`` lays it out unit by unit. Each
 unit is synthesized alone with the block's constraints, placed and routed under OpenROAD-flow-scripts with
 ``syn/layout/config.mk`` at the slow (WC) and fast (BC) corners of ASAP7, and proved equal to its RTL by the
-equivalence checker. ``PNR_BUILD`` picks the build and ``PNR_UNITS`` the units. After routing,
+equivalence checker. ``PNR_BUILD`` picks the build and ``PNR_UNITS`` the units, and ``make -j2 pnr`` lays out two
+units side by side, each in its own folder. The flow's own make always runs serially, because its rule for the
+floorplan's constraint file can start before the floorplan step has written the file it copies. After routing,
 ``syn/layout/final_checks.tcl`` counts signal nets without a wire and reports the worst setup and hold slack of each
 corner from the extracted parasitics, and ``syn/layout/check_reports.py`` fails the unit on a router DRC violation,
 an unrouted net, a negative slack, a missing report or section, or a line it cannot read.
