@@ -46,25 +46,28 @@ define run_checks
 endef
 
 # Every unit runs at the top level, so CI also proves the formal jobs and measures coverage.
-# The Verilator models are built first, on their own. A parallel make passes over its goals in
-# order and comes back to a goal that was waiting for a prerequisite only after starting all
-# the others, so a test waiting for its model would start near the end of the run. After the
-# models, the entries that take longest start first, so that the cores stay busy to the end
-# (doc/verification.rst gives the times behind this order).
-CI_LONGEST := sim-top_measure.test_tau_choice sim-top_measure.% sim-top_large.% verilator-top_large.% \
-  formal-mfb_ctx_raw \
-  verilator-top_corner.% formal-mfb_oem_sort32 formal-mfb_peak_div sim-unit_fir_large sim-top_% sim-review_% \
-  verilator-%
+# Each Verilator model is built and then runs its tests inside one entry (ci-model-MODEL), so that
+# its tests start as soon as it is ready and no test waits for a model as a prerequisite. A
+# parallel make passes over its goals in order and comes back to a goal that was waiting for a
+# prerequisite only after starting all the others, so such a test would start near the end of the
+# run. The models build beside the simulator entries, lint, proofs and mutants, the large build's
+# top first because its model takes longest, and the other entries that take longest start
+# early, so that the cores stay busy to the end (doc/verification.rst gives the times behind
+# this order).
+CI_LONGEST := ci-model-$(TOP)-large ci-model-$(TOP)-small sim-top_measure.test_tau_choice sim-top_measure.% \
+  sim-top_large.% formal-mfb_ctx_raw ci-model-% formal-mfb_oem_sort32 formal-mfb_peak_div sim-unit_fir_large \
+  sim-top_% sim-review_%
 CI_CHECKS = $(LINT_CHECKS) $(SIM_CHECKS) $(VERILATOR_CHECKS) $(ELAB_CHECKS) $(MUTANT_CHECKS) \
   $(FORMAL_CHECKS) $(COVERAGE_CHECKS)
-CI_ORDER = $(call uniq,$(foreach entry,$(CI_LONGEST),$(filter $(entry),$(CI_CHECKS))) $(CI_CHECKS))
+CI_MODELS = $(patsubst verilate-%,ci-model-%,$(MODEL_CHECKS))
+CI_ENTRIES = $(CI_MODELS) $(filter-out $(VERILATOR_CHECKS),$(CI_CHECKS))
+CI_ORDER = $(call uniq,$(foreach entry,$(CI_LONGEST),$(filter $(entry),$(CI_ENTRIES))) $(CI_ENTRIES))
 uniq = $(if $(1),$(firstword $(1)) $(call uniq,$(filter-out $(firstword $(1)),$(1))))
 
 ci:
 	@mkdir -p $(SUMMARY)
 	@rm -f $(patsubst %,$(SUMMARY)/%.*,$(MODEL_CHECKS) $(CI_CHECKS))
-	-@$(MAKE) --no-print-directory -k $(MODEL_CHECKS) VERILATOR_COVERAGE=1
-	-@$(MAKE) --no-print-directory -k $(CI_ORDER) VERILATOR_COVERAGE=1 MODELS_BUILT=1
+	-@$(MAKE) --no-print-directory -k $(CI_ORDER) VERILATOR_COVERAGE=1 CI_RUN=1
 	@$(RESULTS) report $(patsubst %,$(SUMMARY)/%.tsv,$(MODEL_CHECKS) $(CI_CHECKS))
 
 lint:
@@ -241,6 +244,16 @@ verilate-%:
 	  $(RESULTS) record --name model.$* --status $$status --log $(call model_dir,$*)/build.log \
 	    --out $(SUMMARY)/$@.tsv
 
+# A model and then every Verilator entry on it, each recording its own outcome. The tests run
+# even when the model fails, so that each of them fails too.
+# $(1) model name
+model_tests = $(foreach entry,$(VERILATOR_CHECKS),$(if $(filter $(1),$(call model_key,$(call \
+  test_of,$(patsubst verilator-%,%,$(entry))))),$(entry)))
+
+ci-model-%:
+	-@$(MAKE) --no-print-directory verilate-$*
+	-@$(MAKE) --no-print-directory -k $(call model_tests,$*) MODELS_BUILT=1
+
 # MODELS_BUILT=1 leaves the model out of the prerequisites, for a run that built it already
 verilator-%: $$(if $$(MODELS_BUILT),,$$(addprefix verilate-,$$(call model_key,$$(call test_of,$$*))))
 	@$(entry_start)
@@ -258,8 +271,8 @@ verilator-%: $$(if $$(MODELS_BUILT),,$$(addprefix verilate-,$$(call model_key,$$
 	    --log $(BUILD)/tests/$*/verilator/sim.log --known $(KNOWN_FAILURES) --out $(SUMMARY)/$@.tsv
 
 # Coverage of the RTL and of the test plan's cover points, merged once every Verilator entry has
-# written its data
-$(COVERAGE_CHECKS): | $(VERILATOR_CHECKS)
+# written its data. In make ci those entries run inside the model entries.
+$(COVERAGE_CHECKS): | $(if $(filter 1,$(CI_RUN)),$(CI_MODELS),$(VERILATOR_CHECKS))
 
 coverage:
 	$(call run_checks,$(MODEL_CHECKS) $(VERILATOR_CHECKS) $(COVERAGE_CHECKS),VERILATOR_COVERAGE=1)

@@ -176,11 +176,14 @@ totals, so every run shows where its time went.
    * - ``coverage-rtl``, ``coverage-covers``
      - line and branch coverage, and the test plan's cover points
 
-The run has two parts. The Verilator models are built first, all of them compiling in the make's job slots. A
-parallel make passes over its goals in order and comes back to a goal that waited for a prerequisite only after it has
-started all the others, so a test waiting for its model would otherwise start near the end of the run. Then every other
-entry starts, the longest first (``CI_LONGEST`` in the ``Makefile``), so that the eight cores stay busy until the last
-minutes. Every top-level test is split into one entry per cocotb test, because a cocotb test resets the block and
+Each Verilator model is built inside an entry of its own (``ci-model-TOP-BUILD``), which then runs the model's tests
+in the same job slots, so that they start as soon as the model is ready. A parallel make passes over its goals in
+order and comes back to a goal that waited for a prerequisite only after it has started all the others, so a test
+that named its model as a prerequisite would start near the end of the run. The model entries share the job slots
+with the simulator entries, lint, elaboration, proofs and mutants. The large build's top-level model starts first,
+because it takes longest, and the other entries follow, the longest first (``CI_LONGEST`` in the ``Makefile``), so
+that the eight cores stay busy until the last minutes. The coverage entries wait for every model entry. Every
+top-level test is split into one entry per cocotb test, because a cocotb test resets the block and
 starts again, and a split test no longer runs its cases one after another on one core. The entries are read from the
 ``@cocotb.test`` functions of the test's modules at every run, so a new case gets its own entry without any list to
 update. On Verilator, a split test runs only the cases named in its ``_VERILATOR_CASES`` (below), so a new case runs
