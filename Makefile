@@ -132,10 +132,14 @@ elab-%:
 # entry on a Verilator model (verilator-NAME). A split test runs one entry per cocotb test
 # (sim-NAME.CASE), so that a long test spreads over the cores, and _VERILATOR_CASES limits its
 # Verilator run to the cases named. make test-NAME runs all of them.
-COCOTB_LIBPYTHON = $(shell $(PYTHON) -m cocotb_tools.config --libpython)
-COCOTB_ENTRY = $(shell $(PYTHON) -m cocotb_tools.config --pygpi-entry-point)
-COCOTB_LIB_DIR = $(shell $(PYTHON) -m cocotb_tools.config --lib-dir)
-COCOTB_SHARE = $(shell $(PYTHON) -m cocotb_tools.config --share)
+# Every entry's recipe names these, so each is asked of cocotb once per make, where first used,
+# rather than once for every entry
+# $(1) variable, $(2) option of cocotb's configuration command
+cocotb_config = $(eval $(1) := $$(shell $(PYTHON) -m cocotb_tools.config $(2)))$($(1))
+COCOTB_LIBPYTHON = $(call cocotb_config,COCOTB_LIBPYTHON,--libpython)
+COCOTB_ENTRY = $(call cocotb_config,COCOTB_ENTRY,--pygpi-entry-point)
+COCOTB_LIB_DIR = $(call cocotb_config,COCOTB_LIB_DIR,--lib-dir)
+COCOTB_SHARE = $(call cocotb_config,COCOTB_SHARE,--share)
 
 # Entry names, and the test and case of an entry. A test with _SPLIT := 1 gets one entry for
 # every cocotb test in its modules, read from the modules themselves so that a new one is never
