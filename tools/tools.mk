@@ -5,7 +5,7 @@ GATESYN ?= gatesyn
 
 # Simulation
 # cocotb reaches the simulator through its Icarus VPI library.
-COCOTB_VPI = $(shell $(PYTHON) -m cocotb_tools.config --lib-name-path vpi icarus)
+COCOTB_VPI = $(call cocotb_config,COCOTB_VPI,--lib-name-path vpi icarus)
 SIM_FLAGS ?= --timescale 1ns/1ps
 
 # Each test starts the design under test from a random two-state value in
