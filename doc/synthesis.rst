@@ -232,24 +232,27 @@ build, and the reset synchronizer (four cells) was not laid out alone.
 The large build's units were laid out the same way (``make pnr PNR_BUILD=large``), with the same outcome for each:
 every net routed, no router DRC violation, no negative slack at either corner, and a routed netlist equal to the RTL.
 The rows marked with an asterisk were laid out again on the RTL as submitted, and their cell column is the unit's
-synthesized count. ``mfb_peak`` (44,033 cells) is past 40,000 cells and was laid out alone like every other unit.
-``mfb_fir`` (157,480 cells), ``mfb_topk`` (111,197), ``mfb_norm`` and ``mfb_clus`` were not laid out in the large
-build.
+synthesized count. ``mfb_peak`` (44,033 cells) and ``mfb_topk`` (110,990 cells and six 32x46 register file macros)
+are past 40,000 cells and were laid out alone like every other unit, with the shared settings. The run of
+``mfb_topk`` took 32 minutes with ``NUM_CORES=2`` on a machine shared with other jobs, and its worst setup path at
+the slow corner runs between two stages of its sorting network (``u_sort``). ``mfb_fir`` (157,480 cells), ``mfb_norm`` and ``mfb_clus`` were not laid
+out in the large build.
 
-================  ======  ==========  ==========  ========  ==========  ========
-unit              cells   area (um2)  setup WC    hold WC   setup BC    hold BC
-================  ======  ==========  ==========  ========  ==========  ========
-mfb_ingest *      2,887   960         720.23 ps   28.19 ps  770.26 ps   20.94 ps
-mfb_ctx           7,296   923         820.62 ps   41.60 ps  1271.14 ps  25.00 ps
-mfb_dec           1,540   216         408.94 ps   37.58 ps  613.69 ps   30.81 ps
-mfb_sel           3,927   518         1071.52 ps  26.38 ps  1392.22 ps  19.18 ps
-mfb_peak *        44,033  7,905       465.23 ps   47.90 ps  1110.47 ps  17.28 ps
-mfb_time *        2,913   529         472.14 ps   30.40 ps  1293.15 ps  19.50 ps
-mfb_out           11,078  1,587       284.14 ps   32.87 ps  1054.14 ps  19.88 ps
-mfb_regs *        2,846   512         388.85 ps   30.76 ps  774.19 ps   30.01 ps
-mfb_regs_ctrl *   151     28          633.69 ps   59.41 ps  732.52 ps   23.71 ps
-mfb_regs_count *  3,236   520         369.36 ps   51.31 ps  609.84 ps   31.18 ps
-================  ======  ==========  ==========  ========  ==========  ========
+================  =======  ==========  ==========  ========  ==========  ========
+unit              cells    area (um2)  setup WC    hold WC   setup BC    hold BC
+================  =======  ==========  ==========  ========  ==========  ========
+mfb_ingest *      2,887    960         720.23 ps   28.19 ps  770.26 ps   20.94 ps
+mfb_ctx           7,296    923         820.62 ps   41.60 ps  1271.14 ps  25.00 ps
+mfb_dec           1,540    216         408.94 ps   37.58 ps  613.69 ps   30.81 ps
+mfb_sel           3,927    518         1071.52 ps  26.38 ps  1392.22 ps  19.18 ps
+mfb_peak *        44,033   7,905       465.23 ps   47.90 ps  1110.47 ps  17.28 ps
+mfb_time *        2,913    529         472.14 ps   30.40 ps  1293.15 ps  19.50 ps
+mfb_topk *        110,990  18,588      314.59 ps   51.74 ps  1095.53 ps  19.74 ps
+mfb_out           11,078   1,587       284.14 ps   32.87 ps  1054.14 ps  19.88 ps
+mfb_regs *        2,846    512         388.85 ps   30.76 ps  774.19 ps   30.01 ps
+mfb_regs_ctrl *   151      28          633.69 ps   59.41 ps  732.52 ps   23.71 ps
+mfb_regs_count *  3,236    520         369.36 ps   51.31 ps  609.84 ps   31.18 ps
+================  =======  ==========  ==========  ========  ==========  ========
 
 Gate level
 ----------
