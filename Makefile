@@ -209,6 +209,11 @@ VERILATOR_TEST_FLAGS := --assert --x-initial unique --x-assign unique -Wno-fatal
 # The model of the whole block compiles in under a minute at -O1 and in about nine at the
 # default -Os, and -O0 makes it run several times slower.
 VERILATOR_OPT ?= -O1
+# Verilator's slow files hold only what runs once, at the start (constructors, the symbol table
+# that --vpi and --public-flat-rw make, the first settle). In a model split over many files they
+# are compiled at -O0, because a symbol table file of the large build's top took 62 CPU seconds
+# at -O1 and 3 at -O0. A small model is compiled as one file at VERILATOR_OPT.
+VERILATOR_OPT_SLOW ?= -O0
 VERILATOR_COVERAGE ?= 0
 ifeq ($(VERILATOR_COVERAGE),1)
 VERILATOR_TEST_FLAGS += --coverage-line --coverage-user $(COVERAGE_WAIVERS) -f dv/coverage/cover.f
@@ -243,7 +248,7 @@ verilate-%:
 	    $(call test_sources,$(call model_dir,$*),$(MODEL_TEST_$*)) $(COCOTB_SHARE)/lib/verilator/verilator.cpp \
 	    > $(call model_dir,$*)/build.log 2>&1 \
 	  && $(MAKE) --no-print-directory $(addprefix -j,$(VERILATOR_BUILD_JOBS)) -C $(call model_dir,$*) -f Vtop.mk \
-	    OPT_FAST=$(VERILATOR_OPT) OPT_SLOW=$(VERILATOR_OPT) >> $(call model_dir,$*)/build.log 2>&1; \
+	    OPT_FAST=$(VERILATOR_OPT) OPT_SLOW=$(VERILATOR_OPT_SLOW) >> $(call model_dir,$*)/build.log 2>&1; \
 	  if [ $$? -eq 0 ]; then status=pass; else status=fail; fi; \
 	  $(RESULTS) record --name model.$* --status $$status --log $(call model_dir,$*)/build.log \
 	    --out $(SUMMARY)/$@.tsv
