@@ -210,9 +210,10 @@ VERILATOR_TEST_FLAGS := --assert --x-initial unique --x-assign unique -Wno-fatal
 # default -Os, and -O0 makes it run several times slower.
 VERILATOR_OPT ?= -O1
 # Verilator's slow files hold only what runs once, at the start (constructors, the symbol table
-# that --vpi and --public-flat-rw make, the first settle). In a model split over many files they
-# are compiled at -O0, because a symbol table file of the large build's top took 62 CPU seconds
-# at -O1 and 3 at -O0. A small model is compiled as one file at VERILATOR_OPT.
+# that --vpi and --public-flat-rw make, the first settle, the set-up of the coverage points). In
+# a model split over many files they are compiled at -O0, because the coverage set-up of the
+# large build's top took 870 CPU seconds at -O1 and 14 at -O0, on one core. A small model is
+# compiled as one file at VERILATOR_OPT.
 VERILATOR_OPT_SLOW ?= -O0
 VERILATOR_COVERAGE ?= 0
 ifeq ($(VERILATOR_COVERAGE),1)
