@@ -244,8 +244,8 @@ Time of a run
 
 A complete run could not be timed while this was written, because the machine was shared by other jobs and carried
 two to three times its cores in load. Every entry was instead run on its own or two at a time, with the make's shell
-wrapped in ``/usr/bin/time``, and the estimate below adds up CPU seconds (user and system), which the load does not
-inflate. The wall time of the same entries was two to four times longer. On the idle cores of CI, an entry's wall
+wrapped in ``/usr/bin/time``, and the estimate below adds up CPU seconds (user and system) rather than wall
+time. The wall time of the same entries was two to four times longer. On the idle cores of CI, an entry's wall
 time is close to its CPU time, because each simulation, build step and proof runs on one core.
 
 .. list-table::
@@ -256,7 +256,7 @@ time is close to its CPU time, because each simulation, build step and proof run
      - entries
      - CPU seconds
      - note
-   * - Verilator models (first part)
+   * - Verilator models
      - 13
      - about 5,200
      - 2,593 for the large build's top, 1,305 for the small build's top, 720 for the clustering unit, about 600
@@ -287,8 +287,22 @@ time is close to its CPU time, because each simulation, build step and proof run
      - about 40
      -
 
-The first part keeps the eight cores compiling and takes about 5,200 / 8 s, or 11 minutes. The second part holds
-about 3,200 CPU seconds, or about 7 minutes on eight cores, and its longest entries start first and take under 4
-minutes each, so no single entry stretches it. With the package installation (1 to 2 minutes) and some loss in
-packing and process start-up, a complete run is expected to take 20 to 25 minutes on eight cores, against the 64
-minutes measured before the models were shared, the tests split and the second simulator limited. The README gives the figure of a complete run.
+The last complete run with every model built before the first test took 20 minutes 17 seconds on eight cores and 83
+CPU minutes (user and system). The table adds up to far more than that, so its figures, taken on the loaded machine,
+overstate the parts, and about half of the cores of that run were idle on average. Its large build's top-level model
+took 10 minutes 46 seconds and the small build's 4 minutes 7 seconds, and no test started before the large one was
+done.
+
+That large model build was held up by one function on one core. Verilator writes the set-up of every coverage point
+into one function of about 16,000 lines (``_configure_coverage``, in a slow file), and the compiler took 870 CPU
+seconds over its file at ``-O1`` and 14 at ``-O0``. The slow files hold only what runs once at the start, so those of
+a split model are now compiled at ``-O0`` (``VERILATOR_OPT_SLOW``). The large build's coverage model then took 622 CPU
+seconds in all instead of about 1,790, its longest file 99 seconds, and ``top_large.test_large_short_traffic`` on it
+passed in 69 CPU seconds, against the 68 in the table above. These figures were taken file by file on the loaded
+machine.
+
+Now the models build beside the other entries and the large one starts first, so the longest chain is that model
+followed by its one test, a few minutes, and the other entries fill the remaining cores beside it. A complete run is
+therefore expected to be limited by the CPU time of all entries, well under the 83 CPU minutes of the last run spread
+over eight cores plus the package installation, or about 10 to 13 minutes. None has been made since these changes, so
+the README keeps the figure of the last one.
