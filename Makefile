@@ -46,25 +46,28 @@ define run_checks
 endef
 
 # Every unit runs at the top level, so CI also proves the formal jobs and measures coverage.
-# The Verilator models are built first, on their own. A parallel make passes over its goals in
-# order and comes back to a goal that was waiting for a prerequisite only after starting all
-# the others, so a test waiting for its model would start near the end of the run. After the
-# models, the entries that take longest start first, so that the cores stay busy to the end
-# (doc/verification.rst gives the times behind this order).
-CI_LONGEST := sim-top_measure.test_tau_choice sim-top_measure.% sim-top_large.% verilator-top_large.% \
-  formal-mfb_ctx_raw \
-  verilator-top_corner.% formal-mfb_oem_sort32 formal-mfb_peak_div sim-unit_fir_large sim-top_% sim-review_% \
-  verilator-%
+# Each Verilator model is built and then runs its tests inside one entry (ci-model-MODEL), so that
+# its tests start as soon as it is ready and no test waits for a model as a prerequisite. A
+# parallel make passes over its goals in order and comes back to a goal that was waiting for a
+# prerequisite only after starting all the others, so such a test would start near the end of the
+# run. The models build beside the simulator entries, lint, proofs and mutants, the large build's
+# top first because its model takes longest, and the other entries that take longest start
+# early, so that the cores stay busy to the end (doc/verification.rst gives the times behind
+# this order).
+CI_LONGEST := ci-model-$(TOP)-large ci-model-$(TOP)-small sim-top_measure.test_tau_choice sim-top_measure.% \
+  sim-top_large.% formal-mfb_ctx_raw ci-model-% formal-mfb_oem_sort32 formal-mfb_peak_div sim-unit_fir_large \
+  sim-top_% sim-review_%
 CI_CHECKS = $(LINT_CHECKS) $(SIM_CHECKS) $(VERILATOR_CHECKS) $(ELAB_CHECKS) $(MUTANT_CHECKS) \
   $(FORMAL_CHECKS) $(COVERAGE_CHECKS)
-CI_ORDER = $(call uniq,$(foreach entry,$(CI_LONGEST),$(filter $(entry),$(CI_CHECKS))) $(CI_CHECKS))
+CI_MODELS = $(patsubst verilate-%,ci-model-%,$(MODEL_CHECKS))
+CI_ENTRIES = $(CI_MODELS) $(filter-out $(VERILATOR_CHECKS),$(CI_CHECKS))
+CI_ORDER = $(call uniq,$(foreach entry,$(CI_LONGEST),$(filter $(entry),$(CI_ENTRIES))) $(CI_ENTRIES))
 uniq = $(if $(1),$(firstword $(1)) $(call uniq,$(filter-out $(firstword $(1)),$(1))))
 
 ci:
 	@mkdir -p $(SUMMARY)
 	@rm -f $(patsubst %,$(SUMMARY)/%.*,$(MODEL_CHECKS) $(CI_CHECKS))
-	-@$(MAKE) --no-print-directory -k $(MODEL_CHECKS) VERILATOR_COVERAGE=1
-	-@$(MAKE) --no-print-directory -k $(CI_ORDER) VERILATOR_COVERAGE=1 MODELS_BUILT=1
+	-@$(MAKE) --no-print-directory -k $(CI_ORDER) VERILATOR_COVERAGE=1 CI_RUN=1
 	@$(RESULTS) report $(patsubst %,$(SUMMARY)/%.tsv,$(MODEL_CHECKS) $(CI_CHECKS))
 
 lint:
@@ -129,10 +132,14 @@ elab-%:
 # entry on a Verilator model (verilator-NAME). A split test runs one entry per cocotb test
 # (sim-NAME.CASE), so that a long test spreads over the cores, and _VERILATOR_CASES limits its
 # Verilator run to the cases named. make test-NAME runs all of them.
-COCOTB_LIBPYTHON = $(shell $(PYTHON) -m cocotb_tools.config --libpython)
-COCOTB_ENTRY = $(shell $(PYTHON) -m cocotb_tools.config --pygpi-entry-point)
-COCOTB_LIB_DIR = $(shell $(PYTHON) -m cocotb_tools.config --lib-dir)
-COCOTB_SHARE = $(shell $(PYTHON) -m cocotb_tools.config --share)
+# Every entry's recipe names these, so each is asked of cocotb once per make, where first used,
+# rather than once for every entry
+# $(1) variable, $(2) option of cocotb's configuration command
+cocotb_config = $(eval $(1) := $$(shell $(PYTHON) -m cocotb_tools.config $(2)))$($(1))
+COCOTB_LIBPYTHON = $(call cocotb_config,COCOTB_LIBPYTHON,--libpython)
+COCOTB_ENTRY = $(call cocotb_config,COCOTB_ENTRY,--pygpi-entry-point)
+COCOTB_LIB_DIR = $(call cocotb_config,COCOTB_LIB_DIR,--lib-dir)
+COCOTB_SHARE = $(call cocotb_config,COCOTB_SHARE,--share)
 
 # Entry names, and the test and case of an entry. A test with _SPLIT := 1 gets one entry for
 # every cocotb test in its modules, read from the modules themselves so that a new one is never
@@ -202,6 +209,12 @@ VERILATOR_TEST_FLAGS := --assert --x-initial unique --x-assign unique -Wno-fatal
 # The model of the whole block compiles in under a minute at -O1 and in about nine at the
 # default -Os, and -O0 makes it run several times slower.
 VERILATOR_OPT ?= -O1
+# Verilator's slow files hold only what runs once, at the start (constructors, the symbol table
+# that --vpi and --public-flat-rw make, the first settle, the set-up of the coverage points). In
+# a model split over many files they are compiled at -O0, because the coverage set-up of the
+# large build's top took 870 CPU seconds at -O1 and 14 at -O0, on one core. A small model is
+# compiled as one file at VERILATOR_OPT.
+VERILATOR_OPT_SLOW ?= -O0
 VERILATOR_COVERAGE ?= 0
 ifeq ($(VERILATOR_COVERAGE),1)
 VERILATOR_TEST_FLAGS += --coverage-line --coverage-user $(COVERAGE_WAIVERS) -f dv/coverage/cover.f
@@ -236,10 +249,20 @@ verilate-%:
 	    $(call test_sources,$(call model_dir,$*),$(MODEL_TEST_$*)) $(COCOTB_SHARE)/lib/verilator/verilator.cpp \
 	    > $(call model_dir,$*)/build.log 2>&1 \
 	  && $(MAKE) --no-print-directory $(addprefix -j,$(VERILATOR_BUILD_JOBS)) -C $(call model_dir,$*) -f Vtop.mk \
-	    OPT_FAST=$(VERILATOR_OPT) OPT_SLOW=$(VERILATOR_OPT) >> $(call model_dir,$*)/build.log 2>&1; \
+	    OPT_FAST=$(VERILATOR_OPT) OPT_SLOW=$(VERILATOR_OPT_SLOW) >> $(call model_dir,$*)/build.log 2>&1; \
 	  if [ $$? -eq 0 ]; then status=pass; else status=fail; fi; \
 	  $(RESULTS) record --name model.$* --status $$status --log $(call model_dir,$*)/build.log \
 	    --out $(SUMMARY)/$@.tsv
+
+# A model and then every Verilator entry on it, each recording its own outcome. The tests run
+# even when the model fails, so that each of them fails too.
+# $(1) model name
+model_tests = $(foreach entry,$(VERILATOR_CHECKS),$(if $(filter $(1),$(call model_key,$(call \
+  test_of,$(patsubst verilator-%,%,$(entry))))),$(entry)))
+
+ci-model-%:
+	-@$(MAKE) --no-print-directory verilate-$*
+	-@$(MAKE) --no-print-directory -k $(call model_tests,$*) MODELS_BUILT=1
 
 # MODELS_BUILT=1 leaves the model out of the prerequisites, for a run that built it already
 verilator-%: $$(if $$(MODELS_BUILT),,$$(addprefix verilate-,$$(call model_key,$$(call test_of,$$*))))
@@ -258,8 +281,8 @@ verilator-%: $$(if $$(MODELS_BUILT),,$$(addprefix verilate-,$$(call model_key,$$
 	    --log $(BUILD)/tests/$*/verilator/sim.log --known $(KNOWN_FAILURES) --out $(SUMMARY)/$@.tsv
 
 # Coverage of the RTL and of the test plan's cover points, merged once every Verilator entry has
-# written its data
-$(COVERAGE_CHECKS): | $(VERILATOR_CHECKS)
+# written its data. In make ci those entries run inside the model entries.
+$(COVERAGE_CHECKS): | $(if $(filter 1,$(CI_RUN)),$(CI_MODELS),$(VERILATOR_CHECKS))
 
 coverage:
 	$(call run_checks,$(MODEL_CHECKS) $(VERILATOR_CHECKS) $(COVERAGE_CHECKS),VERILATOR_COVERAGE=1)
@@ -311,7 +334,11 @@ PNR_BUILD ?= small
 PNR_UNITS ?= mfb_topk mfb_sel mfb_dec mfb_time mfb_ingest mfb_ctx mfb_out mfb_regs mfb_regs_ctrl mfb_regs_count \
   mfb_peak mfb_fir mfb_norm
 NUM_CORES ?= 4
-FLOW_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile
+# The flow's make always runs serially, even under make -j. Its rule for the floorplan's
+# constraints names 2_1_floorplan.sdc, which only the floorplan step writes and no rule makes,
+# so a parallel flow make can reach that rule early and stop. Units still lay out side by side,
+# one flow make each, in the job slots of make pnr.
+FLOW_MAKE = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile
 # $(1) unit
 pnr_dir = $(CURDIR)/$(BUILD)/pnr/$(PNR_BUILD)/$(1)
 pnr_results = $(call pnr_dir,$(1))/results/asap7/mfb_$(PNR_BUILD)_$(1)/base
