@@ -217,8 +217,8 @@ Clustering
 
 ``mfb_clus`` queues event bundles in a 64-entry FIFO and takes them apart into series start, candidate and series end
 steps. The table (``mfb_clus_table``) holds 64 open clusters in flops and takes one candidate per clock. It matches a
-candidate against every entry in one stage and updates the table in the next, with the pending update forwarded into
-the following match. Its ready comes straight from a flop, because a one-candidate skid register in front of the
+candidate against every entry in one stage (``mfb_clus_match``) and updates the table in the next, with the pending
+update forwarded into the following match. Its ready comes straight from a flop, because a one-candidate skid register in front of the
 match stage takes the candidate whenever that stage is held, so the FIFO's pop never waits on the update stage's
 decisions. Swept entries stay in place, marked as closing, until the drain takes them out one per clock in index
 order, either to the carry store (a RAM behind ``mfb_ram_sp``) or to top-K as candidate records.
@@ -243,7 +243,11 @@ Serial fold
   register holding the next entry to fold, so no priority encoder sits in front of it and a fold still takes one
   clock. After each fold it is loaded with the highest entry left. As a candidate enters the update stage it is loaded
   with the highest linked entry, found among the plainly linked entries in parallel with the forwarded link, which
-  arrives last and decides only whether the pending target beats them.
+  arrives last and decides only whether the pending target beats them. The match only hands on its result while the
+  pending update commits, and its target is then either the one linked entry left or a free entry that nothing links
+  plainly. Masking the pending linked set is therefore enough to keep the target's stale match out, and the bits above
+  the target come straight from flops. Whether the update links anything is a flop of its own, loaded with the link
+  vector, because it selects between the linked and the free target for all 64 entries.
 
 Recorded members
   Every entry that is not carried keeps one word of the member log (a RAM behind ``mfb_ram_sp``) for each trial in

@@ -106,36 +106,6 @@ module mfb_clus_table (
   localparam ARG_W = MFB_TRIAL_W + MFB_OPEN_W;
   localparam HORIZON_W = MFB_LINK_W + 2;
 
-  // x - lo >= -D with the difference taken modulo 2^32 as a signed number. Comparing the
-  // difference with -D would chain two carries, so we take the signs of x - lo and of
-  // (x + D) - lo in parallel instead: the bound fails only when both are negative.
-  function reach_low;
-    input [TW-1:0] time_x;
-    input [TW-1:0] time_plus;
-    input [TW-1:0] time_lo;
-    reg [TW-1:0] difference;
-    reg [TW-1:0] widened;
-    begin
-      difference = time_x - time_lo;
-      widened = time_plus - time_lo;
-      reach_low = !(difference[TW-1] && widened[TW-1]);
-    end
-  endfunction
-
-  // x - hi <= D, from the signs of x - hi and of (x - D - 1) - hi
-  function reach_high;
-    input [TW-1:0] time_x;
-    input [TW-1:0] time_minus;
-    input [TW-1:0] time_hi;
-    reg [TW-1:0] difference;
-    reg [TW-1:0] narrowed;
-    begin
-      difference = time_x - time_hi;
-      narrowed   = time_minus - time_hi;
-      reach_high = difference[TW-1] || narrowed[TW-1];
-    end
-  endfunction
-
   // at least two bits set, as a tree so that it stays shallow
   function at_least_two;
     input [N-1:0] bits;
@@ -179,23 +149,6 @@ module mfb_clus_table (
     end
   endfunction
 
-  // highest set bit from a log-depth OR of the bits above each one
-  function [N-1:0] highest_bit_tree;
-    input [N-1:0] bits;
-    reg [N-1:0] above;
-    integer step;
-    integer bit_index;
-    begin
-      above = {1'b0, bits[N-1:1]};
-      for (step = 1; step < N; step = step * 2) begin
-        for (bit_index = 0; bit_index + step < N; bit_index = bit_index + 1) begin
-          above[bit_index] = above[bit_index] | above[bit_index+step];
-        end
-      end
-      highest_bit_tree = bits & ~above;
-    end
-  endfunction
-
   function [MFB_OPEN_W-1:0] encode;
     input [N-1:0] onehot;
     integer bit_index;
@@ -227,6 +180,7 @@ module mfb_clus_table (
   reg [MFB_BEST_W-1:0] cand_best_s2;
   reg near_s2;
   reg [N-1:0] link_s2;
+  reg link_any_s2;
   reg [N-1:0] fold_left_s2;
   reg [N-1:0] fold_pick_s2;
   reg [HOLD_W-1:0] hold_s2;
@@ -248,14 +202,9 @@ module mfb_clus_table (
       {{(TW + 1 - HORIZON_W) {1'b0}}, horizon_s1}
   );
 
-  // per-entry match terms for the candidate in the match stage
-  wire [N-1:0] level_low_ok;
-  wire [N-1:0] level_high_ok;
-  wire [N*MFB_WINDOW_SLOTS-1:0] slot_valid;
-  wire [N*MFB_WINDOW_SLOTS-1:0] slot_low_ok;
-  wire [N*MFB_WINDOW_SLOTS-1:0] slot_high_ok;
   wire [N-1:0] carried;
-  wire [N-1:0] plain_link;
+  wire [N-1:0] link_s1;
+  wire [N-1:0] pick_s1;
 
   // last trial of each entry, for the sweep and the early close
   wire [N*MFB_TRIAL_W-1:0] last_trial;
@@ -266,7 +215,6 @@ module mfb_clus_table (
   wire [N-1:0] alloc_onehot = lowest_bit(free_mask);
   wire alloc_any = |free_mask;
   wire alloc_waits = |(alloc_onehot & (closing_q | parked_q));
-  wire link_any_s2 = |link_s2;
   wire fold_many = at_least_two(fold_left_s2);
   wire fold_step = cand_valid_s2 && fold_many;
   wire [N-1:0] fold_pick = fold_pick_s2;
@@ -301,93 +249,35 @@ module mfb_clus_table (
   assign table_pipe_empty   = !skid_valid && !cand_valid_s1 && !cand_valid_s2;
   assign table_record_count = record_count;
 
-  // Match terms
+  // Match stage
+  mfb_clus_match u_match (
+      .match_table        (table_flat),
+      .match_valid        (valid_q),
+      .match_level        (level_s1),
+      .match_time         (time_s1),
+      .match_time_plus    (time_plus_s1),
+      .match_time_minus   (time_minus_s1),
+      .match_pending_valid(cand_valid_s2),
+      .match_pending_set  (link_s2),
+      .match_pending_level(level_s2),
+      .match_pending_time (time_s2),
+      .match_target       (target_s2),
+      .match_link         (link_s1),
+      .match_pick         (pick_s1)
+  );
+
+  // Entry flags for the drain and the sweep
   genvar entry;
-  genvar slot;
   generate
-    for (entry = 0; entry < N; entry = entry + 1) begin : g_match
+    for (entry = 0; entry < N; entry = entry + 1) begin : g_flags
       wire [W-1:0] e = table_flat[entry*W+:W];
-      wire [MFB_LEVEL_W-1:0] entry_level_lo = e[MFB_ENTRY_LEVEL_LO_LSB+:MFB_LEVEL_W];
-      wire [MFB_LEVEL_W-1:0] entry_level_hi = e[MFB_ENTRY_LEVEL_HI_LSB+:MFB_LEVEL_W];
-      wire [MFB_WINDOW_SLOTS-1:0] extent_link;
 
-      for (slot = 0; slot < MFB_WINDOW_SLOTS; slot = slot + 1) begin : g_slot
-        localparam BASE = MFB_ENTRY_WINDOW_LSB + slot * EW;
-        localparam FLAT = entry * MFB_WINDOW_SLOTS + slot;
-
-        assign slot_valid[FLAT] = e[BASE+MFB_EXTENT_VALID_BIT];
-        assign slot_low_ok[FLAT] = reach_low(time_s1, time_plus_s1, e[BASE+MFB_EXTENT_LO_LSB+:TW]);
-        assign slot_high_ok[FLAT] = reach_high(
-            time_s1, time_minus_s1, e[BASE+MFB_EXTENT_HI_LSB+:TW]
-        );
-        assign extent_link[slot] = slot_valid[FLAT] && slot_low_ok[FLAT] && slot_high_ok[FLAT];
-      end
-
-      assign level_low_ok[entry] = {1'b0, level_s1} + 1'b1 >= {1'b0, entry_level_lo};
-      assign level_high_ok[entry] = {1'b0, level_s1} <= {1'b0, entry_level_hi} + 1'b1;
       assign carried[entry] = e[MFB_ENTRY_CARRIED_BIT];
-      assign plain_link[entry] = valid_q[entry] && level_low_ok[entry] && level_high_ok[entry] &&
-          |extent_link;
-
       assign last_trial[entry*MFB_TRIAL_W+:MFB_TRIAL_W] = e[MFB_ENTRY_LAST_LSB+:MFB_TRIAL_W];
       assign sweep_mask[entry] = table_sweep_valid && valid_q[entry] &&
           (table_sweep_all || (last_trial[entry*MFB_TRIAL_W+:MFB_TRIAL_W] < table_sweep_trial));
     end
   endgenerate
-
-  // Forwarding of the pending update
-  //
-  // The entry that the pending candidate creates or extends is the union of the linked entries
-  // and the candidate, slot by slot. A bound test against the union of extents is the OR of the
-  // tests against its parts, so the terms above are gathered over the linked set instead of
-  // waiting for the union. Both candidates are of the same trial, so the slots line up.
-  wire [N-1:0] pending_set = link_s2;
-  wire pend_level_low = ({1'b0, level_s1} + 1'b1 >= {1'b0, level_s2}) || |(pending_set & level_low_ok);
-  wire pend_level_high = ({1'b0, level_s1} <= {1'b0, level_s2} + 1'b1) || |(pending_set & level_high_ok);
-  wire [MFB_WINDOW_SLOTS-1:0] pend_extent_link;
-
-  generate
-    for (slot = 0; slot < MFB_WINDOW_SLOTS; slot = slot + 1) begin : g_pending
-      wire [N-1:0] member_valid;
-      wire [N-1:0] member_low;
-      wire [N-1:0] member_high;
-      wire own_low;
-      wire own_high;
-
-      for (entry = 0; entry < N; entry = entry + 1) begin : g_member
-        localparam FLAT = entry * MFB_WINDOW_SLOTS + slot;
-        assign member_valid[entry] = slot_valid[FLAT];
-        assign member_low[entry]   = slot_low_ok[FLAT];
-        assign member_high[entry]  = slot_high_ok[FLAT];
-      end
-
-      // the pending candidate itself sits in the middle slot
-      if (slot == 1) begin : g_own
-        assign own_low  = reach_low(time_s1, time_plus_s1, time_s2);
-        assign own_high = reach_high(time_s1, time_minus_s1, time_s2);
-      end else begin : g_none
-        assign own_low  = 1'b0;
-        assign own_high = 1'b0;
-      end
-
-      assign pend_extent_link[slot] = (own_low || |(pending_set & member_valid & member_low)) &&
-          (own_high || |(pending_set & member_valid & member_high));
-    end
-  endgenerate
-
-  wire pend_link = pend_level_low && pend_level_high && |pend_extent_link;
-  wire [N-1:0] link_s1 = !cand_valid_s2 ? plain_link :
-      ((plain_link & ~pending_set & ~target_s2) | (target_s2 & {N{pend_link}}));
-
-  // First entry to fold for the candidate entering the update stage
-  //
-  // This is the highest bit of link_s1, but the forwarded link arrives last, so we take the
-  // priority over the other links and let the target win only when nothing above it is linked.
-  wire [N-1:0] pick_rest = !cand_valid_s2 ? plain_link : (plain_link & ~pending_set & ~target_s2);
-  wire [N-1:0] pick_target = cand_valid_s2 ? target_s2 : {N{1'b0}};
-  wire [N-1:0] pick_above_target = ~((pick_target - 1'b1) | pick_target);
-  wire pick_keeps_target = pend_link && |pick_target && !(|(pick_rest & pick_above_target));
-  wire [N-1:0] pick_s1 = pick_keeps_target ? pick_target : highest_bit_tree(pick_rest);
 
   // Fold and single-link update share one entry multiplexer and one union
   reg [W-1:0] picked_entry;
@@ -659,6 +549,7 @@ module mfb_clus_table (
       cand_best_s2 <= cand_best_s1;
       near_s2 <= near_s1;
       link_s2 <= link_s1;
+      link_any_s2 <= |link_s1;
     end
     if (s1_advance) begin
       fold_left_s2 <= link_s1;

@@ -28,6 +28,7 @@ rtl/mfb_peak.v
 rtl/mfb_time.v
 rtl/mfb_clus_fifo.v
 rtl/mfb_clus_union.v
+rtl/mfb_clus_match.v
 rtl/mfb_clus_table.v
 rtl/mfb_clus_trace.v
 rtl/mfb_clus.v
