@@ -658,7 +658,9 @@ Writing 1 to ``CTRL[1]`` requests a swap. ``STATUS[1]`` flips at once, so every 
 uses the other bank. The swap stays pending, and writes to either bank are refused, until every block set that opened
 on the old bank has written its list to the ring or dropped it, which is at once when none is in flight (always so
 while idle). The list's triggers have been queued or dropped by then, and triggers still waiting on the trigger stream
-no longer depend on the bank, so a stalled trigger stream never holds a swap. A second request while one is pending is
+no longer depend on the bank, so a stalled trigger stream never holds a swap. The pending bit clears at most 8 clocks
+after the clock in which the response to the list's last ring write is accepted, or in which ``IRQ_STATUS.list_drop``
+is set for a dropped list. A write in those 8 clocks can find the swap still pending or settled. A second request while one is pending is
 ignored. A write is checked against the state at the clock edge on which it is accepted.
 
 Control

@@ -5,9 +5,8 @@ from dataclasses import dataclass
 
 from mfb_driver import RECORD_BYTES, RECORD_TYPE_HEADER, record_count, record_type
 
-# The specification does not give the clock at which a swap stops pending after the last write response of the
-# old bank's list. A bank write accepted within this many clocks after it may go either way, and there the model
-# follows the block's answer.
+# A swap stops pending at most this many clocks after the last write response of the old bank's list. A bank
+# write accepted within them may go either way, and there the model follows the block's answer.
 SWAP_SETTLE_CLOCKS = 8
 
 HEADER_BANK_BIT = 131
