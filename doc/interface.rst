@@ -525,7 +525,8 @@ its predecessor in the same run and beat the detection threshold of its own bloc
 the latest sample's winning template and that template's group delay from its own bank. The next 20 bits hold the
 S/N of the level's last peak with an unscattered tau template (see Tau) and the next 5 bits the number of level
 samples from that peak to the latest sample, saturating at 31, which stands for no such peak and then comes with an
-S/N of 0. The rest is zero.
+S/N of 0. The rest is zero. The look-back therefore takes ``2Y + 39`` bits, and ``pb = ceil((2Y + 39) / 128)``, which
+is 3 beats in the large build and 2 in the small one.
 
 The check word is the CRC-32/MPEG-2 of the record's first 1,008 bytes (beats 0 to 62) in address order, so byte b
 of beat n is bits ``[8b+7:8b]`` of the beat. It uses the polynomial 0x04C11DB7, starts from 0xFFFFFFFF, feeds every
