@@ -265,7 +265,8 @@ was:
    * - ``top_traffic``, ``top_random``, ``top_measure``
      - none, because every point they hit is hit by the cases above
    * - ``top_storm``, and the context and framing cases added with the check word and the disabled discard
-     - none, because they came after the coverage data and have not been run on Verilator
+     - none, because they came after the coverage data. The two disabled-discard cases, the mixed-record case and the
+       flipped-bit case passed once on the Verilator model without coverage, and the storm cases were not run there.
    * - unit tests
      - every small-build unit test, and ``unit_peak_large``, which adds the peak detector's large-build lines
 
