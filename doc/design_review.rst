@@ -40,7 +40,7 @@ the design, and the test or run that covers it. Test names are written as ``<mak
      - A full candidate FIFO dropped a candidate between two trials and split one event into two clusters.
      - high
      - Nothing is dropped before clustering. The scheduler issues a slot only while the FIFO has room for every event in flight.
-     - ``top_corner.test_candidate_storm``, ``unit_clus.test_dense``
+     - ``top_corner.test_candidate_storm``, ``top_storm.test_dense_storm_merges``, ``test_dense_storm_full_table``, ``unit_clus.test_dense``
    * - 6
      - The end-of-trial sweep closed a cluster whose deep-level members only arrive in the next block set, so one pulse was reported twice.
      - high
@@ -140,4 +140,4 @@ the design, and the test or run that covers it. Test names are written as ``<mak
      - The stated rate of one candidate per two clocks was not a bound: early closes in a full table and folds of entries from earlier trials cost more, and the figure left no margin against the peak detector.
      - low
      - The specification states the fold cost counted from the set's opening, the early-close cost, and that a storm slows the datapath through the FIFO credit.
-     - ``unit_clus.test_dense``, ``unit_clus.test_fold_storm``, ``top_corner.test_candidate_storm`` (printed rate)
+     - ``unit_clus.test_dense``, ``unit_clus.test_fold_storm``, ``top_corner.test_candidate_storm``, ``top_storm.test_dense_storm_merges``, ``test_dense_storm_full_table`` (printed rates)
