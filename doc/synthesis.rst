@@ -90,10 +90,12 @@ includes the RAM macros. The last column counts the logic cells on the unit's wo
 ``mfb_regs`` is the AXI4-Lite slave and register file alone, and its control and counters (``mfb_regs_ctrl``,
 ``mfb_regs_count``) are counted in the whole block.
 
-Both whole-block runs were made before the context record got its check word. The two CRC units that it added to
-``mfb_ctx`` are not in these tables. Synthesized alone by ``make pnr``, ``mfb_ctx`` now has 6,952 cells (small build)
-and 6,979 (large build), and the strict timer's worst CRC path, from the writeback beat number through the XOR
-tree, has 672 ps of slack in the small build and 681 ps in the large one.
+Both tables were made before the context record got its check word, whose two CRC units are not in them. A later
+``make synth`` of the small build with the check word gave ``mfb_ctx`` 6,864 cells, 990 square microns and 1,416
+flops, with its worst path (28 cells, from the writeback bank through the XOR tree of the writeback CRC) at 619 ps of
+slack. That run had 427,959 cells in all, and its worst path was at -27 ps in ``mfb_fir``, where the table above
+has -136 ps. The large build was not synthesized whole again. Synthesized alone by ``make pnr``, ``mfb_ctx``
+has 6,979 cells in the large build and its worst CRC path 681 ps of slack.
 
 Paths that miss the clock
 -------------------------
