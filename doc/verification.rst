@@ -57,6 +57,9 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
    * - single active series over several blocks
      - ``top_traffic.test_single_series``
      - fetch held by the read-after-write check
+   * - context record with one flipped bit, a wrong check word, or a middle beat left from an older writeback
+     - ``unit_ctx.test_check_word``, ``test_stale_beat``, ``test_written_check_word``
+     - record whose check word differs from the CRC of its beats
    * - bank swap under traffic with a peak on a block's last sample, and a swap requested inside an open block set
      - ``review_datapath.test_review_swap_last_sample_peak``, ``top_corner.test_bank_swap_under_traffic``, ``test_bank_writes_while_swap_pending``
      - swap pending while a list on the old bank is in flight, SLVERR for a bank write while a swap is pending
