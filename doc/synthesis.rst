@@ -119,15 +119,17 @@ vertex value. The worst paths move between runs, because any change of the text 
 the same path differ by up to about 100 ps from run to run (the time unit's path has 5 ps to spare in the small build
 and -96 ps in the large one).
 
-The normalizer's path was cut after these runs, and the whole block has not been synthesized again since. Its
-smoothed update now registers its operands before the baseline step, and the scaling, the k-sigma sums and the update
-all start from flops instead of from the level and bank mux of the loaded statistics. In the synthesis step of ``make
-pnr PNR_BUILD=large``, which synthesizes the unit alone, the large build's ``mfb_norm`` has 85,105 cells and its worst
-path has 128 ps to spare at the timer (``u_scale.scale_recip_s2[1]`` to ``u_scale.scale_high_low_s3[24]``, a slice
-product of the scaling multiply). The baseline step has 550 ps to spare, where the same unit alone
-(``make synth-mfb_norm SYNTH_BUILD=large``) missed by 17 ps before the cut. The same step of ``make pnr``
-in the small build gives 72,302 cells and 139 ps to spare on the same slice product, where the baseline step had
-missed by 4 ps before the cut.
+The normalizer's path was cut after these runs. Its smoothed update now registers its operands before the baseline
+step, and the scaling, the k-sigma sums and the update all start from flops instead of from the level and bank mux of
+the loaded statistics. A later run of the whole large build (``make synth SYNTH_BUILD=large``, 729,415 cells, with
+the other units unchanged) gives ``mfb_norm`` 85,521 cells, 13,320 square microns and 26,709 flops, and its worst
+path 59 ps to spare at the timer. That path is a slice product of the scaling multiply (``u_scale.scale_recip_s2[19]``
+to ``u_scale.scale_low_high_s3[23]``), whose reciprocal bit drives 32 loads without a buffer. It has not changed, and
+the same path had 142 ps to spare in a run of the unit alone before the cut. The baseline step now has 478 ps.
+In the synthesis step of ``make pnr``, which synthesizes the unit alone, the worst path of ``mfb_norm`` has 128 ps to
+spare in the large build (85,105 cells) and 139 ps in the small build (72,302 cells), both on a slice product, where
+the baseline step had missed by 17 ps and 4 ps before the cut (``make synth-mfb_norm SYNTH_BUILD=large`` and ``make
+pnr`` on the earlier RTL).
 
 Flops and RAM macros
 --------------------
