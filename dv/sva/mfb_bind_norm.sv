@@ -30,9 +30,15 @@ bind mfb_norm mfb_norm_checker u_norm_checker (
     .launch_seed       (bank_seed[launch_bank_s5]),
     .launch_clipk      (bank_clipk[launch_bank_s5]),
     .launch_count_above(launch_count_above_s5),
-    .launch_count_below(launch_count_below_s5),
-    .div_start         (div_start),
-    .div_busy          (div_busy)
+    .launch_count_below(launch_count_below_s5)
+);
+
+bind mfb_norm_div mfb_norm_div_checker u_norm_div_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .div_start (div_start),
+    .div_busy  (div_busy),
+    .div_done  (div_done)
 );
 
 bind mfb_topk mfb_topk_checker u_topk_checker (

@@ -30,9 +30,7 @@ module mfb_norm_checker (
     launch_seed,
     launch_clipk,
     launch_count_above,
-    launch_count_below,
-    div_start,
-    div_busy
+    launch_count_below
 );
 
 `include "mfb_defs.vh"
@@ -71,8 +69,6 @@ module mfb_norm_checker (
   input logic [MFB_CLIPK_W-1:0] launch_clipk;
   input logic [$clog2(MFB_STRIDED):0] launch_count_above;
   input logic [$clog2(MFB_STRIDED):0] launch_count_below;
-  input logic div_start;
-  input logic div_busy;
 
   // Clocks since reset, so that $past never reaches into reset
   int settled;
@@ -153,9 +149,6 @@ module mfb_norm_checker (
   a_hold_no_overrun :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(stats_hold_valid && stats_in_valid && stats_dist_valid));
-
-  a_div_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) div_start |-> !div_busy);
 
   c_seed_series :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -7,6 +7,7 @@ dv/sva/mfb_dec_checker.sv
 dv/sva/mfb_fir_checker.sv
 dv/sva/mfb_ingest_checker.sv
 dv/sva/mfb_norm_checker.sv
+dv/sva/mfb_norm_div_checker.sv
 dv/sva/mfb_oem_sort32_checker.sv
 dv/sva/mfb_out_checker.sv
 dv/sva/mfb_out_ring_checker.sv
