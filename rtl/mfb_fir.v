@@ -339,8 +339,8 @@ module mfb_fir (
   end
 
   // Products and adder trees
-  // A whole 12 by 17 bit multiply does not fit in one clock, so each one is cut into three
-  // partial products of six-bit slices of the sample, which are registered and then summed.
+  // A whole 12 by 17 bit multiply does not fit in one clock, so the sample is cut into two six-bit
+  // slices and a signed top, and their three partial products are registered and then summed.
   wire [MFB_TEMPLATES*SUM_W-1:0] sum_all;
 
   generate
