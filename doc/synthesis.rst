@@ -114,21 +114,21 @@ The filter's path was the 12 by 17 bit multiply and its carry chain. Copying the
 picking the coefficient a clock early were tried and left it near -75 ps in a run of the unit alone. Splitting the
 sample in two halves did not help either (-80 ps), because synthesis spends the time that the split frees on a smaller
 and slower multiplier, and cutting the coefficient in two instead met the clock by only 73 ps. The multiply is now cut
-into three partial products of six-bit sample slices, which are registered and added in the next stage, and that adds
-a clock to the filter's latency. In the synthesis step of ``make pnr``, which takes the unit alone, the filter's worst
-path at the timer is then an adder of the tree, with 326 ps to spare in the small build and 198 ps in the large one,
-and the partial products have 673 ps and 381 ps. Synthesized alone, the small build's unit grew from 38,724 to 49,554
-cells, and the large build's unit now has 208,786 cells, where the whole-block run above counted 157,480. The tables
-above are from the earlier RTL. Later ``make synth`` runs with the split multiply gave these figures. The small build
-had 441,661 cells and met the clock by 37 ps in its summary, and at the timer ``mfb_fir`` (51,485 cells) had 227 ps to
-spare while the block's worst path missed by 15 ps in ``mfb_clus``. The large build had 783,139 cells and met the
-clock by 20 ps in its summary, and at the timer ``mfb_fir`` (210,742 cells) had 125 ps to spare, on the last adder of
-a tree, while the block's worst path missed by 131 ps in ``mfb_norm``. The clustering path runs from the link vector
-through the first fold pick, the time unit's path is the 34-bit add of the time of arrival's upper half, the
-normalizer's is the smoothed baseline step after the statistics, and the peak detector's is the bend term of the
-vertex value. The worst paths move between runs, because any change of the text draws the cells anew, and slacks of
-the same path differ by up to about 100 ps from run to run (the time unit's path has 5 ps to spare in the small build
-and -96 ps in the large one).
+into three partial products, of two six-bit slices of the sample and of its signed top, which are registered and added
+in the next stage, and that adds a clock to the filter's latency. In the synthesis step of ``make pnr``, which takes
+the unit alone, the filter's worst path at the timer is then an adder of the tree, with 326 ps to spare in the small
+build and 198 ps in the large one, and the partial products have 673 ps and 381 ps. Synthesized alone, the small
+build's unit grew from 38,724 to 49,554 cells, and the large build's unit now has 208,786 cells, where the whole-block
+run above counted 157,480. The tables above are from the earlier RTL. Later ``make synth`` runs with the split
+multiply gave these figures. The small build had 441,661 cells and met the clock by 37 ps in its summary, and at the
+timer ``mfb_fir`` (51,485 cells) had 227 ps to spare while the block's worst path missed by 15 ps in ``mfb_clus``. The
+large build had 783,139 cells and met the clock by 20 ps in its summary, and at the timer ``mfb_fir`` (210,742 cells)
+had 125 ps to spare, on the last adder of a tree, while the block's worst path missed by 131 ps in ``mfb_norm``. The
+clustering path runs from the link vector through the first fold pick, the time unit's path is the 34-bit add of the
+time of arrival's upper half, the normalizer's is the smoothed baseline step after the statistics, and the peak
+detector's is the bend term of the vertex value. The worst paths move between runs, because any change of the text
+draws the cells anew, and slacks of the same path differ by up to about 100 ps from run to run (the time unit's path
+has 5 ps to spare in the small build and -96 ps in the large one).
 
 Flops and RAM macros
 --------------------
