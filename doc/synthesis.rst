@@ -119,6 +119,14 @@ vertex value. The worst paths move between runs, because any change of the text 
 the same path differ by up to about 100 ps from run to run (the time unit's path has 5 ps to spare in the small build
 and -96 ps in the large one).
 
+A third round cut the time unit's and the peak detector's paths in this table. The time stamp now adds only
+its low 23 bits and picks the upper part from each bank's index stepped by one, which is formed over two clocks. The
+peak detector forms each vertex product from two partial products and gives each step of the tau refinement divide
+two clocks, which makes its latency 21 clocks. In a run of the large build after these cuts (``make synth
+SYNTH_BUILD=large``) the timer's worst path has 287 ps to spare in ``mfb_peak`` (a refinement difference after the
+vertex values) and 589 ps in ``mfb_time`` (the expected next index). The tables above are from the earlier run and
+were not redone.
+
 Flops and RAM macros
 --------------------
 
@@ -212,8 +220,8 @@ mfb_ctx           7,204   918         863.70 ps   30.76 ps  1291.52 ps  24.03 ps
 mfb_dec           1,299   182         342.06 ps   37.77 ps  582.15 ps   25.80 ps
 mfb_fir *         38,724  6,482       407.73 ps   45.32 ps  1245.83 ps  18.72 ps
 mfb_sel           1,835   239         1107.66 ps  32.67 ps  1398.59 ps  19.34 ps
-mfb_peak *        20,663  3,715       600.19 ps   38.57 ps  1163.39 ps  17.54 ps
-mfb_time *        2,928   529         453.92 ps   27.62 ps  1306.44 ps  18.79 ps
+mfb_peak *        21,699  3,914       559.17 ps   41.93 ps  1153.00 ps  17.43 ps
+mfb_time *        3,657   657         1007.02 ps  28.57 ps  1364.91 ps  19.75 ps
 mfb_topk          24,660  3,578       298.12 ps   39.66 ps  1334.06 ps  19.51 ps
 mfb_out           11,078  1,587       284.14 ps   32.87 ps  1054.14 ps  19.88 ps
 mfb_regs *        2,856   513         363.62 ps   31.49 ps  773.27 ps   29.64 ps
@@ -230,7 +238,7 @@ build, and the reset synchronizer (four cells) was not laid out alone.
 The large build's units were laid out the same way (``make pnr PNR_BUILD=large``), with the same outcome for each:
 every net routed, no router DRC violation, no negative slack at either corner, and a routed netlist equal to the RTL.
 The rows marked with an asterisk were laid out again on the RTL as submitted, and their cell column is the unit's
-synthesized count. ``mfb_peak`` (44,033 cells) is past 40,000 cells and was laid out alone like every other unit.
+synthesized count. ``mfb_peak`` (46,377 cells) is past 40,000 cells and was laid out alone like every other unit.
 ``mfb_fir`` (157,480 cells), ``mfb_topk`` (111,197), ``mfb_norm`` and ``mfb_clus`` were not laid out in the large
 build.
 
@@ -241,13 +249,17 @@ mfb_ingest *      2,887   960         720.23 ps   28.19 ps  770.26 ps   20.94 ps
 mfb_ctx           7,296   923         820.62 ps   41.60 ps  1271.14 ps  25.00 ps
 mfb_dec           1,540   216         408.94 ps   37.58 ps  613.69 ps   30.81 ps
 mfb_sel           3,927   518         1071.52 ps  26.38 ps  1392.22 ps  19.18 ps
-mfb_peak *        44,033  7,905       465.23 ps   47.90 ps  1110.47 ps  17.28 ps
-mfb_time *        2,913   529         472.14 ps   30.40 ps  1293.15 ps  19.50 ps
+mfb_peak *        46,377  8,374       451.94 ps   43.45 ps  1105.17 ps  17.55 ps
+mfb_time *        3,649   650         1021.83 ps  29.09 ps  1375.24 ps  19.58 ps
 mfb_out           11,078  1,587       284.14 ps   32.87 ps  1054.14 ps  19.88 ps
 mfb_regs *        2,846   512         388.85 ps   30.76 ps  774.19 ps   30.01 ps
 mfb_regs_ctrl *   151     28          633.69 ps   59.41 ps  732.52 ps   23.71 ps
 mfb_regs_count *  3,236   520         369.36 ps   51.31 ps  609.84 ps   31.18 ps
 ================  ======  ==========  ==========  ========  ==========  ========
+
+With two cores (``NUM_CORES=2``), one unit's run of ``make pnr``, synthesis and the equivalence check included,
+took about 4 minutes for ``mfb_time`` and 12 for ``mfb_peak`` in the small build, and about 3 and 23 minutes in the
+large build.
 
 Gate level
 ----------
