@@ -39,50 +39,49 @@ every output          868 ps     20 ps
 Results
 -------
 
-The small build (``make synth``) has 427,462 cells, 68,809 square microns and 90,639 flops. The synthesis summary
-meets the clock with 113 ps to spare. The timer's worst paths miss it by 136 ps in ``mfb_fir`` and 84 ps in
-``mfb_clus``.
+The small build (``make synth``) has 421,682 cells, 68,368 square microns and 90,640 flops. The synthesis summary
+meets the clock with 62 ps to spare. The timer's worst path misses it by 121 ps in ``mfb_fir``.
 
 ============  =======  ==========  ======  ==========  ================  =============
 unit          cells    area (um2)  flops   RAM macros  worst slack (ps)  cells on path
 ============  =======  ==========  ======  ==========  ================  =============
 mfb_rst_sync  4        1           2       0           2413              1
-mfb_ingest    2,909    889         756     2           725               22
-mfb_ctx       5,261    741         1,352   0           1040              4
-mfb_dec       949      155         267     0           457               26
-mfb_norm      71,560   11,178      22,568  0           1                 44
-mfb_fir       39,452   6,052       7,326   0           -136              43
-mfb_sel       1,079    177         415     0           1399              15
-mfb_peak      20,359   3,241       6,158   0           74                33
-mfb_time      2,844    448         837     0           5                 38
-mfb_clus      246,923  40,472      41,415  17          -84               48
-mfb_topk      20,695   3,112       5,727   0           288               46
-mfb_out       9,111    1,383       2,544   0           453               44
-mfb_regs      2,859    444         600     0           534               29
-whole block   427,462  68,809      90,639  19          -136
+mfb_ingest    2,901    888         756     2           704               26
+mfb_ctx       5,265    742         1,352   0           1023              5
+mfb_dec       954      156         267     0           531               25
+mfb_norm      71,599   11,176      22,568  0           35                37
+mfb_fir       39,436   6,045       7,326   0           -121              39
+mfb_sel       1,079    177         415     0           1400              15
+mfb_peak      20,435   3,241       6,158   0           22                35
+mfb_time      2,829    445         837     0           3                 34
+mfb_clus      241,167  40,038      41,416  17          192               49
+mfb_topk      20,555   3,114       5,727   0           26                51
+mfb_out       9,124    1,386       2,544   0           439               44
+mfb_regs      2,858    444         600     0           530               29
+whole block   421,682  68,368      90,640  19          -121
 ============  =======  ==========  ======  ==========  ================  =============
 
-The large build (``make synth SYNTH_BUILD=large``) finished as a whole in about ten minutes on four threads. It has
-730,591 cells, 160,481 square microns and 152,762 flops. The summary meets the clock with 8 ps to spare, and the
-timer's worst path misses it by 96 ps, in ``mfb_time``.
+The large build (``make synth SYNTH_BUILD=large``) is synthesized as a whole on four threads, in ten to thirty minutes
+depending on the load of the machine. It has 730,009 cells, 160,399 square microns and 152,763 flops. The summary
+meets the clock with 51 ps to spare, and the timer's worst path misses it by 118 ps, in ``mfb_clus``.
 
 ============  =======  ==========  =======  ==========  ================  =============
 unit          cells    area (um2)  flops    RAM macros  worst slack (ps)  cells on path
 ============  =======  ==========  =======  ==========  ================  =============
 mfb_rst_sync  4        1           2        0           2412              1
-mfb_ingest    2,897    887         758      2           664               24
-mfb_ctx       5,280    744         1,349    0           950               6
-mfb_dec       1,194    186         317      0           377               27
-mfb_norm      84,693   13,158      26,356   0           -64               44
-mfb_fir       157,480  24,009      26,875   0           -14               42
-mfb_sel       2,414    391         984      0           1384              14
-mfb_peak      43,932   6,973       12,741   0           -31               33
-mfb_time      2,864    453         853      0           -96               35
-mfb_clus      303,058  94,149      48,211   45          -34               46
-mfb_topk      111,197  17,152      30,448   6           214               44
-mfb_out       9,238    1,417       2,596    0           457               44
-mfb_regs      2,873    445         600      0           372               33
-whole block   730,591  160,481     152,762  53          -96
+mfb_ingest    2,896    887         758      2           714               12
+mfb_ctx       5,284    744         1,349    0           967               6
+mfb_dec       1,186    185         317      0           360               27
+mfb_norm      84,802   13,163      26,356   0           -96               43
+mfb_fir       157,810  24,033      26,875   0           3                 41
+mfb_sel       2,416    391         984      0           1384              14
+mfb_peak      43,983   6,968       12,741   0           -27               33
+mfb_time      2,864    453         853      0           -22               36
+mfb_clus      301,942  94,127      48,212   45          -118              12
+mfb_topk      111,260  17,059      30,448   6           373               39
+mfb_out       9,249    1,425       2,596    0           476               44
+mfb_regs      2,856    446         600      0           450               44
+whole block   730,009  160,399     152,763  53          -118
 ============  =======  ==========  =======  ==========  ================  =============
 
 Cell counts hold every cell of the unit, flops and macros included. The area is the cell area before layout and
@@ -96,28 +95,31 @@ Paths that miss the clock
 Two rounds of cuts were made in the RTL after the first runs. The first took the normalizer's scaling product,
 the time unit's upper index half and the register file's tail step into stages of their own. The second split the
 normalizer's slice sum over two stages, formed the tau refinement's denominator over two stages and registered the
-clustering fold's pick. These paths still have negative slack at the timer in the runs above.
+clustering fold's pick. A third took the pending target out of the plain links of the clustering's first fold pick
+and gave the pending update's link flag a flop of its own, which brought that path from -84 ps to 278 ps in the small
+build and from -34 ps to 265 ps in the large one. These paths still have negative slack at the timer in the runs
+above.
 
 ==============  =====  =============================================  ========================================  =======
 unit            build  startpoint                                     endpoint                                  slack
 ==============  =====  =============================================  ========================================  =======
-``mfb_fir``     small  ``fir_side_pipe[32]``                          ``g_filter[2].product_s3[84]``            -136 ps
-``mfb_clus``    small  ``u_table.link_s2[15]``                        ``u_table.fold_pick_s2[52]``              -84 ps
-``mfb_time``    large  ``shift_high_s3[0]``                           ``time_ev_data[180]``                     -96 ps
-``mfb_norm``    large  ``u_stats.stats_out_level[0]``                 ``u_update.update_base_step_u1[31]``      -64 ps
-``mfb_clus``    large  ``u_table.link_s2[55]``                        ``u_table.fold_pick_s2[20]``              -34 ps
-``mfb_peak``    large  ``g_vertex[0].u_vertex.square_s8[3]``          ``g_vertex[0].u_vertex.bend_s9[30]``      -31 ps
-``mfb_fir``     large  ``fir_side_pipe[32]``                          ``g_filter[0].product_s3[56]``            -14 ps
+``mfb_fir``     small  ``fir_side_pipe[32]``                          ``g_filter[2].product_s3[84]``            -121 ps
+``mfb_clus``    large  ``set_beam[1]``                                ``u_carry`` macro ``addr_in[5]``          -118 ps
+``mfb_norm``    large  ``u_stats.stats_out_bank``                     ``u_update.update_base_step_u1[31]``      -96 ps
+``mfb_peak``    large  ``g_vertex[0].u_vertex.square_s8[3]``          ``g_vertex[0].u_vertex.bend_s9[30]``      -27 ps
+``mfb_time``    large  ``shift_high_s3[0]``                           ``time_ev_data[180]``                     -22 ps
 ==============  =====  =============================================  ========================================  =======
 
 The filter's path is the 12 by 17 bit multiply and its carry chain. Copying the bank select per multiplier and
 picking the coefficient a clock early were tried and left it near -75 ps in a run of the unit alone, so the multiply
-itself has to be split over two stages, which adds a clock to the filter's latency. The clustering path runs from the
-link vector through the first fold pick, the time unit's path is the 34-bit add of the time of arrival's upper half,
-the normalizer's is the smoothed baseline step after the statistics, and the peak detector's is the bend term of the
-vertex value. The worst paths move between runs, because any change of the text draws the cells anew, and slacks of
-the same path differ by up to about 100 ps from run to run (the time unit's path has 5 ps to spare in the small build
-and -96 ps in the large one).
+itself has to be split over two stages, which adds a clock to the filter's latency. The clustering path is the
+carry store's address, from the beam register through the address multiplexer to the 18 RAM macros of the store. It
+has 12 cells, but two of its nets drive about 100 fF each and take some 700 ps at the timer, which buffers no such
+net. The time unit's path is the 34-bit add of the time of arrival's upper half, the normalizer's is the smoothed
+baseline step after the statistics, and the peak detector's is the bend term of the vertex value. The worst paths move
+between runs, because any change of the text draws the cells anew, and slacks of the same path differ by up to about
+100 ps from run to run (the time unit's path had -96 ps in an earlier run of the large build and -22 ps in this one,
+and the filter's large-build path, -14 ps before, meets the clock by 3 ps here).
 
 Flops and RAM macros
 --------------------
@@ -165,7 +167,7 @@ Units out of proportion
 
 Three units hold far more logic than their throughput asks for.
 
-* ``mfb_clus`` is 246,923 cells in the small build and 303,058 in the large one (58% and 41% of the block). The
+* ``mfb_clus`` is 241,167 cells in the small build and 301,942 in the large one (57% and 41% of the block). The
   serial fold replaced the merge tree, whose nodes held 27,528 flop bits, so the unit shrank from 376,503 cells in the
   small build. Most of what is left is the table's parallel match, 768 time comparisons of 32 bits, and the member
   log's owner tags with their comparators.
