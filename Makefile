@@ -406,11 +406,15 @@ MODELS := $(wildcard dv/murphi/*.m)
 formal:
 	$(call run_checks,$(patsubst dv/formal/%.sby,formal-%,$(FORMAL_JOBS)))
 
+# A proof that has not finished in this many seconds fails. The bounded context proof takes
+# from three to seven minutes when the machine is busy with the rest of CI.
+FORMAL_TIMEOUT ?= 900
+
 formal-%:
 	@$(entry_start)
 	@mkdir -p $(BUILD)/formal $(SUMMARY)
 	@echo "formal $*"
-	@if timeout 300 sby -f -d $(BUILD)/formal/$* dv/formal/$*.sby > $(BUILD)/formal/$*.log 2>&1; \
+	@if timeout $(FORMAL_TIMEOUT) sby -f -d $(BUILD)/formal/$* dv/formal/$*.sby > $(BUILD)/formal/$*.log 2>&1; \
 	  then status=pass; else status=fail; fi; \
 	  $(RESULTS) record --name formal.$* --status $$status \
 	    --log $(BUILD)/formal/$*.log --out $(SUMMARY)/$@.tsv
