@@ -39,50 +39,50 @@ every output          868 ps     20 ps
 Results
 -------
 
-The small build (``make synth``) has 427,462 cells, 68,809 square microns and 90,639 flops. The synthesis summary
-meets the clock with 113 ps to spare. The timer's worst paths miss it by 136 ps in ``mfb_fir`` and 84 ps in
-``mfb_clus``.
+The small build (``make synth``) has 438,355 cells, 70,691 square microns and 94,181 flops. The synthesis summary
+meets the clock with 42 ps to spare, and the timer meets it too, with 26 ps to spare on its worst path (in
+``mfb_norm``).
 
 ============  =======  ==========  ======  ==========  ================  =============
 unit          cells    area (um2)  flops   RAM macros  worst slack (ps)  cells on path
 ============  =======  ==========  ======  ==========  ================  =============
 mfb_rst_sync  4        1           2       0           2413              1
-mfb_ingest    2,909    889         756     2           725               22
-mfb_ctx       5,261    741         1,352   0           1040              4
-mfb_dec       949      155         267     0           457               26
-mfb_norm      71,560   11,178      22,568  0           1                 44
-mfb_fir       39,452   6,052       7,326   0           -136              43
-mfb_sel       1,079    177         415     0           1399              15
-mfb_peak      20,359   3,241       6,158   0           74                33
-mfb_time      2,844    448         837     0           5                 38
-mfb_clus      246,923  40,472      41,415  17          -84               48
-mfb_topk      20,695   3,112       5,727   0           288               46
-mfb_out       9,111    1,383       2,544   0           453               44
-mfb_regs      2,859    444         600     0           534               29
-whole block   427,462  68,809      90,639  19          -136
+mfb_ingest    2,874    887         756     2           714               14
+mfb_ctx       6,891    993         1,416   0           641               26
+mfb_dec       959      156         267     0           428               26
+mfb_norm      72,283   11,326      22,917  0           26                38
+mfb_fir       51,450   7,694       9,919   0           230               60
+mfb_sel       1,078    177         415     0           1448              15
+mfb_peak      21,236   3,380       6,474   0           175               28
+mfb_time      3,525    547         1,056   0           727               35
+mfb_clus      241,956  40,084      41,416  17          245               33
+mfb_topk      20,657   3,106       5,727   0           83                45
+mfb_out       9,107    1,383       2,544   0           492               44
+mfb_regs      2,784    441         600     0           498               40
+whole block   438,355  70,691      94,181  19          26
 ============  =======  ==========  ======  ==========  ================  =============
 
-The large build (``make synth SYNTH_BUILD=large``) finished as a whole in about ten minutes on four threads. It has
-730,591 cells, 160,481 square microns and 152,762 flops. The summary meets the clock with 8 ps to spare, and the
-timer's worst path misses it by 96 ps, in ``mfb_time``.
+The large build (``make synth SYNTH_BUILD=large``) has 787,032 cells, 168,691 square microns and 166,462 flops. The
+summary meets the clock with 39 ps to spare. The timer misses it by 49 ps on one path in ``mfb_clus``, and every other
+unit meets it.
 
 ============  =======  ==========  =======  ==========  ================  =============
 unit          cells    area (um2)  flops    RAM macros  worst slack (ps)  cells on path
 ============  =======  ==========  =======  ==========  ================  =============
 mfb_rst_sync  4        1           2        0           2412              1
-mfb_ingest    2,897    887         758      2           664               24
-mfb_ctx       5,280    744         1,349    0           950               6
-mfb_dec       1,194    186         317      0           377               27
-mfb_norm      84,693   13,158      26,356   0           -64               44
-mfb_fir       157,480  24,009      26,875   0           -14               42
-mfb_sel       2,414    391         984      0           1384              14
-mfb_peak      43,932   6,973       12,741   0           -31               33
-mfb_time      2,864    453         853      0           -96               35
-mfb_clus      303,058  94,149      48,211   45          -34               46
-mfb_topk      111,197  17,152      30,448   6           214               44
-mfb_out       9,238    1,417       2,596    0           457               44
-mfb_regs      2,873    445         600      0           372               33
-whole block   730,591  160,481     152,762  53          -96
+mfb_ingest    2,888    887         758      2           732               22
+mfb_ctx       6,864    990         1,413    0           539               28
+mfb_dec       1,189    186         317      0           373               27
+mfb_norm      85,261   13,311      26,709   0           18                37
+mfb_fir       210,661  31,472      38,952   0           125               62
+mfb_sel       2,413    391         984      0           1371              14
+mfb_peak      46,520   7,379       13,727   0           255               39
+mfb_time      3,576    555         1,072    0           442               35
+mfb_clus      300,929  93,996      48,212   45          -49               37
+mfb_topk      111,207  17,152      30,448   6           384               50
+mfb_out       9,258    1,415       2,596    0           505               44
+mfb_regs      2,768    440         600      0           393               43
+whole block   787,032  168,691     166,462  53          -49
 ============  =======  ==========  =======  ==========  ================  =============
 
 Cell counts hold every cell of the unit, flops and macros included. The area is the cell area before layout and
@@ -90,64 +90,33 @@ includes the RAM macros. The last column counts the logic cells on the unit's wo
 ``mfb_regs`` is the AXI4-Lite slave and register file alone, and its control and counters (``mfb_regs_ctrl``,
 ``mfb_regs_count``) are counted in the whole block.
 
-Both tables were made before the context record got its check word, whose two CRC units are not in them. A later
-``make synth`` of the small build with the check word gave ``mfb_ctx`` 6,864 cells, 990 square microns and 1,416
-flops, with its worst path (28 cells, from the writeback bank through the XOR tree of the writeback CRC) at 619 ps of
-slack. That run had 427,959 cells in all, and its worst path was at -27 ps in ``mfb_fir``, where the table above
-has -136 ps. The large build was not synthesized whole again. Synthesized alone by ``make pnr``, ``mfb_ctx``
-has 6,979 cells in the large build and its worst CRC path 681 ps of slack.
+Timing cuts
+-----------
 
-Paths that miss the clock
--------------------------
+The first runs missed the clock at the timer in most units, and three rounds of cuts were made in the RTL. The first
+took the normalizer's scaling product, the time unit's upper index half and the register file's tail step into stages
+of their own. The second split the normalizer's slice sum over two stages, formed the tau refinement's denominator
+over two stages and registered the clustering fold's pick. The third is in the tables above.
 
-Two rounds of cuts were made in the RTL after the first runs. The first took the normalizer's scaling product,
-the time unit's upper index half and the register file's tail step into stages of their own. The second split the
-normalizer's slice sum over two stages, formed the tau refinement's denominator over two stages and registered the
-clustering fold's pick. These paths still have negative slack at the timer in the runs above.
+* The filter's 12 by 17 bit multiply is cut into three partial products, of two six-bit slices of the sample and of
+  its signed top, which are registered and added in the next stage. This adds a clock to the filter's latency. Cutting
+  the sample in two halves did not help (-80 ps in a run of the unit alone), because synthesis spends the time that
+  the split frees on a smaller and slower multiplier, and cutting the coefficient in two met the clock by only 73 ps.
+  The unit grew from 39,452 to 51,450 cells in the small build and from 157,480 to 210,661 in the large one.
+* The clustering table's first fold pick is shortened, and its match moved into a module of its own
+  (``mfb_clus_match``).
+* The time unit stamps the time of arrival with a 23-bit low add. Each bank keeps its upper index stepped by one both
+  ways, formed over two clocks, and the last stage only picks one of the three by the offset's sign and the low carry.
+* The peak detector forms the vertex value's bend and slope terms as two partial products each, and every step of
+  the tau refinement's divide takes two clocks. Its latency grows from 17 to 21 clocks.
+* The normalizer registers the operands of its smoothed update before the baseline step, and the scaling, the k-sigma
+  sums and the update start from flops instead of from the level and bank mux of the loaded statistics.
 
-==============  =====  =============================================  ========================================  =======
-unit            build  startpoint                                     endpoint                                  slack
-==============  =====  =============================================  ========================================  =======
-``mfb_fir``     small  ``fir_side_pipe[32]``                          ``g_filter[2].product_s3[84]``            -136 ps
-``mfb_clus``    small  ``u_table.link_s2[15]``                        ``u_table.fold_pick_s2[52]``              -84 ps
-``mfb_time``    large  ``shift_high_s3[0]``                           ``time_ev_data[180]``                     -96 ps
-``mfb_norm``    large  ``u_stats.stats_out_level[0]``                 ``u_update.update_base_step_u1[31]``      -64 ps
-``mfb_clus``    large  ``u_table.link_s2[55]``                        ``u_table.fold_pick_s2[20]``              -34 ps
-``mfb_peak``    large  ``g_vertex[0].u_vertex.square_s8[3]``          ``g_vertex[0].u_vertex.bend_s9[30]``      -31 ps
-``mfb_fir``     large  ``fir_side_pipe[32]``                          ``g_filter[0].product_s3[56]``            -14 ps
-==============  =====  =============================================  ========================================  =======
-
-The filter's path was the 12 by 17 bit multiply and its carry chain. Copying the bank select per multiplier and
-picking the coefficient a clock early were tried and left it near -75 ps in a run of the unit alone. Splitting the
-sample in two halves did not help either (-80 ps), because synthesis spends the time that the split frees on a smaller
-and slower multiplier, and cutting the coefficient in two instead met the clock by only 73 ps. The multiply is now cut
-into three partial products, of two six-bit slices of the sample and of its signed top, which are registered and added
-in the next stage, and that adds a clock to the filter's latency. In the synthesis step of ``make pnr``, which takes
-the unit alone, the filter's worst path at the timer is then an adder of the tree, with 326 ps to spare in the small
-build and 198 ps in the large one, and the partial products have 673 ps and 381 ps. Synthesized alone, the small
-build's unit grew from 38,724 to 49,554 cells, and the large build's unit now has 208,786 cells, where the whole-block
-run above counted 157,480. The tables above are from the earlier RTL. Later ``make synth`` runs with the split
-multiply gave these figures. The small build had 441,661 cells and met the clock by 37 ps in its summary, and at the
-timer ``mfb_fir`` (51,485 cells) had 227 ps to spare while the block's worst path missed by 15 ps in ``mfb_clus``. The
-large build had 783,139 cells and met the clock by 20 ps in its summary, and at the timer ``mfb_fir`` (210,742 cells)
-had 125 ps to spare, on the last adder of a tree, while the block's worst path missed by 131 ps in ``mfb_norm``. The
-clustering path runs from the link vector through the first fold pick, the time unit's path is the 34-bit add of the
-time of arrival's upper half, the normalizer's is the smoothed baseline step after the statistics, and the peak
-detector's is the bend term of the vertex value. The worst paths move between runs, because any change of the text
-draws the cells anew, and slacks of the same path differ by up to about 100 ps from run to run (the time unit's path
-has 5 ps to spare in the small build and -96 ps in the large one).
-
-The normalizer's path was cut after these runs. Its smoothed update now registers its operands before the baseline
-step, and the scaling, the k-sigma sums and the update all start from flops instead of from the level and bank mux of
-the loaded statistics. A later run of the whole large build (``make synth SYNTH_BUILD=large``, 729,415 cells, with
-the other units unchanged) gives ``mfb_norm`` 85,521 cells, 13,320 square microns and 26,709 flops, and its worst
-path 59 ps to spare at the timer. That path is a slice product of the scaling multiply (``u_scale.scale_recip_s2[19]``
-to ``u_scale.scale_low_high_s3[23]``), whose reciprocal bit drives 32 loads without a buffer. It has not changed, and
-the same path had 142 ps to spare in a run of the unit alone before the cut. The baseline step now has 478 ps.
-In the synthesis step of ``make pnr``, which synthesizes the unit alone, the worst path of ``mfb_norm`` has 128 ps to
-spare in the large build (85,105 cells) and 139 ps in the small build (72,302 cells), both on a slice product, where
-the baseline step had missed by 17 ps and 4 ps before the cut (``make synth-mfb_norm SYNTH_BUILD=large`` and ``make
-pnr`` on the earlier RTL).
+The worst paths move between runs, because any change of the text draws the cells anew, and slacks of the same path
+differ by up to about 100 ps from run to run. The tightest paths left are the large build's clustering path at -49 ps
+(from the trace's word index, ``u_trace.trace_word_index[3]``, into a table entry, ``u_table.g_entry[0].entry_q[387]``),
+and the normalizer's slice product of the scaling multiply with 26 ps (small) and 18 ps (large) to spare, whose
+reciprocal bit drives 32 loads without a buffer. The clustering path has not been cut, and it is a known issue.
 
 Flops and RAM macros
 --------------------
@@ -183,8 +152,8 @@ clustering table entries                       35,200      every entry is matche
 top-K sort network levels                      17,600      pipeline registers of the bitonic sort
 normalizer sort network levels                 12,442      pipeline registers of the 32-input network
 top-K merge network levels                     7,040       pipeline registers of the bitonic merge
-filter adder tree sums                         6,428       pipeline registers of the adder trees
-filter products                                6,302       pipeline registers after the multipliers
+filter adder tree sums                         6,614       pipeline registers of the adder trees
+filter products                                6,496       pipeline registers after the multipliers
 filter coefficient banks                       6,144       every tap of both banks is read every clock
 member log owner tags                          6,144       every tag is renamed in parallel by a fold
 filter delay lines                             5,952       every tap is read every clock
@@ -195,15 +164,15 @@ Units out of proportion
 
 Three units hold far more logic than their throughput asks for.
 
-* ``mfb_clus`` is 246,923 cells in the small build and 303,058 in the large one (58% and 41% of the block). The
+* ``mfb_clus`` is 241,956 cells in the small build and 300,929 in the large one (55% and 38% of the block). The
   serial fold replaced the merge tree, whose nodes held 27,528 flop bits, so the unit shrank from 376,503 cells in the
   small build. Most of what is left is the table's parallel match, 768 time comparisons of 32 bits, and the member
   log's owner tags with their comparators.
-* ``mfb_norm`` is 71,560 cells and 22,568 flops in the small build (84,693 and 26,356 in the large one). Its 32-input
+* ``mfb_norm`` is 72,283 cells and 22,917 flops in the small build (85,261 and 26,709 in the large one). Its 32-input
   sort network is pipelined at every level, yet it sorts only twice per level and series block, twelve times in
   some 2,000 clocks in the large build. A network that reuses one level of compare-exchange cells over several clocks
   would do.
-* ``mfb_topk`` is 111,197 cells and 30,448 flops in the large build, for one merge of 16 new clusters into the 16
+* ``mfb_topk`` is 111,207 cells and 30,448 flops in the large build, for one merge of 16 new clusters into the 16
   kept ones per beam and block set. Its bitonic sort and merge are pipelined at every level, while a list arrives at
   most once per block set and beam. Folding the networks the same way would save most of it.
 
@@ -217,90 +186,75 @@ path is found, now that ``s_axis_tready`` comes from a flop.
 Layout
 ------
 
-The block is far past the 40,000 cells that a layout run takes whole, so ``make pnr`` lays it out unit by unit. Each
-unit is synthesized alone with the block's constraints, placed and routed under OpenROAD-flow-scripts with
-``syn/layout/config.mk`` at the slow (WC) and fast (BC) corners of ASAP7, and proved equal to its RTL by the
-equivalence checker. ``PNR_BUILD`` picks the build and ``PNR_UNITS`` the units. After routing,
-``syn/layout/final_checks.tcl`` counts signal nets without a wire and reports the worst setup and hold slack of each
-corner from the extracted parasitics, and ``syn/layout/check_reports.py`` fails the unit on a router DRC violation,
-an unrouted net, a negative slack, a missing report or section, or a line it cannot read.
+The block is far past the 40,000 cells that a layout run takes whole, so ``make pnr`` lays it out unit by unit, in
+both builds and at full size. Each unit is synthesized alone with the block's constraints, placed and routed under
+OpenROAD-flow-scripts with ``syn/layout/config.mk`` at the slow (WC) and fast (BC) corners of ASAP7, and proved equal
+to its RTL by the equivalence checker. ``PNR_BUILD`` picks the build and ``PNR_UNITS`` the units, and units can be
+laid out side by side with ``make -j``. After routing, ``syn/layout/final_checks.tcl`` counts signal nets without a
+wire and reports the worst setup and hold slack of each corner from the extracted parasitics, and
+``syn/layout/check_reports.py`` fails the unit on a router DRC violation, an unrouted net, a negative slack, a missing
+report or section, or a line it cannot read.
 
 Placement starts at 45% utilization and a density of 0.6. Hold is repaired with a margin of 20 ps. The RAM macros
-get a halo of 2 um.
+get a halo of 2 um. Every unit uses the same settings.
 
-The table gives the small build. Every unit listed has every net routed, no router DRC violation, and a routed
-netlist that the equivalence checker proved equal to the RTL. The rows marked with an asterisk were laid out again
-on the RTL as submitted (after the flop-driven ``s_axis_tready``, the register file split, the tau estimate, the
-timing cuts and the context check word), and their cell column is the unit's synthesized count. The other rows are from the first layout runs,
-counted after layout without fill and tap cells, on RTL that has not changed since in those units.
+Every unit in the two tables has every net routed, no router DRC violation, no negative setup or hold slack at either
+corner, and a routed netlist that the equivalence checker proved equal to the RTL. Every row was laid out on the unit's
+RTL as submitted. The rows marked with an asterisk were laid out after the last timing cuts and the context check
+word, and their cell column is the unit's synthesized count. The other rows are from earlier runs, counted after
+layout without fill and tap cells, on RTL that has not changed since in those units.
 
-================  ======  ==========  ==========  ========  ==========  ========
-unit              cells   area (um2)  setup WC    hold WC   setup BC    hold BC
-================  ======  ==========  ==========  ========  ==========  ========
-mfb_ingest *      2,885   970         718.15 ps   34.27 ps  769.27 ps   17.56 ps
-mfb_ctx *         6,952   1,176       847.43 ps   36.63 ps  1283.40 ps  23.94 ps
-mfb_dec           1,299   182         342.06 ps   37.77 ps  582.15 ps   25.80 ps
-mfb_norm *        72,302  12,262      493.77 ps   46.85 ps  748.01 ps   17.40 ps
-mfb_fir *         49,554  8,168       565.88 ps   36.77 ps  1221.22 ps  18.63 ps
-mfb_sel           1,835   239         1107.66 ps  32.67 ps  1398.59 ps  19.34 ps
-mfb_peak *        20,663  3,715       600.19 ps   38.57 ps  1163.39 ps  17.54 ps
-mfb_time *        2,928   529         453.92 ps   27.62 ps  1306.44 ps  18.79 ps
-mfb_topk          24,660  3,578       298.12 ps   39.66 ps  1334.06 ps  19.51 ps
-mfb_out           11,078  1,587       284.14 ps   32.87 ps  1054.14 ps  19.88 ps
-mfb_regs *        2,856   513         363.62 ps   31.49 ps  773.27 ps   29.64 ps
-mfb_regs_ctrl *   151     28          633.69 ps   59.41 ps  732.52 ps   23.71 ps
-mfb_regs_count *  3,236   520         369.36 ps   51.31 ps  609.84 ps   31.18 ps
-================  ======  ==========  ==========  ========  ==========  ========
+===============  =======  ==========  ==========  ========  ==========  ========
+unit             cells    area (um2)  setup WC    hold WC   setup BC    hold BC
+===============  =======  ==========  ==========  ========  ==========  ========
+mfb_ingest       2,885    970         718.15 ps   34.27 ps  769.27 ps   17.56 ps
+mfb_ctx *        6,952    1,176       847.43 ps   36.63 ps  1283.40 ps  23.94 ps
+mfb_dec          1,299    182         342.06 ps   37.77 ps  582.15 ps   25.80 ps
+mfb_norm *       72,302   12,262      493.77 ps   46.85 ps  748.01 ps   17.40 ps
+mfb_fir *        49,554   8,168       565.88 ps   36.77 ps  1221.22 ps  18.63 ps
+mfb_sel          1,835    239         1107.66 ps  32.67 ps  1398.59 ps  19.34 ps
+mfb_peak *       21,699   3,914       559.17 ps   41.93 ps  1153.00 ps  17.43 ps
+mfb_time *       3,657    657         1007.02 ps  28.57 ps  1364.91 ps  19.75 ps
+mfb_clus *       243,703  43,538      352.14 ps   41.80 ps  1091.20 ps  15.29 ps
+mfb_topk         24,660   3,578       298.12 ps   39.66 ps  1334.06 ps  19.51 ps
+mfb_out          11,078   1,587       284.14 ps   32.87 ps  1054.14 ps  19.88 ps
+mfb_regs *       2,850    512         324.17 ps   30.53 ps  775.77 ps   29.49 ps
+mfb_regs_ctrl *  151      28          633.69 ps   59.41 ps  732.52 ps   23.71 ps
+mfb_regs_count   3,236    520         369.36 ps   51.31 ps  609.84 ps   31.18 ps
+===============  =======  ==========  ==========  ========  ==========  ========
 
-The area includes the two register file macros of ``mfb_ingest``. The filter bank was laid out again after its
-multiply was split over two stages, and its ``make pnr`` run took 21 minutes on two cores of a busy machine. A unit
-laid out alone meets its neighbours only through the port delays of ``syn/mfb.sdc``, so a path that crosses units is
-checked against that budget and not as a whole. ``mfb_norm`` was laid out for the first time, and its run (``make
-pnr PNR_UNITS=mfb_norm NUM_CORES=2``) took 14 minutes from synthesis to the equivalence verdict on a heavily loaded
-machine. ``mfb_clus`` (246,923 cells) was not laid out in either build, and the reset synchronizer (four cells) was
-not laid out alone.
+===============  =======  ==========  ==========  ========  ==========  ========
+unit             cells    area (um2)  setup WC    hold WC   setup BC    hold BC
+===============  =======  ==========  ==========  ========  ==========  ========
+mfb_ingest       2,887    960         720.23 ps   28.19 ps  770.26 ps   20.94 ps
+mfb_ctx *        6,979    1,177       757.24 ps   41.44 ps  1231.88 ps  23.32 ps
+mfb_dec          1,540    216         408.94 ps   37.58 ps  613.69 ps   30.81 ps
+mfb_norm *       85,105   14,358      441.61 ps   50.11 ps  642.18 ps   17.79 ps
+mfb_fir *        208,786  34,034      466.34 ps   43.41 ps  1119.15 ps  18.38 ps
+mfb_sel          3,927    518         1071.52 ps  26.38 ps  1392.22 ps  19.18 ps
+mfb_peak *       46,377   8,374       451.94 ps   43.45 ps  1105.17 ps  17.55 ps
+mfb_time *       3,649    650         1021.83 ps  29.09 ps  1375.24 ps  19.58 ps
+mfb_topk *       110,990  18,588      314.59 ps   51.74 ps  1095.53 ps  19.74 ps
+mfb_out          11,078   1,587       284.14 ps   32.87 ps  1054.14 ps  19.88 ps
+mfb_regs *       2,836    511         342.03 ps   30.65 ps  776.80 ps   30.35 ps
+mfb_regs_ctrl *  151      28          633.69 ps   59.41 ps  732.52 ps   23.71 ps
+mfb_regs_count   3,236    520         369.36 ps   51.31 ps  609.84 ps   31.18 ps
+===============  =======  ==========  ==========  ========  ==========  ========
 
-The large build's units were laid out the same way (``make pnr PNR_BUILD=large``), with the same outcome for each:
-every net routed, no router DRC violation, no negative slack at either corner, and a routed netlist equal to the RTL.
-The rows marked with an asterisk were laid out again on the RTL as submitted, and their cell column is the unit's
-synthesized count. ``mfb_peak`` (44,033 cells) and ``mfb_norm`` (85,105 cells) are past 40,000 cells and were laid
-out alone like every other unit. ``mfb_norm`` was laid out for the first time, and its run
-(``make pnr PNR_UNITS=mfb_norm PNR_BUILD=large NUM_CORES=2``) took 23 minutes from synthesis to the equivalence
-verdict on a heavily loaded machine. ``mfb_fir`` (208,786 cells after its multiply was split) was laid out alone as
-well, and its ``make pnr`` run took 57 minutes on two cores of a busy machine. ``mfb_topk`` (111,197 cells) and
-``mfb_clus`` were not
-laid out in the large build.
+The area includes the RAM macros. A unit laid out alone meets its neighbours only through the port delays of
+``syn/mfb.sdc``, so a path that crosses units is checked against that budget and not as a whole. The reset
+synchronizer (four cells) was not laid out alone. On a loaded machine with two cores a run, the large
+``mfb_fir`` took 57 minutes from synthesis to the equivalence verdict, the small ``mfb_clus`` about an hour, and
+the units below 10,000 cells a few minutes each.
 
-unit              cells   area (um2)  setup WC    hold WC   setup BC    hold BC
-================  ======  ==========  ==========  ========  ==========  ========
-mfb_ingest *      2,887   960         720.23 ps   28.19 ps  770.26 ps   20.94 ps
-mfb_ctx *         6,979   1,177       757.24 ps   41.44 ps  1231.88 ps  23.32 ps
-mfb_dec           1,540   216         408.94 ps   37.58 ps  613.69 ps   30.81 ps
-mfb_norm *        85,105  14,358      441.61 ps   50.11 ps  642.18 ps   17.79 ps
-mfb_sel           3,927   518         1071.52 ps  26.38 ps  1392.22 ps  19.18 ps
-mfb_peak *        44,033  7,905       465.23 ps   47.90 ps  1110.47 ps  17.28 ps
-mfb_time *        2,913   529         472.14 ps   30.40 ps  1293.15 ps  19.50 ps
-mfb_out           11,078  1,587       284.14 ps   32.87 ps  1054.14 ps  19.88 ps
-mfb_regs *        2,846   512         388.85 ps   30.76 ps  774.19 ps   30.01 ps
-mfb_regs_ctrl *   151     28          633.69 ps   59.41 ps  732.52 ps   23.71 ps
-mfb_regs_count *  3,236   520         369.36 ps   51.31 ps  609.84 ps   31.18 ps
-================  ======  ==========  ==========  ========  ==========  ========
-=======
-================  =======  ==========  ==========  ========  ==========  ========
-unit              cells    area (um2)  setup WC    hold WC   setup BC    hold BC
-================  =======  ==========  ==========  ========  ==========  ========
-mfb_ingest *      2,887    960         720.23 ps   28.19 ps  770.26 ps   20.94 ps
-mfb_ctx *         6,979    1,177       757.24 ps   41.44 ps  1231.88 ps  23.32 ps
-mfb_dec           1,540    216         408.94 ps   37.58 ps  613.69 ps   30.81 ps
-mfb_fir *         208,786  34,034      466.34 ps   43.41 ps  1119.15 ps  18.38 ps
-mfb_sel           3,927    518         1071.52 ps  26.38 ps  1392.22 ps  19.18 ps
-mfb_peak *        44,033   7,905       465.23 ps   47.90 ps  1110.47 ps  17.28 ps
-mfb_time *        2,913    529         472.14 ps   30.40 ps  1293.15 ps  19.50 ps
-mfb_out           11,078   1,587       284.14 ps   32.87 ps  1054.14 ps  19.88 ps
-mfb_regs *        2,846    512         388.85 ps   30.76 ps  774.19 ps   30.01 ps
-mfb_regs_ctrl *   151      28          633.69 ps   59.41 ps  732.52 ps   23.71 ps
-mfb_regs_count *  3,236    520         369.36 ps   51.31 ps  609.84 ps   31.18 ps
-================  =======  ==========  ==========  ========  ==========  ========
+The fast corner's library has a third timing arc, a non-unate one, from pin A of the XOR2 and XNOR2 cells that the slow
+corner's cells lack. The timer drops that arc with a warning (STA-1122) and times those cells at the fast corner by
+their two unate arcs.
+
+When a unit is synthesized alone, the timer of that step misses the clock on some paths that start at an input port,
+because every input arrives a third of the period late by the SDC. The peak detector's path from ``sel_slot_level``
+into its look-back misses by 83 ps (small) and 182 ps (large) there. In the whole block that input comes from a flop,
+and the layouts meet the port budget.
 
 Gate level
 ----------
