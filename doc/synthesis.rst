@@ -206,28 +206,31 @@ on the RTL as submitted (after the flop-driven ``s_axis_tready``, the register f
 timing cuts), and their cell column is the unit's synthesized count. The other rows are from the first layout runs,
 counted after layout without fill and tap cells, on RTL that has not changed since in those units.
 
-================  ======  ==========  ==========  ========  ==========  ========
-unit              cells   area (um2)  setup WC    hold WC   setup BC    hold BC
-================  ======  ==========  ==========  ========  ==========  ========
-mfb_ingest *      2,885   970         718.15 ps   34.27 ps  769.27 ps   17.56 ps
-mfb_ctx           7,204   918         863.70 ps   30.76 ps  1291.52 ps  24.03 ps
-mfb_dec           1,299   182         342.06 ps   37.77 ps  582.15 ps   25.80 ps
-mfb_fir *         38,724  6,482       407.73 ps   45.32 ps  1245.83 ps  18.72 ps
-mfb_sel           1,835   239         1107.66 ps  32.67 ps  1398.59 ps  19.34 ps
-mfb_peak *        20,663  3,715       600.19 ps   38.57 ps  1163.39 ps  17.54 ps
-mfb_time *        2,928   529         453.92 ps   27.62 ps  1306.44 ps  18.79 ps
-mfb_topk          24,660  3,578       298.12 ps   39.66 ps  1334.06 ps  19.51 ps
-mfb_out           11,078  1,587       284.14 ps   32.87 ps  1054.14 ps  19.88 ps
-mfb_regs *        2,856   513         363.62 ps   31.49 ps  773.27 ps   29.64 ps
-mfb_regs_ctrl *   151     28          633.69 ps   59.41 ps  732.52 ps   23.71 ps
-mfb_regs_count *  3,236   520         369.36 ps   51.31 ps  609.84 ps   31.18 ps
-================  ======  ==========  ==========  ========  ==========  ========
+================  =======  ==========  ==========  ========  ==========  ========
+unit              cells    area (um2)  setup WC    hold WC   setup BC    hold BC
+================  =======  ==========  ==========  ========  ==========  ========
+mfb_ingest *      2,885    970         718.15 ps   34.27 ps  769.27 ps   17.56 ps
+mfb_ctx           7,204    918         863.70 ps   30.76 ps  1291.52 ps  24.03 ps
+mfb_dec           1,299    182         342.06 ps   37.77 ps  582.15 ps   25.80 ps
+mfb_fir *         38,724   6,482       407.73 ps   45.32 ps  1245.83 ps  18.72 ps
+mfb_sel           1,835    239         1107.66 ps  32.67 ps  1398.59 ps  19.34 ps
+mfb_peak *        20,663   3,715       600.19 ps   38.57 ps  1163.39 ps  17.54 ps
+mfb_time *        2,928    529         453.92 ps   27.62 ps  1306.44 ps  18.79 ps
+mfb_topk          24,660   3,578       298.12 ps   39.66 ps  1334.06 ps  19.51 ps
+mfb_clus *        243,703  43,538      352.14 ps   41.80 ps  1091.20 ps  15.29 ps
+mfb_out           11,078   1,587       284.14 ps   32.87 ps  1054.14 ps  19.88 ps
+mfb_regs *        2,856    513         363.62 ps   31.49 ps  773.27 ps   29.64 ps
+mfb_regs_ctrl *   151      28          633.69 ps   59.41 ps  732.52 ps   23.71 ps
+mfb_regs_count *  3,236    520         369.36 ps   51.31 ps  609.84 ps   31.18 ps
+================  =======  ==========  ==========  ========  ==========  ========
 
-The area includes the two register file macros of ``mfb_ingest``. The filter bank's path that the synthesis timer
-shows at -136 ps meets the clock with 408 ps to spare once the unit is placed, buffered and routed. A unit laid out alone meets
-its neighbours only through the port delays of ``syn/mfb.sdc``, so a path that crosses units is checked against that
-budget and not as a whole. ``mfb_norm`` (71,560 cells) and ``mfb_clus`` (246,923 cells) were not laid out in either
-build, and the reset synchronizer (four cells) was not laid out alone.
+The area includes the two register file macros of ``mfb_ingest`` and the 17 RAM macros of ``mfb_clus``. The filter
+bank's path that the synthesis timer shows at -121 ps meets the clock with 408 ps to spare once the unit is placed,
+buffered and routed. A unit laid out alone meets its neighbours only through the port delays of ``syn/mfb.sdc``, so a
+path that crosses units is checked against that budget and not as a whole. ``mfb_clus`` is far past 40,000 cells and
+was laid out alone like every other unit, on two threads in about 70 minutes of a busy machine (synthesis 6 minutes,
+floorplan 6, placement 30, clock tree 10, routing 6, reports and equivalence 7). ``mfb_norm`` (71,560 cells) was not
+laid out in either build, and the reset synchronizer (four cells) was not laid out alone.
 
 The large build's units were laid out the same way (``make pnr PNR_BUILD=large``), with the same outcome for each:
 every net routed, no router DRC violation, no negative slack at either corner, and a routed netlist equal to the RTL.
