@@ -236,8 +236,13 @@ The large build's units were laid out the same way (``make pnr PNR_BUILD=large``
 every net routed, no router DRC violation, no negative slack at either corner, and a routed netlist equal to the RTL.
 The rows marked with an asterisk were laid out again on the RTL as submitted, and their cell column is the unit's
 synthesized count. ``mfb_peak`` (44,033 cells) is past 40,000 cells and was laid out alone like every other unit.
-``mfb_fir`` (157,480 cells), ``mfb_topk`` (111,197), ``mfb_norm`` and ``mfb_clus`` were not laid out in the large
-build.
+``mfb_fir`` (157,480 cells), ``mfb_topk`` (111,197) and ``mfb_norm`` were not laid out in the large build.
+
+``mfb_clus`` (301,276 cells) was laid out in the large build and fails. Every net is routed with no router DRC
+violation, and setup has 381.42 ps to spare at WC and 1073.26 ps at BC, hold 18.66 ps at BC, but hold misses by
+8.01 ps at WC. The failing path runs from the read data of the candidate FIFO's register file macro to
+``u_fifo.out_head[39]``, whose clock arrives 245 ps after the macro's. Because the report check fails, the
+equivalence check of that routed netlist was not run.
 
 ================  ======  ==========  ==========  ========  ==========  ========
 unit              cells   area (um2)  setup WC    hold WC   setup BC    hold BC
