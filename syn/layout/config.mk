@@ -26,5 +26,10 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
 # Hold is repaired against the fast corner with a little margin for the router's detours
+ifeq ($(DESIGN_NAME)-$(MFB_LAYOUT_BUILD),mfb_clus-large)
+# The large clustering unit's candidate FIFO macro sits far from its read flops, and the clock skew between them
+# left hold at the slow corner 8 ps short with the usual margin, so hold is repaired with more margin there.
+export HOLD_SLACK_MARGIN ?= 60
+endif
 export HOLD_SLACK_MARGIN ?= 20
 export SETUP_SLACK_MARGIN ?= 0
