@@ -81,48 +81,48 @@ those lines.
 Measured figures
 ----------------
 
-The figures below come from a complete ``.ci/run`` made before the context check word was added, with every
-Verilator entry of ``make ci`` writing its data. ``mfb_ctx_crc.v`` did not exist then, and ``mfb_ctx.v`` has changed
-since. Every point of the test plan was hit in that run once the refused-write classification
-was corrected, which was checked by running ``top_regs.test_refused_writes`` again on the corrected coverage model
-and the cover check over the data of the whole run.
+The figures below come from a complete ``.ci/run`` on the RTL as submitted, with every Verilator entry of ``make ci``
+writing its data. All 29 points of the test plan were hit in that run.
 
-=================== =============== =================
-file                lines           branches
-=================== =============== =================
-mfb_bitonic_merge.v 15/15 (100.0%)  40/40 (100.0%)
-mfb_bitonic_sort.v  10/10 (100.0%)  30/30 (100.0%)
-mfb_clus.v          34/36 (94.4%)   160/164 (97.6%)
-mfb_clus_fifo.v     6/6 (100.0%)    28/28 (100.0%)
-mfb_clus_table.v    108/112 (96.4%) 152/156 (97.4%)
-mfb_clus_trace.v    25/26 (96.2%)   75/76 (98.7%)
-mfb_clus_union.v    18/18 (100.0%)  62/64 (96.9%)
-mfb_ctx.v           58/58 (100.0%)  200/200 (100.0%)
-mfb_dec.v           42/42 (100.0%)  64/64 (100.0%)
-mfb_fir.v           56/56 (100.0%)  52/52 (100.0%)
-mfb_fir_tree.v      3/3 (100.0%)    no branches
-mfb_ingest.v        58/58 (100.0%)  124/124 (100.0%)
-mfb_level_bank.v    81/81 (100.0%)  108/108 (100.0%)
-mfb_norm.v          59/60 (98.3%)   107/108 (99.1%)
-mfb_norm_collect.v  10/10 (100.0%)  16/16 (100.0%)
-mfb_norm_div.v      8/8 (100.0%)    20/20 (100.0%)
-mfb_norm_stats.v    33/33 (100.0%)  48/48 (100.0%)
-mfb_norm_update.v   4/4 (100.0%)    8/8 (100.0%)
-mfb_oem_sort32.v    8/8 (100.0%)    24/24 (100.0%)
-mfb_out.v           7/7 (100.0%)    49/50 (98.0%)
-mfb_peak.v          54/54 (100.0%)  84/84 (100.0%)
-mfb_peak_div.v      8/8 (100.0%)    8/8 (100.0%)
-mfb_peak_tau.v      10/10 (100.0%)  12/12 (100.0%)
-mfb_peak_vertex.v   10/10 (100.0%)  8/8 (100.0%)
-mfb_ram_1r1w.v      2/2 (100.0%)    8/8 (100.0%)
-mfb_ram_sp.v        5/5 (100.0%)    10/10 (100.0%)
-mfb_regs.v          98/100 (98.0%)  44/48 (91.7%)
-mfb_regs_count.v    6/7 (85.7%)     2/2 (100.0%)
-mfb_regs_ctrl.v     12/12 (100.0%)  20/20 (100.0%)
-mfb_rst_sync.v      1/1 (100.0%)    2/2 (100.0%)
-mfb_sel.v           10/10 (100.0%)  12/12 (100.0%)
-mfb_time.v          48/48 (100.0%)  36/36 (100.0%)
-mfb_top.v           excluded        excluded
-mfb_topk.v          36/38 (94.7%)   80/84 (95.2%)
-total               943/956 (98.6%) 1693/1714 (98.8%)
-=================== =============== =================
+===================  ===============  =================
+file                 lines            branches
+===================  ===============  =================
+mfb_bitonic_merge.v  15/15 (100.0%)   40/40 (100.0%)
+mfb_bitonic_sort.v   10/10 (100.0%)   30/30 (100.0%)
+mfb_clus.v           34/36 (94.4%)    160/164 (97.6%)
+mfb_clus_fifo.v      6/6 (100.0%)     28/28 (100.0%)
+mfb_clus_match.v     16/16 (100.0%)   8/8 (100.0%)
+mfb_clus_table.v     98/102 (96.1%)   136/140 (97.1%)
+mfb_clus_trace.v     25/26 (96.2%)    75/76 (98.7%)
+mfb_clus_union.v     18/18 (100.0%)   62/64 (96.9%)
+mfb_ctx.v            58/58 (100.0%)   200/200 (100.0%)
+mfb_ctx_crc.v        2/2 (100.0%)     8/8 (100.0%)
+mfb_dec.v            42/42 (100.0%)   64/64 (100.0%)
+mfb_fir.v            56/56 (100.0%)   48/48 (100.0%)
+mfb_fir_tree.v       3/3 (100.0%)     no branches
+mfb_ingest.v         58/58 (100.0%)   124/124 (100.0%)
+mfb_level_bank.v     81/81 (100.0%)   108/108 (100.0%)
+mfb_norm.v           53/54 (98.1%)    107/108 (99.1%)
+mfb_norm_collect.v   10/10 (100.0%)   16/16 (100.0%)
+mfb_norm_div.v       8/8 (100.0%)     20/20 (100.0%)
+mfb_norm_scale.v     12/12 (100.0%)   4/4 (100.0%)
+mfb_norm_stats.v     33/33 (100.0%)   48/48 (100.0%)
+mfb_norm_update.v    4/4 (100.0%)     8/8 (100.0%)
+mfb_oem_sort32.v     8/8 (100.0%)     24/24 (100.0%)
+mfb_out.v            7/7 (100.0%)     49/50 (98.0%)
+mfb_peak.v           54/54 (100.0%)   84/84 (100.0%)
+mfb_peak_div.v       10/10 (100.0%)   8/8 (100.0%)
+mfb_peak_tau.v       10/10 (100.0%)   12/12 (100.0%)
+mfb_peak_vertex.v    10/10 (100.0%)   8/8 (100.0%)
+mfb_ram_1r1w.v       2/2 (100.0%)     8/8 (100.0%)
+mfb_ram_sp.v         5/5 (100.0%)     10/10 (100.0%)
+mfb_regs.v           99/101 (98.0%)   44/48 (91.7%)
+mfb_regs_count.v     6/7 (85.7%)      2/2 (100.0%)
+mfb_regs_ctrl.v      12/12 (100.0%)   20/20 (100.0%)
+mfb_rst_sync.v       1/1 (100.0%)     2/2 (100.0%)
+mfb_sel.v            10/10 (100.0%)   12/12 (100.0%)
+mfb_time.v           50/50 (100.0%)   48/48 (100.0%)
+mfb_top.v            excluded         excluded
+mfb_topk.v           36/38 (94.7%)    80/84 (95.2%)
+total                962/975 (98.7%)  1705/1726 (98.8%)
+===================  ===============  =================
