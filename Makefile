@@ -332,7 +332,7 @@ synth-%:
 # reports and proved equal to its RTL.
 PNR_BUILD ?= small
 PNR_UNITS ?= mfb_topk mfb_sel mfb_dec mfb_time mfb_ingest mfb_ctx mfb_out mfb_regs mfb_regs_ctrl mfb_regs_count \
-  mfb_peak mfb_fir mfb_norm
+  mfb_peak mfb_fir mfb_norm mfb_clus
 NUM_CORES ?= 4
 # The flow's make always runs serially, even under make -j. Its rule for the floorplan's
 # constraints names 2_1_floorplan.sdc, which only the floorplan step writes and no rule makes,

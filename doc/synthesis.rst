@@ -196,7 +196,10 @@ wire and reports the worst setup and hold slack of each corner from the extracte
 report or section, or a line it cannot read.
 
 Placement starts at 45% utilization and a density of 0.6. Hold is repaired with a margin of 20 ps. The RAM macros
-get a halo of 2 um. Every unit uses the same settings.
+get a halo of 2 um. Every unit uses the same settings but one. In the large build's ``mfb_clus`` the candidate FIFO's
+register file macro sits far from its read flops, and with the usual margin hold at the slow corner was 8 ps short,
+from the macro's read data to ``u_fifo.out_head[39]`` with 245 ps of clock skew between them. ``config.mk`` therefore
+repairs hold with a margin of 60 ps in that unit alone.
 
 Every unit in the two tables has every net routed, no router DRC violation, no negative setup or hold slack at either
 corner, and a routed netlist that the equivalence checker proved equal to the RTL. Every row was laid out on the unit's
@@ -234,6 +237,7 @@ mfb_fir *        208,786  34,034      466.34 ps   43.41 ps  1119.15 ps  18.38 ps
 mfb_sel          3,927    518         1071.52 ps  26.38 ps  1392.22 ps  19.18 ps
 mfb_peak *       46,377   8,374       451.94 ps   43.45 ps  1105.17 ps  17.55 ps
 mfb_time *       3,649    650         1021.83 ps  29.09 ps  1375.24 ps  19.58 ps
+mfb_clus *       301,276  101,839     307.15 ps   30.37 ps  1070.08 ps  41.50 ps
 mfb_topk *       110,990  18,588      314.59 ps   51.74 ps  1095.53 ps  19.74 ps
 mfb_out          11,078   1,587       284.14 ps   32.87 ps  1054.14 ps  19.88 ps
 mfb_regs *       2,836    511         342.03 ps   30.65 ps  776.80 ps   30.35 ps
@@ -244,8 +248,8 @@ mfb_regs_count   3,236    520         369.36 ps   51.31 ps  609.84 ps   31.18 ps
 The area includes the RAM macros. A unit laid out alone meets its neighbours only through the port delays of
 ``syn/mfb.sdc``, so a path that crosses units is checked against that budget and not as a whole. The reset
 synchronizer (four cells) was not laid out alone. On a loaded machine with two cores a run, the large
-``mfb_fir`` took 57 minutes from synthesis to the equivalence verdict, the small ``mfb_clus`` about an hour, and
-the units below 10,000 cells a few minutes each.
+``mfb_fir`` took 57 minutes from synthesis to the equivalence verdict, the small ``mfb_clus`` about an hour, the
+large ``mfb_clus`` about 28 minutes on four cores, and the units below 10,000 cells a few minutes each.
 
 The fast corner's library has a third timing arc, a non-unate one, from pin A of the XOR2 and XNOR2 cells that the slow
 corner's cells lack. The timer drops that arc with a warning (STA-1122) and times those cells at the fast corner by
