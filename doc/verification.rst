@@ -388,5 +388,7 @@ machine.
 Now the models build beside the other entries and the large one starts first, so the longest chain is that model
 followed by its one test, a few minutes, and the other entries fill the remaining cores beside it. A complete run is
 therefore expected to be limited by the CPU time of all entries, well under the 83 CPU minutes of the last run spread
-over eight cores plus the package installation, or about 10 to 13 minutes. None has been made since these changes, so
-the README keeps the figure of the last one.
+over eight cores plus the package installation, or about 10 to 13 minutes. The one complete run made since then took
+32 minutes 44 seconds, with its entries adding up to 221 minutes 38 seconds of wall time, but ``make measure`` (three
+jobs), a gate-level run and a four-core layout ran beside it, so it does not show the figure of an otherwise idle
+machine.

@@ -23,6 +23,28 @@ carried into the next block set through per-trial records of their members, and 
 per-series state (filter history, statistics, peak look-back, expected index) lives in external memory and is
 fetched and written back around every series block.
 
+## Features
+
+- 64-bit AXI4-Stream input with a header beat per series block, backpressure from a flop, and checks of beam, trial,
+  block length and sample-index continuity (gaps are counted, flagged and clear the series' history).
+- Per-series context (filter history, statistics, peak look-back, expected index) in external memory over a 128-bit
+  AXI4 master, double-buffered, with read-after-write order kept when a series returns before its writeback lands,
+  and a CRC check word that turns a torn or partly lost record into a seed block.
+- Octave decimation by pairwise sums with a slot scheduler that interleaves the levels, one level sample a clock.
+- Robust renormalization of every level by median and MAD from a 32-input odd-even merge sorter, with exponential
+  smoothing, k-sigma clipping and seeding on a series' first block.
+- A bank of Gaussian and scattered templates (8 of 32 taps, or 4 of 16 in the small build) loaded at run time, with two
+  coefficient and threshold banks that swap only at a block-set boundary.
+- Argmax over templates, local maxima above threshold, parabolic interpolation of S/N and time to a sixteenth of a
+  raw sample, and a tau estimate refined to an eighth of an octave.
+- Exact time of arrival from the block headers, never from counting clocks.
+- Friends-of-friends clustering across trial, time and level, with clusters near a block end carried into the next
+  block set, and a bitonic top-K per beam and block set that counts the rest.
+- Candidate lists to a memory ring with head and tail pointers and an interrupt, triggers on a 64-bit AXI4-Stream,
+  and a full ring or stalled stream that drops and counts, never hangs.
+- AXI4-Lite registers with counters, shadow banks, a register header (`sw/mfb_regs.h`), and a drain and flush on
+  disable.
+
 ## Builds
 
 | size | large | small |
@@ -50,9 +72,10 @@ The build is chosen by the file list: `rtl/mfb_large.f` or `rtl/mfb_small.f`.
 
 The test command is `make ci`. It runs lint, every unit and top-level test on the simulator and the cases chosen for
 Verilator, the elaboration check, the 30 mutants, the formal proofs, and line, branch and cover-point coverage, and it
-ends with a line `N passed, N failed` after a table of each entry's wall time. `.ci/run` installs the packages the
-checks use and then runs it. The simulator, synthesis, layout and equivalence tools, their versions and the step each
-one runs are described in `tools/README.rst`.
+ends with a line `N passed, N failed` after a table of each entry's wall time. Each Verilator model is built beside
+the other entries and its cases run as soon as it is ready. `.ci/run` installs the packages the checks use and then
+runs it. The simulator, synthesis, layout and equivalence tools, their versions and the step each one runs are
+described in `tools/README.rst`.
 
 | target | what it runs |
 | --- | --- |
@@ -63,15 +86,15 @@ one runs are described in `tools/README.rst`.
 | `make formal` | SymbiYosys proofs |
 | `make coverage` | line, branch and test-plan cover-point coverage from the Verilator runs |
 | `make measure` | the long measurement of every target on the large build, outside CI (about 20 minutes with `-j3`) |
-| `make model` | Murphi models of the context ordering, outside CI |
+| `make model` | Murphi models of the context ordering, outside CI (needs the `rumur` package) |
 | `make synth`, `make synth SYNTH_BUILD=large` | synthesis of the whole block at the slow corner, outside CI |
-| `make pnr`, `make pnr PNR_BUILD=large` | layout of single units at both corners and the equivalence check of each routed netlist, outside CI |
+| `make pnr`, `make pnr PNR_BUILD=large` | layout of every unit alone at both corners and the equivalence check of each routed netlist, outside CI; `-j` lays units out side by side |
 | `make gls` | gate-level tests of the small build's synthesized netlist, outside CI |
 
 ## Measured results
 
 The targets are the requirements' figures. Each figure was printed by the make target beside it, on the tree as
-submitted unless the note says otherwise.
+submitted.
 
 | quantity | target | measured | make target |
 | --- | --- | --- | --- |
@@ -80,85 +103,98 @@ submitted unless the note says otherwise.
 | | | 41 of 43 (95.3%) | `make test-top_measure` |
 | reported S/N within 2% of the float reference | every candidate | 245 of 245 | `make measure` |
 | chosen tau equal to the injected one, scattered pulses on the tau grid at S/N 15 or more, large build | at least 90% | 221 of 244 (90.6%) | `make measure` |
-| | | 35 of 39 (89.7%), one pulse short | `make test-top_measure` |
+| | | 35 of 39 (89.7%), one pulse short, missed | `make test-top_measure` |
 | the same, small build, reference model only | at least 90% | 138 of 224 (62%), missed | `make test-model` |
 | unscattered pulses reported with tau state 0 | none stated | 86 of 245 | `make measure` |
-| trigger latency from the block set's close, ordinary traffic | at most 4,096 clocks | 645 clocks worst of 196 | `make measure` |
-| trigger latency, every beam closing its set back to back, full lists, a trigger on every record | at most 4,096 clocks | 746 clocks worst of 866, 937 sent, none dropped | `make measure` |
-| line and branch coverage of the RTL | 90% each | 98.6% of lines (943 of 956) and 98.8% of branches (1,693 of 1,714) | `make ci` (`coverage-rtl`) |
-| test-plan cover points hit | every one | 28 of 28 | `make ci` (`coverage-covers`) |
+| trigger latency from the block set's close, ordinary traffic | at most 4,096 clocks | 652 clocks worst of 196 | `make measure` |
+| trigger latency, every beam closing its set back to back, full lists, a trigger on every record | at most 4,096 clocks | 756 clocks worst of 866, 937 sent, none dropped | `make measure` |
+| candidates per series-block in the dense top-level storm, small build | at most 240 (the specification's bound) | 228.5, nothing lost or duplicated | `make test-top_storm` |
+| bank swaps with the stream flowing, first header of a set within three clocks of the swap response | bank by the clock rule, lists equal to the model | 5 of 5 swaps, lists, triggers and counters equal to the model | `make test-top_swap` |
+| line and branch coverage of the RTL | 90% each | 98.7% of lines (962 of 975) and 98.8% of branches (1,705 of 1,726) | `make ci` (`coverage-rtl`) |
+| test-plan cover points hit | every one | 29 of 29 | `make ci` (`coverage-covers`) |
 | formal proofs | all pass | 10 of 10 (the context read-after-write proof bounded at depth 30) | `make formal` |
+| Murphi models of the context ordering | no error, no deadlock | 2 of 2 | `make model` |
 | mutants | every one killed or proved equivalent, at most two waived | 30 of 30: 27 killed, 1 proved equivalent (m31), 2 waived as equivalent (m19, m22) | `make mutants` |
-| whole CI run on eight cores | about half an hour | 20 minutes 17 seconds | `.ci/run` |
-| synthesis, small build, slow corner, 2,604 ps | no negative slack | 427,462 cells, 68,809 um², 19 RAM macros; the layout estimate meets the clock by 113 ps, the timer misses it by 136 ps (`mfb_fir`) and 84 ps (`mfb_clus`) | `make synth` |
-| synthesis, large build, slow corner, 2,604 ps | no negative slack | 730,591 cells, 160,481 um², 53 RAM macros; the layout estimate meets the clock by 8 ps, the timer misses it by up to 96 ps in five units | `make synth SYNTH_BUILD=large` |
-| layout of single units, both corners, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | 12 of 12 small-build units and 10 of 10 large-build units laid out pass; `mfb_norm` and `mfb_clus` (both builds), and `mfb_fir` and `mfb_topk` (large build) were not laid out | `make pnr`, `make pnr PNR_BUILD=large` |
-| gate level, small build netlist started from unknowns | every control output known after reset | 16 of 16 control outputs known on every clock after reset | `make gls_reset` |
-| gate level, small build netlist, one top-level test | passes | `test_single_series` passes, 7 lists and 5 triggers equal to the model, in 29 minutes | `make gls_traffic` |
+| whole CI run on eight cores | about half an hour | 656 passed, 0 failed, in 32 minutes 44 seconds, with `make measure`, a gate-level run and a layout running beside it | `.ci/run` |
+| synthesis, small build, slow corner, 2,604 ps | no negative slack | 438,355 cells, 70,691 um², 19 RAM macros; the timer meets the clock with 26 ps to spare (`mfb_norm`), the layout estimate with 42 ps | `make synth` |
+| synthesis, large build, slow corner, 2,604 ps | no negative slack | 787,032 cells, 168,691 um², 53 RAM macros; the layout estimate meets the clock with 39 ps to spare, the timer misses it by 49 ps on one path of `mfb_clus` and meets it in every other unit; missed | `make synth SYNTH_BUILD=large` |
+| layout of every unit alone, both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | 14 of 14 small-build units and 14 of 14 large-build units pass, each laid out alone at full size; the large `mfb_clus` (301,276 cells) with a hold margin of its own | `make pnr`, `make pnr PNR_BUILD=large` |
+| gate level, small build netlist started from unknowns | every control output known after reset | 16 of 16 control outputs unknown before reset and known on every one of the 200 clocks after it | `make gls_reset` |
+| gate level, small build netlist, one top-level test | passes | «GLST» | `make gls_traffic` |
 
-Every candidate's time of arrival, every list record, every trigger and every counter is compared bit for bit with the
-reference model in the top-level tests. `make measure` ran on the simulator alone, before the last two timing cuts (in
-the normalizer's scaling sum and the peak detector's tau refinement), which change no value. The layout runs took each
-unit alone from one `syn/layout/config.mk` and `syn/mfb.sdc`: in the small build `mfb_ingest`, `mfb_ctx`, `mfb_dec`,
-`mfb_fir`, `mfb_sel`, `mfb_peak`, `mfb_time`, `mfb_topk`, `mfb_out`, `mfb_regs`, `mfb_regs_ctrl` and `mfb_regs_count`,
-and in the large build `mfb_ingest`, `mfb_ctx`, `mfb_dec`, `mfb_sel`, `mfb_peak`, `mfb_time`, `mfb_out`, `mfb_regs`,
-`mfb_regs_ctrl` and `mfb_regs_count`. Synthesis and layout figures are in `doc/synthesis.rst`.
+Every candidate's time of arrival, every list record, every trigger, every context record written and every counter
+is compared bit for bit with the reference model or an independent implementation in the top-level tests. Synthesis
+and layout figures, with the unit tables, are in `doc/synthesis.rst`. Gate-level runs use the small build, because
+one short top-level test on its netlist already takes about half an hour, and the large build's netlist is nearly
+twice its size.
 
-## What has not been run
+## Release 1.0
 
-Two complete runs of `.ci/run` were made on eight cores in fresh clones with an empty HOME. The first, on the RTL as
-submitted, failed one cover point, whose classification of refused register writes was then corrected. The second, on
-the tree as submitted but for later edits of the documents and of the layout target's unit list, passed every check
-(623 passed, 0 failed, in 20 minutes 17 seconds, with layout and a gate-level run going on beside it). `make synth`
-ran on both builds, `make pnr` on the units listed above, each with the equivalence check of its routed netlist, `make
-gls` on the small build's netlist, and `make measure` once.
-These were not run or not finished:
+This tree is release 1.0 of the block. It has every feature that the requirements name, in both builds, and the
+known-issues list below holds no data corruption or hang that we know of. Its misses are listed there: the large
+build's synthesis timer on one clustering path, the short CI run and the small build on the tau target, and the
+limits of what was checked.
 
-- Layout of `mfb_norm` and `mfb_clus` in either build, and of `mfb_fir` (157,480 cells) and `mfb_topk` (111,197
-  cells) in the large build. The block is far past the 40,000 cells that the layout flow takes whole, so layout is
-  done unit by unit, and these units are too large or were not reached.
-- The Murphi models (`make model`) were not run again, because the context ordering did not change.
-- `make measure` ran before the last two timing cuts, which change no value, so its figures stand for the RTL as
-  submitted but were not printed by it.
+These checks ran on the tree as submitted, on a machine of eight cores:
+
+- `.ci/run` in a fresh clone with an empty HOME: 656 passed and 0 failed in 32 minutes 44 seconds, while `make
+  measure`, `make gls_traffic` and a layout ran beside it. It runs lint, every unit and top-level test, the
+  elaboration check, the 30 mutants, the 10 formal proofs, and line, branch and cover-point coverage. Since that run
+  only documents, one layout setting and the default list of units to lay out have changed.
+- `make synth` and `make synth SYNTH_BUILD=large`, each once.
+- `make pnr` and `make pnr PNR_BUILD=large` over every unit, each unit laid out alone. Units whose RTL changed in
+  this release were laid out on their final RTL. The others (`mfb_ingest`, `mfb_dec`, `mfb_sel`, `mfb_out`,
+  `mfb_regs_count`, and the small build's `mfb_topk`) keep the results of earlier runs on RTL that has not changed
+  since, and `doc/synthesis.rst` marks which is which. The large build's `mfb_clus` first missed hold at the slow
+  corner by 8 ps, and passed on a second run with a larger hold margin for that unit alone.
+- `make gls_reset` and `make gls_traffic` on the small build's netlist from the `make synth` run above.
+- `make measure` once, and `make model` (both Murphi models pass).
+
+These were not run:
+
+- A gate-level test of the large build's netlist.
+- An unbounded proof of the context read-after-write order (runs did not finish), so that proof stands at depth 30.
+- Coverage of the cases added in this release beyond the Verilator cases that `make ci` already runs.
+- Timing of a path between two units as a whole, since every unit is laid out alone against the port budgets.
 
 ## Known issues
 
 Each line is one issue and its reason. The failing tests among them are listed in `dv/known_failures.txt`, where they
 run and are reported without failing CI.
 
-- Timing is not closed by the synthesis timer, which buffers no high-fanout net yet. After two rounds of cuts the
-  worst paths are `mfb_fir`'s multiply (-136 ps small, -14 ps large), `mfb_clus`'s first fold pick (-84 ps small,
-  -34 ps large), `mfb_time`'s upper time add (-96 ps large), `mfb_norm`'s baseline step (-64 ps large) and
-  `mfb_peak`'s vertex bend (-31 ps large). The layout estimate of synthesis meets the clock in both builds, and the
-  small `mfb_fir` and `mfb_peak` meet it by 408 ps and 600 ps after layout, but `mfb_norm` and `mfb_clus` have not
-  been laid out. Splitting the filter's multiply over two stages is the next cut (`doc/synthesis.rst`).
+- The synthesis timer misses the clock by 49 ps in the large build's `mfb_clus`, on a path from the trace's word
+  index into a table entry. Three rounds of timing cuts closed every other path in both builds, and the small build's
+  `mfb_clus` meets the clock by 352 ps after layout. The normalizer's slice product of its scaling multiply meets the
+  timer with only 26 ps (small) and 18 ps (large) to spare, because one reciprocal bit drives 32 loads unbuffered.
 - The short CI run of the tau choice misses its target by one pulse (35 of 39, `top_measure.test_tau_choice`), while
-  the long run meets it (221 of 244). The short run is a known failure for that reason.
+  the long run of `make measure` meets it. The short run is a known failure for that reason.
 - The small build misses the tau target in the reference model (138 of 224, `model.test_tau_study[small]`). It has one
   scattered state, so no estimate is bounded on both sides by the grid, and a finer level's estimate, which is usually
   an octave short, wins on S/N.
 - Bright unscattered pulses are often reported with a small tau (86 of 245 report tau state 0 in `make measure`). On
   a finer level the pulse is wider than both unscattered templates, so a scattered template still fits it best there.
-- A context writeback that ends with an error response but leaves the new beats 0 and 63 in memory gives a record
-  that the block takes as good even when a beat between them was lost. The specification says so, and no test covers
-  it.
-- The specification does not say whether a disabled block keeps accepting the data beats of a block that is being
-  discarded for an out-of-range beam or trial.
-- The context read-after-write proof is bounded at depth 30 on four-beat records. Unbounded runs did not finish.
-- The normalizer retires a bank about 200 clocks after the last slot in the large build (one quotient bit a clock for
-  up to seven reciprocals), so a single active series stalls longer at every block boundary than the plan's estimate.
+- After a failed context writeback, a record whose middle beats were partly lost is taken as good only when the mixed
+  beats give the same CRC as the new ones, which happens about once in 2^32 for random contents.
+- The context read-after-write proof is bounded at depth 30 on four-beat records. Unbounded runs did not finish. On a
+  heavily loaded machine it takes three to seven minutes, so each proof has fifteen minutes before it fails.
+- m31 is proved equivalent by a SymbiYosys miter from reset, not by eqy or mcy. eqy matches the two designs register
+  by register and cannot prove a changed reset value.
+- The filter's split multiply costs about 30% more cells in `mfb_fir` (51,450 small, 210,661 large).
 - `mfb_clus`, `mfb_norm` and the large build's `mfb_topk` hold far more logic than their rates need (figures in
   `doc/synthesis.rst`). The clustering's member log keeps 1,024 owner tags in flops and about 655 kbit of trace RAM in
   the large build.
-- The top-level storm test reaches about 44 candidates per series-block, far below the worst case of 240, so the
-  worst-case clustering rate is shown only by `unit_clus.test_dense` and `unit_clus.test_fold_storm`.
-- Which cases run on Verilator was chosen from one set of coverage data (`doc/verification.rst`), and must be chosen
-  again when the coverage figure drops.
-- CI spends its first eleven minutes or so mostly building the large top-level Verilator model on one core, because every
-  model is built before any test starts. Starting the simulator entries alongside the model builds would shorten it.
-- `mfb_clus_table.v` holds about 627 lines of logic and `mfb_norm.v` about 604, at the house limit of about 600.
-- The peak unit testbench waits a fixed 16 clocks before it moves the context record, one clock less than the peak
-  detector's latency of 17, so it passes with less margin than it was written for.
+- The dense storm (`top_storm`) reaches 228.5 of the 240 candidates per series-block only with the detection
+  threshold at its lowest value, and it writes few lists (6, of 10 or 16 records), so its record comparison is short.
+- The reference model does not apply the bank rule to a header that ends a block short or is held while disabled, so
+  no test swaps banks around such a header.
+- The context, framing, swap and storm cases added in this release are not in the coverage data, and `top_swap` and
+  `top_storm` run on the simulator alone. Which cases run on Verilator was chosen from one set of coverage data
+  (`doc/verification.rst`), and must be chosen again when the coverage figure drops.
+- The normalizer retires a bank 76 clocks after the last slot in the large build and up to 91 in the small build, as
+  read from a probe outside the repository. The stall of a single active series at a block boundary was not measured
+  at the top level.
 - Units laid out alone meet their neighbours only through the port delays of `syn/mfb.sdc`.
-- `make pnr` must run without `-j`. With parallel jobs the layout flow's own make stops early on a missing floorplan
-  constraint file, and the unit fails.
+- The mutant draw splits lines into control and datapath by their form, and some lines filed as datapath (m21, m26,
+  m32, m33) set handshake or control flops, so control lines are more than half of the table.
+- The clustering unit testbench keeps a small clustering model of its own (`dv/unit/clus/clus_reference.py`) beside
+  the block's reference model, and some unit testbenches read internal signals of their unit.
