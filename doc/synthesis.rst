@@ -268,5 +268,6 @@ cell models and the macro models, timing checks off, and every register starting
 that the control outputs are unknown before any reset (all 16 were), holds reset for eight clocks, and then requires
 every control output (valid, ready and ``irq`` of each port) to be known on every one of the next 200 clocks. It
 passes. ``gls_traffic`` runs the top-level test ``test_single_series`` on the same netlist, with its scoreboard
-against the reference model, and passes: 7 lists and 5 triggers equal to the model's. The 210 clocks of ``gls_reset``
-took 145 s with the start-up, and ``gls_traffic`` took 29 minutes.
+against the reference model, and passes: 7 lists and 5 triggers equal to the model's. Both ran on the netlist of the
+``make synth`` run in the tables above. ``gls_traffic`` took 46 minutes on a machine busy with other runs, and 29
+minutes in an earlier run on a quieter one.

@@ -120,7 +120,7 @@ submitted.
 | synthesis, large build, slow corner, 2,604 ps | no negative slack | 787,032 cells, 168,691 um², 53 RAM macros; the layout estimate meets the clock with 39 ps to spare, the timer misses it by 49 ps on one path of `mfb_clus` and meets it in every other unit; missed | `make synth SYNTH_BUILD=large` |
 | layout of every unit alone, both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | 14 of 14 small-build units and 14 of 14 large-build units pass, each laid out alone at full size; the large `mfb_clus` (301,276 cells) with a hold margin of its own | `make pnr`, `make pnr PNR_BUILD=large` |
 | gate level, small build netlist started from unknowns | every control output known after reset | 16 of 16 control outputs unknown before reset and known on every one of the 200 clocks after it | `make gls_reset` |
-| gate level, small build netlist, one top-level test | passes | «GLST» | `make gls_traffic` |
+| gate level, small build netlist, one top-level test | passes | `test_single_series` passes, 7 lists and 5 triggers equal to the model, in 46 minutes | `make gls_traffic` |
 
 Every candidate's time of arrival, every list record, every trigger, every context record written and every counter
 is compared bit for bit with the reference model or an independent implementation in the top-level tests. Synthesis
