@@ -7,6 +7,7 @@ PYTHON ?= python3
 BUILD ?= build
 SUMMARY ?= $(BUILD)/summary
 TOP := mfb_top
+VRB_TOP := mfb_vrb
 BUILDS := small large
 SEED ?= 1
 TEST_TIMEOUT ?= 1200
@@ -18,6 +19,7 @@ VERIBLE_FORMAT ?= verible-verilog-format
 RESULTS := $(PYTHON) dv/check_results.py
 KNOWN_FAILURES := dv/known_failures.txt
 SVA_LIST := $(wildcard dv/sva/sva.f)
+VRB_SVA_LIST := dv/sva/vrb_sva.f
 LINT_WAIVERS := rtl/mfb_lint.vlt
 COVERAGE_WAIVERS := dv/coverage.vlt
 
@@ -30,11 +32,18 @@ include tools/tools.mk
 .PHONY: all ci lint test elab mutants coverage synth pnr gls formal model clean
 .DEFAULT_GOAL := ci
 
-# Check lists
-LINT_CHECKS := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b)) lint-format
+# Check lists. The ring-buffer controller is a second top, and its lint and elaboration entries
+# carry vrb- before the build (lint-slang-vrb-small, elab-vrb-large).
+CHECK_BUILDS := $(BUILDS) $(addprefix vrb-,$(BUILDS))
+LINT_CHECKS := $(foreach b,$(CHECK_BUILDS),lint-verilator-$(b) lint-slang-$(b)) lint-format
 TEST_CHECKS = $(MODEL_CHECKS) $(SIM_CHECKS) $(VERILATOR_CHECKS)
-ELAB_CHECKS := $(addprefix elab-,$(BUILDS))
+ELAB_CHECKS := $(addprefix elab-,$(CHECK_BUILDS))
 MUTANT_CHECKS = $(addprefix mutant-,$(shell $(PYTHON) dv/mutants/run.py --list-enabled))
+
+# Top module and file list of a lint or elaboration entry
+# $(1) build, or vrb- and the build
+check_top = $(if $(filter vrb-%,$(1)),$(VRB_TOP),$(TOP))
+check_list = rtl/mfb_$(subst -,_,$(1)).f
 
 # Run a set of checks to the end, then print their outcomes and totals.
 # $(1) checks
@@ -87,7 +96,8 @@ lint-verilator-%:
 	@$(entry_start)
 	@mkdir -p $(BUILD)/lint $(SUMMARY)
 	@echo "lint $* (Verilator)"
-	@if $(VERILATOR) --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f rtl/mfb_$*.f \
+	@if $(VERILATOR) --lint-only -Wall --top-module $(call check_top,$*) $(LINT_WAIVERS) \
+	    -f $(call check_list,$*) \
 	    > $(BUILD)/lint/verilator-$*.log 2>&1; then status=pass; else status=fail; fi; \
 	  $(RESULTS) record --name lint.verilator.$* --status $$status \
 	    --log $(BUILD)/lint/verilator-$*.log --out $(SUMMARY)/$@.tsv
@@ -96,7 +106,7 @@ lint-slang-%:
 	@$(entry_start)
 	@mkdir -p $(BUILD)/lint $(SUMMARY)
 	@echo "lint $* (slang)"
-	@if $(SLANG) --top $(TOP) -Werror -f rtl/mfb_$*.f \
+	@if $(SLANG) --top $(call check_top,$*) -Werror -f $(call check_list,$*) \
 	    > $(BUILD)/lint/slang-$*.log 2>&1; then status=pass; else status=fail; fi; \
 	  $(RESULTS) record --name lint.slang.$* --status $$status \
 	    --log $(BUILD)/lint/slang-$*.log --out $(SUMMARY)/$@.tsv
@@ -121,7 +131,8 @@ elab-%:
 	@$(entry_start)
 	@mkdir -p $(BUILD)/elab $(SUMMARY)
 	@echo "elab $*"
-	@$(call elab_command,$(TOP),rtl/mfb_$*.f) > $(BUILD)/elab/$*.log 2>&1; result=$$?; \
+	@$(call elab_command,$(call check_top,$*),$(call check_list,$*)) \
+	    > $(BUILD)/elab/$*.log 2>&1; result=$$?; \
 	  if [ $$result -eq 0 ] && ! $(call elab_findings,$(BUILD)/elab/$*.log) > /dev/null; \
 	  then status=pass; else status=fail; fi; \
 	  $(RESULTS) record --name elab.$* --status $$status \
@@ -163,8 +174,14 @@ cocotb_env = PYGPI_PYTHON_BIN=$$($(PYTHON) -m cocotb_tools.config --python-bin) 
   COCOTB_RESULTS_FILE=$(2) COCOTB_RANDOM_SEED=$(SEED) \
   PYTHONPATH=$(CURDIR)/dv/model:$(CURDIR)/$($(call test_of,$(1))_DIR)$${PYTHONPATH:+:$$PYTHONPATH}
 
+# A test compiles the bank's file list of its build and the bank's checkers, unless it names its
+# own (_FILELIST, _SVA). The controller's tests name rtl/mfb_vrb_BUILD.f and dv/sva/vrb_sva.f.
+# $(1) test name
+test_list = $(or $($(1)_FILELIST),rtl/mfb_$($(1)_BUILD).f)
+test_sva = $(or $($(1)_SVA),$(SVA_LIST))
+
 # $(1) folder of the file list, $(2) test name
-test_sources = -f $(1)/files.f $(addprefix -f ,$(SVA_LIST)) $($(2)_SRCS)
+test_sources = -f $(1)/files.f $(addprefix -f ,$(call test_sva,$(2))) $($(2)_SRCS)
 
 # Units land one at a time, so a test compiles the files of its build that
 # exist and names the others. A unit that it needs and that is missing still
@@ -174,7 +191,7 @@ define test_file_list
 	@mkdir -p $(1)
 	@awk '/^[+-]/ || /^\/\// || NF == 0 { print; next } \
 	  { if (system("test -e " $$1) == 0) print; else print "  not yet present: " $$1 > "/dev/stderr" }' \
-	  rtl/mfb_$($(2)_BUILD).f > $(1)/files.f
+	  $(call test_list,$(2)) > $(1)/files.f
 endef
 
 # Start time of an entry, read when its outcome is recorded
@@ -227,10 +244,12 @@ model_key = $($(1)_TOP)-$($(1)_BUILD)
 model_dir = $(BUILD)/verilator/$(1)$(if $(filter 1,$(VERILATOR_COVERAGE)),-coverage)
 VERILATOR_TESTS := $(foreach test,$(TESTS),$(if $(filter 1,$($(test)_VERILATOR)),$(test)))
 $(foreach test,$(VERILATOR_TESTS),$(eval MODEL_TEST_$(call model_key,$(test)) ?= $(test)))
-$(foreach test,$(VERILATOR_TESTS),$(if $(subst $(strip $($(test)_SRCS)),,$(strip \
-  $($(MODEL_TEST_$(call model_key,$(test)))_SRCS)))$(subst $(strip $($(MODEL_TEST_$(call \
-  model_key,$(test)))_SRCS)),,$(strip $($(test)_SRCS))),$(error $(test) shares a Verilator model \
-  with $(MODEL_TEST_$(call model_key,$(test))) but names other sources)))
+model_inputs = $(strip $($(1)_SRCS) $(call test_list,$(1)) $(call test_sva,$(1)))
+model_owner = $(MODEL_TEST_$(call model_key,$(1)))
+$(foreach test,$(VERILATOR_TESTS),$(if $(subst $(call model_inputs,$(test)),,$(call \
+  model_inputs,$(call model_owner,$(test))))$(subst $(call model_inputs,$(call \
+  model_owner,$(test))),,$(call model_inputs,$(test))),$(error $(test) shares a Verilator model \
+  with $(call model_owner,$(test)) but names other sources)))
 
 SIM_CHECKS := $(addprefix sim-,$(foreach test,$(TESTS),$(call sim_stems,$(test))))
 VERILATOR_CHECKS := $(addprefix verilator-,$(foreach test,$(TESTS),$(call verilator_stems,$(test))))
