@@ -1,5 +1,5 @@
 Voltage ring-buffer controller design
-====================================
+=====================================
 
 The controller has two independent halves that meet only in the per-beam frame state. The write half (``mfb_vrb_in``
 and ``mfb_vrb_wr``) frames voltage packets, tracks every beam's frames and writes each packet and its tag to the ring.
@@ -48,14 +48,15 @@ Configuration from ``mfb_vrb_regs``. Registers that need idle or drained never c
 signal                     width                     meaning
 ========================== ========================= ==================================================================
 ``regs_enable``            1                         ``CTRL.enable``
-``regs_start``             1                         one-clock pulse when the enable is set
+``regs_start``             1                         high in exactly the first clock in which ``regs_enable`` is 1
 ``regs_epoch``             16                        ``EPOCH``
 ``regs_f``                 5                         ``F``
 ``regs_data_base``         64                        ``DATA_BASE``, bits below P zero
 ``regs_tag_base``          64                        ``TAG_BASE``, bits 3:0 zero
 ``regs_ratio``             24                        ``RATIO``
 ``regs_offset``            64                        ``OFFSET``
-``regs_pre``, ``regs_post`` 32 each                  ``PRE``, ``POST``
+``regs_pre``               32                        ``PRE``
+``regs_post``              32                        ``POST``
 ``regs_wait_limit``        32                        ``WAIT_LIMIT``
 ``regs_delay_we``          1                         write ``regs_delay_wdata`` to ``regs_delay_addr``
 ``regs_delay_re``          1                         read ``regs_delay_addr``, data on ``trig_delay_rdata`` a clock later

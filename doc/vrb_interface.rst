@@ -92,9 +92,11 @@ A header beat always ends the current packet and starts a new one. Every case be
 packet that is not complete and well formed never reaches memory.
 
 * A header beat whose beam is ``VRB_BEAMS`` or more, whose channel is ``VRB_CHANNELS`` or more, or whose index is not
-  a multiple of S starts a packet that is dropped with its data beats and counted once in ``CNT_FRAMING``.
+  a multiple of S starts a packet that is dropped with its D data beats and counted once in ``CNT_FRAMING``, whether
+  or not the block is enabled. It is counted in no other counter and changes no frame state.
 * A header beat that arrives before the current packet has all D data beats ends that packet short. The short packet
-  is dropped and counted once in ``CNT_FRAMING``.
+  is dropped and counted once in ``CNT_FRAMING``, whatever was decided at its header (dropped while disabled, late,
+  dropped for room, or kept). A malformed packet that is also short is counted once.
 * Data beats that follow a complete packet, or that arrive after reset before any header, are discarded, and each run
   of them up to the next header is counted once in ``CNT_FRAMING``. The complete packet before them is kept.
 
@@ -116,6 +118,10 @@ headers accepted before it:
 4. Otherwise, ``k > N`` makes k the newest frame, and ``k > N + 1`` also counts one gap in ``CNT_PKT_GAP``.
 5. The packet then needs room in the packet FIFO for all of it (two packets). If there is none, it is dropped and
    counted in ``CNT_PKT_ROOM``, and ``IRQ_STATUS.drop`` is raised. The frame state of step 2 or 4 stands all the same.
+   A packet holds its place from its header until its last data beat has left the FIFO towards the W channel, or
+   until it is dropped short. A header finds room when fewer than two packets hold a place at the clock edge at
+   which it is accepted, not counting the packet that this header ends short. With W stalled, two packets are held
+   and the third is dropped.
 
 A source sets the restart flag on the first packet after it restarts its count, and on no other, because every
 packet with the flag starts the beam afresh. A packet whose frame state was updated and which is then dropped short
@@ -328,7 +334,11 @@ address   name                 access reset        fields
 ========= ==================== ====== ============ =======================================================================
 
 Counters are 32 bits and saturate. A counter event in the same clock as a write of ``CTRL[4]`` is lost, because the
-clear wins. A read of ``DELAY_DATA`` that is refused returns zero.
+clear wins. A read of ``DELAY_DATA`` that is refused returns SLVERR and zero. The delay table has no byte mask, so a
+write to ``DELAY_DATA`` must strobe bytes 0 to 2, and one that does not is refused.
+
+``STATUS.dump`` is set from shortly after a trigger leaves the queue until the trailer of its dump is accepted, and
+``STATUS.waiting`` while that dump waits for a frame to land. Neither has an exact timing that software can rely on.
 
 ``IRQ_STATUS`` bits are set by their events and cleared by writing 1. An event in the same clock as the clearing write
 leaves the bit set. ``irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``.
