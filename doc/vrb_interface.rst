@@ -93,7 +93,8 @@ packet that is not complete and well formed never reaches memory.
 
 * A header beat whose beam is ``VRB_BEAMS`` or more, whose channel is ``VRB_CHANNELS`` or more, or whose index is not
   a multiple of S starts a packet that is dropped with its D data beats and counted once in ``CNT_FRAMING``, whether
-  or not the block is enabled. It is counted in no other counter and changes no frame state.
+  or not the block is enabled. It is counted in no other counter and changes no frame state. Data beats after its D
+  data beats are a stray run, as after a complete packet.
 * A header beat that arrives before the current packet has all D data beats ends that packet short. The short packet
   is dropped and counted once in ``CNT_FRAMING``, whatever was decided at its header (dropped while disabled, late,
   dropped for room, or kept). A malformed packet that is also short is counted once.
@@ -162,6 +163,10 @@ beats and, after that burst's OKAY response, its tag as a one-beat burst. A data
 Every error response, of data or tag, is counted in ``CNT_WR_ERR`` and raises ``IRQ_STATUS.error``. A packet is
 counted in ``CNT_PKT`` when its tag gets an OKAY response. The writer keeps enough bursts in flight to accept a
 packet on every ``D + 1`` input beats with 100 cycles of write-response latency, and it never waits on the reader.
+
+A source must not send a packet for the same beam, channel and frame twice in one generation. If it does, the second
+packet is written over the first, and when its data burst fails after some beats have landed, the slot keeps the
+first packet's matching tag over mixed data and can read back valid.
 
 A packet's writes end with the response of its tag write, or of its data burst when that was an error. Frame k of
 beam b has landed when two things hold: a header of beam b for frame ``k + 2`` or above has been accepted since the
@@ -240,6 +245,12 @@ data beat is accepted, and by none accepted at that edge or later. The writer mo
 accepts the header, long before it issues a write to the slot that the packet reuses, so a read that passes the test
 was not overwritten while it was in flight. Rule 1 at issue only saves a read that would fail rule 3.
 
+Issue is the reader's decision to read the frame, which it takes from the frame state and restart count that it sees
+then. The decision comes before the tag read's ``arvalid`` rises, and the address may then wait any time for
+``arready``. A restart accepted after the decision gives expired. The decision cannot be seen at the ports, so a
+restart accepted shortly before the tag read's ``arvalid`` rises gives either expired or the state that the rules give
+with the new frame state, and never valid.
+
 The reader keeps up to the build's packets read ahead in flight, in visiting order, and issues a read only when its
 buffer has room for the whole packet, so the R channel is never stalled. A dump stream that is held back only slows
 the reads. Frames can then expire before they are read, which their states report. Nothing else in the controller
@@ -273,7 +284,7 @@ Registers
 ---------
 
 Registers are 32 bits wide at 4-byte aligned addresses, and address bits 1:0 are ignored. Writes with partial strobes
-update only the strobed bytes. A read or write of an unmapped address, and a write to a read-only register, returns
+update only the strobed bytes. Bits outside a register's fields are ignored on write and read as zero. A read or write of an unmapped address, and a write to a read-only register, returns
 SLVERR and changes nothing (reads return zero). A write refused by its rule below returns SLVERR and changes nothing.
 Reads have no side effects. The write and read channels are independent, and the order between a read and a write in
 the same clock is free. A write is checked against the state at the clock edge at which it is accepted, and it takes
