@@ -281,7 +281,7 @@ module mfb_vrb_regs_checker (
       wire [COUNTER_W:0] last = {1'b0, counter_words_q[count_index*COUNTER_W+:COUNTER_W]};
 
       always_ff @(posedge clk) begin
-        if (rst_n && counters_armed) begin
+        if (rst_n && reset_seen && counters_armed) begin
           if (clear_q) begin
             assert (value == '0)
             else $error("counter %0d not cleared", count_index);
