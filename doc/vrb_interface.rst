@@ -228,11 +228,14 @@ visits ends in exactly one of five states. The rules below make a valid packet h
 frame, in the generation in which the frame was written.
 
 1. Frame k of beam b is expired when ``k < R`` or ``N - k > 2^F - 1``, because the ring no longer holds it. The dump
-   moves on without reading it.
+   moves on without reading it. The difference is taken in integers, so a frame above N is never expired, and no
+   frame of a beam that has had no packet since enable is expired.
 2. A frame that is not expired and has not landed is waited for. The wait ends when the frame lands, when the block is
    disabled, or when the dump's wait limit runs out. The limit counts ``WAIT_LIMIT`` clocks from the start of the
    dump's first wait, and once it has run out, no other packet of the dump waits. A wait that ends without the frame
    landing gives not written, and the dump moves on. A beam that has had no packet since enable has no landed frame.
+   The reader samples the frame state a few clocks before it decides, so a wait can end up to 8 clocks after the
+   frame lands or the limit runs out.
 3. Otherwise the reader issues the tag read (one beat) and the data read (D beats), in that order. When the last
    beat of the data read has been accepted, it tests rule 1 again and compares the beam's restart count with its
    value at issue. A frame that is now expired, or whose beam has restarted, is expired.
