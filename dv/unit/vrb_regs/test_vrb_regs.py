@@ -2,10 +2,12 @@
 
 import os
 import random
+import re
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, with_timeout
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer, with_timeout
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp
 
 WATCHDOG_NS = 400000
@@ -518,3 +520,17 @@ async def test_reset_in_traffic(dut):
         await bench.check_read("POST")
         await bench.check_write("PRE", 0x99)
         await read_everything(bench)
+
+
+@cocotb.test()
+async def test_register_header(dut):
+    """Every register of the map has the same address in the software header."""
+    header = Path(__file__).resolve().parents[3] / "sw" / "mfb_vrb_regs.h"
+    defined = {}
+    for line in header.read_text().splitlines():
+        match = re.match(r"#define MFB_VRB_(\w+)\s+0x([0-9A-Fa-f]+)u\s*$", line)
+        if match:
+            defined[match.group(1)] = int(match.group(2), 16)
+    for name, address in ADDRESS.items():
+        assert defined.get(name) == address, f"{name}: header 0x{defined.get(name, -1):x}, map 0x{address:03x}"
+    await Timer(1, unit="ns")
