@@ -146,3 +146,43 @@ signal                     width                     meaning
 
 ``regs`` forms idle as ``!trig_busy && !rd_busy && !dump_busy`` and drained as idle with the enable clear and
 ``!in_busy && !wr_busy``.
+
+Registers
+---------
+
+``mfb_vrb_regs`` is the AXI4-Lite slave, and it also owns the counters and the interrupt. The address and data channels
+are taken independently and held until both have arrived. A write is decided and committed at the clock edge at which
+the later of the two is accepted, and ``bvalid`` rises at that edge. Neither channel is taken while a response waits,
+so a write never completes between handshakes. We commit at the accepting edge rather than a clock later because a
+trigger accepted at the same edge must see the new window registers, and the trigger unit reads them from the next
+clock on. The check and the commit are one level of address decode and a byte merge from the bus inputs, which we
+expect to fit in the two thirds of the clock that the port constraints leave. The unit has not been synthesized yet.
+
+Reads take their address into a register and answer a clock later from a multiplexer of the named registers and the
+counters. The named registers sit in 32-bit slots indexed by address bits 6:2, and the counters in another 32 slots
+indexed by the same bits, so one slot number serves both. A read of an unmapped address answers SLVERR with zero
+just as quickly.
+
+The delay table lives in the trigger unit's single-port RAM, and the registers reach it only while the block is idle,
+so they never meet a sweep read. The port works as follows.
+
+* A committed write of ``DELAY_DATA`` raises ``regs_delay_we`` for one clock after the accepting edge, with the
+  current ``DELAY_INDEX`` on ``regs_delay_addr``, and steps the index.
+* An accepted read of ``DELAY_DATA`` raises ``regs_delay_re`` for one clock after the accepting edge. When a table
+  write takes the port in that clock, the read waits one clock more. Either way it uses the index as any write at its
+  own edge left it, so a read and a write accepted together behave as if the write came first.
+* The read data is taken from ``trig_delay_rdata`` in the clock after ``regs_delay_re``, sign-extended, and offered
+  on R at the next edge.
+
+``regs_delay_we`` and ``regs_delay_re`` are never high together. A trigger accepted at the edge of a table access can
+start its sweep only after the reference time has been formed, several clocks later, so the port is free by then.
+
+Each counter is a 32-bit saturating adder of its event, and ``CNT_FRAMING`` adds up to two a clock. The five
+packet-state counters decode ``dump_cnt_state`` when ``dump_cnt_state_valid`` is high. A committed write of
+``CTRL[4]`` clears every counter at its edge, so an event in the clock before that edge is lost. ``IRQ_STATUS`` is set
+by ``dump_cnt_dump`` (dump done), by ``in_cnt_room`` and ``trig_cnt_drop`` (drop) and by ``wr_cnt_err`` and
+``rd_cnt_rd_err`` (error). A set in the same clock as a clear wins.
+
+``regs_start`` rises with ``regs_enable`` when a write sets the enable while the block is drained, so both are first
+seen high in the same clock. The register file's checker (``mfb_vrb_regs_checker``) watches both bus handshakes, every
+refusal rule against the state before the accepting edge, the delay table port, the interrupt bits and the counters.
