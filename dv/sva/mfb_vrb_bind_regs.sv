@@ -37,7 +37,11 @@ bind mfb_vrb_regs mfb_vrb_regs_checker u_regs_checker (
     .drained        (drained),
     .irq_status     (irq_status),
     .irq_enable     (irq_enable),
-    .irq_set        (irq_set),
+    .in_cnt_room    (in_cnt_room),
+    .trig_cnt_drop  (trig_cnt_drop),
+    .wr_cnt_err     (wr_cnt_err),
+    .rd_cnt_rd_err  (rd_cnt_rd_err),
+    .dump_cnt_dump  (dump_cnt_dump),
     .counter_clear  (counter_clear),
     .counter_words  (counter_words)
 );

@@ -37,7 +37,11 @@ module mfb_vrb_regs_checker (
     drained,
     irq_status,
     irq_enable,
-    irq_set,
+    in_cnt_room,
+    trig_cnt_drop,
+    wr_cnt_err,
+    rd_cnt_rd_err,
+    dump_cnt_dump,
     counter_clear,
     counter_words
 );
@@ -84,7 +88,11 @@ module mfb_vrb_regs_checker (
   input logic drained;
   input logic [VRB_IRQ_W-1:0] irq_status;
   input logic [VRB_IRQ_W-1:0] irq_enable;
-  input logic [VRB_IRQ_W-1:0] irq_set;
+  input logic in_cnt_room;
+  input logic trig_cnt_drop;
+  input logic wr_cnt_err;
+  input logic rd_cnt_rd_err;
+  input logic dump_cnt_dump;
   input logic counter_clear;
   input logic [SLOTS*COUNTER_W-1:0] counter_words;
 
@@ -245,15 +253,24 @@ module mfb_vrb_regs_checker (
   assert property (regs_delay_re |-> $past(idle) || $past(idle, 2))
   else $error("delay table read while not idle");
 
-  // Interrupts: an event always leaves its bit set, even against a clearing write
+  // Interrupts: an event always leaves its bit set, even against a clearing write, and a bit
+  // rises only by its events
   assert property (irq == |(irq_status & irq_enable))
   else $error("irq does not follow the enabled status");
+
+  wire [VRB_IRQ_W-1:0] irq_set;
+  assign irq_set[VRB_IRQ_DUMP]  = dump_cnt_dump;
+  assign irq_set[VRB_IRQ_DROP]  = in_cnt_room || trig_cnt_drop;
+  assign irq_set[VRB_IRQ_ERROR] = wr_cnt_err || rd_cnt_rd_err;
 
   genvar bit_index;
   generate
     for (bit_index = 0; bit_index < VRB_IRQ_W; bit_index = bit_index + 1) begin : g_irq
       assert property (irq_set[bit_index] |=> irq_status[bit_index])
       else $error("interrupt event %0d lost", bit_index);
+
+      assert property (!irq_status[bit_index] ##1 irq_status[bit_index] |-> $past(irq_set[bit_index]))
+      else $error("interrupt bit %0d set with no event", bit_index);
     end
   endgenerate
 
