@@ -79,9 +79,9 @@ described in `tools/README.rst`.
 
 | target | what it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on both builds, Verible format check |
+| `make lint` | Verilator `-Wall` and slang on both builds of the bank and of the ring-buffer controller, Verible format check |
 | `make test` | unit and top-level cocotb tests, one entry per case, on the simulator and on Verilator where listed |
-| `make elab` | synthesis lint of both builds for latches, loops, undriven and multiply driven nets |
+| `make elab` | synthesis lint of both builds of the bank and of the controller for latches, loops, undriven and multiply driven nets |
 | `make mutants` | the mutant table's faults, each against its test |
 | `make formal` | SymbiYosys proofs |
 | `make coverage` | line, branch and test-plan cover-point coverage from the Verilator runs |
