@@ -1,19 +1,19 @@
-TESTS += vrb_unit_regs vrb_unit_regs_large
+TESTS += unit_vrb_regs unit_vrb_regs_large
 
-vrb_unit_regs_TOP       := mfb_vrb_regs
-vrb_unit_regs_MODULE    := test_vrb_regs
-vrb_unit_regs_DIR       := dv/unit/vrb_regs
-vrb_unit_regs_BUILD     := small
-vrb_unit_regs_FILELIST  := rtl/mfb_vrb_small.f
-vrb_unit_regs_SVA       := $(VRB_SVA_LIST)
-vrb_unit_regs_SRCS      :=
-vrb_unit_regs_VERILATOR := 1
+unit_vrb_regs_TOP       := mfb_vrb_regs
+unit_vrb_regs_MODULE    := test_vrb_regs
+unit_vrb_regs_DIR       := dv/unit/vrb_regs
+unit_vrb_regs_BUILD     := small
+unit_vrb_regs_FILELIST  := rtl/mfb_vrb_small.f
+unit_vrb_regs_SVA       := $(VRB_SVA_LIST)
+unit_vrb_regs_SRCS      :=
+unit_vrb_regs_VERILATOR := 1
 
-vrb_unit_regs_large_TOP       := mfb_vrb_regs
-vrb_unit_regs_large_MODULE    := test_vrb_regs
-vrb_unit_regs_large_DIR       := dv/unit/vrb_regs
-vrb_unit_regs_large_BUILD     := large
-vrb_unit_regs_large_FILELIST  := rtl/mfb_vrb_large.f
-vrb_unit_regs_large_SVA       := $(VRB_SVA_LIST)
-vrb_unit_regs_large_SRCS      :=
-vrb_unit_regs_large_VERILATOR := 0
+unit_vrb_regs_large_TOP       := mfb_vrb_regs
+unit_vrb_regs_large_MODULE    := test_vrb_regs
+unit_vrb_regs_large_DIR       := dv/unit/vrb_regs
+unit_vrb_regs_large_BUILD     := large
+unit_vrb_regs_large_FILELIST  := rtl/mfb_vrb_large.f
+unit_vrb_regs_large_SVA       := $(VRB_SVA_LIST)
+unit_vrb_regs_large_SRCS      :=
+unit_vrb_regs_large_VERILATOR := 0
