@@ -216,6 +216,10 @@ module mfb_vrb_regs_checker (
   assert property (write_accepted && accept_class == CLASS_ALWAYS |=> s_axil_bresp == VRB_AXI_RESP_OKAY)
   else $error("interrupt register write refused");
 
+  // A read answers within three clocks, one of the delay table included
+  assert property (s_axil_arvalid && s_axil_arready |-> ##[2:4] s_axil_rvalid)
+  else $error("read of 0x%03x not answered", read_address);
+
   // Every read but one of the delay table answers in the clock after its address
   assert property (s_axil_arvalid && s_axil_arready && address_class(s_axil_araddr) == CLASS_NONE
                    |-> ##2 s_axil_rvalid &&
