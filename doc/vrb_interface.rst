@@ -57,12 +57,13 @@ the integrator.
 Reset
 ~~~~~
 
-While ``rst_n`` is low and at the first two rising clock edges after it rises, every ``ready`` and ``valid`` output
-is low, so no port accepts a transfer and no AXI request is issued. Reset returns every register to its reset value,
-clears every counter, the trigger queue, the packet FIFO and the state of every beam, and abandons any transaction in
-flight. The contents of the delay table are not reset and must be written before the first dump. Because ``rst_n`` is
-the ARESETn of the buses, the interconnect and the memory behind the master must be reset with the block. There is
-only one clock domain, so there is no partial reset. After reset the block is disabled.
+While ``rst_n`` is low and at the first two rising clock edges after it rises, every ``ready`` and ``valid`` output is
+low, so no port accepts a transfer and no AXI request is issued. The ports that never wait (``s_axis_volt_tready``,
+``m_axi_bready`` and ``m_axi_rready``) are high at every edge from the fifth on. Reset returns every register to its
+reset value, clears every counter, the trigger queue, the packet FIFO and the state of every beam, and abandons any
+transaction in flight. The contents of the delay table are not reset and must be written before the first dump. Because
+``rst_n`` is the ARESETn of the buses, the interconnect and the memory behind the master must be reset with the block.
+There is only one clock domain, so there is no partial reset. After reset the block is disabled.
 
 Voltage stream
 --------------
