@@ -1,3 +1,5 @@
 +incdir+dv/sva
+dv/sva/mfb_vrb_checker.sv
 dv/sva/mfb_vrb_regs_checker.sv
+dv/sva/mfb_vrb_bind_top.sv
 dv/sva/mfb_vrb_bind_regs.sv
