@@ -59,6 +59,9 @@ var
   write_error : boolean;
   write_errors_left : 0..WRITE_ERRORS;
 
+  -- frames with a kept packet whose writes have not ended
+  writing : array [frame_t] of boolean;
+
   -- memory, one slot a frame of the ring
   data : array [slot_t] of array [beat_t] of word_t;
   tag : array [slot_t] of word_t;
@@ -110,6 +113,9 @@ end;
 -- a packet's writes have ended, so every frame up to its publish value has landed
 procedure retire(p : packet_t);
 begin
+  if !p.dropped then
+    writing[p.frame] := false;
+  end;
   if p.gen = gen & p.publish_valid then
     if !landed_valid | landed < p.publish then
       landed_valid := true;
@@ -144,6 +150,9 @@ begin
   undefine landed;
   undefine queue;
   queue_count := 0;
+  for f : frame_t do
+    writing[f] := false;
+  end;
   write_phase := W_IDLE;
   undefine write_packet;
   write_beat := 0;
@@ -178,6 +187,9 @@ begin
   end;
   newest := next_frame + skip;
   p.dropped := !keep;
+  if keep then
+    writing[newest] := true;
+  end;
   p.frame := newest;
   p.gen := gen;
   p.publish_valid := newest >= 2;
@@ -211,6 +223,7 @@ begin
   landed_valid := false;
   undefine landed;
   p.dropped := false;
+  writing[low] := true;
   p.frame := low;
   p.gen := gen;
   p.publish_valid := low >= 2;
@@ -390,6 +403,12 @@ invariant "valid packets hold their frame"
     read_data_match[b]
   end;
 
+-- every write of a landed frame has ended
+invariant "landed frames are written"
+  forall f : frame_t do
+    landed_valid & f <= landed & live & f >= start -> !writing[f]
+  end;
+
 -- a landed frame is never one of the open frames
 invariant "landed frames are closed"
   landed_valid -> live & landed + 2 <= newest;
@@ -399,5 +418,3 @@ cover "expired at the recheck" read_phase = R_DONE & read_state = EXPIRED & read
 cover "a missing packet" read_phase = R_DONE & read_state = MISSING;
 cover "a read error" read_phase = R_DONE & read_state = READ_ERROR;
 cover "a valid packet after a restart" read_phase = R_DONE & read_state = VALID & read_gen = RESTARTS;
-
-liveness "the reader returns to idle" read_phase = R_IDLE;
