@@ -44,12 +44,13 @@ Three weakened copies of the model, each checked once, show why the rules have t
 
 * Without the recheck at the last data beat, a packet is reported valid with a beat of the frame that reuses its
   slot. The header of frame k + 4 arrives while frame k is being read, and its data lands between the tag and the last
-  data beat. The controller's tests cover this with a dump stream held back while the writer overwrites frames.
+  data beat.
 * With the recheck but without the comparison of restart counts, a packet read across a restart to a lower frame is
   reported valid with data of the old generation, because the newest frame falls back below the read frame's reuse
   distance (finding V2 of the design review).
 * When a dropped packet moves the landed frame at once instead of in write order, a frame is taken as landed while
-  the write of an earlier kept packet of that frame is still in flight, and the dump reads it as missing. The landed
+  the write of an earlier kept packet of that frame is still in flight, so a dump could read it before its tag lands
+  and report it missing. The landed
   frame therefore moves only when the packet at the head of the write order ends its writes, and a dropped packet
   keeps its place in that order.
 
