@@ -215,6 +215,8 @@ def main():
     parser.add_argument("--no-build", nargs="*", default=[], metavar="ID",
                         help="rows that a mutant run reported as not building")
     parser.add_argument("--top-test", default=None, help="test for units without a test of their own")
+    parser.add_argument("--block", default="bank", choices=sorted(mutants.BLOCKS),
+                        help="block whose share of the table is drawn")
     parser.add_argument("--work", default="build/mutants")
     args = parser.parse_args()
 
@@ -237,16 +239,19 @@ def main():
     for row in left[len(mutants.read_left()):]:
         print(f"{row['id']}  leaves the table: {row['reason']}")
 
-    # Draw as many rows of each kind as have left, so the table keeps its size and balance
-    wanted = {"control": (mutants.SIZE + 1) // 2, "datapath": mutants.SIZE // 2}
+    # Draw as many rows of each kind as the block's share lacks, so it keeps its size and balance
+    size = mutants.BLOCKS[args.block]["size"]
+    wanted = {"control": (size + 1) // 2, "datapath": size // 2}
     for row in kept:
-        wanted[row["kind"]] -= 1
+        if mutants.block_of(row["unit"]) == args.block:
+            wanted[row["kind"]] -= 1
 
     tests = mutants.registered_tests()
     top_test = args.top_test or mutants.first_top_test(tests)
     pool = []
     for path, unit in mutants.unit_files():
-        pool.extend(candidates(path, unit))
+        if mutants.block_of(unit) == args.block:
+            pool.extend(candidates(path, unit))
     taken = {(row["file"], row["old"]) for row in table + left}
     pool = [entry for entry in pool if (entry["file"], entry["old"]) not in taken]
 

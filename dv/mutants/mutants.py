@@ -7,12 +7,25 @@ TABLE = Path("dv/mutants/table.tsv")
 ENABLED = Path("dv/mutants/enabled.txt")
 WAIVED = Path("dv/mutants/waived.txt")
 LEFT = Path("dv/mutants/left.tsv")
-SIZE = 30
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "kind", "operator"]
-UNITS = [
-    "ingest", "ctx", "dec", "norm", "fir", "sel", "peak", "time", "clus", "topk", "out", "regs",
-]
-NOT_UNITS = re.compile(r"mfb_(top|ram_\w+|rst_sync)\.v$")
+
+# Each block keeps its own share of rows, drawn across its own units
+BLOCKS = {
+    "bank": {
+        "size": 30,
+        "units": ["ingest", "ctx", "dec", "norm", "fir", "sel", "peak", "time", "clus", "topk", "out", "regs"],
+    },
+    "vrb": {
+        "size": 10,
+        "units": ["vrb_in", "vrb_wr", "vrb_trig", "vrb_rd", "vrb_dump", "vrb_regs"],
+    },
+}
+UNITS = [unit for block in BLOCKS.values() for unit in block["units"]]
+NOT_UNITS = re.compile(r"mfb_(top|vrb|ram_\w+|rst_sync)\.v$")
+
+
+def block_of(unit):
+    return next(name for name, block in BLOCKS.items() if unit in block["units"])
 
 
 def read_table():
@@ -78,7 +91,8 @@ def unit_files():
     owner = {}
     for path in files:
         name = path.stem[len("mfb_"):]
-        for unit in UNITS:
+        # the longest unit name that prefixes the file name owns it (vrb_regs, not regs)
+        for unit in sorted(UNITS, key=len):
             if name == unit or name.startswith(unit + "_"):
                 owner[path] = unit
     texts = {path: path.read_text() for path in files}
