@@ -9,6 +9,7 @@ rtl/macros/fakeram7_128x64.v
 rtl/macros/fakeram7_256x32.v
 rtl/macros/fakeram7_2048x39.v
 rtl/mfb_vrb_in.v
+rtl/mfb_vrb_wr_addr.v
 rtl/mfb_vrb_wr.v
 rtl/mfb_vrb_trig.v
 rtl/mfb_vrb_rd.v

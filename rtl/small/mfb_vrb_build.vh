@@ -7,4 +7,4 @@ localparam VRB_SAMPLES = 16;
 localparam VRB_TRIG_DEPTH = 4;
 localparam VRB_MAX_PACKETS = 8;
 localparam VRB_RD_PACKETS = 4;
-localparam VRB_WR_PACKETS = 48;
+localparam VRB_WR_PACKETS = 64;
