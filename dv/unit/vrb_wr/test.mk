@@ -1,0 +1,21 @@
+TESTS += unit_vrb_wr
+unit_vrb_wr_TOP       := mfb_vrb_wr_bench
+unit_vrb_wr_MODULE    := test_vrb_wr
+unit_vrb_wr_DIR       := dv/unit/vrb_wr
+unit_vrb_wr_BUILD     := vrb_small
+unit_vrb_wr_FILELIST  := rtl/mfb_vrb_small.f
+unit_vrb_wr_SVA       := dv/sva/vrb_sva.f
+unit_vrb_wr_SRCS      := dv/unit/vrb_wr/mfb_vrb_wr_bench.v
+unit_vrb_wr_SPLIT     := 1
+unit_vrb_wr_VERILATOR := 1
+
+TESTS += unit_vrb_wr_large
+unit_vrb_wr_large_TOP       := mfb_vrb_wr_bench
+unit_vrb_wr_large_MODULE    := test_vrb_wr
+unit_vrb_wr_large_DIR       := dv/unit/vrb_wr
+unit_vrb_wr_large_BUILD     := vrb_large
+unit_vrb_wr_large_FILELIST  := rtl/mfb_vrb_large.f
+unit_vrb_wr_large_SVA       := dv/sva/vrb_sva.f
+unit_vrb_wr_large_SRCS      := dv/unit/vrb_wr/mfb_vrb_wr_bench.v
+unit_vrb_wr_large_SPLIT     := 1
+unit_vrb_wr_large_VERILATOR := 0
