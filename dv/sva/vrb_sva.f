@@ -1,1 +1,4 @@
 +incdir+dv/sva
+dv/sva/mfb_vrb_in_checker.sv
+dv/sva/mfb_vrb_wr_checker.sv
+dv/sva/mfb_vrb_bind_write.sv
