@@ -1,0 +1,144 @@
+// Every write of the ring writer stays inside its beam's ring, against free packets, free bus
+// responses and any fixed ring settings
+module mfb_vrb_wr_ring_formal (
+    input logic clk,
+    input logic rst_n,
+    input logic [15:0] regs_epoch,
+    input logic [4:0] regs_f,
+    input logic [63:0] regs_data_base,
+    input logic [63:0] regs_tag_base,
+    input logic [1:0] in_beam_live,
+    input logic [119:0] in_beam_newest,
+    input logic [15:0] in_beam_restarts,
+    input logic [119:0] in_beam_prev,
+    input logic [1:0] in_beam_span,
+    input logic in_acc_valid,
+    input logic in_acc_beam,
+    input logic in_acc_fresh,
+    input logic [1:0] in_acc_shift,
+    input logic in_acc_keep,
+    input logic in_acc_class,
+    input logic in_drop_valid,
+    input logic in_drop_beam,
+    input logic in_drop_class,
+    input logic in_pkt_valid,
+    input logic in_pkt_beam,
+    input logic [3:0] in_pkt_channel,
+    input logic [59:0] in_pkt_frame,
+    input logic [7:0] in_pkt_restarts,
+    input logic in_pkt_class,
+    input logic in_pkt_span,
+    input logic in_beat_valid,
+    input logic [127:0] in_beat_data,
+    input logic in_beat_last,
+    input logic m_axi_awready,
+    input logic m_axi_wready,
+    input logic [1:0] m_axi_bresp,
+    input logic m_axi_bvalid
+);
+
+`include "mfb_vrb_defs.vh"
+
+  logic [63:0] m_axi_awaddr;
+  logic m_axi_awvalid;
+
+  mfb_vrb_wr dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .regs_epoch          (regs_epoch),
+      .regs_f              (regs_f),
+      .regs_data_base      (regs_data_base),
+      .regs_tag_base       (regs_tag_base),
+      .in_beam_live        (in_beam_live),
+      .in_beam_newest      (in_beam_newest),
+      .in_beam_restarts    (in_beam_restarts),
+      .in_beam_prev        (in_beam_prev),
+      .in_beam_span        (in_beam_span),
+      .in_acc_valid        (in_acc_valid),
+      .in_acc_beam         (in_acc_beam),
+      .in_acc_fresh        (in_acc_fresh),
+      .in_acc_shift        (in_acc_shift),
+      .in_acc_keep         (in_acc_keep),
+      .in_acc_class        (in_acc_class),
+      .in_drop_valid       (in_drop_valid),
+      .in_drop_beam        (in_drop_beam),
+      .in_drop_class       (in_drop_class),
+      .in_pkt_valid        (in_pkt_valid),
+      .wr_pkt_ready        (),
+      .in_pkt_beam         (in_pkt_beam),
+      .in_pkt_channel      (in_pkt_channel),
+      .in_pkt_frame        (in_pkt_frame),
+      .in_pkt_restarts     (in_pkt_restarts),
+      .in_pkt_class        (in_pkt_class),
+      .in_pkt_span         (in_pkt_span),
+      .in_beat_valid       (in_beat_valid),
+      .wr_beat_ready       (),
+      .in_beat_data        (in_beat_data),
+      .in_beat_last        (in_beat_last),
+      .m_axi_awid          (),
+      .m_axi_awaddr        (m_axi_awaddr),
+      .m_axi_awlen         (),
+      .m_axi_awsize        (),
+      .m_axi_awburst       (),
+      .m_axi_awvalid       (m_axi_awvalid),
+      .m_axi_awready       (m_axi_awready),
+      .m_axi_wdata         (),
+      .m_axi_wstrb         (),
+      .m_axi_wlast         (),
+      .m_axi_wvalid        (),
+      .m_axi_wready        (m_axi_wready),
+      .m_axi_bid           (4'd0),
+      .m_axi_bresp         (m_axi_bresp),
+      .m_axi_bvalid        (m_axi_bvalid),
+      .m_axi_bready        (),
+      .wr_beam_landed_valid(),
+      .wr_beam_landed      (),
+      .wr_cnt_pkt          (),
+      .wr_cnt_err          (),
+      .wr_busy             ()
+  );
+
+  // Reset once at the start
+  logic init = 1'b1;
+  always_ff @(posedge clk) init <= 1'b0;
+  always_comb begin
+    if (init) assume (!rst_n);
+    else assume (rst_n);
+  end
+
+  // Ring settings are fixed while packets flow, because they are written only while drained
+  logic [4:0] f_first;
+  logic [63:0] data_base_first;
+  logic [63:0] tag_base_first;
+  always_ff @(posedge clk) begin
+    if (init) begin
+      f_first <= regs_f;
+      data_base_first <= regs_data_base;
+      tag_base_first <= regs_tag_base;
+    end
+  end
+
+  always_comb begin
+    assume (regs_f >= VRB_F_MIN && regs_f <= VRB_F_MAX);
+    assume (regs_data_base[VRB_PACKET_SHIFT-1:0] == '0);
+    assume (regs_tag_base[3:0] == 4'd0);
+    if (!init) begin
+      assume (regs_f == f_first);
+      assume (regs_data_base == data_base_first);
+      assume (regs_tag_base == tag_base_first);
+    end
+  end
+
+  // The offered address, less its base, divided by the beam's ring is the burst's beam
+  wire [63:0] base = dut.aw_kind_q ? regs_tag_base : regs_data_base;
+  wire [5:0] shift = dut.aw_kind_q ? 6'd4 : 6'(VRB_PACKET_SHIFT);
+  wire [63:0] offset = m_axi_awaddr - base;
+  wire [63:0] ring_index = offset >> (6'(regs_f) + 6'(VRB_CHANNEL_W) + shift);
+
+  always_comb begin
+    if (!init && rst_n && m_axi_awvalid) begin
+      assert (ring_index == 64'(dut.aw_beam_q));
+    end
+  end
+
+endmodule
