@@ -1,4 +1,6 @@
 +incdir+dv/sva
+dv/sva/mfb_vrb_regs_checker.sv
 dv/sva/mfb_vrb_in_checker.sv
 dv/sva/mfb_vrb_wr_checker.sv
+dv/sva/mfb_vrb_bind_regs.sv
 dv/sva/mfb_vrb_bind_write.sv
