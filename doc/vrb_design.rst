@@ -186,3 +186,142 @@ by ``dump_cnt_dump`` (dump done), by ``in_cnt_room`` and ``trig_cnt_drop`` (drop
 ``regs_start`` rises with ``regs_enable`` when a write sets the enable while the block is drained, so both are first
 seen high in the same clock. The register file's checker (``mfb_vrb_regs_checker``) watches both bus handshakes, every
 refusal rule against the state before the accepting edge, the delay table port, the interrupt bits and the counters.
+
+Write half
+----------
+
+The write half takes the voltage stream without ever stalling it. ``mfb_vrb_in`` frames the packets, keeps every
+beam's frame state and holds up to two packets in a store-and-forward FIFO. ``mfb_vrb_wr`` writes each complete packet
+to its slot as one data burst and then its tag, and keeps the landed frame of every beam. The two units are joined
+by the signals below, which only the write half uses.
+
+========================== ========================= ==================================================================
+signal                     width                     meaning
+========================== ========================= ==================================================================
+``in_beam_prev``           ``VRB_BEAMS*FRAME_W``     newest frame less one, N - 1
+``in_beam_span``           ``VRB_BEAMS``             N is at least R + 2, so frame N - 2 can have landed
+``in_acc_valid``           1                         a header was taken into the frame state (not idle, late or
+                                                     malformed), shown in the same clock as its frame state
+``in_acc_beam``            ``VRB_BEAM_W``            its beam
+``in_acc_fresh``           1                         it started the beam afresh
+``in_acc_shift``           2                         it moved N by 0, 1, or 2 and more
+``in_acc_keep``            1                         its packet took a place in the FIFO
+``in_acc_class``           1                         its frame is N - 1 rather than N
+``in_drop_valid``          1                         a kept packet was ended short
+``in_drop_beam``           ``VRB_BEAM_W``            its beam
+``in_drop_class``          1                         its frame was N - 1 when it was accepted
+``in_pkt_valid``           1                         the oldest complete packet not yet taken is offered
+``wr_pkt_ready``           1                         the writer takes it and offers its data burst on AW
+``in_pkt_beam``            ``VRB_BEAM_W``            packet beam
+``in_pkt_channel``         ``VRB_CHANNEL_W``         packet channel
+``in_pkt_frame``           ``VRB_FRAME_W``           packet frame
+``in_pkt_restarts``        8                         the beam's restart count after its header
+``in_pkt_class``           1                         its frame was N - 1 when it was accepted
+``in_pkt_span``            1                         ``in_beam_span`` of its beam after its header
+``in_beat_valid``          1                         a data beat is offered, packets in order
+``wr_beat_ready``          1                         the beat is taken by the W channel
+``in_beat_data``           128                       the beat
+``in_beat_last``           1                         the packet's D-th beat
+========================== ========================= ==================================================================
+
+Intake
+~~~~~~
+
+``s_axis_volt_tready`` comes from a flop that rises at the second edge after reset and stays high. A header beat
+is captured at the edge that accepts it, together with its frame plus and minus one and the enable, and it is checked
+against its beam in the next clock. The beam's newest frame, start, restart count and the keep decision register at
+the edge after that, so a header accepted at edge E shows on ``in_beam_*`` from edge E + 1, as the reader's recheck
+expects. Because every header is checked against the state left by the one before it, two headers in consecutive
+clocks need no forwarding.
+
+The check compares the frame with N in three magnitude comparators (k + 1 < N for late, k > N, and k - 1 > N for a
+gap) and one equality, all 60 bits wide in the small build and 58 in the large. We precompute k + 1 and k - 1 in the
+capture clock, where the header comes straight from the port with a third of the clock used by its input delay, so
+the check clock holds only the beam multiplexer, the comparators and the state update. ``regs_start`` clears every
+beam's live flag at the edge at which it is high, which is the first edge at which a header can see the new enable.
+
+Data beats pass through one register, so a beat is written to the FIFO RAM only once its packet's keep decision has
+registered. The FIFO has two places of D beats each behind ``mfb_ram_1r1w`` (128 by 8 words in the small build and
+128 by 32 in the large, which is 4,096 bits and so still flops). A kept header takes a place at the edge of its
+decision. The place is freed when a header ends the packet short, or when its last beat is read out towards the W
+channel. A header finds room when fewer than two places are held after its own edge, so with W held off two packets
+wait and every later one is dropped for room. A header that ends the previous packet short in the clock in which
+that packet's keep decision would register cancels the allocation, and the writer then sees the packet as not kept
+rather than as kept and dropped.
+
+The read side reads one beat a clock into the RAM's output register whenever that register is empty or being taken.
+The descriptor of a packet is offered once its D-th beat has been accepted, so nothing of a short packet reaches the
+bus.
+
+Writer
+~~~~~~
+
+The writer has one AW register. A complete packet from the intake takes it first, and a tag whose data was answered
+OKAY takes it when no packet is waiting, because a packet that waits can cost the next header its room while a tag
+that waits only delays a landed frame. Each offered burst is entered in two order queues: a four-entry W order, which
+steers the W channel between the intake's beats and a four-entry queue of tag words, and a B order as deep as the
+ring. W beats follow a burst as soon as it is offered on AW, which AXI allows, and the responses are matched against
+the B order because one ID keeps them in order.
+
+Every packet takes an entry of a ring of ``VRB_WR_PACKETS`` when its data burst is offered. Two copies of its fields
+are written then, one for its tag and one for its retirement. A data OKAY puts the entry on a tag queue, from which the
+tag RAM is read one entry ahead of the AW register. A data error or the tag's response ends the entry, and entries
+retire in ring order as their ends come in, so an entry that failed early waits for those ahead of it.
+
+The slot address is formed in one clock from the packet's fields. The frame's low F bits are masked, the beam
+shifted by F is taken from a small table, the channel is appended, and the slot is added to the base above its
+alignment bits. The upper base bits take a precomputed increment when the add carries, so no adder is wider than the
+slot (37 bits in the large build). The mask, the beam table and the incremented base are registered from the ring
+settings, which change only while the block is drained.
+
+A packet is in flight from its data burst to its tag's response. At 100 clocks of latency that is D beats, 100
+clocks, a few clocks to stage and offer the tag, and 100 more, about 210 clocks in the small build and 225 in the
+large. One packet arrives every D + 1 clocks at full rate, so the small build needs about 42 entries and the large
+about 13. The small build has 64 (a power of two, which keeps every ring read inside its array), and the large keeps
+16. ``make test-unit_vrb_wr`` and ``make test-unit_vrb_wr_large`` saw at most 43 and 14 entries in use at full rate
+with 100 clocks of latency, with no packet dropped for room.
+
+Landed frames
+~~~~~~~~~~~~~
+
+Frame k of a beam has landed when N is at least k + 2 and every accepted packet of the beam with a frame of at most k
+has ended. We keep four counts per beam of the packets accepted and not yet ended: those of frame N, of frame N - 1,
+of older frames, and of packets accepted before the beam last started afresh. The intake's events move them (a shift
+of N turns newest into previous and previous into older), and each retiring entry is counted off against the frame
+state of its clock. While the older and earlier counts are both zero, every packet still waited for is of an open
+frame, so N - 2 has landed exactly as defined. This is the usual case when whole frames arrive channel by channel.
+
+When older packets are still in flight, as with a few channels a frame at full rate, the landed frame comes from
+retirement instead. Entries retire in packet order, so when a packet of the current start retires, everything
+accepted before it has ended and everything after it is of a frame no lower than its own newest frame less one. Its
+newest frame less two has then landed. The landed frame takes the larger of the two and never moves back within a
+start. The landed frame can lag the definition by a few clocks after a response, and by up to a packet's lifetime when
+older frames are in flight, but it is never ahead of it. A fresh start clears the beam's landed frame in the clock in
+which its new frame state shows, and a beam that is not live has none.
+
+Timing
+~~~~~~
+
+The units have not been synthesized, so these are estimates from the usual stage delays at the slow corner (a 32-bit
+add about 1.1 ns). By stage: the header check is a beam multiplexer and 60-bit comparators, about
+1.6 ns with the state update; the data path has no logic between its registers and the RAM; the address clock holds
+a table multiplexer, a 37-bit add and a carry select, about 1.5 ns; the retirement computes the newest frame of the
+entry (a 60-bit increment) in one clock and compares it with the landed frame in the next; the landed output is
+registered after a 60-bit decrement. ``m_axi_wready`` reaches the FIFO's read enable through a few gates, and
+``m_axi_wdata`` is a two-way multiplexer of registers.
+
+Verification
+~~~~~~~~~~~~
+
+The bound checkers (``mfb_vrb_in_checker``, ``mfb_vrb_wr_checker``) check the stream opening, the FIFO places, both
+handshakes between the units, AW and W stability, W beats against the bursts offered on AW, tags only for entries
+whose data was answered OKAY, the burst shapes, every write inside its beam's ring, and landed frames at least two
+behind N and never moving back within a start. ``make formal-mfb_vrb_wr_ring`` proves the ring property of the small
+build's writer by k-induction at depth 8, against free packets, free bus responses and any fixed ring settings.
+
+``make test-unit_vrb_wr`` runs the two units together against a memory that answers each burst 100 clocks after its
+last beat, with injectable errors and stalls. An expectation written from the interface specification follows the
+stream as accepted and checks every write's address and data, the order of the tags, the frame state in every clock,
+every counter event, and that no landed frame is ever ahead of its definition or short of it at rest. The cases are
+full rate, error responses, framing faults mixed with disable and re-enable, a held W channel, and drawn latencies
+with stalls, errors and restarts.
