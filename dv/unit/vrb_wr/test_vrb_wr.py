@@ -289,7 +289,13 @@ class WriteBench:
         assert not self.data_wait and not self.tag_wait, "writes left unanswered"
         assert all(p.ended for p in model.in_flight), "a packet never ended"
         assert self.events == model.counts, f"counter events {self.events} against {model.counts}"
-        # At rest the landed frame is the newest but two
+        # At rest no packet is counted as waiting, and the landed frame is the newest but two
+        for beam in range(self.build.beams):
+            counts = self.dut.u_wr.g_beam[beam]
+            waiting = [int(getattr(counts, name).value) for name in
+                       ("count_newest", "count_prev", "count_older", "count_stale")]
+            assert waiting == [0, 0, 0, 0], f"beam {beam} still counts packets {waiting} at rest"
+
         landed_valid = int(self.dut.wr_beam_landed_valid.value)
         for beam in range(self.build.beams):
             exact = model.landed(beam)
