@@ -11,6 +11,8 @@ rtl/macros/fakeram7_2048x39.v
 rtl/mfb_vrb_in.v
 rtl/mfb_vrb_wr.v
 rtl/mfb_vrb_trig.v
+rtl/mfb_vrb_rd_rule.v
+rtl/mfb_vrb_rd_walk.v
 rtl/mfb_vrb_rd.v
 rtl/mfb_vrb_dump.v
 rtl/mfb_vrb_regs.v
