@@ -1,1 +1,3 @@
 +incdir+dv/sva
+dv/sva/mfb_vrb_rd_checker.sv
+dv/sva/mfb_vrb_bind_rd.sv

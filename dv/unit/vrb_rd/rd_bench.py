@@ -37,6 +37,10 @@ RESP_SLVERR = 2
 # passing tests is a wait of a few thousand clocks.
 WATCHDOG_CYCLES = 20000
 
+# The reader decides to read a packet from the frame state a few clocks before its tag read
+# goes out, so a change of restart count this close to the read may leave either outcome.
+ISSUE_SLACK = 8
+
 
 @dataclass
 class Beam:
@@ -121,6 +125,7 @@ class RdBench:
         self.item_stall = 0.0
         self.items = []
         self.item_ready = 1
+        self.win_accepts = []
 
         # observations
         self.cycle = 0
@@ -263,6 +268,7 @@ class RdBench:
         self.dumps = []
         self.items = []
         self.bursts = []
+        self.win_accepts = []
         dut.rst_n.value = 1
         self.in_reset = False
         self.released = self.cycle
@@ -347,6 +353,7 @@ class RdBench:
         dut = self.dut
         cycle = self.cycle
         if int(dut.trig_win_valid.value) and int(dut.rd_win_ready.value):
+            self.win_accepts.append(cycle)
             self.win_current = None
         if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
             burst = ReadBurst(cycle, int(dut.m_axi_araddr.value), int(dut.m_axi_arlen.value))
@@ -357,7 +364,7 @@ class RdBench:
             self.bursts.append(burst)
             self.open_bursts.append(burst)
         # the ports open at the second clock after reset
-        if cycle > self.released + 1:
+        if cycle > self.released + 1 and int(dut.rst_n.value):
             self.check(int(dut.m_axi_rready.value) == 1, "rready low out of reset")
         if self.r_beat is not None and int(dut.m_axi_rready.value):
             burst, data, resp, last = self.r_beat
@@ -417,6 +424,7 @@ class RdBench:
         self.check(len(self.bursts) % 2 == 0, f"{len(self.bursts)} read bursts, not tag and data pairs")
         pair_at = 0
         position = 0
+        accept_at = 0
 
         def next_item(kind):
             nonlocal position
@@ -433,9 +441,14 @@ class RdBench:
             if header is None:
                 break
             self.check(header["data"] == dump.words and header["ref"] == dump.ref, "header item fields")
-            dump_start = header["cycle"]
+            dump_start = self.win_accepts[accept_at] if accept_at < len(self.win_accepts) else header["cycle"]
+            accept_at += 1
             waits = [cycle for cycle in self.waiting_cycles if cycle >= dump_start]
             wait_start = waits[0] if waits else None
+            window_at = {}
+            for window in dump.windows:
+                window_at[window.channel] = self.win_accepts[min(accept_at, len(self.win_accepts) - 1)]
+                accept_at += 1
             for channel, frame in dump.packets():
                 item = next_item(KIND_PACKET)
                 if item is None:
@@ -447,9 +460,10 @@ class RdBench:
                 if pair_at < len(pairs) and pairs[pair_at][0].address == self.tag_address(dump.beam, channel, frame):
                     read = pairs[pair_at]
                     pair_at += 1
-                expected, data = self._outcome(dump, channel, frame, read, item, wait_start)
-                self.check(item["state"] == expected,
-                           f"{where}: state {STATE_NAMES.get(item['state'])}, expected {STATE_NAMES[expected]}")
+                expected, data = self._outcome(dump, channel, frame, read, item, wait_start, window_at[channel])
+                self.check(item["state"] in expected,
+                           f"{where}: state {STATE_NAMES.get(item['state'])}, expected "
+                           f"{' or '.join(STATE_NAMES[state] for state in sorted(expected))}")
                 outcomes.append((channel, frame, item["state"], read is not None))
                 if item["state"] == VALID:
                     for beat in range(self.data_beats):
@@ -465,39 +479,55 @@ class RdBench:
         self.check(pair_at == len(pairs), f"{len(pairs) - pair_at} reads that belong to no visited packet")
         return outcomes
 
-    def _outcome(self, dump, channel, frame, read, item, wait_start):
+    def _outcome(self, dump, channel, frame, read, item, wait_start, visible):
+        """States that the rules allow for one packet, and its data when it may be valid.
+
+        A decision before the read rests on the frame state of some clock between the packet's
+        window item and its packet item (or its tag read), and the tests keep that state still
+        wherever they expect one outcome."""
         beam = dump.beam
         if read is None:
-            state = self.history.get(item["cycle"], self.state)
-            if self.expired(state, beam, frame):
-                return EXPIRED, None
-            self.check(not self.landed(state, beam, frame),
-                       f"beam {beam} channel {channel} frame {frame} landed and not expired, but not read")
-            disabled = any(not self.enable_history.get(cycle, 1) for cycle in range(wait_start or item["cycle"],
-                                                                                      item["cycle"] + 1))
-            spent = wait_start is not None and item["cycle"] + 2 >= wait_start + self.wait_limit
-            self.check(disabled or spent or self.wait_limit == 0,
-                       f"beam {beam} channel {channel} frame {frame} not written without a spent wait")
-            return UNWRITTEN, None
+            allowed = set()
+            for cycle in range(visible, item["cycle"] + 1):
+                state = self.history.get(cycle)
+                if state is None:
+                    continue
+                if self.expired(state, beam, frame):
+                    allowed.add(EXPIRED)
+                elif not self.landed(state, beam, frame):
+                    disabled = not self.enable_history.get(cycle, 1)
+                    spent = wait_start is not None and cycle + 2 >= wait_start + self.wait_limit
+                    if disabled or spent or self.wait_limit == 0:
+                        allowed.add(UNWRITTEN)
+            self.check(allowed, f"beam {beam} channel {channel} frame {frame} neither expired nor given up "
+                                f"at any clock, but not read")
+            return allowed, None
 
         tag_burst, data_burst = read
         self.check(tag_burst.length == 0 and data_burst.length == self.data_beats - 1, "read pair lengths")
         self.check(data_burst.address == self.data_address(beam, channel, frame),
                    f"data read at {data_burst.address:#x}")
-        issue = self.history[tag_burst.cycle]
-        self.check(self.landed(issue, beam, frame) or self.expired(issue, beam, frame),
+        issue_cycles = [cycle for cycle in range(max(visible, tag_burst.cycle - ISSUE_SLACK), tag_burst.cycle + 1)
+                        if cycle in self.history]
+        self.check(any(self.landed(self.history[cycle], beam, frame) or self.expired(self.history[cycle], beam, frame)
+                       for cycle in issue_cycles),
                    f"beam {beam} channel {channel} frame {frame} read before it landed")
         if len(data_burst.beats) != self.data_beats or len(tag_burst.beats) != 1:
             self.check(False, "read burst not complete")
-            return None, None
+            return set(), None
         last = data_burst.beats[-1][0]
         recheck = self.history[last + 1]
-        if self.expired(recheck, beam, frame) or recheck[beam].restarts != issue[beam].restarts:
-            return EXPIRED, None
-        if any(resp & 2 for _, _, resp in tag_burst.beats + data_burst.beats):
-            return READ_ERROR, None
-        if tag_burst.beats[0][1] != self.tag_word(beam, channel, frame, issue[beam].restarts):
-            return MISSING, None
-        data = [self.read_word(data_burst.address + 16 * beat) for beat in range(self.data_beats)]
-        self.check(data == [value for _, value, _ in data_burst.beats], "responder data")
-        return VALID, data
+        allowed = set()
+        data = None
+        for restarts in {self.history[cycle][beam].restarts for cycle in issue_cycles}:
+            if self.expired(recheck, beam, frame) or recheck[beam].restarts != restarts:
+                allowed.add(EXPIRED)
+            elif any(resp & 2 for _, _, resp in tag_burst.beats + data_burst.beats):
+                allowed.add(READ_ERROR)
+            elif tag_burst.beats[0][1] != self.tag_word(beam, channel, frame, restarts):
+                allowed.add(MISSING)
+            else:
+                allowed.add(VALID)
+                data = [self.read_word(data_burst.address + 16 * beat) for beat in range(self.data_beats)]
+                self.check(data == [value for _, value, _ in data_burst.beats], "responder data")
+        return allowed, data

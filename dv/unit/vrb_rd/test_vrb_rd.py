@@ -75,8 +75,9 @@ async def test_valid_packets(dut):
     beam = bench.beams - 1
     live_beam(bench, beam, newest=1000)
     channels = [0, 3, 4, bench.channels - 1]
-    write_frames(bench, beam, channels, range(990, 999))
-    bench.queue_dump(dump_of(bench, beam, channels, 990, bench.max_packets, cut=(3,)))
+    first = 999 - bench.max_packets
+    write_frames(bench, beam, channels, range(first, 999))
+    bench.queue_dump(dump_of(bench, beam, channels, first, bench.max_packets, cut=(3,)))
     await bench.drain()
     outcomes = bench.check_dumps()
     assert states_of(outcomes) == [VALID] * len(channels) * bench.max_packets, states_of(outcomes)
