@@ -371,10 +371,9 @@ module mfb_vrb_rd #(
   reg [QUEUE_W:0] queue_wr;
   reg [QUEUE_W:0] queue_rd;
   reg [SLOT_W:0] slots_used;
-  reg ar_second;
+  reg ar_next_valid;
   wire queue_room = (queue_wr - queue_rd) != QUEUE_FULL;
   wire slot_room = slots_used != SLOTS_FULL;
-  wire ar_free = !m_axi_arvalid || (ar_second && m_axi_arready);
 
   // Decision on the entry at the last stage
   wire chk_packet = chk_kind_s3 == VRB_KIND_PACKET;
@@ -382,7 +381,7 @@ module mfb_vrb_rd #(
   wire dec_read = chk_packet && !chk_expired_s3 && chk_landed_s3;
   wire dec_open = chk_packet && !chk_expired_s3 && !chk_landed_s3;
   wire dec_wait = dec_open && regs_enable && !budget_out;
-  wire dec_ready = dec_read ? (slot_room && ar_free) : !dec_wait;
+  wire dec_ready = dec_read ? (slot_room && !ar_next_valid) : !dec_wait;
   assign check_retire = chk_valid_s3 && queue_room && dec_ready;
   assign check_flush  = chk_valid_s3 && !check_retire;
   wire read_issue = check_retire && dec_read;
@@ -446,7 +445,6 @@ module mfb_vrb_rd #(
   reg [VRB_CHANNEL_W-1:0] slot_channel[0:SLOTS-1];
   reg [FW-1:0] slot_frame[0:SLOTS-1];
   reg [VRB_RESTARTS_W-1:0] slot_restarts[0:SLOTS-1];
-  reg [63:0] ar_data_addr;
 
   always @(posedge clk) begin
     if (read_issue) begin
@@ -454,7 +452,6 @@ module mfb_vrb_rd #(
       slot_channel[alloc_slot] <= chk_channel_s3;
       slot_frame[alloc_slot] <= chk_frame_s3;
       slot_restarts[alloc_slot] <= chk_restarts_s3;
-      ar_data_addr <= data_addr;
     end
   end
 
@@ -463,29 +460,51 @@ module mfb_vrb_rd #(
   assign m_axi_arburst = VRB_AXI_BURST_INCR;
   wire ar_done = m_axi_arvalid && m_axi_arready;
 
-  // The tag read goes first, then the data read of the same slot
+  // The tag read goes first, then the data read of the same slot. A second pair waits in the
+  // next registers, so that a read is decided without looking at ARREADY.
+  reg ar_second;
+  reg [63:0] ar_data_addr;
+  reg [63:0] ar_next_tag;
+  reg [63:0] ar_next_data;
+  wire ar_pair_done = ar_done && ar_second;
+  wire ar_load_now = (!m_axi_arvalid || ar_pair_done) && !ar_next_valid;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       m_axi_arvalid <= 1'b0;
       m_axi_araddr <= {VRB_AXI_ADDR_W{1'b0}};
       m_axi_arlen <= TAG_LEN;
       ar_second <= 1'b0;
+      ar_data_addr <= 64'd0;
+      ar_next_valid <= 1'b0;
+      ar_next_tag <= 64'd0;
+      ar_next_data <= 64'd0;
     end else begin
-      if (ar_done) begin
-        if (ar_second) begin
-          m_axi_arvalid <= 1'b0;
-          ar_second <= 1'b0;
-        end else begin
-          m_axi_araddr <= ar_data_addr;
-          m_axi_arlen <= DATA_LEN;
-          ar_second <= 1'b1;
-        end
+      if (ar_done && !ar_second) begin
+        m_axi_araddr <= ar_data_addr;
+        m_axi_arlen  <= DATA_LEN;
+        ar_second    <= 1'b1;
       end
-      if (read_issue) begin
-        m_axi_arvalid <= 1'b1;
-        m_axi_araddr <= tag_addr;
+      if (ar_pair_done) begin
+        m_axi_arvalid <= ar_next_valid;
+        m_axi_araddr <= ar_next_tag;
         m_axi_arlen <= TAG_LEN;
         ar_second <= 1'b0;
+        ar_data_addr <= ar_next_data;
+        ar_next_valid <= 1'b0;
+      end
+      if (read_issue) begin
+        if (ar_load_now) begin
+          m_axi_arvalid <= 1'b1;
+          m_axi_araddr <= tag_addr;
+          m_axi_arlen <= TAG_LEN;
+          ar_second <= 1'b0;
+          ar_data_addr <= data_addr;
+        end else begin
+          ar_next_valid <= 1'b1;
+          ar_next_tag   <= tag_addr;
+          ar_next_data  <= data_addr;
+        end
       end
     end
   end
