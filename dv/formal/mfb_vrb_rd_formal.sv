@@ -203,30 +203,41 @@ module mfb_vrb_rd_formal (
     assume (!m_axi_rvalid || bursts_done != bursts_issued);
   end
 
-  // The watched read: a tag read chosen freely, the frame and channel of the latest read issued,
-  // its place among the bursts, and every write to its slot until its last data beat
-  logic [FW-1:0] alloc_frame;
-  logic [3:0] alloc_channel;
+  // The watched read: a tag read chosen freely, the frame and channel of its packet (reads are
+  // issued in the order they were decided), its place among the bursts, and every write to its
+  // slot until its last data beat
+  localparam int DECIDED = 4;
+  logic [FW-1:0] decided_frame[DECIDED];
+  logic [3:0] decided_channel[DECIDED];
+  logic [2:0] decided_in;
+  logic [2:0] decided_out;
   logic [7:0] allocs;
   logic [7:0] read_items;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alloc_frame <= '0;
-      alloc_channel <= '0;
+      decided_in <= '0;
+      decided_out <= '0;
       allocs <= '0;
       read_items <= '0;
     end else begin
       if (dut.read_issue) begin
-        alloc_frame <= dut.chk_frame_s3;
-        alloc_channel <= dut.chk_channel_s3;
+        decided_frame[decided_in[1:0]] <= dut.chk_frame_s3;
+        decided_channel[decided_in[1:0]] <= dut.chk_channel_s3;
+        decided_in <= decided_in + 1'b1;
         allocs <= allocs + 1'b1;
+      end
+      if (ar_done && !dut.ar_second) begin
+        decided_out <= decided_out + 1'b1;
       end
       if (dut.item_entry && !dut.head_plain) begin
         read_items <= read_items + 1'b1;
       end
     end
   end
+
+  wire [FW-1:0] alloc_frame = decided_frame[decided_out[1:0]];
+  wire [3:0] alloc_channel = decided_channel[decided_out[1:0]];
 
   wire tag_read = ar_done && !dut.ar_second;
   logic watching;
@@ -268,7 +279,7 @@ module mfb_vrb_rd_formal (
         watch_frame <= alloc_frame;
         watch_channel <= alloc_channel;
         watch_burst <= bursts_issued;
-        watch_alloc <= allocs - 1'b1;
+        watch_alloc <= allocs - 8'(decided_in - decided_out);
       end
       if (watch_last) watch_done <= 1'b1;
       if (watch_open && watch_write) watch_hit <= 1'b1;
@@ -279,8 +290,8 @@ module mfb_vrb_rd_formal (
 
   always_ff @(posedge clk) begin
     if (rst_n && !init) begin
-      // the tag read is the latest read issued, at its slot
-      if (watch_now) assert (tag_slot == {alloc_frame[1:0], alloc_channel});
+      // every tag read belongs to a decided read, at its slot
+      if (tag_read) assert (decided_in != decided_out && tag_slot == {alloc_frame[1:0], alloc_channel});
       // its packet item is its own, and it is valid only if nothing wrote its slot meanwhile
       if (watch_shown) begin
         assert (rd_item_valid && rd_item_kind == VRB_KIND_PACKET && rd_item_channel == watch_channel &&
