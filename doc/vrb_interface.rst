@@ -92,9 +92,12 @@ A header beat always ends the current packet and starts a new one. Every case be
 packet that is not complete and well formed never reaches memory.
 
 * A header beat whose beam is ``VRB_BEAMS`` or more, whose channel is ``VRB_CHANNELS`` or more, or whose index is not
-  a multiple of S starts a packet that is dropped with its data beats and counted once in ``CNT_FRAMING``.
+  a multiple of S starts a packet that is dropped with its D data beats and counted once in ``CNT_FRAMING``, whether
+  or not the block is enabled. It is counted in no other counter and changes no frame state. Data beats after its D
+  data beats are a stray run, as after a complete packet.
 * A header beat that arrives before the current packet has all D data beats ends that packet short. The short packet
-  is dropped and counted once in ``CNT_FRAMING``.
+  is dropped and counted once in ``CNT_FRAMING``, whatever was decided at its header (dropped while disabled, late,
+  dropped for room, or kept). A malformed packet that is also short is counted once.
 * Data beats that follow a complete packet, or that arrive after reset before any header, are discarded, and each run
   of them up to the next header is counted once in ``CNT_FRAMING``. The complete packet before them is kept.
 
@@ -116,6 +119,10 @@ headers accepted before it:
 4. Otherwise, ``k > N`` makes k the newest frame, and ``k > N + 1`` also counts one gap in ``CNT_PKT_GAP``.
 5. The packet then needs room in the packet FIFO for all of it (two packets). If there is none, it is dropped and
    counted in ``CNT_PKT_ROOM``, and ``IRQ_STATUS.drop`` is raised. The frame state of step 2 or 4 stands all the same.
+   A packet holds its place from its header until its last data beat has left the FIFO towards the W channel, or
+   until it is dropped short. A header finds room when fewer than two packets hold a place at the clock edge at
+   which it is accepted, not counting the packet that this header ends short. With W stalled, two packets are held
+   and the third is dropped.
 
 A source sets the restart flag on the first packet after it restarts its count, and on no other, because every
 packet with the flag starts the beam afresh. A packet whose frame state was updated and which is then dropped short
@@ -156,6 +163,10 @@ beats and, after that burst's OKAY response, its tag as a one-beat burst. A data
 Every error response, of data or tag, is counted in ``CNT_WR_ERR`` and raises ``IRQ_STATUS.error``. A packet is
 counted in ``CNT_PKT`` when its tag gets an OKAY response. The writer keeps enough bursts in flight to accept a
 packet on every ``D + 1`` input beats with 100 cycles of write-response latency, and it never waits on the reader.
+
+A source must not send a packet for the same beam, channel and frame twice in one generation. If it does, the second
+packet is written over the first, and when its data burst fails after some beats have landed, the slot keeps the
+first packet's matching tag over mixed data and can read back valid.
 
 A packet's writes end with the response of its tag write, or of its data burst when that was an error. Frame k of
 beam b has landed when two things hold: a header of beam b for frame ``k + 2`` or above has been accepted since the
@@ -217,11 +228,14 @@ visits ends in exactly one of five states. The rules below make a valid packet h
 frame, in the generation in which the frame was written.
 
 1. Frame k of beam b is expired when ``k < R`` or ``N - k > 2^F - 1``, because the ring no longer holds it. The dump
-   moves on without reading it.
+   moves on without reading it. The difference is taken in integers, so a frame above N is never expired, and no
+   frame of a beam that has had no packet since enable is expired.
 2. A frame that is not expired and has not landed is waited for. The wait ends when the frame lands, when the block is
    disabled, or when the dump's wait limit runs out. The limit counts ``WAIT_LIMIT`` clocks from the start of the
    dump's first wait, and once it has run out, no other packet of the dump waits. A wait that ends without the frame
    landing gives not written, and the dump moves on. A beam that has had no packet since enable has no landed frame.
+   The reader samples the frame state a few clocks before it decides, so a wait can end up to 8 clocks after the
+   frame lands or the limit runs out.
 3. Otherwise the reader issues the tag read (one beat) and the data read (D beats), in that order. When the last
    beat of the data read has been accepted, it tests rule 1 again and compares the beam's restart count with its
    value at issue. A frame that is now expired, or whose beam has restarted, is expired.
@@ -233,6 +247,12 @@ The test of rule 3 uses the frame state left by every header beat accepted befor
 data beat is accepted, and by none accepted at that edge or later. The writer moves a beam's newest frame when it
 accepts the header, long before it issues a write to the slot that the packet reuses, so a read that passes the test
 was not overwritten while it was in flight. Rule 1 at issue only saves a read that would fail rule 3.
+
+Issue is the reader's decision to read the frame, which it takes from the frame state and restart count that it sees
+then. The decision comes before the tag read's ``arvalid`` rises, and the address may then wait any time for
+``arready``. A restart accepted after the decision gives expired. The decision cannot be seen at the ports, so a
+restart accepted shortly before the tag read's ``arvalid`` rises gives either expired or the state that the rules give
+with the new frame state, and never valid.
 
 The reader keeps up to the build's packets read ahead in flight, in visiting order, and issues a read only when its
 buffer has room for the whole packet, so the R channel is never stalled. A dump stream that is held back only slows
@@ -267,7 +287,7 @@ Registers
 ---------
 
 Registers are 32 bits wide at 4-byte aligned addresses, and address bits 1:0 are ignored. Writes with partial strobes
-update only the strobed bytes. A read or write of an unmapped address, and a write to a read-only register, returns
+update only the strobed bytes. Bits outside a register's fields are ignored on write and read as zero. A read or write of an unmapped address, and a write to a read-only register, returns
 SLVERR and changes nothing (reads return zero). A write refused by its rule below returns SLVERR and changes nothing.
 Reads have no side effects. The write and read channels are independent, and the order between a read and a write in
 the same clock is free. A write is checked against the state at the clock edge at which it is accepted, and it takes
@@ -328,7 +348,11 @@ address   name                 access reset        fields
 ========= ==================== ====== ============ =======================================================================
 
 Counters are 32 bits and saturate. A counter event in the same clock as a write of ``CTRL[4]`` is lost, because the
-clear wins. A read of ``DELAY_DATA`` that is refused returns zero.
+clear wins. A read of ``DELAY_DATA`` that is refused returns SLVERR and zero. The delay table has no byte mask, so a
+write to ``DELAY_DATA`` must strobe bytes 0 to 2, and one that does not is refused.
+
+``STATUS.dump`` is set from shortly after a trigger leaves the queue until the trailer of its dump is accepted, and
+``STATUS.waiting`` while that dump waits for a frame to land. Neither has an exact timing that software can rely on.
 
 ``IRQ_STATUS`` bits are set by their events and cleared by writing 1. An event in the same clock as the clearing write
 leaves the bit set. ``irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``.
