@@ -186,3 +186,98 @@ by ``dump_cnt_dump`` (dump done), by ``in_cnt_room`` and ``trig_cnt_drop`` (drop
 ``regs_start`` rises with ``regs_enable`` when a write sets the enable while the block is drained, so both are first
 seen high in the same clock. The register file's checker (``mfb_vrb_regs_checker``) watches both bus handshakes, every
 refusal rule against the state before the accepting edge, the delay table port, the interrupt bits and the counters.
+
+Reader
+------
+
+The reader turns window items into packet reads and dump items. A walker (``mfb_vrb_rd_walk``) expands each
+channel item into one entry per frame, one a clock, and frames a dump with a header entry and a trailer entry that
+carries the OR of the channels' cut flags. The trigger words and the reference sample wait in the walker's holding
+register until the header item has been taken, so the next dump's start item waits for that too.
+
+Entries go into a pending queue of four and from there through a three-stage check of rules 1 and 2. The first
+stage samples the beam's frame state, the second and third compare frame numbers in two halves
+(``mfb_vrb_rd_rule``) and form the tag and data addresses, and the third decides. A decision that cannot be carried
+out, because the frame has not landed or because the read buffer, the AR registers or the decided queue has no room,
+is not held. The entry is checked again from the first stage, with the entries behind it, so every decision rests on
+a frame state at most three clocks old. A packet that waits is therefore checked every three clocks.
+
+==================== ===================================================================================================
+decision             action
+==================== ===================================================================================================
+expired              entry queued as expired, no read
+landed               read slot taken, restart count of the sample kept with it, tag and data reads issued
+not landed           waits while enabled and within the dump's wait budget, otherwise queued as not written
+header, trailer      queued, and a header resets the wait budget
+==================== ===================================================================================================
+
+The restart count that the recheck compares against is the one sampled with the decision, which is what the
+specification calls the count at issue. The wait budget starts at the dump's first wait decision and counts every
+clock from there, whether or not a packet is waiting.
+
+A landed packet takes the next of ``VRB_RD_PACKETS`` read slots, in ring order. Its tag read and data read go out
+back to back, and a second decided pair waits in the next registers, so the decision never looks at ``arready``.
+Responses come back in order (one ID), so the receive side follows the slots in the same ring order. The tag beat is
+compared with the expected tag a clock later, the data beats go into the slot's rows of the read buffer
+(``mfb_ram_1r1w``, macros in the large build), and an error response on any beat marks the slot. When the last data
+beat is accepted, the beam's frame state is sampled at the next edge, which is exactly the state left by the headers
+accepted before that beat, and rule 1 and the restart count are tested again over the next two clocks.
+
+Decided entries wait in a queue of ``2 * VRB_RD_PACKETS`` in visiting order. The item register takes the head entry
+once it is known (for a read, once its recheck is done) and, for a valid packet, its D data beats straight from the
+read buffer. The buffer read is issued at the edge that loads a data item, so the buffer's output register is the item
+data and a stalled dump stream leaves it in place. A slot is free again once its last data beat has been read out or
+its packet item loaded.
+
+=================================== ========== ==========
+size                                large      small
+=================================== ========== ==========
+read slots (``VRB_RD_PACKETS``)     8          4
+read buffer (128-bit words)         128        16
+decided queue                       16         8
+pending queue                       4          4
+=================================== ========== ==========
+
+For example, in the small build with F = 4, a channel window of frames 1,982 to 1,989 on a beam with N = 2,000 and
+landed frame 1,996 gives three expired entries (1,982 to 1,984 are 16 or more below N) and five reads. If a header
+for frame 2,005 is accepted while frame 1,989 is being read, 2,005 - 1,989 = 16, so 1,989 is reported expired at its
+recheck whatever its tag says.
+
+Timing
+~~~~~~
+
+We reasoned about each stage against the 2,604 ps clock but have not synthesized the reader yet. The widest
+arithmetic is a 30-bit compare or subtraction per stage in the rule compares (frame numbers are split in two halves,
+and the high half of N - k is formed for both borrows), and the 32-bit low and high halves of the two address adds
+in consecutive stages. The beam multiplexers are at most 8 to 1 and come straight after a register. The tag compare
+is a 4 or 8 to 1 multiplexer of the slot's fields and a 128-bit equality in one stage. The decision uses only
+registered state, and the bus inputs ``arready``, ``rvalid`` and ``dump_item_ready`` drive only register enables and
+the buffer ports. ``rd_item_data`` is the read buffer's output through one multiplexer.
+
+Verification
+~~~~~~~~~~~~
+
+The unit testbench (``dv/unit/vrb_rd``, ``make test-unit_vrb_rd`` and ``make test-unit_vrb_rd_large``) drives
+window items and the frame state, answers reads from a memory with 100 clocks of latency, random gaps and injected
+error responses, and compares every item with a Python implementation of the four rules. Rules 1 and 2 are checked
+at the clocks where the reader could have sampled the state, and the recheck at the exact clock the specification
+gives. Directed cases cover expiry at the recheck, a restart during a read, a wait that lands, a wait that runs out,
+a disable during a wait and a reset in mid-dump.
+
+The bound checker (``mfb_vrb_rd_checker``) asserts the handshakes, the read burst shapes and their order, the room
+in the read buffer, at most ``VRB_RD_PACKETS`` packets in flight, the error count, items that follow the accepted
+windows exactly, and that no packet is reported valid when the frame state showed its slot reused (a restart, or
+N >= k + 2^F) at any clock from its tag read to the sample after its last data beat.
+
+``dv/formal/mfb_vrb_rd_reuse.sby`` proves the same property with explicit writes on the small build with F = 2. The
+harness lets beam 0's frame state move as the write half may move it, lets a write reach any slot whose frame has
+been shown by the frame state and has not landed, and lets the memory answer with any timing, data and response. It
+asserts that a watched read whose slot was written between its tag read and its last data beat is not reported
+valid, and covers a watched packet reported valid and one whose slot was written.
+
+================================================ =========== =====================================================
+result                                           figure      measured by
+================================================ =========== =====================================================
+R beats a clock, large build, 100-clock latency  0.972       ``make test-unit_vrb_rd_large`` (``test_read_rate``)
+budget of the specification                      0.90
+================================================ =========== =====================================================

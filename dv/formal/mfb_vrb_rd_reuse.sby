@@ -9,7 +9,7 @@ cover: mode cover
 cover: depth 30
 
 [engines]
-bmc: abc bmc3
+bmc: smtbmc yices
 cover: smtbmc yices
 
 [script]
