@@ -399,7 +399,8 @@ module mfb_vrb_rd_checker #(
   assert property (report_read && rd_item_state == VRB_STATE_VALID |-> !read_reused[head])
   else $error("valid packet of frame 0x%h whose slot was reused while it was read", read_frame[head]);
 
-  assert property (reads_allocated - reads_reported <= SLOTS)
+  // A slot is free again once its last item is loaded, so the item register may hold one more
+  assert property (reads_allocated - reads_reported <= SLOTS + 1)
   else $error("%0d reads allocated and not reported", reads_allocated - reads_reported);
 
   // Nothing is offered or taken while in reset. The check samples on the falling edge once

@@ -230,46 +230,74 @@ async def test_restart_during_read(dut):
     bench.finish()
 
 
-@cocotb.test()
-async def test_random_dumps(dut):
-    """Back-to-back dumps on every beam, with frame states moving under them and stalls everywhere."""
-    bench = make_bench(dut, seed=28, wait_limit=150)
+async def random_dumps(dut, seed, restarts):
+    bench = make_bench(dut, seed=seed, wait_limit=150)
     bench.win_gap, bench.item_stall, bench.r_gap, bench.ar_stall = 0.2, 0.4, 0.3, 0.2
     bench.latency = 40
     await bench.start()
     rng = bench.random
     ring = 1 << bench.f
+    used = {}
     for beam in range(bench.beams):
         newest = rng.randrange(100, 10_000)
         live_beam(bench, beam, newest=newest, start=newest - ring - rng.randrange(0, 4),
                   landed=newest - rng.randrange(2, 5))
         channels = sorted(rng.sample(range(bench.channels), 4))
+        used[beam] = channels
         write_frames(bench, beam, channels, range(newest - ring, newest + 1))
         for channel in channels:
             frame = rng.randrange(newest - ring - 2, newest)
             bench.memory[bench.tag_address(beam, channel, frame)] ^= 1 << rng.randrange(128)
             if rng.random() < 0.5:
                 bench.error_addresses.add(bench.data_address(beam, channel, rng.randrange(newest - ring, newest)))
-        windows = []
-        for channel in channels:
-            first = rng.randrange(newest - ring - 2, newest - 1)
-            windows.append(Window(channel, first, rng.randrange(1, bench.max_packets + 1), rng.random() < 0.3))
-        bench.queue_dump(Dump(beam, windows, rng.getrandbits(128), rng.getrandbits(64)))
+    # the small build's dumps are short, so it runs more of them
+    for _ in range(4 if bench.build_name == "small" else 1):
+        for beam in range(bench.beams):
+            newest = bench.state[beam].newest
+            windows = []
+            for channel in used[beam]:
+                first = rng.randrange(newest - ring - 2, newest - 1)
+                windows.append(Window(channel, first, rng.randrange(1, bench.max_packets + 1), rng.random() < 0.3))
+            bench.queue_dump(Dump(beam, windows, rng.getrandbits(128), rng.getrandbits(64)))
 
-    # newest frames step on in the background, so some packets expire before or while they are read
+    # Newest frames step on in the background and their packets are written at once, so some
+    # packets expire before or while they are read. With restarts, a beam now and then starts
+    # afresh a little below or above its newest frame.
     def step(env):
         if env.cycle % 97 == 0:
             beam = env.random.randrange(env.beams)
             state = env.state[beam]
-            env.set_beam(beam, newest=state.newest + 1, landed=state.landed + 1)
+            newest = state.newest + 1
+            write_frames(env, beam, used[beam], [newest])
+            landed = newest - 2
+            env.set_beam(beam, newest=newest, landed=landed, landed_valid=landed >= state.start)
+        if restarts and env.cycle % 613 == 0:
+            beam = env.random.randrange(env.beams)
+            env.restart(beam, max(0, env.state[beam].newest + env.random.randrange(-12, 12)))
         return env.trailers() >= len(env.dumps)
 
     bench.add_hook(step)
     await bench.drain()
     outcomes = bench.check_dumps()
+    restarted = [beam for beam in range(bench.beams) if bench.state[beam].restarts]
+    dut._log.info(f"{len(outcomes)} packets: " + ", ".join(
+        f"{count(outcomes, state)} {name}" for state, name in STATE_NAMES.items()) + f"; beams restarted {restarted}")
     assert len({state for _, _, state, _ in outcomes}) >= 3, outcomes
+    assert not restarts or restarted, "no beam restarted"
     assert bench.err_pulses == error_bursts(bench)
     bench.finish()
+
+
+@cocotb.test()
+async def test_random_dumps(dut):
+    """Back-to-back dumps on every beam, with frame states moving under them and stalls everywhere."""
+    await random_dumps(dut, seed=28, restarts=False)
+
+
+@cocotb.test()
+async def test_random_restarts(dut):
+    """Back-to-back dumps while beams restart below and above their newest frames."""
+    await random_dumps(dut, seed=31, restarts=True)
 
 
 @cocotb.test()
