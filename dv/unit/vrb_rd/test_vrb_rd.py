@@ -66,6 +66,21 @@ def tag_read_hook(bench, beam, channel, frame, delay, action):
     bench.add_hook(hook)
 
 
+def after_waiting(bench, clocks, action):
+    """Run action once the reader has waited for this many clocks, and note the clock."""
+    fired = {}
+
+    def hook(env):
+        if len(env.waiting_cycles) >= clocks:
+            action(env)
+            fired["cycle"] = env.cycle
+            return True
+        return False
+
+    bench.add_hook(hook)
+    return fired
+
+
 @cocotb.test()
 async def test_valid_packets(dut):
     """Landed frames with good tags read back valid, in order, under stalls on every channel."""
@@ -149,20 +164,13 @@ async def test_wait_lands(dut):
     live_beam(bench, beam, newest=302, landed=299)
     write_frames(bench, beam, [7], range(296, 303))
 
-    def land(env):
-        if len(env.waiting_cycles) >= 200:
-            env.set_beam(beam, newest=304, landed=302)
-            env.landed_at = env.cycle
-            return True
-        return False
-
-    bench.add_hook(land)
+    landed = after_waiting(bench, 200, lambda env: env.set_beam(beam, newest=304, landed=302))
     bench.queue_dump(Dump(beam, [Window(7, 298, 5)], 3, 4))
     await bench.drain()
     outcomes = bench.check_dumps()
     assert states_of(outcomes) == [VALID] * 5
     reads = [burst.cycle for burst in bench.bursts if burst.length == 0]
-    assert any(cycle > bench.landed_at for cycle in reads), "no read after the frame landed"
+    assert any(cycle > landed["cycle"] for cycle in reads), "no read after the frame landed"
     bench.finish()
 
 
@@ -175,20 +183,13 @@ async def test_disable_ends_wait(dut):
     live_beam(bench, beam, newest=80, landed=77)
     write_frames(bench, beam, [0, 1], range(70, 78))
 
-    def disable(env):
-        if len(env.waiting_cycles) >= 300:
-            env.enable = 0
-            env.disabled_at = env.cycle
-            return True
-        return False
-
-    bench.add_hook(disable)
+    disabled = after_waiting(bench, 300, lambda env: setattr(env, "enable", 0))
     bench.queue_dump(Dump(beam, [Window(0, 77, 2), Window(1, 76, 2)], 5, 6))
     await bench.drain()
     outcomes = bench.check_dumps()
     assert states_of(outcomes) == [VALID, UNWRITTEN, VALID, VALID]
     unwritten = [item["cycle"] for item in bench.items if item["kind"] == 2 and item["state"] == UNWRITTEN][0]
-    assert unwritten < bench.disabled_at + 20, "the wait did not end when the enable cleared"
+    assert unwritten < disabled["cycle"] + 20, "the wait did not end when the enable cleared"
     bench.finish()
 
 
