@@ -12,6 +12,8 @@ rtl/mfb_vrb_in.v
 rtl/mfb_vrb_wr_addr.v
 rtl/mfb_vrb_wr.v
 rtl/mfb_vrb_trig.v
+rtl/mfb_vrb_rd_rule.v
+rtl/mfb_vrb_rd_walk.v
 rtl/mfb_vrb_rd.v
 rtl/mfb_vrb_dump.v
 rtl/mfb_vrb_regs.v
