@@ -2,6 +2,7 @@
 
 // Every module includes the shared definitions whole and uses only a few of them
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'MFB_*"
+lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'VRB_*"
 
 // The synchronizer's flops take the raw reset asynchronously and drive the core reset by design
 lint_off -rule SYNCASYNCNET -file "*mfb_rst_sync.v"

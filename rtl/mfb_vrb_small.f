@@ -10,6 +10,8 @@ rtl/macros/fakeram7_256x32.v
 rtl/macros/fakeram7_2048x39.v
 rtl/mfb_vrb_in.v
 rtl/mfb_vrb_wr.v
+rtl/mfb_vrb_trig_ref.v
+rtl/mfb_vrb_trig_sweep.v
 rtl/mfb_vrb_trig.v
 rtl/mfb_vrb_rd.v
 rtl/mfb_vrb_dump.v
