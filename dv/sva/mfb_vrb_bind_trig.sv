@@ -1,0 +1,68 @@
+// Checkers of the trigger intake, the window sweep and the dump formatter
+bind mfb_vrb_trig mfb_vrb_trig_checker u_trig_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .s_axis_trig_tdata (s_axis_trig_tdata),
+    .s_axis_trig_tlast (s_axis_trig_tlast),
+    .s_axis_trig_tvalid(s_axis_trig_tvalid),
+    .s_axis_trig_tready(s_axis_trig_tready),
+    .regs_delay_we     (regs_delay_we),
+    .regs_delay_re     (regs_delay_re),
+    .trig_win_valid    (trig_win_valid),
+    .rd_win_ready      (rd_win_ready),
+    .trig_win_start    (trig_win_start),
+    .trig_win_words    (trig_win_words),
+    .trig_win_ref      (trig_win_ref),
+    .trig_win_beam     (trig_win_beam),
+    .trig_win_channel  (trig_win_channel),
+    .trig_win_frame    (trig_win_frame),
+    .trig_win_frames   (trig_win_frames),
+    .trig_win_cut      (trig_win_cut),
+    .trig_win_last     (trig_win_last),
+    .trig_busy         (trig_busy),
+    .trig_cnt_queued   (trig_cnt_queued),
+    .trig_cnt_drop     (trig_cnt_drop),
+    .queue_count       (queue_count),
+    .queue_push        (queue_push),
+    .queue_pop         (queue_pop),
+    .sweep_busy        (sweep_busy)
+);
+
+bind mfb_vrb_trig_sweep mfb_vrb_trig_sweep_checker u_sweep_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .regs_delay_we  (regs_delay_we),
+    .regs_delay_re  (regs_delay_re),
+    .sweep_read     (sweep_read),
+    .sweep_take     (sweep_take),
+    .sweep_next_bank(sweep_next_bank),
+    .sweep_pending  (sweep_pending),
+    .win_out_valid  (win_out_valid),
+    .win_out_bank   (win_out_bank),
+    .win_skid_valid (win_skid_valid)
+);
+
+bind mfb_vrb_dump mfb_vrb_dump_checker u_dump_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .rd_item_valid       (rd_item_valid),
+    .dump_item_ready     (dump_item_ready),
+    .rd_item_kind        (rd_item_kind),
+    .rd_item_data        (rd_item_data),
+    .rd_item_ref         (rd_item_ref),
+    .rd_item_index       (rd_item_index),
+    .rd_item_channel     (rd_item_channel),
+    .rd_item_beam        (rd_item_beam),
+    .rd_item_state       (rd_item_state),
+    .rd_item_cut         (rd_item_cut),
+    .m_axis_dump_tdata   (m_axis_dump_tdata),
+    .m_axis_dump_tuser   (m_axis_dump_tuser),
+    .m_axis_dump_tlast   (m_axis_dump_tlast),
+    .m_axis_dump_tvalid  (m_axis_dump_tvalid),
+    .m_axis_dump_tready  (m_axis_dump_tready),
+    .dump_busy           (dump_busy),
+    .dump_cnt_dump       (dump_cnt_dump),
+    .dump_cnt_cut        (dump_cnt_cut),
+    .dump_cnt_state_valid(dump_cnt_state_valid),
+    .dump_cnt_state      (dump_cnt_state)
+);
