@@ -6,7 +6,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
-from vrb_windows import MASK64, Window, build_of, reference_time, windows
+from vrb_windows import MASK64, Window, build_of, channel_ends, reference_time, windows
 
 WATCHDOG_CYCLES = 200000
 RATIO_ONE = 0x100
@@ -244,14 +244,16 @@ async def test_clamps_and_cut(dut):
     build = bench.build
     await bench.write_delays([(-(1 << 23)) if c % 2 else ((1 << 23) - 1) for c in range(build.channels)])
     cases = [
-        ({"ratio": RATIO_ONE, "offset": 0, "pre": 100, "post": 0}, 0, 0),
-        ({"ratio": RATIO_ONE, "offset": -1, "pre": 0, "post": (1 << 32) - 1}, MASK64 >> 4, 1023),
-        ({"ratio": (1 << 24) - 1, "offset": 0, "pre": 0, "post": 0}, MASK64, 1023),
-        ({"ratio": 0, "offset": 5, "pre": 0, "post": build.samples * build.maxp - 1}, 12345, 0),
-        ({"ratio": 0, "offset": 5, "pre": 0, "post": build.samples * build.maxp}, 12345, 0),
-        ({"ratio": RATIO_ONE, "offset": 0, "pre": (1 << 32) - 1, "post": (1 << 32) - 1}, 1 << 40, 512),
+        ({"ratio": RATIO_ONE, "offset": 0, "pre": 100, "post": 0}, 0, 0, "low"),
+        ({"ratio": RATIO_ONE, "offset": -(1 << 10), "pre": 0, "post": (1 << 32) - 1}, 0, 1023, "high"),
+        ({"ratio": RATIO_ONE, "offset": -(1 << 30), "pre": 0, "post": 1 << 31}, 3, 1, "high"),
+        ({"ratio": 0, "offset": -40, "pre": 0, "post": 100}, 0, 0, "high"),
+        ({"ratio": (1 << 24) - 1, "offset": 0, "pre": 0, "post": 0}, MASK64, 1023, None),
+        ({"ratio": 0, "offset": 5, "pre": 0, "post": build.samples * build.maxp - 1}, 12345, 0, None),
+        ({"ratio": 0, "offset": 5, "pre": 0, "post": build.samples * build.maxp}, 12345, 0, None),
+        ({"ratio": RATIO_ONE, "offset": 0, "pre": (1 << 32) - 1, "post": (1 << 32) - 1}, 1 << 40, 512, "cut"),
     ]
-    for number, (regs, word0, trial) in enumerate(cases):
+    for number, (regs, word0, trial, reach) in enumerate(cases):
         bench.regs = regs
         bench.apply_regs()
         triggers = [(word0, word1_of(bench.rng, 0, level=7, trial=trial)),
@@ -260,9 +262,16 @@ async def test_clamps_and_cut(dut):
         await bench.wait_idle()
         wins = [item[1] for item in bench.items if item[0] == "channel"]
         bench.check_items(bench.expected(triggers), f"case {number}")
-        if number == 0:
-            assert any(w.frame == 0 for w in wins), "no window clamped at zero"
-        if number == 5:
+
+        # Each case must reach the end it was written for
+        ends = [end for w0, w1 in triggers
+                for end in channel_ends(build, w0, w1, regs["ratio"], regs["offset"], regs["pre"],
+                                        regs["post"], bench.delays)[1]]
+        if reach == "low":
+            assert any(first < 0 for first, _ in ends), f"case {number} never clamps at zero"
+        if reach == "high":
+            assert any(last > MASK64 for _, last in ends), f"case {number} never clamps at the top"
+        if reach == "cut":
             assert all(w.cut and w.frames == build.maxp for w in wins), "long windows not cut"
 
 

@@ -54,17 +54,26 @@ def reference_time(word0, word1, ratio, offset):
     return ((toa * ratio) // (1 << 12) + offset) & MASK64
 
 
-def windows(build, word0, word1, ratio, offset, pre, post, delays):
-    """Every channel's window, in channel order"""
+def channel_ends(build, word0, word1, ratio, offset, pre, post, delays):
+    """Reference time, and each channel's window ends before clamping"""
     fields = trigger_fields(word0, word1)
     t = reference_time(word0, word1, ratio, offset)
     width = (ratio * (1 << fields["level"])) // (1 << 8)
-    out = []
+    ends = []
     for channel in range(build.channels):
         # Python's floor division rounds toward minus infinity, as the specification asks
         centre = (t + (fields["trial"] * signed(delays[channel], 24)) // (1 << 8)) & MASK64
-        first = max(centre - width // 2 - pre, 0)
-        last = min(centre + width // 2 + post, MASK64)
+        ends.append((centre - width // 2 - pre, centre + width // 2 + post))
+    return t, ends
+
+
+def windows(build, word0, word1, ratio, offset, pre, post, delays):
+    """Every channel's window, in channel order"""
+    t, ends = channel_ends(build, word0, word1, ratio, offset, pre, post, delays)
+    out = []
+    for channel, (first, last) in enumerate(ends):
+        first = max(first, 0)
+        last = min(last, MASK64)
         frame_first = first // build.samples
         count = last // build.samples - frame_first + 1
         cut = count > build.maxp
