@@ -318,6 +318,9 @@ handshakes between the units, AW and W stability, W beats against the bursts off
 whose data was answered OKAY, the burst shapes, every write inside its beam's ring, and landed frames at least two
 behind N and never moving back within a start. ``make formal-mfb_vrb_wr_ring`` proves the ring property of the small
 build's writer by k-induction at depth 8, against free packets, free bus responses and any fixed ring settings.
+``make formal-mfb_vrb_wr_tag`` checks on the same harness that no tag is offered before its data's OKAY, but only to a
+bound of 15 clocks from reset, which covers the first two packets. Induction does not close for it without
+invariants over the tag queue, and the bound grows steeply in time (15 clocks take under a minute, 17 took ten).
 
 ``make test-unit_vrb_wr`` runs the two units together against a memory that answers each burst 100 clocks after its
 last beat, with injectable errors and stalls. An expectation written from the interface specification follows the

@@ -6,8 +6,8 @@ depth 8
 smtbmc yices
 
 [script]
-read_slang -I . fakeregfile_32x46.v fakeregfile_64x64.v mfb_ram_1r1w.v mfb_vrb_wr_addr.v mfb_vrb_wr.v mfb_vrb_wr_ring_formal.sv --top mfb_vrb_wr_ring_formal
-prep -top mfb_vrb_wr_ring_formal
+read_slang -I . fakeregfile_32x46.v fakeregfile_64x64.v mfb_ram_1r1w.v mfb_vrb_wr_addr.v mfb_vrb_wr.v mfb_vrb_wr_formal.sv --top mfb_vrb_wr_formal
+prep -top mfb_vrb_wr_formal
 
 [files]
 rtl/macros/fakeregfile_32x46.v
@@ -17,4 +17,4 @@ rtl/mfb_vrb_wr_addr.v
 rtl/mfb_vrb_wr.v
 rtl/include/mfb_vrb_defs.vh
 rtl/small/mfb_vrb_build.vh
-dv/formal/mfb_vrb_wr_ring_formal.sv
+dv/formal/mfb_vrb_wr_formal.sv

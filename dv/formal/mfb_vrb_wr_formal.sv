@@ -1,6 +1,8 @@
-// Every write of the ring writer stays inside its beam's ring, against free packets, free bus
-// responses and any fixed ring settings
-module mfb_vrb_wr_ring_formal (
+// Every write of the ring writer stays inside its beam's ring, and with TAG_ORDER set no tag goes
+// out before its data's OKAY, against free packets, free bus responses and any fixed ring settings
+module mfb_vrb_wr_formal #(
+    parameter TAG_ORDER = 0
+) (
     input logic clk,
     input logic rst_n,
     input logic [15:0] regs_epoch,
@@ -138,6 +140,34 @@ module mfb_vrb_wr_ring_formal (
   always_comb begin
     if (!init && rst_n && m_axi_awvalid) begin
       assert (ring_index == 64'(dut.aw_beam_q));
+    end
+  end
+
+  // The memory answers only bursts it has taken
+  logic [7:0] owed;
+  always_ff @(posedge clk) begin
+    if (!rst_n) owed <= 8'd0;
+    else owed <= owed + 8'(m_axi_awvalid && m_axi_awready) - 8'(m_axi_bvalid && dut.m_axi_bready);
+  end
+  always_comb assume (!m_axi_bvalid || owed != 8'd0);
+
+  // A tag is offered only for an entry whose data burst was answered OKAY
+  logic [VRB_WR_PACKETS-1:0] data_okay;
+  logic aw_taken_last;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      data_okay <= '0;
+      aw_taken_last <= 1'b1;
+    end else begin
+      if (dut.data_go) data_okay[dut.ring_tail] <= 1'b0;
+      if (dut.b_fire && !dut.b_kind) data_okay[dut.data_resp_ptr] <= !m_axi_bresp[1];
+      aw_taken_last <= !m_axi_awvalid || m_axi_awready;
+    end
+  end
+
+  always_comb begin
+    if (TAG_ORDER && !init && rst_n && m_axi_awvalid && aw_taken_last && dut.aw_kind_q) begin
+      assert (data_okay[dut.aw_entry_q]);
     end
   end
 
