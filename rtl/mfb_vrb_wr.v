@@ -460,7 +460,7 @@ module mfb_vrb_wr #(
   reg [FW-1:0] retire_frame_r2;
   reg [RW-1:0] retire_restarts_r2;
   reg retire_span_r2;
-  reg [FW-1:0] retire_newest_r2;
+  reg [FW-1:0] retire_landed_r2;
 
   mfb_ram_1r1w #(
       .WIDTH (RETIRE_W),
@@ -492,15 +492,15 @@ module mfb_vrb_wr #(
     end
   end
 
-  // The newest frame when the packet was accepted: its own, or the next for a packet of the
-  // older open frame
+  // The newest frame when the packet was accepted, less two: its own, or the next for a packet of
+  // the older open frame
   always @(posedge clk) begin
     if (retire_r1) begin
       retire_beam_r2 <= retire_beam_r1;
       retire_frame_r2 <= retire_frame_r1;
       retire_restarts_r2 <= retire_restarts_r1;
       retire_span_r2 <= retire_span_r1;
-      retire_newest_r2 <= retire_frame_r1 + {{(FW - 1) {1'b0}}, retire_class_r1};
+      retire_landed_r2 <= retire_frame_r1 - {{(FW - 2) {1'b0}}, !retire_class_r1, retire_class_r1};
     end
   end
 
@@ -511,8 +511,6 @@ module mfb_vrb_wr #(
   wire retire_is_newest = retire_frame_r2 == retire_beam_newest;
   wire retire_is_prev = retire_frame_r2 == retire_beam_prev;
 
-  reg [VRB_BEAMS-1:0] landed_valid_q;
-  reg [FW-1:0] landed_q[0:VRB_BEAMS-1];
   wire [VRB_BEAMS-1:0] beam_fresh;
 
   genvar beam;
@@ -526,8 +524,8 @@ module mfb_vrb_wr #(
       reg [BEAM_COUNT_W-1:0] count_prev;
       reg [BEAM_COUNT_W-1:0] count_older;
       reg [BEAM_COUNT_W-1:0] count_stale;
-      reg limit_valid;
-      reg [FW-1:0] limit;
+      reg landed_valid;
+      reg [FW-1:0] landed;
 
       wire acc_here = in_acc_valid && (in_acc_beam == BEAM_ID);
       wire drop_here = in_drop_valid && (in_drop_beam == BEAM_ID);
@@ -582,11 +580,11 @@ module mfb_vrb_wr #(
         end
       end
 
-      wire waits_open_only = (count_older == {BEAM_COUNT_W{1'b0}}) &&
-          (count_stale == {BEAM_COUNT_W{1'b0}}) && !acc_here;
+      // The counts after this clock are against the frame state of this clock
+      wire waits_open_only = (older_next == {BEAM_COUNT_W{1'b0}}) && (stale_next == {BEAM_COUNT_W{1'b0}});
       wire by_counts = waits_open_only && in_beam_live[beam] && in_beam_span[beam];
       wire by_retire = retire_here && retire_current && retire_span_r2 &&
-          (!limit_valid || (retire_newest_r2 > limit));
+          (!landed_valid || (retire_landed_r2 > landed));
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -594,32 +592,28 @@ module mfb_vrb_wr #(
           count_prev <= {BEAM_COUNT_W{1'b0}};
           count_older <= {BEAM_COUNT_W{1'b0}};
           count_stale <= {BEAM_COUNT_W{1'b0}};
-          limit_valid <= 1'b0;
-          limit <= {FW{1'b0}};
-          landed_valid_q[beam] <= 1'b0;
-          landed_q[beam] <= {FW{1'b0}};
+          landed_valid <= 1'b0;
+          landed <= {FW{1'b0}};
         end else begin
           count_newest <= newest_next;
           count_prev   <= prev_next;
           count_older  <= older_next;
           count_stale  <= stale_next;
           if (beam_fresh[beam]) begin
-            limit_valid <= 1'b0;
+            landed_valid <= 1'b0;
           end else if (by_counts) begin
-            limit_valid <= 1'b1;
-            limit <= newest;
+            landed_valid <= 1'b1;
+            landed <= newest - {{(FW - 2) {1'b0}}, 2'd2};
           end else if (by_retire) begin
-            limit_valid <= 1'b1;
-            limit <= retire_newest_r2;
+            landed_valid <= 1'b1;
+            landed <= retire_landed_r2;
           end
-          landed_valid_q[beam] <= limit_valid && !beam_fresh[beam];
-          landed_q[beam] <= limit - {{(FW - 2) {1'b0}}, 2'd2};
         end
       end
 
       // A restart shows on the beam's frame state in the same clock as it clears the landed frame
-      assign wr_beam_landed_valid[beam] = landed_valid_q[beam] && in_beam_live[beam] && !beam_fresh[beam];
-      assign wr_beam_landed[beam*FW+:FW] = landed_q[beam];
+      assign wr_beam_landed_valid[beam]  = landed_valid && in_beam_live[beam] && !beam_fresh[beam];
+      assign wr_beam_landed[beam*FW+:FW] = landed;
     end
   endgenerate
 

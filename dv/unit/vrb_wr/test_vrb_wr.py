@@ -487,3 +487,43 @@ async def test_landed_random(dut):
             await RisingEdge(dut.clk)
 
     await run_bench(bench, body)
+
+
+@cocotb.test()
+async def test_landed_in_write_order(dut):
+    """A frame lands only with the tag response of its last packet, even when a later header is
+    dropped for room while that tag still waits for its data's response"""
+    rng = random.Random(cocotb.RANDOM_SEED + 5)
+    memory = Memory(dut, rng)
+    bench = WriteBench(dut, seed=cocotb.RANDOM_SEED + 5, memory=memory, allow_room=True)
+    build = bench.build
+    frame = 1000
+
+    async def body():
+        bench.packet(0, 0, frame)
+        while not bench.written:
+            await RisingEdge(dut.clk)
+        memory.w_blocked = True
+        bench.packet(0, 1, frame + 1)
+        bench.packet(0, 2, frame + 1)
+        bench.packet(0, 3, frame + 2)
+        while bench.beats:
+            await RisingEdge(dut.clk)
+        await ClockCycles(dut.clk, 10)
+        assert bench.model.counts["room"] == 1, bench.model.counts
+        first = bench.model.in_flight[0]
+        assert first.frame == frame and not first.ended
+        memory.w_blocked = False
+        while not first.ended:
+            await RisingEdge(dut.clk)
+        # The monitor has shown that nothing landed before; the frame must land soon after
+        for clocks in range(1, 9):
+            await RisingEdge(dut.clk)
+            if int(dut.wr_beam_landed_valid.value) & 1:
+                break
+        landed = bench.field(dut.wr_beam_landed, 0, build.frame_bits)
+        assert int(dut.wr_beam_landed_valid.value) & 1 and landed == frame, \
+            f"frame {frame} not landed 8 clocks after its tag response (landed {landed})"
+        dut._log.info("frame %d landed %d clocks after its tag response", frame, clocks)
+
+    await run_bench(bench, body)
