@@ -20,6 +20,7 @@ module mfb_vrb_in (
     in_beam_restarts,
     in_beam_prev,
     in_beam_span,
+    in_hdr_fresh,
     in_acc_valid,
     in_acc_beam,
     in_acc_fresh,
@@ -88,6 +89,7 @@ module mfb_vrb_in (
   output wire [VRB_BEAMS*RW-1:0] in_beam_restarts;
   output wire [VRB_BEAMS*FW-1:0] in_beam_prev;
   output wire [VRB_BEAMS-1:0] in_beam_span;
+  output wire [VRB_BEAMS-1:0] in_hdr_fresh;
 
   output reg in_acc_valid;
   output reg [BW-1:0] in_acc_beam;
@@ -309,6 +311,15 @@ module mfb_vrb_in (
   endgenerate
 
   assign in_beam_live = beam_live;
+
+  // A fresh start takes effect at the edge that accepts its header, so the writer withdraws the
+  // beam's landed frame a clock before the new frame state shows
+  genvar fresh_beam;
+  generate
+    for (fresh_beam = 0; fresh_beam < VRB_BEAMS; fresh_beam = fresh_beam + 1) begin : g_fresh
+      assign in_hdr_fresh[fresh_beam] = hdr_fresh && (hdr_beam_s1 == fresh_beam);
+    end
+  endgenerate
 
   // Events for the writer's landed frame and the counters
   always @(posedge clk or negedge rst_n) begin

@@ -18,6 +18,7 @@ module mfb_vrb_wr #(
     in_beam_restarts,
     in_beam_prev,
     in_beam_span,
+    in_hdr_fresh,
     in_acc_valid,
     in_acc_beam,
     in_acc_fresh,
@@ -102,6 +103,7 @@ module mfb_vrb_wr #(
   input wire [VRB_BEAMS*RW-1:0] in_beam_restarts;
   input wire [VRB_BEAMS*FW-1:0] in_beam_prev;
   input wire [VRB_BEAMS-1:0] in_beam_span;
+  input wire [VRB_BEAMS-1:0] in_hdr_fresh;
 
   input wire in_acc_valid;
   input wire [BW-1:0] in_acc_beam;
@@ -611,8 +613,9 @@ module mfb_vrb_wr #(
         end
       end
 
-      // A restart shows on the beam's frame state in the same clock as it clears the landed frame
-      assign wr_beam_landed_valid[beam]  = landed_valid && in_beam_live[beam] && !beam_fresh[beam];
+      // A fresh start withdraws the landed frame from the edge that accepts its header
+      assign wr_beam_landed_valid[beam] = landed_valid && in_beam_live[beam] && !beam_fresh[beam] &&
+          !in_hdr_fresh[beam];
       assign wr_beam_landed[beam*FW+:FW] = landed;
     end
   endgenerate

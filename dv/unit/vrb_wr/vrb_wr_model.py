@@ -104,6 +104,7 @@ class WriteHalfModel:
         self.beams = [BeamState() for _ in range(build.beams)]
         self.shown = [BeamState() for _ in range(build.beams)]
         self.shown_edge = 0
+        self.fresh_edge = {}
         self.counts = {name: 0 for name in ("framing", "room", "late", "gap", "idle", "pkt", "err")}
         # After reset no packet is open, so a data beat starts a stray run
         self.current = None
@@ -136,6 +137,7 @@ class WriteHalfModel:
         state = self.beams[beam]
         frame = index // build.samples
         if not state.live or restart:
+            self.fresh_edge[beam] = edge
             state.restarts = (state.restarts if state.live else 0) + int(restart)
             state.restarts %= 256
             state.live = True
@@ -196,10 +198,11 @@ class WriteHalfModel:
         self.shown = [state.copy() for state in self.beams]
         self.shown_edge = edge - 1
 
-    # Landed frames, exactly as defined, from the headers shown and the packets not yet ended
+    # Landed frames, exactly as defined, from the headers shown and the packets not yet ended. A
+    # fresh start withdraws them already at the edge that accepts its header.
     def landed(self, beam):
         state = self.shown[beam]
-        if not state.live:
+        if not state.live or self.fresh_edge.get(beam) == self.shown_edge + 1:
             return None
         waiting = [p.frame for p in self.in_flight
                    if p.beam == beam and not p.ended and p.accepted <= self.shown_edge]
