@@ -200,6 +200,7 @@ signal                     width                     meaning
 ========================== ========================= ==================================================================
 ``in_beam_prev``           ``VRB_BEAMS*FRAME_W``     newest frame less one, N - 1
 ``in_beam_span``           ``VRB_BEAMS``             N is at least R + 2, so frame N - 2 can have landed
+``in_hdr_fresh``           ``VRB_BEAMS``             the header accepted at the last edge starts this beam afresh
 ``in_acc_valid``           1                         a header was taken into the frame state (not idle, late or
                                                      malformed), shown in the same clock as its frame state
 ``in_acc_beam``            ``VRB_BEAM_W``            its beam
@@ -295,9 +296,11 @@ When older packets are still in flight, as with a few channels a frame at full r
 retirement instead. Entries retire in packet order, so when a packet of the current start retires, everything
 accepted before it has ended and everything after it is of a frame no lower than its own newest frame less one. Its
 newest frame less two has then landed. The landed frame takes the larger of the two and never moves back within a
-start. The landed frame can lag the definition by a few clocks after a response, and by up to a packet's lifetime when
-older frames are in flight, but it is never ahead of it. A fresh start clears the beam's landed frame in the clock in
-which its new frame state shows, and a beam that is not live has none.
+start. A frame lands at the third edge after the response that ends its last packet when the counts decide it
+(``test_landed_in_write_order`` measures this), and up to a packet's lifetime later when older frames are in
+flight, but never ahead of the definition. Because the definition counts a packet from its acceptance, a fresh
+start withdraws the beam's landed frame already in the clock after the edge that accepts its header (through
+``in_hdr_fresh``), a clock before the new frame state shows. A beam that is not live has no landed frame.
 
 Timing
 ~~~~~~
@@ -306,8 +309,9 @@ The units have not been synthesized, so these are estimates from the usual stage
 add about 1.1 ns). By stage: the header check is a beam multiplexer and 60-bit comparators, about
 1.6 ns with the state update; the data path has no logic between its registers and the RAM; the address clock holds
 a table multiplexer, a 37-bit add and a carry select, about 1.5 ns; the retirement computes the newest frame of the
-entry (a 60-bit increment) in one clock and compares it with the landed frame in the next; the landed output is
-registered after a 60-bit decrement. ``m_axi_wready`` reaches the FIFO's read enable through a few gates, and
+entry less two (a 60-bit add) in one clock and compares it with the landed frame in the next; the landed frame is
+decided from the counts after the clock, so the counting logic feeds the 60-bit decrement of N and the landed
+register in one clock, about 1.8 ns. ``m_axi_wready`` reaches the FIFO's read enable through a few gates, and
 ``m_axi_wdata`` is a two-way multiplexer of registers.
 
 Verification
