@@ -330,5 +330,6 @@ invariants over the tag queue, and the bound grows steeply in time (15 clocks ta
 last beat, with injectable errors and stalls. An expectation written from the interface specification follows the
 stream as accepted and checks every write's address and data, the order of the tags, the frame state in every clock,
 every counter event, and that no landed frame is ever ahead of its definition or short of it at rest. The cases are
-full rate, error responses, framing faults mixed with disable and re-enable, a held W channel, and drawn latencies
-with stalls, errors and restarts.
+full rate, error responses, framing faults mixed with disable and re-enable, a held W channel, drawn latencies
+with stalls, errors and restarts, and a frame whose tag waits while a later header is dropped for room (it must land
+with that tag's response and not before).
