@@ -113,6 +113,7 @@ module mfb_vrb #(
   wire [VRB_BEAMS*RW-1:0] in_beam_restarts;
   wire [VRB_BEAMS*FW-1:0] in_beam_prev;
   wire [VRB_BEAMS-1:0] in_beam_span;
+  wire [VRB_BEAMS-1:0] in_hdr_fresh;
   wire in_acc_valid;
   wire [BW-1:0] in_acc_beam;
   wire in_acc_fresh;
@@ -208,6 +209,7 @@ module mfb_vrb #(
       .in_beam_restarts  (in_beam_restarts),
       .in_beam_prev      (in_beam_prev),
       .in_beam_span      (in_beam_span),
+      .in_hdr_fresh      (in_hdr_fresh),
       .in_acc_valid      (in_acc_valid),
       .in_acc_beam       (in_acc_beam),
       .in_acc_fresh      (in_acc_fresh),
@@ -251,6 +253,7 @@ module mfb_vrb #(
       .in_beam_restarts    (in_beam_restarts),
       .in_beam_prev        (in_beam_prev),
       .in_beam_span        (in_beam_span),
+      .in_hdr_fresh        (in_hdr_fresh),
       .in_acc_valid        (in_acc_valid),
       .in_acc_beam         (in_acc_beam),
       .in_acc_fresh        (in_acc_fresh),
