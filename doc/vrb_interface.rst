@@ -175,6 +175,12 @@ beam last started afresh (so k is older than both open frames), and every packet
 that was accepted has had its writes end or has been dropped. Write responses come back in order, so the controller
 keeps a landed frame per beam and this is a pointer test, not a search.
 
+The controller can see a frame land later than this definition, but never earlier. While only packets of the two
+open frames are in flight, it sees frame k land at the third clock edge after the response that completes the
+definition. While packets of older frames are still in flight, as with few channels at full rate, it can see it land
+later, but no later than the third edge after the writes end of the first packet of the beam that is written after
+a header for frame ``k + 2`` or above was accepted.
+
 Triggers
 --------
 
@@ -235,8 +241,8 @@ frame, in the generation in which the frame was written.
    disabled, or when the dump's wait limit runs out. The limit counts ``WAIT_LIMIT`` clocks from the start of the
    dump's first wait, and once it has run out, no other packet of the dump waits. A wait that ends without the frame
    landing gives not written, and the dump moves on. A beam that has had no packet since enable has no landed frame.
-   The reader samples the frame state a few clocks before it decides, so a wait can end up to 8 clocks after the
-   frame lands or the limit runs out.
+   The reader samples the frame state a few clocks before it decides, so a wait ends up to 12 clocks after the
+   frame is seen to land (see Writes) or after the limit runs out.
 3. Otherwise the reader issues the tag read (one beat) and the data read (D beats), in that order. When the last
    beat of the data read has been accepted, it tests rule 1 again and compares the beam's restart count with its
    value at issue. A frame that is now expired, or whose beam has restarted, is expired.
