@@ -534,3 +534,72 @@ async def test_register_header(dut):
     for name, address in ADDRESS.items():
         assert defined.get(name) == address, f"{name}: header 0x{defined.get(name, -1):x}, map 0x{address:03x}"
     await Timer(1, unit="ns")
+
+
+class RawWriter:
+    """Drives the write address and data by hand, so they can arrive apart. B stays with the bus
+    master's response sink, which is paused to hold a response."""
+
+    def __init__(self, dut, master):
+        self.dut = dut
+        self.responses = master.write_if.b_channel
+
+    async def offer(self, valid, ready, delay):
+        # Ready comes from a flop, so its value at the falling edge is the one the next rising edge sees
+        await ClockCycles(self.dut.clk, delay)
+        await FallingEdge(self.dut.clk)
+        valid.value = 1
+        while True:
+            taken = int(ready.value)
+            await RisingEdge(self.dut.clk)
+            await FallingEdge(self.dut.clk)
+            if taken:
+                break
+        valid.value = 0
+
+    async def write(self, address, data, strb, address_delay, data_delay, hold):
+        dut = self.dut
+        dut.s_axil_awaddr.value = address
+        dut.s_axil_awprot.value = 0
+        dut.s_axil_wdata.value = data
+        dut.s_axil_wstrb.value = strb
+        self.responses.pause = hold > 0
+        address_task = cocotb.start_soon(self.offer(dut.s_axil_awvalid, dut.s_axil_awready, address_delay))
+        data_task = cocotb.start_soon(self.offer(dut.s_axil_wvalid, dut.s_axil_wready, data_delay))
+        await address_task
+        await data_task
+        while not int(dut.s_axil_bvalid.value):
+            await FallingEdge(dut.clk)
+        response = int(dut.s_axil_bresp.value)
+        for _ in range(hold):
+            await RisingEdge(dut.clk)
+            await FallingEdge(dut.clk)
+            assert int(dut.s_axil_bvalid.value) and int(dut.s_axil_bresp.value) == response, "B changed while held"
+            assert not int(dut.s_axil_awready.value) and not int(dut.s_axil_wready.value), \
+                "a write channel was ready while B waited"
+        self.responses.pause = False
+        while int(dut.s_axil_bvalid.value):
+            await FallingEdge(dut.clk)
+        while not self.responses.empty():
+            self.responses.recv_nowait()
+        return "OKAY" if response == 0 else "SLVERR"
+
+
+@cocotb.test()
+async def test_write_channels_apart(dut):
+    """Address before data, data before address, and a held write response, with reads in between."""
+    bench = VrbRegsBench(dut, seed=9)
+    await bench.start()
+    raw = RawWriter(dut, bench.axil)
+    rng = bench.rng
+    names = ["PRE", "POST", "RATIO", "EPOCH", "F", "IRQ_ENABLE", "ID", "CTRL"]
+    for step in range(40):
+        name = rng.choice(names)
+        data = rng.getrandbits(32) if name not in ("F", "CTRL") else rng.randrange(32)
+        strb = rng.choice((0xF, 0x1, 0x3, 0xC))
+        expected = bench.spec.write(ADDRESS[name], data, strb)
+        got = await with_timeout(raw.write(ADDRESS[name], data, strb, rng.randrange(4), rng.randrange(4),
+                                           rng.randrange(3)), WATCHDOG_NS, "ns")
+        assert got == expected, f"write {name} = 0x{data:x} ({strb:04b}): {got}, expected {expected}"
+        await bench.check_read(name)
+        bench.check_outputs()
