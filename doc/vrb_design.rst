@@ -302,6 +302,38 @@ flight, but never ahead of the definition. Because the definition counts a packe
 start withdraws the beam's landed frame already in the clock after the edge that accepts its header (through
 ``in_hdr_fresh``), a clock before the new frame state shows. A beam that is not live has no landed frame.
 
+Timing
+~~~~~~
+
+The units have not been synthesized, so these are estimates from the usual stage delays at the slow corner (a 32-bit
+add about 1.1 ns). By stage: the header check is a beam multiplexer and 60-bit comparators, about
+1.6 ns with the state update; the data path has no logic between its registers and the RAM; the address clock holds
+a table multiplexer, a 37-bit add and a carry select, about 1.5 ns; the retirement computes the newest frame of the
+entry less two (a 60-bit add) in one clock and compares it with the landed frame in the next; the landed frame is
+decided from the counts after the clock, so the counting logic feeds the 60-bit decrement of N and the landed
+register in one clock, about 1.8 ns. ``m_axi_wready`` reaches the FIFO's read enable through a few gates, and
+``m_axi_wdata`` is a two-way multiplexer of registers.
+
+Verification
+~~~~~~~~~~~~
+
+The bound checkers (``mfb_vrb_in_checker``, ``mfb_vrb_wr_checker``) check the stream opening, the FIFO places, both
+handshakes between the units, AW and W stability, W beats against the bursts offered on AW, tags only for entries
+whose data was answered OKAY, the burst shapes, every write inside its beam's ring, and landed frames at least two
+behind N and never moving back within a start. ``make formal-mfb_vrb_wr_ring`` proves the ring property of the small
+build's writer by k-induction at depth 8, against free packets, free bus responses and any fixed ring settings.
+``make formal-mfb_vrb_wr_tag`` checks on the same harness that no tag is offered before its data's OKAY, but only to a
+bound of 15 clocks from reset, which covers the first two packets. Induction does not close for it without
+invariants over the tag queue, and the bound grows steeply in time (15 clocks take under a minute, 17 took ten).
+
+``make test-unit_vrb_wr`` runs the two units together against a memory that answers each burst 100 clocks after its
+last beat, with injectable errors and stalls. An expectation written from the interface specification follows the
+stream as accepted and checks every write's address and data, the order of the tags, the frame state in every clock,
+every counter event, and that no landed frame is ever ahead of its definition or short of it at rest. The cases are
+full rate, error responses, framing faults mixed with disable and re-enable, a held W channel, drawn latencies
+with stalls, errors and restarts, and a frame whose tag waits while a later header is dropped for room (it must land
+with that tag's response and not before).
+
 Reader
 ------
 
@@ -360,15 +392,6 @@ recheck whatever its tag says.
 
 Timing
 ~~~~~~
-
-The units have not been synthesized, so these are estimates from the usual stage delays at the slow corner (a 32-bit
-add about 1.1 ns). By stage: the header check is a beam multiplexer and 60-bit comparators, about
-1.6 ns with the state update; the data path has no logic between its registers and the RAM; the address clock holds
-a table multiplexer, a 37-bit add and a carry select, about 1.5 ns; the retirement computes the newest frame of the
-entry less two (a 60-bit add) in one clock and compares it with the landed frame in the next; the landed frame is
-decided from the counts after the clock, so the counting logic feeds the 60-bit decrement of N and the landed
-register in one clock, about 1.8 ns. ``m_axi_wready`` reaches the FIFO's read enable through a few gates, and
-``m_axi_wdata`` is a two-way multiplexer of registers.
 
 We reasoned about each stage against the 2,604 ps clock but have not synthesized the reader yet. The widest
 arithmetic is a 30-bit compare or subtraction per stage in the rule compares (frame numbers are split in two halves,
