@@ -245,8 +245,10 @@ module mfb_vrb_rd #(
 
   wire check_flush;
   wire check_retire;
-  wire issue = (pending_issue != pending_wr) && !check_flush;
-  wire [PENDING_W-1:0] issue_at = pending_issue[PENDING_W-1:0];
+  // An entry that is not retired enters the first stage again in the same clock
+  wire [PENDING_W:0] issue_ptr = check_flush ? pending_retire : pending_issue;
+  wire issue = issue_ptr != pending_wr;
+  wire [PENDING_W-1:0] issue_at = issue_ptr[PENDING_W-1:0];
   wire [VRB_BEAM_W-1:0] issue_beam = pending_beam[issue_at];
 
   reg chk_valid_s1;
@@ -408,14 +410,10 @@ module mfb_vrb_rd #(
       end
 
       // An entry that is not retired goes round again, with the ones behind it
-      if (check_flush) begin
-        pending_issue <= pending_retire;
-      end else if (issue) begin
-        pending_issue <= pending_issue + 1'b1;
-      end
-      chk_valid_s1 <= issue;
-      chk_valid_s2 <= chk_valid_s1 && !check_flush;
-      chk_valid_s3 <= chk_valid_s2 && !check_flush;
+      pending_issue <= issue ? issue_ptr + 1'b1 : issue_ptr;
+      chk_valid_s1  <= issue;
+      chk_valid_s2  <= chk_valid_s1 && !check_flush;
+      chk_valid_s3  <= chk_valid_s2 && !check_flush;
 
       if (chk_valid_s3) begin
         rd_waiting <= dec_wait;

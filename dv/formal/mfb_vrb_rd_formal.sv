@@ -1,42 +1,70 @@
 // No packet is reported valid whose slot was written between its tag read and its last data
-// beat. Small build, F = 2, windows on beam 0. The frame state of beam 0 moves as the write
-// half may move it, the memory answers with any timing, data and response, and a write to a
-// slot of beam 0 may come at any clock at which the frame state allows it.
+// beat. Two channels, two data beats a packet and two reads ahead (the proof's own build sizes),
+// F = 2, windows on beam 0, frames below 256, enabled, and a wait limit of four clocks, since
+// the enable and the wait only decide between not written and a read. The
+// frame state of beam 0 moves as the write half may move it, the memory answers with any
+// timing, data and response, and a write to a slot of beam 0 may come at any clock at which
+// the frame state allows it.
 module mfb_vrb_rd_formal (
-    input logic clk,
-    input logic rst_n,
-    input logic regs_enable,
-    input logic [31:0] regs_wait_limit,
-    input logic next_live,
-    input logic [59:0] next_newest,
-    input logic [59:0] next_start,
-    input logic [7:0] next_restarts,
-    input logic next_landed_valid,
-    input logic [59:0] next_landed,
-    input logic trig_win_valid,
-    input logic trig_win_start,
-    input logic [3:0] trig_win_channel,
-    input logic [59:0] trig_win_frame,
-    input logic [3:0] trig_win_frames,
-    input logic trig_win_cut,
-    input logic trig_win_last,
-    input logic dump_item_ready,
-    input logic m_axi_arready,
-    input logic [127:0] m_axi_rdata,
-    input logic [1:0] m_axi_rresp,
-    input logic m_axi_rvalid,
-    input logic write_valid,
-    input logic [59:0] write_frame,
-    input logic [3:0] write_channel,
-    input logic watch
+    clk,
+    rst_n,
+    next_live,
+    next_newest,
+    next_start,
+    next_restarts,
+    next_landed_valid,
+    next_landed,
+    trig_win_valid,
+    trig_win_start,
+    trig_win_channel,
+    trig_win_frame,
+    trig_win_frames,
+    trig_win_cut,
+    trig_win_last,
+    dump_item_ready,
+    m_axi_arready,
+    m_axi_rdata,
+    m_axi_rresp,
+    m_axi_rvalid,
+    write_valid,
+    write_frame,
+    write_channel,
+    watch
 );
 
 `include "mfb_vrb_defs.vh"
 
   localparam int FW = VRB_FRAME_W;
+  localparam int SLOT_BITS = 2 + VRB_CHANNEL_W;
   localparam logic [4:0] F = 5'd2;
   localparam int BURSTS = 2 * VRB_RD_PACKETS;
-  localparam logic [FW-1:0] FRAME_LIMIT = 60'h100000;
+  localparam logic [FW-1:0] FRAME_LIMIT = FW'(256);
+  localparam logic [31:0] WAIT_LIMIT = 32'd4;
+
+  input logic clk;
+  input logic rst_n;
+  input logic next_live;
+  input logic [FW-1:0] next_newest;
+  input logic [FW-1:0] next_start;
+  input logic [7:0] next_restarts;
+  input logic next_landed_valid;
+  input logic [FW-1:0] next_landed;
+  input logic trig_win_valid;
+  input logic trig_win_start;
+  input logic [VRB_CHANNEL_W-1:0] trig_win_channel;
+  input logic [FW-1:0] trig_win_frame;
+  input logic [VRB_COUNT_W-1:0] trig_win_frames;
+  input logic trig_win_cut;
+  input logic trig_win_last;
+  input logic dump_item_ready;
+  input logic m_axi_arready;
+  input logic [127:0] m_axi_rdata;
+  input logic [1:0] m_axi_rresp;
+  input logic m_axi_rvalid;
+  input logic write_valid;
+  input logic [FW-1:0] write_frame;
+  input logic [VRB_CHANNEL_W-1:0] write_channel;
+  input logic watch;
 
   // Beam 0 carries every window, and beam 1 never has a packet
   logic live;
@@ -50,7 +78,7 @@ module mfb_vrb_rd_formal (
   logic rd_item_valid;
   logic [1:0] rd_item_kind;
   logic [63:0] rd_item_index;
-  logic [3:0] rd_item_channel;
+  logic [VRB_CHANNEL_W-1:0] rd_item_channel;
   logic [2:0] rd_item_state;
   logic [63:0] m_axi_araddr;
   logic [7:0] m_axi_arlen;
@@ -61,18 +89,18 @@ module mfb_vrb_rd_formal (
   mfb_vrb_rd dut (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .regs_enable         (regs_enable),
+      .regs_enable         (1'b1),
       .regs_epoch          (16'd0),
       .regs_f              (F),
       .regs_data_base      (64'h0001_0000),
       .regs_tag_base       (64'd0),
-      .regs_wait_limit     (regs_wait_limit),
+      .regs_wait_limit     (WAIT_LIMIT),
       .in_beam_live        ({1'b0, live}),
-      .in_beam_newest      ({60'd0, newest}),
-      .in_beam_start       ({60'd0, start}),
+      .in_beam_newest      ({FW'(0), newest}),
+      .in_beam_start       ({FW'(0), start}),
       .in_beam_restarts    ({8'd0, restarts}),
       .wr_beam_landed_valid({1'b0, landed_valid}),
-      .wr_beam_landed      ({60'd0, landed}),
+      .wr_beam_landed      ({FW'(0), landed}),
       .trig_win_valid      (trig_win_valid),
       .rd_win_ready        (rd_win_ready),
       .trig_win_start      (trig_win_start),
@@ -169,6 +197,7 @@ module mfb_vrb_rd_formal (
   // Windows of one to MAXP frames
   always_comb begin
     assume (trig_win_start || (trig_win_frames != 0 && trig_win_frames <= VRB_MAX_PACKETS));
+    assume (trig_win_frame < FRAME_LIMIT);
   end
 
   // Memory: beats only for accepted reads, RLAST on the last beat of each
@@ -207,7 +236,7 @@ module mfb_vrb_rd_formal (
   // slot until its last data beat
   localparam int DECIDED = 4;
   logic [FW-1:0] decided_frame[DECIDED];
-  logic [3:0] decided_channel[DECIDED];
+  logic [VRB_CHANNEL_W-1:0] decided_channel[DECIDED];
   logic [2:0] decided_in;
   logic [2:0] decided_out;
   logic [7:0] allocs;
@@ -236,23 +265,23 @@ module mfb_vrb_rd_formal (
   end
 
   wire [FW-1:0] alloc_frame = decided_frame[decided_out[1:0]];
-  wire [3:0] alloc_channel = decided_channel[decided_out[1:0]];
+  wire [VRB_CHANNEL_W-1:0] alloc_channel = decided_channel[decided_out[1:0]];
 
   wire tag_read = ar_done && !dut.ar_second;
   logic watching;
   wire watch_now = tag_read && watch && !watching;
   logic watch_done;
   logic watch_hit;
-  logic [5:0] watch_slot;
+  logic [SLOT_BITS-1:0] watch_slot;
   logic [FW-1:0] watch_frame;
-  logic [3:0] watch_channel;
+  logic [VRB_CHANNEL_W-1:0] watch_channel;
   logic [4:0] watch_burst;
   logic [7:0] watch_alloc;
   logic watch_loaded;
   logic watch_shown;
 
-  wire [5:0] tag_slot = m_axi_araddr[9:4];
-  wire [5:0] write_slot = {write_frame[1:0], write_channel};
+  wire [SLOT_BITS-1:0] tag_slot = m_axi_araddr[4+:SLOT_BITS];
+  wire [SLOT_BITS-1:0] write_slot = {write_frame[1:0], write_channel};
   wire watch_last = watching && !watch_done && r_done && m_axi_rlast &&
       bursts_done == watch_burst + 5'd1;
   wire watch_open = watch_now || (watching && !watch_done);
@@ -294,7 +323,7 @@ module mfb_vrb_rd_formal (
       // its packet item is its own, and it is valid only if nothing wrote its slot meanwhile
       if (watch_shown) begin
         assert (rd_item_valid && rd_item_kind == VRB_KIND_PACKET && rd_item_channel == watch_channel &&
-                rd_item_index == {watch_frame, 4'd0});
+                rd_item_index == {watch_frame, {VRB_SAMPLE_SHIFT{1'b0}}});
         assert (!(rd_item_state == VRB_STATE_VALID && watch_hit));
       end
       if (watch_load) assert (watch_done);

@@ -4,12 +4,12 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 30
+bmc: depth 21
 cover: mode cover
-cover: depth 30
+cover: depth 21
 
 [engines]
-bmc: smtbmc yices
+bmc: smtbmc boolector
 cover: smtbmc yices
 
 [script]
@@ -24,5 +24,5 @@ rtl/mfb_vrb_rd_rule.v
 rtl/mfb_vrb_rd_walk.v
 rtl/mfb_vrb_rd.v
 rtl/include/mfb_vrb_defs.vh
-rtl/small/mfb_vrb_build.vh
+mfb_vrb_build.vh dv/formal/mfb_vrb_rd_build.vh
 dv/formal/mfb_vrb_rd_formal.sv

@@ -8,6 +8,10 @@ from rd_bench import (EXPIRED, MISSING, READ_ERROR, STATE_NAMES, UNWRITTEN, VALI
 # The budget of the specification for the dump rate on the large build
 READ_RATE_BUDGET = 0.90
 
+# Clocks from a landing on the frame-state inputs to the end of the wait, from the reader's
+# three-clock retry (its part of the specification's eight)
+WAIT_END_CLOCKS = 5
+
 
 def make_bench(dut, seed, **options):
     bench = RdBench(dut, seed=seed, **options)
@@ -169,8 +173,11 @@ async def test_wait_lands(dut):
     await bench.drain()
     outcomes = bench.check_dumps()
     assert states_of(outcomes) == [VALID] * 5
-    reads = [burst.cycle for burst in bench.bursts if burst.length == 0]
-    assert any(cycle > landed["cycle"] for cycle in reads), "no read after the frame landed"
+    # the wait ends at most five clocks after the landing shows, and the tag read goes out after it
+    reads = [burst.cycle for burst in bench.bursts if burst.length == 0 and burst.cycle >= landed["cycle"]]
+    assert reads, "no read after the frame landed"
+    dut._log.info(f"first tag read {reads[0] - landed['cycle']} clocks after the landing showed")
+    assert reads[0] - landed["cycle"] <= WAIT_END_CLOCKS + 1, f"tag read {reads[0] - landed['cycle']} clocks after landing"
     bench.finish()
 
 
