@@ -145,3 +145,177 @@ signal                     width                     meaning
 
 ``regs`` forms idle as ``!trig_busy && !rd_busy && !dump_busy`` and drained as idle with the enable clear and
 ``!in_busy && !wr_busy``.
+
+Trigger unit
+------------
+
+``mfb_vrb_trig`` takes the trigger stream, queues the triggers and turns the one at the head of the queue into a
+start item and one window item per channel. It is three parts: the intake and queue in ``mfb_vrb_trig`` itself, the
+reference time in ``mfb_vrb_trig_ref`` and the channel sweep in ``mfb_vrb_trig_sweep``.
+
+Intake and queue
+~~~~~~~~~~~~~~~~
+
+The intake keeps one flag, whether word 1 is due, and the word 0 it took. A beat with ``tlast`` when word 0 is due,
+a beat without ``tlast`` when word 1 is due, and a word 1 that arrives while the block is disabled or names a beam
+outside the build are dropped, each with one pulse on ``trig_cnt_drop``. Every other word 1 writes both words into
+the queue and pulses ``trig_cnt_queued``. Both events come one clock after the beat that caused them.
+
+The queue is a ``mfb_ram_1r1w`` of ``VRB_TRIG_DEPTH`` words of 128 bits (flops in both builds). ``tready`` is a flop
+set from the queue count that the next clock will see, so it is low in reset and falls in the clock after the push
+that fills the queue. While the queue is full no beat is taken at all, word 0 included, and triggers that are
+dropped by their second word still wait for room like the others.
+
+A trigger leaves the queue when ``mfb_vrb_trig_ref`` is free, so besides the full queue one trigger can be in the
+reference-time unit and two can be swept (see banks below). With a reader that never takes an item, the intake
+therefore takes ``VRB_TRIG_DEPTH + 2`` triggers before ``tready`` falls for good, because the first dump fills the
+pipeline before it stops.
+
+Reference time
+~~~~~~~~~~~~~~
+
+The time of arrival ``toa = word0 * 16 + word1[3:0]`` is 68 bits, and ``t = floor(toa * RATIO / 2^12) + OFFSET``
+needs bits 75:12 of the 92-bit product. We multiply 16 bits of toa a clock, lowest first, by RATIO split into its
+low 16 and high 8 bits, and register the two partial products. The next clock adds them and the carry of the
+previous piece, keeps the low 16 bits of the sum as the next 16 bits of the product and carries the rest. After the
+fifth piece the product's bits 75:12 are added to OFFSET, low and high 32 bits in separate clocks.
+
+===== ============ =======================================================================
+clock state        work
+===== ============ =======================================================================
+0     idle         queue read of the head
+1     load         trigger words registered, toa loaded into the piece shift register
+2-6   multiply     partial products of pieces 0 to 4, the sum of the previous piece, half width
+7     finish       sum of piece 4
+8     add low      ``t[31:0]`` and its carry, ``low = W/2 + PRE`` and ``high = W/2 + POST``
+9     add high     ``t[63:32]``
+10    ready        held until the sweep takes it
+===== ============ =======================================================================
+
+Half the width is ``floor(RATIO * 2^level / 2^9)``, which equals ``floor(W / 2)`` for
+``W = floor(RATIO * 2^level / 2^8)``, so it is a shift. The result waits in the ready state, so the next trigger's
+reference time is formed while the previous one is swept. A dump has at least ``VRB_CHANNELS + 1`` items (17 in the
+small build) and the reference time takes 10 clocks, so a queued trigger never holds up the sweep.
+
+Channel sweep
+~~~~~~~~~~~~~
+
+When the sweep is free and the reference time is ready, the sweep copies the trigger's words, t, the two spans, the
+trial and the beam into one of two banks and issues the start item. It then issues channels 0 to
+``VRB_CHANNELS - 1``, one a clock, each with a read of its delay word. An item carries its bank number down the
+pipeline and reads the bank's values where it needs them. A bank is pending from the start item until its dump's
+last item has been taken by the reader, and a new trigger takes the other bank only when that one is not pending.
+The next dump can therefore start in the clock after the last channel of the current one has been issued.
+
+===== ======================================================================================================
+stage work
+===== ======================================================================================================
+1     delay RAM read data (the RAM's own output register)
+2     delay word registered
+3     ``trial * DELAY[11:0]`` and ``trial * DELAY[23:12]`` (signed) as two registered partial products
+4     the 35-bit product from the two partials, bits 34:8 kept, which is the floor toward minus infinity
+5     ``tc[31:0] = t[31:0] + offset`` and its carry
+6     ``tc[63:32]`` with the sign of the offset, ``first`` and ``last`` low halves with borrow and carry
+7     ``first`` and ``last`` high halves, clamped at 0 and 2^64 - 1, kept as frame numbers
+8     frame difference, low 32 bits and borrow
+9     frame difference, high bits tested for zero, low bits against MAXP
+out   cut flag and frame count into the output buffer
+===== ======================================================================================================
+
+Every stage register moves on one signal, which is high whenever the skid entry of the two-entry output buffer is
+free. The reader's ``rd_win_ready`` reaches only the output buffer, and the pipeline stops one clock later, when the
+item that was on its way has gone into the skid entry. While the pipeline stands, the delay RAM's read data acts as
+the stage 1 register, which is safe because nothing else uses the table during a dump. With ``rd_win_ready`` held
+high the sweep gives one item a clock, across dumps as well (``make test-unit_vrb_trig``, ``test_channel_rate``).
+
+The delay table has one port. The register unit reads and writes it through ``regs_delay_*`` only while the block is
+idle, and an assertion in the sweep's checker fails if a register access ever meets a sweep read. A read's data is
+on ``trig_delay_rdata`` in the clock after ``regs_delay_re``.
+
+``trig_busy`` is the OR of a non-empty queue, a busy reference-time unit and a pending bank. Each hands over to the
+next in the same clock, so busy has no gap from the push of a trigger to the reader taking its last item.
+
+Timing
+~~~~~~
+
+The stages were laid out against the figures of about 1.1 ns for a 32-bit add and 1.5 ns for a 16x16 multiply at the
+slow corner, with 2,604 ps to spend. This has not been checked by a synthesis run of the unit yet.
+
+================================= ===============================================================================
+path                              estimate
+================================= ===============================================================================
+16 x 16 and 16 x 8 partials       one multiply behind a flop, about 1.5 ns
+piece sum                         41-bit three-input add, a carry-save level and a 41-bit carry chain, about 1.4 ns
+t halves                          32-bit add each
+trial x delay partials            10 x 12 multiply, a bank mux in front, under 1.5 ns
+35-bit product                    35-bit add of two registered partials, about 1.2 ns
+stages 5 to 9                     one 32-bit add or subtract, or a 28-bit subtract and zero test, per stage
+stage 7 clamp                     a 33-bit decrement chain and a 60-bit mux, about 1.3 ns
+stall enable                      one flop fanning out to about 700 flop enables and the RAM enable
+================================= ===============================================================================
+
+Dump unit
+---------
+
+``mfb_vrb_dump`` turns every item from the reader into one beat of the dump stream, except a start item, which gives
+the two header beats and is only taken with the second of them. ``dump_item_ready`` therefore depends on the item's
+kind. Header 0 is the trigger words as they came, and header 1 carries the sequence number and t. A packet item gives
+the packet beat, and the unit adds one to the tally of the item's state. A data item is passed as it is. The end item
+gives the trailer with the five tallies, the cut flag and the sequence number, and then clears the tallies and steps
+the sequence number, which starts from 0 after reset and wraps at 2^32.
+
+Beats go into a two-entry output buffer whose skid entry, a flop, decides whether an item can be taken, so
+``m_axis_dump_tready`` reaches only the buffer and the stream runs at one beat a clock when it is free
+(``make test-unit_vrb_dump``, ``test_beat_rate``).
+
+The counter events are set from the beats as the stream accepts them, one clock later: a packet beat pulses
+``dump_cnt_state_valid`` with its state, and the trailer pulses ``dump_cnt_dump`` and, when cut, ``dump_cnt_cut``.
+``dump_busy`` is high from the first header beat until the trailer's event has been given, including the clock in
+which that event is still on its way to the registers. A new dump can start while the previous trailer still waits in
+the output buffer, so the unit counts the open dumps, up to two.
+
+Verification
+------------
+
+``dv/sva/mfb_vrb_trig_checker.sv``, ``mfb_vrb_trig_sweep_checker.sv`` and ``mfb_vrb_dump_checker.sv`` are bound to
+the two units in every simulation. They check every handshake, the queue bounds and ``tready`` against a full queue,
+the window items (frames from 1 to MAXP, channels in order from 0, one last item per dump), one start item per queued
+trigger in queue order, the delay table port, and the order of the beats in every dump with exactly D data beats
+after each valid packet beat and the trailer's tallies.
+
+The unit tests in ``dv/unit/vrb_trig`` run on both builds (``unit_vrb_trig``, ``unit_vrb_trig_large``,
+``unit_vrb_dump``, ``unit_vrb_dump_large``). The trigger tests compare every item with an exact-integer computation
+of the Windows section written for the testbench, under random registers and delays, triggers with toa near 0 and
+2^64, random backpressure on the reader and gaps on the stream, and they cover the drops, a full queue, a reset in
+mid-sweep with a trigger in the first clock after it, and the channel rate. The dump tests feed random dumps and
+compare every beat and counter event.
+
+SymbiYosys proves the unit's share of "every accepted trigger gives exactly one dump" on the small build, without a
+bound, and the same properties are written as concurrent assertions in the checkers. The reader's ``rd_win_ready``
+and the stream's ``tready`` are free except that neither stays low for more than two clocks in a row.
+
+======================== ========================================================================================
+job                      what it proves
+======================== ========================================================================================
+``mfb_vrb_trig_order``   every queued trigger gives exactly one start item and no dropped trigger gives one, in
+                         queue order for any two queued triggers (tracked by marks in the low bits of word 0), and
+                         the unit is idle only when every queued trigger has had its start item and no item is
+                         offered (k-induction over 12 steps, with lemmas that place every waiting trigger in the
+                         queue, the reference-time unit or the pipeline)
+``mfb_vrb_trig_items``   a start item is followed by channels 0 to ``VRB_CHANNELS - 1`` with only the last one
+                         marked, no item comes between dumps, the unit is idle only between dumps, and it never
+                         stays busy for 32 clocks without an item being taken (``abc pdr``)
+``mfb_vrb_trig_cover``   two marked triggers both reach their start items, so the assumptions leave room for the
+                         order property (reached at step 42)
+``mfb_vrb_dump_frame``   for any well-formed item sequence, every dump on the stream is header, header, packets
+                         each followed by D data beats when valid, and a trailer with ``tlast``, with one header
+                         pair per start item and one trailer per end item, and an offered item is taken within 8
+                         clocks (``abc pdr``)
+``mfb_vrb_dump_cover``   a dump with data beats reaches its trailer
+======================== ========================================================================================
+
+Each proof was also run against a planted fault on a copy of the RTL, and none passed. A queue whose read pointer
+stands still, a sweep that marks the wrong channel last and a formatter that takes the start item with the first
+header beat gave counterexamples (``mfb_vrb_trig_order``, ``mfb_vrb_trig_items`` and ``mfb_vrb_dump_frame``). A sweep
+that takes a bank still in flight broke the induction of ``mfb_vrb_trig_order`` without a counterexample within its
+12 base steps, because the fault needs a whole dump of 17 items before it shows.
