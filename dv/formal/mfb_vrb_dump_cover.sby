@@ -14,3 +14,4 @@ rtl/mfb_vrb_dump.v
 rtl/include/mfb_vrb_defs.vh
 rtl/small/mfb_vrb_build.vh
 dv/formal/mfb_vrb_dump_frame_formal.sv
+dv/sva/mfb_vrb_dump_place.svh

@@ -20,11 +20,6 @@ module mfb_vrb_dump_frame_formal (
   // never holds ready low for more than two clocks in a row
   localparam int STALL_BOUND = 8;
 
-  localparam logic [1:0] PLACE_HEADER0 = 2'd0;
-  localparam logic [1:0] PLACE_HEADER1 = 2'd1;
-  localparam logic [1:0] PLACE_PACKET = 2'd2;
-  localparam logic [1:0] PLACE_DATA = 2'd3;
-
   logic dump_item_ready;
   logic [127:0] m_axis_dump_tdata;
   logic [1:0] m_axis_dump_tuser;
@@ -114,37 +109,17 @@ module mfb_vrb_dump_frame_formal (
   // Place of the next beat in its dump, and starts and ends against header pairs and trailers
   wire beat_take = m_axis_dump_tvalid && m_axis_dump_tready;
   wire [2:0] beat_state = m_axis_dump_tdata[VRB_DP_STATE_LSB+:3];
-  logic [1:0] place;
-  logic [VRB_BEAT_W-1:0] data_left;
+`include "mfb_vrb_dump_place.svh"
   logic [1:0] starts_ahead;
   logic [1:0] ends_ahead;
   logic [3:0] stall;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      place <= PLACE_HEADER0;
-      data_left <= '0;
       starts_ahead <= '0;
       ends_ahead <= '0;
       stall <= '0;
     end else begin
-      if (beat_take) begin
-        case (place)
-          PLACE_HEADER0: place <= PLACE_HEADER1;
-          PLACE_HEADER1: place <= PLACE_PACKET;
-          PLACE_PACKET: begin
-            if (m_axis_dump_tlast) place <= PLACE_HEADER0;
-            else if (beat_state == VRB_STATE_VALID) begin
-              place <= PLACE_DATA;
-              data_left <= VRB_BEAT_W'(VRB_DATA_BEATS);
-            end
-          end
-          default: begin
-            data_left <= data_left - 1'b1;
-            if (data_left == 1) place <= PLACE_PACKET;
-          end
-        endcase
-      end
       starts_ahead <= starts_ahead + 2'(item_take && rd_item_kind == VRB_KIND_HEADER) -
           2'(beat_take && place == PLACE_HEADER1);
       ends_ahead <= ends_ahead + 2'(item_take && rd_item_kind == VRB_KIND_TRAILER) -

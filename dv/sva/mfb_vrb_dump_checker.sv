@@ -26,11 +26,6 @@ module mfb_vrb_dump_checker (
 
 `include "mfb_vrb_defs.vh"
 
-  localparam logic [1:0] PLACE_HEADER0 = 2'd0;
-  localparam logic [1:0] PLACE_HEADER1 = 2'd1;
-  localparam logic [1:0] PLACE_PACKET = 2'd2;
-  localparam logic [1:0] PLACE_DATA = 2'd3;
-
   input logic clk;
   input logic rst_n;
   input logic rd_item_valid;
@@ -57,40 +52,23 @@ module mfb_vrb_dump_checker (
   wire beat_take = m_axis_dump_tvalid && m_axis_dump_tready;
   wire [VRB_STATE_W-1:0] beat_state = m_axis_dump_tdata[VRB_DP_STATE_LSB+:VRB_STATE_W];
 
-  // Place of the next beat within a dump, and the tallies of the dump so far
-  logic [1:0] place;
-  logic [VRB_BEAT_W-1:0] data_left;
+`include "mfb_vrb_dump_place.svh"
+
+  // Tallies of the dump so far, and the dumps sent
   logic [VRB_SEQUENCE_W-1:0] dumps_sent;
   logic [VRB_DT_COUNT_W-1:0] tally[5];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      place <= PLACE_HEADER0;
-      data_left <= '0;
       dumps_sent <= '0;
       for (int i = 0; i < 5; i++) tally[i] <= '0;
-    end else if (beat_take) begin
-      case (place)
-        PLACE_HEADER0: place <= PLACE_HEADER1;
-        PLACE_HEADER1: place <= PLACE_PACKET;
-        PLACE_PACKET: begin
-          if (m_axis_dump_tlast) begin
-            place <= PLACE_HEADER0;
-            dumps_sent <= dumps_sent + 1'b1;
-            for (int i = 0; i < 5; i++) tally[i] <= '0;
-          end else begin
-            if (beat_state < 5) tally[beat_state] <= tally[beat_state] + 1'b1;
-            if (beat_state == VRB_STATE_VALID) begin
-              place <= PLACE_DATA;
-              data_left <= VRB_BEAT_W'(VRB_DATA_BEATS);
-            end
-          end
-        end
-        default: begin
-          data_left <= data_left - 1'b1;
-          if (data_left == 1) place <= PLACE_PACKET;
-        end
-      endcase
+    end else if (beat_take && place == PLACE_PACKET) begin
+      if (m_axis_dump_tlast) begin
+        dumps_sent <= dumps_sent + 1'b1;
+        for (int i = 0; i < 5; i++) tally[i] <= '0;
+      end else if (beat_state < 5) begin
+        tally[beat_state] <= tally[beat_state] + 1'b1;
+      end
     end
   end
 
