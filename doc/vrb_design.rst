@@ -147,46 +147,6 @@ signal                     width                     meaning
 ``regs`` forms idle as ``!trig_busy && !rd_busy && !dump_busy`` and drained as idle with the enable clear and
 ``!in_busy && !wr_busy``.
 
-Registers
----------
-
-``mfb_vrb_regs`` is the AXI4-Lite slave, and it also owns the counters and the interrupt. The address and data channels
-are taken independently and held until both have arrived. A write is decided and committed at the clock edge at which
-the later of the two is accepted, and ``bvalid`` rises at that edge. Neither channel is taken while a response waits,
-so a write never completes between handshakes. We commit at the accepting edge rather than a clock later because a
-trigger accepted at the same edge must see the new window registers, and the trigger unit reads them from the next
-clock on. The check and the commit are one level of address decode and a byte merge from the bus inputs, which we
-expect to fit in the two thirds of the clock that the port constraints leave. The unit has not been synthesized yet.
-
-Reads take their address into a register and answer a clock later from a multiplexer of the named registers and the
-counters. The named registers sit in 32-bit slots indexed by address bits 6:2, and the counters in another 32 slots
-indexed by the same bits, so one slot number serves both. A read of an unmapped address answers SLVERR with zero
-just as quickly.
-
-The delay table lives in the trigger unit's single-port RAM, and the registers reach it only while the block is idle,
-so they never meet a sweep read. The port works as follows.
-
-* A committed write of ``DELAY_DATA`` raises ``regs_delay_we`` for one clock after the accepting edge, with the
-  current ``DELAY_INDEX`` on ``regs_delay_addr``, and steps the index.
-* An accepted read of ``DELAY_DATA`` raises ``regs_delay_re`` for one clock after the accepting edge. When a table
-  write takes the port in that clock, the read waits one clock more. Either way it uses the index as any write at its
-  own edge left it, so a read and a write accepted together behave as if the write came first.
-* The read data is taken from ``trig_delay_rdata`` in the clock after ``regs_delay_re``, sign-extended, and offered
-  on R at the next edge.
-
-``regs_delay_we`` and ``regs_delay_re`` are never high together. A trigger accepted at the edge of a table access can
-start its sweep only after the reference time has been formed, several clocks later, so the port is free by then.
-
-Each counter is a 32-bit saturating adder of its event, and ``CNT_FRAMING`` adds up to two a clock. The five
-packet-state counters decode ``dump_cnt_state`` when ``dump_cnt_state_valid`` is high. A committed write of
-``CTRL[4]`` clears every counter at its edge, so an event in the clock before that edge is lost. ``IRQ_STATUS`` is set
-by ``dump_cnt_dump`` (dump done), by ``in_cnt_room`` and ``trig_cnt_drop`` (drop) and by ``wr_cnt_err`` and
-``rd_cnt_rd_err`` (error). A set in the same clock as a clear wins.
-
-``regs_start`` rises with ``regs_enable`` when a write sets the enable while the block is drained, so both are first
-seen high in the same clock. The register file's checker (``mfb_vrb_regs_checker``) watches both bus handshakes, every
-refusal rule against the state before the accepting edge, the delay table port, the interrupt bits and the counters.
-
 Write half
 ----------
 
@@ -302,6 +262,38 @@ flight, but never ahead of the definition. Because the definition counts a packe
 start withdraws the beam's landed frame already in the clock after the edge that accepts its header (through
 ``in_hdr_fresh``), a clock before the new frame state shows. A beam that is not live has no landed frame.
 
+Timing
+~~~~~~
+
+The units have not been synthesized, so these are estimates from the usual stage delays at the slow corner (a 32-bit
+add about 1.1 ns). By stage: the header check is a beam multiplexer and 60-bit comparators, about
+1.6 ns with the state update; the data path has no logic between its registers and the RAM; the address clock holds
+a table multiplexer, a 37-bit add and a carry select, about 1.5 ns; the retirement computes the newest frame of the
+entry less two (a 60-bit add) in one clock and compares it with the landed frame in the next; the landed frame is
+decided from the counts after the clock, so the counting logic feeds the 60-bit decrement of N and the landed
+register in one clock, about 1.8 ns. ``m_axi_wready`` reaches the FIFO's read enable through a few gates, and
+``m_axi_wdata`` is a two-way multiplexer of registers.
+
+Verification
+~~~~~~~~~~~~
+
+The bound checkers (``mfb_vrb_in_checker``, ``mfb_vrb_wr_checker``) check the stream opening, the FIFO places, both
+handshakes between the units, AW and W stability, W beats against the bursts offered on AW, tags only for entries
+whose data was answered OKAY, the burst shapes, every write inside its beam's ring, and landed frames at least two
+behind N and never moving back within a start. ``make formal-mfb_vrb_wr_ring`` proves the ring property of the small
+build's writer by k-induction at depth 8, against free packets, free bus responses and any fixed ring settings.
+``make formal-mfb_vrb_wr_tag`` checks on the same harness that no tag is offered before its data's OKAY, but only to a
+bound of 15 clocks from reset, which covers the first two packets. Induction does not close for it without
+invariants over the tag queue, and the bound grows steeply in time (15 clocks take under a minute, 17 took ten).
+
+``make test-unit_vrb_wr`` runs the two units together against a memory that answers each burst 100 clocks after its
+last beat, with injectable errors and stalls. An expectation written from the interface specification follows the
+stream as accepted and checks every write's address and data, the order of the tags, the frame state in every clock,
+every counter event, and that no landed frame is ever ahead of its definition or short of it at rest. The cases are
+full rate, error responses, framing faults mixed with disable and re-enable, a held W channel, drawn latencies
+with stalls, errors and restarts, and a frame whose tag waits while a later header is dropped for room (it must land
+with that tag's response and not before).
+
 Trigger unit
 ------------
 
@@ -394,34 +386,58 @@ next in the same clock, so busy has no gap from the push of a trigger to the rea
 Timing
 ~~~~~~
 
-The units have not been synthesized, so these are estimates from the usual stage delays at the slow corner (a 32-bit
-add about 1.1 ns). By stage: the header check is a beam multiplexer and 60-bit comparators, about
-1.6 ns with the state update; the data path has no logic between its registers and the RAM; the address clock holds
-a table multiplexer, a 37-bit add and a carry select, about 1.5 ns; the retirement computes the newest frame of the
-entry less two (a 60-bit add) in one clock and compares it with the landed frame in the next; the landed frame is
-decided from the counts after the clock, so the counting logic feeds the 60-bit decrement of N and the landed
-register in one clock, about 1.8 ns. ``m_axi_wready`` reaches the FIFO's read enable through a few gates, and
-``m_axi_wdata`` is a two-way multiplexer of registers.
+The stages were laid out against the figures of about 1.1 ns for a 32-bit add and 1.5 ns for a 16x16 multiply at the
+slow corner, with 2,604 ps to spend. This has not been checked by a synthesis run of the unit yet.
+
+================================= ===============================================================================
+path                              estimate
+================================= ===============================================================================
+16 x 16 and 16 x 8 partials       one multiply behind a flop, about 1.5 ns
+piece sum                         41-bit three-input add, a carry-save level and a 41-bit carry chain, about 1.4 ns
+t halves                          32-bit add each
+trial x delay partials            10 x 12 multiply, a bank mux in front, under 1.5 ns
+35-bit product                    35-bit add of two registered partials, about 1.2 ns
+stages 5 to 9                     one 32-bit add or subtract, or a 28-bit subtract and zero test, per stage
+stage 7 clamp                     a 33-bit decrement chain and a 60-bit mux, about 1.3 ns
+stall enable                      one flop fanning out to about 700 flop enables and the RAM enable
+================================= ===============================================================================
 
 Verification
 ~~~~~~~~~~~~
 
-The bound checkers (``mfb_vrb_in_checker``, ``mfb_vrb_wr_checker``) check the stream opening, the FIFO places, both
-handshakes between the units, AW and W stability, W beats against the bursts offered on AW, tags only for entries
-whose data was answered OKAY, the burst shapes, every write inside its beam's ring, and landed frames at least two
-behind N and never moving back within a start. ``make formal-mfb_vrb_wr_ring`` proves the ring property of the small
-build's writer by k-induction at depth 8, against free packets, free bus responses and any fixed ring settings.
-``make formal-mfb_vrb_wr_tag`` checks on the same harness that no tag is offered before its data's OKAY, but only to a
-bound of 15 clocks from reset, which covers the first two packets. Induction does not close for it without
-invariants over the tag queue, and the bound grows steeply in time (15 clocks take under a minute, 17 took ten).
+``dv/sva/mfb_vrb_trig_checker.sv`` and ``mfb_vrb_trig_sweep_checker.sv`` are bound to the unit in every
+simulation. They check every handshake, the queue bounds and ``tready`` against a full queue, the window items (frames
+from 1 to MAXP, channels in order from 0, one last item per dump), one start item per queued trigger in queue order,
+and the delay table port.
 
-``make test-unit_vrb_wr`` runs the two units together against a memory that answers each burst 100 clocks after its
-last beat, with injectable errors and stalls. An expectation written from the interface specification follows the
-stream as accepted and checks every write's address and data, the order of the tags, the frame state in every clock,
-every counter event, and that no landed frame is ever ahead of its definition or short of it at rest. The cases are
-full rate, error responses, framing faults mixed with disable and re-enable, a held W channel, drawn latencies
-with stalls, errors and restarts, and a frame whose tag waits while a later header is dropped for room (it must land
-with that tag's response and not before).
+The unit tests in ``dv/unit/vrb_trig`` run on both builds (``unit_vrb_trig``, ``unit_vrb_trig_large``). They compare
+every item with an exact-integer computation of the Windows section written for the testbench, under random registers
+and delays, triggers with toa near 0 and 2^64, random backpressure on the reader and gaps on the stream, and they
+cover the drops, a full queue, a reset in mid-sweep with a trigger in the first clock after it, and the channel rate.
+
+SymbiYosys proves the unit's share of "every accepted trigger gives exactly one dump" on the small build, without a
+bound, and the same properties are written as concurrent assertions in the checkers. The reader's ``rd_win_ready`` is
+free except that it never stays low for more than two clocks in a row.
+
+======================== ========================================================================================
+job                      what it proves
+======================== ========================================================================================
+``mfb_vrb_trig_order``   every queued trigger gives exactly one start item and no dropped trigger gives one, in
+                         queue order for any two queued triggers (tracked by marks in the low bits of word 0), and
+                         the unit is idle only when every queued trigger has had its start item and no item is
+                         offered (k-induction over 12 steps, with lemmas that place every waiting trigger in the
+                         queue, the reference-time unit or the pipeline)
+``mfb_vrb_trig_items``   a start item is followed by channels 0 to ``VRB_CHANNELS - 1`` with only the last one
+                         marked, no item comes between dumps, the unit is idle only between dumps, and it never
+                         stays busy for 32 clocks without an item being taken (``abc pdr``)
+``mfb_vrb_trig_cover``   two marked triggers both reach their start items, so the assumptions leave room for the
+                         order property (reached at step 42)
+======================== ========================================================================================
+
+Each proof was also run against a planted fault on a copy of the RTL, and none passed. A queue whose read pointer
+stands still and a sweep that marks the wrong channel last gave counterexamples (``mfb_vrb_trig_order`` and
+``mfb_vrb_trig_items``). A sweep that takes a bank still in flight broke the induction of ``mfb_vrb_trig_order``
+without a counterexample within its 12 base steps, because the fault needs a whole dump of 17 items before it shows.
 
 Reader
 ------
@@ -493,44 +509,31 @@ the buffer ports. ``rd_item_data`` is the read buffer's output through one multi
 Verification
 ~~~~~~~~~~~~
 
-The bound checkers (``mfb_vrb_in_checker``, ``mfb_vrb_wr_checker``) check the stream opening, the FIFO places, both
-handshakes between the units, AW and W stability, W beats against the bursts offered on AW, tags only for entries
-whose data was answered OKAY, the burst shapes, every write inside its beam's ring, and landed frames at least two
-behind N and never moving back within a start. ``make formal-mfb_vrb_wr_ring`` proves the ring property of the small
-build's writer by k-induction at depth 8, against free packets, free bus responses and any fixed ring settings.
-``make formal-mfb_vrb_wr_tag`` checks on the same harness that no tag is offered before its data's OKAY, but only to a
-bound of 15 clocks from reset, which covers the first two packets. Induction does not close for it without
-invariants over the tag queue, and the bound grows steeply in time (15 clocks take under a minute, 17 took ten).
-
-``make test-unit_vrb_wr`` runs the two units together against a memory that answers each burst 100 clocks after its
-last beat, with injectable errors and stalls. An expectation written from the interface specification follows the
-stream as accepted and checks every write's address and data, the order of the tags, the frame state in every clock,
-every counter event, and that no landed frame is ever ahead of its definition or short of it at rest. The cases are
-full rate, error responses, framing faults mixed with disable and re-enable, a held W channel, drawn latencies
-with stalls, errors and restarts, and a frame whose tag waits while a later header is dropped for room (it must land
-with that tag's response and not before).
-
 The unit testbench (``dv/unit/vrb_rd``, ``make test-unit_vrb_rd`` and ``make test-unit_vrb_rd_large``) drives
 window items and the frame state, answers reads from a memory with 100 clocks of latency, random gaps and injected
 error responses, and compares every item with a Python implementation of the four rules. Rules 1 and 2 are checked
 at the clocks where the reader could have sampled the state, and the recheck at the exact clock the specification
-gives. Directed cases cover expiry at the recheck, a restart during a read, a wait that lands, a wait that runs out,
-a disable during a wait and a reset in mid-dump.
+gives. Directed cases cover expiry at the recheck (including a header that shows exactly at the clock after the last
+data beat, and one that shows a clock later and must not count), a restart during a read, a wait that lands, a wait
+that runs out, a disable during a wait and a reset in mid-dump. Random dumps run with the frame state moving and with
+restarts below and above the newest frame.
 
 The bound checker (``mfb_vrb_rd_checker``) asserts the handshakes, the read burst shapes and their order, the room
 in the read buffer, at most ``VRB_RD_PACKETS`` packets in flight, the error count, items that follow the accepted
 windows exactly, and that no packet is reported valid when the frame state showed its slot reused (a restart, or
 N >= k + 2^F) at any clock from its tag read to the sample after its last data beat.
 
-``dv/formal/mfb_vrb_rd_reuse.sby`` checks the same property with explicit writes, on build sizes of its own (two
-channels, two data beats a packet, two reads ahead) with F = 2. The harness lets beam 0's frame state move as the
-write half may move it, lets a write reach any slot whose frame the frame state has shown and which has not landed,
-and lets the memory answer with any timing, data and response. It asserts that a watched read whose slot was written
-between its tag read and its last data beat is not reported valid, and that the watched packet's item is its own.
-The check is bounded: no counterexample exists within 21 clocks of reset, and the cover task finds the first watched
-packet shown at clock 18. So it covers every timing of writes, frame-state changes and responses around the first
-reads of a dump, but not long runs with many reads in flight, which the checker's property covers in simulation.
-Each further clock roughly doubles the solver's time (clock 20 took five minutes).
+``dv/formal/mfb_vrb_rd_reuse.sby`` (``make formal-mfb_vrb_rd_reuse``) checks the same property with explicit writes,
+on build sizes of its own (two channels, two data beats a packet, two reads ahead) with F = 2. The harness lets beam
+0's frame state move as the write half may move it, lets a write reach any slot whose frame the frame state has shown
+and which has not landed, and lets the memory answer with any timing, data and response. It asserts that a watched
+read whose slot was written between its tag read and its last data beat is not reported valid, and that the watched
+packet's item is its own. The check is bounded at 21 steps (clocks 0 to 20 after the reset), and the cover job
+(``mfb_vrb_rd_reuse_cover.sby``) finds the first watched packet shown at clock 18. So it covers every timing of
+writes, frame-state changes and responses around the first reads of a dump, but not long runs with many reads in
+flight, which the checker's property covers in simulation. The job takes about six minutes, and each further clock
+roughly doubles the solver's time. With the recheck's expiry test removed from a copy of the RTL, the job finds a
+counterexample.
 
 ================================================ =========== =====================================================
 result                                           figure      measured by
@@ -538,22 +541,6 @@ result                                           figure      measured by
 R beats a clock, large build, 100-clock latency  0.972       ``make test-unit_vrb_rd_large`` (``test_read_rate``)
 budget of the specification                      0.90
 ================================================ =========== =====================================================
-
-The stages were laid out against the figures of about 1.1 ns for a 32-bit add and 1.5 ns for a 16x16 multiply at the
-slow corner, with 2,604 ps to spend. This has not been checked by a synthesis run of the unit yet.
-
-================================= ===============================================================================
-path                              estimate
-================================= ===============================================================================
-16 x 16 and 16 x 8 partials       one multiply behind a flop, about 1.5 ns
-piece sum                         41-bit three-input add, a carry-save level and a 41-bit carry chain, about 1.4 ns
-t halves                          32-bit add each
-trial x delay partials            10 x 12 multiply, a bank mux in front, under 1.5 ns
-35-bit product                    35-bit add of two registered partials, about 1.2 ns
-stages 5 to 9                     one 32-bit add or subtract, or a 28-bit subtract and zero test, per stage
-stage 7 clamp                     a 33-bit decrement chain and a 60-bit mux, about 1.3 ns
-stall enable                      one flop fanning out to about 700 flop enables and the RAM enable
-================================= ===============================================================================
 
 Dump unit
 ---------
@@ -575,39 +562,25 @@ The counter events are set from the beats as the stream accepts them, one clock 
 which that event is still on its way to the registers. A new dump can start while the previous trailer still waits in
 the output buffer, so the unit counts the open dumps, up to two.
 
+Timing
+~~~~~~
+
+The widest logic is the 32-bit increment of the sequence number and the 16-bit increments of the tallies, one per
+stage, and ``m_axis_dump_tready`` reaches only the output buffer. The unit has not been synthesized.
+
 Verification
-------------
+~~~~~~~~~~~~
 
-``dv/sva/mfb_vrb_trig_checker.sv``, ``mfb_vrb_trig_sweep_checker.sv`` and ``mfb_vrb_dump_checker.sv`` are bound to
-the two units in every simulation. They check every handshake, the queue bounds and ``tready`` against a full queue,
-the window items (frames from 1 to MAXP, channels in order from 0, one last item per dump), one start item per queued
-trigger in queue order, the delay table port, and the order of the beats in every dump with exactly D data beats
-after each valid packet beat and the trailer's tallies.
+``dv/sva/mfb_vrb_dump_checker.sv`` is bound to the unit in every simulation. It checks every handshake and the order
+of the beats in every dump, with exactly D data beats after each valid packet beat, and the trailer's tallies. The
+unit tests ``unit_vrb_dump`` and ``unit_vrb_dump_large`` feed random dumps and compare every beat and counter event.
 
-The unit tests in ``dv/unit/vrb_trig`` run on both builds (``unit_vrb_trig``, ``unit_vrb_trig_large``,
-``unit_vrb_dump``, ``unit_vrb_dump_large``). The trigger tests compare every item with an exact-integer computation
-of the Windows section written for the testbench, under random registers and delays, triggers with toa near 0 and
-2^64, random backpressure on the reader and gaps on the stream, and they cover the drops, a full queue, a reset in
-mid-sweep with a trigger in the first clock after it, and the channel rate. The dump tests feed random dumps and
-compare every beat and counter event.
-
-SymbiYosys proves the unit's share of "every accepted trigger gives exactly one dump" on the small build, without a
-bound, and the same properties are written as concurrent assertions in the checkers. The reader's ``rd_win_ready``
-and the stream's ``tready`` are free except that neither stays low for more than two clocks in a row.
+SymbiYosys proves the formatting on the small build, with the stream's ``tready`` free except that it never stays low
+for more than two clocks in a row.
 
 ======================== ========================================================================================
 job                      what it proves
 ======================== ========================================================================================
-``mfb_vrb_trig_order``   every queued trigger gives exactly one start item and no dropped trigger gives one, in
-                         queue order for any two queued triggers (tracked by marks in the low bits of word 0), and
-                         the unit is idle only when every queued trigger has had its start item and no item is
-                         offered (k-induction over 12 steps, with lemmas that place every waiting trigger in the
-                         queue, the reference-time unit or the pipeline)
-``mfb_vrb_trig_items``   a start item is followed by channels 0 to ``VRB_CHANNELS - 1`` with only the last one
-                         marked, no item comes between dumps, the unit is idle only between dumps, and it never
-                         stays busy for 32 clocks without an item being taken (``abc pdr``)
-``mfb_vrb_trig_cover``   two marked triggers both reach their start items, so the assumptions leave room for the
-                         order property (reached at step 42)
 ``mfb_vrb_dump_frame``   for any well-formed item sequence, every dump on the stream is header, header, packets
                          each followed by D data beats when valid, and a trailer with ``tlast``, with one header
                          pair per start item and one trailer per end item, and an offered item is taken within 8
@@ -615,8 +588,81 @@ job                      what it proves
 ``mfb_vrb_dump_cover``   a dump with data beats reaches its trailer
 ======================== ========================================================================================
 
-Each proof was also run against a planted fault on a copy of the RTL, and none passed. A queue whose read pointer
-stands still, a sweep that marks the wrong channel last and a formatter that takes the start item with the first
-header beat gave counterexamples (``mfb_vrb_trig_order``, ``mfb_vrb_trig_items`` and ``mfb_vrb_dump_frame``). A sweep
-that takes a bank still in flight broke the induction of ``mfb_vrb_trig_order`` without a counterexample within its
-12 base steps, because the fault needs a whole dump of 17 items before it shows.
+The proof was also run against a formatter that takes the start item with the first header beat, planted on a copy of
+the RTL, and ``mfb_vrb_dump_frame`` gave a counterexample.
+
+Registers
+---------
+
+``mfb_vrb_regs`` is the AXI4-Lite slave, and it also owns the counters and the interrupt. The address and data channels
+are taken independently and held until both have arrived. A write is decided and committed at the clock edge at which
+the later of the two is accepted, and ``bvalid`` rises at that edge. Neither channel is taken while a response waits,
+so a write never completes between handshakes. We commit at the accepting edge rather than a clock later because a
+trigger accepted at the same edge must see the new window registers, and the trigger unit reads them from the next
+clock on.
+
+Reads take their address into a register and answer a clock later from a multiplexer of the named registers and the
+counters. The named registers sit in 32-bit slots indexed by address bits 6:2, and the counters in another 32 slots
+indexed by the same bits, so one slot number serves both. A read of an unmapped address answers SLVERR with zero
+just as quickly.
+
+The delay table lives in the trigger unit's single-port RAM, and the registers reach it only while the block is idle,
+so they never meet a sweep read. The port works as follows.
+
+* A committed write of ``DELAY_DATA`` raises ``regs_delay_we`` for one clock after the accepting edge, with the
+  current ``DELAY_INDEX`` on ``regs_delay_addr``, and steps the index.
+* An accepted read of ``DELAY_DATA`` raises ``regs_delay_re`` for one clock after the accepting edge. When a table
+  write takes the port in that clock, the read waits one clock more. Either way it uses the index as any write at its
+  own edge left it, so a read and a write accepted together behave as if the write came first.
+* The read data is taken from ``trig_delay_rdata`` in the clock after ``regs_delay_re``, sign-extended, and offered
+  on R at the next edge.
+
+``regs_delay_we`` and ``regs_delay_re`` are never high together. A trigger accepted at the edge of a table access can
+start its sweep only after the reference time has been formed, several clocks later, so the port is free by then.
+
+Each counter is a 32-bit saturating adder of its event, and ``CNT_FRAMING`` adds up to two a clock. The five
+packet-state counters decode ``dump_cnt_state`` when ``dump_cnt_state_valid`` is high. A committed write of
+``CTRL[4]`` clears every counter at its edge, so an event in the clock before that edge is lost. ``IRQ_STATUS`` is set
+by ``dump_cnt_dump`` (dump done), by ``in_cnt_room`` and ``trig_cnt_drop`` (drop) and by ``wr_cnt_err`` and
+``rd_cnt_rd_err`` (error). A set in the same clock as a clear wins.
+
+``regs_start`` rises with ``regs_enable`` when a write sets the enable while the block is drained, so both are first
+seen high in the same clock.
+
+Timing
+~~~~~~
+
+The write check and commit are one level of address decode, a 32-way read of the current value for the byte merge,
+two small range compares and the register enables, all from the bus inputs. We expect that to fit in the two thirds
+of the clock that the port constraints leave. A read is a 32-way multiplexer after a register, and each counter a
+32-bit increment with saturation. The unit has not been synthesized.
+
+Verification
+~~~~~~~~~~~~
+
+The register file's checker (``mfb_vrb_regs_checker``) watches both bus handshakes, every refusal rule against the
+state before the accepting edge, the read latency, the delay table port, the interrupt bits against their events and
+the counters. ``make test-unit_vrb_regs`` and ``make test-unit_vrb_regs_large`` compare every access with the
+specification's register rules: reset values and build words, the drained and idle rules under every busy input, the
+delay table with its stepping and whole-word rule, the counter events and the interrupt bits, random accesses, write
+channels that arrive apart with a held response, and a reset with accesses in flight. Saturation is never reached in
+simulation, so ``make formal-mfb_vrb_regs_count`` checks every counter over one clock from a free start state, which
+covers every value it can hold: the new value is the old one plus the counter's events, held at the top, or zero
+after a clear.
+
+Top level
+---------
+
+``mfb_vrb`` holds no logic of its own. It passes ``rst_n`` through the reset synchronizer, so every unit leaves reset
+at the second edge after ``rst_n`` rises, and it connects the units by name with the signals of the tables above.
+The AXI master's ID width is the parameter ``AXI_ID_W``, and the writer and the reader drive their IDs to zero.
+
+Verification
+~~~~~~~~~~~~
+
+A port checker (``mfb_vrb_checker``) is bound to the top in every simulation of the controller. It checks that no
+port offers or takes a transfer at the first two edges after reset, that the voltage stream and the memory responses
+never wait from the fifth edge on, that stream and AXI offers hold until taken, and the burst shape (one ID of zero,
+16-byte INCR beats with every strobe, never across a 4 KB page). ``make test-vrb_top_smoke`` and
+``make test-vrb_top_smoke_large`` read the build words and the reset status, check the reset release at every port,
+and enable and disable the block with no traffic. The controller's top-level tests are in ``dv/vrb/tb``.
