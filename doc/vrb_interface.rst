@@ -179,7 +179,9 @@ The controller can see a frame land later than this definition, but never earlie
 open frames are in flight, it sees frame k land at the third clock edge after the response that completes the
 definition. While packets of older frames are still in flight, as with few channels at full rate, it can see it land
 later, but no later than the third edge after the writes end of the first packet of the beam that is written after
-a header for frame ``k + 2`` or above was accepted.
+a header for frame ``k + 2`` or above was accepted. When the response that ends a packet is a data burst's error,
+which can come before the tag responses of earlier packets, these bounds count from the later of that response and
+the end of the writes of every packet accepted before it.
 
 Triggers
 --------
