@@ -2,8 +2,8 @@
 // counters and interrupt. A write is checked and committed at the clock edge at which the
 // later of its two channels is accepted, and its response is offered from that edge, so a
 // trigger accepted at the same edge always sees the written value. Reads answer a clock after
-// their address, or two clocks after it for the delay table, whose read goes through the
-// trigger unit's RAM.
+// their address, or two to three clocks after it for the delay table, whose read goes through
+// the trigger unit's RAM.
 module mfb_vrb_regs (
     clk,
     rst_n,
