@@ -101,8 +101,13 @@ module mfb_vrb_dump_checker (
     trailers_sent <= ends_taken && ends_taken <= trailers_sent + 2);
 
   // Reset
+  // A flop that saw no falling reset edge holds its power-up value until the first rising edge
+  // in reset, so the checks start once the reset has been low at a rising edge.
+  logic reset_held = 1'b0;
+  always_ff @(posedge clk) if (!rst_n) reset_held <= 1'b1;
+
   a_valid_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !m_axis_dump_tvalid && !dump_item_ready);
+  assert property (@(posedge clk) !rst_n && reset_held |-> !m_axis_dump_tvalid && !dump_item_ready);
 
   // Items held by the reader, beats held by the formatter
   a_item_stable :

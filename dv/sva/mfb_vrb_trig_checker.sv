@@ -95,11 +95,16 @@ module mfb_vrb_trig_checker (
   end
 
   // Reset
+  // A flop that saw no falling reset edge holds its power-up value until the first rising edge
+  // in reset, so the checks start once the reset has been low at a rising edge.
+  logic reset_held = 1'b0;
+  always_ff @(posedge clk) if (!rst_n) reset_held <= 1'b1;
+
   a_tready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axis_trig_tready);
+  assert property (@(posedge clk) !rst_n && reset_held |-> !s_axis_trig_tready);
 
   a_valid_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !trig_win_valid);
+  assert property (@(posedge clk) !rst_n && reset_held |-> !trig_win_valid);
 
   // Trigger stream held by the sender
   a_trig_stream_stable :
