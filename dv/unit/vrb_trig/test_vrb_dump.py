@@ -230,3 +230,24 @@ async def test_reset_mid_dump(dut):
     bench.check(expected, "after reset")
     await ClockCycles(dut.clk, 2)
     assert bench.events["dump"] == 2 and bench.events["states"] == tally(batch), f"events {bench.events}"
+
+
+@cocotb.test()
+async def test_sequence_wrap(dut):
+    """The sequence number wraps from 2^32 - 1 to 0, in both the header and the trailer."""
+    bench = DumpBench(dut, 25)
+    await bench.start()
+    rng = bench.rng
+
+    # Four billion dumps take too long to run, so the count is set close to the wrap while idle,
+    # in the unit and in its bound checker alike
+    dut.dump_sequence.value = (1 << 32) - 2
+    dut.u_dump_checker.dumps_sent.value = (1 << 32) - 2
+    await RisingEdge(dut.clk)
+    batch = [random_dump(rng, bench.build, most_packets=2) for _ in range(3)]
+    await bench.send([item for items in batch for item in items])
+    await bench.wait_idle()
+    expected = []
+    for sequence, items in zip(((1 << 32) - 2, (1 << 32) - 1, 0), batch):
+        expected += expected_beats(items, sequence)
+    bench.check(expected, "wrap")

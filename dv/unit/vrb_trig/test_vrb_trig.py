@@ -463,3 +463,54 @@ async def test_channel_rate(dut):
                   len(cycles), span, gaps)
     assert gaps == 0, f"{gaps} gaps in the window stream with a free reader"
     bench.check_items(bench.expected(triggers), "rate")
+
+
+def framing(beats, beams):
+    """Queued triggers and the drop count of the Triggers section, for beats of (data, last, enable)"""
+    queued = []
+    drops = 0
+    word0 = None
+    for data, last, enable in beats:
+        if word0 is None:
+            if last:
+                drops += 1
+            else:
+                word0 = data
+        else:
+            if last and enable and (data >> 50) & 0x7 < beams:
+                queued.append((word0, data))
+            else:
+                drops += 1
+            word0 = None
+    return queued, drops
+
+
+@cocotb.test()
+async def test_random_framing(dut):
+    """Random beats with misplaced tlast, foreign beams and the enable switched between beats."""
+    bench = TrigBench(dut, 9)
+    await bench.start()
+    rng = bench.rng
+    build = bench.build
+    await bench.write_delays(random_delays(rng, build))
+    bench.regs = random_regs(rng)
+    bench.apply_regs()
+    bench.ready_chance = 0.6
+    bench.valid_chance = 0.7
+    beats = []
+    for _ in range(60 if build.channels == 16 else 12):
+        last = rng.random() < 0.5
+        data = word1_of(rng, rng.randrange(8)) if last else rng.getrandbits(64)
+        bench.enable = int(rng.random() < 0.8)
+        bench.apply_regs()
+        beats.append((data, last, bench.enable))
+        await bench.send_beats([(data, last)])
+    bench.enable = 1
+    bench.apply_regs()
+    await bench.wait_idle()
+    await ClockCycles(dut.clk, 2)
+    queued, drops = framing(beats, build.beams)
+    assert queued and drops, "the draw gave no queued or no dropped trigger"
+    assert bench.events == {"queued": len(queued), "drop": drops}, \
+        f"events {bench.events}, expected {len(queued)} queued and {drops} dropped"
+    bench.check_items(bench.expected(queued), "random framing")
