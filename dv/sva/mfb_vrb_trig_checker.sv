@@ -6,8 +6,14 @@ module mfb_vrb_trig_checker (
     s_axis_trig_tlast,
     s_axis_trig_tvalid,
     s_axis_trig_tready,
+    regs_ratio,
+    regs_offset,
+    regs_pre,
+    regs_post,
     regs_delay_we,
     regs_delay_re,
+    regs_delay_addr,
+    regs_delay_wdata,
     trig_win_valid,
     rd_win_ready,
     trig_win_start,
@@ -39,8 +45,14 @@ module mfb_vrb_trig_checker (
   input logic s_axis_trig_tlast;
   input logic s_axis_trig_tvalid;
   input logic s_axis_trig_tready;
+  input logic [VRB_RATIO_W-1:0] regs_ratio;
+  input logic [63:0] regs_offset;
+  input logic [VRB_PRE_W-1:0] regs_pre;
+  input logic [VRB_PRE_W-1:0] regs_post;
   input logic regs_delay_we;
   input logic regs_delay_re;
+  input logic [VRB_CHANNEL_W-1:0] regs_delay_addr;
+  input logic [VRB_DELAY_W-1:0] regs_delay_wdata;
   input logic trig_win_valid;
   input logic rd_win_ready;
   input logic trig_win_start;
@@ -93,6 +105,80 @@ module mfb_vrb_trig_checker (
   always_ff @(posedge clk) begin
     if (s_axis_trig_tvalid && s_axis_trig_tready && !s_axis_trig_tlast) word0_seen <= s_axis_trig_tdata;
   end
+
+  // Window arithmetic of the specification, worked out here on its own. The checker keeps a
+  // copy of every delay word written through the register port, and channels whose word was
+  // never written are not compared, because the table is not reset.
+  logic [VRB_DELAY_W-1:0] delay_copy[VRB_CHANNELS];
+  logic delay_known[VRB_CHANNELS];
+  initial for (int c = 0; c < VRB_CHANNELS; c++) delay_known[c] = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (regs_delay_we) begin
+      delay_copy[regs_delay_addr] <= regs_delay_wdata;
+      delay_known[regs_delay_addr] <= 1'b1;
+    end
+  end
+
+  function automatic logic [63:0] reference_time(input logic [127:0] words);
+    logic [VRB_TOA_W-1:0] toa;
+    logic [VRB_TOA_W+VRB_RATIO_W-1:0] product;
+    toa = {words[63:0], words[64+VRB_TW1_FRAC_LSB+:4]};
+    product = toa * regs_ratio;
+    return product[75:12] + regs_offset;
+  endfunction
+
+  // First frame, frame count and cut of one channel, as {cut, frames, frame}
+  function automatic logic [VRB_FRAME_W+VRB_COUNT_W:0] window(input logic [127:0] words,
+                                                               input logic [63:0] t,
+                                                               input logic [VRB_DELAY_W-1:0] delay);
+    logic [VRB_TRIAL_W-1:0] trial;
+    logic [VRB_LEVEL_W-1:0] level;
+    logic signed [VRB_TRIAL_W+VRB_DELAY_W:0] product;
+    logic signed [VRB_TRIAL_W+VRB_DELAY_W:0] offset;
+    logic [63:0] centre;
+    logic [32:0] half;
+    logic signed [66:0] first;
+    logic signed [66:0] last;
+    logic [VRB_FRAME_W-1:0] frame_first;
+    logic [VRB_FRAME_W-1:0] frame_last;
+    logic [VRB_FRAME_W-1:0] span;
+    trial = words[64+VRB_TW1_TRIAL_LSB+:VRB_TRIAL_W];
+    level = words[64+VRB_TW1_LEVEL_LSB+:VRB_LEVEL_W];
+    product = $signed({1'b0, trial}) * $signed(delay);
+    offset = product >>> VRB_DELAY_FRAC;
+    centre = t + 64'(offset);
+    half = 33'((64'(regs_ratio) << level) >> (VRB_RATIO_FRAC + 1));
+    first = $signed({3'b000, centre}) - $signed({34'd0, half}) - $signed({35'd0, regs_pre});
+    last = $signed({3'b000, centre}) + $signed({34'd0, half}) + $signed({35'd0, regs_post});
+    if (first < 0) first = '0;
+    if (last > $signed({3'b000, {64{1'b1}}})) last = {3'b000, {64{1'b1}}};
+    frame_first = first[63:VRB_SAMPLE_SHIFT];
+    frame_last = last[63:VRB_SAMPLE_SHIFT];
+    span = frame_last - frame_first;
+    if (span >= VRB_FRAME_W'(VRB_MAX_PACKETS)) return {1'b1, VRB_COUNT_W'(VRB_MAX_PACKETS), frame_first};
+    return {1'b0, VRB_COUNT_W'(span + 1'b1), frame_first};
+  endfunction
+
+  // Words and reference time of the dump whose items are being taken
+  logic [127:0] dump_words;
+  logic [63:0] dump_t;
+  always_ff @(posedge clk) begin
+    if (win_take && trig_win_start) begin
+      dump_words <= trig_win_words;
+      dump_t <= trig_win_ref;
+    end
+  end
+
+  a_start_reference_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trig_win_valid && trig_win_start |-> trig_win_ref == reference_time(trig_win_words));
+
+  a_channel_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trig_win_valid && !trig_win_start && delay_known[trig_win_channel] |->
+      {trig_win_cut, trig_win_frames, trig_win_frame} ==
+      window(dump_words, dump_t, delay_copy[trig_win_channel]));
 
   // Reset
   // A flop that saw no falling reset edge holds its power-up value until the first rising edge
