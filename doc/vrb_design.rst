@@ -269,15 +269,17 @@ in the read buffer, at most ``VRB_RD_PACKETS`` packets in flight, the error coun
 windows exactly, and that no packet is reported valid when the frame state showed its slot reused (a restart, or
 N >= k + 2^F) at any clock from its tag read to the sample after its last data beat.
 
-``dv/formal/mfb_vrb_rd_reuse.sby`` checks the same property with explicit writes, on build sizes of its own (two
-channels, two data beats a packet, two reads ahead) with F = 2. The harness lets beam 0's frame state move as the
-write half may move it, lets a write reach any slot whose frame the frame state has shown and which has not landed,
-and lets the memory answer with any timing, data and response. It asserts that a watched read whose slot was written
-between its tag read and its last data beat is not reported valid, and that the watched packet's item is its own.
-The check is bounded: no counterexample exists within 21 clocks of reset, and the cover task finds the first watched
-packet shown at clock 18. So it covers every timing of writes, frame-state changes and responses around the first
-reads of a dump, but not long runs with many reads in flight, which the checker's property covers in simulation.
-Each further clock roughly doubles the solver's time (clock 20 took five minutes).
+``dv/formal/mfb_vrb_rd_reuse.sby`` (``make formal-mfb_vrb_rd_reuse``) checks the same property with explicit writes,
+on build sizes of its own (two channels, two data beats a packet, two reads ahead) with F = 2. The harness lets beam
+0's frame state move as the write half may move it, lets a write reach any slot whose frame the frame state has shown
+and which has not landed, and lets the memory answer with any timing, data and response. It asserts that a watched
+read whose slot was written between its tag read and its last data beat is not reported valid, and that the watched
+packet's item is its own. The check is bounded at 21 steps (clocks 0 to 20 after the reset), and the cover job
+(``mfb_vrb_rd_reuse_cover.sby``) finds the first watched packet shown at clock 18. So it covers every timing of
+writes, frame-state changes and responses around the first reads of a dump, but not long runs with many reads in
+flight, which the checker's property covers in simulation. The job takes about six minutes, and each further clock
+roughly doubles the solver's time. With the recheck's expiry test removed from a copy of the RTL, the job finds a
+counterexample.
 
 ================================================ =========== =====================================================
 result                                           figure      measured by

@@ -1,16 +1,9 @@
-[tasks]
-bmc
-cover
-
 [options]
-bmc: mode bmc
-bmc: depth 21
-cover: mode cover
-cover: depth 21
+mode bmc
+depth 21
 
 [engines]
-bmc: smtbmc boolector
-cover: smtbmc yices
+smtbmc boolector
 
 [script]
 read_slang -I . mfb_ram_1r1w.v fakeregfile_32x46.v fakeregfile_64x64.v mfb_vrb_rd_rule.v mfb_vrb_rd_walk.v mfb_vrb_rd.v mfb_vrb_rd_formal.sv --top mfb_vrb_rd_formal

@@ -21,7 +21,7 @@ def make_bench(dut, seed, **options):
 
 
 def live_beam(bench, beam, newest, start=None, landed=None):
-    """A beam whose frames from start up to landed are in memory, with their tags."""
+    """A live beam with its newest, start and landed frames; packets are written separately."""
     start = newest - 40 if start is None else start
     landed = newest - 2 if landed is None else landed
     bench.set_beam(beam, live=True, newest=newest, start=start, landed_valid=True, landed=landed)
