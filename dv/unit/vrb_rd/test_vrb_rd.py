@@ -219,6 +219,40 @@ async def test_expired_at_recheck(dut):
     bench.finish()
 
 
+def last_beat_hook(bench, beam, channel, frame, offset, action):
+    """Run action so that it shows on the frame-state inputs offset clocks after the edge that
+    accepts the last data beat of one packet's read."""
+    address = bench.data_address(beam, channel, frame)
+
+    def hook(env):
+        for burst in env.bursts:
+            if burst.address == address and len(burst.beats) == env.data_beats:
+                if env.cycle == burst.beats[-1][0] + offset:
+                    action(env)
+                    return True
+        return False
+
+    bench.add_hook(hook)
+
+
+@cocotb.test()
+async def test_recheck_edge(dut):
+    """The recheck sees a header that shows at the clock after the last data beat, and not one a clock later."""
+    bench = make_bench(dut, seed=32)
+    await bench.start()
+    beam = 0
+    ring = 1 << bench.f
+    live_beam(bench, beam, newest=600, landed=598)
+    write_frames(bench, beam, [2, 3], range(590, 599))
+    last_beat_hook(bench, beam, 2, 594, 1, lambda env: env.set_beam(beam, newest=594 + ring))
+    last_beat_hook(bench, beam, 3, 596, 2, lambda env: env.set_beam(beam, newest=596 + ring))
+    bench.queue_dump(Dump(beam, [Window(2, 594, 1), Window(3, 596, 1)], 11, 12))
+    await bench.drain()
+    outcomes = bench.check_dumps()
+    assert outcomes == [(2, 594, EXPIRED, True), (3, 596, VALID, True)], outcomes
+    bench.finish()
+
+
 @cocotb.test()
 async def test_restart_during_read(dut):
     """A restart to a lower index while reads are in flight expires them, and later frames wait for the new start."""
