@@ -187,6 +187,242 @@ by ``dump_cnt_dump`` (dump done), by ``in_cnt_room`` and ``trig_cnt_drop`` (drop
 seen high in the same clock. The register file's checker (``mfb_vrb_regs_checker``) watches both bus handshakes, every
 refusal rule against the state before the accepting edge, the delay table port, the interrupt bits and the counters.
 
+Write half
+----------
+
+The write half takes the voltage stream without ever stalling it. ``mfb_vrb_in`` frames the packets, keeps every
+beam's frame state and holds up to two packets in a store-and-forward FIFO. ``mfb_vrb_wr`` writes each complete packet
+to its slot as one data burst and then its tag, and keeps the landed frame of every beam. The two units are joined
+by the signals below, which only the write half uses.
+
+========================== ========================= ==================================================================
+signal                     width                     meaning
+========================== ========================= ==================================================================
+``in_beam_prev``           ``VRB_BEAMS*FRAME_W``     newest frame less one, N - 1
+``in_beam_span``           ``VRB_BEAMS``             N is at least R + 2, so frame N - 2 can have landed
+``in_hdr_fresh``           ``VRB_BEAMS``             the header accepted at the last edge starts this beam afresh
+``in_acc_valid``           1                         a header was taken into the frame state (not idle, late or
+                                                     malformed), shown in the same clock as its frame state
+``in_acc_beam``            ``VRB_BEAM_W``            its beam
+``in_acc_fresh``           1                         it started the beam afresh
+``in_acc_shift``           2                         it moved N by 0, 1, or 2 and more
+``in_acc_keep``            1                         its packet took a place in the FIFO
+``in_acc_class``           1                         its frame is N - 1 rather than N
+``in_drop_valid``          1                         a kept packet was ended short
+``in_drop_beam``           ``VRB_BEAM_W``            its beam
+``in_drop_class``          1                         its frame was N - 1 when it was accepted
+``in_pkt_valid``           1                         the oldest complete packet not yet taken is offered
+``wr_pkt_ready``           1                         the writer takes it and offers its data burst on AW
+``in_pkt_beam``            ``VRB_BEAM_W``            packet beam
+``in_pkt_channel``         ``VRB_CHANNEL_W``         packet channel
+``in_pkt_frame``           ``VRB_FRAME_W``           packet frame
+``in_pkt_restarts``        8                         the beam's restart count after its header
+``in_pkt_class``           1                         its frame was N - 1 when it was accepted
+``in_pkt_span``            1                         ``in_beam_span`` of its beam after its header
+``in_beat_valid``          1                         a data beat is offered, packets in order
+``wr_beat_ready``          1                         the beat is taken by the W channel
+``in_beat_data``           128                       the beat
+``in_beat_last``           1                         the packet's D-th beat
+========================== ========================= ==================================================================
+
+Intake
+~~~~~~
+
+``s_axis_volt_tready`` comes from a flop that rises at the second edge after reset and stays high. A header beat
+is captured at the edge that accepts it, together with its frame plus and minus one and the enable, and it is checked
+against its beam in the next clock. The beam's newest frame, start, restart count and the keep decision register at
+the edge after that, so a header accepted at edge E shows on ``in_beam_*`` from edge E + 1, as the reader's recheck
+expects. Because every header is checked against the state left by the one before it, two headers in consecutive
+clocks need no forwarding.
+
+The check compares the frame with N in three magnitude comparators (k + 1 < N for late, k > N, and k - 1 > N for a
+gap) and one equality, all 60 bits wide in the small build and 58 in the large. We precompute k + 1 and k - 1 in the
+capture clock, where the header comes straight from the port with a third of the clock used by its input delay, so
+the check clock holds only the beam multiplexer, the comparators and the state update. ``regs_start`` clears every
+beam's live flag at the edge at which it is high, which is the first edge at which a header can see the new enable.
+
+Data beats pass through one register, so a beat is written to the FIFO RAM only once its packet's keep decision has
+registered. The FIFO has two places of D beats each behind ``mfb_ram_1r1w`` (128 by 8 words in the small build and
+128 by 32 in the large, which is 4,096 bits and so still flops). A kept header takes a place at the edge of its
+decision. The place is freed when a header ends the packet short, or when its last beat is read out towards the W
+channel. A header finds room when fewer than two places are held after its own edge, so with W held off two packets
+wait and every later one is dropped for room. A header that ends the previous packet short in the clock in which
+that packet's keep decision would register cancels the allocation, and the writer then sees the packet as not kept
+rather than as kept and dropped.
+
+The read side reads one beat a clock into the RAM's output register whenever that register is empty or being taken.
+The descriptor of a packet is offered once its D-th beat has been accepted, so nothing of a short packet reaches the
+bus.
+
+Writer
+~~~~~~
+
+The writer has one AW register. A complete packet from the intake takes it first, and a tag whose data was answered
+OKAY takes it when no packet is waiting, because a packet that waits can cost the next header its room while a tag
+that waits only delays a landed frame. Each offered burst is entered in two order queues: a four-entry W order, which
+steers the W channel between the intake's beats and a four-entry queue of tag words, and a B order as deep as the
+ring. W beats follow a burst as soon as it is offered on AW, which AXI allows, and the responses are matched against
+the B order because one ID keeps them in order.
+
+Every packet takes an entry of a ring of ``VRB_WR_PACKETS`` when its data burst is offered. Two copies of its fields
+are written then, one for its tag and one for its retirement. A data OKAY puts the entry on a tag queue, from which the
+tag RAM is read one entry ahead of the AW register. A data error or the tag's response ends the entry, and entries
+retire in ring order as their ends come in, so an entry that failed early waits for those ahead of it.
+
+The slot address is formed in one clock from the packet's fields. The frame's low F bits are masked, the beam
+shifted by F is taken from a small table, the channel is appended, and the slot is added to the base above its
+alignment bits. The upper base bits take a precomputed increment when the add carries, so no adder is wider than the
+slot (37 bits in the large build). The mask, the beam table and the incremented base are registered from the ring
+settings, which change only while the block is drained.
+
+A packet is in flight from its data burst to its tag's response. At 100 clocks of latency that is D beats, 100
+clocks, a few clocks to stage and offer the tag, and 100 more, about 210 clocks in the small build and 225 in the
+large. One packet arrives every D + 1 clocks at full rate, so the small build needs about 42 entries and the large
+about 13. The small build has 64 (a power of two, which keeps every ring read inside its array), and the large keeps
+16. ``make test-unit_vrb_wr`` and ``make test-unit_vrb_wr_large`` saw at most 43 and 14 entries in use at full rate
+with 100 clocks of latency, with no packet dropped for room.
+
+Landed frames
+~~~~~~~~~~~~~
+
+Frame k of a beam has landed when N is at least k + 2 and every accepted packet of the beam with a frame of at most k
+has ended. We keep four counts per beam of the packets accepted and not yet ended: those of frame N, of frame N - 1,
+of older frames, and of packets accepted before the beam last started afresh. The intake's events move them (a shift
+of N turns newest into previous and previous into older), and each retiring entry is counted off against the frame
+state of its clock. While the older and earlier counts are both zero, every packet still waited for is of an open
+frame, so N - 2 has landed exactly as defined. This is the usual case when whole frames arrive channel by channel.
+
+When older packets are still in flight, as with a few channels a frame at full rate, the landed frame comes from
+retirement instead. Entries retire in packet order, so when a packet of the current start retires, everything
+accepted before it has ended and everything after it is of a frame no lower than its own newest frame less one. Its
+newest frame less two has then landed. The landed frame takes the larger of the two and never moves back within a
+start. A frame lands at the third edge after the response that ends its last packet when the counts decide it
+(``test_landed_in_write_order`` measures this), and up to a packet's lifetime later when older frames are in
+flight, but never ahead of the definition. Because the definition counts a packet from its acceptance, a fresh
+start withdraws the beam's landed frame already in the clock after the edge that accepts its header (through
+``in_hdr_fresh``), a clock before the new frame state shows. A beam that is not live has no landed frame.
+
+Trigger unit
+------------
+
+``mfb_vrb_trig`` takes the trigger stream, queues the triggers and turns the one at the head of the queue into a
+start item and one window item per channel. It is three parts: the intake and queue in ``mfb_vrb_trig`` itself, the
+reference time in ``mfb_vrb_trig_ref`` and the channel sweep in ``mfb_vrb_trig_sweep``.
+
+Intake and queue
+~~~~~~~~~~~~~~~~
+
+The intake keeps one flag, whether word 1 is due, and the word 0 it took. A beat with ``tlast`` when word 0 is due,
+a beat without ``tlast`` when word 1 is due, and a word 1 that arrives while the block is disabled or names a beam
+outside the build are dropped, each with one pulse on ``trig_cnt_drop``. Every other word 1 writes both words into
+the queue and pulses ``trig_cnt_queued``. Both events come one clock after the beat that caused them.
+
+The queue is a ``mfb_ram_1r1w`` of ``VRB_TRIG_DEPTH`` words of 128 bits (flops in both builds). ``tready`` is a flop
+set from the queue count that the next clock will see, so it is low in reset and falls in the clock after the push
+that fills the queue. While the queue is full no beat is taken at all, word 0 included, and triggers that are
+dropped by their second word still wait for room like the others.
+
+A trigger leaves the queue when ``mfb_vrb_trig_ref`` is free, so besides the full queue one trigger can be in the
+reference-time unit and two can be swept (see banks below). With a reader that never takes an item, the intake
+therefore takes ``VRB_TRIG_DEPTH + 2`` triggers before ``tready`` falls for good, because the first dump fills the
+pipeline before it stops.
+
+Reference time
+~~~~~~~~~~~~~~
+
+The time of arrival ``toa = word0 * 16 + word1[3:0]`` is 68 bits, and ``t = floor(toa * RATIO / 2^12) + OFFSET``
+needs bits 75:12 of the 92-bit product. We multiply 16 bits of toa a clock, lowest first, by RATIO split into its
+low 16 and high 8 bits, and register the two partial products. The next clock adds them and the carry of the
+previous piece, keeps the low 16 bits of the sum as the next 16 bits of the product and carries the rest. After the
+fifth piece the product's bits 75:12 are added to OFFSET, low and high 32 bits in separate clocks.
+
+===== ============ =======================================================================
+clock state        work
+===== ============ =======================================================================
+0     idle         queue read of the head
+1     load         trigger words registered, toa loaded into the piece shift register
+2-6   multiply     partial products of pieces 0 to 4, the sum of the previous piece, half width
+7     finish       sum of piece 4
+8     add low      ``t[31:0]`` and its carry, ``low = W/2 + PRE`` and ``high = W/2 + POST``
+9     add high     ``t[63:32]``
+10    ready        held until the sweep takes it
+===== ============ =======================================================================
+
+Half the width is ``floor(RATIO * 2^level / 2^9)``, which equals ``floor(W / 2)`` for
+``W = floor(RATIO * 2^level / 2^8)``, so it is a shift. The result waits in the ready state, so the next trigger's
+reference time is formed while the previous one is swept. A dump has at least ``VRB_CHANNELS + 1`` items (17 in the
+small build) and the reference time takes 10 clocks, so a queued trigger never holds up the sweep.
+
+Channel sweep
+~~~~~~~~~~~~~
+
+When the sweep is free and the reference time is ready, the sweep copies the trigger's words, t, the two spans, the
+trial and the beam into one of two banks and issues the start item. It then issues channels 0 to
+``VRB_CHANNELS - 1``, one a clock, each with a read of its delay word. An item carries its bank number down the
+pipeline and reads the bank's values where it needs them. A bank is pending from the start item until its dump's
+last item has been taken by the reader, and a new trigger takes the other bank only when that one is not pending.
+The next dump can therefore start in the clock after the last channel of the current one has been issued.
+
+===== ======================================================================================================
+stage work
+===== ======================================================================================================
+1     delay RAM read data (the RAM's own output register)
+2     delay word registered
+3     ``trial * DELAY[11:0]`` and ``trial * DELAY[23:12]`` (signed) as two registered partial products
+4     the 35-bit product from the two partials, bits 34:8 kept, which is the floor toward minus infinity
+5     ``tc[31:0] = t[31:0] + offset`` and its carry
+6     ``tc[63:32]`` with the sign of the offset, ``first`` and ``last`` low halves with borrow and carry
+7     ``first`` and ``last`` high halves, clamped at 0 and 2^64 - 1, kept as frame numbers
+8     frame difference, low 32 bits and borrow
+9     frame difference, high bits tested for zero, low bits against MAXP
+out   cut flag and frame count into the output buffer
+===== ======================================================================================================
+
+Every stage register moves on one signal, which is high whenever the skid entry of the two-entry output buffer is
+free. The reader's ``rd_win_ready`` reaches only the output buffer, and the pipeline stops one clock later, when the
+item that was on its way has gone into the skid entry. While the pipeline stands, the delay RAM's read data acts as
+the stage 1 register, which is safe because nothing else uses the table during a dump. With ``rd_win_ready`` held
+high the sweep gives one item a clock, across dumps as well (``make test-unit_vrb_trig``, ``test_channel_rate``).
+
+The delay table has one port. The register unit reads and writes it through ``regs_delay_*`` only while the block is
+idle, and an assertion in the sweep's checker fails if a register access ever meets a sweep read. A read's data is
+on ``trig_delay_rdata`` in the clock after ``regs_delay_re``.
+
+``trig_busy`` is the OR of a non-empty queue, a busy reference-time unit and a pending bank. Each hands over to the
+next in the same clock, so busy has no gap from the push of a trigger to the reader taking its last item.
+
+Timing
+~~~~~~
+
+The units have not been synthesized, so these are estimates from the usual stage delays at the slow corner (a 32-bit
+add about 1.1 ns). By stage: the header check is a beam multiplexer and 60-bit comparators, about
+1.6 ns with the state update; the data path has no logic between its registers and the RAM; the address clock holds
+a table multiplexer, a 37-bit add and a carry select, about 1.5 ns; the retirement computes the newest frame of the
+entry less two (a 60-bit add) in one clock and compares it with the landed frame in the next; the landed frame is
+decided from the counts after the clock, so the counting logic feeds the 60-bit decrement of N and the landed
+register in one clock, about 1.8 ns. ``m_axi_wready`` reaches the FIFO's read enable through a few gates, and
+``m_axi_wdata`` is a two-way multiplexer of registers.
+
+Verification
+~~~~~~~~~~~~
+
+The bound checkers (``mfb_vrb_in_checker``, ``mfb_vrb_wr_checker``) check the stream opening, the FIFO places, both
+handshakes between the units, AW and W stability, W beats against the bursts offered on AW, tags only for entries
+whose data was answered OKAY, the burst shapes, every write inside its beam's ring, and landed frames at least two
+behind N and never moving back within a start. ``make formal-mfb_vrb_wr_ring`` proves the ring property of the small
+build's writer by k-induction at depth 8, against free packets, free bus responses and any fixed ring settings.
+``make formal-mfb_vrb_wr_tag`` checks on the same harness that no tag is offered before its data's OKAY, but only to a
+bound of 15 clocks from reset, which covers the first two packets. Induction does not close for it without
+invariants over the tag queue, and the bound grows steeply in time (15 clocks take under a minute, 17 took ten).
+
+``make test-unit_vrb_wr`` runs the two units together against a memory that answers each burst 100 clocks after its
+last beat, with injectable errors and stalls. An expectation written from the interface specification follows the
+stream as accepted and checks every write's address and data, the order of the tags, the frame state in every clock,
+every counter event, and that no landed frame is ever ahead of its definition or short of it at rest. The cases are
+full rate, error responses, framing faults mixed with disable and re-enable, a held W channel, drawn latencies
+with stalls, errors and restarts, and a frame whose tag waits while a later header is dropped for room (it must land
+with that tag's response and not before).
+
 Reader
 ------
 
@@ -257,6 +493,23 @@ the buffer ports. ``rd_item_data`` is the read buffer's output through one multi
 Verification
 ~~~~~~~~~~~~
 
+The bound checkers (``mfb_vrb_in_checker``, ``mfb_vrb_wr_checker``) check the stream opening, the FIFO places, both
+handshakes between the units, AW and W stability, W beats against the bursts offered on AW, tags only for entries
+whose data was answered OKAY, the burst shapes, every write inside its beam's ring, and landed frames at least two
+behind N and never moving back within a start. ``make formal-mfb_vrb_wr_ring`` proves the ring property of the small
+build's writer by k-induction at depth 8, against free packets, free bus responses and any fixed ring settings.
+``make formal-mfb_vrb_wr_tag`` checks on the same harness that no tag is offered before its data's OKAY, but only to a
+bound of 15 clocks from reset, which covers the first two packets. Induction does not close for it without
+invariants over the tag queue, and the bound grows steeply in time (15 clocks take under a minute, 17 took ten).
+
+``make test-unit_vrb_wr`` runs the two units together against a memory that answers each burst 100 clocks after its
+last beat, with injectable errors and stalls. An expectation written from the interface specification follows the
+stream as accepted and checks every write's address and data, the order of the tags, the frame state in every clock,
+every counter event, and that no landed frame is ever ahead of its definition or short of it at rest. The cases are
+full rate, error responses, framing faults mixed with disable and re-enable, a held W channel, drawn latencies
+with stalls, errors and restarts, and a frame whose tag waits while a later header is dropped for room (it must land
+with that tag's response and not before).
+
 The unit testbench (``dv/unit/vrb_rd``, ``make test-unit_vrb_rd`` and ``make test-unit_vrb_rd_large``) drives
 window items and the frame state, answers reads from a memory with 100 clocks of latency, random gaps and injected
 error responses, and compares every item with a Python implementation of the four rules. Rules 1 and 2 are checked
@@ -289,3 +542,85 @@ result                                           figure      measured by
 R beats a clock, large build, 100-clock latency  0.972       ``make test-unit_vrb_rd_large`` (``test_read_rate``)
 budget of the specification                      0.90
 ================================================ =========== =====================================================
+
+The stages were laid out against the figures of about 1.1 ns for a 32-bit add and 1.5 ns for a 16x16 multiply at the
+slow corner, with 2,604 ps to spend. This has not been checked by a synthesis run of the unit yet.
+
+================================= ===============================================================================
+path                              estimate
+================================= ===============================================================================
+16 x 16 and 16 x 8 partials       one multiply behind a flop, about 1.5 ns
+piece sum                         41-bit three-input add, a carry-save level and a 41-bit carry chain, about 1.4 ns
+t halves                          32-bit add each
+trial x delay partials            10 x 12 multiply, a bank mux in front, under 1.5 ns
+35-bit product                    35-bit add of two registered partials, about 1.2 ns
+stages 5 to 9                     one 32-bit add or subtract, or a 28-bit subtract and zero test, per stage
+stage 7 clamp                     a 33-bit decrement chain and a 60-bit mux, about 1.3 ns
+stall enable                      one flop fanning out to about 700 flop enables and the RAM enable
+================================= ===============================================================================
+
+Dump unit
+---------
+
+``mfb_vrb_dump`` turns every item from the reader into one beat of the dump stream, except a start item, which gives
+the two header beats and is only taken with the second of them. ``dump_item_ready`` therefore depends on the item's
+kind. Header 0 is the trigger words as they came, and header 1 carries the sequence number and t. A packet item gives
+the packet beat, and the unit adds one to the tally of the item's state. A data item is passed as it is. The end item
+gives the trailer with the five tallies, the cut flag and the sequence number, and then clears the tallies and steps
+the sequence number, which starts from 0 after reset and wraps at 2^32.
+
+Beats go into a two-entry output buffer whose skid entry, a flop, decides whether an item can be taken, so
+``m_axis_dump_tready`` reaches only the buffer and the stream runs at one beat a clock when it is free
+(``make test-unit_vrb_dump``, ``test_beat_rate``).
+
+The counter events are set from the beats as the stream accepts them, one clock later: a packet beat pulses
+``dump_cnt_state_valid`` with its state, and the trailer pulses ``dump_cnt_dump`` and, when cut, ``dump_cnt_cut``.
+``dump_busy`` is high from the first header beat until the trailer's event has been given, including the clock in
+which that event is still on its way to the registers. A new dump can start while the previous trailer still waits in
+the output buffer, so the unit counts the open dumps, up to two.
+
+Verification
+------------
+
+``dv/sva/mfb_vrb_trig_checker.sv``, ``mfb_vrb_trig_sweep_checker.sv`` and ``mfb_vrb_dump_checker.sv`` are bound to
+the two units in every simulation. They check every handshake, the queue bounds and ``tready`` against a full queue,
+the window items (frames from 1 to MAXP, channels in order from 0, one last item per dump), one start item per queued
+trigger in queue order, the delay table port, and the order of the beats in every dump with exactly D data beats
+after each valid packet beat and the trailer's tallies.
+
+The unit tests in ``dv/unit/vrb_trig`` run on both builds (``unit_vrb_trig``, ``unit_vrb_trig_large``,
+``unit_vrb_dump``, ``unit_vrb_dump_large``). The trigger tests compare every item with an exact-integer computation
+of the Windows section written for the testbench, under random registers and delays, triggers with toa near 0 and
+2^64, random backpressure on the reader and gaps on the stream, and they cover the drops, a full queue, a reset in
+mid-sweep with a trigger in the first clock after it, and the channel rate. The dump tests feed random dumps and
+compare every beat and counter event.
+
+SymbiYosys proves the unit's share of "every accepted trigger gives exactly one dump" on the small build, without a
+bound, and the same properties are written as concurrent assertions in the checkers. The reader's ``rd_win_ready``
+and the stream's ``tready`` are free except that neither stays low for more than two clocks in a row.
+
+======================== ========================================================================================
+job                      what it proves
+======================== ========================================================================================
+``mfb_vrb_trig_order``   every queued trigger gives exactly one start item and no dropped trigger gives one, in
+                         queue order for any two queued triggers (tracked by marks in the low bits of word 0), and
+                         the unit is idle only when every queued trigger has had its start item and no item is
+                         offered (k-induction over 12 steps, with lemmas that place every waiting trigger in the
+                         queue, the reference-time unit or the pipeline)
+``mfb_vrb_trig_items``   a start item is followed by channels 0 to ``VRB_CHANNELS - 1`` with only the last one
+                         marked, no item comes between dumps, the unit is idle only between dumps, and it never
+                         stays busy for 32 clocks without an item being taken (``abc pdr``)
+``mfb_vrb_trig_cover``   two marked triggers both reach their start items, so the assumptions leave room for the
+                         order property (reached at step 42)
+``mfb_vrb_dump_frame``   for any well-formed item sequence, every dump on the stream is header, header, packets
+                         each followed by D data beats when valid, and a trailer with ``tlast``, with one header
+                         pair per start item and one trailer per end item, and an offered item is taken within 8
+                         clocks (``abc pdr``)
+``mfb_vrb_dump_cover``   a dump with data beats reaches its trailer
+======================== ========================================================================================
+
+Each proof was also run against a planted fault on a copy of the RTL, and none passed. A queue whose read pointer
+stands still, a sweep that marks the wrong channel last and a formatter that takes the start item with the first
+header beat gave counterexamples (``mfb_vrb_trig_order``, ``mfb_vrb_trig_items`` and ``mfb_vrb_dump_frame``). A sweep
+that takes a bank still in flight broke the induction of ``mfb_vrb_trig_order`` without a counterexample within its
+12 base steps, because the fault needs a whole dump of 17 items before it shows.

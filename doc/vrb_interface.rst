@@ -57,12 +57,13 @@ the integrator.
 Reset
 ~~~~~
 
-While ``rst_n`` is low and at the first two rising clock edges after it rises, every ``ready`` and ``valid`` output
-is low, so no port accepts a transfer and no AXI request is issued. Reset returns every register to its reset value,
-clears every counter, the trigger queue, the packet FIFO and the state of every beam, and abandons any transaction in
-flight. The contents of the delay table are not reset and must be written before the first dump. Because ``rst_n`` is
-the ARESETn of the buses, the interconnect and the memory behind the master must be reset with the block. There is
-only one clock domain, so there is no partial reset. After reset the block is disabled.
+While ``rst_n`` is low and at the first two rising clock edges after it rises, every ``ready`` and ``valid`` output is
+low, so no port accepts a transfer and no AXI request is issued. The ports that never wait (``s_axis_volt_tready``,
+``m_axi_bready`` and ``m_axi_rready``) are high at every edge from the fifth on. Reset returns every register to its
+reset value, clears every counter, the trigger queue, the packet FIFO and the state of every beam, and abandons any
+transaction in flight. The contents of the delay table are not reset and must be written before the first dump. Because
+``rst_n`` is the ARESETn of the buses, the interconnect and the memory behind the master must be reset with the block.
+There is only one clock domain, so there is no partial reset. After reset the block is disabled.
 
 Voltage stream
 --------------
@@ -174,6 +175,12 @@ beam last started afresh (so k is older than both open frames), and every packet
 that was accepted has had its writes end or has been dropped. Write responses come back in order, so the controller
 keeps a landed frame per beam and this is a pointer test, not a search.
 
+The controller can see a frame land later than this definition, but never earlier. While only packets of the two
+open frames are in flight, it sees frame k land at the third clock edge after the response that completes the
+definition. While packets of older frames are still in flight, as with few channels at full rate, it can see it land
+later, but no later than the third edge after the writes end of the first packet of the beam that is written after
+a header for frame ``k + 2`` or above was accepted.
+
 Triggers
 --------
 
@@ -234,8 +241,8 @@ frame, in the generation in which the frame was written.
    disabled, or when the dump's wait limit runs out. The limit counts ``WAIT_LIMIT`` clocks from the start of the
    dump's first wait, and once it has run out, no other packet of the dump waits. A wait that ends without the frame
    landing gives not written, and the dump moves on. A beam that has had no packet since enable has no landed frame.
-   The reader samples the frame state a few clocks before it decides, so a wait can end up to 8 clocks after the
-   frame lands or the limit runs out.
+   The reader samples the frame state a few clocks before it decides, so a wait ends up to 12 clocks after the
+   frame is seen to land (see Writes) or after the limit runs out.
 3. Otherwise the reader issues the tag read (one beat) and the data read (D beats), in that order. When the last
    beat of the data read has been accepted, it tests rule 1 again and compares the beam's restart count with its
    value at issue. A frame that is now expired, or whose beam has restarted, is expired.
