@@ -1,0 +1,118 @@
+"""Framing, frame tracking, triggers and register rules of the model."""
+
+from mfb_vrb_model import ADDRESS, VrbBuild, VrbModel, make_word1
+
+from timeline import Timeline, header, payload
+
+
+def replay(line, **options):
+    return VrbModel(line.build, **options).run(line.trace)
+
+
+def test_framing_errors_count_once_each():
+    line = Timeline(f=3)
+    line.configure()
+    build = line.build
+    line.trace.volt.append((line.tick(), 7, 0))
+    line.trace.volt.append((line.tick(), 8, 0))
+    line.send(0, 0, 0, beats=payload(0, 0, 0, build)[:2])
+    line.send(5, 0, 1)
+    line.trace.volt.append((line.tick(), header(0, 0, 0, build) | 3, 1))
+    line.trace.volt.append((line.tick(), 1, 0))
+    line.send(0, 1, 0)
+    line.store(0, 1, 0)
+    line.trace.volt.append((line.tick(), 9, 0))
+    line.trace.volt.append((line.tick(), 9, 0))
+    model = replay(line)
+    assert model.errors == []
+    # stray run, short packet, bad beam, unaligned index, stray run after a complete packet
+    assert model.counters["CNT_FRAMING"] == 5
+    assert model.counters["CNT_PKT"] == 1
+
+
+def test_late_gap_and_idle_packets():
+    line = Timeline(f=3)
+    line.configure()
+    line.send_and_store(0, [0, 1, 3], channels=[0])
+    line.send(0, 0, 1)
+    line.send(0, 0, 2)
+    line.store(0, 0, 2)
+    line.write("CTRL", 0)
+    line.send(0, 0, 4)
+    model = replay(line)
+    assert model.errors == []
+    assert model.counters["CNT_PKT_GAP"] == 1
+    assert model.counters["CNT_PKT_LATE"] == 1
+    assert model.counters["CNT_PKT_IDLE"] == 1
+    assert model.counters["CNT_PKT"] == 4
+
+
+def test_trigger_framing_and_drops():
+    line = Timeline(f=3)
+    line.configure()
+    trace = line.trace
+    trace.trig.append((line.tick(), 1, 1))
+    trace.trig.append((line.tick(), 2, 0))
+    trace.trig.append((line.tick(), 3, 0))
+    line.trigger(4, make_word1(0, 0, beam=3))
+    line.write("CTRL", 0)
+    line.trigger(4, make_word1(0, 0, beam=0))
+    model = replay(line)
+    assert model.errors == []
+    # lone word 1, a pair without tlast, a beam outside the build, and one while disabled
+    assert model.counters["CNT_TRIG_DROP"] == 4
+    assert model.counters["CNT_TRIG"] == 0
+    assert model.irq_status == 0b010
+
+
+def test_register_rules():
+    line = Timeline(f=3)
+    line.write("F", 1, resp=2)
+    line.write("F", 25, resp=2)
+    line.write("F", 24)
+    line.write("DELAY_INDEX", 16, resp=2)
+    line.write("STATUS", 0, resp=2)
+    line.write("CNT_PKT", 0, resp=2)
+    line.trace.reg_writes.append((line.tick(), line.tick(), 0x0FC, 0, 0xF, 2))
+    line.configure()
+    line.write("EPOCH", 1, resp=2)
+    line.write("F", 3, resp=2)
+    line.trigger(100, make_word1(0, 0, 0))
+    line.write("PRE", 4, resp=2)
+    line.write("DELAY_DATA", 4, resp=2)
+    line.write("IRQ_ENABLE", 7)
+    line.write("CTRL", 0)
+    line.write("CTRL", 1, resp=2)
+    model = replay(line)
+    assert model.errors[:-1] == [], model.errors
+    # the queued trigger never gives a dump in this timeline
+    assert "never gave a dump" in model.errors[-1]
+
+
+def test_refused_write_answered_okay_is_caught():
+    line = Timeline(f=3)
+    line.configure()
+    line.write("EPOCH", 1, resp=0)
+    assert any("write EPOCH" in error for error in replay(line).errors)
+
+
+def test_counter_clear_and_interrupt_clear():
+    line = Timeline(f=3)
+    line.configure()
+    line.trigger(1, make_word1(0, 0, beam=7))
+    line.write("IRQ_STATUS", 0b010)
+    line.write("CTRL", 0x11)
+    model = replay(line)
+    assert model.errors == []
+    assert model.counters["CNT_TRIG_DROP"] == 0 and model.irq_status == 0
+
+
+def test_partial_strobes():
+    line = Timeline(f=3)
+    line.write("PRE", 0x11223344)
+    line.write("PRE", 0xAABBCCDD, strb=0b0100)
+    model = replay(line)
+    assert model.read_value("PRE") == (0x11BB3344, 0)
+    assert model.read_value("ID")[0] == 0x56520001
+    assert VrbModel(VrbBuild.large()).run(Timeline(VrbBuild.large()).trace).read_value("ID")[0] == 0x56520101
+    assert ADDRESS["CNT_CUT"] == 0x140
