@@ -1,0 +1,65 @@
+"""Reset in mid-traffic, and an access on every port at the first clock after reset."""
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from mfb_vrb_model import VALID
+
+from vrb_bench import VrbBench, landed_ring
+
+
+@cocotb.test()
+async def test_reset_in_mid_traffic(dut):
+    """Reset lands with packets streaming, writes and reads in flight and a dump half sent. The block comes back
+    disabled with every register at its reset value, and a fresh configuration dumps cleanly."""
+    bench = VrbBench(dut, seed=61, dump_ready=0.5)
+    build = await bench.start()
+    await bench.configure(f=3)
+    await landed_ring(bench, [0, 1], range(5))
+    bench.send_trigger(*bench.trigger_for_frame(2))
+    bench.send_trigger(*bench.trigger_for_frame(2, beam=1))
+    bench.send_frames(0, range(5, 9))
+    env = bench.env
+    await env.wait_until(lambda: len(env.trace.dump) > 3 * build.data_beats, 20000, "a dump under way")
+    await env.reset()
+    await env.cycles(4)
+    assert await bench.read("CTRL") == 0
+    status = await bench.read("STATUS")
+    assert status == 0x3, f"STATUS {status:#x} after reset"
+    for name in ("CNT_PKT", "CNT_TRIG", "IRQ_STATUS"):
+        assert await bench.read(name) == 0, f"{name} survived reset"
+
+    bench.triggers_sent = env.sink.trailers
+    await bench.configure(f=3)
+    await landed_ring(bench, [1], range(4))
+    bench.send_trigger(*bench.trigger_for_frame(1, beam=1))
+    await bench.finish()
+    bench.assert_clean()
+    last = bench.dumps_seen()[-1]
+    assert last["header"][1] & 0xFFFFFFFF == 0, "the dump sequence number did not restart at 0"
+    assert {packet[3] for packet in last["packets"]} == {VALID}
+
+
+@cocotb.test()
+async def test_access_at_first_clock_after_reset(dut):
+    """A packet, a trigger, a register write, a ready dump sink and a ready memory are all offered through reset.
+    Nothing is accepted in reset or at the first two edges after it, and each is taken afterwards."""
+    bench = VrbBench(dut, seed=62)
+    await bench.start()
+    env = bench.env
+    for part in (env.volt, env.trig, env.sink, env.memory):
+        part.drive_in_reset = True
+    bench.send_beats(bench.packet_beats(0, 0, 0))
+    env.trig.queue.extend([(1, 0), (2, 1)])
+    await env.reset(keep_queues=True)
+    release = env.cycle
+    write = cocotb.start_soon(bench.write("PRE", 0x55))
+    await RisingEdge(dut.clk)
+    await write
+    await env.wait_until(lambda: env.volt.idle() and env.trig.idle(), 200, "the offered beats to be taken")
+    first_volt = env.trace.volt[0][0] if env.trace.volt else None
+    assert first_volt is not None and first_volt - release > 2, f"first beat at {first_volt}, release at {release}"
+    assert await bench.read("PRE") == 0x55
+    counters = await bench.finish(drain=False)
+    bench.assert_clean()
+    assert counters["CNT_PKT_IDLE"] == 1 and counters["CNT_TRIG_DROP"] == 1, counters

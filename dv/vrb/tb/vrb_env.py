@@ -1,0 +1,546 @@
+"""Clock, reset, drivers, memory and monitors of the ring-buffer controller's testbench."""
+
+import logging
+import random
+import sys
+import warnings
+from collections import deque
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import Event, RisingEdge, Timer
+from cocotbext.axi import AxiLiteBus, AxiLiteMaster
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+
+from mfb_vrb_model import Trace  # noqa: E402
+
+# The bus models still pass data through cocotb's deprecated event field
+warnings.filterwarnings("ignore", category=DeprecationWarning, module="cocotbext")
+
+CLOCK_NS = 2.6
+RESET_QUIET_CYCLES = 2
+MASK128 = (1 << 128) - 1
+
+HANDSHAKE_OUTPUTS = [
+    "s_axis_volt_tready", "s_axis_trig_tready", "m_axis_dump_tvalid",
+    "m_axi_awvalid", "m_axi_wvalid", "m_axi_bready", "m_axi_arvalid", "m_axi_rready",
+    "s_axil_awready", "s_axil_wready", "s_axil_bvalid", "s_axil_arready", "s_axil_rvalid",
+]
+DATA_INPUTS = [
+    "s_axis_volt_tdata", "s_axis_volt_tuser", "s_axis_volt_tvalid",
+    "s_axis_trig_tdata", "s_axis_trig_tlast", "s_axis_trig_tvalid",
+    "m_axis_dump_tready",
+    "m_axi_awready", "m_axi_wready", "m_axi_bid", "m_axi_bresp", "m_axi_bvalid",
+    "m_axi_arready", "m_axi_rid", "m_axi_rdata", "m_axi_rresp", "m_axi_rlast", "m_axi_rvalid",
+    "s_axil_awaddr", "s_axil_awvalid", "s_axil_wdata", "s_axil_wstrb", "s_axil_wvalid", "s_axil_bready",
+    "s_axil_araddr", "s_axil_arvalid", "s_axil_rready",
+]
+
+
+class TestFailure(Exception):
+    pass
+
+
+class Ports:
+    """The controller's ports on the design under test, whose names may carry a prefix in a wrapper."""
+
+    def __init__(self, dut, prefix=""):
+        self._dut = dut
+        self._prefix = prefix
+
+    def __getattr__(self, name):
+        handle = getattr(self._dut, self._prefix + name)
+        setattr(self, name, handle)
+        return handle
+
+    def has(self, name):
+        return hasattr(self._dut, self._prefix + name)
+
+
+def unknown_fill(address):
+    """Contents of a memory word that was never written, fixed by its address."""
+    value = (address * 0x9E3779B97F4A7C15 + 0x632BE59BD9B4E019) & ((1 << 64) - 1)
+    return (value << 64 | value ^ 0xA5A5A5A5A5A5A5A5) & MASK128
+
+
+class Ticker:
+    """Steps every driver and monitor from one coroutine, once a clock, right after the rising edge."""
+
+    def __init__(self, clock, reset_n):
+        self.clock = clock
+        self.reset_n = reset_n
+        self.cycle = 0
+        self.steps = []
+        cocotb.start_soon(self._run())
+
+    def add(self, step):
+        self.steps.append(step)
+
+    async def _run(self):
+        edge = RisingEdge(self.clock)
+        while True:
+            await edge
+            self.cycle += 1
+            in_reset = not int(self.reset_n.value)
+            for step in self.steps:
+                step(self.cycle, in_reset)
+
+
+class VoltSource:
+    """Voltage beats at full rate or with random gaps. None in the queue is an idle clock."""
+
+    def __init__(self, dut, trace, rng, gap=0.0):
+        self.dut = dut
+        self.trace = trace
+        self.rng = rng
+        self.gap = gap
+        self.queue = deque()
+        self.offered = None
+        self.accepted = 0
+        self.not_ready = 0
+        self.drive_in_reset = False
+        dut.s_axis_volt_tvalid.value = 0
+
+    def idle(self):
+        return not self.queue and self.offered is None
+
+    def step(self, cycle, in_reset):
+        dut = self.dut
+        if in_reset:
+            if self.drive_in_reset and (self.queue or self.offered is not None):
+                if self.offered is None:
+                    self.offered = self.queue.popleft()
+                dut.s_axis_volt_tdata.value = self.offered[0]
+                dut.s_axis_volt_tuser.value = self.offered[1]
+                dut.s_axis_volt_tvalid.value = 1
+                return
+            self.offered = None
+            dut.s_axis_volt_tvalid.value = 0
+            return
+        if self.offered is not None:
+            if int(dut.s_axis_volt_tready.value):
+                self.trace.volt.append((cycle, self.offered[0], self.offered[1]))
+                self.accepted += 1
+                self.offered = None
+            else:
+                self.not_ready += 1
+        if self.offered is None and self.queue and not (self.gap and self.rng.random() < self.gap):
+            beat = self.queue.popleft()
+            if beat is not None:
+                self.offered = beat
+                dut.s_axis_volt_tdata.value = beat[0]
+                dut.s_axis_volt_tuser.value = beat[1]
+        dut.s_axis_volt_tvalid.value = int(self.offered is not None)
+
+
+class TrigSource:
+    def __init__(self, dut, trace, rng, gap=0.0):
+        self.dut = dut
+        self.trace = trace
+        self.rng = rng
+        self.gap = gap
+        self.queue = deque()
+        self.offered = None
+        self.stalled_cycles = 0
+        self.drive_in_reset = False
+        dut.s_axis_trig_tvalid.value = 0
+
+    def idle(self):
+        return not self.queue and self.offered is None
+
+    def step(self, cycle, in_reset):
+        dut = self.dut
+        if in_reset:
+            if self.drive_in_reset and (self.queue or self.offered is not None):
+                if self.offered is None:
+                    self.offered = self.queue.popleft()
+                dut.s_axis_trig_tdata.value = self.offered[0]
+                dut.s_axis_trig_tlast.value = self.offered[1]
+                dut.s_axis_trig_tvalid.value = 1
+                return
+            self.offered = None
+            dut.s_axis_trig_tvalid.value = 0
+            return
+        if self.offered is not None:
+            if int(dut.s_axis_trig_tready.value):
+                self.trace.trig.append((cycle, self.offered[0], self.offered[1]))
+                self.offered = None
+            else:
+                self.stalled_cycles += 1
+        if self.offered is None and self.queue and not (self.gap and self.rng.random() < self.gap):
+            self.offered = self.queue.popleft()
+            dut.s_axis_trig_tdata.value = self.offered[0]
+            dut.s_axis_trig_tlast.value = self.offered[1]
+        dut.s_axis_trig_tvalid.value = int(self.offered is not None)
+
+
+class DumpSink:
+    def __init__(self, dut, trace, rng, ready=1.0):
+        self.dut = dut
+        self.trace = trace
+        self.rng = rng
+        self.ready = ready
+        self.driven = 0
+        self.trailers = 0
+        self.drive_in_reset = False
+        dut.m_axis_dump_tready.value = 0
+
+    def step(self, cycle, in_reset):
+        dut = self.dut
+        if in_reset:
+            self.driven = int(self.drive_in_reset)
+            dut.m_axis_dump_tready.value = self.driven
+            return
+        if self.driven and int(dut.m_axis_dump_tvalid.value):
+            user = int(dut.m_axis_dump_tuser.value)
+            last = int(dut.m_axis_dump_tlast.value)
+            self.trace.dump.append((cycle, int(dut.m_axis_dump_tdata.value), user, last))
+            if last:
+                self.trailers += 1
+        ready = int(self.ready >= 1.0 or (self.ready > 0 and self.rng.random() < self.ready))
+        if ready != self.driven:
+            dut.m_axis_dump_tready.value = ready
+            self.driven = ready
+
+
+class Memory:
+    """AXI4 memory on the controller's master: one beat a clock on W and R, responses after a fixed latency and
+    in order, and error responses on chosen bursts. A write burst with an error response is not stored."""
+
+    def __init__(self, dut, trace, rng, write_latency=100, read_latency=100):
+        self.dut = dut
+        self.trace = trace
+        self.rng = rng
+        self.write_latency = write_latency
+        self.read_latency = read_latency
+        self.aw_ready = 1.0
+        self.w_ready = 1.0
+        self.ar_ready = 1.0
+        self.w_stalled = False
+        self.write_error = None  # (ordinal, address, beats) -> resp
+        self.read_error = None
+        self.drive_in_reset = False
+        self.words = {}
+        self.has_id = dut.has("m_axi_bid")
+        self._clear()
+        for name in ("m_axi_awready", "m_axi_wready", "m_axi_bvalid", "m_axi_arready", "m_axi_rvalid",
+                     "m_axi_bresp", "m_axi_rresp", "m_axi_rlast"):
+            getattr(dut, name).value = 0
+        if self.has_id:
+            dut.m_axi_bid.value = 0
+            dut.m_axi_rid.value = 0
+
+    def _clear(self):
+        self.aw_queue = deque()
+        self.w_beats = []
+        self.b_queue = deque()
+        self.r_queue = deque()
+        self.driven = {"aw": 0, "w": 0, "b": 0, "ar": 0, "r": 0}
+        self.write_ordinal = 0
+        self.read_ordinal = 0
+        self.last_b_time = 0
+        self.last_r_time = 0
+        self.reads_in_flight = 0
+        self.r_beats = 0
+
+    def read_word(self, address):
+        return self.words.get(address, unknown_fill(address))
+
+    def outstanding(self):
+        return len(self.aw_queue) + len(self.b_queue) + len(self.r_queue)
+
+    def step(self, cycle, in_reset):
+        dut = self.dut
+        if in_reset:
+            self._clear()
+            for name in ("m_axi_bvalid", "m_axi_rvalid"):
+                getattr(dut, name).value = 0
+            for channel, name in (("aw", "m_axi_awready"), ("w", "m_axi_wready"), ("ar", "m_axi_arready")):
+                self.driven[channel] = int(self.drive_in_reset)
+                getattr(dut, name).value = self.driven[channel]
+            return
+        driven = self.driven
+
+        # handshakes at this edge
+        if driven["aw"] and int(dut.m_axi_awvalid.value):
+            record = (cycle, int(dut.m_axi_awaddr.value), int(dut.m_axi_awlen.value), int(dut.m_axi_awsize.value),
+                      int(dut.m_axi_awburst.value), int(dut.m_axi_awid.value) if self.has_id else 0)
+            self.trace.aw.append(record)
+            self.aw_queue.append(record)
+        if driven["w"] and int(dut.m_axi_wvalid.value):
+            record = (cycle, int(dut.m_axi_wdata.value), int(dut.m_axi_wstrb.value), int(dut.m_axi_wlast.value))
+            self.trace.w.append(record)
+            self.w_beats.append(record)
+        if driven["b"] and int(dut.m_axi_bready.value):
+            self.trace.b.append((cycle, self.b_queue[0][1]))
+            self.b_queue.popleft()
+        if driven["ar"] and int(dut.m_axi_arvalid.value):
+            self._accept_read(cycle, int(dut.m_axi_araddr.value), int(dut.m_axi_arlen.value))
+            self.trace.ar.append((cycle, int(dut.m_axi_araddr.value), int(dut.m_axi_arlen.value),
+                                  int(dut.m_axi_arsize.value), int(dut.m_axi_arburst.value),
+                                  int(dut.m_axi_arid.value) if self.has_id else 0))
+        if driven["r"] and int(dut.m_axi_rready.value):
+            burst = self.r_queue[0]
+            address, resp, left = burst[1], burst[2], burst[3]
+            self.trace.r.append((cycle, self.read_word(address), resp, int(left == 1)))
+            self.r_beats += 1
+            if left == 1:
+                self.r_queue.popleft()
+            else:
+                self.r_queue[0] = (burst[0], address + 16, resp, left - 1)
+        self._complete_writes(cycle)
+
+        # next values
+        self._drive("aw", "m_axi_awready", self.aw_ready)
+        self._drive("w", "m_axi_wready", 0.0 if self.w_stalled else self.w_ready)
+        self._drive("ar", "m_axi_arready", self.ar_ready)
+        b_valid = int(bool(self.b_queue) and self.b_queue[0][0] <= cycle)
+        if b_valid:
+            dut.m_axi_bresp.value = self.b_queue[0][1]
+        if b_valid != driven["b"]:
+            dut.m_axi_bvalid.value = b_valid
+            driven["b"] = b_valid
+        r_valid = int(bool(self.r_queue) and self.r_queue[0][0] <= cycle)
+        if r_valid:
+            time, address, resp, left = self.r_queue[0]
+            dut.m_axi_rdata.value = self.read_word(address)
+            dut.m_axi_rresp.value = resp
+            dut.m_axi_rlast.value = int(left == 1)
+        if r_valid != driven["r"]:
+            dut.m_axi_rvalid.value = r_valid
+            driven["r"] = r_valid
+
+    def _drive(self, channel, name, probability):
+        value = int(probability >= 1.0 or (probability > 0 and self.rng.random() < probability))
+        if value != self.driven[channel]:
+            getattr(self.dut, name).value = value
+            self.driven[channel] = value
+
+    def _complete_writes(self, cycle):
+        # W beats follow the order of the bursts, so a burst is complete once its beat count has arrived
+        while self.aw_queue and len(self.w_beats) >= self.aw_queue[0][2] + 1:
+            _, address, length = self.aw_queue[0][:3]
+            self.aw_queue.popleft()
+            beats = self.w_beats[:length + 1]
+            del self.w_beats[:length + 1]
+            resp = self.write_error(self.write_ordinal, address, length + 1) if self.write_error else 0
+            self.write_ordinal += 1
+            if not resp:
+                for number, (_, data, strb, _) in enumerate(beats):
+                    self.words[address + 16 * number] = data
+            time = max(cycle + self.write_latency, self.last_b_time + 1)
+            self.last_b_time = time
+            self.b_queue.append((time, resp or 0))
+
+    def _accept_read(self, cycle, address, length):
+        resp = self.read_error(self.read_ordinal, address, length + 1) if self.read_error else 0
+        self.read_ordinal += 1
+        time = max(cycle + self.read_latency, self.last_r_time + 1)
+        self.last_r_time = time + length
+        self.r_queue.append((time, address, resp or 0, length + 1))
+
+
+class RegisterMonitor:
+    """Records every register write with the edge at which it was accepted and the edge at which it took effect."""
+
+    def __init__(self, dut, trace):
+        self.dut = dut
+        self.trace = trace
+        self._clear()
+
+    def _clear(self):
+        self.addresses = deque()
+        self.data = deque()
+        self.accepted = deque()
+        self.offered = None
+
+    def step(self, cycle, in_reset):
+        dut = self.dut
+        if in_reset:
+            self._clear()
+            return
+        if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
+            self.addresses.append((cycle, int(dut.s_axil_awaddr.value)))
+        if int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value):
+            self.data.append((cycle, int(dut.s_axil_wdata.value), int(dut.s_axil_wstrb.value)))
+        while self.addresses and self.data:
+            address_cycle, address = self.addresses.popleft()
+            data_cycle, data, strb = self.data.popleft()
+            self.accepted.append((max(address_cycle, data_cycle), address, data, strb))
+        if int(dut.s_axil_bvalid.value):
+            if self.offered is None:
+                # The write took effect at the edge that raised bvalid, one before this one
+                self.offered = cycle - 1
+            if int(dut.s_axil_bready.value):
+                if not self.accepted:
+                    raise TestFailure(f"clock {cycle}: register write response with no write accepted")
+                accept, address, data, strb = self.accepted.popleft()
+                self.trace.reg_writes.append((accept, self.offered, address, data, strb,
+                                              int(dut.s_axil_bresp.value)))
+                self.offered = None
+
+
+class QuietCheck:
+    """Every ready and valid output is low in reset and at the first two edges after it."""
+
+    def __init__(self, env):
+        self.env = env
+        self.ports = [(name, getattr(env.dut, name)) for name in HANDSHAKE_OUTPUTS]
+        self.release = None
+
+    def step(self, cycle, in_reset):
+        if in_reset:
+            self.release = None
+        elif self.release is None:
+            self.release = cycle
+        if not in_reset and cycle - self.release >= RESET_QUIET_CYCLES:
+            return
+        for name, port in self.ports:
+            value = port.value
+            if not value.is_resolvable or int(value):
+                self.env.error(f"clock {cycle}: {name} is {value} in reset or at the two edges after it")
+
+
+class VrbEnv:
+    def __init__(self, dut, seed=1, write_latency=100, read_latency=100, volt_gap=0.0, trig_gap=0.0, dump_ready=1.0,
+                 axil_pause=0.0, max_cycles=200000, quiet_cycles=20000, prefix=""):
+        self.top = dut
+        self.dut = Ports(dut, prefix)
+        self.prefix = prefix
+        self.seed = seed
+        self.rng = random.Random(seed)
+        self.log = logging.getLogger("cocotb.tb")
+        self.trace = Trace()
+        self.errors = []
+        self.max_cycles = max_cycles
+        self.quiet_cycles = quiet_cycles
+        self.write_latency = write_latency
+        self.read_latency = read_latency
+        self.volt_gap = volt_gap
+        self.trig_gap = trig_gap
+        self.dump_ready = dump_ready
+        self.axil_pause = axil_pause
+        self.failed = Event()
+        self.failure = None
+
+    @property
+    def cycle(self):
+        return self.ticker.cycle
+
+    async def start(self, reset_cycles=10):
+        top = self.top
+        top.rst_n.value = 1
+        await Timer(1, unit="ns")
+        top.rst_n.value = 0
+        await Timer(1, unit="ns")
+        Clock(top.clk, CLOCK_NS, unit="ns").start()
+        self.ticker = Ticker(top.clk, top.rst_n)
+        self.trace.resets.append(0)
+        for _ in range(reset_cycles // 2):
+            self.randomize_inputs()
+            await RisingEdge(top.clk)
+        self.attach(self.ticker)
+        for _ in range(reset_cycles - reset_cycles // 2):
+            await RisingEdge(top.clk)
+        await self.release_reset()
+
+    def attach(self, ticker):
+        """Build the drivers and monitors on a clock and reset that something else drives."""
+        dut = self.dut
+        self.ticker = ticker
+        if not self.trace.resets:
+            self.trace.resets.append(0)
+        rng = self.rng
+        self.volt = VoltSource(dut, self.trace, random.Random(rng.random()), self.volt_gap)
+        self.trig = TrigSource(dut, self.trace, random.Random(rng.random()), self.trig_gap)
+        self.sink = DumpSink(dut, self.trace, random.Random(rng.random()), self.dump_ready)
+        self.memory = Memory(dut, self.trace, random.Random(rng.random()), self.write_latency, self.read_latency)
+        self.registers = RegisterMonitor(dut, self.trace)
+        logging.getLogger(f"cocotb.{self.top._name}.{self.prefix}s_axil").setLevel(logging.WARNING)
+        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(self.top, self.prefix + "s_axil"), self.top.clk,
+                                  self.top.rst_n, reset_active_level=False)
+        self.pause_rng = random.Random(rng.random())
+        for step in (self.volt.step, self.trig.step, self.sink.step, self.memory.step, self.registers.step,
+                     QuietCheck(self).step, self._axil_pauses, self._watchdog):
+            self.ticker.add(step)
+        self._last_progress = (0, None)
+
+    def randomize_inputs(self):
+        for name in DATA_INPUTS:
+            port = getattr(self.dut, name)
+            port.value = self.rng.getrandbits(len(port))
+
+    async def release_reset(self):
+        await Timer(CLOCK_NS / 4, unit="ns")
+        self.top.rst_n.value = 1
+
+    async def reset(self, cycles=8, keep_queues=False):
+        """Reset in the middle of traffic, with the memory and every driver reset too."""
+        await Timer(round(self.rng.uniform(0.1, 0.9) * CLOCK_NS, 3), unit="ns")
+        self.top.rst_n.value = 0
+        self.trace.resets.append(self.cycle + 1)
+        if not keep_queues:
+            self.volt.queue.clear()
+            self.trig.queue.clear()
+        for _ in range(cycles):
+            await RisingEdge(self.top.clk)
+        await self.release_reset()
+
+    def _axil_pauses(self, cycle, in_reset):
+        if self.axil_pause:
+            pause = self.pause_rng.random() < self.axil_pause
+            for channel in (self.axil.write_if.aw_channel, self.axil.write_if.w_channel,
+                            self.axil.write_if.b_channel, self.axil.read_if.ar_channel,
+                            self.axil.read_if.r_channel):
+                channel.pause = pause
+
+    def progress(self):
+        trace = self.trace
+        return (len(trace.volt), len(trace.trig), len(trace.aw), len(trace.w), len(trace.b), len(trace.ar),
+                len(trace.r), len(trace.dump), len(trace.reg_writes))
+
+    def _watchdog(self, cycle, in_reset):
+        if cycle >= self.max_cycles:
+            self._fail(f"watchdog: the test ran past {self.max_cycles} clocks")
+        signature = self.progress()
+        if signature != self._last_progress[1]:
+            self._last_progress = (cycle, signature)
+        elif cycle - self._last_progress[0] >= self.quiet_cycles and self.work_pending():
+            self._fail(f"watchdog: no port moved for {self.quiet_cycles} clocks with work pending")
+
+    def _fail(self, message):
+        if self.failure is None:
+            self.failure = f"clock {self.cycle}: {message}"
+            self.error(self.failure)
+            self.failed.set()
+        raise TestFailure(self.failure)
+
+    def work_pending(self):
+        return not self.volt.idle() or not self.trig.idle() or self.memory.outstanding() > 0
+
+    def error(self, message):
+        if len(self.errors) < 200:
+            self.log.error(message)
+        self.errors.append(message)
+
+    def check_failed(self):
+        if self.failure is not None:
+            raise TestFailure(self.failure)
+
+    async def cycles(self, count):
+        edge = RisingEdge(self.top.clk)
+        for _ in range(count):
+            await edge
+            self.check_failed()
+
+    async def wait_until(self, predicate, limit, what):
+        edge = RisingEdge(self.top.clk)
+        for _ in range(limit):
+            if predicate():
+                return
+            await edge
+            self.check_failed()
+        if not predicate():
+            raise TestFailure(f"clock {self.cycle}: {what} did not happen within {limit} clocks")
