@@ -2,7 +2,7 @@
 
 import cocotb
 
-from mfb_vrb_model import VALID, channel_window
+from vrb_model import VALID, channel_window
 
 from vrb_bench import VrbBench, dispersed_delays, landed_ring
 

@@ -2,7 +2,7 @@
 
 import cocotb
 
-from mfb_vrb_model import VALID
+from vrb_model import VALID
 
 from vrb_bench import VrbBench, landed_ring
 from vrb_rates import dump_rate, input_rate

@@ -2,8 +2,7 @@
 
 import cocotb
 
-from mfb_vrb_model import COUNTERS
-from mfb_vrb_model.registers import RESET, build_values
+from vrb_model import COUNTERS, registers
 
 from vrb_bench import SLVERR, VrbBench, landed_ring
 
@@ -13,7 +12,7 @@ async def test_reset_values(dut):
     """Every register reads its reset value from a random start state."""
     bench = VrbBench(dut, seed=41)
     build = await bench.start()
-    expected = dict(RESET, STATUS=0x3, **build_values(build))
+    expected = dict(registers.RESET, STATUS=0x3, **registers.build_values(build))
     expected.pop("DELAY_INDEX")
     for name, value in expected.items():
         seen = await bench.read(name)

@@ -3,7 +3,7 @@
 import cocotb
 from cocotb.triggers import RisingEdge
 
-from mfb_vrb_model import VALID
+from vrb_model import VALID
 
 from vrb_bench import VrbBench, landed_ring
 

@@ -2,7 +2,7 @@
 
 import cocotb
 
-from mfb_vrb_model import EXPIRED, MISSING, UNWRITTEN, VALID
+from vrb_model import EXPIRED, MISSING, UNWRITTEN, VALID
 
 from vrb_bench import VrbBench, landed_ring
 

@@ -2,7 +2,7 @@
 
 import cocotb
 
-from mfb_vrb_model import EXPIRED, MISSING, READ_ERROR, UNWRITTEN, VALID
+from vrb_model import EXPIRED, MISSING, READ_ERROR, UNWRITTEN, VALID
 
 from vrb_bench import DATA_BASE, TAG_BASE, VrbBench, landed_ring
 

@@ -2,9 +2,8 @@
 
 import random
 
-from mfb_vrb_model import (ADDRESS, COUNTERS, KIND_PACKET, KIND_TRAILER, STATE_NAMES, VALID, VrbBuild, VrbModel,
-                           make_word1)
-from mfb_vrb_model.registers import STATUS_DRAINED, STATUS_IDLE, build_values
+from vrb_model import (ADDRESS, COUNTERS, KIND_PACKET, KIND_TRAILER, STATE_NAMES, VALID, VrbBuild, VrbModel,
+                       make_word1, registers)
 
 from vrb_env import TestFailure, VrbEnv
 
@@ -37,7 +36,7 @@ class VrbBench:
         await self.env.cycles(RESET_SETTLE)
         ident = await self.read("ID")
         self.build = VrbBuild.large() if (ident >> 8) & 0xFF else VrbBuild.small()
-        expected = build_values(self.build)
+        expected = registers.build_values(self.build)
         for name in ("ID", "SIZE0", "SIZE1"):
             value = await self.read(name)
             if value != expected[name]:
@@ -154,7 +153,7 @@ class VrbBench:
             await self.wait_dumps(self.expected_dumps())
             await self.env.cycles(self.env.write_latency + 50)
             await self.write("CTRL", 0)
-            await self.wait_status(STATUS_IDLE | STATUS_DRAINED)
+            await self.wait_status(registers.STATUS_IDLE | registers.STATUS_DRAINED)
         counters = {}
         for name in COUNTERS:
             counters[name] = await self.read(name)

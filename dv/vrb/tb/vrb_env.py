@@ -2,19 +2,15 @@
 
 import logging
 import random
-import sys
 import warnings
 from collections import deque
-from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import Event, RisingEdge, Timer
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 
-sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
-
-from mfb_vrb_model import Trace  # noqa: E402
+from vrb_model import Trace
 
 # The bus models still pass data through cocotb's deprecated event field
 warnings.filterwarnings("ignore", category=DeprecationWarning, module="cocotbext")

@@ -749,10 +749,14 @@ class _Replay:
             if not self.landed(beam, frame, pair.tag_cycle):
                 self.error(pair.tag_cycle, f"read of beam {beam} channel {channel} frame {frame} issued before "
                                            "the frame landed")
-            state = self._read_state(cycle, dump, pair, beam, channel, frame)
+            states = self._read_states(cycle, dump, pair, beam, channel, frame)
+            if len(states) > 1:
+                self.ambiguous.append((cycle, beam, channel, frame, sorted(states), seen_state))
+            state = seen_state if seen_state in states else min(states)
             if state != seen_state:
                 self.error(cycle, f"dump {dump.sequence} beam {beam} channel {channel} frame {frame} is "
-                                  f"{seen_name} after its read, the model gives {STATE_NAMES[state]}")
+                                  f"{seen_name} after its read, the model gives "
+                                  f"{' or '.join(STATE_NAMES[state] for state in sorted(states))}")
             data = pair.data_beats
         else:
             states = self.possible_states(dump, beam, frame, dump.decided_low, cycle)
@@ -774,20 +778,24 @@ class _Replay:
         else:
             dump.stage = "packet" if dump.position < len(dump.packets) else "trailer"
 
-    def _read_state(self, cycle, dump, pair, beam, channel, frame):
+    def _read_states(self, cycle, dump, pair, beam, channel, frame):
         if pair.done_cycle is None or pair.done_cycle >= cycle:
             self.error(cycle, f"packet beat of beam {beam} channel {channel} frame {frame} before its read ended")
-            return READ_ERROR
+            return {READ_ERROR}
         history = self.history[beam]
-        at_issue = history.before(pair.tag_cycle)
         at_end = history.before(pair.done_cycle)
-        decided = history.before(dump.decided_low)
-        if decided.restarts != at_issue.restarts:
-            self.ambiguous.append((cycle, beam, channel, frame, "restart between decision and issue", None))
-        if self.expired(at_end, frame) or at_end.restarts != at_issue.restarts:
-            return EXPIRED
-        if pair.error:
-            return READ_ERROR
-        expected = (frame * self.build.samples & MASK64) | channel << 64 | beam << 80 | self.epoch << 88 \
-            | at_issue.restarts << 104 | TAG_MAGIC << 112
-        return VALID if pair.tag_beat == expected else MISSING
+        # The reader takes the restart count when it decides to read, which the ports show only as a range of
+        # clocks ending at the tag read's issue. A restart inside that range allows either count.
+        counts = {history.before(time).restarts for time in [dump.decided_low, pair.tag_cycle]
+                  + history.changes(dump.decided_low, pair.tag_cycle)}
+        states = set()
+        for restarts in counts:
+            if self.expired(at_end, frame) or at_end.restarts != restarts:
+                states.add(EXPIRED)
+            elif pair.error:
+                states.add(READ_ERROR)
+            else:
+                expected = (frame * self.build.samples & MASK64) | channel << 64 | beam << 80 | self.epoch << 88 \
+                    | restarts << 104 | TAG_MAGIC << 112
+                states.add(VALID if pair.tag_beat == expected else MISSING)
+        return states
