@@ -392,3 +392,170 @@ over eight cores plus the package installation, or about 10 to 13 minutes. The o
 32 minutes 44 seconds, with its entries adding up to 221 minutes 38 seconds of wall time, but ``make measure`` (three
 jobs), a gate-level run and a four-core layout ran beside it, so it does not show the figure of an otherwise idle
 machine.
+
+Ring-buffer controller
+----------------------
+
+The voltage ring-buffer controller (``mfb_vrb``) has its own reference model (``dv/vrb/model``) and testbench
+(``dv/vrb/tb``), both written from its interface specification and the port list of its top, without reading the
+units. Its tests run on the simulator from a random initial state with the controller's bound checkers, each under a
+clock limit and a watchdog that fails the test when no port moves for 20,000 clocks with work pending.
+
+Model
+~~~~~
+
+The controller's outcomes depend on when things happen at its ports (a header accepted while a read is in flight, a
+frame landing during a wait), so the model is not fed stimulus as the test queues it. The testbench stamps every
+transfer on every port with the clock edge at which it happened, and at the end of a test the model replays them all
+in clock order: voltage and trigger beats, register writes (the edge of acceptance and the edge at which the response
+was first offered), the memory's read data and responses, and the dump beats. Within one edge, the model first runs
+the checks that use the state before the edge (a register write's rule, the recheck at a read's last data beat, a
+read request, a dump beat), then takes the input beats, the write requests and responses, and last the effect of
+register writes. This is the specification's order for the recheck, for the enable and for a counter event that meets
+a counter clear.
+
+The model predicts every write burst (address, beats and order, the tag only after its data's OKAY) and checks each
+one, and it checks that every read is a tag read followed by the data read of the same slot. For every packet of
+every dump it decides the state. A packet that was read gets its state from the read exactly: the recheck against
+the headers accepted before the last data beat, the error responses, and the tag that came back compared with the
+expected one. A packet that was not read was decided at a clock that the ports do not show, somewhere between its
+dump's trigger and its packet beat. The model takes every clock in that range at which the beam's frame state
+changed, less 8 clocks of slack for the units' own pipelines, and allows each state that a decision at one of them
+would give. A test fails if the block's state is not among them, and a test that avoids the boundaries also fails if
+more than one was possible (``assert_clean``).
+
+Packets dropped for want of room in the packet FIFO are not visible at the ports either. The model infers them from
+the write stream, which must carry the complete packets in order, so a packet passed over was dropped. Only the tests
+that fill the FIFO allow that, and there the drop counter is compared with the model's count.
+
+Timing at the boundaries
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Some outcomes hang on clocks inside the units, and the tests keep away from them:
+
+* A wait that ends with the frame landing close to the wait limit. The tests either let the frame land thousands of
+  clocks before the limit, or never.
+* A register write that needs idle or drained, close to the clock at which idle rises. The tests poll ``STATUS``
+  before such writes, and write while the dump stream is stalled when they expect a refusal.
+* A packet dropped for room. Only ``vrb_input.test_full_packet_fifo`` fills the FIFO, and it holds the memory's W
+  channel for the whole of a burst of packets.
+* A restart between the reader's decision to read a packet and the issue of its tag read. The model allows expired
+  or missing there, and ``vrb_restart.test_restart_with_reads_in_flight`` checks only that no such packet is valid.
+
+The model's own checks run with pytest (``make test-vrb_model``). They build short port timelines by hand, as a block
+that keeps the specification would show them, and check that the model accepts them and that it catches a changed
+data beat, a valid packet with a foreign tag, a read before its frame landed, a tag write ahead of its data's
+response, and a refusal answered OKAY.
+
+Test plan
+~~~~~~~~~
+
+Every test below is a test of ``mfb_vrb`` on the small build, except ``vrb_large`` on the large build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - case
+     - test
+     - cover point
+   * - one dump over landed frames, every channel valid
+     - ``vrb_dump.test_single_dump``
+     - dump of valid packets
+   * - dispersed windows of pulses at levels 0 to 7 on both beams, the longest cut, random backpressure on the dump
+       stream
+     - ``vrb_dump.test_dispersed_levels``
+     - cut window
+   * - wide pulse at the deepest level: every frame of the pulse's span, worked out in the test from the pulse alone,
+       is in the dump
+     - ``vrb_dump.test_wide_pulse_deepest_level``
+     - window of several frames
+   * - ten queued triggers with backpressure on the dump stream and gaps on both input streams
+     - ``vrb_dump.test_dump_backpressure``
+     - dump stream held with a packet beat offered
+   * - window clamped at sample 0, and a reference sample that wraps to the top of the index range
+     - ``vrb_dump.test_window_clamped_at_zero``, ``vrb_states.test_reference_sample_wraps``
+     -
+   * - trigger too late for a ring of four frames
+     - ``vrb_states.test_trigger_too_late_for_the_ring``
+     - expired packet
+   * - the writer overwrites the ring while the dump stream is stalled in the middle of a dump
+     - ``vrb_states.test_overwrite_while_dump_stalled``
+     - expired packet after reads ahead
+   * - a packet dropped short, and data and tag writes answered SLVERR and DECERR
+     - ``vrb_states.test_dropped_packet_reads_missing``, ``test_data_write_error_reads_missing``,
+       ``test_tag_write_error``
+     - missing packet, write error response
+   * - a frame that is not yet written, with the stream running, then a dump that goes ahead (the wait limit counts
+       from the start of the wait)
+     - ``vrb_states.test_frame_not_yet_written``, ``test_wait_limit_runs_out_once``, ``test_beam_without_packets``
+     - not written packet
+   * - a frame that lands during its wait
+     - ``vrb_states.test_frame_lands_during_wait``
+     - wait that ends with the frame landing
+   * - SLVERR on a data read and DECERR on a tag read
+     - ``vrb_states.test_read_errors``
+     - read error packet
+   * - restart to a lower index with a dropped packet, whose slot holds the old frame of the same index
+     - ``vrb_restart.test_restart_with_dropped_packet``
+     - missing packet
+   * - restart to a lower index while reads of the dump are in flight, never valid
+     - ``vrb_restart.test_restart_with_reads_in_flight``
+     - expired at the recheck
+   * - disable, new epoch and enable, a slot left from the old epoch
+     - ``vrb_restart.test_new_epoch_after_reenable``
+     - missing packet
+   * - register reset values, access rules, strobes, the delay table's index and sign
+     - ``vrb_regs.test_reset_values``, ``test_access_rules``
+     - SLVERR for an unmapped address, a read-only register and an out-of-range value
+   * - writes refused while draining, accepted once drained
+     - ``vrb_regs.test_writes_refused_while_draining``
+     - SLVERR for a write that needs idle or drained
+   * - counter clear, write-one-to-clear status and the interrupt line
+     - ``vrb_regs.test_counters_and_interrupt``
+     - irq raised
+   * - every framing error
+     - ``vrb_input.test_framing_errors``
+     - each framing error
+   * - late packets and gaps
+     - ``vrb_input.test_late_packets_and_gaps``
+     - late packet, gap
+   * - full packet FIFO, with ``tready`` held high
+     - ``vrb_input.test_full_packet_fifo``
+     - packet dropped for room
+   * - full trigger queue, ``tready`` low and no trigger lost
+     - ``vrb_input.test_full_trigger_queue``
+     - trigger held with the queue full
+   * - triggers outside the build, malformed and while disabled, and packets while disabled
+     - ``vrb_input.test_trigger_drops``, ``test_packets_while_disabled``
+     - trigger dropped, packet dropped while disabled
+   * - reset in mid-traffic, and an access on every port at the first clock after reset
+     - ``vrb_reset.test_reset_in_mid_traffic``, ``test_access_at_first_clock_after_reset``
+     - reset with a write and a read outstanding
+   * - full-rate input with 100 cycles of write-response latency
+     - ``vrb_rate.test_input_rate``, ``vrb_large.test_large_rates``
+     -
+   * - a whole large-build dump at 100 cycles of read latency
+     - ``vrb_large.test_large_rates``
+     -
+
+Rates
+~~~~~
+
+The two rate budgets of the specification are printed by the tests that measure them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - budget
+     - specification
+     - measured
+     - target
+   * - input rate, both builds
+     - one beat a clock with no drop, 100 cycles of write-response latency
+     - not yet run
+     - ``make test-vrb_rate``, ``make test-vrb_large``
+   * - dump rate, large build
+     - at least 0.90 R beats a clock with 100 cycles of read latency
+     - not yet run
+     - ``make test-vrb_large``
