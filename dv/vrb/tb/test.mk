@@ -87,3 +87,15 @@ vrb_large_SVA      := dv/sva/vrb_sva.f
 vrb_large_SRCS     :=
 vrb_large_VERILATOR := 0
 vrb_large_SPLIT    := 1
+
+# The small bank drives the small controller through a testbench wrapper
+TESTS += vrb_system
+vrb_system_TOP      := vrb_system_tb
+vrb_system_MODULE   := test_vrb_system
+vrb_system_DIR      := dv/vrb/tb
+vrb_system_BUILD    := small
+vrb_system_FILELIST := dv/vrb/tb/vrb_system.f
+vrb_system_SVA      := dv/sva/sva.f dv/sva/vrb_sva.f
+vrb_system_SRCS     :=
+vrb_system_VERILATOR := 0
+vrb_system_SPLIT    := 1

@@ -31,8 +31,12 @@ class VrbBench:
         self.epoch = 0x100 + seed % 0x1000
 
     # bring-up
-    async def start(self):
-        await self.env.start()
+    async def start(self, ticker=None):
+        """Reset and bring up the block, or with a ticker, join a clock and reset that another bench drives."""
+        if ticker is None:
+            await self.env.start()
+        else:
+            self.env.attach(ticker)
         await self.env.cycles(RESET_SETTLE)
         ident = await self.read("ID")
         self.build = VrbBuild.large() if (ident >> 8) & 0xFF else VrbBuild.small()

@@ -172,6 +172,28 @@ class TrigSource:
         dut.s_axis_trig_tvalid.value = int(self.offered is not None)
 
 
+class TrigMonitor:
+    """Records the trigger beats that another block sends the controller."""
+
+    def __init__(self, dut, trace):
+        self.dut = dut
+        self.trace = trace
+        self.queue = ()
+        self.stalled_cycles = 0
+
+    def idle(self):
+        return True
+
+    def step(self, cycle, in_reset):
+        dut = self.dut
+        if in_reset or not int(dut.s_axis_trig_tvalid.value):
+            return
+        if int(dut.s_axis_trig_tready.value):
+            self.trace.trig.append((cycle, int(dut.s_axis_trig_tdata.value), int(dut.s_axis_trig_tlast.value)))
+        else:
+            self.stalled_cycles += 1
+
+
 class DumpSink:
     def __init__(self, dut, trace, rng, ready=1.0):
         self.dut = dut
@@ -401,10 +423,11 @@ class QuietCheck:
 
 class VrbEnv:
     def __init__(self, dut, seed=1, write_latency=100, read_latency=100, volt_gap=0.0, trig_gap=0.0, dump_ready=1.0,
-                 axil_pause=0.0, max_cycles=200000, quiet_cycles=20000, prefix=""):
+                 axil_pause=0.0, max_cycles=200000, quiet_cycles=20000, prefix="", trigger_source=True):
         self.top = dut
         self.dut = Ports(dut, prefix)
         self.prefix = prefix
+        self.trigger_source = trigger_source
         self.seed = seed
         self.rng = random.Random(seed)
         self.log = logging.getLogger("cocotb.tb")
@@ -450,7 +473,10 @@ class VrbEnv:
             self.trace.resets.append(0)
         rng = self.rng
         self.volt = VoltSource(dut, self.trace, random.Random(rng.random()), self.volt_gap)
-        self.trig = TrigSource(dut, self.trace, random.Random(rng.random()), self.trig_gap)
+        if self.trigger_source:
+            self.trig = TrigSource(dut, self.trace, random.Random(rng.random()), self.trig_gap)
+        else:
+            self.trig = TrigMonitor(dut, self.trace)
         self.sink = DumpSink(dut, self.trace, random.Random(rng.random()), self.dump_ready)
         self.memory = Memory(dut, self.trace, random.Random(rng.random()), self.write_latency, self.read_latency)
         self.registers = RegisterMonitor(dut, self.trace)
