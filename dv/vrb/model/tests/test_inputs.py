@@ -2,7 +2,7 @@
 
 from mfb_vrb_model import ADDRESS, VrbBuild, VrbModel, make_word1
 
-from timeline import Timeline, header, payload
+from timeline import DATA_BASE, TAG_BASE, Timeline, header, payload
 
 
 def replay(line, **options):
@@ -116,3 +116,53 @@ def test_partial_strobes():
     assert model.read_value("ID")[0] == 0x56520001
     assert VrbModel(VrbBuild.large()).run(Timeline(VrbBuild.large()).trace).read_value("ID")[0] == 0x56520101
     assert ADDRESS["CNT_CUT"] == 0x140
+
+
+def test_enable_takes_effect_at_the_response_edge():
+    line = Timeline(f=3)
+    line.write("EPOCH", 3)
+    line.write("F", 3)
+    line.write("DATA_BASE_LO", DATA_BASE)
+    line.write("TAG_BASE_LO", TAG_BASE)
+    accept = line.tick()
+    response = accept + 3
+    line.trace.reg_writes.append((accept, response, ADDRESS["CTRL"], 1, 0xF, 0))
+    # a header at the response edge still sees the block disabled, the next one is taken
+    line.trace.volt.append((response, header(0, 0, 0, line.build), 1))
+    line.cycle = response
+    for beat in payload(0, 0, 0, line.build):
+        line.trace.volt.append((line.tick(), beat, 0))
+    line.send(0, 1, 0)
+    line.epoch = 3
+    line.store(0, 1, 0)
+    model = replay(line)
+    assert model.errors == []
+    assert model.counters["CNT_PKT_IDLE"] == 1 and model.counters["CNT_PKT"] == 1
+
+
+def test_counter_event_meeting_the_clear_is_lost():
+    line = Timeline(f=3)
+    line.configure()
+    accept = line.tick()
+    response = accept + 2
+    line.trace.reg_writes.append((accept, response, ADDRESS["CTRL"], 0x11, 0xF, 0))
+    line.trace.trig.append((response - 1, 1, 0))
+    line.trace.trig.append((response, make_word1(0, 0, beam=6), 1))
+    line.cycle = response
+    line.trigger(1, make_word1(0, 0, beam=6))
+    model = replay(line)
+    assert model.errors == []
+    assert model.counters["CNT_TRIG_DROP"] == 1
+
+
+def test_interrupt_event_meeting_its_clear_stays_set():
+    line = Timeline(f=3)
+    line.configure()
+    line.trigger(1, make_word1(0, 0, beam=6))
+    accept = line.tick()
+    response = accept + 2
+    line.trace.reg_writes.append((accept, response, ADDRESS["IRQ_STATUS"], 0x2, 0xF, 0))
+    line.trace.trig.append((response - 1, 1, 0))
+    line.trace.trig.append((response, make_word1(0, 0, beam=6), 1))
+    model = replay(line)
+    assert model.errors == [] and model.irq_status == 0b010
