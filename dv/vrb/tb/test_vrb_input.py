@@ -79,7 +79,7 @@ async def test_full_trigger_queue(dut):
     for number in range(count):
         bench.send_trigger(*bench.trigger_for_frame(1 + number % 2))
     await bench.env.cycles(2000)
-    assert bench.env.trig.stalled_cycles > 0, "tready never went low with the queue full"
+    assert bench.env.trig.not_ready > 0, "tready never went low with the queue full"
     bench.env.sink.ready = 0.9
     counters = await bench.finish()
     bench.assert_clean()

@@ -2,10 +2,11 @@
 
 import cocotb
 
+# vrb_bench puts the bank's testbench on the path
+from vrb_bench import VrbBench, dispersed_delays
+
 from mfb_bench import Bench
 from mfb_stimulus import Traffic, directed_pulses
-
-from vrb_bench import VrbBench, dispersed_delays
 
 # Inputs of the controller in the wrapper, held at zero until its bench takes them over
 CONTROLLER_INPUTS = [

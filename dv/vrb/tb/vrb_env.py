@@ -5,12 +5,14 @@ import random
 import warnings
 from collections import deque
 
-import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import Event, RisingEdge, Timer
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 
+# The bank's testbench is on the path once vrb_model is imported
 from vrb_model import Trace
+
+from mfb_env import Ticker
 
 # The bus models still pass data through cocotb's deprecated event field
 warnings.filterwarnings("ignore", category=DeprecationWarning, module="cocotbext")
@@ -61,115 +63,55 @@ def unknown_fill(address):
     return (value << 64 | value ^ 0xA5A5A5A5A5A5A5A5) & MASK128
 
 
-class Ticker:
-    """Steps every driver and monitor from one coroutine, once a clock, right after the rising edge."""
+class StreamSource:
+    """Beats (tdata and a second field) at full rate or with random gaps. None in the queue is an idle clock.
+    not_ready counts the clocks on which a beat was offered and not taken."""
 
-    def __init__(self, clock, reset_n):
-        self.clock = clock
-        self.reset_n = reset_n
-        self.cycle = 0
-        self.steps = []
-        cocotb.start_soon(self._run())
-
-    def add(self, step):
-        self.steps.append(step)
-
-    async def _run(self):
-        edge = RisingEdge(self.clock)
-        while True:
-            await edge
-            self.cycle += 1
-            in_reset = not int(self.reset_n.value)
-            for step in self.steps:
-                step(self.cycle, in_reset)
-
-
-class VoltSource:
-    """Voltage beats at full rate or with random gaps. None in the queue is an idle clock."""
-
-    def __init__(self, dut, trace, rng, gap=0.0):
-        self.dut = dut
-        self.trace = trace
+    def __init__(self, dut, stream, field, record, rng, gap=0.0):
+        self.data = getattr(dut, f"{stream}_tdata")
+        self.field = getattr(dut, f"{stream}_{field}")
+        self.valid = getattr(dut, f"{stream}_tvalid")
+        self.ready = getattr(dut, f"{stream}_tready")
+        self.record = record
         self.rng = rng
         self.gap = gap
         self.queue = deque()
         self.offered = None
-        self.accepted = 0
         self.not_ready = 0
         self.drive_in_reset = False
-        dut.s_axis_volt_tvalid.value = 0
+        self.valid.value = 0
 
     def idle(self):
         return not self.queue and self.offered is None
 
+    def _offer(self, beat):
+        self.offered = beat
+        self.data.value = beat[0]
+        self.field.value = beat[1]
+
     def step(self, cycle, in_reset):
-        dut = self.dut
         if in_reset:
+            # A beat offered through reset must not be taken until the block is out of it
             if self.drive_in_reset and (self.queue or self.offered is not None):
                 if self.offered is None:
-                    self.offered = self.queue.popleft()
-                dut.s_axis_volt_tdata.value = self.offered[0]
-                dut.s_axis_volt_tuser.value = self.offered[1]
-                dut.s_axis_volt_tvalid.value = 1
+                    self._offer(self.queue.popleft())
+                self.valid.value = 1
                 return
             self.offered = None
-            dut.s_axis_volt_tvalid.value = 0
+            self.valid.value = 0
             return
         if self.offered is not None:
-            if int(dut.s_axis_volt_tready.value):
-                self.trace.volt.append((cycle, self.offered[0], self.offered[1]))
-                self.accepted += 1
+            if int(self.ready.value):
+                self.record.append((cycle, self.offered[0], self.offered[1]))
                 self.offered = None
             else:
                 self.not_ready += 1
-        if self.offered is None and self.queue and not (self.gap and self.rng.random() < self.gap):
+        while self.offered is None and self.queue and not (self.gap and self.rng.random() < self.gap):
             beat = self.queue.popleft()
-            if beat is not None:
-                self.offered = beat
-                dut.s_axis_volt_tdata.value = beat[0]
-                dut.s_axis_volt_tuser.value = beat[1]
-        dut.s_axis_volt_tvalid.value = int(self.offered is not None)
-
-
-class TrigSource:
-    def __init__(self, dut, trace, rng, gap=0.0):
-        self.dut = dut
-        self.trace = trace
-        self.rng = rng
-        self.gap = gap
-        self.queue = deque()
-        self.offered = None
-        self.stalled_cycles = 0
-        self.drive_in_reset = False
-        dut.s_axis_trig_tvalid.value = 0
-
-    def idle(self):
-        return not self.queue and self.offered is None
-
-    def step(self, cycle, in_reset):
-        dut = self.dut
-        if in_reset:
-            if self.drive_in_reset and (self.queue or self.offered is not None):
-                if self.offered is None:
-                    self.offered = self.queue.popleft()
-                dut.s_axis_trig_tdata.value = self.offered[0]
-                dut.s_axis_trig_tlast.value = self.offered[1]
-                dut.s_axis_trig_tvalid.value = 1
-                return
-            self.offered = None
-            dut.s_axis_trig_tvalid.value = 0
-            return
-        if self.offered is not None:
-            if int(dut.s_axis_trig_tready.value):
-                self.trace.trig.append((cycle, self.offered[0], self.offered[1]))
-                self.offered = None
-            else:
-                self.stalled_cycles += 1
-        if self.offered is None and self.queue and not (self.gap and self.rng.random() < self.gap):
-            self.offered = self.queue.popleft()
-            dut.s_axis_trig_tdata.value = self.offered[0]
-            dut.s_axis_trig_tlast.value = self.offered[1]
-        dut.s_axis_trig_tvalid.value = int(self.offered is not None)
+            if beat is None:
+                break
+            self._offer(beat)
+        self.valid.value = int(self.offered is not None)
 
 
 class TrigMonitor:
@@ -179,7 +121,7 @@ class TrigMonitor:
         self.dut = dut
         self.trace = trace
         self.queue = ()
-        self.stalled_cycles = 0
+        self.not_ready = 0
 
     def idle(self):
         return True
@@ -191,7 +133,7 @@ class TrigMonitor:
         if int(dut.s_axis_trig_tready.value):
             self.trace.trig.append((cycle, int(dut.s_axis_trig_tdata.value), int(dut.s_axis_trig_tlast.value)))
         else:
-            self.stalled_cycles += 1
+            self.not_ready += 1
 
 
 class DumpSink:
@@ -472,9 +414,11 @@ class VrbEnv:
         if not self.trace.resets:
             self.trace.resets.append(0)
         rng = self.rng
-        self.volt = VoltSource(dut, self.trace, random.Random(rng.random()), self.volt_gap)
+        self.volt = StreamSource(dut, "s_axis_volt", "tuser", self.trace.volt, random.Random(rng.random()),
+                                 self.volt_gap)
         if self.trigger_source:
-            self.trig = TrigSource(dut, self.trace, random.Random(rng.random()), self.trig_gap)
+            self.trig = StreamSource(dut, "s_axis_trig", "tlast", self.trace.trig, random.Random(rng.random()),
+                                     self.trig_gap)
         else:
             self.trig = TrigMonitor(dut, self.trace)
         self.sink = DumpSink(dut, self.trace, random.Random(rng.random()), self.dump_ready)
