@@ -51,10 +51,10 @@ async def test_late_packets_and_gaps(dut):
 
 @cocotb.test()
 async def test_full_packet_fifo(dut):
-    """The memory takes no W beat for a while, so the packet FIFO fills and packets are dropped whole and counted,
-    while tready stays high."""
+    """The memory takes no W beat, so the packet FIFO holds two packets and every later one is dropped whole and
+    counted, while tready stays high."""
     bench = VrbBench(dut, seed=53, allow_room_drops=True)
-    await bench.start()
+    build = await bench.start()
     await bench.configure(f=3)
     bench.env.memory.w_stalled = True
     bench.send_frames(0, range(3))
@@ -63,7 +63,7 @@ async def test_full_packet_fifo(dut):
     await landed_ring(bench, [0], range(3, 5))
     counters = await bench.finish()
     bench.assert_clean()
-    assert counters["CNT_PKT_ROOM"] > 0, "no packet was dropped for room"
+    assert counters["CNT_PKT_ROOM"] == 3 * build.channels - 2, counters
     assert bench.env.volt.not_ready == 0, f"tready was low for {bench.env.volt.not_ready} clocks"
     assert bench.model.irq_status & 0b010
 

@@ -32,8 +32,8 @@ DATA_INPUTS = [
     "m_axis_dump_tready",
     "m_axi_awready", "m_axi_wready", "m_axi_bid", "m_axi_bresp", "m_axi_bvalid",
     "m_axi_arready", "m_axi_rid", "m_axi_rdata", "m_axi_rresp", "m_axi_rlast", "m_axi_rvalid",
-    "s_axil_awaddr", "s_axil_awvalid", "s_axil_wdata", "s_axil_wstrb", "s_axil_wvalid", "s_axil_bready",
-    "s_axil_araddr", "s_axil_arvalid", "s_axil_rready",
+    "s_axil_awaddr", "s_axil_awprot", "s_axil_awvalid", "s_axil_wdata", "s_axil_wstrb", "s_axil_wvalid", "s_axil_bready",
+    "s_axil_araddr", "s_axil_arprot", "s_axil_arvalid", "s_axil_rready",
 ]
 
 

@@ -32,9 +32,6 @@ SLACK = 8
 # Order of the events of one clock edge. Checks that use the state before the edge come first.
 (P_RESET, P_REG_CHECK, P_R, P_AR, P_DUMP, P_VOLT, P_TRIG, P_AW, P_W, P_B, P_REG_EFFECT) = range(11)
 
-BAD = "bad"
-
-
 @dataclass
 class BeamState:
     live: bool = False
@@ -86,6 +83,7 @@ class Packet:
     complete_cycle: int = None
     dropped: str = None
     end_cycle: int = None
+    written_cycle: int = None
 
     def tag(self):
         return (self.index | self.channel << 64 | self.beam << 80 | self.epoch << 88 | self.restarts << 104
@@ -295,6 +293,7 @@ class _Replay:
             self._finish()
 
     def _finish(self):
+        self._check_room_drops()
         if self.dump is not None:
             self.error(self.dump.trigger_cycle, f"dump {self.dump.sequence} never ended")
         if self.triggers:
@@ -305,6 +304,25 @@ class _Replay:
             self.error(0, f"{len(self.data_queue)} data and {len(self.tag_queue)} tag writes were never issued")
         if self.b_count < len(self.bursts):
             self.error(0, f"{len(self.bursts) - self.b_count} write bursts never had a response")
+
+    def _check_room_drops(self):
+        """A packet may be dropped for room only when two earlier packets could still hold their places, which they
+        do at most until the last W beat of their data."""
+        holders = []
+        for packet in self.accepted:
+            if packet.dropped == "room":
+                header = packet.header_cycle
+                holding = [other for other in holders if other.header_cycle < header
+                           and not (other.dropped == "short" and other.end_cycle <= header)
+                           and (other.written_cycle is None or other.written_cycle >= header)]
+                if len(holding) < 2:
+                    self.error(header, f"beam {packet.beam} channel {packet.channel} frame {packet.frame} was "
+                                       f"dropped for room with at most {len(holding)} packets in the FIFO")
+            elif packet.dropped in (None, "short"):
+                holders.append(packet)
+                if len(holders) > 64:
+                    holders = [other for other in holders if other.written_cycle is None
+                               or other.written_cycle >= packet.header_cycle]
 
     def _reset(self, cycle):
         if getattr(self, "inputs_only", True) is False and self.dump is not None:
@@ -326,6 +344,8 @@ class _Replay:
         if name == "F" and not 2 <= (value & 0x1F) <= 24:
             return SLVERR
         if name == "DELAY_INDEX" and (value & 0xFFFF) >= self.build.channels:
+            return SLVERR
+        if name == "DELAY_DATA" and strb & 0x7 != 0x7:
             return SLVERR
         if name == "CTRL" and strb & 1 and data & CTRL_ENABLE and not self.enabled and not self.drained():
             return SLVERR
@@ -405,7 +425,11 @@ class _Replay:
             self._header(cycle, tdata)
             return
         current = self.current
-        if current is BAD:
+        if isinstance(current, list):
+            # a malformed packet takes its D data beats, and any after them are a stray run
+            current.append(tdata)
+            if len(current) == self.build.data_beats:
+                self.current = None
             return
         if isinstance(current, Packet):
             current.beats.append(tdata)
@@ -414,7 +438,6 @@ class _Replay:
                 if current.dropped is None and current.ordinal not in self.room:
                     self.data_queue.append(current)
                 self.current = None
-                self.stray = False
             return
         if not self.stray:
             self.count("CNT_FRAMING")
@@ -440,7 +463,7 @@ class _Replay:
         restart = (tdata >> 88) & 1
         if beam >= build.beams or channel >= build.channels or index % build.samples:
             self.count("CNT_FRAMING")
-            self.current = BAD
+            self.current = []
             return
         frame = index >> build.sample_shift
         if not self.enabled:
@@ -522,6 +545,8 @@ class _Replay:
         if len(beats) < length:
             self.error(cycle, f"{kind} write of beam {packet.beam} channel {packet.channel} frame {packet.frame} "
                               f"answered before its {length} data beats")
+        if kind == "data" and beats:
+            packet.written_cycle = beats[-1][0]
         for number, (beat_cycle, data, strb, last) in enumerate(beats):
             if data != expected[number] or strb != 0xFFFF or last != (number == length - 1):
                 self.error(beat_cycle, f"{kind} write beat {number} of beam {packet.beam} channel {packet.channel} "

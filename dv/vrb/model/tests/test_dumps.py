@@ -105,10 +105,11 @@ def test_header_during_read_expires_the_frame():
             # frame 9 makes frame 1 more than seven frames old while channel 0's read is in flight
             cycle, data, resp, last = line.trace.r.pop()
             line.send(0, 5, 9)
+            line.store(0, 5, 9)
             line.trace.r.append((line.tick(), data, resp, last))
     # every later channel is read too, and its recheck sees frame 1 expired
     dump_frame(line, 1, state=EXPIRED, between=overwrite)
-    model = replay(line, allow_room_drops=True)
+    model = replay(line)
     assert model.errors == []
     assert model.counters["CNT_EXPIRED"] == 16
 
@@ -156,12 +157,13 @@ def test_restart_during_read_expires():
         if channel == 2:
             cycle, data, resp, last = line.trace.r.pop()
             line.send(0, 7, 0, restart=True)
+            line.store(0, 7, 0)
             line.trace.r.append((line.tick(), data, resp, last))
     # Channel 2's read spans the restart. Later channels wait for frame 1 of the new start, which never lands.
     dump_frame(line, 1, read=lambda channel: channel <= 2,
                state=lambda channel: VALID if channel < 2 else EXPIRED if channel == 2 else UNWRITTEN,
                between=restart)
-    model = replay(line, allow_room_drops=True)
+    model = replay(line)
     assert model.errors == [] and model.ambiguous == []
     assert model.counters["CNT_EXPIRED"] == 1 and model.counters["CNT_UNWRITTEN"] == 13
     line = stored_ring()
@@ -173,8 +175,9 @@ def test_restart_during_read_expires():
 def test_unwritten_packet_is_a_room_drop_only_when_allowed():
     line = Timeline(f=3)
     line.configure()
-    line.send(0, 0, 0)
-    line.send(0, 1, 0)
+    for channel in range(3):
+        line.send(0, channel, 0)
+    line.store(0, 0, 0)
     line.store(0, 1, 0)
     assert any("never written" in error for error in replay(line).errors)
     model = replay(line, allow_room_drops=True)

@@ -166,3 +166,39 @@ def test_interrupt_event_meeting_its_clear_stays_set():
     line.trace.trig.append((response, make_word1(0, 0, beam=6), 1))
     model = replay(line)
     assert model.errors == [] and model.irq_status == 0b010
+
+
+def test_malformed_packet_takes_its_data_beats():
+    line = Timeline(f=3)
+    line.configure()
+    build = line.build
+    line.send(0, 0, 0, beats=payload(0, 0, 0, build) + [1, 2])
+    line.trace.volt[-build.data_beats - 3] = (line.trace.volt[-build.data_beats - 3][0],
+                                              header(build.beams, 0, 0, build), 1)
+    line.send(0, 1, 0, beats=payload(0, 1, 0, build)[:1])
+    line.trace.volt[-2] = (line.trace.volt[-2][0], header(0, 1, 0, build) | 1, 1)
+    model = replay(line)
+    assert model.errors == []
+    # the malformed packet, the stray run after its four beats, and the short malformed packet once
+    assert model.counters["CNT_FRAMING"] == 3
+
+
+def test_room_drop_needs_two_packets_held():
+    line = Timeline(f=3)
+    line.configure()
+    for channel in range(3):
+        line.send(0, channel, 0)
+    for channel in (0, 2):
+        line.store(0, channel, 0)
+    model = replay(line, allow_room_drops=True)
+    assert any("dropped for room with at most" in error for error in model.errors)
+    line = Timeline(f=3)
+    line.configure()
+    # writes held back until after the third header: the first two packets still hold their places
+    line.send(0, 0, 0)
+    line.send(0, 1, 0)
+    line.send(0, 2, 0)
+    line.store(0, 0, 0)
+    line.store(0, 1, 0)
+    model = replay(line, allow_room_drops=True)
+    assert model.errors == [] and model.counters["CNT_PKT_ROOM"] == 1
