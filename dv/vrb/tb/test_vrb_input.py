@@ -2,7 +2,7 @@
 
 import cocotb
 
-from vrb_bench import VrbBench, landed_ring, volt_header
+from vrb_bench import VrbBench, landed_ring, volt_header, wait_writes
 
 
 @cocotb.test()
@@ -60,6 +60,7 @@ async def test_full_packet_fifo(dut):
     bench.send_frames(0, range(3))
     await bench.wait_streams()
     bench.env.memory.w_stalled = False
+    await wait_writes(bench)
     await landed_ring(bench, [0], range(3, 5))
     counters = await bench.finish()
     bench.assert_clean()
@@ -94,16 +95,15 @@ async def test_trigger_drops(dut):
     bench = VrbBench(dut, seed=55)
     build = await bench.start()
     await bench.configure(f=3, enable=False)
-    bench.send_trigger(*bench.trigger_for_frame(1))
+    bench.send_trigger(*bench.trigger_for_frame(1), dumped=False)
     await bench.wait_streams()
     await bench.write("CTRL", 1)
     await landed_ring(bench, [0], range(4))
     trig = bench.env.trig.queue
     trig.extend([(5, 1), (6, 0), (7, 0)])
     for beam in range(build.beams, 8):
-        bench.send_trigger(*bench.trigger_for_frame(1, beam=beam))
+        bench.send_trigger(*bench.trigger_for_frame(1, beam=beam), dumped=False)
     bench.send_trigger(*bench.trigger_for_frame(1))
-    bench.triggers_sent = 1
     counters = await bench.finish()
     bench.assert_clean()
     assert counters["CNT_TRIG_DROP"] == 3 + 8 - build.beams, counters

@@ -114,7 +114,7 @@ async def test_counters_and_interrupt(dut):
     await bench.configure(f=3, irq_enable=0)
     await landed_ring(bench, [0], range(4))
     bench.send_trigger(*bench.trigger_for_frame(1))
-    bench.send_trigger(*bench.trigger_words(0, beam=7))
+    bench.send_trigger(*bench.trigger_words(0, beam=7), dumped=False)
     await bench.wait_dumps(1)
     await bench.env.cycles(20)
     assert await bench.read("IRQ_STATUS") == 0b011

@@ -125,9 +125,10 @@ class VrbBench:
     def trigger_words(self, toa_samples, level=0, trial=0, beam=0, fraction=0, other=0):
         return toa_samples & MASK64, make_word1(level, trial, beam, fraction, other)
 
-    def send_trigger(self, word0, word1):
+    def send_trigger(self, word0, word1, dumped=True):
+        """Queue a trigger, which the test expects to give a dump unless dumped is False."""
         self.env.trig.queue.extend([(word0, 0), (word1, 1)])
-        self.triggers_sent += 1
+        self.triggers_sent += int(dumped)
 
     def trigger_for_frame(self, frame, beam=0, level=0, trial=0):
         """A trigger whose reference sample lies inside frame at RATIO 1.0 and OFFSET 0."""
@@ -202,13 +203,19 @@ class VrbBench:
 
     # dump stream, as seen
     def dumps_seen(self):
-        """Each dump as (header words, [(beam, channel, frame, state, data beats)], trailer)."""
+        """Each whole dump as its header words, its packets (beam, channel, frame, state, data beats) and its
+        trailer."""
         dumps = []
         current = None
         packet = None
+        resets = self.env.trace.resets
         for cycle, data, kind, last in self.env.trace.dump:
+            # a dump cut by a reset is left out
+            if current is not None and any(current["start"] < reset <= cycle for reset in resets):
+                current = None
+                packet = None
             if current is None:
-                current = {"header": [data], "packets": [], "trailer": None}
+                current = {"header": [data], "packets": [], "trailer": None, "start": cycle}
                 continue
             if kind == 1:
                 current["header"].append(data)
@@ -252,15 +259,26 @@ class VrbBench:
 RESET_SETTLE = 4
 
 
-async def landed_ring(bench, beams, frames, settle=None):
-    """Stream every channel of the frames for each beam and wait until every write has had its response."""
+async def landed_ring(bench, beams, frames, settle=20):
+    """Stream every channel of the frames for each beam and wait until the writes have all had their responses,
+    which is when the memory has been idle for a while with nothing outstanding."""
     for beam in beams:
         bench.send_frames(beam, frames)
     await bench.wait_streams()
+    await wait_writes(bench)
+    await bench.env.cycles(settle)
+
+
+async def wait_writes(bench, quiet=60):
     env = bench.env
-    await env.wait_until(lambda: env.memory.outstanding() == 0 and len(env.trace.b) >= len(env.trace.aw)
-                         and not env.memory.w_beats, 400000, "every write response")
-    await env.cycles(settle if settle is not None else 20)
+    memory = env.memory
+
+    def idle():
+        if memory.outstanding() or memory.w_beats:
+            return False
+        last = env.trace.aw[-1][0] if env.trace.aw else 0
+        return env.cycle - last > quiet
+    await env.wait_until(idle, 400000, "every write response")
 
 
 def dispersed_delays(build, step=0.75):

@@ -632,6 +632,14 @@ class _Replay:
                 return False
         return True
 
+    def landed_between(self, beam, frame, low, high):
+        """Whether the frame had landed at some clock in [low, high], for a decision that the ports show only as
+        a range of clocks."""
+        times = {low, high} | set(self.history[beam].changes(low, high))
+        times |= {packet.end_cycle + 1 for packet in self.beam_packets[beam]
+                  if packet.end_cycle is not None and low <= packet.end_cycle + 1 <= high}
+        return any(self.landed(beam, frame, time) for time in times if low <= time <= high)
+
     def _prune(self, horizon):
         for beam in range(self.build.beams):
             packets = self.beam_packets[beam]
@@ -771,7 +779,7 @@ class _Replay:
         data = []
         if pair is not None and pair.slot == slot and seen_state != UNWRITTEN:
             self.pairs.popleft()
-            if not self.landed(beam, frame, pair.tag_cycle):
+            if not self.landed_between(beam, frame, dump.decided_low, pair.tag_cycle):
                 self.error(pair.tag_cycle, f"read of beam {beam} channel {channel} frame {frame} issued before "
                                            "the frame landed")
             states = self._read_states(cycle, dump, pair, beam, channel, frame)
