@@ -420,13 +420,16 @@ every dump it decides the state. A packet that was read gets its state from the 
 the headers accepted before the last data beat, the error responses, and the tag that came back compared with the
 expected one. A packet that was not read was decided at a clock that the ports do not show, somewhere between its
 dump's trigger and its packet beat. The model takes every clock in that range at which the beam's frame state
-changed, less 8 clocks of slack for the units' own pipelines, and allows each state that a decision at one of them
-would give. A test fails if the block's state is not among them, and a test that avoids the boundaries also fails if
+changed, less 8 clocks of slack (the specification lets a wait end up to 8 clocks after the frame lands or the limit
+runs out), and allows each state that a decision at one of them would give. A read must have been decided while its
+frame had landed, at some clock between the dump's trigger and the tag read's issue. A test fails if the block's state is not among them, and a test that avoids the boundaries also fails if
 more than one was possible (``assert_clean``).
 
 Packets dropped for want of room in the packet FIFO are not visible at the ports either. The model infers them from
 the write stream, which must carry the complete packets in order, so a packet passed over was dropped. Only the tests
-that fill the FIFO allow that, and there the drop counter is compared with the model's count.
+that fill the FIFO allow that, and there the drop counter is compared with the model's count. Every inferred drop must
+also have met two earlier packets that could still hold their places, which a packet does at most until the last W
+beat of its data.
 
 Timing at the boundaries
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -437,10 +440,11 @@ Some outcomes hang on clocks inside the units, and the tests keep away from them
   clocks before the limit, or never.
 * A register write that needs idle or drained, close to the clock at which idle rises. The tests poll ``STATUS``
   before such writes, and write while the dump stream is stalled when they expect a refusal.
-* A packet dropped for room. Only ``vrb_input.test_full_packet_fifo`` fills the FIFO, and it holds the memory's W
-  channel for the whole of a burst of packets.
+* A packet dropped for room. Only ``vrb_input.test_full_packet_fifo`` fills the FIFO. It holds the memory's W
+  channel for the whole of a burst of packets, so exactly two are kept, and lets them drain before the next frames.
 * A restart between the reader's decision to read a packet and the issue of its tag read. The model allows expired
-  or missing there, and ``vrb_restart.test_restart_with_reads_in_flight`` checks only that no such packet is valid.
+  or the state under the new frame state there, as the specification does, and
+  ``vrb_restart.test_restart_with_reads_in_flight`` checks that no such packet could have been valid.
 
 The model's own checks run with pytest (``make test-vrb_model``). They build short port timelines by hand, as a block
 that keeps the specification would show them, and check that the model accepts them and that it catches a changed
@@ -450,7 +454,11 @@ response, and a refusal answered OKAY.
 Test plan
 ~~~~~~~~~
 
-Every test below is a test of ``mfb_vrb`` on the small build, except ``vrb_large`` on the large build.
+Every test below is a test of ``mfb_vrb`` on the small build, except ``vrb_large`` on the large build and
+``vrb_system``. The system test runs a testbench wrapper (``dv/vrb/tb/vrb_system_tb.v``) that feeds the small bank's
+trigger stream to the small controller. The bank's own bench drives its traffic and checks its lists and triggers as
+in ``top_traffic``, and the controller's bench joins the same clock and checks the dumps. The bank's trigger sink
+keeps its ready high, and the wrapper shows it a transfer only when the controller takes one.
 
 .. list-table::
    :header-rows: 1
@@ -534,6 +542,10 @@ Every test below is a test of ``mfb_vrb`` on the small build, except ``vrb_large
      - reset with a write and a read outstanding
    * - full-rate input with 100 cycles of write-response latency
      - ``vrb_rate.test_input_rate``, ``vrb_large.test_large_rates``
+     -
+   * - every trigger of the small bank, from pulses over every series for three periods, gives one dump with the
+       windows of the controller's model
+     - ``vrb_system.test_bank_triggers_give_dumps``
      -
    * - a whole large-build dump at 100 cycles of read latency
      - ``vrb_large.test_large_rates``
