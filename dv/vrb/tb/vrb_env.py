@@ -348,7 +348,8 @@ class QuietCheck:
     def __init__(self, env):
         self.env = env
         self.ports = [(name, getattr(env.dut, name)) for name in HANDSHAKE_OUTPUTS]
-        self.release = None
+        # Attached to a block already out of reset, there is nothing to check until the next reset
+        self.release = None if not int(env.top.rst_n.value) else -RESET_QUIET_CYCLES
 
     def step(self, cycle, in_reset):
         if in_reset:
@@ -392,6 +393,10 @@ class VrbEnv:
 
     async def start(self, reset_cycles=10):
         top = self.top
+        # A falling reset before the first clock edge, after the simulator's own start values are in place, so that
+        # no flop is sampled with its random start value
+        top.rst_n.value = 0
+        await Timer(1, unit="ns")
         top.rst_n.value = 1
         await Timer(1, unit="ns")
         top.rst_n.value = 0
