@@ -88,6 +88,17 @@ vrb_large_SRCS     :=
 vrb_large_VERILATOR := 0
 vrb_large_SPLIT    := 1
 
+TESTS += vrb_random
+vrb_random_TOP      := mfb_vrb
+vrb_random_MODULE   := test_vrb_random
+vrb_random_DIR      := dv/vrb/tb
+vrb_random_BUILD    := small
+vrb_random_FILELIST := rtl/mfb_vrb_small.f
+vrb_random_SVA      := dv/sva/vrb_sva.f
+vrb_random_SRCS     :=
+vrb_random_VERILATOR := 0
+vrb_random_SPLIT    := 1
+
 # The small bank drives the small controller through a testbench wrapper
 TESTS += vrb_system
 vrb_system_TOP      := vrb_system_tb

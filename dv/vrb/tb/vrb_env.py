@@ -479,7 +479,8 @@ class VrbEnv:
         if signature != self._last_progress[1]:
             self._last_progress = (cycle, signature)
         elif cycle - self._last_progress[0] >= self.quiet_cycles and self.work_pending():
-            self._fail(f"watchdog: no port moved for {self.quiet_cycles} clocks with work pending")
+            self._fail(f"watchdog: no port moved for {self.quiet_cycles} clocks with work pending "
+                       f"({self.pending_work()})")
 
     def _fail(self, message):
         if self.failure is None:
@@ -487,6 +488,13 @@ class VrbEnv:
             self.error(self.failure)
             self.failed.set()
         raise TestFailure(self.failure)
+
+    def pending_work(self):
+        trace = self.trace
+        return (f"{len(self.volt.queue)} voltage beats and {len(self.trig.queue)} trigger beats queued, "
+                f"{self.memory.outstanding()} memory bursts open, {len(trace.dump)} dump beats and "
+                f"{self.sink.trailers} trailers so far, last dump beat at clock "
+                f"{trace.dump[-1][0] if trace.dump else None}, last read at clock {trace.ar[-1][0] if trace.ar else None}")
 
     def work_pending(self):
         return not self.volt.idle() or not self.trig.idle() or self.memory.outstanding() > 0
