@@ -1,4 +1,5 @@
-# Tests of the ring-buffer controller, most on the small build
+# Tests of the ring-buffer controller, most on the small build. The small build's tests also run on
+# Verilator for coverage, which takes a few seconds a case once the model is built.
 
 TESTS += vrb_dump
 vrb_dump_TOP      := mfb_vrb
@@ -8,7 +9,7 @@ vrb_dump_BUILD    := small
 vrb_dump_FILELIST := rtl/mfb_vrb_small.f
 vrb_dump_SVA      := dv/sva/vrb_sva.f
 vrb_dump_SRCS     :=
-vrb_dump_VERILATOR := 0
+vrb_dump_VERILATOR := 1
 vrb_dump_SPLIT    := 1
 
 TESTS += vrb_states
@@ -19,7 +20,7 @@ vrb_states_BUILD    := small
 vrb_states_FILELIST := rtl/mfb_vrb_small.f
 vrb_states_SVA      := dv/sva/vrb_sva.f
 vrb_states_SRCS     :=
-vrb_states_VERILATOR := 0
+vrb_states_VERILATOR := 1
 vrb_states_SPLIT    := 1
 
 TESTS += vrb_restart
@@ -30,7 +31,7 @@ vrb_restart_BUILD    := small
 vrb_restart_FILELIST := rtl/mfb_vrb_small.f
 vrb_restart_SVA      := dv/sva/vrb_sva.f
 vrb_restart_SRCS     :=
-vrb_restart_VERILATOR := 0
+vrb_restart_VERILATOR := 1
 vrb_restart_SPLIT    := 1
 
 TESTS += vrb_regs
@@ -41,7 +42,7 @@ vrb_regs_BUILD    := small
 vrb_regs_FILELIST := rtl/mfb_vrb_small.f
 vrb_regs_SVA      := dv/sva/vrb_sva.f
 vrb_regs_SRCS     :=
-vrb_regs_VERILATOR := 0
+vrb_regs_VERILATOR := 1
 vrb_regs_SPLIT    := 1
 
 TESTS += vrb_input
@@ -52,7 +53,7 @@ vrb_input_BUILD    := small
 vrb_input_FILELIST := rtl/mfb_vrb_small.f
 vrb_input_SVA      := dv/sva/vrb_sva.f
 vrb_input_SRCS     :=
-vrb_input_VERILATOR := 0
+vrb_input_VERILATOR := 1
 vrb_input_SPLIT    := 1
 
 TESTS += vrb_reset
@@ -63,7 +64,7 @@ vrb_reset_BUILD    := small
 vrb_reset_FILELIST := rtl/mfb_vrb_small.f
 vrb_reset_SVA      := dv/sva/vrb_sva.f
 vrb_reset_SRCS     :=
-vrb_reset_VERILATOR := 0
+vrb_reset_VERILATOR := 1
 vrb_reset_SPLIT    := 1
 
 TESTS += vrb_rate
@@ -74,7 +75,7 @@ vrb_rate_BUILD    := small
 vrb_rate_FILELIST := rtl/mfb_vrb_small.f
 vrb_rate_SVA      := dv/sva/vrb_sva.f
 vrb_rate_SRCS     :=
-vrb_rate_VERILATOR := 0
+vrb_rate_VERILATOR := 1
 vrb_rate_SPLIT    := 1
 
 TESTS += vrb_large
@@ -96,7 +97,7 @@ vrb_random_BUILD    := small
 vrb_random_FILELIST := rtl/mfb_vrb_small.f
 vrb_random_SVA      := dv/sva/vrb_sva.f
 vrb_random_SRCS     :=
-vrb_random_VERILATOR := 0
+vrb_random_VERILATOR := 1
 vrb_random_SPLIT    := 1
 
 # The small bank drives the small controller through a testbench wrapper
