@@ -1,3 +1,5 @@
 +incdir+dv/coverage
 dv/coverage/mfb_plan_cover.sv
 dv/coverage/mfb_bind_plan_cover.sv
+dv/coverage/mfb_vrb_plan_cover.sv
+dv/coverage/mfb_vrb_bind_plan_cover.sv

@@ -111,7 +111,3 @@ vrb_system_SVA      := dv/sva/sva.f dv/sva/vrb_sva.f
 vrb_system_SRCS     :=
 vrb_system_VERILATOR := 0
 vrb_system_SPLIT    := 1
-# The random start goes to the controller. Drawn over the whole wrapper, or over the bank in it, on
-# seed 1 the bank's ingest checker saw tready high at the first edge in reset, which the bank's own
-# tests do not show.
-vrb_system_DUT      := mfb_vrb

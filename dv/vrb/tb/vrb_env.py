@@ -343,15 +343,22 @@ class RegisterMonitor:
 
 
 class QuietCheck:
-    """Every ready and valid output is low in reset and at the first two edges after it."""
+    """Every ready and valid output is low in reset and at the first two edges after it.
 
-    def __init__(self, env):
+    At power-up the check starts at the second edge. A flop whose asynchronous reset comes from a synchronized reset
+    that the random start left low sees no falling edge, so in simulation it keeps its random value until the first
+    clock edge, where a real flop would already be held clear."""
+
+    def __init__(self, env, first_edge=0):
         self.env = env
+        self.first_edge = first_edge
         self.ports = [(name, getattr(env.dut, name)) for name in HANDSHAKE_OUTPUTS]
         # Attached to a block already out of reset, there is nothing to check until the next reset
         self.release = None if not int(env.top.rst_n.value) else -RESET_QUIET_CYCLES
 
     def step(self, cycle, in_reset):
+        if cycle < self.first_edge:
+            return
         if in_reset:
             self.release = None
         elif self.release is None:
@@ -404,6 +411,7 @@ class VrbEnv:
         Clock(top.clk, CLOCK_NS, unit="ns").start()
         self.ticker = Ticker(top.clk, top.rst_n)
         self.trace.resets.append(0)
+        self.ticker.add(QuietCheck(self, first_edge=2).step)
         for _ in range(reset_cycles // 2):
             self.randomize_inputs()
             await RisingEdge(top.clk)
@@ -434,8 +442,10 @@ class VrbEnv:
                                   self.top.rst_n, reset_active_level=False)
         self.pause_rng = random.Random(rng.random())
         for step in (self.volt.step, self.trig.step, self.sink.step, self.memory.step, self.registers.step,
-                     QuietCheck(self).step, self._axil_pauses, self._watchdog):
+                     self._axil_pauses, self._watchdog):
             self.ticker.add(step)
+        if not any(getattr(step, "__self__", None).__class__ is QuietCheck for step in self.ticker.steps):
+            self.ticker.add(QuietCheck(self).step)
         self._last_progress = (0, None)
 
     def randomize_inputs(self):

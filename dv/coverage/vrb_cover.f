@@ -1,3 +1,0 @@
-+incdir+dv/coverage
-dv/coverage/mfb_vrb_plan_cover.sv
-dv/coverage/mfb_vrb_bind_plan_cover.sv
