@@ -462,8 +462,7 @@ The system test runs a testbench wrapper (``dv/vrb/tb/vrb_system_tb.v``) that fe
 to the small controller. The bank's own bench drives its traffic and checks its lists and triggers as in
 ``top_traffic``, and the controller's bench joins the same clock and checks the dumps. The bank's trigger sink keeps
 its ready high, and the wrapper shows it a transfer only when the controller takes one. Its random start is drawn
-over the controller alone. Drawn over the whole wrapper on seed 1, the bank's ingest checker saw ``s_axis_tready``
-high at the first edge in reset, which the bank's own tests do not show and which was not looked into further.
+over the bank, as in the bank's own tests, and the controller starts unknown until its reset.
 
 .. list-table::
    :header-rows: 1

@@ -111,3 +111,6 @@ vrb_system_SVA      := dv/sva/sva.f dv/sva/vrb_sva.f
 vrb_system_SRCS     :=
 vrb_system_VERILATOR := 0
 vrb_system_SPLIT    := 1
+# The random start goes to the bank, as in its own tests, and the controller starts unknown until its
+# reset. Drawn over the whole wrapper, the bank's list checkers saw unknown data throughout.
+vrb_system_DUT      := mfb_top
