@@ -404,6 +404,11 @@ clock limit and a watchdog that fails the test when no port moves for 20,000 clo
 Model
 ~~~~~
 
+The testbench checks that every ready and valid output is low through reset and at the first two edges after it. At
+power-up it starts at the second edge, because a flop whose reset comes from a synchronized reset that the random
+start left low sees no falling edge in simulation and keeps its random value until the first clock edge, where a real
+flop would already be held clear.
+
 The controller's outcomes depend on when things happen at its ports (a header accepted while a read is in flight, a
 frame landing during a wait), so the model is not fed stimulus as the test queues it. The testbench stamps every
 transfer on every port with the clock edge at which it happened, and at the end of a test the model replays them all
@@ -586,3 +591,12 @@ The two rate budgets of the specification are printed by the tests that measure 
 
 The dump rate is counted from the first read request, so it includes the 100 clocks before the first beat comes
 back.
+
+Coverage
+~~~~~~~~
+
+The Verilator runs of the small build's controller tests (``make test-vrb_dump`` and the others with
+``VERILATOR_COVERAGE=1``), merged and measured with ``dv/coverage/rtl_coverage.sh`` over the controller's files
+alone, gave 168 of 172 line points (97.7%) and 384 of 390 branch points (98.5%). ``rtl/mfb_vrb.v`` only connects
+the units and has no points. Every cover point of ``mfb_vrb_plan_cover`` was hit by them. The whole ``make coverage``
+has not been run with the controller in it.
