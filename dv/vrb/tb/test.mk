@@ -106,7 +106,7 @@ vrb_system_TOP      := vrb_system_tb
 vrb_system_MODULE   := test_vrb_system
 vrb_system_DIR      := dv/vrb/tb
 vrb_system_BUILD    := small
-vrb_system_FILELIST := dv/vrb/tb/vrb_system.f
+vrb_system_FILELIST := $(BUILD)/vrb_system/files.f
 vrb_system_SVA      := dv/sva/sva.f dv/sva/vrb_sva.f
 vrb_system_SRCS     :=
 vrb_system_VERILATOR := 0
@@ -114,3 +114,12 @@ vrb_system_SPLIT    := 1
 # The random start goes to the bank, as in its own tests, and the controller starts unknown until its
 # reset. Drawn over the whole wrapper, the bank's list checkers saw unknown data throughout.
 vrb_system_DUT      := mfb_top
+
+# Both tops' file lists, each file once, and the wrapper
+$(BUILD)/vrb_system/files.f: rtl/mfb_vrb_small.f rtl/mfb_small.f
+	@mkdir -p $(@D)
+	@awk '!seen[$$0]++' $^ > $@
+	@echo dv/vrb/tb/vrb_system_tb.v >> $@
+
+# The system test's case needs the list
+sim-vrb_system.test_bank_triggers_give_dumps: $(BUILD)/vrb_system/files.f

@@ -1,8 +1,4 @@
-"""Transaction-level model of the voltage ring-buffer controller.
-
-VrbModel(build).run(trace) replays the port events of a test (a Trace) and leaves errors, counters, irq_status,
-dumps and ambiguous behind. window has the window arithmetic on its own, and registers the register map.
-"""
+"""Transaction-level model of the voltage ring-buffer controller."""
 
 from .build import VrbBuild
 from .model import (EXPIRED, KIND_DATA, KIND_HEADER, KIND_PACKET, KIND_TRAILER, MISSING, READ_ERROR, STATE_NAMES,

@@ -1,12 +1,4 @@
-"""Transaction-level model of the ring-buffer controller, run over the port events of a test.
-
-The model replays a test's port events in clock order. Input beats, register writes and the memory's responses
-drive it, and it checks every memory write, every read request and every dump beat against what the
-specification allows, then leaves the counters and interrupt status for the final comparison. Where a packet's
-state depends on a clock that the ports do not show (a packet that was not read), it takes every clock at which
-the reader could have decided and accepts any state that one of them gives. Such a packet is listed in
-`ambiguous` when more than one state was possible, so that a test can require none.
-"""
+"""Transaction-level model of the ring-buffer controller, replayed over the port events of a test."""
 
 import bisect
 from collections import deque
@@ -25,8 +17,8 @@ STATE_COUNTERS = ("CNT_VALID", "CNT_EXPIRED", "CNT_MISSING", "CNT_UNWRITTEN", "C
 KIND_DATA, KIND_HEADER, KIND_PACKET, KIND_TRAILER = range(4)
 TAG_MAGIC = 0x5654
 
-# A unit sees a port event a few clocks after the port, so a decision whose clock the ports do not show may
-# have used frame state up to this many clocks older than the earliest clock at which it could be made.
+# The reader samples the frame state a few clocks before it decides, and a wait may end up to 8 clocks after the
+# frame lands or the limit runs out, so a decision is allowed to have used frame state this many clocks old.
 SLACK = 8
 
 # Order of the events of one clock edge. Checks that use the state before the edge come first.
@@ -116,8 +108,12 @@ class Dump:
 
 
 class VrbModel:
-    """run(trace) replays a test. Afterwards errors, counters, irq_status, registers, dumps and ambiguous hold the
-    outcome. allow_room_drops lets packets that were never written count as dropped for room."""
+    """run(trace) replays a test's port events in clock order and checks every write, read request and dump beat.
+    Afterwards errors, counters, irq_status, registers, dumps and ambiguous hold the outcome.
+
+    A packet that was not read was decided at a clock the ports do not show, so the model allows every state that a
+    decision at one of the possible clocks would give, and lists the packet in ambiguous when there was more than
+    one. allow_room_drops lets complete packets that were never written count as dropped for room."""
 
     def __init__(self, build, allow_room_drops=False, max_errors=200):
         self.build = build if isinstance(build, VrbBuild) else VrbBuild.named(build)
