@@ -419,6 +419,9 @@ read request, a dump beat), then takes the input beats, the write requests and r
 register writes. This is the specification's order for the recheck, for the enable and for a counter event that meets
 a counter clear.
 
+A window register write accepted at or before the edge of a trigger's second beat is applied before that trigger's
+dump starts, even when its response is offered later, as the specification requires where a write and a trigger meet.
+
 The model predicts every write burst (address, beats and order, the tag only after its data's OKAY) and checks each
 one, and it checks that every read is a tag read followed by the data read of the same slot. For every packet of
 every dump it decides the state. A packet that was read gets its state from the read exactly: the recheck against
@@ -528,6 +531,10 @@ over the bank, as in the bank's own tests, and the controller starts unknown unt
    * - writes refused while draining, accepted once drained
      - ``vrb_regs.test_writes_refused_while_draining``
      - SLVERR for a write that needs idle or drained
+   * - a ``PRE`` write and a trigger at thirteen offsets around each other while idle, one of them on the same edge,
+       where the write is accepted and the dump uses it
+     - ``vrb_regs.test_write_meets_trigger``
+     -
    * - counter clear, write-one-to-clear status and the interrupt line
      - ``vrb_regs.test_counters_and_interrupt``
      - irq raised

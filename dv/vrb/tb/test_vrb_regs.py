@@ -132,3 +132,37 @@ async def test_counters_and_interrupt(dut):
     assert await bench.read("CTRL") == 1
     await bench.finish()
     bench.assert_clean()
+
+
+@cocotb.test()
+async def test_write_meets_trigger(dut):
+    """A PRE write and a trigger at every offset around each other while idle. The write is checked against the
+    queue as it was at its edge, so one that meets the trigger's second beat is accepted and the dump uses it."""
+    bench = VrbBench(dut, seed=45)
+    await bench.start()
+    await bench.configure(f=4)
+    await landed_ring(bench, [0], range(8))
+    env = bench.env
+    meetings = 0
+    for number, offset in enumerate(range(-6, 7)):
+        await bench.wait_status(0x1, poll=20)
+        await env.cycles(20)
+        triggers_before = len(env.trace.trig)
+        writes_before = len(env.trace.reg_writes)
+        write = None
+        if offset < 0:
+            write = cocotb.start_soon(bench.write("PRE", 16 + number, expect=None))
+            await env.cycles(-offset)
+        bench.send_trigger(*bench.trigger_for_frame(3))
+        if offset >= 0:
+            await env.cycles(offset)
+            write = cocotb.start_soon(bench.write("PRE", 16 + number, expect=None))
+        await write
+        await bench.wait_dumps(number + 1, limit=20000)
+        word1_cycle = env.trace.trig[triggers_before + 1][0]
+        accept = env.trace.reg_writes[writes_before][0]
+        meetings += accept == word1_cycle
+    await bench.finish()
+    bench.assert_clean()
+    env.log.info("the write was accepted at the edge of the trigger's second beat %d times", meetings)
+    assert meetings, "no offset put the write and the trigger on the same edge"

@@ -222,6 +222,7 @@ class _Replay:
         self.sequence = 0
         self.last_decided = cycle
         self.reg_decisions = {}
+        self.window_writes = {}
 
     def count(self, name, amount=1):
         self.counters[name] = min(COUNTER_MAX, self.counters[name] + amount)
@@ -354,6 +355,8 @@ class _Replay:
             return
         decided = self._reg_decide(address, data, strb)
         self.reg_decisions[number] = decided
+        if decided == OKAY and WRITABLE[NAME[address & 0xFFC]][1] == "idle":
+            self.window_writes[number] = (number, accept, response, address, data, strb, resp)
         if decided != resp:
             name = NAME.get(address & 0xFFC, f"{address:#x}")
             self.error(accept, f"write {name} = {data:#x} (strobes {strb:#x}) answered "
@@ -361,6 +364,7 @@ class _Replay:
                                f"{'OKAY' if decided == OKAY else 'SLVERR'}")
 
     def _reg_effect(self, number, accept, cycle, address, data, strb, resp):
+        self.window_writes.pop(number, None)
         if self.reg_decisions.pop(number, SLVERR) != OKAY:
             return
         name = NAME[address & 0xFFC]
@@ -734,6 +738,11 @@ class _Replay:
             self.error(cycle, f"dump beat of kind {tuser} with no trigger queued")
             return
         trigger_cycle, trigger = self.triggers.popleft()
+        # A window write accepted at or before the trigger's edge is applied before its dump starts, even when its
+        # response comes later
+        for write in sorted(self.window_writes.values(), key=lambda write: write[1]):
+            if write[1] <= trigger_cycle:
+                self._reg_effect(*write)
         registers = self.registers
         offset = registers["OFFSET_HI"] << 32 | registers["OFFSET_LO"]
         try:
