@@ -510,6 +510,10 @@ over the bank, as in the bank's own tests, and the controller starts unknown unt
        from the start of the wait)
      - ``vrb_states.test_frame_not_yet_written``, ``test_wait_limit_runs_out_once``, ``test_beam_without_packets``
      - not written packet
+   * - disable while a dump waits, with another queued: every wait ends at once as not written, both dumps are
+       sent, and a trigger after the disable is dropped
+     - ``vrb_states.test_disable_ends_waits``
+     - not written packet
    * - a frame that lands during its wait
      - ``vrb_states.test_frame_lands_during_wait``
      - wait that ends with the frame landing

@@ -198,3 +198,28 @@ async def test_reference_sample_wraps(dut):
     frames = {frame for _, frame in states_of(bench)}
     assert frames == {((1 << 64) - 80) // build.samples}, frames
     assert set(states_of(bench).values()) == {UNWRITTEN}
+
+
+@cocotb.test()
+async def test_disable_ends_waits(dut):
+    """Disabling while a dump waits for a frame ends that wait and every later one at once as not written, lets the
+    queued trigger's dump run, and drops a trigger sent after it."""
+    bench = VrbBench(dut, seed=22)
+    await bench.start()
+    await bench.configure(f=3, wait_limit=100000)
+    await landed_ring(bench, [0], range(4))
+    bench.send_trigger(*bench.trigger_for_frame(50))
+    bench.send_trigger(*bench.trigger_for_frame(60))
+    await bench.env.cycles(600)
+    status = await bench.read("STATUS")
+    assert status & 0x14 == 0x14, f"STATUS {status:#x} shows no dump waiting for a frame"
+    await bench.write("CTRL", 0)
+    disabled = bench.env.cycle
+    bench.send_trigger(*bench.trigger_for_frame(1), dumped=False)
+    await bench.wait_dumps(2, limit=5000)
+    assert bench.env.cycle - disabled < 5000
+    await bench.finish()
+    bench.assert_clean()
+    for number in range(2):
+        assert set(states_of(bench, number).values()) == {UNWRITTEN}
+    assert bench.model.counters["CNT_TRIG_DROP"] == 1
