@@ -21,6 +21,9 @@ BLOCKS = {
     },
 }
 UNITS = [unit for block in BLOCKS.values() for unit in block["units"]]
+
+# Units without a test folder of their own, and the test that exercises them
+SHARED_TESTS = {"vrb_in": "unit_vrb_wr", "vrb_dump": "unit_vrb_dump"}
 NOT_UNITS = re.compile(r"mfb_(top|vrb|ram_\w+|rst_sync)\.v$")
 
 
@@ -119,6 +122,8 @@ def registered_tests():
                 tests.setdefault(unit, name)
             else:
                 top.append(name)
+    for unit, name in SHARED_TESTS.items():
+        tests.setdefault(unit, name)
     tests[None] = top
     return tests
 
