@@ -141,3 +141,48 @@ the design, and the test or run that covers it. Test names are written as ``<mak
      - low
      - The specification states the fold cost counted from the set's opening, the early-close cost, and that a storm slows the datapath through the FIFO credit.
      - ``unit_clus.test_dense``, ``unit_clus.test_fold_storm``, ``top_corner.test_candidate_storm``, ``top_storm.test_dense_storm_merges``, ``test_dense_storm_full_table`` (printed rates)
+
+Voltage ring-buffer controller
+------------------------------
+
+The plan of the ring-buffer controller was reviewed against the requirements by one reviewer who had no part in it,
+across ordinary operation, limits and mode changes, and budgets, before any of its design work. The plan carried
+each fix below before the specification (``doc/vrb_interface.rst``) was written. The reviewer also worked through and
+found sound the read rules within one generation, late packets against the two open frames, a data write error
+leaving an old tag, gaps, in-order write responses for the landed frame, the input rate, the dump rate and the window
+arithmetic at one channel a clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - case
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - V1
+     - The window was extended only after the time of arrival, which is the pulse's centre. A level-5 trigger with RATIO 8, PRE and POST 32 lost 96 voltage samples of the pulse's leading half in every channel.
+     - high
+     - The window is centred, from ``tc - floor(W/2) - PRE`` to ``tc + floor(W/2) + POST``, with W the pulse's width in voltage samples.
+     - ``vrb_dump.test_wide_pulse_deepest_level``, ``unit_vrb_trig.test_random_windows``
+   * - V2
+     - A restart to a lower index. A slot still holding the frame 4 of before the restart, with a matching tag, was reported valid when the new frame 4 of that channel was dropped, and a read in flight across the restart mixed old and new data.
+     - high
+     - The tag carries a generation (the epoch and the beam's restart count), and the recheck also expires a read whose beam restarted after its decision.
+     - ``vrb_restart.test_restart_with_dropped_packet``, ``vrb_restart.test_restart_with_reads_in_flight``, ``make model`` (``mfb_vrb_read``)
+   * - V3
+     - The wait limit counted clocks without the newest frame moving, so with a live stream a wait for a frame far above the newest lasted minutes and the trigger queue filled.
+     - high
+     - The wait limit counts from the start of the dump's first wait, and once it has run out no other packet of the dump waits.
+     - ``vrb_states.test_frame_not_yet_written``, ``vrb_states.test_wait_limit_runs_out_once``
+   * - V4
+     - The delay table could be rewritten while disabled with triggers still queued, so the queued dumps used a mix of old and new delays with no flag.
+     - medium
+     - The delay table and the window registers accept writes only while the block is idle, and the ring settings only while it is drained.
+     - ``vrb_regs.test_writes_refused_while_draining``, ``vrb_regs.test_write_meets_trigger``
+   * - V5
+     - The ordering model's ring of two frames expired every frame as it landed, so it never issued a read and its safety check held vacuously.
+     - medium
+     - The model has a ring of four frames and a restart, and cover checks fail the run unless a valid packet, a valid packet after the restart and an expiry at the recheck all occur.
+     - ``make model`` (``mfb_vrb_read``, ``doc/vrb_model.rst``)
