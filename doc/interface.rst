@@ -298,7 +298,7 @@ Candidates are clustered per beam and block set in the order in which they were 
 produces a start event before its first candidate and an end event after its last one. The table holds up to 64 open
 clusters at indices 0 to 63.
 
-An entry holds its best member (by the sort key below), its tau holder (see Tau holder), its member count (saturating
+An entry holds its best member (by the member key below), its tau holder (see Tau holder), its member count (saturating
 at 65,535), the lowest and highest member trial, the lowest and highest member level, the lowest and highest member
 integer time, its last trial
 and its time extent at each trial. The extent of an entry at trial s is the smallest time interval that contains every
@@ -419,10 +419,18 @@ reordered.
 Top-K and lists
 ---------------
 
-Each closed cluster has a sort key. A higher S/N comes first, then a lower ToA, then a lower trial, then a lower level,
-then a lower template (all of the best member), which makes every key unique. Each block set's list keeps the K best clusters closed into
-it, sorted best first, and counts the rest as discarded in the list header and in ``CNT_DISCARD``. A list is written
-even when it holds no cluster.
+Candidates are ordered by their member key. A higher S/N comes first, then a lower ToA, then a lower trial, then a
+lower level, then a lower template, which makes every key unique. The clustering keeps the best member of an entry by
+this key.
+
+Each block set's list keeps the K clusters closed into it with the highest S/N of their best members, sorted by that
+S/N, highest first, and counts the rest as discarded in the list header and in ``CNT_DISCARD``. Clusters of equal S/N
+are ranked by the order in which they closed into the list, the earlier first, both for the cut at K and for the
+order within the list, so every cluster of a list has its own place. Clusters close in the order of the events that
+close them: an early close at the candidate that forces it, and the entries of one sweep (at an end event, at the
+close of the set or at a flush) in index order. A flush list closes its carried entries in the order they were
+stored. For example, with K = 4 and clusters closing in the order A (S/N 20.0), B (15.0), C (20.0), D (12.5), E (15.0)
+and F (20.0), the list holds A, C, F, B and discards D and E. A list is written even when it holds no cluster.
 
 A list is a header record followed by its candidate records, each 32 bytes, stored as four little-endian 64-bit words
 (word 0 at the lowest address). Fields that are not listed read as zero.
