@@ -200,5 +200,7 @@ class ClusterTable:
 
 
 def top_k(clusters, k):
-    ordered = sorted(clusters, key=lambda cluster: cluster.best.key)
-    return ordered[:k], len(ordered) - len(ordered[:k])
+    """The k clusters of highest S/N, clusters of equal S/N in closing order, and the number left out."""
+    ranked = sorted(enumerate(clusters), key=lambda item: (-item[1].best.snr, item[0]))
+    kept = [cluster for _, cluster in ranked[:k]]
+    return kept, len(clusters) - len(kept)

@@ -144,11 +144,20 @@ def test_merge_with_a_carried_entry_is_carried_and_keeps_every_extent():
 
 
 def test_top_k_order_and_discards():
+    # Equal S/N keeps the closing order, whatever the time or trial
     clusters = [Cluster.open(member(trial, 0, time, snr)) for trial, time, snr in
                 [(3, 50, 10), (2, 40, 30), (1, 60, 30), (0, 70, 20), (0, 10, 30)]]
     kept, discarded = top_k(clusters, 4)
     assert discarded == 1
-    assert [(cluster.best.snr, cluster.best.time) for cluster in kept] == [(30, 10), (30, 40), (30, 60), (20, 70)]
+    assert [(cluster.best.snr, cluster.best.time) for cluster in kept] == [(30, 40), (30, 60), (30, 10), (20, 70)]
+
+
+def test_top_k_specification_example():
+    snrs = {"A": 5120, "B": 3840, "C": 5120, "D": 3200, "E": 3840, "F": 5120}
+    clusters = [Cluster.open(member(0, 0, 100, snr)) for snr in snrs.values()]
+    names = {id(cluster): name for cluster, name in zip(clusters, snrs)}
+    kept, discarded = top_k(clusters, 4)
+    assert [names[id(cluster)] for cluster in kept] == ["A", "C", "F", "B"] and discarded == 2
 
 
 def pulse_series(build, blocks, arrival, level, snr, trials, seed):
