@@ -1,4 +1,4 @@
-"""Ring record packing: 256-bit integers, word 0 in bits 63:0."""
+"""Record layouts: ring and trigger records as 256-bit integers (word 0 in bits 63:0), context beats of 128 bits."""
 
 HEADER_TYPE = 0x01
 CANDIDATE_TYPE = 0x02
@@ -47,14 +47,43 @@ CANDIDATE_FIELDS = (
 )
 
 
-def _pack(fields, values):
+# Context record beats, 128 bits each. Beat 0 and the last beat frame the record.
+CONTEXT_FRAME_FIELDS = (
+    ("series", 0, 16, False),
+    ("epoch", 16, 16, False),
+    ("sequence", 32, 16, False),
+    ("check", 64, 32, False),
+    ("magic", 112, 16, False),
+)
+
+CONTEXT_TIME_FIELDS = (
+    ("expected", 0, 64, False),
+    ("continuous", 64, 1, False),
+)
+
+CONTEXT_NORM_FIELDS = (
+    ("baseline", 0, 32, True),
+    ("sigma", 32, 32, False),
+    ("recip", 64, 25, False),
+)
+
+CONTEXT_MAGIC = 0x4D46
+
+
+def pack(fields, values):
+    """A record from a dict of field values. Unnamed fields are zero."""
+    names = {name for name, _, _, _ in fields}
+    unknown = set(values) - names
+    if unknown:
+        raise KeyError(f"no field {sorted(unknown)} in this record")
     record = 0
     for name, lsb, width, _ in fields:
         record |= (int(values.get(name, 0)) & ((1 << width) - 1)) << lsb
     return record
 
 
-def _unpack(fields, record):
+def unpack(fields, record):
+    """Every field of a record as a dict, signed fields sign-extended."""
     values = {}
     for name, lsb, width, signed in fields:
         value = (record >> lsb) & ((1 << width) - 1)
@@ -64,37 +93,73 @@ def _unpack(fields, record):
     return values
 
 
+def replace(fields, record, **values):
+    """The record with the named fields set to new values and every other bit kept."""
+    for name, lsb, width, _ in fields:
+        if name in values:
+            mask = ((1 << width) - 1) << lsb
+            record = (record & ~mask) | ((int(values.pop(name)) << lsb) & mask)
+    if values:
+        raise KeyError(f"no field {sorted(values)} in this record")
+    return record
+
+
+def field_width(fields, name):
+    return next(width for field, _, width, _ in fields if field == name)
+
+
 def sat16(value):
     return min(value, MASK16)
 
 
 def encode_header(index, count, beam, closed, discarded, forced, gap, brk, flush, bank):
-    return _pack(HEADER_FIELDS, dict(
+    return pack(HEADER_FIELDS, dict(
         index=index, count=count, beam=beam, closed=sat16(closed), discarded=sat16(discarded),
         forced=sat16(forced), gap=gap, brk=brk, flush=flush, bank=bank, type=HEADER_TYPE))
 
 
+def candidate_record(toa=None, **values):
+    """A candidate record from field values, with the full ToA in sixteenths given as 'toa'."""
+    if toa is not None:
+        values.update(toa_int=(toa >> 4) & MASK64, toa_frac=toa & 15)
+    values.setdefault("type", CANDIDATE_TYPE)
+    return pack(CANDIDATE_FIELDS, values)
+
+
+def header_record(**values):
+    values.setdefault("type", HEADER_TYPE)
+    return pack(HEADER_FIELDS, values)
+
+
 def encode_candidate(cluster):
     best = cluster.best
-    return _pack(CANDIDATE_FIELDS, dict(
-        toa_int=best.toa >> 4, toa_frac=best.toa & 15, snr=best.snr, level=best.level,
-        template=best.template, tau_state=cluster.tau.tau_state, tau8=cluster.tau.tau8, trial=best.trial,
-        beam=best.beam, gap=best.gap, carried=cluster.carried, forced=cluster.forced, tau_level=cluster.tau.level,
-        members=cluster.count, trial_lo=cluster.trial_lo, trial_hi=cluster.trial_hi,
-        level_lo=cluster.level_lo, level_hi=cluster.level_hi,
-        span=(cluster.time_hi - cluster.time_lo) & MASK32, type=CANDIDATE_TYPE))
+    return candidate_record(
+        toa=best.toa, snr=best.snr, level=best.level, template=best.template, tau_state=cluster.tau.tau_state,
+        tau8=cluster.tau.tau8, trial=best.trial, beam=best.beam, gap=best.gap, carried=cluster.carried,
+        forced=cluster.forced, tau_level=cluster.tau.level, members=cluster.count, trial_lo=cluster.trial_lo,
+        trial_hi=cluster.trial_hi, level_lo=cluster.level_lo, level_hi=cluster.level_hi,
+        span=(cluster.time_hi - cluster.time_lo) & MASK32)
+
+
+def record_type(record):
+    return (record >> 248) & 0xFF
 
 
 def decode_header(record):
     """Fields of a list header record as a dict."""
-    return _unpack(HEADER_FIELDS, record)
+    return unpack(HEADER_FIELDS, record)
 
 
 def decode_candidate(record):
     """Fields of a candidate record as a dict, with the full ToA in sixteenths as 'toa'."""
-    values = _unpack(CANDIDATE_FIELDS, record)
+    values = unpack(CANDIDATE_FIELDS, record)
     values["toa"] = (values["toa_int"] << 4) | values["toa_frac"]
     return values
+
+
+def decode_record(record):
+    """Fields of a header or candidate record, by its type field."""
+    return decode_header(record) if record_type(record) == HEADER_TYPE else decode_candidate(record)
 
 
 def record_words(record):
@@ -108,3 +173,31 @@ def record_from_words(words):
 def trigger_beats(record):
     words = record_words(record)
     return words[0], words[1]
+
+
+def decode_trigger(beat0, beat1):
+    """Fields of a trigger, which carries words 0 and 1 of its candidate record."""
+    values = decode_candidate(record_from_words([beat0, beat1]))
+    return {name: value for name, value in values.items()
+            if name == "toa" or next(lsb for field, lsb, _, _ in CANDIDATE_FIELDS if field == name) < 128}
+
+
+def context_frame(**values):
+    values.setdefault("magic", CONTEXT_MAGIC)
+    return pack(CONTEXT_FRAME_FIELDS, values)
+
+
+def decode_context_frame(beat):
+    return unpack(CONTEXT_FRAME_FIELDS, beat)
+
+
+def context_time(**values):
+    return pack(CONTEXT_TIME_FIELDS, values)
+
+
+def decode_context_time(beat):
+    return unpack(CONTEXT_TIME_FIELDS, beat)
+
+
+def decode_context_norm(beat):
+    return unpack(CONTEXT_NORM_FIELDS, beat)
