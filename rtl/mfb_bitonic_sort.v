@@ -1,9 +1,10 @@
-// Pipelined bitonic sorter
+// Folded bitonic sorter
 //
 // Batcher's bitonic network (Sorting and selection networks lecture slides, chapter 7) sorts
-// COUNT keys (4 or 16) into descending order, element 0 being the largest. Each compare-exchange
-// level is one pipeline stage, so a set is taken every clock. Each key carries a tag that moves
-// with it, and equal keys are never swapped.
+// COUNT keys (4 or 16) into descending order, element 0 being the largest. The network takes one
+// compare-exchange level per clock on a single register, so a set leaves after as many clocks as
+// the network has levels and the next set may enter on the clock it leaves. Each key carries a
+// tag that moves with it, and equal keys are never swapped.
 module mfb_bitonic_sort #(
     parameter COUNT     = 16,
     parameter KEY_WIDTH = 16,
@@ -19,65 +20,75 @@ module mfb_bitonic_sort #(
 
   localparam LOG_COUNT = $clog2(COUNT);
   localparam STAGES = LOG_COUNT * (LOG_COUNT + 1) / 2;
+  localparam PAIRS = COUNT / 2;
   localparam ELEM_WIDTH = KEY_WIDTH + TAG_WIDTH;
   localparam SET_WIDTH = COUNT * ELEM_WIDTH;
 
-  // Stage 0 is the input, stage s the register after level s
-  wire [(STAGES+1)*SET_WIDTH-1:0] sort_pipe;
-  reg  [              STAGES-1:0] sort_valid_pipe;
+  // Bit s is set while the set in sort_work has passed level s
+  reg  [          STAGES-1:0] sort_valid_pipe;
+  reg  [       SET_WIDTH-1:0] sort_work;
 
-  assign sort_pipe[0+:SET_WIDTH] = sort_in_data;
+  // Level 0 works on the input, level s on the set that passed level s-1
+  wire [          STAGES-1:0] level_active = {sort_valid_pipe[STAGES-2:0], sort_in_valid};
+  wire [       SET_WIDTH-1:0] level_in = sort_in_valid ? sort_in_data : sort_work;
+  wire [       SET_WIDTH-1:0] level_out;
+
+  // Span and direction of every level
+  wire [STAGES*LOG_COUNT-1:0] span_table;
+  wire [    STAGES*PAIRS-1:0] descending_table;
 
   genvar run_log;
   genvar step;
-  genvar elem;
+  genvar pair;
   generate
     for (run_log = 1; run_log <= LOG_COUNT; run_log = run_log + 1) begin : g_run
       for (step = 0; step < run_log; step = step + 1) begin : g_level
         localparam STAGE = (run_log - 1) * run_log / 2 + step;
-        localparam RUN = 1 << run_log;
-        localparam SPAN = 1 << (run_log - 1 - step);
+        localparam SPAN_LOG = run_log - 1 - step;
+        localparam [LOG_COUNT-1:0] SPAN_SELECT = 1 << SPAN_LOG;
 
-        wire [SET_WIDTH-1:0] level_in = sort_pipe[STAGE*SET_WIDTH+:SET_WIDTH];
-        wire [SET_WIDTH-1:0] level_out;
-        wire [    COUNT-1:0] level_swap;
-        reg  [SET_WIDTH-1:0] level_q;
+        assign span_table[STAGE*LOG_COUNT+:LOG_COUNT] = {LOG_COUNT{level_active[STAGE]}} & SPAN_SELECT;
 
-        for (elem = 0; elem < COUNT; elem = elem + 1) begin : g_elem
-          // Runs with bit RUN clear end up descending, the others ascending
-          localparam LOWER = (elem & SPAN) == 0;
-          localparam DESCENDING = (elem & RUN) == 0;
+        // Runs whose bit RUN is clear end up descending, the others ascending
+        for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_pair
+          localparam LOW = ((pair >> SPAN_LOG) << (SPAN_LOG + 1)) | (pair & ((1 << SPAN_LOG) - 1));
+          localparam RUN = 1 << run_log;
 
-          wire [ELEM_WIDTH-1:0] own = level_in[elem*ELEM_WIDTH+:ELEM_WIDTH];
-
-          if (LOWER) begin : g_lower
-            wire [ELEM_WIDTH-1:0] partner = level_in[(elem+SPAN)*ELEM_WIDTH+:ELEM_WIDTH];
-            wire [ KEY_WIDTH-1:0] own_key = own[ELEM_WIDTH-1-:KEY_WIDTH];
-            wire [ KEY_WIDTH-1:0] partner_key = partner[ELEM_WIDTH-1-:KEY_WIDTH];
-
-            if (DESCENDING) begin : g_descending
-              assign level_swap[elem] = own_key < partner_key;
-            end else begin : g_ascending
-              assign level_swap[elem] = own_key > partner_key;
-            end
-
-            assign level_out[elem*ELEM_WIDTH+:ELEM_WIDTH] = level_swap[elem] ? partner : own;
-          end else begin : g_upper
-            wire [ELEM_WIDTH-1:0] partner = level_in[(elem-SPAN)*ELEM_WIDTH+:ELEM_WIDTH];
-
-            assign level_swap[elem] = 1'b0;
-            assign level_out[elem*ELEM_WIDTH+:ELEM_WIDTH] = level_swap[elem-SPAN] ? partner : own;
-          end
+          assign descending_table[STAGE*PAIRS+pair] = level_active[STAGE] && ((LOW & RUN) == 0);
         end
-
-        always @(posedge clk) begin
-          level_q <= level_out;
-        end
-
-        assign sort_pipe[(STAGE+1)*SET_WIDTH+:SET_WIDTH] = level_q;
       end
     end
   endgenerate
+
+  reg     [LOG_COUNT-1:0] level_span;
+  reg     [    PAIRS-1:0] level_descending;
+  integer                 stage;
+
+  always @(*) begin
+    level_span = {LOG_COUNT{1'b0}};
+    level_descending = {PAIRS{1'b0}};
+    for (stage = 0; stage < STAGES; stage = stage + 1) begin
+      level_span = level_span | span_table[stage*LOG_COUNT+:LOG_COUNT];
+      level_descending = level_descending | descending_table[stage*PAIRS+:PAIRS];
+    end
+  end
+
+  mfb_bitonic_level #(
+      .COUNT    (COUNT),
+      .KEY_WIDTH(KEY_WIDTH),
+      .TAG_WIDTH(TAG_WIDTH)
+  ) u_level (
+      .level_span      (level_span),
+      .level_descending(level_descending),
+      .level_in        (level_in),
+      .level_out       (level_out)
+  );
+
+  always @(posedge clk) begin
+    if (|level_active) begin
+      sort_work <= level_out;
+    end
+  end
 
   // Valid pipeline
   always @(posedge clk or negedge rst_n) begin
@@ -89,6 +100,6 @@ module mfb_bitonic_sort #(
   end
 
   assign sort_out_valid = sort_valid_pipe[STAGES-1];
-  assign sort_out_data  = sort_pipe[STAGES*SET_WIDTH+:SET_WIDTH];
+  assign sort_out_data  = sort_work;
 
 endmodule

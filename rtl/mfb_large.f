@@ -34,6 +34,7 @@ rtl/mfb_clus_match.v
 rtl/mfb_clus_table.v
 rtl/mfb_clus_trace.v
 rtl/mfb_clus.v
+rtl/mfb_bitonic_level.v
 rtl/mfb_bitonic_sort.v
 rtl/mfb_bitonic_merge.v
 rtl/mfb_topk.v

@@ -2,9 +2,9 @@
 //
 // Closed clusters of a block set are written into a record store and collected in groups of K.
 // Each full group is sorted by the K-input bitonic sorter and merged with the kept list by the
-// top-half bitonic merger, so only sort keys and store slots travel through the networks. The
-// list header template from the clustering closes the set: the partial group is padded and
-// merged, and the header and the kept records go out in order.
+// top-half bitonic merger, and only the S/N, a closing rank and the store slot travel through the
+// folded networks. The list header template from the clustering closes the set: the partial group
+// is padded and merged, and the header and the kept records go out in order.
 module mfb_topk (
     clk,
     rst_n,
@@ -26,8 +26,12 @@ module mfb_topk (
   localparam K = MFB_TOPK;
   localparam SLOTS = 2 * K;
   localparam TAG_W = $clog2(SLOTS);
-  localparam KEY_W = MFB_KEY_W + 1;
+  localparam POS_W = $clog2(K);
+  localparam RANK_W = POS_W + 1;
+  localparam KEY_W = 1 + MFB_SNR_W + RANK_W;
   localparam ELEM_W = KEY_W + TAG_W;
+  localparam ENTRY_W = MFB_SNR_W + TAG_W;
+  localparam KEPT_W = 1 + ENTRY_W;
   localparam COUNT_W = $clog2(K) + 1;
   localparam DISCARD_W = 16;
 
@@ -65,29 +69,17 @@ module mfb_topk (
   /* verilator lint_on UNUSEDSIGNAL */
   reg [DISCARD_W-1:0] topk_discarded;
 
-  // Collected group and kept list, keys with their store slots
+  // Collected group and kept list, S/N with the sign bit inverted above the store slot
   reg [COUNT_W-1:0] group_count;
-  reg [K*(ELEM_W-1)-1:0] group_set;
+  reg [K*ENTRY_W-1:0] group_set;
   reg [K-1:0] group_valid;
   reg [SLOTS-1:0] group_used;
-  reg [K*ELEM_W-1:0] kept_set;
+  reg [K*KEPT_W-1:0] kept_set;
   reg [COUNT_W-1:0] kept_count;
   reg [COUNT_W-1:0] send_index;
 
-  // Sort key below the valid bit: higher S/N, then lower ToA, trial, level and template
   wire [MFB_SNR_W-1:0] rec_snr = clus_out_rec[MFB_CR_SNR_LSB+:MFB_SNR_W];
-  wire [MFB_TOA_W-1:0] rec_toa = {
-    clus_out_rec[MFB_CR_TOA_INT_LSB+:MFB_TOA_W-MFB_TOA_FRAC],
-    clus_out_rec[MFB_CR_TOA_FRAC_LSB+:MFB_TOA_FRAC]
-  };
-  wire [KEY_W-2:0] rec_rank = {
-    ~rec_snr[MFB_SNR_W-1],
-    rec_snr[MFB_SNR_W-2:0],
-    ~rec_toa,
-    ~clus_out_rec[MFB_CR_TRIAL_LSB+:MFB_TRIAL_W],
-    ~clus_out_rec[MFB_CR_LEVEL_LSB+:MFB_LEVEL_W],
-    ~clus_out_rec[MFB_CR_TMPL_LSB+:MFB_TMPL_W]
-  };
+  wire [MFB_SNR_W-1:0] rec_order = {~rec_snr[MFB_SNR_W-1], rec_snr[MFB_SNR_W-2:0]};
 
   // Free store slot, lowest first
   reg [SLOTS-1:0] kept_used;
@@ -96,8 +88,8 @@ module mfb_topk (
   always @(*) begin
     kept_used = {SLOTS{1'b0}};
     for (elem = 0; elem < K; elem = elem + 1) begin
-      if (kept_set[elem*ELEM_W+ELEM_W-1]) begin
-        kept_used[kept_set[elem*ELEM_W+:TAG_W]] = 1'b1;
+      if (kept_set[elem*KEPT_W+KEPT_W-1]) begin
+        kept_used[kept_set[elem*KEPT_W+:TAG_W]] = 1'b1;
       end
     end
   end
@@ -128,18 +120,35 @@ module mfb_topk (
 
   // Networks
   wire [K*ELEM_W-1:0] launch_set;
+  wire [K*ELEM_W-1:0] kept_keys;
   wire sort_out_valid;
   wire [K*ELEM_W-1:0] sort_out_data;
   wire merge_out_valid;
   wire [K*ELEM_W-1:0] merge_out_data;
+  wire [K*KEPT_W-1:0] merge_kept;
 
-  // Entries not yet written since the last merge are padding, with the valid bit clear
-  genvar pad;
+  // The rank below the S/N breaks ties by closing order. Every kept cluster closed before the
+  // group, and the kept list and the group are each in closing order among equal S/N, so the
+  // kept position with the top bit set and the group position with it clear rank every cluster
+  // uniquely. Entries not yet written since the last merge are padding, with the valid bit clear.
+  genvar pos;
   generate
-    for (pad = 0; pad < K; pad = pad + 1) begin : g_pad
-      assign launch_set[pad*ELEM_W+:ELEM_W] = {
-        group_valid[pad], group_set[pad*(ELEM_W-1)+:ELEM_W-1]
+    for (pos = 0; pos < K; pos = pos + 1) begin : g_rank
+      localparam integer POS_RANK = K - 1 - pos;
+      wire [ENTRY_W-1:0] fresh = group_set[pos*ENTRY_W+:ENTRY_W];
+      wire [ KEPT_W-1:0] kept = kept_set[pos*KEPT_W+:KEPT_W];
+      // The rank is dropped here and rebuilt from the kept position at the next merge
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [ ELEM_W-1:0] merged = merge_out_data[pos*ELEM_W+:ELEM_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign launch_set[pos*ELEM_W+:ELEM_W] = {
+        group_valid[pos], fresh[ENTRY_W-1-:MFB_SNR_W], 1'b0, POS_RANK[POS_W-1:0], fresh[TAG_W-1:0]
       };
+      assign kept_keys[pos*ELEM_W+:ELEM_W] = {
+        kept[KEPT_W-1-:1+MFB_SNR_W], 1'b1, POS_RANK[POS_W-1:0], kept[TAG_W-1:0]
+      };
+      assign merge_kept[pos*KEPT_W+:KEPT_W] = {merged[ELEM_W-1-:1+MFB_SNR_W], merged[TAG_W-1:0]};
     end
   endgenerate
 
@@ -164,7 +173,7 @@ module mfb_topk (
       .clk            (clk),
       .rst_n          (rst_n),
       .merge_in_valid (sort_out_valid),
-      .merge_in_kept  (kept_set),
+      .merge_in_kept  (kept_keys),
       .merge_in_new   (sort_out_data),
       .merge_out_valid(merge_out_valid),
       .merge_out_data (merge_out_data)
@@ -192,7 +201,7 @@ module mfb_topk (
     send_slot = {TAG_W{1'b0}};
     for (elem = 0; elem < K; elem = elem + 1) begin
       if (send_index == elem[COUNT_W-1:0]) begin
-        send_slot = kept_set[elem*ELEM_W+:TAG_W];
+        send_slot = kept_set[elem*KEPT_W+:TAG_W];
       end
     end
   end
@@ -236,7 +245,7 @@ module mfb_topk (
       group_count <= {COUNT_W{1'b0}};
       group_used <= {SLOTS{1'b0}};
       group_valid <= {K{1'b0}};
-      kept_set <= {K * ELEM_W{1'b0}};
+      kept_set <= {K * KEPT_W{1'b0}};
       kept_count <= {COUNT_W{1'b0}};
       send_index <= {COUNT_W{1'b0}};
       topk_lst_valid <= 1'b0;
@@ -269,7 +278,7 @@ module mfb_topk (
 
         ST_MERGE: begin
           if (merge_out_valid) begin
-            kept_set <= merge_out_data;
+            kept_set <= merge_kept;
             kept_count <= merge_count;
             group_count <= {COUNT_W{1'b0}};
             group_used <= {SLOTS{1'b0}};
@@ -306,7 +315,7 @@ module mfb_topk (
           if (out_free) begin
             topk_final <= 1'b0;
             topk_discarded <= {DISCARD_W{1'b0}};
-            kept_set <= {K * ELEM_W{1'b0}};
+            kept_set <= {K * KEPT_W{1'b0}};
             kept_count <= {COUNT_W{1'b0}};
             topk_state <= ST_COLLECT;
           end
@@ -320,7 +329,7 @@ module mfb_topk (
   // Datapath registers
   always @(posedge clk) begin
     if (take_record) begin
-      group_set[group_count*(ELEM_W-1)+:ELEM_W-1] <= {rec_rank, free_slot};
+      group_set[group_count*ENTRY_W+:ENTRY_W] <= {rec_order, free_slot};
     end
     if (take_end) begin
       topk_header <= clus_out_rec;

@@ -53,6 +53,11 @@ module mfb_bitonic_merge_formal #(
     else history_valid <= {history_valid[LATENCY-2:0], in_valid};
   end
 
+  // A set enters only once the one before it has reached its last level
+  always_comb begin
+    if (in_valid) assume (history_valid[LATENCY-2:0] == '0);
+  end
+
   // Start in reset
   logic started = 1'b0;
 

@@ -26,6 +26,17 @@ module mfb_bitonic_merge_checker #(
     else if (settled < LATENCY) settled <= settled + 1;
   end
 
+  // Sets entered in the last LATENCY - 1 clocks, which still hold the network
+  logic [LATENCY-2:0] in_flight;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) in_flight <= '0;
+    else in_flight <= {in_flight[LATENCY-3:0], merge_in_valid};
+  end
+
+  a_in_free :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_in_valid |-> in_flight == '0);
+
   a_kept_sorted :
   assert property (@(posedge clk) disable iff (!rst_n)
       merge_in_valid |-> prop_descending(merge_in_kept));

@@ -25,6 +25,17 @@ module mfb_bitonic_sort_checker #(
     else if (settled < LATENCY) settled <= settled + 1;
   end
 
+  // Sets entered in the last LATENCY - 1 clocks, which still hold the network
+  logic [LATENCY-2:0] in_flight;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) in_flight <= '0;
+    else in_flight <= {in_flight[LATENCY-3:0], sort_in_valid};
+  end
+
+  a_in_free :
+  assert property (@(posedge clk) disable iff (!rst_n) sort_in_valid |-> in_flight == '0);
+
   a_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(sort_out_valid));
 

@@ -17,8 +17,6 @@ module mfb_topk_checker (
 
 `include "mfb_defs.vh"
 
-  localparam int KEY_W = MFB_KEY_W;
-
   input logic clk;
   input logic rst_n;
   input logic clus_out_valid;
@@ -33,26 +31,15 @@ module mfb_topk_checker (
   input logic [5:0] topk_cnt_discard;
   input logic topk_idle;
 
-  // Larger is better: higher S/N, then lower ToA, trial, level and template
-  function automatic logic [KEY_W-1:0] rank(input logic [MFB_REC_W-1:0] rec);
-    logic [MFB_SNR_W-1:0] snr;
-    snr = rec[MFB_CR_SNR_LSB+:MFB_SNR_W];
-    return {
-      ~snr[MFB_SNR_W-1],
-      snr[MFB_SNR_W-2:0],
-      ~rec[MFB_CR_TOA_INT_LSB+:MFB_TOA_W-MFB_TOA_FRAC],
-      ~rec[MFB_CR_TOA_FRAC_LSB+:MFB_TOA_FRAC],
-      ~rec[MFB_CR_TRIAL_LSB+:MFB_TRIAL_W],
-      ~rec[MFB_CR_LEVEL_LSB+:MFB_LEVEL_W],
-      ~rec[MFB_CR_TMPL_LSB+:MFB_TMPL_W]
-    };
+  function automatic logic signed [MFB_SNR_W-1:0] snr(input logic [MFB_REC_W-1:0] rec);
+    return rec[MFB_CR_SNR_LSB+:MFB_SNR_W];
   endfunction
 
   // List in progress on the output
   logic in_list;
   logic [7:0] announced;
   logic [7:0] sent;
-  logic [KEY_W-1:0] previous;
+  logic signed [MFB_SNR_W-1:0] previous;
 
   wire take_out = topk_lst_valid && topk_lst_ready;
 
@@ -68,7 +55,7 @@ module mfb_topk_checker (
         sent <= '0;
       end else begin
         sent <= sent + 1'b1;
-        previous <= rank(topk_lst_rec);
+        previous <= snr(topk_lst_rec);
       end
       in_list <= !topk_lst_last;
     end
@@ -92,7 +79,7 @@ module mfb_topk_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       topk_lst_valid |-> !$isunknown(topk_lst_rec));
 
-  // A list is a header and then its announced number of candidates, best first
+  // A list is a header and then its announced number of candidates, by S/N best first
   a_first_is_header :
   assert property (@(posedge clk) disable iff (!rst_n)
       topk_lst_valid |-> topk_lst_first == !in_list);
@@ -117,7 +104,7 @@ module mfb_topk_checker (
 
   a_best_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      topk_lst_valid && !topk_lst_first && sent != 0 |-> rank(topk_lst_rec) < previous);
+      topk_lst_valid && !topk_lst_first && sent != 0 |-> snr(topk_lst_rec) <= previous);
 
   a_discard_bound :
   assert property (@(posedge clk) disable iff (!rst_n) topk_cnt_discard <= MFB_TOPK);

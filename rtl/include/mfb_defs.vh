@@ -124,9 +124,6 @@ localparam MFB_LH_BREAK_BIT = 129;
 localparam MFB_LH_FLUSH_BIT = 130;
 localparam MFB_LH_CBANK_BIT = 131;
 
-// Top-K sort key: S/N, then lower ToA, trial, level and template
-localparam MFB_KEY_W = MFB_SNR_W + MFB_TOA_W + MFB_TRIAL_W + MFB_LEVEL_W + MFB_TMPL_W;
-
 // Context record
 localparam MFB_CTX_BEATS = 64;
 localparam MFB_CTX_BEAT_W = 6;

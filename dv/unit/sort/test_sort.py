@@ -7,13 +7,14 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 
-# name: (count, key width, tag width, latency, signed keys, merger)
+# name: (count, key width, tag width, latency, signed keys, merger, folded)
+# A folded network takes its next set on the clock the previous one leaves.
 NETWORKS = {
-    "oem": (32, 16, 5, 15, True, False),
-    "sort4": (4, 20, 4, 3, False, False),
-    "sort16": (16, 19, 5, 10, False, False),
-    "merge4": (4, 20, 4, 3, False, True),
-    "merge16": (16, 19, 5, 5, False, True),
+    "oem": (32, 16, 5, 15, True, False, False),
+    "sort4": (4, 20, 4, 3, False, False, True),
+    "sort16": (16, 19, 5, 10, False, False, True),
+    "merge4": (4, 20, 4, 3, False, True, True),
+    "merge16": (16, 19, 5, 5, False, True, True),
 }
 
 
@@ -52,14 +53,14 @@ def draw_keys(count, key_width, is_signed, spread):
 
 
 def draw_set(name, spread):
-    count, key_width, tag_width, _, is_signed, _ = NETWORKS[name]
+    count, key_width, tag_width, _, is_signed, _, _ = NETWORKS[name]
     keys = draw_keys(count, key_width, is_signed, spread)
     return [(key, random.getrandbits(tag_width)) for key in keys]
 
 
 def expected(name, stimulus):
     """Reference result and a description of what must match exactly"""
-    count, _, _, _, _, merger = NETWORKS[name]
+    count, merger = NETWORKS[name][0], NETWORKS[name][5]
     if name == "oem":
         return sorted(stimulus, key=lambda elem: elem[0])
     if not merger:
@@ -73,7 +74,7 @@ def check(name, stimulus, result):
     assert [elem[0] for elem in result] == [elem[0] for elem in want], (
         f"{name}: keys {[e[0] for e in result]} expected {[e[0] for e in want]}"
     )
-    merger = NETWORKS[name][5]
+    count, merger = NETWORKS[name][0], NETWORKS[name][5]
     pool = Counter(stimulus[0] + stimulus[1]) if merger else Counter(stimulus)
     taken = Counter(result)
     assert all(taken[elem] <= pool[elem] for elem in taken), f"{name}: an element was invented or duplicated"
@@ -89,7 +90,9 @@ class Network:
     def __init__(self, dut, name):
         self.dut = dut
         self.name = name
-        self.count, self.key_width, self.tag_width, self.latency, self.signed, self.merger = NETWORKS[name]
+        self.count, self.key_width, self.tag_width, self.latency, self.signed, self.merger, folded = NETWORKS[name]
+        self.spacing = self.latency if folded else 1
+        self.free_at = 0
         self.in_valid = getattr(dut, f"{name}_in_valid")
         self.out_valid = getattr(dut, f"{name}_out_valid")
         self.out_data = getattr(dut, f"{name}_out_data")
@@ -100,6 +103,8 @@ class Network:
         self.in_valid.value = 1 if stimulus is not None else 0
         if stimulus is None:
             return
+        assert self.ready(cycle), f"{self.name}: a set driven while the network is busy"
+        self.free_at = cycle + self.spacing
         if self.merger:
             kept, new = stimulus
             getattr(self.dut, f"{self.name}_in_kept").value = pack(kept, self.key_width, self.tag_width)
@@ -107,6 +112,9 @@ class Network:
         else:
             getattr(self.dut, f"{self.name}_in_data").value = pack(stimulus, self.key_width, self.tag_width)
         self.pending.append((cycle + self.latency, stimulus))
+
+    def ready(self, cycle):
+        return cycle >= self.free_at
 
     def sample(self, cycle):
         if not int(self.out_valid.value):
@@ -154,7 +162,7 @@ async def run(dut, sets, spread, valid_rate=0.8):
     while drawn < sets or any(network.pending for network in networks):
         for network in networks:
             stimulus = None
-            if drawn < sets and random.random() < valid_rate:
+            if drawn < sets and network.ready(cycle) and random.random() < valid_rate:
                 stimulus = network.draw(spread)
             network.drive(cycle, stimulus)
         drawn += 1
@@ -165,7 +173,8 @@ async def run(dut, sets, spread, valid_rate=0.8):
             network.sample(cycle)
         await Timer(1, unit="ps")
     for network in networks:
-        assert network.checked > sets // 2, f"{network.name}: only {network.checked} sets checked"
+        floor = sets // network.spacing // 2
+        assert network.checked > floor, f"{network.name}: only {network.checked} sets checked"
     return networks
 
 
@@ -183,7 +192,7 @@ async def test_many_ties(dut):
 
 @cocotb.test()
 async def test_back_to_back(dut):
-    """A new set on every clock"""
+    """A new set on every clock that the network can take one"""
     await run(dut, 300, None, valid_rate=1.0)
 
 
@@ -194,8 +203,14 @@ async def test_extreme_keys(dut):
     await start_clock(dut)
     await reset(dut, networks)
     cycle = 0
-    for shape in range(8):
+    shapes = {network.name: 0 for network in networks}
+    while any(shape < 8 for shape in shapes.values()):
         for network in networks:
+            shape = shapes[network.name]
+            if shape == 8 or not network.ready(cycle):
+                network.drive(cycle, None)
+                continue
+            shapes[network.name] += 1
             count, key_width = network.count, network.key_width
             low = -(1 << (key_width - 1)) if network.signed else 0
             high = (1 << (key_width - 1)) - 1 if network.signed else (1 << key_width) - 1
@@ -252,7 +267,7 @@ async def test_reset_in_flight(dut):
         network.drive(0, network.draw(None))
     await RisingEdge(dut.clk)
     for network in networks:
-        network.drive(1, network.draw(None))
+        network.drive(1, network.draw(None) if network.ready(1) else None)
     await RisingEdge(dut.clk)
     for network in networks:
         network.in_valid.value = 0
@@ -266,6 +281,7 @@ async def test_reset_in_flight(dut):
     dut.rst_n.value = 1
     for network in networks:
         network.pending.clear()
+        network.free_at = 0
         network.drive(0, network.draw(None))
     cycle = 0
     await RisingEdge(dut.clk)

@@ -1,52 +1,39 @@
-"""Top-K unit tests: lists against a sort by the specification's key, with backpressure"""
+"""Top-K unit tests: lists against a stable sort by S/N in arrival order, with backpressure"""
 
 import random
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
+from mfb_model.records import (CANDIDATE_FIELDS, HEADER_FIELDS, candidate_record, decode_candidate,
+                               field_width, header_record, replace)
 
 SEND_LIMIT = 2000
 
-MASK64 = (1 << 64) - 1
-
-
-def signed(value, bits):
-    value &= (1 << bits) - 1
-    return value - (1 << bits) if value >> (bits - 1) else value
+KEY_FIELDS = {"toa_int", "toa_frac", "snr", "trial", "level", "template", "type"}
 
 
 def candidate(snr, toa, trial, level, template):
-    """A candidate record with the key fields set and the others random"""
-    word0 = toa >> 4
-    word1 = (toa & 0xF) | ((snr & 0xFFFFF) << 4) | (level << 24) | (template << 27)
-    word1 |= random.getrandbits(2) << 30 | random.getrandbits(8) << 32 | trial << 40
-    word1 |= random.getrandbits(3) << 50 | random.getrandbits(3) << 56
-    word2 = random.getrandbits(42)
-    word3 = random.getrandbits(32) | (0x02 << 56)
-    return word0 | (word1 << 64) | (word2 << 128) | (word3 << 192)
+    """A candidate record with the named fields set and the others random"""
+    values = {name: random.getrandbits(width) for name, _, width, _ in CANDIDATE_FIELDS if name not in KEY_FIELDS}
+    return candidate_record(toa=toa, snr=snr, trial=trial, level=level, template=template, **values)
 
 
-def key(record):
-    """Smaller is better: higher S/N, then lower ToA, trial, level and template"""
-    word1 = (record >> 64) & MASK64
-    toa = ((record & MASK64) << 4) | (word1 & 0xF)
-    snr = signed(word1 >> 4, 20)
-    return (-snr, toa, (word1 >> 40) & 0x3FF, (word1 >> 24) & 0x7, (word1 >> 27) & 0x7)
+def snr(record):
+    return decode_candidate(record)["snr"]
 
 
 def header_template():
-    words = [random.getrandbits(64), random.getrandbits(64), random.getrandbits(4), 0x01 << 56]
-    words[1] &= ~((0xFF << 0) | (0xFFFF << 32))
-    return sum(word << (64 * index) for index, word in enumerate(words))
+    values = {name: random.getrandbits(width) for name, _, width, _ in HEADER_FIELDS
+              if name not in ("count", "discarded", "type")}
+    return header_record(**values)
 
 
 def expected_list(header, records, k):
-    kept = sorted(records, key=key)[:k]
-    discarded = min(len(records) - len(kept), 0xFFFF)
-    word1 = (header >> 64) & MASK64
-    word1 = (word1 & ~0xFF & ~(0xFFFF << 32)) | len(kept) | (discarded << 32)
-    head = (header & ~(MASK64 << 64)) | (word1 << 64)
+    """Higher S/N first, and clusters of equal S/N in the order they arrived"""
+    kept = sorted(records, key=lambda record: -snr(record))[:k]
+    discarded = min(len(records) - len(kept), (1 << field_width(HEADER_FIELDS, "discarded")) - 1)
+    head = replace(HEADER_FIELDS, header, count=len(kept), discarded=discarded)
     return [head] + kept, len(records) - len(kept)
 
 
@@ -137,7 +124,8 @@ class Bench:
             assert len(got) == len(want), f"list {number}: {len(got)} records, expected {len(want)}"
             assert got[0] == want[0], f"list {number}: header {got[0]:#x} expected {want[0]:#x}"
             for index, (record, reference) in enumerate(zip(got[1:], want[1:])):
-                assert record == reference, f"list {number} record {index}: key {key(record)} expected {key(reference)}"
+                assert record == reference, (
+                    f"list {number} record {index}: {decode_candidate(record)} expected {decode_candidate(reference)}")
         assert self.discards == dropped, f"{self.discards} discards counted, expected {dropped}"
         assert int(self.dut.topk_idle.value), "top-K not idle after its lists"
 
@@ -163,7 +151,7 @@ async def test_random_sets(dut):
 
 @cocotb.test()
 async def test_tie_breaks(dut):
-    """Equal S/N ordered by ToA, then trial, level and template"""
+    """Equal S/N kept in arrival order, whatever the other fields, identical records included"""
     bench = await setup(dut)
     sets = []
     for _ in range(4):
@@ -171,9 +159,28 @@ async def test_tie_breaks(dut):
         for _ in range(3 * bench.k):
             records.append(candidate(random.choice((500, 501)), random.choice((1000, 1001)),
                                      random.choice((7, 8)), random.choice((1, 2)), random.randrange(8)))
-        unique = {key(record): record for record in records}
-        sets.append(list(unique.values()))
+        records += [records[0]] * 2
+        sets.append(records)
     await bench.run_sets(sets)
+
+
+@cocotb.test()
+async def test_one_snr(dut):
+    """Every cluster of a set at one S/N, so the list is the first K to arrive"""
+    bench = await setup(dut)
+    sets = []
+    for size in (bench.k, bench.k + 1, 2 * bench.k + 3, 4 * bench.k):
+        sets.append([candidate(700, random.getrandbits(68), random.getrandbits(10), random.getrandbits(3),
+                               random.getrandbits(3)) for _ in range(size)])
+    await bench.run_sets(sets, gap_rate=0.1)
+
+
+@cocotb.test()
+async def test_rising_snr(dut):
+    """S/N rising through the set with ties in pairs, so every group displaces the kept list"""
+    bench = await setup(dut)
+    records = [candidate(100 + number // 2, random.getrandbits(68), 0, 0, 0) for number in range(3 * bench.k)]
+    await bench.run_sets([records, list(reversed(records))])
 
 
 @cocotb.test()
