@@ -327,9 +327,21 @@ Top-K
 ~~~~~
 
 ``mfb_topk`` writes the closed clusters of a block set into a record store and collects them in groups of K. Each
-full group is sorted by the K-input bitonic sorter and merged with the kept list by the top-half bitonic merger, so
-only sort keys and store slots travel through the networks. The list-header template closes the set, the partial
-group is padded and merged, and the header and the kept records go out in order.
+full group is sorted by the K-input bitonic sorter and merged with the kept list by the top-half bitonic merger. Only
+the S/N, a short rank and the store slot travel through the networks. The list-header template closes the set, the
+partial group is padded and merged, and the header and the kept records go out in order.
+
+Ties in S/N go to the cluster that closed first, and we get that order without counting closes. Every kept cluster
+closed before every cluster of the new group, and among equal S/N each list is already in closing order by position.
+So a kept entry ranks by its position with a top bit set and a group entry by its position with the top bit clear,
+and the merged list is again in closing order among equal S/N. The rank is log2(K) + 1 bits wide and is rebuilt from
+the positions at every merge, so it is never stored.
+
+Both networks are folded. A group enters the networks only after the previous merge has finished, because the store
+slots that the merge frees are needed for the next group, so a pipelined network would hold one set at a time anyway.
+Each network keeps one register of K elements and a single level of K/2 comparators (``mfb_bitonic_level``), whose
+inputs are picked by a one-hot span select from the valid pipeline. The sorter and the merger take as many clocks as
+they have levels (10 and 5 in the large build), the same as the pipelines they replace.
 
 Ring writer and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~

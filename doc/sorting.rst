@@ -2,10 +2,14 @@ Sorting networks, normalizer statistics and top-K
 =================================================
 
 Three sorting networks do all the ordering in Murray-MFB. They are Batcher's networks from the Sorting and selection
-networks lecture slides, chapter 7, built as pipelines with one compare-exchange level per clock, so each takes a
-new set every clock and needs no control beyond a valid bit. A set is a packed vector of elements, element 0 in the
-low bits, and each element is a key above a small tag (``{key, tag}``). The tag moves with its key, and equal keys
-are never swapped.
+networks lecture slides, chapter 7, and each passes one compare-exchange level per clock. A set is a packed vector of
+elements, element 0 in the low bits, and each element is a key above a small tag (``{key, tag}``). The tag moves with
+its key, and equal keys are never swapped.
+
+The odd-even merge sorter is a pipeline with a register after every level, so it takes a new set every clock and
+needs no control beyond a valid bit. The two bitonic networks are folded. Each keeps its set in one register and runs
+every level through the same K/2 comparators of ``mfb_bitonic_level``, with the level's span and directions decoded
+from the valid pipeline. A folded network takes a new set on the clock the previous one leaves, and never earlier.
 
 .. list-table::
    :header-rows: 1
@@ -14,27 +18,33 @@ are never swapped.
      - inputs
      - order
      - latency (clocks)
+     - takes a set
      - used by
    * - ``mfb_oem_sort32``
      - 32
      - ascending, signed or unsigned keys
      - 15
+     - every clock
      - ``mfb_norm`` (median and MAD)
    * - ``mfb_bitonic_sort``
      - K (4 or 16)
      - descending
      - 3 or 10
+     - once the last set has left
      - ``mfb_topk`` (each group of new clusters)
    * - ``mfb_bitonic_merge``
      - 2 x K, both descending
      - descending, the larger K only
      - 3 or 5
+     - once the last set has left
      - ``mfb_topk`` (group merged into the kept list)
 
 The compare-exchange pairs are not tabulated. The generate loops evaluate the usual index formulas for each level, so
 the odd-even merge network for 32 inputs has 191 comparators over 15 levels. The merger compares element i of one
 list with element K-1-i of the other and keeps the larger, which leaves a bitonic sequence holding the top K, and then
-runs log2(K) half-cleaner levels.
+runs log2(K) half-cleaner levels. In the folded networks a comparator pairs element ``i`` with element ``i + 2^s``
+for the span ``2^s`` of the current level, so comparator ``p`` takes a different pair at each span and the element
+outputs pick their partner by the same select.
 
 Normalizer statistics
 ---------------------
@@ -70,10 +80,12 @@ logs the clocks from the last slot to the retire pulse. The probe is not part of
 Top-K
 -----
 
-``mfb_topk`` writes each closed cluster into a record store of 2K entries and keeps only its sort key and store slot
-in registers. The key is ``{valid, S/N with the sign bit inverted, ~ToA, ~trial, ~level, ~template}``, so the larger
-key is the better cluster and padding (valid clear) sorts last. A full group of K goes through the sorter and the
-merger (15 clocks in the large build) while the input is held, and the merge result becomes the kept list. The store
+``mfb_topk`` writes each closed cluster into a record store of 2K entries and keeps only its S/N and store slot in
+registers. The key through the networks is ``{valid, S/N with the sign bit inverted, rank}``, so the larger key is
+the better cluster and padding (valid clear) sorts last. The rank is ``{1, K-1-i}`` for kept entry i and
+``{0, K-1-j}`` for group entry j, which ranks equal S/N by closing order (see Top-K in the design notes). A full group
+of K goes through the sorter and the merger (15 clocks in the large build) while the input is held, and the merge
+result, without its rank, becomes the kept list. The store
 slots that the new kept list does not name are free again. The list header template closes the set, the partial
 group is padded and merged, and the header (with its count and discard fields filled) and the kept records leave in
 order, one record every two clocks at most.
@@ -81,19 +93,21 @@ order, one record every two clocks at most.
 Timing
 ------
 
-The large build's ``mfb_norm`` and ``mfb_topk`` were synthesized alone at the slow corner with the regular threshold
-cells, with the record store left as a macro. Both met the 2.604 ns clock at high synthesis effort, with cell areas
-of about 12,000 and 15,000 square microns. At medium effort the final adders came out as ripple chains and the
-scaling products missed by up to 0.16 ns, which is why the scaling multiply is split into three slices of the
-reciprocal. The small build's ``mfb_topk`` and both builds' ``mfb_norm`` have been laid out by ``make pnr`` (see the
-layout section of the synthesis notes).
+The large build's ``mfb_norm`` was synthesized alone at the slow corner with the regular threshold cells. It met the
+2.604 ns clock at high synthesis effort, with a cell area of about 12,000 square microns. At medium effort the final
+adders came out as ripple chains and the scaling products missed by up to 0.16 ns, which is why the scaling multiply
+is split into three slices of the reciprocal. Both builds' ``mfb_norm`` and ``mfb_topk`` have been laid out by
+``make pnr``, and the folded top-K networks are compared with the pipelined ones in the Top-K section of the
+synthesis notes.
 
 Proofs
 ------
 
 The proofs in ``dv/formal`` run SymbiYosys (``make formal``, or ``make formal-sort`` for these five). Each harness
 instantiates a network with 1-bit keys and 1-bit tags and proves, by k-induction over all input sequences, that
-every output set is sorted and holds the same keys and tags as the set that entered. By the zero-one principle a
+every output set is sorted and holds the same keys and tags as the set that entered. The harnesses of the folded
+networks assume that a set enters only on a clock when no earlier set is short of its last level, which is the
+contract that ``mfb_topk`` keeps and that the bound checkers assert in simulation. By the zero-one principle a
 comparator network that sorts every 0-1 input sorts every input, and the wiring and the compare-exchange structure
 do not depend on the key width, so 1-bit keys are enough. The comparison itself is checked at full width by the
 unit tests. The tags are tied to their keys at the input, so a tag that parted from its key, or an element that was
@@ -111,13 +125,13 @@ duplicated or lost, changes one of the sums of keys, tags and key-tag products t
      - ascending, sums kept, valid after 15 clocks
      - proved by k-induction (depth 18), about 40 s
    * - ``mfb_bitonic_sort4``, ``mfb_bitonic_sort16``
-     - bitonic sorters
+     - folded bitonic sorters, sets spaced as above
      - descending, sums kept, valid after 3 or 10 clocks
-     - proved by k-induction, under 15 s each
+     - proved by k-induction (depths 6 and 13), 2 s and 15 s
    * - ``mfb_bitonic_merge4``, ``mfb_bitonic_merge16``
-     - bitonic mergers, both inputs assumed descending
+     - folded bitonic mergers, both inputs assumed descending, sets spaced as above
      - descending, the result is a sub-multiset of the inputs, every input above its smallest key is kept
-     - proved by k-induction, under 30 s each
+     - proved by k-induction (depths 6 and 8), 3 s and 27 s
 
 The same properties are written as concurrent assertions in the bound checkers (``dv/sva/mfb_*_checker.sv``), which
 share their functions with the harnesses through ``dv/sva/mfb_sort_props.svh`` and run in every simulation. In
@@ -127,8 +141,9 @@ Unit tests
 ----------
 
 ``unit_sort`` runs every network at the widths the units use against Python's ``sorted()``, with random keys, heavy
-ties, limit values, a set on every clock and a reset with sets in flight. ``unit_norm`` checks every scaled sample
+ties, limit values, a set on every clock that a network takes one and a reset with sets in flight. ``unit_norm`` checks every scaled sample
 against the scaling rule and every written-back B, S and R against a NumPy median and MAD of the strided samples,
 with clipping, baseline steps, seed blocks, constant input held at the floor, short blocks and saturation.
-``unit_topk`` checks whole lists against a sort by the specification's key, with ties broken at each key field,
-sets from empty to several groups and a stalled list receiver.
+``unit_topk`` checks whole lists against a stable sort by S/N in arrival order, with many equal S/N values and
+identical records, every cluster of a set at one S/N, S/N rising through a set, sets from empty to several groups and
+a stalled list receiver.

@@ -134,7 +134,7 @@ candidate FIFO           ``mfb_clus``     64                                    
 carry store              ``mfb_clus``     64 a beam                               one entry a clock, at a set's ends
 member log               ``mfb_clus``     one a trial (256 small, 1,024 large)    one word a clock
 trace regions            ``mfb_clus``     one a trial and beam                    one word a clock, in trial order
-record store             ``mfb_topk``     2,048 (large)                           one record a clock
+record store             ``mfb_topk``     32 of 256 bits (large)                  one record a clock
 =======================  ===============  ======================================  ==================================
 
 The small build holds 19 macros (five 128x64 and nine 256x32 RAMs, five 64x64 register files) and the large build
@@ -149,9 +149,7 @@ that synthesis kept, from its register record of the large build.
 flop array                                     large bits  why flops
 =============================================  ==========  =============================================
 clustering table entries                       35,200      every entry is matched against each candidate
-top-K sort network levels                      17,600      pipeline registers of the bitonic sort
 normalizer sort network levels                 12,442      pipeline registers of the 32-input network
-top-K merge network levels                     7,040       pipeline registers of the bitonic merge
 filter adder tree sums                         6,614       pipeline registers of the adder trees
 filter products                                6,496       pipeline registers after the multipliers
 filter coefficient banks                       6,144       every tap of both banks is read every clock
@@ -162,7 +160,7 @@ filter delay lines                             5,952       every tap is read eve
 Units out of proportion
 -----------------------
 
-Three units hold far more logic than their throughput asks for.
+Two units hold far more logic than their throughput asks for.
 
 * ``mfb_clus`` is 241,956 cells in the small build and 300,929 in the large one (55% and 38% of the block). The
   serial fold replaced the merge tree, whose nodes held 27,528 flop bits, so the unit shrank from 376,503 cells in the
@@ -172,9 +170,32 @@ Three units hold far more logic than their throughput asks for.
   sort network is pipelined at every level, yet it sorts only twice per level and series block, twelve times in
   some 2,000 clocks in the large build. A network that reuses one level of compare-exchange cells over several clocks
   would do.
-* ``mfb_topk`` is 111,207 cells and 30,448 flops in the large build, for one merge of 16 new clusters into the 16
-  kept ones per beam and block set. Its bitonic sort and merge are pipelined at every level, while a list arrives at
-  most once per block set and beam. Folding the networks the same way would save most of it.
+
+Top-K
+-----
+
+In release 1.0 the top-K unit carried the whole member key (S/N, ToA, trial, level and template, 110 bits) through a
+bitonic sort and merge with a register after every level. Only one group is ever in the networks, so we folded both
+onto a single register each and a shared level of K/2 comparators, and the key is now the S/N and a rank of
+log2(K) + 1 bits that orders equal S/N by closing order (see the Top-K and lists section of the interface
+specification). The sort and merge take as many clocks as before. The figures before are those of the unit tables
+above, and the figures after are from ``make synth`` and ``make synth SYNTH_BUILD=large`` on the folded unit, one run
+of each.
+
+========  ===========  ===========  =========  =========  ===============  ===============  ================
+build     cells 1.0    cells now    flops 1.0  flops now  area 1.0 (um2)   area now (um2)   worst slack now
+========  ===========  ===========  =========  =========  ===============  ===============  ================
+small     20,657       9,769        5,727      2,679      3,106            1,449            177 ps
+large     111,207      13,050       30,448     2,352      17,152           2,353            217 ps
+========  ===========  ===========  =========  =========  ===============  ===============  ================
+
+Most of what is left in the small build is the record store, whose 2,048 bits stay in flops. In the large build the
+record store is six register file macros, which the area includes. The other units were synthesized in the same runs
+from unchanged RTL. Their cells differ from the tables above by at most 2.3% (``mfb_clus``) and their worst slacks by
+up to 470 ps, which is the run-to-run spread of synthesis described under Timing cuts. In those runs the whole block
+came to 432,820 cells in the small build and 683,313 in the large one. The timer's worst path was the normalizer's
+scaling product in both, and it missed the clock by 117 ps (small) and 32 ps (large), while the large build's
+``mfb_clus`` met it by 160 ps.
 
 Port to port
 ------------
