@@ -1,10 +1,12 @@
 """Context record layout, check word and the fields the testbench looks at."""
 
+from mfb_model.records import CONTEXT_MAGIC, decode_context_frame
+
 RECORD_BYTES = 1024
 BEAT_BYTES = 16
 RECORD_BEATS = RECORD_BYTES // BEAT_BYTES
 CHECKED_BEATS = RECORD_BEATS - 1
-MAGIC = 0x4D46
+MAGIC = CONTEXT_MAGIC
 NORM_BEATS = 6
 FIR_FIRST_BEAT = 8
 FIR_LAST_BEAT = 31
@@ -48,28 +50,28 @@ def record_crc(beats):
 
 
 def check_word(beats):
-    return field(beats[RECORD_BEATS - 1], 95, 64)
+    return decode_context_frame(beats[RECORD_BEATS - 1])["check"]
 
 
 def sequence(beats):
-    return field(beats[0], 47, 32)
+    return decode_context_frame(beats[0])["sequence"]
 
 
 def record_errors(beats, series, epoch, build):
     """What is wrong with a record as written, by the specification's layout. Empty when nothing is."""
     errors = []
-    first = beats[0]
-    last = beats[RECORD_BEATS - 1]
+    first = decode_context_frame(beats[0])
+    last = decode_context_frame(beats[RECORD_BEATS - 1])
 
     # framing beats
-    if field(first, 127, 112) != MAGIC or field(last, 127, 112) != MAGIC:
-        errors.append(f"magic {field(first, 127, 112):#x} and {field(last, 127, 112):#x}, expected {MAGIC:#x}")
-    if field(first, 15, 0) != series or field(last, 15, 0) != series:
-        errors.append(f"series {field(first, 15, 0)} and {field(last, 15, 0)}, expected {series}")
-    if field(first, 31, 16) != epoch:
-        errors.append(f"epoch {field(first, 31, 16)}, expected {epoch}")
-    if field(first, 47, 32) != field(last, 47, 32):
-        errors.append(f"sequence {field(first, 47, 32)} in beat 0 and {field(last, 47, 32)} in beat 63")
+    if first["magic"] != MAGIC or last["magic"] != MAGIC:
+        errors.append(f"magic {first['magic']:#x} and {last['magic']:#x}, expected {MAGIC:#x}")
+    if first["series"] != series or last["series"] != series:
+        errors.append(f"series {first['series']} and {last['series']}, expected {series}")
+    if first["epoch"] != epoch:
+        errors.append(f"epoch {first['epoch']}, expected {epoch}")
+    if first["sequence"] != last["sequence"]:
+        errors.append(f"sequence {first['sequence']} in beat 0 and {last['sequence']} in beat 63")
     expected_check = record_crc(beats)
     if check_word(beats) != expected_check:
         errors.append(f"check word {check_word(beats):#010x}, the CRC of beats 0 to 62 is {expected_check:#010x}")

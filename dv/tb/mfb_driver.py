@@ -1,13 +1,15 @@
 """Software view of the block: registers, bank loading and ring reading."""
 
+from mfb_model.records import CANDIDATE_TYPE as RECORD_TYPE_CANDIDATE
+from mfb_model.records import HEADER_TYPE as RECORD_TYPE_HEADER
+from mfb_model.records import decode_header, record_type
+
 RESP_OKAY = 0
 RESP_SLVERR = 2
 RESP_NAMES = {0: "OKAY", 1: "EXOKAY", 2: "SLVERR", 3: "DECERR"}
 
 RECORD_BYTES = 32
 WRAP_BIT = 1 << 20
-RECORD_TYPE_HEADER = 0x01
-RECORD_TYPE_CANDIDATE = 0x02
 
 # Address, access and reset value (None where the build sets it)
 REGISTERS = {
@@ -91,12 +93,8 @@ def address_of(register):
     return REGISTERS[register][0] if isinstance(register, str) else register
 
 
-def record_type(record):
-    return (record >> 248) & 0xFF
-
-
 def record_count(header):
-    return (header >> 64) & 0xFF
+    return decode_header(header)["count"]
 
 
 def build_reset_values(build):

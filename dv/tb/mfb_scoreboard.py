@@ -1,6 +1,7 @@
 """Comparison of the block's lists, triggers and counters with the reference model."""
 
 from mfb_driver import COUNTERS, record_count
+from mfb_model.records import HEADER_TYPE, record_type
 
 # Counters that depend on the room in the ring or the trigger FIFO, reconciled separately
 TIMING_COUNTERS = {"CNT_LIST", "CNT_LIST_DROP", "CNT_CAND_DROP", "CNT_TRIG", "CNT_TRIG_DROP"}
@@ -14,17 +15,17 @@ TRIGGER_SLACK = 2
 def describe(record, decode_header, decode_candidate):
     if not isinstance(record, int):
         return repr(record)
-    kind = (record >> 248) & 0xFF
+    kind = record_type(record)
     try:
-        fields = decode_header(record) if kind == 1 else decode_candidate(record)
+        fields = decode_header(record) if kind == HEADER_TYPE else decode_candidate(record)
     except Exception as exc:  # the decoder may reject a malformed record
         return f"{record:#066x} (undecodable: {exc})"
     return f"{record:#066x} {fields}"
 
 
 def field_diff(seen, expected, decode_header, decode_candidate):
-    kind = (expected >> 248) & 0xFF
-    decode = decode_header if kind == 1 else decode_candidate
+    kind = record_type(expected)
+    decode = decode_header if kind == HEADER_TYPE else decode_candidate
     try:
         a = decode(seen)
         b = decode(expected)

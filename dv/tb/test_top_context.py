@@ -7,6 +7,7 @@ from mfb_ctx_mem import RESP_DECERR, RESP_SLVERR
 from mfb_ctx_record import (BEAT_BYTES, CRC_CHECK_VALUE, RECORD_BEATS, RECORD_BYTES, check_word, crc32_mpeg2,
                             record_crc, sequence)
 from mfb_driver import IRQ_BITS
+from mfb_model.records import CONTEXT_FRAME_FIELDS, decode_context_frame, replace
 from mfb_stimulus import Pulse, Traffic, directed_pulses
 
 
@@ -45,10 +46,14 @@ async def test_bad_records(dut):
 
     def tear():
         trailer = base[torn] + 63 * BEAT_BYTES
-        memory.write_word(trailer, memory.read_word(trailer) ^ (1 << 32))
+        beat = memory.read_word(trailer)
+        sequence = decode_context_frame(beat)["sequence"]
+        memory.write_word(trailer, replace(CONTEXT_FRAME_FIELDS, beat, sequence=sequence ^ 1))
 
     def rename():
-        memory.write_word(base[foreign], memory.read_word(base[foreign]) ^ 1)
+        beat = memory.read_word(base[foreign])
+        series = decode_context_frame(beat)["series"]
+        memory.write_word(base[foreign], replace(CONTEXT_FRAME_FIELDS, beat, series=series ^ 1))
 
     def fail_read():
         memory.read_error_addresses.add(base[unreadable] + 5 * BEAT_BYTES)

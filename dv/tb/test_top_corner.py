@@ -3,6 +3,7 @@
 import cocotb
 
 from mfb_bench import Bench
+from mfb_model import decode_candidate, decode_header
 from mfb_ctx_mem import RESP_DECERR, RESP_SLVERR
 from mfb_driver import (COEF_BASE, CTRL_ENABLE, CTRL_SWAP, GD_BASE, IRQ_BITS, LOST_RECORD, RESP_OKAY, RESP_SLVERR,
                         STATUS_BANK, STATUS_SWAP_PENDING, address_of)
@@ -50,7 +51,7 @@ async def test_bank_swap_under_traffic(dut):
             blocks += traffic.block_set(period, beam, directed_pulses(traffic, period, beam))
     await bench.run(blocks)
     await bench.finish()
-    banks = {(records[0] >> 131) & 1 for records in bench.driver.lists}
+    banks = {decode_header(records[0])["bank"] for records in bench.driver.lists}
     assert banks == {0, 1}, f"lists used banks {banks}, both expected"
 
 
@@ -98,7 +99,7 @@ async def test_bank_writes_while_swap_pending(dut):
     await bench.finish()
     status = await driver.read_value("STATUS")
     assert not status & STATUS_SWAP_PENDING, f"STATUS {status:#x}: the swap still pends at idle"
-    banks = [(records[0] >> 131) & 1 for records in bench.driver.lists]
+    banks = [decode_header(records[0])["bank"] for records in bench.driver.lists]
     assert old_bank in banks and 1 - old_bank in banks, f"lists used banks {banks}, both expected"
 
 
@@ -160,9 +161,9 @@ async def test_straddle_deepest_level(dut):
     centre = traffic.period_index(2) + arrival
     reach = build.taps << level
     for beam in range(build.beams):
-        hits = [record for records in bench.driver.lists for record in records[1:]
-                if (record >> 114) & 0x7 == beam and abs((record & ((1 << 64) - 1)) - centre) < reach
-                and ((record >> 144) & 0x3FF) <= 5 and ((record >> 154) & 0x3FF) >= 4]
+        hits = [fields for records in bench.driver.lists for fields in map(decode_candidate, records[1:])
+                if fields["beam"] == beam and abs(fields["toa_int"] - centre) < reach
+                and fields["trial_lo"] <= 5 and fields["trial_hi"] >= 4]
         assert len(hits) == 1, f"beam {beam}: the straddling pulse was reported {len(hits)} times"
 
 

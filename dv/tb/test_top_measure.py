@@ -5,6 +5,7 @@ import os
 import cocotb
 import numpy as np
 from mfb_model import decode_candidate, decode_header, reference
+from mfb_model.records import trigger_beats
 from mfb_model.templates import level_sums
 
 from mfb_bench import Bench
@@ -70,7 +71,7 @@ def trigger_latencies(bench):
     for records in bench.driver.lists:
         header = decode_header(records[0])
         for record in records[1:]:
-            lists_by_record[(record & ((1 << 64) - 1), (record >> 64) & ((1 << 64) - 1))] = header
+            lists_by_record[trigger_beats(record)] = header
     latencies = []
     for beat0, beat1, cycle in bench.env.trig_sink.triggers[bench.trigger_start:]:
         header = lists_by_record.get((beat0, beat1))

@@ -3,6 +3,7 @@
 import cocotb
 
 from mfb_bench import Bench
+from mfb_model import decode_header
 from mfb_stimulus import Traffic
 from test_top_framing import TRIALS, clean_sets, finish_and_expect, framing_bench, pulses_on
 
@@ -51,5 +52,5 @@ async def test_order_break(dut):
     blocks += cut + late + clean_sets(traffic, [3])
     await bench.run(blocks)
     await finish_and_expect(bench, {"CNT_ORDER": 1, "CNT_MISSING": 3 + 2})
-    breaks = [records for records in bench.driver.lists if (records[0] >> 129) & 1]
+    breaks = [records for records in bench.driver.lists if decode_header(records[0])["brk"]]
     assert breaks, "no list carries the break flag"

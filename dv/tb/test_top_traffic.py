@@ -3,6 +3,7 @@
 import cocotb
 
 from mfb_bench import Bench
+from mfb_model import decode_header
 from mfb_stimulus import Pulse, Traffic, directed_pulses
 
 
@@ -62,5 +63,5 @@ async def test_sample_index_gap(dut):
     await bench.run(blocks)
     counters = await bench.finish()
     assert counters["CNT_GAP"] == bench.trials, f"CNT_GAP is {counters['CNT_GAP']}, one beam of gaps expected"
-    gap_lists = [records for records in bench.driver.lists if (records[0] >> 128) & 1]
+    gap_lists = [records for records in bench.driver.lists if decode_header(records[0])["gap"]]
     assert gap_lists, "no list carries the gap flag"

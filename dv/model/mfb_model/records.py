@@ -175,6 +175,11 @@ def trigger_beats(record):
     return words[0], words[1]
 
 
+def trigger_frame(record):
+    """The two beats of a record's trigger as one 128-bit integer, beat 0 in the low bits."""
+    return record & ((1 << 128) - 1)
+
+
 def decode_trigger(beat0, beat1):
     """Fields of a trigger, which carries words 0 and 1 of its candidate record."""
     values = decode_candidate(record_from_words([beat0, beat1]))

@@ -2,7 +2,7 @@
 
 import pytest
 
-from mfb_model import ADDRESS, Build, COUNTERS, MfbModel
+from mfb_model import ADDRESS, Build, COUNTERS, MfbModel, decode_header
 from mfb_model.registers import coef_address, gd_address
 
 from helpers import push_block, started_model
@@ -103,7 +103,7 @@ def test_swap_under_traffic_stays_pending_until_the_old_list_is_out():
     model.list_out(0)
     assert model.read_reg(ADDRESS["STATUS"])[0] & 0x6 == 0x0
     assert model.write_reg(ADDRESS["DET1"], 1) == "OKAY"
-    banks = [(records[0] >> 131) & 1 for records in model.lists]
+    banks = [decode_header(records[0])["bank"] for records in model.lists]
     assert banks == [1]
     assert model.open_set.bank == 0
 

@@ -9,12 +9,12 @@ sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 from mfb_bench import CTX_BASE, Bench  # noqa: E402
 from mfb_driver import CTRL_ENABLE, CTRL_SWAP, STATUS_BANK, STATUS_IDLE  # noqa: E402
 from mfb_model import decode_candidate, decode_header  # noqa: E402
+from mfb_model.records import decode_context_norm  # noqa: E402
 from mfb_stimulus import Pulse, Traffic  # noqa: E402
 
 MASK32 = (1 << 32) - 1
 RECORD_BYTES = 1024
 BEAT_BYTES = 16
-RECIPROCAL_MASK = (1 << 25) - 1
 IRQ_GAP = 1 << 4
 IRQ_IDLE = 1 << 5
 
@@ -146,7 +146,8 @@ def record_stats(memory, build, series):
     stats = []
     for level in range(build.levels):
         word = memory.read_word(base + BEAT_BYTES * (2 + level))
-        stats.append((signed32(word), (word >> 32) & MASK32, (word >> 64) & RECIPROCAL_MASK))
+        fields = decode_context_norm(word)
+        stats.append((fields["baseline"], fields["sigma"], fields["recip"]))
     return stats
 
 

@@ -4,10 +4,10 @@ import os
 import re
 from pathlib import Path
 
+from mfb_model import records as layout
+
 ROOT = Path(__file__).resolve().parents[3]
 MASK32 = (1 << 32) - 1
-# word 1 bits 61:59 of the candidate record
-TAU_LEVEL_LSB = 64 + 59
 
 
 def _evaluate(expression, values):
@@ -53,10 +53,6 @@ def lower_time(first, second):
 
 def higher_time(first, second):
     return first if s32(first - second) >= 0 else second
-
-
-def put(record, lsb, width, value):
-    return record | ((value & ((1 << width) - 1)) << lsb)
 
 
 class Candidate:
@@ -196,28 +192,12 @@ class Cluster:
 
 def candidate_record(cluster, beam, forced):
     best = cluster.best
-    record = 0
-    record = put(record, P["MFB_CR_TOA_INT_LSB"], 64, best.toa >> 4)
-    record = put(record, P["MFB_CR_TOA_FRAC_LSB"], 4, best.toa)
-    record = put(record, P["MFB_CR_SNR_LSB"], P["MFB_SNR_W"], best.snr)
-    record = put(record, P["MFB_CR_LEVEL_LSB"], 3, best.level)
-    record = put(record, P["MFB_CR_TMPL_LSB"], 3, best.tmpl)
-    record = put(record, P["MFB_CR_TAUS_LSB"], 2, cluster.tau.taus)
-    record = put(record, P["MFB_CR_TAU8_LSB"], 8, cluster.tau.tau8)
-    record = put(record, TAU_LEVEL_LSB, 3, cluster.tau.level)
-    record = put(record, P["MFB_CR_TRIAL_LSB"], 10, best.trial)
-    record = put(record, P["MFB_CR_BEAM_LSB"], 3, beam)
-    record = put(record, P["MFB_CR_GAP_BIT"], 1, best.gap)
-    record = put(record, P["MFB_CR_CARRIED_BIT"], 1, int(cluster.carried))
-    record = put(record, P["MFB_CR_FORCED_BIT"], 1, int(forced))
-    record = put(record, P["MFB_CR_MEMBERS_LSB"], 16, cluster.count)
-    record = put(record, P["MFB_CR_TRIAL_LO_LSB"], 10, cluster.trial_lo)
-    record = put(record, P["MFB_CR_TRIAL_HI_LSB"], 10, cluster.trial_hi)
-    record = put(record, P["MFB_CR_LEVEL_LO_LSB"], 3, cluster.level_lo)
-    record = put(record, P["MFB_CR_LEVEL_HI_LSB"], 3, cluster.level_hi)
-    record = put(record, P["MFB_CR_SPAN_LSB"], 32, cluster.time_hi - cluster.time_lo)
-    record = put(record, P["MFB_REC_TYPE_LSB"], 8, P["MFB_REC_TYPE_CAND"])
-    return record
+    return layout.candidate_record(
+        toa=best.toa, snr=best.snr, level=best.level, template=best.tmpl, tau_state=cluster.tau.taus,
+        tau8=cluster.tau.tau8, tau_level=cluster.tau.level, trial=best.trial, beam=beam, gap=best.gap,
+        carried=int(cluster.carried), forced=int(forced), members=cluster.count, trial_lo=cluster.trial_lo,
+        trial_hi=cluster.trial_hi, level_lo=cluster.level_lo, level_hi=cluster.level_hi,
+        span=(cluster.time_hi - cluster.time_lo) & MASK32)
 
 
 class BlockSet:
@@ -233,17 +213,9 @@ class BlockSet:
         self.forced = 0
 
     def header(self):
-        record = 0
-        record = put(record, P["MFB_LH_INDEX_LSB"], 64, self.index)
-        record = put(record, P["MFB_LH_BEAM_LSB"], 3, self.beam)
-        record = put(record, P["MFB_LH_CLOSED_LSB"], 16, min(self.closed, 0xFFFF))
-        record = put(record, P["MFB_LH_EARLY_LSB"], 16, min(self.forced, 0xFFFF))
-        record = put(record, P["MFB_LH_GAP_BIT"], 1, int(self.gap))
-        record = put(record, P["MFB_LH_BREAK_BIT"], 1, int(self.broken))
-        record = put(record, P["MFB_LH_FLUSH_BIT"], 1, int(self.flush))
-        record = put(record, P["MFB_LH_CBANK_BIT"], 1, self.bank)
-        record = put(record, P["MFB_REC_TYPE_LSB"], 8, P["MFB_REC_TYPE_HEADER"])
-        return record
+        return layout.header_record(
+            index=self.index, beam=self.beam, closed=min(self.closed, 0xFFFF), forced=min(self.forced, 0xFFFF),
+            gap=int(self.gap), brk=int(self.broken), flush=int(self.flush), bank=self.bank)
 
 
 class ClusterModel:

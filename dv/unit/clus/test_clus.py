@@ -7,6 +7,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 import clus_reference
+from mfb_model import records as layout
 from clus_reference import MASK32, P, Candidate, ClusterModel
 
 LINKS = (16, 24)
@@ -118,9 +119,8 @@ class Stream:
 
 
 def describe(record):
-    kind = record >> P["MFB_REC_TYPE_LSB"]
-    words = [(record >> (64 * word)) & ((1 << 64) - 1) for word in range(4)]
-    return f"type {kind:#x} words " + " ".join(f"{word:016x}" for word in words)
+    words = layout.record_words(record)
+    return f"type {layout.record_type(record):#x} words " + " ".join(f"{word:016x}" for word in words)
 
 
 class Bench:
@@ -228,10 +228,6 @@ def headers(records):
     return [record for is_header, record in records if is_header]
 
 
-def field(record, lsb, width):
-    return (record >> lsb) & ((1 << width) - 1)
-
-
 INDEX = 0x0000_1234_5678_9A00
 STALL_LIMIT = 5000
 
@@ -257,7 +253,7 @@ async def test_link(dut):
     check(bench, stream.model)
     records = [record for is_header, record in bench.records if not is_header]
     assert len(records) == 2
-    members = sorted(field(record, P["MFB_CR_MEMBERS_LSB"], 16) for record in records)
+    members = sorted(layout.decode_candidate(record)["members"] for record in records)
     assert members == [2, 3], f"member counts {members}"
 
 
@@ -349,7 +345,7 @@ async def test_carry_reload(dut):
     )
     await bench.run(stream.bundles)
     check(bench, stream.model)
-    carried = [record for is_header, record in bench.records if not is_header and field(record, P["MFB_CR_CARRIED_BIT"], 1)]
+    carried = [record for is_header, record in bench.records if not is_header and layout.decode_candidate(record)["carried"]]
     assert carried, "no carried cluster was reported"
 
 
@@ -405,7 +401,7 @@ async def test_flush(dut):
     await bench.run(stream.bundles, flush=True)
     check(bench, stream.model)
     assert bench.counts["flush_done"] == 1, f"flush done pulsed {bench.counts['flush_done']} times"
-    flush_lists = [record for record in headers(bench.records) if field(record, P["MFB_LH_FLUSH_BIT"], 1)]
+    flush_lists = [record for record in headers(bench.records) if layout.decode_header(record)["flush"]]
     assert len(flush_lists) == 2, f"{len(flush_lists)} flush lists, expected one for each beam"
 
 
@@ -690,13 +686,8 @@ def cluster_records(records):
 
 
 def members_of(record):
-    return (
-        field(record, P["MFB_CR_MEMBERS_LSB"], 16),
-        field(record, P["MFB_CR_TRIAL_LO_LSB"], 10),
-        field(record, P["MFB_CR_TRIAL_HI_LSB"], 10),
-        field(record, P["MFB_CR_CARRIED_BIT"], 1),
-        field(record, P["MFB_CR_FORCED_BIT"], 1),
-    )
+    fields = layout.decode_candidate(record)
+    return tuple(fields[name] for name in ("members", "trial_lo", "trial_hi", "carried", "forced"))
 
 
 @cocotb.test()
@@ -822,7 +813,7 @@ async def test_record_full(dut):
     await bench.run(stream.bundles, ready_chance=0.8, flush=True)
     check(bench, stream.model)
     assert stream.model.carry_full > 0, "no entry ran out of log room"
-    forced = [record for record in cluster_records(bench.records) if field(record, P["MFB_CR_FORCED_BIT"], 1)]
+    forced = [record for record in cluster_records(bench.records) if layout.decode_candidate(record)["forced"]]
     assert len(forced) >= stream.model.carry_full, "a count without a forced cluster"
 
 

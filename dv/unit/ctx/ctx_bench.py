@@ -7,6 +7,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from cocotbext.axi import AxiBus, AxiRam
+from mfb_model.records import (CONTEXT_FRAME_FIELDS, CONTEXT_MAGIC, context_frame, context_time, decode_context_frame,
+                               decode_context_time, replace)
 
 # Small build and record layout from the interface specification
 TRIALS = 16
@@ -16,7 +18,7 @@ BEAT_BYTES = 16
 RECORD_BYTES = 1024
 # The passing tests go at most about 1,600 cycles without a handshake, so a hang fails after 5,000
 WATCHDOG_CYCLES = 5000
-MAGIC = 0x4D46
+MAGIC = CONTEXT_MAGIC
 MASK16 = (1 << 16) - 1
 MASK64 = (1 << 64) - 1
 MASK128 = (1 << 128) - 1
@@ -47,7 +49,6 @@ RETIRE_DELAY = {"fir": (1, 30), "peak": (1, 40), "time": (1, 40)}
 ERROR_BEAT = 5
 
 # Check word in the last beat
-CHECK_LSB = 64
 MASK32 = (1 << 32) - 1
 CRC_POLY = 0x04C11DB7
 CRC_INIT = 0xFFFFFFFF
@@ -67,10 +68,7 @@ def with_verdict(desc, verdict):
 
 
 def frame_word(series, epoch, seq, with_epoch):
-    word = (series & MASK16) | ((seq & MASK16) << 32) | (MAGIC << 112)
-    if with_epoch:
-        word |= (epoch & MASK16) << 16
-    return word
+    return context_frame(series=series, sequence=seq, epoch=epoch if with_epoch else 0)
 
 
 def crc32_mpeg2(data, crc=CRC_INIT):
@@ -92,31 +90,30 @@ def record_check(beats):
 
 
 def stored_check(beats):
-    return (beats[BEATS - 1] >> CHECK_LSB) & MASK32
+    return decode_context_frame(beats[BEATS - 1])["check"]
 
 
 def seal(beats):
     """Write the check word of beats 0 to 62 into beat 63, in place."""
-    last = beats[BEATS - 1] & ~(MASK32 << CHECK_LSB)
-    beats[BEATS - 1] = last | (record_check(beats) << CHECK_LSB)
+    beats[BEATS - 1] = replace(CONTEXT_FRAME_FIELDS, beats[BEATS - 1], check=record_check(beats))
     return beats
 
 
 def record_present(beats, series, epoch):
     """Presence rule of the specification, without the error responses."""
-    first = beats[0]
-    last = beats[BEATS - 1]
-    return ((first >> 112) & MASK16) == MAGIC and ((last >> 112) & MASK16) == MAGIC \
-        and (first & MASK16) == series and (last & MASK16) == series \
-        and ((first >> 16) & MASK16) == epoch \
-        and ((first >> 32) & MASK16) == ((last >> 32) & MASK16) \
+    first = decode_context_frame(beats[0])
+    last = decode_context_frame(beats[BEATS - 1])
+    return first["magic"] == MAGIC and last["magic"] == MAGIC \
+        and first["series"] == series and last["series"] == series \
+        and first["epoch"] == epoch \
+        and first["sequence"] == last["sequence"] \
         and stored_check(beats) == record_check(beats)
 
 
 def unit_result(unit, beat, old, series, index, verdict):
     """What a fake unit leaves in its bank after a block, chained through its loaded state."""
     if unit == "time":
-        return (1 << 64) | ((index + BLOCK) & MASK64)
+        return context_time(expected=index + BLOCK, continuous=1)
     base = 0 if verdict == VERDICT_SEED else old
     mixed = (base * 0x9E3779B97F4A7C15 + series * 0x1000193 + index * 31 + beat * 0x10001 + len(unit)) & MASK128
     return mixed ^ (mixed >> 61)
@@ -456,14 +453,14 @@ class CtxBench:
         self.loads.append((series, present))
 
         # time unit verdict from its own bank
-        expect = self.banks["time"][bank].get(1, 0)
+        expect = decode_context_time(self.banks["time"][bank].get(1, 0))
         if not present or first:
             verdict = VERDICT_SEED
-        elif not (expect >> 64) & 1 or (expect & MASK64) != index:
+        elif not expect["continuous"] or expect["expected"] != index:
             verdict = VERDICT_GAP
         else:
             verdict = VERDICT_CONT
-        self.given_verdict[bank] = (verdict, present, (beats[0] >> 32) & MASK16, series)
+        self.given_verdict[bank] = (verdict, present, decode_context_frame(beats[0])["sequence"], series)
         self.verdict_events.append((self.cycle + 2, verdict))
 
     def _writeback_bus(self):

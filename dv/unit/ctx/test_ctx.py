@@ -3,8 +3,9 @@
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
-from ctx_bench import (BEATS, BLOCK, CHECK_LSB, MAGIC, MASK16, VERDICT_CONT, VERDICT_GAP, VERDICT_SEED,
-                       WATCHDOG_CYCLES, CtxBench, Series, frame_word, record_check, seal, stored_check)
+from ctx_bench import (BEATS, BLOCK, MAGIC, VERDICT_CONT, VERDICT_GAP, VERDICT_SEED, WATCHDOG_CYCLES, CtxBench,
+                       Series, frame_word, record_check, seal, stored_check)
+from mfb_model.records import CONTEXT_FRAME_FIELDS, context_time, decode_context_frame, field_width, replace
 
 
 def verdicts_of(bench, series):
@@ -108,7 +109,7 @@ async def test_absent_records(dut):
         seq = seqs[name]
         record = bench.good_record(series.number, seq, lambda beat: (beat * 0x1111) << 8)
         # time unit state that continues into the first block
-        record[1] = (1 << 64) | series.index
+        record[1] = context_time(expected=series.index, continuous=1)
         if name == "series":
             record[0] = frame_word(series.number + 1, bench.epoch, seq, True)
             record[BEATS - 1] = frame_word(series.number + 1, bench.epoch, seq, False)
@@ -117,7 +118,7 @@ async def test_absent_records(dut):
         elif name == "epoch":
             record[0] = frame_word(series.number, bench.epoch ^ 1, seq, True)
         elif name == "magic":
-            record[BEATS - 1] &= ~(MASK16 << 112)
+            record[BEATS - 1] = replace(CONTEXT_FRAME_FIELDS, record[BEATS - 1], magic=0)
         # every case but its own rule is met, the check word included
         seal(record)
         bench.write_record(series.number, record)
@@ -132,10 +133,10 @@ async def test_absent_records(dut):
         else:
             assert presence[series.number] == 0 and first == VERDICT_SEED, name
         stored = bench.read_record(series.number)
-        written_seq = (stored[0] >> 32) & MASK16
+        written_seq = decode_context_frame(stored[0])["sequence"]
         expected_seq = (seqs[name] + 2) if name == "good" else 1
         assert written_seq == expected_seq, f"{name}: sequence {written_seq}, expected {expected_seq}"
-        assert (stored[0] >> 112) == MAGIC
+        assert decode_context_frame(stored[0])["magic"] == MAGIC
     assert bench.absent_seen == 4
     bench.finish()
 
@@ -207,14 +208,14 @@ async def test_first_block_flag(dut):
     await bench.drain()
     assert verdicts_of(bench, series.number) == [VERDICT_SEED, VERDICT_CONT, VERDICT_SEED, VERDICT_CONT]
     stored = bench.read_record(series.number)
-    assert (stored[0] >> 32) & MASK16 == 3
+    assert decode_context_frame(stored[0])["sequence"] == 3
     bench.finish()
 
 
 def continuing_record(bench, series, seq, salt):
     """A good record whose time state continues into the series' next header."""
     record = bench.good_record(series.number, seq, lambda beat: ((beat * 0x1111) << 8) ^ (salt << 100))
-    record[1] = (1 << 64) | series.index
+    record[1] = context_time(expected=series.index, continuous=1)
     return seal(record)
 
 
@@ -234,7 +235,9 @@ async def test_check_word(dut):
         if name == "flip":
             record[30] ^= 1 << 77
         elif name == "check":
-            record[BEATS - 1] ^= 1 << (CHECK_LSB + 31)
+            check = decode_context_frame(record[BEATS - 1])["check"]
+            top = 1 << (field_width(CONTEXT_FRAME_FIELDS, "check") - 1)
+            record[BEATS - 1] = replace(CONTEXT_FRAME_FIELDS, record[BEATS - 1], check=check ^ top)
         assert (stored_check(record) == record_check(record)) == (name == "good"), name
         bench.write_record(series.number, record)
         if name == "good":
@@ -277,7 +280,7 @@ async def test_stale_beat(dut):
     assert [present for number, present in bench.loads] == [0, 1, 0, 1]
     assert bench.absent_seen == 2
     stored = bench.read_record(series.number)
-    assert (stored[0] >> 32) & MASK16 == 1
+    assert decode_context_frame(stored[0])["sequence"] == 1
     bench.finish()
 
 

@@ -7,6 +7,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 
 import norm_reference as ref
+from mfb_model.records import CONTEXT_NORM_FIELDS, decode_context_norm, pack
 
 VERDICT_CONT = 0
 VERDICT_GAP = 1
@@ -19,7 +20,6 @@ THR_SHIFT_LSB = 60
 THR_FLOOR_LSB = 64
 NORM_BEAT = 2
 CTX_BEATS = 64
-STAT_MASK = (1 << 32) - 1
 
 
 def signed(value, bits):
@@ -108,7 +108,7 @@ class Bench:
             level = beat - NORM_BEAT
             if 0 <= level < self.levels:
                 baseline, sigma, recip = stats[level]
-                data = (baseline & STAT_MASK) | (sigma << 32) | (recip << 64)
+                data = pack(CONTEXT_NORM_FIELDS, dict(baseline=baseline, sigma=sigma, recip=recip))
             else:
                 data = random.getrandbits(128)
             self.dut.ctx_ld_data.value = data
@@ -193,9 +193,10 @@ class Bench:
         for beat, data in enumerate(beats):
             level = beat - NORM_BEAT
             if 0 <= level < self.levels:
-                got = (signed(data & STAT_MASK, 32), (data >> 32) & STAT_MASK, (data >> 64) & ((1 << 25) - 1))
+                fields = decode_context_norm(data)
+                got = (fields["baseline"], fields["sigma"], fields["recip"])
                 assert got == tuple(want[level]), f"level {level}: (B, S, R) {got} expected {tuple(want[level])}"
-                assert data >> 89 == 0, f"level {level}: bits above R are set"
+                assert pack(CONTEXT_NORM_FIELDS, fields) == data, f"level {level}: bits above R are set"
             else:
                 assert data == 0, f"beat {beat} outside the normalizer range is {data:#x}"
         return want

@@ -7,6 +7,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge, with_timeout
 from cocotbext.axi import AxiRamWrite, AxiStreamBus, AxiStreamSink, AxiWriteBus
+from mfb_model import records as layout
 
 RING_BASE = 0x10000
 RECORD_BYTES = 32
@@ -15,18 +16,15 @@ WRAP = 1 << INDEX_BITS
 WATCHDOG_CYCLES = 20000
 
 
-# Record layouts of the interface specification, as four little-endian 64-bit words
-def header_record(count, bank, flush=False, index=0, beam=0):
-    word1 = count | beam << 8
-    word2 = int(flush) << 2 | bank << 3
-    return index | word1 << 64 | word2 << 128 | 0x01 << (192 + 56)
+def header(count, bank, flush=False, index=0, beam=0):
+    return layout.header_record(count=count, bank=bank, flush=int(flush), index=index, beam=beam)
 
 
-def candidate_record(rng, snr):
-    word0 = rng.getrandbits(64)
-    word1 = rng.getrandbits(4) | (snr & 0xFFFFF) << 4 | rng.getrandbits(32) << 24
-    word2 = rng.getrandbits(42)
-    return word0 | word1 << 64 | word2 << 128 | rng.getrandbits(32) << 192 | 0x02 << (192 + 56)
+def candidate(rng, snr):
+    """A candidate record with the given S/N and every other field random"""
+    values = {name: rng.getrandbits(width) for name, _, width, _ in layout.CANDIDATE_FIELDS
+              if name not in ("snr", "type")}
+    return layout.candidate_record(snr=snr, **values)
 
 
 def thresholds(trig):
@@ -148,14 +146,14 @@ class OutBench:
 
 def random_list(rng, bank, flush=False, most=6):
     count = rng.randint(0, most)
-    candidates = [candidate_record(rng, rng.randint(-4000, 12000)) for _ in range(count)]
-    return [header_record(count, bank, flush, index=rng.getrandbits(64), beam=rng.randrange(8))] + candidates
+    candidates = [candidate(rng, rng.randint(-4000, 12000)) for _ in range(count)]
+    return [header(count, bank, flush, index=rng.getrandbits(64), beam=rng.randrange(8))] + candidates
 
 
-def expected_triggers(records, trig):
-    bank = (records[0] >> 131) & 1
-    return [record & ((1 << 128) - 1) for record in records[1:]
-            if signed20((record >> 68) & 0xFFFFF) >= signed20(trig[bank] & 0xFFFFF)]
+def expected_triggers(lst, trig):
+    bank = layout.decode_header(lst[0])["bank"]
+    return [layout.trigger_frame(record) for record in lst[1:]
+            if layout.decode_candidate(record)["snr"] >= signed20(trig[bank] & 0xFFFFF)]
 
 
 @cocotb.test()
@@ -230,8 +228,8 @@ async def full_ring_with_stalled_triggers(dut):
     lists = []
     for _ in range(8):
         count = rng.randint(3, 5)
-        records = [header_record(count, rng.randrange(2))]
-        records += [candidate_record(rng, rng.randint(-4000, 12000)) for _ in range(count)]
+        records = [header(count, rng.randrange(2))]
+        records += [candidate(rng, rng.randint(-4000, 12000)) for _ in range(count)]
         lists.append(records)
         candidates += expected_triggers(records, bench.trig)
 
@@ -272,7 +270,7 @@ async def write_error_is_counted_and_head_moves(dut):
     rng = random.Random(13)
     bench = OutBench(dut, size=16, bad_addresses=[RING_BASE + 2 * RECORD_BYTES + 16])
     await bench.start()
-    records = [header_record(3, 0)] + [candidate_record(rng, 50) for _ in range(3)]
+    records = [header(3, 0)] + [candidate(rng, 50) for _ in range(3)]
     await bench.send(records)
     await bench.wait_idle()
     assert bench.events["axi_err"] == 1
@@ -289,7 +287,7 @@ async def reset_in_mid_list_then_first_cycle(dut):
     bench.ram.w_channel.set_pause_generator(itertools.cycle([1, 1, 1, 0]))
     await bench.start()
 
-    long_list = [header_record(6, 1)] + [candidate_record(rng, 10) for _ in range(6)]
+    long_list = [header(6, 1)] + [candidate(rng, 10) for _ in range(6)]
     sender = cocotb.start_soon(bench.send(long_list))
     await ClockCycles(dut.clk, 7)
     sender.cancel()
@@ -302,7 +300,7 @@ async def reset_in_mid_list_then_first_cycle(dut):
     bench.sink.clear()
 
     # Offered from the first clock after reset
-    records = [header_record(2, 0)] + [candidate_record(rng, 20) for _ in range(2)]
+    records = [header(2, 0)] + [candidate(rng, 20) for _ in range(2)]
     dut.rst_n.value = 1
     await bench.send(records)
     await bench.wait_idle()

@@ -5,6 +5,7 @@ import random
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+from mfb_model.records import CONTEXT_TIME_FIELDS, context_time, decode_context_time, replace
 
 VERDICT_CONT = 0
 VERDICT_GAP = 1
@@ -152,7 +153,7 @@ class Bench:
         for beat in (0, TIME_BEAT, 2, 63):
             data = self.rng.getrandbits(128)
             if beat == TIME_BEAT:
-                data = (data & ~((1 << 65) - 1)) | (int(cont) << 64) | expect
+                data = replace(CONTEXT_TIME_FIELDS, data, expected=expect, continuous=int(cont))
             dut.ctx_ld_valid.value = 1
             dut.ctx_ld_bank.value = bank
             dut.ctx_ld_beat.value = beat
@@ -343,7 +344,7 @@ async def test_bank_writeback(dut):
     await bench.play([first, second])
     for series in (first, second):
         word = await bench.read_back(series.bank, TIME_BEAT)
-        want = (int(not series.short) << 64) | ((series.index + bench.block) & INDEX_MASK)
+        want = context_time(expected=series.index + bench.block, continuous=int(not series.short))
         assert word == want, f"bank {series.bank} beat 1: {word:#x} != {want:#x}"
         for beat in (0, 2, 8, 32, 63):
             assert await bench.read_back(series.bank, beat) == 0, f"bank {series.bank} beat {beat} not zero"
@@ -351,7 +352,8 @@ async def test_bank_writeback(dut):
     # The next block of each series is continuous against what was written
     for series in (first, second):
         word = await bench.read_back(series.bank, TIME_BEAT)
-        await bench.load(series.bank, word & INDEX_MASK, bool(word >> 64))
+        fields = decode_context_time(word)
+        await bench.load(series.bank, fields["expected"], bool(fields["continuous"]))
         verdict = await bench.check_verdict(series.bank, (series.index + bench.block) & INDEX_MASK, True, False)
         want = VERDICT_GAP if series.short else VERDICT_CONT
         assert verdict == want, f"bank {series.bank}: verdict {verdict} != {want}"
