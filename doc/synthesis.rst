@@ -225,8 +225,10 @@ repairs hold with a margin of 60 ps in that unit alone.
 Every unit in the two tables has every net routed, no router DRC violation, no negative setup or hold slack at either
 corner, and a routed netlist that the equivalence checker proved equal to the RTL. Every row was laid out on the unit's
 RTL as submitted. The rows marked with an asterisk were laid out after the last timing cuts and the context check
-word, and their cell column is the unit's synthesized count. The other rows are from earlier runs, counted after
-layout without fill and tap cells, on RTL that has not changed since in those units.
+word, and their cell column is the unit's synthesized count. The ``mfb_topk`` rows were laid out again on the folded
+unit by ``make pnr PNR_UNITS=mfb_topk`` and ``make pnr PNR_BUILD=large PNR_UNITS=mfb_topk``, one run each. The other
+rows are from earlier runs, counted after layout without fill and tap cells, on RTL that has not changed since in
+those units.
 
 ===============  =======  ==========  ==========  ========  ==========  ========
 unit             cells    area (um2)  setup WC    hold WC   setup BC    hold BC
@@ -240,7 +242,7 @@ mfb_sel          1,835    239         1107.66 ps  32.67 ps  1398.59 ps  19.34 ps
 mfb_peak *       21,699   3,914       559.17 ps   41.93 ps  1153.00 ps  17.43 ps
 mfb_time *       3,657    657         1007.02 ps  28.57 ps  1364.91 ps  19.75 ps
 mfb_clus *       243,703  43,538      352.14 ps   41.80 ps  1091.20 ps  15.29 ps
-mfb_topk         24,660   3,578       298.12 ps   39.66 ps  1334.06 ps  19.51 ps
+mfb_topk *       11,675   1,900       1232.43 ps  35.58 ps  1453.24 ps  26.14 ps
 mfb_out          11,078   1,587       284.14 ps   32.87 ps  1054.14 ps  19.88 ps
 mfb_regs *       2,850    512         324.17 ps   30.53 ps  775.77 ps   29.49 ps
 mfb_regs_ctrl *  151      28          633.69 ps   59.41 ps  732.52 ps   23.71 ps
@@ -259,7 +261,7 @@ mfb_sel          3,927    518         1071.52 ps  26.38 ps  1392.22 ps  19.18 ps
 mfb_peak *       46,377   8,374       451.94 ps   43.45 ps  1105.17 ps  17.55 ps
 mfb_time *       3,649    650         1021.83 ps  29.09 ps  1375.24 ps  19.58 ps
 mfb_clus *       301,276  101,839     307.15 ps   30.37 ps  1070.08 ps  41.50 ps
-mfb_topk *       110,990  18,588      314.59 ps   51.74 ps  1095.53 ps  19.74 ps
+mfb_topk *       13,019   2,841       1026.23 ps  34.01 ps  1376.51 ps  25.84 ps
 mfb_out          11,078   1,587       284.14 ps   32.87 ps  1054.14 ps  19.88 ps
 mfb_regs *       2,836    511         342.03 ps   30.65 ps  776.80 ps   30.35 ps
 mfb_regs_ctrl *  151      28          633.69 ps   59.41 ps  732.52 ps   23.71 ps
