@@ -108,6 +108,14 @@ def field_width(fields, name):
     return next(width for field, _, width, _ in fields if field == name)
 
 
+def unused_bits(fields, width=256):
+    """Mask of the bits that no field covers, which the specification leaves as zero."""
+    used = 0
+    for _, lsb, field_bits, _ in fields:
+        used |= ((1 << field_bits) - 1) << lsb
+    return ((1 << width) - 1) & ~used
+
+
 def sat16(value):
     return min(value, MASK16)
 

@@ -21,10 +21,11 @@ def header(count, bank, flush=False, index=0, beam=0):
 
 
 def candidate(rng, snr):
-    """A candidate record with the given S/N and every other field random"""
+    """A candidate record with the given S/N and every other bit random, unused ones included"""
     values = {name: rng.getrandbits(width) for name, _, width, _ in layout.CANDIDATE_FIELDS
               if name not in ("snr", "type")}
-    return layout.candidate_record(snr=snr, **values)
+    record = layout.candidate_record(snr=snr, **values)
+    return record | (rng.getrandbits(256) & layout.unused_bits(layout.CANDIDATE_FIELDS))
 
 
 def thresholds(trig):

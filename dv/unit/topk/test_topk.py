@@ -6,7 +6,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 from mfb_model.records import (CANDIDATE_FIELDS, HEADER_FIELDS, candidate_record, decode_candidate,
-                               field_width, header_record, replace)
+                               field_width, header_record, replace, unused_bits)
 
 SEND_LIMIT = 2000
 
@@ -14,9 +14,11 @@ KEY_FIELDS = {"toa_int", "toa_frac", "snr", "trial", "level", "template", "type"
 
 
 def candidate(snr, toa, trial, level, template):
-    """A candidate record with the named fields set and the others random"""
+    """A candidate record with the named fields set and the others random, unused bits included, which top-K
+    must pass through untouched"""
     values = {name: random.getrandbits(width) for name, _, width, _ in CANDIDATE_FIELDS if name not in KEY_FIELDS}
-    return candidate_record(toa=toa, snr=snr, trial=trial, level=level, template=template, **values)
+    record = candidate_record(toa=toa, snr=snr, trial=trial, level=level, template=template, **values)
+    return record | (random.getrandbits(256) & unused_bits(CANDIDATE_FIELDS))
 
 
 def snr(record):
@@ -26,7 +28,7 @@ def snr(record):
 def header_template():
     values = {name: random.getrandbits(width) for name, _, width, _ in HEADER_FIELDS
               if name not in ("count", "discarded", "type")}
-    return header_record(**values)
+    return header_record(**values) | (random.getrandbits(256) & unused_bits(HEADER_FIELDS))
 
 
 def expected_list(header, records, k):
