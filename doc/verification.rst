@@ -124,6 +124,9 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
    * - carried drift with one or two unrelated pulses inside its old box, far from its members
      - ``review_cluster.test_review_box_absorbs_unrelated_pulse``, ``test_review_box_keeps_close_clusters_apart``
      - carried entry linking only near its recorded members
+   * - clusters of equal S/N in one list, closing in an order that the member key would reverse, more than K of them
+     - ``top_corner.test_equal_snr_closing_order``, ``unit_topk.test_tie_breaks``, ``test_one_snr``
+     - none yet (the test asserts that the model's list has one S/N, a discard and the first K clusters to close)
    * - candidate storm with many merges
      - ``top_corner.test_candidate_storm``
      - FIFO credit stalls the scheduler, merge of three or more entries

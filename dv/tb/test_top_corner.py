@@ -3,11 +3,11 @@
 import cocotb
 
 from mfb_bench import Bench
-from mfb_model import decode_candidate, decode_header
 from mfb_ctx_mem import RESP_DECERR, RESP_SLVERR
 from mfb_driver import (COEF_BASE, CTRL_ENABLE, CTRL_SWAP, GD_BASE, IRQ_BITS, LOST_RECORD, RESP_OKAY, RESP_SLVERR,
                         STATUS_BANK, STATUS_SWAP_PENDING, address_of)
-from mfb_stimulus import Pulse, Traffic, directed_pulses
+from mfb_model import decode_candidate, decode_header
+from mfb_stimulus import Pulse, Traffic, directed_pulses, pulse_samples, quantize
 
 # Eight trials a beam keep these runs short, and every case still spans several trials
 CORNER_TRIALS = 8
@@ -237,3 +237,43 @@ async def test_ring_write_errors(dut):
     irq_status = await bench.driver.read_value("IRQ_STATUS")
     for name in ("error", "list"):
         assert irq_status >> IRQ_BITS[name] & 1, f"IRQ_STATUS {irq_status:#x} does not show {name}"
+
+
+@cocotb.test()
+async def test_equal_snr_closing_order(dut):
+    """Equal pulses on flat series of six trials, later trials earlier in time, so that every cluster of the list
+    has one S/N and top-K keeps the first K to close whatever their times of arrival."""
+    bench = Bench(dut, seed=97)
+    await bench.start(beams=1, thresholds={"FLOOR": 4})
+    build = bench.build
+    flat = Traffic(build, 97, beams=1, noise_sigma=0.0)
+    pulse_trials = (0, 3, 6, 9, 12, 15)
+    await bench.enable()
+
+    # Arrivals a multiple of the deepest level's bin apart, all clear of the block end, so every level sees the
+    # same bins and no cluster is carried
+    blocks = []
+    for period in range(4):
+        blocks_of_period = flat.block_set(period, 0, offset=100.0)
+        if period == 3:
+            index = flat.period_index(period)
+            for number, trial in enumerate(pulse_trials):
+                arrival = 96.0 - (1 << (build.levels - 1)) * number
+                pulse = Pulse(0, trial, index, arrival, 0, 0, 0, 40.0)
+                block = blocks_of_period[trial]
+                block.samples = quantize(block.samples + pulse_samples(build.block, pulse, build.taus, 4.0))
+                block.pulses = [pulse]
+        blocks += blocks_of_period
+    await bench.run(blocks)
+    await bench.finish()
+
+    lists = [records for records in bench.model.lists if decode_header(records[0])["index"] ==
+             flat.period_index(3) and not decode_header(records[0])["flush"]]
+    assert len(lists) == 1, f"{len(lists)} lists of the pulse period"
+    header = decode_header(lists[0][0])
+    kept = [decode_candidate(record) for record in lists[0][1:]]
+    assert header["closed"] == len(pulse_trials) and header["discarded"] == len(pulse_trials) - build.K, \
+        f"{header['closed']} clusters closed and {header['discarded']} discarded, expected one a pulse"
+    assert len({fields["snr"] for fields in kept}) == 1, f"the kept S/N differ: {[f['snr'] for f in kept]}"
+    assert [fields["trial"] for fields in kept] == list(pulse_trials[:build.K]), \
+        f"kept trials {[fields['trial'] for fields in kept]}, expected the first {build.K} to close"
