@@ -43,7 +43,7 @@ module mfb_bitonic_sort_formal #(
     else history_valid <= {history_valid[LATENCY-2:0], in_valid};
   end
 
-  // A set enters only once the one before it has reached its last level
+  // A set enters no earlier than the clock in which the set before it leaves
   always_comb begin
     if (in_valid) assume (history_valid[LATENCY-2:0] == '0);
   end
