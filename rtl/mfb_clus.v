@@ -156,8 +156,8 @@ module mfb_clus (
   wire [MFB_RECORD_W-1:0] record_addr;
   wire [MFB_OPEN_W-1:0] record_index;
   wire [MFB_TRIAL_W-1:0] record_trial;
-  wire [TW-1:0] record_lo;
-  wire [TW-1:0] record_hi;
+  wire [MFB_REL_W-1:0] record_lo;
+  wire [MFB_REL_W-1:0] record_hi;
   wire [MFB_RECORD_COUNT_W-1:0] record_count;
   wire drop_valid;
   wire [MFB_RECORD_W-1:0] drop_addr;
@@ -169,8 +169,8 @@ module mfb_clus (
   wire word_valid;
   wire [MFB_OPEN_W-1:0] word_index;
   wire [1:0] word_slot;
-  wire [TW-1:0] word_lo;
-  wire [TW-1:0] word_hi;
+  wire [MFB_REL_W-1:0] word_lo;
+  wire [MFB_REL_W-1:0] word_hi;
   wire retire_valid;
   wire [MFB_OPEN_W-1:0] retire_index;
 
@@ -178,6 +178,7 @@ module mfb_clus (
       .clk               (clk),
       .rst_n             (rst_n),
       .table_link        (set_link),
+      .table_base        (set_index[MFB_REL_W-1:0]),
       .table_block_end   (set_block_end),
       .table_cand_valid  (table_cand_valid),
       .table_cand_ready  (table_cand_ready),
@@ -438,6 +439,11 @@ module mfb_clus (
   end
 
   assign record_clear = start_open || scan_open;
+
+  // Only an opening set takes up the carried words, so a flush's open needs no time base
+  wire [MFB_LINK_W-1:0] desc_link = desc_cbank ? regs_thr_bank1[MFB_THR_LINK_LSB+:MFB_LINK_W] :
+      regs_thr_bank0[MFB_THR_LINK_LSB+:MFB_LINK_W];
+  wire [TW-1:0] open_origin = carry_index[desc_beam[BEAM_ADDR_W-1:0]][TW-1:0];
   assign retire_valid = d2_advance;
   assign retire_index = d2_index;
 
@@ -446,6 +452,9 @@ module mfb_clus (
       .rst_n             (rst_n),
       .trace_open_valid  (record_clear),
       .trace_open_beam   (start_open ? desc_beam[BEAM_ADDR_W-1:0] : scan_slot),
+      .trace_open_index  (desc_index[TW-1:0]),
+      .trace_open_origin (open_origin),
+      .trace_open_link   (desc_link),
       .trace_record_valid(record_valid),
       .trace_record_addr (record_addr),
       .trace_record_index(record_index),
@@ -477,8 +486,6 @@ module mfb_clus (
       .trace_word_hi     (word_hi)
   );
 
-  wire [MFB_LINK_W-1:0] desc_link = desc_cbank ? regs_thr_bank1[MFB_THR_LINK_LSB+:MFB_LINK_W] :
-      regs_thr_bank0[MFB_THR_LINK_LSB+:MFB_LINK_W];
 
   integer beam;
 

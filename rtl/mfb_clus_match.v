@@ -1,20 +1,19 @@
 // Friends-of-friends match of one candidate against the cluster table
 //
 // Tests the candidate in the match stage against every entry in parallel: level range and the
-// time extent of each window slot. The update pending in the next stage is forwarded by gathering
-// the same tests over the entries that it links. The result is the link vector and the first
-// entry to fold, its highest bit.
+// link bounds of each window slot, all relative to the set's index. The update pending in the
+// next stage is forwarded by gathering the same tests over the entries that it links. The result
+// is the link vector and the first entry to fold, its highest bit.
 module mfb_clus_match (
     match_table,
     match_valid,
     match_level,
     match_time,
-    match_time_plus,
-    match_time_minus,
     match_pending_valid,
     match_pending_set,
     match_pending_level,
-    match_pending_time,
+    match_pending_lo,
+    match_pending_hi,
     match_target,
     match_link,
     match_pick
@@ -23,7 +22,7 @@ module mfb_clus_match (
   `include "mfb_defs.vh"
   `include "mfb_clus_entry.vh"
 
-  localparam TW = MFB_CLUS_TIME_W;
+  localparam RW = MFB_REL_W;
   localparam W = MFB_ENTRY_W;
   localparam EW = MFB_EXTENT_W;
   localparam N = MFB_OPEN;
@@ -31,44 +30,30 @@ module mfb_clus_match (
   input wire [N*W-1:0] match_table;
   input wire [N-1:0] match_valid;
   input wire [MFB_LEVEL_W-1:0] match_level;
-  input wire [TW-1:0] match_time;
-  input wire [TW-1:0] match_time_plus;
-  input wire [TW-1:0] match_time_minus;
+  input wire [RW-1:0] match_time;
   input wire match_pending_valid;
   input wire [N-1:0] match_pending_set;
   input wire [MFB_LEVEL_W-1:0] match_pending_level;
-  input wire [TW-1:0] match_pending_time;
+  input wire [RW-1:0] match_pending_lo;
+  input wire [RW-1:0] match_pending_hi;
   input wire [N-1:0] match_target;
   output wire [N-1:0] match_link;
   output wire [N-1:0] match_pick;
 
-  // x - lo >= -D with the difference taken modulo 2^32 as a signed number. Comparing the
-  // difference with -D would chain two carries, so we take the signs of x - lo and of
-  // (x + D) - lo in parallel instead: the bound fails only when both are negative.
+  // x - lo >= -D and x - hi <= D, as x against the stored bounds lo - D and hi + D
   function reach_low;
-    input [TW-1:0] time_x;
-    input [TW-1:0] time_plus;
-    input [TW-1:0] time_lo;
-    reg [TW-1:0] difference;
-    reg [TW-1:0] widened;
+    input [RW-1:0] time_x;
+    input [RW-1:0] bound;
     begin
-      difference = time_x - time_lo;
-      widened = time_plus - time_lo;
-      reach_low = !(difference[TW-1] && widened[TW-1]);
+      reach_low = $signed(bound) <= $signed(time_x);
     end
   endfunction
 
-  // x - hi <= D, from the signs of x - hi and of (x - D - 1) - hi
   function reach_high;
-    input [TW-1:0] time_x;
-    input [TW-1:0] time_minus;
-    input [TW-1:0] time_hi;
-    reg [TW-1:0] difference;
-    reg [TW-1:0] narrowed;
+    input [RW-1:0] time_x;
+    input [RW-1:0] bound;
     begin
-      difference = time_x - time_hi;
-      narrowed   = time_minus - time_hi;
-      reach_high = difference[TW-1] || narrowed[TW-1];
+      reach_high = $signed(time_x) <= $signed(bound);
     end
   endfunction
 
@@ -127,14 +112,10 @@ module mfb_clus_match (
         localparam BASE = MFB_ENTRY_WINDOW_LSB + slot * EW;
         localparam FLAT = entry * MFB_WINDOW_SLOTS + slot;
 
-        assign slot_valid[FLAT] = e[BASE+MFB_EXTENT_VALID_BIT];
-        assign slot_low_ok[FLAT] = reach_low(
-            match_time, match_time_plus, e[BASE+MFB_EXTENT_LO_LSB+:TW]
-        );
-        assign slot_high_ok[FLAT] = reach_high(
-            match_time, match_time_minus, e[BASE+MFB_EXTENT_HI_LSB+:TW]
-        );
-        assign extent_link[slot] = slot_valid[FLAT] && slot_low_ok[FLAT] && slot_high_ok[FLAT];
+        assign slot_valid[FLAT]   = e[BASE+MFB_EXTENT_VALID_BIT];
+        assign slot_low_ok[FLAT]  = reach_low(match_time, e[BASE+MFB_EXTENT_LO_LSB+:RW]);
+        assign slot_high_ok[FLAT] = reach_high(match_time, e[BASE+MFB_EXTENT_HI_LSB+:RW]);
+        assign extent_link[slot]  = slot_valid[FLAT] && slot_low_ok[FLAT] && slot_high_ok[FLAT];
       end
 
       assign level_low_ok[entry] = {1'b0, match_level} + 1'b1 >= {1'b0, entry_level_lo};
@@ -174,8 +155,8 @@ module mfb_clus_match (
 
       // the pending candidate itself sits in the middle slot
       if (slot == 1) begin : g_own
-        assign own_low  = reach_low(match_time, match_time_plus, match_pending_time);
-        assign own_high = reach_high(match_time, match_time_minus, match_pending_time);
+        assign own_low  = reach_low(match_time, match_pending_lo);
+        assign own_high = reach_high(match_time, match_pending_hi);
       end else begin : g_none
         assign own_low  = 1'b0;
         assign own_high = 1'b0;

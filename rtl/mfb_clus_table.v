@@ -10,6 +10,7 @@ module mfb_clus_table (
     clk,
     rst_n,
     table_link,
+    table_base,
     table_block_end,
     table_cand_valid,
     table_cand_ready,
@@ -54,11 +55,13 @@ module mfb_clus_table (
   `include "mfb_clus_entry.vh"
 
   localparam TW = MFB_CLUS_TIME_W;
+  localparam RW = MFB_REL_W;
   localparam DW = MFB_ENTRY_WINDOW_LSB;
 
   input wire clk;
   input wire rst_n;
   input wire [MFB_LINK_W-1:0] table_link;
+  input wire [RW-1:0] table_base;
   input wire [TW-1:0] table_block_end;
   input wire table_cand_valid;
   output wire table_cand_ready;
@@ -68,8 +71,8 @@ module mfb_clus_table (
   output reg [MFB_RECORD_W-1:0] table_record_addr;
   output reg [MFB_OPEN_W-1:0] table_record_index;
   output reg [MFB_TRIAL_W-1:0] table_record_trial;
-  output reg [TW-1:0] table_record_lo;
-  output reg [TW-1:0] table_record_hi;
+  output reg [RW-1:0] table_record_lo;
+  output reg [RW-1:0] table_record_hi;
   output wire [MFB_RECORD_COUNT_W-1:0] table_record_count;
   output reg table_drop_valid;
   output reg [MFB_RECORD_W-1:0] table_drop_addr;
@@ -81,8 +84,8 @@ module mfb_clus_table (
   input wire table_trace_valid;
   input wire [MFB_OPEN_W-1:0] table_trace_index;
   input wire [1:0] table_trace_slot;
-  input wire [TW-1:0] table_trace_lo;
-  input wire [TW-1:0] table_trace_hi;
+  input wire [RW-1:0] table_trace_lo;
+  input wire [RW-1:0] table_trace_hi;
   input wire table_sweep_valid;
   input wire table_sweep_all;
   input wire [MFB_TRIAL_W-1:0] table_sweep_trial;
@@ -172,12 +175,16 @@ module mfb_clus_table (
   reg [MFB_BEST_W-1:0] skid_best;
   reg cand_valid_s1;
   reg [MFB_BEST_W-1:0] cand_best_s1;
-  reg [TW-1:0] time_plus_s1;
-  reg [TW-1:0] time_minus_s1;
+  reg [RW-1:0] rel_s1;
+  reg [RW-1:0] reach_lo_s1;
+  reg [RW-1:0] reach_hi_s1;
   reg [TW-1:0] distance_s1;
   reg [HORIZON_W-1:0] horizon_s1;
   reg cand_valid_s2;
   reg [MFB_BEST_W-1:0] cand_best_s2;
+  reg [RW-1:0] rel_s2;
+  reg [RW-1:0] reach_lo_s2;
+  reg [RW-1:0] reach_hi_s2;
   reg near_s2;
   reg [N-1:0] link_s2;
   reg link_any_s2;
@@ -187,9 +194,9 @@ module mfb_clus_table (
   reg acc_valid_s2;
   reg [W-1:0] acc_s2;
   reg [MFB_RECORD_COUNT_W-1:0] record_count;
+  reg trace_valid_q;
 
   wire [MFB_LEVEL_W-1:0] level_s1 = cand_best_s1[MFB_BEST_LEVEL_LSB+:MFB_LEVEL_W];
-  wire [TW-1:0] time_s1 = cand_best_s1[MFB_BEST_TOA_LSB+MFB_TOA_FRAC+:TW];
   wire [MFB_LEVEL_W-1:0] level_s2 = cand_best_s2[MFB_BEST_LEVEL_LSB+:MFB_LEVEL_W];
   wire [MFB_TRIAL_W-1:0] trial_s2 = cand_best_s2[MFB_BEST_TRIAL_LSB+:MFB_TRIAL_W];
   wire [TW-1:0] time_s2 = cand_best_s2[MFB_BEST_TOA_LSB+MFB_TOA_FRAC+:TW];
@@ -227,6 +234,16 @@ module mfb_clus_table (
   wire s1_load = s1_free && (skid_valid || table_cand_valid);
   wire [MFB_BEST_W-1:0] load_best = skid_valid ? skid_best : table_cand_best;
   wire [TW-1:0] cand_time = load_best[MFB_BEST_TOA_LSB+MFB_TOA_FRAC+:TW];
+
+  // Time relative to the set's index, exact in RW bits by the bound on candidate stamps, and the
+  // link bounds around it
+  wire [RW-1:0] cand_rel = cand_time[RW-1:0] - table_base;
+  wire signed [MFB_REACH_WIDE_W-1:0] cand_rel_wide = {
+    {(MFB_REACH_WIDE_W - RW) {cand_rel[RW-1]}}, cand_rel
+  };
+  wire signed [MFB_REACH_WIDE_W-1:0] link_wide = {
+    {(MFB_REACH_WIDE_W - MFB_LINK_W) {1'b0}}, table_link
+  };
   wire result_carried = |(link_s2 & carried);
   wire record_room = (record_count != MFB_RECORD);
 
@@ -246,7 +263,7 @@ module mfb_clus_table (
   assign table_drain_index  = encode(drain_onehot);
   assign table_drain_early  = |(drain_onehot & early_q);
   assign table_cand_ready   = !skid_valid;
-  assign table_pipe_empty   = !skid_valid && !cand_valid_s1 && !cand_valid_s2;
+  assign table_pipe_empty   = !skid_valid && !cand_valid_s1 && !cand_valid_s2 && !trace_valid_q;
   assign table_record_count = record_count;
 
   // Match stage
@@ -254,13 +271,12 @@ module mfb_clus_table (
       .match_table        (table_flat),
       .match_valid        (valid_q),
       .match_level        (level_s1),
-      .match_time         (time_s1),
-      .match_time_plus    (time_plus_s1),
-      .match_time_minus   (time_minus_s1),
+      .match_time         (rel_s1),
       .match_pending_valid(cand_valid_s2),
       .match_pending_set  (link_s2),
       .match_pending_level(level_s2),
-      .match_pending_time (time_s2),
+      .match_pending_lo   (reach_lo_s2),
+      .match_pending_hi   (reach_hi_s2),
       .match_target       (target_s2),
       .match_link         (link_s1),
       .match_pick         (pick_s1)
@@ -322,11 +338,11 @@ module mfb_clus_table (
     cand_entry[MFB_ENTRY_TIME_HI_LSB+:TW] = time_s2;
     cand_entry[MFB_ENTRY_LAST_LSB+:MFB_TRIAL_W] = trial_s2;
     cand_entry[MFB_ENTRY_NEAR_LSB+MFB_EXTENT_VALID_BIT] = near_s2 && !result_carried;
-    cand_entry[MFB_ENTRY_NEAR_LSB+MFB_EXTENT_LO_LSB+:TW] = time_s2;
-    cand_entry[MFB_ENTRY_NEAR_LSB+MFB_EXTENT_HI_LSB+:TW] = time_s2;
+    cand_entry[MFB_ENTRY_NEAR_LSB+MFB_EXTENT_LO_LSB+:RW] = rel_s2;
+    cand_entry[MFB_ENTRY_NEAR_LSB+MFB_EXTENT_HI_LSB+:RW] = rel_s2;
     cand_entry[MFB_ENTRY_WINDOW_LSB+EW+MFB_EXTENT_VALID_BIT] = 1'b1;
-    cand_entry[MFB_ENTRY_WINDOW_LSB+EW+MFB_EXTENT_LO_LSB+:TW] = time_s2;
-    cand_entry[MFB_ENTRY_WINDOW_LSB+EW+MFB_EXTENT_HI_LSB+:TW] = time_s2;
+    cand_entry[MFB_ENTRY_WINDOW_LSB+EW+MFB_EXTENT_LO_LSB+:RW] = reach_lo_s2;
+    cand_entry[MFB_ENTRY_WINDOW_LSB+EW+MFB_EXTENT_HI_LSB+:RW] = reach_hi_s2;
   end
 
   // The linked entry goes in as the first operand, so the lower index wins a tie of best members
@@ -374,15 +390,19 @@ module mfb_clus_table (
     load_entry[MFB_ENTRY_CARRIED_BIT] = 1'b1;
   end
 
-  // Recorded member delivered into one slot of one entry
+  // Recorded member delivered into one slot of one entry, over two clocks: the slot is read out
+  // first and the union written in the next clock. Words come at most every other clock, so the
+  // next word always reads the slot after the write.
   wire [N-1:0] trace_onehot = table_trace_valid ?
       ({{(N - 1) {1'b0}}, 1'b1} << table_trace_index) : {N{1'b0}};
-  reg [EW-1:0] trace_old;
-  reg [EW-1:0] trace_new;
-  reg [TW-1:0] trace_difference_lo;
-  reg [TW-1:0] trace_difference_hi;
-
   reg [MFB_WINDOW_SLOTS*EW-1:0] trace_window;
+  reg [EW-1:0] trace_old;
+  reg [N-1:0] trace_onehot_q;
+  reg [1:0] trace_slot_q;
+  reg [EW-1:0] trace_old_q;
+  reg [RW-1:0] trace_lo_q;
+  reg [RW-1:0] trace_hi_q;
+  reg [EW-1:0] trace_new;
 
   always @(*) begin
     trace_window = {(MFB_WINDOW_SLOTS * EW) {1'b0}};
@@ -395,15 +415,41 @@ module mfb_clus_table (
       2'd1: trace_old = trace_window[EW+:EW];
       default: trace_old = trace_window[2*EW+:EW];
     endcase
-    trace_difference_lo = table_trace_lo - trace_old[MFB_EXTENT_LO_LSB+:TW];
-    trace_difference_hi = trace_old[MFB_EXTENT_HI_LSB+:TW] - table_trace_hi;
-    trace_new = trace_old;
-    trace_new[MFB_EXTENT_VALID_BIT] = 1'b1;
-    if (!trace_old[MFB_EXTENT_VALID_BIT] || trace_difference_lo[TW-1]) begin
-      trace_new[MFB_EXTENT_LO_LSB+:TW] = table_trace_lo;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trace_valid_q  <= 1'b0;
+      trace_onehot_q <= {N{1'b0}};
+    end else begin
+      trace_valid_q  <= table_trace_valid;
+      trace_onehot_q <= trace_onehot;
     end
-    if (!trace_old[MFB_EXTENT_VALID_BIT] || trace_difference_hi[TW-1]) begin
-      trace_new[MFB_EXTENT_HI_LSB+:TW] = table_trace_hi;
+  end
+
+  always @(posedge clk) begin
+    trace_slot_q <= table_trace_slot;
+    trace_old_q  <= trace_old;
+    trace_lo_q   <= table_trace_lo;
+    trace_hi_q   <= table_trace_hi;
+  end
+
+  always @(*) begin
+    trace_new = trace_old_q;
+    trace_new[MFB_EXTENT_VALID_BIT] = 1'b1;
+    if (!trace_old_q[MFB_EXTENT_VALID_BIT] || ($signed(
+            trace_lo_q
+        ) < $signed(
+            trace_old_q[MFB_EXTENT_LO_LSB+:RW]
+        ))) begin
+      trace_new[MFB_EXTENT_LO_LSB+:RW] = trace_lo_q;
+    end
+    if (!trace_old_q[MFB_EXTENT_VALID_BIT] || ($signed(
+            trace_hi_q
+        ) > $signed(
+            trace_old_q[MFB_EXTENT_HI_LSB+:RW]
+        ))) begin
+      trace_new[MFB_EXTENT_HI_LSB+:RW] = trace_hi_q;
     end
   end
 
@@ -425,8 +471,8 @@ module mfb_clus_table (
           entry_q <= load_entry;
         end else if (commit_target[entry]) begin
           entry_q <= final_entry;
-        end else if (trace_onehot[entry]) begin
-          case (table_trace_slot)
+        end else if (trace_onehot_q[entry]) begin
+          case (trace_slot_q)
             2'd0: entry_q[MFB_ENTRY_WINDOW_LSB+:EW] <= trace_new;
             2'd1: entry_q[MFB_ENTRY_WINDOW_LSB+EW+:EW] <= trace_new;
             default: entry_q[MFB_ENTRY_WINDOW_LSB+2*EW+:EW] <= trace_new;
@@ -535,9 +581,10 @@ module mfb_clus_table (
       skid_best <= table_cand_best;
     end
     if (s1_load) begin
-      cand_best_s1  <= load_best;
-      time_plus_s1  <= cand_time + {{(TW - MFB_LINK_W) {1'b0}}, table_link};
-      time_minus_s1 <= cand_time - {{(TW - MFB_LINK_W) {1'b0}}, table_link} - 1'b1;
+      cand_best_s1 <= load_best;
+      rel_s1 <= cand_rel;
+      reach_lo_s1 <= reach_clamp(cand_rel_wide - link_wide);
+      reach_hi_s1 <= reach_clamp(cand_rel_wide + link_wide);
     end
 
     // distance to the block end and the horizon of the candidate's level
@@ -547,6 +594,9 @@ module mfb_clus_table (
     end
     if (s1_advance) begin
       cand_best_s2 <= cand_best_s1;
+      rel_s2 <= rel_s1;
+      reach_lo_s2 <= reach_lo_s1;
+      reach_hi_s2 <= reach_hi_s1;
       near_s2 <= near_s1;
       link_s2 <= link_s1;
       link_any_s2 <= |link_s1;
@@ -572,8 +622,8 @@ module mfb_clus_table (
     table_record_addr <= final_entry[MFB_ENTRY_WORD_ADDR_LSB+:MFB_RECORD_W];
     table_record_index <= encode(target_s2);
     table_record_trial <= trial_s2;
-    table_record_lo <= final_entry[MFB_ENTRY_NEAR_LSB+MFB_EXTENT_LO_LSB+:TW];
-    table_record_hi <= final_entry[MFB_ENTRY_NEAR_LSB+MFB_EXTENT_HI_LSB+:TW];
+    table_record_lo <= final_entry[MFB_ENTRY_NEAR_LSB+MFB_EXTENT_LO_LSB+:RW];
+    table_record_hi <= final_entry[MFB_ENTRY_NEAR_LSB+MFB_EXTENT_HI_LSB+:RW];
     table_drop_addr <= second_entry[MFB_ENTRY_WORD_ADDR_LSB+:MFB_RECORD_W];
     table_fold_from <= encode(fold_pick);
     table_fold_to <= encode(lowest_bit(link_s2));

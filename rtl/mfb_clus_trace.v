@@ -4,12 +4,16 @@
 // members within reach of the next block, in trial order, and one owner tag per word in flops is
 // renamed in parallel when its entry folds into another or leaves the table. At the close of a block set the words of carried entries are copied,
 // still in trial order, into the beam's trace region. In the beam's next block set they are read
-// back one at a time after each start event and handed to the table's extent window.
+// back one at a time after each start event, moved from the old set's time base to the new one
+// with the new set's link length added, and handed to the table's extent window.
 module mfb_clus_trace (
     clk,
     rst_n,
     trace_open_valid,
     trace_open_beam,
+    trace_open_index,
+    trace_open_origin,
+    trace_open_link,
     trace_record_valid,
     trace_record_addr,
     trace_record_index,
@@ -45,6 +49,8 @@ module mfb_clus_trace (
   `include "mfb_clus_entry.vh"
 
   localparam TW = MFB_CLUS_TIME_W;
+  localparam RW = MFB_REL_W;
+  localparam SHIFT_W = RW + 1;
   localparam BEAM_ADDR_W = (MFB_BEAMS > 1) ? $clog2(MFB_BEAMS) : 1;
   localparam REGION_ADDR_W = BEAM_ADDR_W + MFB_RECORD_W;
   localparam CW = MFB_RECORD_COUNT_W;
@@ -54,12 +60,15 @@ module mfb_clus_trace (
   input wire rst_n;
   input wire trace_open_valid;
   input wire [BEAM_ADDR_W-1:0] trace_open_beam;
+  input wire [TW-1:0] trace_open_index;
+  input wire [TW-1:0] trace_open_origin;
+  input wire [MFB_LINK_W-1:0] trace_open_link;
   input wire trace_record_valid;
   input wire [MFB_RECORD_W-1:0] trace_record_addr;
   input wire [MFB_OPEN_W-1:0] trace_record_index;
   input wire [MFB_TRIAL_W-1:0] trace_record_trial;
-  input wire [TW-1:0] trace_record_lo;
-  input wire [TW-1:0] trace_record_hi;
+  input wire [RW-1:0] trace_record_lo;
+  input wire [RW-1:0] trace_record_hi;
   input wire [CW-1:0] trace_record_count;
   input wire trace_drop_valid;
   input wire [MFB_RECORD_W-1:0] trace_drop_addr;
@@ -81,8 +90,8 @@ module mfb_clus_trace (
   output reg trace_word_valid;
   output reg [MFB_OPEN_W-1:0] trace_word_index;
   output reg [1:0] trace_word_slot;
-  output reg [TW-1:0] trace_word_lo;
-  output reg [TW-1:0] trace_word_hi;
+  output reg [RW-1:0] trace_word_lo;
+  output reg [RW-1:0] trace_word_hi;
 
   reg [BEAM_ADDR_W-1:0] beam_slot;
   reg carried_any;
@@ -196,6 +205,42 @@ module mfb_clus_trace (
       (read_next != read_count);
   wire [1:0] look_offset = look_trial[1:0] + 2'd1 - trace_trial[1:0];
 
+  // Time base of the beam's last set less that of the new one, with the link length taken off
+  // and added for the two bounds. Any shift beyond the span of a set's times gives the same
+  // clamped bound, so the shifts are clamped to that span first.
+  reg [TW-1:0] open_delta;
+  reg [MFB_LINK_W-1:0] open_link;
+  reg [SHIFT_W-1:0] shift_lo;
+  reg [SHIFT_W-1:0] shift_hi;
+  wire signed [TW+1:0] delta_wide = {{2{open_delta[TW-1]}}, open_delta};
+  wire signed [TW+1:0] link_wide = {{(TW + 2 - MFB_LINK_W) {1'b0}}, open_link};
+  wire signed [TW+1:0] shift_lo_wide = delta_wide - link_wide;
+  wire signed [TW+1:0] shift_hi_wide = delta_wide + link_wide;
+  wire [RW-1:0] look_lo = look[MFB_LOG_LO_LSB+:RW];
+  wire [RW-1:0] look_hi = look[MFB_LOG_HI_LSB+:RW];
+  wire signed [MFB_REACH_WIDE_W-1:0] bound_lo_wide =
+      {{(MFB_REACH_WIDE_W - RW) {look_lo[RW-1]}}, look_lo} +
+      {{(MFB_REACH_WIDE_W - SHIFT_W) {shift_lo[SHIFT_W-1]}}, shift_lo};
+  wire signed [MFB_REACH_WIDE_W-1:0] bound_hi_wide =
+      {{(MFB_REACH_WIDE_W - RW) {look_hi[RW-1]}}, look_hi} +
+      {{(MFB_REACH_WIDE_W - SHIFT_W) {shift_hi[SHIFT_W-1]}}, shift_hi};
+
+  localparam signed [TW+1:0] SHIFT_MIN = -MFB_REACH_SPAN;
+  localparam signed [TW+1:0] SHIFT_MAX = MFB_REACH_SPAN;
+
+  function [SHIFT_W-1:0] shift_clamp;
+    input signed [TW+1:0] value;
+    begin
+      if (value < SHIFT_MIN) begin
+        shift_clamp = SHIFT_MIN[SHIFT_W-1:0];
+      end else if (value > SHIFT_MAX) begin
+        shift_clamp = SHIFT_MAX[SHIFT_W-1:0];
+      end else begin
+        shift_clamp = value[SHIFT_W-1:0];
+      end
+    end
+  endfunction
+
   assign trace_deliver_done = trace_deliver && !read_pending && !read_issue &&
       (!look_valid || look_ahead);
   assign trace_pending = look_valid || (read_next != read_count);
@@ -283,8 +328,15 @@ module mfb_clus_trace (
     end
     trace_word_index <= slot_owner[look_slot*MFB_OPEN_W+:MFB_OPEN_W];
     trace_word_slot <= look_offset;
-    trace_word_lo <= look[MFB_LOG_LO_LSB+:TW];
-    trace_word_hi <= look[MFB_LOG_HI_LSB+:TW];
+    trace_word_lo <= reach_clamp(bound_lo_wide);
+    trace_word_hi <= reach_clamp(bound_hi_wide);
+
+    if (trace_open_valid) begin
+      open_delta <= trace_open_origin - trace_open_index;
+      open_link  <= trace_open_link;
+    end
+    shift_lo <= shift_clamp(shift_lo_wide);
+    shift_hi <= shift_clamp(shift_hi_wide);
   end
 
 endmodule

@@ -65,26 +65,27 @@ module mfb_clus_union (
     end
   endfunction
 
+  // Extent bounds and near times are relative to the set's index and never wrap
   function [EW-1:0] extent_union;
     input [EW-1:0] first;
     input [EW-1:0] second;
-    reg [TW-1:0] first_lo;
-    reg [TW-1:0] first_hi;
-    reg [TW-1:0] second_lo;
-    reg [TW-1:0] second_hi;
+    reg signed [MFB_REL_W-1:0] first_lo;
+    reg signed [MFB_REL_W-1:0] first_hi;
+    reg signed [MFB_REL_W-1:0] second_lo;
+    reg signed [MFB_REL_W-1:0] second_hi;
     begin
-      first_lo  = first[MFB_EXTENT_LO_LSB+:TW];
-      first_hi  = first[MFB_EXTENT_HI_LSB+:TW];
-      second_lo = second[MFB_EXTENT_LO_LSB+:TW];
-      second_hi = second[MFB_EXTENT_HI_LSB+:TW];
+      first_lo  = first[MFB_EXTENT_LO_LSB+:MFB_REL_W];
+      first_hi  = first[MFB_EXTENT_HI_LSB+:MFB_REL_W];
+      second_lo = second[MFB_EXTENT_LO_LSB+:MFB_REL_W];
+      second_hi = second[MFB_EXTENT_HI_LSB+:MFB_REL_W];
       if (!second[MFB_EXTENT_VALID_BIT]) begin
         extent_union = first;
       end else if (!first[MFB_EXTENT_VALID_BIT]) begin
         extent_union = second;
       end else begin
         extent_union = first;
-        extent_union[MFB_EXTENT_LO_LSB+:TW] = earlier(second_lo, first_lo) ? second_lo : first_lo;
-        extent_union[MFB_EXTENT_HI_LSB+:TW] = earlier(first_hi, second_hi) ? second_hi : first_hi;
+        extent_union[MFB_EXTENT_LO_LSB+:MFB_REL_W] = (second_lo < first_lo) ? second_lo : first_lo;
+        extent_union[MFB_EXTENT_HI_LSB+:MFB_REL_W] = (second_hi > first_hi) ? second_hi : first_hi;
       end
     end
   endfunction

@@ -43,7 +43,10 @@ module mfb_clus_checker (
     table_write_addr,
     table_skid_valid,
     table_s1_free,
-    table_cand_ready
+    table_cand_ready,
+    table_load_time,
+    table_set_base,
+    table_cand_load
 );
 
 `include "mfb_defs.vh"
@@ -96,6 +99,9 @@ module mfb_clus_checker (
   input logic table_skid_valid;
   input logic table_s1_free;
   input logic table_cand_ready;
+  input logic [MFB_CLUS_TIME_W-1:0] table_load_time;
+  input logic [MFB_CLUS_TIME_W-1:0] table_set_base;
+  input logic table_cand_load;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -235,6 +241,20 @@ module mfb_clus_checker (
   trace_when_empty :
   assert property (table_trace_valid |-> table_pipe_empty)
   else $error("a recorded member was delivered with a candidate in the table");
+
+  // the table writes a delivered word one clock after reading its slot
+  trace_words_apart :
+  assert property (table_trace_valid |=> !table_trace_valid)
+  else $error("two recorded members were delivered in consecutive clocks");
+
+  // The table keeps member times as MFB_REL_W-bit offsets from the set's index
+  logic signed [MFB_CLUS_TIME_W-1:0] load_offset;
+  assign load_offset = table_load_time - table_set_base;
+
+  relative_time_bounded :
+  assert property (table_cand_load |->
+      load_offset >= -MFB_REL_EARLIEST && load_offset <= MFB_REL_LATEST)
+  else $error("a candidate lies %0d raw samples from its set's index", load_offset);
 
   record_bounded :
   assert property (table_record_count <= MFB_RECORD)

@@ -30,6 +30,14 @@ def threshold_bank(link):
     return link << P["MFB_THR_LINK_LSB"]
 
 
+def stamp_range():
+    """Integer times that the time unit can stamp, relative to the set's index (interface specification,
+    Time of arrival): offset -1, fraction -8 and the largest group delay at the deepest level, up to
+    the block's last raw sample."""
+    earliest = (((16 + (1 << P["MFB_GD_W"]) - 1) << (P["MFB_LEVELS"] - 1)) + 8 + 15) // 16
+    return -earliest, P["MFB_BLOCK"] - 1
+
+
 def pack_desc(beam, trial, index, verdict=0, bank=0, set_start=0, set_end=0, broken=0):
     desc = beam << P["MFB_DESC_BEAM_LSB"]
     desc |= trial << P["MFB_DESC_TRIAL_LSB"]
@@ -64,9 +72,9 @@ def pack_bundle(start=None, candidate=None, end=False):
 class Stream:
     """Builds the bundles of a test and feeds the reference model the same events."""
 
-    def __init__(self, rng=None):
+    def __init__(self, rng=None, links=LINKS):
         self.rng = rng or random.Random(1)
-        self.model = ClusterModel(LINKS)
+        self.model = ClusterModel(links)
         self.bundles = []
 
     def block(self, beam, trial, index, candidates, bank=0, set_start=False, set_end=False, gap=False, broken=False):
@@ -82,6 +90,10 @@ class Stream:
         )
         self.model.start(beam, trial, index, bank, gap, set_start, set_end, broken)
         candidates = [Candidate(trial, *fields) for fields in candidates]
+        earliest, latest = stamp_range()
+        for candidate in candidates:
+            offset = clus_reference.s32(candidate.time - index)
+            assert earliest <= offset <= latest, f"a candidate at {offset} raw samples from its set's index"
         for candidate in candidates:
             self.model.candidate(candidate)
         self.model.end()
@@ -130,7 +142,7 @@ class Bench:
         self.counts = {"early": 0, "carry_full": 0, "forced": 0, "flush_done": 0}
         self.min_free = 64
 
-    async def reset(self, start_clock=True):
+    async def reset(self, start_clock=True, links=LINKS):
         dut = self.dut
         select_build(dut)
         if start_clock:
@@ -140,8 +152,8 @@ class Bench:
         dut.time_ev_data.value = 0
         dut.clus_out_ready.value = 0
         dut.regs_flush.value = 0
-        dut.regs_thr_bank0.value = threshold_bank(LINKS[0])
-        dut.regs_thr_bank1.value = threshold_bank(LINKS[1])
+        dut.regs_thr_bank0.value = threshold_bank(links[0])
+        dut.regs_thr_bank1.value = threshold_bank(links[1])
         for _ in range(3):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
@@ -235,6 +247,9 @@ def field(record, lsb, width):
 INDEX = 0x0000_1234_5678_9A00
 STALL_LIMIT = 5000
 
+# Short link lengths, so that many unlinked entries fit in the times of one set
+SHORT_LINKS = (2, 6)
+
 
 @cocotb.test()
 async def test_link(dut):
@@ -283,13 +298,13 @@ async def test_merge(dut):
 async def test_full_table(dut):
     """A new cluster in a full table first closes the entry with the lowest last trial."""
     bench = Bench(dut)
-    await bench.reset()
-    stream = Stream(random.Random(4))
-    base = (INDEX & MASK32) - 100000
+    await bench.reset(links=SHORT_LINKS)
+    stream = Stream(random.Random(4), links=SHORT_LINKS)
+    base = (INDEX & MASK32) - 200
     trials = [
-        [(0, (base + 40 * slot) << 4, 500 + slot) for slot in range(40)],
-        [(1, (base + 40 * slot + 20) << 4, 600 + slot) for slot in range(35)],
-        [(2, (base + 40 * slot) << 4, 700 + slot) for slot in range(10)],
+        [(0, (base + 8 * slot) << 4, 500 + slot) for slot in range(40)],
+        [(1, (base + 8 * slot + 4) << 4, 600 + slot) for slot in range(35)],
+        [(2, (base + 8 * slot) << 4, 700 + slot) for slot in range(10)],
     ]
     stream.block_set(1, INDEX, trials)
     await bench.run(stream.bundles)
@@ -376,13 +391,13 @@ async def test_carry_once(dut):
 async def test_carry_full(dut):
     """Carries beyond the beam's 64 entries close forced and are counted."""
     bench = Bench(dut)
-    await bench.reset()
-    stream = Stream(random.Random(8))
+    await bench.reset(links=SHORT_LINKS)
+    stream = Stream(random.Random(8), links=SHORT_LINKS)
     end = (INDEX + BLOCK) & MASK32
     trials = []
     for trial in range(6):
         if trial % 2 == 0:
-            trials.append([(3, (end - 100 + 3 * trial + 40 * slot) << 4, 400 + slot) for slot in range(30)])
+            trials.append([(3, (end - 100 + trial // 2 + 3 * slot) << 4, 400 + slot) for slot in range(30)])
         else:
             trials.append([])
     stream.block_set(0, INDEX, trials)
@@ -417,7 +432,7 @@ def random_stream(rng, sets):
         bank = rng.randrange(2)
         end = (index[beam] + BLOCK) & MASK32
         trial_count = rng.randrange(1, min(P["MFB_TRIALS"], TRIAL_CAP) + 1)
-        pulses = [(rng.randrange(-60, BLOCK + 40), rng.randrange(P["MFB_LEVELS"])) for _ in range(rng.randrange(1, 12))]
+        pulses = [(rng.randrange(-60, BLOCK - 20), rng.randrange(P["MFB_LEVELS"])) for _ in range(rng.randrange(1, 12))]
         trials = []
         for trial in range(trial_count):
             candidates = []
@@ -497,7 +512,7 @@ def dense_stream(rng, sets, link_bank, ordered):
         trials = []
         for trial in range(rng.randrange(2, min(P["MFB_TRIALS"], TRIAL_CAP) + 1)):
             count = rng.randrange(0, 14)
-            times = [rng.randrange(0, 400) for _ in range(count)]
+            times = [rng.randrange(0, 350) for _ in range(count)]
             if ordered:
                 times.sort()
             trials.append(
@@ -585,21 +600,30 @@ async def test_reset_mid_traffic(dut):
 
 @cocotb.test()
 async def test_time_wrap(dut):
-    """Time tests wrap at 2^32 and treat differences near 2^31 by their sign as the specification does."""
+    """Times wrap at 2^32 inside a set, and carried members meet sets whose index lies near 2^31 or 2^32 away."""
     bench = Bench(dut)
     await bench.reset()
     stream = Stream(random.Random(13))
-    index = (INDEX & ~MASK32) | 0xFFFF_FF80
-    base = index & MASK32
     half = 1 << 31
-    trials = [
-        [(1, (base + 120) << 4, 500), (1, (base + 120 + half - 3) << 4, 510), (1, (base + 120 + half + 3) << 4, 520)],
-        [(1, (base + 136) << 4, 530), (1, (base + 120 + half) << 4, 540), (1, (base + 120 - half + 16) << 4, 550)],
-        [(1, (base + 150) << 4, 560), (1, (base + 136 + half - 16) << 4, 570), (1, (base + 120 - 16) << 4, 580)],
-    ]
-    stream.block_set(0, index, trials)
+    index = (INDEX & ~MASK32) | 0xFFFF_FF80
+
+    # each set carries a pulse near its block end into the next one, whose index jumps as listed
+    jumps = (BLOCK, half - BLOCK, half + 2 * BLOCK, half, 1 << 32, (1 << 32) + BLOCK, -BLOCK, BLOCK)
+    for number, jump in enumerate(jumps + (None,)):
+        base = index & MASK32
+        end = (index + BLOCK) & MASK32
+        rows = [
+            [(1, (base + 120) << 4, 500 + number), (3, (end - 8) << 4, 900 + number)],
+            [(1, (base + 136) << 4, 530 + number), (3, (end - 3) << 4, 910 + number), (2, (base - 12) << 4, 700)],
+            [(1, (base + 150) << 4, 560 + number), (0, (base + 2) << 4, 720)],
+        ]
+        stream.block_set(0, index, rows)
+        if jump is not None:
+            index = (index + jump) % (1 << 64)
     await bench.run(stream.bundles)
     check(bench, stream.model)
+    carried = [record for record in cluster_records(bench.records) if field(record, P["MFB_CR_CARRIED_BIT"], 1)]
+    assert carried, "no carried cluster was reported"
 
 
 @cocotb.test()
@@ -649,7 +673,8 @@ async def test_throughput(dut):
 
 def crowded_stream(rng, sets):
     """Many unrelated candidates a trial, so the table keeps filling while merges and carries go on."""
-    stream = Stream(rng)
+    stream = Stream(rng, links=SHORT_LINKS)
+    earliest, _ = stamp_range()
     index = {beam: INDEX + rng.randrange(1 << 16) * BLOCK for beam in range(P["MFB_BEAMS"])}
     for _ in range(sets):
         beam = rng.randrange(P["MFB_BEAMS"])
@@ -657,11 +682,11 @@ def crowded_stream(rng, sets):
         trials = []
         for _ in range(rng.randrange(2, TRIAL_CAP + 1)):
             candidates = []
-            for _ in range(rng.randrange(20, 80)):
+            for _ in range(rng.randrange(30, 90)):
                 if rng.random() < 0.3:
-                    time = end - rng.randrange(-40, 200)
+                    time = end - rng.randrange(1, 200)
                 else:
-                    time = end - rng.randrange(0, 40 * BLOCK)
+                    time = end - rng.randrange(1, BLOCK - earliest + 1)
                 candidates.append(
                     (rng.randrange(P["MFB_LEVELS"]), (time << 4) | rng.randrange(16), rng.randrange(3000), rng.randrange(4))
                 )
@@ -676,7 +701,7 @@ async def test_crowded(dut):
     """Early closes of a full table mixed with merges, sweeps and carries, under backpressure."""
     for seed in (40, 41, 42):
         bench = Bench(dut)
-        await bench.reset(start_clock=seed == 40)
+        await bench.reset(start_clock=seed == 40, links=SHORT_LINKS)
         rng = random.Random(seed)
         stream = crowded_stream(rng, 4)
         stream.model.flush()
@@ -738,16 +763,16 @@ async def test_drift_between_carried(dut):
     # A at trials 2 to 4, and B drifting the other way over trials 6 to 10, all near the block end
     first = [[] for _ in range(12)]
     for trial in (2, 3, 4):
-        first[trial].append((1, (end - 40) << 4, 600 + trial))
+        first[trial].append((1, (end - 71) << 4, 600 + trial))
     for step, trial in enumerate(range(6, 11)):
-        first[trial].append((1, (end + 30 - 15 * step) << 4, 500 + trial))
+        first[trial].append((1, (end - 1 - 15 * step) << 4, 500 + trial))
     stream.block_set(1, INDEX, first)
 
     # The drift passes through B's old box 19 or more samples from its members
     second = [[] for _ in range(12)]
     for step, trial in enumerate(range(3, 7)):
-        second[trial].append((1, (end - 40 + 12 * step) << 4, 650 + trial))
-    second[8].append((1, (end + 5) << 4, 550))
+        second[trial].append((1, (end - 71 + 12 * step) << 4, 650 + trial))
+    second[8].append((1, (end - 26) << 4, 550))
     stream.block_set(1, INDEX + BLOCK, second)
     await bench.run(stream.bundles)
     check(bench, stream.model)
@@ -758,16 +783,16 @@ async def test_drift_between_carried(dut):
 
 def fold_stream(rng, cells, trials):
     """Four unlinked entries around each cell centre, then one candidate that links all four."""
-    stream = Stream(rng)
-    base = INDEX & MASK32
+    stream = Stream(rng, links=SHORT_LINKS)
+    base = (INDEX & MASK32) - 250
     rows = []
     for trial in range(trials):
-        shift = 50 * (trial // 2)
+        shift = 12 * (trial // 2)
         row = []
         for cell in range(cells):
-            centre = base + 200 * cell + shift
+            centre = base + 50 * cell + shift
             if trial % 2 == 0:
-                for offset in (-20, 20):
+                for offset in (-5, 5):
                     for level in (0, 2):
                         row.append((level, (centre + offset) << 4, rng.randrange(100, 4000)))
             else:
@@ -782,8 +807,8 @@ def fold_stream(rng, cells, trials):
 async def test_fold_storm(dut):
     """Back-to-back four-way merges: every fold takes one clock and removes an entry opened by an earlier candidate."""
     bench = Bench(dut)
-    await bench.reset()
-    stream = fold_stream(random.Random(52), 12, min(P["MFB_TRIALS"], TRIAL_CAP))
+    await bench.reset(links=SHORT_LINKS)
+    stream = fold_stream(random.Random(52), 8, min(P["MFB_TRIALS"], TRIAL_CAP))
     folds = [0]
     watcher = cocotb.start_soon(count_high(dut, dut.u_table.fold_step, folds))
     clocks = await bench.run(stream.bundles)
@@ -803,13 +828,13 @@ async def test_fold_storm(dut):
 async def test_record_full(dut):
     """More log words than a set may take: the entries that miss one close forced and are counted."""
     bench = Bench(dut)
-    await bench.reset()
+    await bench.reset(links=SHORT_LINKS)
     rng = random.Random(53)
-    stream = Stream(rng)
+    stream = Stream(rng, links=SHORT_LINKS)
     end = (INDEX + BLOCK) & MASK32
 
     # 48 unlinked entries within reach of the next block, each extended in every trial
-    positions = [end - 120 + 17 * step for step in range(24)]
+    positions = [end - 80 + 3 * step for step in range(24)]
     trial_count = 16 if clus_reference.record_size() < 16 * 48 // 2 else 40
     trials = []
     for _ in range(trial_count):
@@ -830,14 +855,14 @@ async def test_record_full(dut):
 async def test_fold_then_open_full_table(dut):
     """A merge in a full table frees an index that the very next candidate opens, with no early close."""
     bench = Bench(dut)
-    await bench.reset()
-    stream = Stream(random.Random(54))
-    base = (INDEX & MASK32) - 50000
-    row = [(0, base << 4, 500), (0, (base + 30) << 4, 510)]
-    row += [(0, (base + 100 + 40 * step) << 4, 520 + step) for step in range(62)]
+    await bench.reset(links=SHORT_LINKS)
+    stream = Stream(random.Random(54), links=SHORT_LINKS)
+    base = (INDEX & MASK32) - 260
+    row = [(0, base << 4, 500), (0, (base + 4) << 4, 510)]
+    row += [(0, (base + 10 + 4 * step) << 4, 520 + step) for step in range(62)]
 
     # back to back: a merge of the first two entries, an open into the freed index, then an early close
-    row += [(0, (base + 15) << 4, 600), (0, (base + 10000) << 4, 610), (0, (base + 20000) << 4, 620)]
+    row += [(0, (base + 2) << 4, 600), (0, (base + 300) << 4, 610), (0, (base + 310) << 4, 620)]
     stream.block_set(0, INDEX, [row, []])
     await bench.run(stream.bundles)
     check(bench, stream.model)
