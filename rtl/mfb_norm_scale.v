@@ -123,8 +123,13 @@ module mfb_norm_scale (
   reg [SCALE_SIDE_W-1:0] scale_side_s5;
   reg [SCALE_SIDE_W-1:0] scale_side_s6;
 
-  reg signed [DIFF_W-1:0] scale_diff_s2;
-  reg [MFB_RECIP_W-1:0] scale_recip_s2;
+  // Operand copies, one per multiplier row: the difference once for each reciprocal slice and
+  // the reciprocal once for each half of the difference
+  reg signed [DIFF_W-1:0] scale_diff_for_low_s2;
+  reg signed [DIFF_W-1:0] scale_diff_for_mid_s2;
+  reg signed [DIFF_W-1:0] scale_diff_for_high_s2;
+  reg [MFB_RECIP_W-1:0] scale_recip_for_low_s2;
+  reg [MFB_RECIP_W-1:0] scale_recip_for_high_s2;
 
   reg signed [LOW_PROD_W-1:0] scale_low_low_s3;
   reg signed [LOW_PROD_W-1:0] scale_low_mid_s3;
@@ -154,15 +159,33 @@ module mfb_norm_scale (
 
   // The multiply is split into three 9-bit slices of the reciprocal and two halves of the
   // difference to meet the clock, and the halves of each slice are added in the next stage
-  wire signed [RECIP_PART_W:0] scale_recip_low_s2 = {1'b0, scale_recip_s2[0+:RECIP_PART_W]};
-  wire signed [RECIP_PART_W:0] scale_recip_mid_s2 = {
-    1'b0, scale_recip_s2[RECIP_PART_W+:RECIP_PART_W]
+  wire signed [RECIP_PART_W:0] scale_recip_low_low_s2 = {
+    1'b0, scale_recip_for_low_s2[0+:RECIP_PART_W]
   };
-  wire signed [RECIP_TOP_W:0] scale_recip_high_s2 = {
-    1'b0, scale_recip_s2[2*RECIP_PART_W+:RECIP_TOP_W]
+  wire signed [RECIP_PART_W:0] scale_recip_mid_low_s2 = {
+    1'b0, scale_recip_for_low_s2[RECIP_PART_W+:RECIP_PART_W]
   };
-  wire signed [DIFF_SPLIT:0] scale_diff_low_s2 = {1'b0, scale_diff_s2[DIFF_SPLIT-1:0]};
-  wire signed [DIFF_HIGH_W-1:0] scale_diff_high_s2 = scale_diff_s2[DIFF_W-1:DIFF_SPLIT];
+  wire signed [RECIP_TOP_W:0] scale_recip_high_low_s2 = {
+    1'b0, scale_recip_for_low_s2[2*RECIP_PART_W+:RECIP_TOP_W]
+  };
+  wire signed [RECIP_PART_W:0] scale_recip_low_high_s2 = {
+    1'b0, scale_recip_for_high_s2[0+:RECIP_PART_W]
+  };
+  wire signed [RECIP_PART_W:0] scale_recip_mid_high_s2 = {
+    1'b0, scale_recip_for_high_s2[RECIP_PART_W+:RECIP_PART_W]
+  };
+  wire signed [RECIP_TOP_W:0] scale_recip_high_high_s2 = {
+    1'b0, scale_recip_for_high_s2[2*RECIP_PART_W+:RECIP_TOP_W]
+  };
+  wire signed [DIFF_SPLIT:0] scale_diff_low_low_s2 = {1'b0, scale_diff_for_low_s2[DIFF_SPLIT-1:0]};
+  wire signed [DIFF_SPLIT:0] scale_diff_low_mid_s2 = {1'b0, scale_diff_for_mid_s2[DIFF_SPLIT-1:0]};
+  wire signed [DIFF_SPLIT:0] scale_diff_low_high_s2 = {
+    1'b0, scale_diff_for_high_s2[DIFF_SPLIT-1:0]
+  };
+  wire signed [DIFF_HIGH_W-1:0] scale_diff_high_low_s2 = scale_diff_for_low_s2[DIFF_W-1:DIFF_SPLIT];
+  wire signed [DIFF_HIGH_W-1:0] scale_diff_high_mid_s2 = scale_diff_for_mid_s2[DIFF_W-1:DIFF_SPLIT];
+  wire signed [DIFF_HIGH_W-1:0] scale_diff_high_high_s2 =
+      scale_diff_for_high_s2[DIFF_W-1:DIFF_SPLIT];
 
   // The timer sees a ripple-carry adder, so the three slices are first reduced to a sum and a carry
   // word, and their lower bits are added in the same stage and the upper bits in the next. The 16
@@ -238,17 +261,15 @@ module mfb_norm_scale (
       scale_short_s1,
       scale_pad_s1 || scale_seed_s1
     };
-    scale_diff_s2 <= scale_x_wide_s1 - scale_baseline_wide_s1;
-    scale_recip_s2 <= scale_recip_s1;
 
     // Half products
     scale_side_s3 <= scale_side_s2;
-    scale_low_low_s3 <= scale_diff_low_s2 * scale_recip_low_s2;
-    scale_low_mid_s3 <= scale_diff_low_s2 * scale_recip_mid_s2;
-    scale_low_high_s3 <= scale_diff_low_s2 * scale_recip_high_s2;
-    scale_high_low_s3 <= scale_diff_high_s2 * scale_recip_low_s2;
-    scale_high_mid_s3 <= scale_diff_high_s2 * scale_recip_mid_s2;
-    scale_high_high_s3 <= scale_diff_high_s2 * scale_recip_high_s2;
+    scale_low_low_s3 <= scale_diff_low_low_s2 * scale_recip_low_low_s2;
+    scale_low_mid_s3 <= scale_diff_low_mid_s2 * scale_recip_mid_low_s2;
+    scale_low_high_s3 <= scale_diff_low_high_s2 * scale_recip_high_low_s2;
+    scale_high_low_s3 <= scale_diff_high_low_s2 * scale_recip_low_high_s2;
+    scale_high_mid_s3 <= scale_diff_high_mid_s2 * scale_recip_mid_high_s2;
+    scale_high_high_s3 <= scale_diff_high_high_s2 * scale_recip_high_high_s2;
 
     // Slice products
     scale_side_s4 <= scale_side_s3;
@@ -293,6 +314,19 @@ module mfb_norm_scale (
     end else begin
       norm_slot_data <= scale_prod_s6[MFB_NORM_W-1:0];
     end
+  end
+
+  // Synthesis would join equal registers and give each bit all 32 loads again, so the copies are
+  // kept by attribute
+  wire signed [DIFF_W-1:0] scale_diff_s1 = scale_x_wide_s1 - scale_baseline_wide_s1;
+
+  (* keep *)
+  always @(posedge clk) begin
+    scale_diff_for_low_s2   <= scale_diff_s1;
+    scale_diff_for_mid_s2   <= scale_diff_s1;
+    scale_diff_for_high_s2  <= scale_diff_s1;
+    scale_recip_for_low_s2  <= scale_recip_s1;
+    scale_recip_for_high_s2 <= scale_recip_s1;
   end
 
   assign scale_busy = scale_valid_s1 || scale_valid_s2 || scale_valid_s3 || scale_valid_s4 ||
