@@ -175,7 +175,12 @@ Normalizer
 
 ``mfb_norm`` scales every level sample by the baseline and reciprocal that were loaded with its series, so nothing is
 buffered. The scaling pipeline sits in ``mfb_norm_scale``. A slot leaves ``mfb_norm`` seven clocks after it enters,
-because the scaling multiply is cut into short slice products whose sum is split over two stages. The loaded
+because the scaling multiply is cut into short slice products whose sum is split over two stages. The difference and
+the reciprocal are registered once for each row of partial products that reads them (three copies of the difference,
+one per reciprocal slice, and two of the reciprocal, one per half of the difference), so no operand bit drives more
+than one multiplier. With a single register, one reciprocal bit drove 32 loads without a buffer and left the timer
+with under 30 ps to spare. The copies sit in an ``always`` block with the ``keep`` attribute, because synthesis
+otherwise joins equal registers. The loaded
 statistics are looked up by level and bank in the slot's own clock and registered, so the offset subtract starts
 from flops. This is safe because a bank is only loaded while it is free. Meanwhile ``mfb_norm_collect`` keeps each
 level's 32 strided samples with their clip flags. Once a level is complete, its set goes through the shared 32-input
@@ -260,6 +265,36 @@ Extent window
   one trial ahead. Because the window is shared, an update is a plain slot-by-slot union and no entry needs its own
   frontier trial. The sweep and the early close use a separate last-trial field.
 
+Relative times
+  Every candidate of a block set is stamped from the set's index I (interface specification, Time of arrival), so
+  its integer time x stays within a fixed distance of I. The earliest stamp has offset -1, fraction -8 and the
+  largest group delay (511 sixteenths) at the deepest level, and the latest lies on the block's last raw sample:
+
+  ``-ceil((527 * 2^(levels - 1) + 8) / 16) <= x - I <= block - 1``
+
+  That is -1,055 to 1,023 in the large build and -264 to 255 in the small one. The table therefore keeps times as
+  signed offsets from the set's index, ``MFB_REL_W`` bits wide (12 bits large, 10 small), computed as the low bits of
+  ``x - I`` when the candidate enters the match stage. The checker asserts the bound there
+  (``relative_time_bounded`` in ``mfb_clus_checker``), and the unit testbench only sends stamps inside it.
+
+  A window slot does not hold its extent [lo, hi] but the link bounds lo - D and hi + D, clamped to one step outside
+  the offsets of a set (-1,056 to 1,024 in the large build). A candidate links the slot when its offset lies between
+  the two bounds, so the match is 384 compares of 12 bits instead of 768 subtracts of 32 bits. The clamp changes no
+  test, because no candidate offset lies outside the range, and the union of two slots is still the smaller lower
+  bound and the larger upper bound. For example, with D = 16 in the large build a member at offset 1,020 gives the
+  bounds 1,004 and 1,024 (1,036 clamped), and a candidate at 1,023 links it. The near extent and the member log keep
+  plain offsets, because the next set may have another D. The entry's lowest and highest member times, which give
+  the record's span and the carry test, stay 32-bit times.
+
+  Recorded members come back in the beam's next set, whose index may lie anywhere. When a set opens, the trace logic
+  forms the beam's previous index less the new one as a signed 32-bit difference, subtracts and adds the new D, and
+  adds the results to the offsets of every word it delivers before the clamp. If the two sets lie close enough for a
+  link, this is exactly the difference that the specification's modulo 2^32 rule takes. If they lie further apart
+  (by more than D plus the width of the range, 2,078 raw samples in the large build), including differences near 2^31
+  where that rule's signs turn over, the specification lets no candidate link an old extent, since an extent of one
+  set is no wider than the range, and the clamped bounds lie wholly above or below every candidate, so nothing links
+  here either. Old and new times meet in one extent only after such a link, so a union never needs the wrapped order.
+
 Serial fold
   A candidate that links n entries merges them into the lowest one. Instead of a merge tree, the update stage folds
   the linked entries one per clock, from the highest index down, into an accumulator that starts as the candidate's
@@ -306,13 +341,15 @@ Trace delivery
   the entry closes, like the log's. After each start event the sequencer reads the beam's trace region in order,
   up to the beam's word count, until it meets a word beyond the new trial plus one. Each word is unioned into the
   window slot of its trial in the entry that its slot maps to, and words behind the window are dropped. A word costs
-  two clocks, and each word is read once per block set.
+  two clocks, and each word is read once per block set. The table reads the slot in the clock the word arrives and
+  writes the union in the next, which keeps the 64-way read apart from the entry's write enable. The two clocks a word
+  leave room for that, and the write counts as table work, so a start event waits for it.
 
 Sizes
   The log holds one word per trial of a beam (1,024 in the large build, 256 in the small one), so a single cluster
-  across every trial still fits. Its tags are one byte of flops and a comparator pair per word. Each beam's trace
-  region has as many words of 80 bits, about 655 kbit of RAM in the large build, which is the largest cost of this
-  scheme.
+  across every trial still fits. Its words are 34 bits wide (30 in the small build), a trial and two offsets. Its
+  tags are one byte of flops and a comparator pair per word. Each beam's trace region has as many words of 40 bits
+  (36 in the small build), about 328 kbit of RAM in the large build, which is the largest cost of this scheme.
 
 Beside its best member every entry keeps a tau holder (tau class, S/N, level, tau state and ``tau8``, 35 bits), and
 a join or a fold takes the best holder by class, then S/N, on the same compare path that picks the best member. The
