@@ -131,7 +131,11 @@ module mfb_clus (
   reg [MFB_INDEX_W-1:0] carry_index[0:MFB_BEAMS-1];
   reg carry_bank[0:MFB_BEAMS-1];
   wire [BEAM_ADDR_W-1:0] set_slot = set_beam[BEAM_ADDR_W-1:0];
-  wire [CW-1:0] beam_carry_count = carry_count[set_slot];
+
+  // The open set's count is mirrored in a register of its own, because the beam select in front of
+  // the drain's decision and the carry store's address made the longest path of the unit
+  reg [CW-1:0] set_carry_count;
+  wire [CW-1:0] beam_carry_count = set_carry_count;
 
   // reload
   reg [CW-1:0] open_issued;
@@ -374,8 +378,9 @@ module mfb_clus (
   // Carry store
   wire carry_write = d2_advance && (d2_action == ACT_CARRY);
   wire open_read = (state == ST_OPEN) && (open_issued != beam_carry_count);
-  wire [CARRY_ADDR_W-1:0] carry_addr = carry_write ?
-      {set_slot, beam_carry_count[MFB_OPEN_W-1:0]} : {set_slot, open_issued[MFB_OPEN_W-1:0]};
+  // Reloads happen only in ST_OPEN and carries never do, so the state picks the address
+  wire [CARRY_ADDR_W-1:0] carry_addr = (state == ST_OPEN) ?
+      {set_slot, open_issued[MFB_OPEN_W-1:0]} : {set_slot, beam_carry_count[MFB_OPEN_W-1:0]};
 
   mfb_ram_sp #(
       .WIDTH (MFB_CARRY_W),
@@ -522,6 +527,7 @@ module mfb_clus (
       clus_cnt_early <= 1'b0;
       clus_cnt_carry_full <= 1'b0;
       clus_cnt_forced <= 1'b0;
+      set_carry_count <= {CW{1'b0}};
       for (beam = 0; beam < MFB_BEAMS; beam = beam + 1) begin
         carry_count[beam] <= {CW{1'b0}};
         carry_index[beam] <= {MFB_INDEX_W{1'b0}};
@@ -579,6 +585,7 @@ module mfb_clus (
         set_block_end <= desc_index[TW-1:0] + MFB_BLOCK;
         set_closed <= 16'd0;
         set_forced <= 16'd0;
+        set_carry_count <= carry_count[desc_beam[BEAM_ADDR_W-1:0]];
         open_issued <= {CW{1'b0}};
         state <= ST_OPEN;
       end
@@ -623,6 +630,7 @@ module mfb_clus (
       end
       if (open_done) begin
         carry_count[set_slot] <= {CW{1'b0}};
+        set_carry_count <= {CW{1'b0}};
         state <= flush_active ? ST_CLOSE_SWEEP : (trace_pending ? ST_TRACE : ST_RUN);
       end
 
@@ -639,6 +647,7 @@ module mfb_clus (
           set_flush <= 1'b1;
           set_closed <= 16'd0;
           set_forced <= 16'd0;
+          set_carry_count <= carry_count[scan_slot];
           open_issued <= {CW{1'b0}};
           state <= ST_OPEN;
         end
@@ -654,6 +663,7 @@ module mfb_clus (
       // drained entries
       if (carry_write) begin
         carry_count[set_slot] <= beam_carry_count + 1'b1;
+        set_carry_count <= beam_carry_count + 1'b1;
       end
       if (d2_advance && (d2_action != ACT_CARRY)) begin
         if (set_closed != 16'hFFFF) begin

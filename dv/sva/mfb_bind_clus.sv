@@ -46,5 +46,6 @@ bind mfb_clus mfb_clus_checker u_clus_checker (
     .table_cand_ready   (u_table.table_cand_ready),
     .table_load_time    (u_table.cand_time),
     .table_set_base     (set_index[MFB_CLUS_TIME_W-1:0]),
-    .table_cand_load    (u_table.s1_load)
+    .table_cand_load    (u_table.s1_load),
+    .carry_stored       (carry_count[set_slot])
 );

@@ -46,7 +46,8 @@ module mfb_clus_checker (
     table_cand_ready,
     table_load_time,
     table_set_base,
-    table_cand_load
+    table_cand_load,
+    carry_stored
 );
 
 `include "mfb_defs.vh"
@@ -102,6 +103,7 @@ module mfb_clus_checker (
   input logic [MFB_CLUS_TIME_W-1:0] table_load_time;
   input logic [MFB_CLUS_TIME_W-1:0] table_set_base;
   input logic table_cand_load;
+  input logic [6:0] carry_stored;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -276,6 +278,10 @@ module mfb_clus_checker (
   carry_bounded :
   assert property (carry_count <= 64)
   else $error("the beam holds %0d carried entries", carry_count);
+
+  carry_count_mirrored :
+  assert property (carry_count == carry_stored)
+  else $error("the open set's carry count %0d differs from its beam's %0d", carry_count, carry_stored);
 
   carry_write_has_room :
   assert property (carry_write |-> carry_count < 64)
