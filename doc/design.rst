@@ -254,7 +254,9 @@ candidate against every entry in one stage (``mfb_clus_match``) and updates the 
 update forwarded into the following match. Its ready comes straight from a flop, because a one-candidate skid register in front of the
 match stage takes the candidate whenever that stage is held, so the FIFO's pop never waits on the update stage's
 decisions. Swept entries stay in place, marked as closing, until the drain takes them out one per clock in index
-order, either to the carry store (a RAM behind ``mfb_ram_sp``) or to top-K as candidate records.
+order, either to the carry store (a RAM behind ``mfb_ram_sp``) or to top-K as candidate records. The open set's carry
+count is a register of its own, a copy of its beam's count, so that the drain's decision and the carry store's
+address start from flops, and the address is chosen by the state, because reloads only happen while a set opens.
 
 Extent window
   The specification gives every entry a time extent per trial, but a candidate of trial t only looks at trials t - 1,

@@ -183,7 +183,6 @@ module mfb_clus (
       .rst_n             (rst_n),
       .table_link        (set_link),
       .table_base        (set_index[MFB_REL_W-1:0]),
-      .table_block_end   (set_block_end),
       .table_cand_valid  (table_cand_valid),
       .table_cand_ready  (table_cand_ready),
       .table_cand_best   (table_cand_best),

@@ -11,7 +11,6 @@ module mfb_clus_table (
     rst_n,
     table_link,
     table_base,
-    table_block_end,
     table_cand_valid,
     table_cand_ready,
     table_cand_best,
@@ -62,7 +61,6 @@ module mfb_clus_table (
   input wire rst_n;
   input wire [MFB_LINK_W-1:0] table_link;
   input wire [RW-1:0] table_base;
-  input wire [TW-1:0] table_block_end;
   input wire table_cand_valid;
   output wire table_cand_ready;
   input wire [MFB_BEST_W-1:0] table_cand_best;
@@ -107,7 +105,6 @@ module mfb_clus_table (
   localparam ARGMIN_LAT = 3;
   localparam HOLD_W = 3;
   localparam ARG_W = MFB_TRIAL_W + MFB_OPEN_W;
-  localparam HORIZON_W = MFB_LINK_W + 2;
 
   // at least two bits set, as a tree so that it stays shallow
   function at_least_two;
@@ -176,10 +173,6 @@ module mfb_clus_table (
   reg cand_valid_s1;
   reg [MFB_BEST_W-1:0] cand_best_s1;
   reg [RW-1:0] rel_s1;
-  reg [RW-1:0] reach_lo_s1;
-  reg [RW-1:0] reach_hi_s1;
-  reg [TW-1:0] distance_s1;
-  reg [HORIZON_W-1:0] horizon_s1;
   reg cand_valid_s2;
   reg [MFB_BEST_W-1:0] cand_best_s2;
   reg [RW-1:0] rel_s2;
@@ -201,13 +194,19 @@ module mfb_clus_table (
   wire [MFB_TRIAL_W-1:0] trial_s2 = cand_best_s2[MFB_BEST_TRIAL_LSB+:MFB_TRIAL_W];
   wire [TW-1:0] time_s2 = cand_best_s2[MFB_BEST_TOA_LSB+MFB_TOA_FRAC+:TW];
 
-  // Reach of the next block's deepest level, the same for every candidate
-  localparam [HORIZON_W-1:0] LOOKBACK = MFB_HIST << (MFB_LEVELS - 1);
-  wire near_s1 = $signed(
-      {distance_s1[TW-1], distance_s1}
-  ) <= $signed(
-      {{(TW + 1 - HORIZON_W) {1'b0}}, horizon_s1}
-  );
+  // Link bounds, and the reach of the next block's deepest level, which is the same for every
+  // candidate. The distance to the block end is the block length less the offset, exactly.
+  localparam signed [MFB_REACH_WIDE_W-1:0] LOOKBACK = MFB_HIST << (MFB_LEVELS - 1);
+  localparam signed [MFB_REACH_WIDE_W-1:0] BLOCK_WIDE = MFB_BLOCK;
+  wire signed [MFB_REACH_WIDE_W-1:0] rel_wide_s1 = {
+    {(MFB_REACH_WIDE_W - RW) {rel_s1[RW-1]}}, rel_s1
+  };
+  wire signed [MFB_REACH_WIDE_W-1:0] link_wide = {
+    {(MFB_REACH_WIDE_W - MFB_LINK_W) {1'b0}}, table_link
+  };
+  wire [RW-1:0] reach_lo_s1 = reach_clamp(rel_wide_s1 - link_wide);
+  wire [RW-1:0] reach_hi_s1 = reach_clamp(rel_wide_s1 + link_wide);
+  wire near_s1 = BLOCK_WIDE - rel_wide_s1 <= link_wide + LOOKBACK;
 
   wire [N-1:0] carried;
   wire [N-1:0] link_s1;
@@ -233,17 +232,10 @@ module mfb_clus_table (
   wire s1_free = !cand_valid_s1 || s1_advance;
   wire s1_load = s1_free && (skid_valid || table_cand_valid);
   wire [MFB_BEST_W-1:0] load_best = skid_valid ? skid_best : table_cand_best;
-  wire [TW-1:0] cand_time = load_best[MFB_BEST_TOA_LSB+MFB_TOA_FRAC+:TW];
+  wire [RW-1:0] cand_time = load_best[MFB_BEST_TOA_LSB+MFB_TOA_FRAC+:RW];
 
-  // Time relative to the set's index, exact in RW bits by the bound on candidate stamps, and the
-  // link bounds around it
-  wire [RW-1:0] cand_rel = cand_time[RW-1:0] - table_base;
-  wire signed [MFB_REACH_WIDE_W-1:0] cand_rel_wide = {
-    {(MFB_REACH_WIDE_W - RW) {cand_rel[RW-1]}}, cand_rel
-  };
-  wire signed [MFB_REACH_WIDE_W-1:0] link_wide = {
-    {(MFB_REACH_WIDE_W - MFB_LINK_W) {1'b0}}, table_link
-  };
+  // Time relative to the set's index, exact in RW bits by the bound on candidate stamps
+  wire [RW-1:0] cand_rel = cand_time - table_base;
   wire result_carried = |(link_s2 & carried);
   wire record_room = (record_count != MFB_RECORD);
 
@@ -583,14 +575,6 @@ module mfb_clus_table (
     if (s1_load) begin
       cand_best_s1 <= load_best;
       rel_s1 <= cand_rel;
-      reach_lo_s1 <= reach_clamp(cand_rel_wide - link_wide);
-      reach_hi_s1 <= reach_clamp(cand_rel_wide + link_wide);
-    end
-
-    // distance to the block end and the horizon of the candidate's level
-    if (s1_load) begin
-      distance_s1 <= table_block_end - cand_time;
-      horizon_s1  <= {2'b00, table_link} + LOOKBACK;
     end
     if (s1_advance) begin
       cand_best_s2 <= cand_best_s1;
