@@ -159,24 +159,17 @@ module mfb_norm_scale (
 
   // The multiply is split into three 9-bit slices of the reciprocal and two halves of the
   // difference to meet the clock, and the halves of each slice are added in the next stage
-  wire signed [RECIP_PART_W:0] scale_recip_low_low_s2 = {
-    1'b0, scale_recip_for_low_s2[0+:RECIP_PART_W]
-  };
-  wire signed [RECIP_PART_W:0] scale_recip_mid_low_s2 = {
-    1'b0, scale_recip_for_low_s2[RECIP_PART_W+:RECIP_PART_W]
-  };
-  wire signed [RECIP_TOP_W:0] scale_recip_high_low_s2 = {
-    1'b0, scale_recip_for_low_s2[2*RECIP_PART_W+:RECIP_TOP_W]
-  };
-  wire signed [RECIP_PART_W:0] scale_recip_low_high_s2 = {
-    1'b0, scale_recip_for_high_s2[0+:RECIP_PART_W]
-  };
-  wire signed [RECIP_PART_W:0] scale_recip_mid_high_s2 = {
-    1'b0, scale_recip_for_high_s2[RECIP_PART_W+:RECIP_PART_W]
-  };
-  wire signed [RECIP_TOP_W:0] scale_recip_high_high_s2 = {
-    1'b0, scale_recip_for_high_s2[2*RECIP_PART_W+:RECIP_TOP_W]
-  };
+  // slices of each reciprocal copy, index 0 for the low half of the difference and 1 for the high
+  genvar half;
+  generate
+    for (half = 0; half < 2; half = half + 1) begin : g_recip
+      wire [MFB_RECIP_W-1:0] copy = (half == 0) ? scale_recip_for_low_s2 : scale_recip_for_high_s2;
+      wire signed [RECIP_PART_W:0] low = {1'b0, copy[0+:RECIP_PART_W]};
+      wire signed [RECIP_PART_W:0] mid = {1'b0, copy[RECIP_PART_W+:RECIP_PART_W]};
+      wire signed [RECIP_TOP_W:0] high = {1'b0, copy[2*RECIP_PART_W+:RECIP_TOP_W]};
+    end
+  endgenerate
+
   wire signed [DIFF_SPLIT:0] scale_diff_low_low_s2 = {1'b0, scale_diff_for_low_s2[DIFF_SPLIT-1:0]};
   wire signed [DIFF_SPLIT:0] scale_diff_low_mid_s2 = {1'b0, scale_diff_for_mid_s2[DIFF_SPLIT-1:0]};
   wire signed [DIFF_SPLIT:0] scale_diff_low_high_s2 = {
@@ -264,12 +257,12 @@ module mfb_norm_scale (
 
     // Half products
     scale_side_s3 <= scale_side_s2;
-    scale_low_low_s3 <= scale_diff_low_low_s2 * scale_recip_low_low_s2;
-    scale_low_mid_s3 <= scale_diff_low_mid_s2 * scale_recip_mid_low_s2;
-    scale_low_high_s3 <= scale_diff_low_high_s2 * scale_recip_high_low_s2;
-    scale_high_low_s3 <= scale_diff_high_low_s2 * scale_recip_low_high_s2;
-    scale_high_mid_s3 <= scale_diff_high_mid_s2 * scale_recip_mid_high_s2;
-    scale_high_high_s3 <= scale_diff_high_high_s2 * scale_recip_high_high_s2;
+    scale_low_low_s3 <= scale_diff_low_low_s2 * g_recip[0].low;
+    scale_low_mid_s3 <= scale_diff_low_mid_s2 * g_recip[0].mid;
+    scale_low_high_s3 <= scale_diff_low_high_s2 * g_recip[0].high;
+    scale_high_low_s3 <= scale_diff_high_low_s2 * g_recip[1].low;
+    scale_high_mid_s3 <= scale_diff_high_mid_s2 * g_recip[1].mid;
+    scale_high_high_s3 <= scale_diff_high_high_s2 * g_recip[1].high;
 
     // Slice products
     scale_side_s4 <= scale_side_s3;
