@@ -39,50 +39,50 @@ every output          868 ps     20 ps
 Results
 -------
 
-The small build (``make synth``) has 438,355 cells, 70,691 square microns and 94,181 flops. The synthesis summary
-meets the clock with 42 ps to spare, and the timer meets it too, with 26 ps to spare on its worst path (in
-``mfb_norm``).
+The small build (``make synth``) has 360,323 cells, 57,951 square microns and 82,814 flops. The synthesis summary
+meets the clock with 21 ps to spare, and the timer meets it too, with 82 ps to spare on its worst path (in
+``mfb_clus``, from the candidate FIFO's head into the trace logic's difference of two set indices).
 
 ============  =======  ==========  ======  ==========  ================  =============
 unit          cells    area (um2)  flops   RAM macros  worst slack (ps)  cells on path
 ============  =======  ==========  ======  ==========  ================  =============
 mfb_rst_sync  4        1           2       0           2413              1
-mfb_ingest    2,874    887         756     2           714               14
-mfb_ctx       6,891    993         1,416   0           641               26
-mfb_dec       959      156         267     0           428               26
-mfb_norm      72,283   11,326      22,917  0           26                38
-mfb_fir       51,450   7,694       9,919   0           230               60
-mfb_sel       1,078    177         415     0           1448              15
-mfb_peak      21,236   3,380       6,474   0           175               28
-mfb_time      3,525    547         1,056   0           727               35
-mfb_clus      241,956  40,084      41,416  17          245               33
-mfb_topk      20,657   3,106       5,727   0           83                45
-mfb_out       9,107    1,383       2,544   0           492               44
-mfb_regs      2,784    441         600     0           498               40
-whole block   438,355  70,691      94,181  19          26
+mfb_ingest    2,892    890         756     2           754               22
+mfb_ctx       6,855    989         1,416   0           619               17
+mfb_dec       967      156         267     0           482               24
+mfb_norm      72,754   11,374      23,009  0           111               64
+mfb_fir       51,502   7,699       9,919   0           240               60
+mfb_sel       1,077    177         415     0           1403              14
+mfb_peak      21,334   3,382       6,474   0           600               27
+mfb_time      3,526    548         1,056   0           632               35
+mfb_clus      163,462  27,312      29,957  13          82                35
+mfb_topk      20,483   3,073       5,727   0           133               51
+mfb_out       9,100    1,388       2,544   0           493               44
+mfb_regs      2,816    443         600     0           507               41
+whole block   360,323  57,951      82,814  15          82
 ============  =======  ==========  ======  ==========  ================  =============
 
-The large build (``make synth SYNTH_BUILD=large``) has 787,032 cells, 168,691 square microns and 166,462 flops. The
-summary meets the clock with 39 ps to spare. The timer misses it by 49 ps on one path in ``mfb_clus``, and every other
-unit meets it.
+The large build (``make synth SYNTH_BUILD=large``) has 716,219 cells, 143,602 square microns and 156,167 flops. The
+summary meets the clock with 34 ps to spare, and the timer meets it with 95 ps to spare on its worst path (in
+``mfb_norm``, in the strided collection).
 
 ============  =======  ==========  =======  ==========  ================  =============
 unit          cells    area (um2)  flops    RAM macros  worst slack (ps)  cells on path
 ============  =======  ==========  =======  ==========  ================  =============
 mfb_rst_sync  4        1           2        0           2412              1
-mfb_ingest    2,888    887         758      2           732               22
-mfb_ctx       6,864    990         1,413    0           539               28
-mfb_dec       1,189    186         317      0           373               27
-mfb_norm      85,261   13,311      26,709   0           18                37
-mfb_fir       210,661  31,472      38,952   0           125               62
-mfb_sel       2,413    391         984      0           1371              14
-mfb_peak      46,520   7,379       13,727   0           255               39
-mfb_time      3,576    555         1,072    0           442               35
-mfb_clus      300,929  93,996      48,212   45          -49               37
-mfb_topk      111,207  17,152      30,448   6           384               50
-mfb_out       9,258    1,415       2,596    0           505               44
-mfb_regs      2,768    440         600      0           393               43
-whole block   787,032  168,691     166,462  53          -49
+mfb_ingest    2,903    888         758      2           743               13
+mfb_ctx       6,911    992         1,413    0           859               26
+mfb_dec       1,184    185         317      0           362               27
+mfb_norm      85,702   13,351      26,801   0           95                62
+mfb_fir       210,960  31,491      38,952   0           125               62
+mfb_sel       2,417    391         984      0           1381              15
+mfb_peak      46,402   7,392       13,727   0           212               30
+mfb_time      3,567    555         1,072    0           527               32
+mfb_clus      229,357  68,829      37,825   37          153               50
+mfb_topk      111,295  17,144      30,448   6           357               50
+mfb_out       9,254    1,427       2,596    0           475               44
+mfb_regs      2,768    439         600      0           413               45
+whole block   716,219  143,602     156,167  45          95
 ============  =======  ==========  =======  ==========  ================  =============
 
 Cell counts hold every cell of the unit, flops and macros included. The area is the cell area before layout and
@@ -90,13 +90,34 @@ includes the RAM macros. The last column counts the logic cells on the unit's wo
 ``mfb_regs`` is the AXI4-Lite slave and register file alone, and its control and counters (``mfb_regs_ctrl``,
 ``mfb_regs_count``) are counted in the whole block.
 
+Since release 1.0 the clustering unit and the normalizer have changed (see Timing cuts and Area below). The table
+compares them with release 1.0, whose figures are those that this document gave for it. A rerun of
+``make synth SYNTH_BUILD=large`` on the release 1.0 tree gave the same large-build figures (787,032 cells, -49 ps),
+and the small build's were not run again. The timer's slack of the normalizer's slice products, read from the list
+of endpoints of the same runs, went from 18 to 290 ps in the large build and from 26 to 327 ps in the small one.
+
+===========  =====  ============  ===========  =================  =================  ==================================
+unit         build  cells in 1.0  cells now    slack in 1.0 (ps)  slack now (ps)     make target
+===========  =====  ============  ===========  =================  =================  ==================================
+mfb_clus     small  241,956       163,462      245                82                 ``make synth``
+mfb_norm     small  72,283        72,754       26                 111                ``make synth``
+whole block  small  438,355       360,323      26                 82                 ``make synth``
+mfb_clus     large  300,929       229,357      -49                153                ``make synth SYNTH_BUILD=large``
+mfb_norm     large  85,261        85,702       18                 95                 ``make synth SYNTH_BUILD=large``
+whole block  large  787,032       716,219      -49                95                 ``make synth SYNTH_BUILD=large``
+===========  =====  ============  ===========  =================  =================  ==================================
+
+The clustering unit's area went from 40,084 to 27,312 square microns in the small build and from 93,996 to 68,829 in
+the large one, and its flops from 41,416 to 29,957 and from 48,212 to 37,825.
+
 Timing cuts
 -----------
 
-The first runs missed the clock at the timer in most units, and three rounds of cuts were made in the RTL. The first
+The first runs missed the clock at the timer in most units, and four rounds of cuts were made in the RTL. The first
 took the normalizer's scaling product, the time unit's upper index half and the register file's tail step into stages
 of their own. The second split the normalizer's slice sum over two stages, formed the tau refinement's denominator
-over two stages and registered the clustering fold's pick. The third is in the tables above.
+over two stages and registered the clustering fold's pick. The third and fourth are in the tables above, and the
+fourth came after release 1.0.
 
 * The filter's 12 by 17 bit multiply is cut into three partial products, of two six-bit slices of the sample and of
   its signed top, which are registered and added in the next stage. This adds a clock to the filter's latency. Cutting
@@ -112,11 +133,44 @@ over two stages and registered the clustering fold's pick. The third is in the t
 * The normalizer registers the operands of its smoothed update before the baseline step, and the scaling, the k-sigma
   sums and the update start from flops instead of from the level and bank mux of the loaded statistics.
 
+The fourth round closed the two paths that release 1.0 left.
+
+* The large build's clustering table missed the clock by 49 ps from the trace's word index
+  (``u_trace.trace_word_index[3]``) into a table entry (``u_table.g_entry[0].entry_q[387]``), through a 64-way read
+  of the entries' window slots, a 32-bit compare and the entry's write enable. A delivered word now reads its slot
+  in one clock and writes the union in the next, and the table's times became 12-bit offsets (see Area below).
+* With that path cut, one run of the large build missed by 65 ps from the open set's beam (``u_clus.set_beam[1]``)
+  through the per-beam carry count, the drain's decision and the carry address into the carry store's macros, where
+  the netlist as written drives 18 macro pins from one gate. The open set's count now has a register of its own and
+  the address is chosen by the state.
+* The load into the table's match stage registers the offset alone, and the link bounds and the near test are formed
+  in the match stage. In one run the synthesis estimate met the clock by only 6 ps on the old load.
+* The normalizer's slice product (``u_norm.u_scale.scale_recip_s2[19]`` into ``scale_low_high_s3[23]``) had 26 ps
+  (small) and 18 ps (large) to spare, because one reciprocal bit drove 32 loads without a buffer. The difference and
+  the reciprocal are now registered once for each row of partial products that reads them, in a block with the
+  ``keep`` attribute so that synthesis does not join the copies again. The products are the same.
+
 The worst paths move between runs, because any change of the text draws the cells anew, and slacks of the same path
-differ by up to about 100 ps from run to run. The tightest paths left are the large build's clustering path at -49 ps
-(from the trace's word index, ``u_trace.trace_word_index[3]``, into a table entry, ``u_table.g_entry[0].entry_q[387]``),
-and the normalizer's slice product of the scaling multiply with 26 ps (small) and 18 ps (large) to spare, whose
-reciprocal bit drives 32 loads without a buffer. The clustering path has not been cut, and it is a known issue.
+differ by up to about 100 ps from run to run.
+
+Area
+----
+
+The clustering table matched each candidate against the window slots of all 64 entries with 768 subtractions of 32
+bits. Every candidate of a block set lies within -1,055 and 1,023 raw samples of the set's index in the large build
+(-264 and 255 in the small one), a bound that follows from the time-of-arrival rule (``doc/design.rst``, Relative
+times). The table now keeps 12-bit offsets (10-bit in the small build), its window slots hold clamped link bounds,
+and the match is 384 compares of 12 bits. The member log and the trace regions hold the same offsets, which shrank the
+log word from 74 to 34 bits (30 small) and the trace word from 80 to 40 bits (36 small), and so four of the log's
+and four of the trace regions' macros in the large build and two and two in the small one. The entries went from
+35,200 to 24,960 flop bits in the large build. Every list, record, trigger and counter is the same as before, as the
+unit and top-level tests check against the reference models.
+
+The member log's 1,024 owner tags (6,144 flop bits in the large build, with a pair of 6-bit comparators each) were
+left as they are. A fold can rename any subset of the log's words, so the tags must be renamed in parallel, or the
+owners found at the close of a set by following links through a RAM, which costs up to a clock for each word and
+is a search of a RAM, or by a linked list per entry, which adds a pass over the carried entries' words at the close
+of every set that carries anything.
 
 Flops and RAM macros
 --------------------
@@ -137,8 +191,8 @@ trace regions            ``mfb_clus``     one a trial and beam                  
 record store             ``mfb_topk``     2,048 (large)                           one record a clock
 =======================  ===============  ======================================  ==================================
 
-The small build holds 19 macros (five 128x64 and nine 256x32 RAMs, five 64x64 register files) and the large build
-53 (twelve 2048x39 and thirty 256x32 RAMs, five 64x64 and six 32x46 register files). The small build's record store
+The small build holds 15 macros (five 128x64 and five 256x32 RAMs, five 64x64 register files) and the large build
+45 (eight 2048x39 and twenty-six 256x32 RAMs, five 64x64 and six 32x46 register files). The small build's record store
 is 2,048 bits and stays in flops. The carry store, the member log and the trace regions are single-ported because
 each is either written or read at any one time.
 
@@ -148,7 +202,7 @@ that synthesis kept, from its register record of the large build.
 =============================================  ==========  =============================================
 flop array                                     large bits  why flops
 =============================================  ==========  =============================================
-clustering table entries                       35,200      every entry is matched against each candidate
+clustering table entries                       24,960      every entry is matched against each candidate
 top-K sort network levels                      17,600      pipeline registers of the bitonic sort
 normalizer sort network levels                 12,442      pipeline registers of the 32-input network
 top-K merge network levels                     7,040       pipeline registers of the bitonic merge
@@ -164,11 +218,11 @@ Units out of proportion
 
 Three units hold far more logic than their throughput asks for.
 
-* ``mfb_clus`` is 241,956 cells in the small build and 300,929 in the large one (55% and 38% of the block). The
+* ``mfb_clus`` is 163,462 cells in the small build and 229,357 in the large one (45% and 32% of the block). The
   serial fold replaced the merge tree, whose nodes held 27,528 flop bits, so the unit shrank from 376,503 cells in the
-  small build. Most of what is left is the table's parallel match, 768 time comparisons of 32 bits, and the member
-  log's owner tags with their comparators.
-* ``mfb_norm`` is 72,283 cells and 22,917 flops in the small build (85,261 and 26,709 in the large one). Its 32-input
+  small build, and the relative times took it down from 241,956 (see Area). Most of what is left is the table's
+  entries, their 64-way multiplexers and parallel match, and the member log's owner tags with their comparators.
+* ``mfb_norm`` is 72,754 cells and 23,009 flops in the small build (85,702 and 26,801 in the large one). Its 32-input
   sort network is pipelined at every level, yet it sorts only twice per level and series block, twelve times in
   some 2,000 clocks in the large build. A network that reuses one level of compare-exchange cells over several clocks
   would do.
@@ -202,10 +256,13 @@ from the macro's read data to ``u_fifo.out_head[39]`` with 245 ps of clock skew 
 repairs hold with a margin of 60 ps in that unit alone.
 
 Every unit in the two tables has every net routed, no router DRC violation, no negative setup or hold slack at either
-corner, and a routed netlist that the equivalence checker proved equal to the RTL. Every row was laid out on the unit's
-RTL as submitted. The rows marked with an asterisk were laid out after the last timing cuts and the context check
-word, and their cell column is the unit's synthesized count. The other rows are from earlier runs, counted after
-layout without fill and tap cells, on RTL that has not changed since in those units.
+corner, and a routed netlist that the equivalence checker proved equal to the RTL. The rows marked with an asterisk
+were laid out after the third round of timing cuts and the context check word, and their cell column is the unit's
+synthesized count. The other rows are from earlier runs, counted after layout without fill and tap cells, on RTL
+that has not changed since in those units. The ``mfb_clus`` and ``mfb_norm`` rows of both tables are from the RTL of
+release 1.0. Both units have changed since (the fourth round of cuts and the relative times), and those rows do not
+describe the RTL as it is now. The small build's ``mfb_clus`` and both builds' ``mfb_norm`` have not been laid out
+again.
 
 ===============  =======  ==========  ==========  ========  ==========  ========
 unit             cells    area (um2)  setup WC    hold WC   setup BC    hold BC
