@@ -43,7 +43,11 @@ module mfb_clus_checker (
     table_write_addr,
     table_skid_valid,
     table_s1_free,
-    table_cand_ready
+    table_cand_ready,
+    table_load_time,
+    table_set_base,
+    table_cand_load,
+    carry_stored
 );
 
 `include "mfb_defs.vh"
@@ -96,6 +100,10 @@ module mfb_clus_checker (
   input logic table_skid_valid;
   input logic table_s1_free;
   input logic table_cand_ready;
+  input logic [MFB_CLUS_TIME_W-1:0] table_load_time;
+  input logic [MFB_CLUS_TIME_W-1:0] table_set_base;
+  input logic table_cand_load;
+  input logic [6:0] carry_stored;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -236,6 +244,20 @@ module mfb_clus_checker (
   assert property (table_trace_valid |-> table_pipe_empty)
   else $error("a recorded member was delivered with a candidate in the table");
 
+  // the table writes a delivered word one clock after reading its slot
+  trace_words_apart :
+  assert property (table_trace_valid |=> !table_trace_valid)
+  else $error("two recorded members were delivered in consecutive clocks");
+
+  // The table keeps member times as MFB_REL_W-bit offsets from the set's index
+  logic signed [MFB_CLUS_TIME_W-1:0] load_offset;
+  assign load_offset = table_load_time - table_set_base;
+
+  relative_time_bounded :
+  assert property (table_cand_load |->
+      load_offset >= -MFB_REL_EARLIEST && load_offset <= MFB_REL_LATEST)
+  else $error("a candidate lies %0d raw samples from its set's index", load_offset);
+
   record_bounded :
   assert property (table_record_count <= MFB_RECORD)
   else $error("the member log holds %0d words", table_record_count);
@@ -256,6 +278,10 @@ module mfb_clus_checker (
   carry_bounded :
   assert property (carry_count <= 64)
   else $error("the beam holds %0d carried entries", carry_count);
+
+  carry_count_mirrored :
+  assert property (carry_count == carry_stored)
+  else $error("the open set's carry count %0d differs from its beam's %0d", carry_count, carry_stored);
 
   carry_write_has_room :
   assert property (carry_write |-> carry_count < 64)
