@@ -404,8 +404,9 @@ clock limit and a watchdog that fails the test when no port moves for 20,000 clo
 Model
 ~~~~~
 
-The testbench checks that every ready and valid output is low through reset and at the first two edges after it. At
-power-up it starts at the second edge, because a flop whose reset comes from a synchronized reset that the random
+The testbench checks that every ready and valid output is low through reset and at the first two edges after it, and
+that the ports that never wait (``s_axis_volt_tready``, ``m_axi_bready``, ``m_axi_rready``) are ready from the fifth
+edge on. At power-up it starts at the second edge, because a flop whose reset comes from a synchronized reset that the random
 start left low sees no falling edge in simulation and keeps its random value until the first clock edge, where a real
 flop would already be held clear.
 
@@ -428,8 +429,8 @@ every dump it decides the state. A packet that was read gets its state from the 
 the headers accepted before the last data beat, the error responses, and the tag that came back compared with the
 expected one. A packet that was not read was decided at a clock that the ports do not show, somewhere between its
 dump's trigger and its packet beat. The model takes every clock in that range at which the beam's frame state
-changed, less 8 clocks of slack (the specification lets a wait end up to 8 clocks after the frame lands or the limit
-runs out), and allows each state that a decision at one of them would give. A read must have been decided while its
+changed, less 12 clocks of slack (the specification lets a wait end up to 12 clocks after the frame is seen to land
+or the limit runs out), and allows each state that a decision at one of them would give. A read must have been decided while its
 frame had landed, at some clock between the dump's trigger and the tag read's issue. A test fails if the block's state is not among them, and a test that avoids the boundaries also fails if
 more than one was possible (``assert_clean``).
 
@@ -445,7 +446,9 @@ Timing at the boundaries
 Some outcomes hang on clocks inside the units, and the tests keep away from them:
 
 * A wait that ends with the frame landing close to the wait limit. The tests either let the frame land thousands of
-  clocks before the limit, or never.
+  clocks before the limit, or never. The model takes a frame as landed when the specification's definition holds, and
+  the block may see it later (with few channels at full rate, until a later packet of the beam is written), so no
+  test disables the block or lets the limit run out while a landed frame may not yet be seen.
 * A register write that needs idle or drained, close to the clock at which idle rises. The tests poll ``STATUS``
   before such writes, and write while the dump stream is stalled when they expect a refusal.
 * A packet dropped for room. Only ``vrb_input.test_full_packet_fifo`` fills the FIFO. It holds the memory's W
@@ -597,7 +600,7 @@ The two rate budgets of the specification are printed by the tests that measure 
      - ``make test-vrb_large``
    * - dump rate, large build
      - at least 0.90 R beats a clock with 100 cycles of read latency
-     - 0.966 (17,408 R beats of a 1,024-packet dump in 18,017 clocks, from the first read request to the last beat)
+     - 0.957 (17,408 R beats of a 1,024-packet dump in 18,187 clocks, from the first read request to the last beat)
      - ``make test-vrb_large``
 
 The dump rate is counted from the first read request, so it includes the 100 clocks before the first beat comes

@@ -21,6 +21,9 @@ CLOCK_NS = 2.6
 RESET_QUIET_CYCLES = 2
 MASK128 = (1 << 128) - 1
 
+# Ready outputs of the ports that never wait, high from the fifth edge after reset on
+NEVER_WAIT = ["s_axis_volt_tready", "m_axi_bready", "m_axi_rready"]
+NEVER_WAIT_EDGE = 5
 HANDSHAKE_OUTPUTS = [
     "s_axis_volt_tready", "s_axis_trig_tready", "m_axis_dump_tvalid",
     "m_axi_awvalid", "m_axi_wvalid", "m_axi_bready", "m_axi_arvalid", "m_axi_rready",
@@ -343,7 +346,8 @@ class RegisterMonitor:
 
 
 class QuietCheck:
-    """Every ready and valid output is low in reset and at the first two edges after it.
+    """Every ready and valid output is low in reset and at the first two edges after it, and the ports that never
+    wait are ready from the fifth edge on.
 
     At power-up the check starts at the second edge. A flop whose asynchronous reset comes from a synchronized reset
     that the random start left low sees no falling edge, so in simulation it keeps its random value until the first
@@ -353,6 +357,7 @@ class QuietCheck:
         self.env = env
         self.first_edge = first_edge
         self.ports = [(name, getattr(env.dut, name)) for name in HANDSHAKE_OUTPUTS]
+        self.never_wait = [(name, getattr(env.dut, name)) for name in NEVER_WAIT]
         # Attached to a block already out of reset, there is nothing to check until the next reset
         self.release = None if not int(env.top.rst_n.value) else -RESET_QUIET_CYCLES
 
@@ -363,6 +368,12 @@ class QuietCheck:
             self.release = None
         elif self.release is None:
             self.release = cycle
+        if not in_reset and cycle - self.release >= NEVER_WAIT_EDGE - 1:
+            for name, port in self.never_wait:
+                value = port.value
+                if not value.is_resolvable or not int(value):
+                    self.env.error(f"clock {cycle}: {name} is {value} at edge {cycle - self.release + 1} after reset")
+            return
         if not in_reset and cycle - self.release >= RESET_QUIET_CYCLES:
             return
         for name, port in self.ports:

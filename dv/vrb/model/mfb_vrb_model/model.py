@@ -17,9 +17,9 @@ STATE_COUNTERS = ("CNT_VALID", "CNT_EXPIRED", "CNT_MISSING", "CNT_UNWRITTEN", "C
 KIND_DATA, KIND_HEADER, KIND_PACKET, KIND_TRAILER = range(4)
 TAG_MAGIC = 0x5654
 
-# The reader samples the frame state a few clocks before it decides, and a wait may end up to 8 clocks after the
-# frame lands or the limit runs out, so a decision is allowed to have used frame state this many clocks old.
-SLACK = 8
+# The reader samples the frame state a few clocks before it decides, and a wait may end up to 12 clocks after the
+# frame is seen to land or the limit runs out, so a decision is allowed to have used frame state this many clocks old.
+SLACK = 12
 
 # Order of the events of one clock edge. Checks that use the state before the edge come first.
 (P_RESET, P_REG_CHECK, P_R, P_AR, P_DUMP, P_VOLT, P_TRIG, P_AW, P_W, P_B, P_REG_EFFECT) = range(11)
