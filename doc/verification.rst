@@ -397,48 +397,48 @@ Ring-buffer controller
 ----------------------
 
 The voltage ring-buffer controller (``mfb_vrb``) has its own reference model (``dv/vrb/model``) and testbench
-(``dv/vrb/tb``), both written from its interface specification and the port list of its top, without reading the
-units. Its tests run on the simulator from a random initial state with the controller's bound checkers, each under a
-clock limit and a watchdog that fails the test when no port moves for 20,000 clocks with work pending.
+(``dv/vrb/tb``), both written from its interface specification and the port list of its top, without reading the units.
+Its tests run on the simulator from a random initial state with the controller's bound checkers, each under a clock
+limit and a watchdog that fails the test when no port moves for 20,000 clocks with work pending.
+
+The testbench checks that every ready and valid output is low through reset and at the first two edges after it, and
+that the ports that never wait (``s_axis_volt_tready``, ``m_axi_bready``, ``m_axi_rready``) are ready from the fifth
+edge on. At power-up it starts at the second edge, because a flop whose reset comes from a synchronized reset that the
+random start left low sees no falling edge in simulation and keeps its random value until the first clock edge, where a
+real flop would already be held clear.
 
 Model
 ~~~~~
 
-The testbench checks that every ready and valid output is low through reset and at the first two edges after it, and
-that the ports that never wait (``s_axis_volt_tready``, ``m_axi_bready``, ``m_axi_rready``) are ready from the fifth
-edge on. At power-up it starts at the second edge, because a flop whose reset comes from a synchronized reset that the random
-start left low sees no falling edge in simulation and keeps its random value until the first clock edge, where a real
-flop would already be held clear.
-
 The controller's outcomes depend on when things happen at its ports (a header accepted while a read is in flight, a
 frame landing during a wait), so the model is not fed stimulus as the test queues it. The testbench stamps every
-transfer on every port with the clock edge at which it happened, and at the end of a test the model replays them all
-in clock order: voltage and trigger beats, register writes (the edge of acceptance and the edge at which the response
-was first offered), the memory's read data and responses, and the dump beats. Within one edge, the model first runs
-the checks that use the state before the edge (a register write's rule, the recheck at a read's last data beat, a
-read request, a dump beat), then takes the input beats, the write requests and responses, and last the effect of
-register writes. This is the specification's order for the recheck, for the enable and for a counter event that meets
-a counter clear.
+transfer on every port with the clock edge at which it happened, and at the end of a test the model replays them all in
+clock order: voltage and trigger beats, register writes (the edge of acceptance and the edge at which the response was
+first offered), the memory's read data and responses, and the dump beats. Within one edge, the model first runs the
+checks that use the state before the edge (a register write's rule, the recheck at a read's last data beat, a read
+request, a dump beat), then takes the input beats, the write requests and responses, and last the effect of register
+writes. This is the specification's order for the recheck, for the enable and for a counter event that meets a counter
+clear.
 
-A window register write accepted at or before the edge of a trigger's second beat is applied before that trigger's
-dump starts, even when its response is offered later, as the specification requires where a write and a trigger meet.
+A window register write accepted at or before the edge of a trigger's second beat is applied before that trigger's dump
+starts, even when its response is offered later, as the specification requires where a write and a trigger meet.
 
-The model predicts every write burst (address, beats and order, the tag only after its data's OKAY) and checks each
-one, and it checks that every read is a tag read followed by the data read of the same slot. For every packet of
-every dump it decides the state. A packet that was read gets its state from the read exactly: the recheck against
-the headers accepted before the last data beat, the error responses, and the tag that came back compared with the
-expected one. A packet that was not read was decided at a clock that the ports do not show, somewhere between its
-dump's trigger and its packet beat. The model takes every clock in that range at which the beam's frame state
-changed, less 12 clocks of slack (the specification lets a wait end up to 12 clocks after the frame is seen to land
-or the limit runs out), and allows each state that a decision at one of them would give. A read must have been decided while its
-frame had landed, at some clock between the dump's trigger and the tag read's issue. A test fails if the block's state is not among them, and a test that avoids the boundaries also fails if
-more than one was possible (``assert_clean``).
+The model predicts every write burst (address, beats and order, the tag only after its data's OKAY) and checks each one,
+and it checks that every read is a tag read followed by the data read of the same slot, decided while its frame had
+landed (at some clock between the dump's trigger and the tag read's issue). For every packet of every dump it decides
+the state. A packet that was read gets its state from the read exactly: the recheck against the headers accepted
+before the last data beat, the error responses, and the tag that came back compared with the expected one. A packet
+that was not read was decided at a clock that the ports do not show, somewhere between its dump's trigger and its
+packet beat. The model takes every clock in that range at which the beam's frame state changed, less 12 clocks of slack
+(the specification lets a wait end up to 12 clocks after the frame is seen to land or the limit runs out), and allows
+each state that a decision at one of them would give. A test fails if the block's state is not among them, and a test
+that avoids the boundaries also fails if more than one was possible (``assert_clean``).
 
-Packets dropped for want of room in the packet FIFO are not visible at the ports either. The model infers them from
-the write stream, which must carry the complete packets in order, so a packet passed over was dropped. Only the tests
-that fill the FIFO allow that, and there the drop counter is compared with the model's count. Every inferred drop must
-also have met two earlier packets that could still hold their places, which a packet does at most until the last W
-beat of its data.
+Packets dropped for want of room in the packet FIFO are not visible at the ports either. The model infers them from the
+write stream, which must carry the complete packets in order, so a packet passed over was dropped. Only the tests that
+fill the FIFO allow that, and there the drop counter is compared with the model's count. Every inferred drop must also
+have met two earlier packets that could still hold their places, which a packet does at most until the last W beat of
+its data.
 
 Timing at the boundaries
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -458,9 +458,9 @@ Some outcomes hang on clocks inside the units, and the tests keep away from them
   ``vrb_restart.test_restart_with_reads_in_flight`` checks that no such packet could have been valid.
 
 The model's own checks run with pytest (``make test-vrb_model``). They build short port timelines by hand, as a block
-that keeps the specification would show them, and check that the model accepts them and that it catches a changed
-data beat, a valid packet with a foreign tag, a read before its frame landed, a tag write ahead of its data's
-response, and a refusal answered OKAY.
+that keeps the specification would show them, and check that the model accepts them and that it catches a changed data
+beat, a valid packet with a foreign tag, a read before its frame landed, a tag write ahead of its data's response, and a
+refusal answered OKAY.
 
 Test plan
 ~~~~~~~~~
@@ -469,11 +469,11 @@ Every test below is a test of ``mfb_vrb`` on the small build, except ``vrb_large
 ``vrb_system``. The small build's tests also run on Verilator, for line, branch and cover point coverage. The cover
 points (``mfb_vrb_plan_cover``) watch only the controller's ports.
 
-The system test runs a testbench wrapper (``dv/vrb/tb/vrb_system_tb.v``) that feeds the small bank's trigger stream
-to the small controller. The bank's own bench drives its traffic and checks its lists and triggers as in
-``top_traffic``, and the controller's bench joins the same clock and checks the dumps. The bank's trigger sink keeps
-its ready high, and the wrapper shows it a transfer only when the controller takes one. Its random start is drawn
-over the bank, as in the bank's own tests, and the controller starts unknown until its reset.
+The system test runs a testbench wrapper (``dv/vrb/tb/vrb_system_tb.v``) that feeds the small bank's trigger stream to
+the small controller. The bank's own bench drives its traffic and checks its lists and triggers as in ``top_traffic``,
+and the controller's bench joins the same clock and checks the dumps. The bank's trigger sink keeps its ready high, and
+the wrapper shows it a transfer only when the controller takes one. Its random start is drawn over the bank, as in the
+bank's own tests, and the controller starts unknown until its reset.
 
 .. list-table::
    :header-rows: 1
@@ -484,15 +484,15 @@ over the bank, as in the bank's own tests, and the controller starts unknown unt
      - cover point
    * - one dump over landed frames, every channel valid
      - ``vrb_dump.test_single_dump``
-     - dump of valid packets
+     - packet dumped valid
    * - dispersed windows of pulses at levels 0 to 7 on both beams, the longest cut, random backpressure on the dump
        stream
      - ``vrb_dump.test_dispersed_levels``
-     - cut window
+     - dump with a cut window, trigger held with the queue full
    * - wide pulse at the deepest level: every frame of the pulse's span, worked out in the test from the pulse alone,
        is in the dump
      - ``vrb_dump.test_wide_pulse_deepest_level``
-     - window of several frames
+     - none (the test asserts that every frame of the pulse's span is dumped)
    * - ten queued triggers with backpressure on the dump stream and gaps on both input streams
      - ``vrb_dump.test_dump_backpressure``
      - dump stream held with a packet beat offered
@@ -501,65 +501,66 @@ over the bank, as in the bank's own tests, and the controller starts unknown unt
      -
    * - trigger too late for a ring of four frames
      - ``vrb_states.test_trigger_too_late_for_the_ring``
-     - expired packet
+     - packet dumped expired
    * - the writer overwrites the ring while the dump stream is stalled in the middle of a dump
      - ``vrb_states.test_overwrite_while_dump_stalled``
-     - expired packet after reads ahead
+     - packet dumped expired
    * - a packet dropped short, and data and tag writes answered SLVERR and DECERR
      - ``vrb_states.test_dropped_packet_reads_missing``, ``test_data_write_error_reads_missing``,
        ``test_tag_write_error``
-     - missing packet, write error response
+     - packet dumped missing, write error response
    * - a frame that is not yet written, with the stream running, then a dump that goes ahead (the wait limit counts
        from the start of the wait)
      - ``vrb_states.test_frame_not_yet_written``, ``test_wait_limit_runs_out_once``, ``test_beam_without_packets``
-     - not written packet
+     - packet dumped not written
    * - disable while a dump waits, with another queued: every wait ends at once as not written, both dumps are
        sent, and a trigger after the disable is dropped
      - ``vrb_states.test_disable_ends_waits``
-     - not written packet
+     - packet dumped not written
    * - a frame that lands during its wait
      - ``vrb_states.test_frame_lands_during_wait``
-     - wait that ends with the frame landing
+     - none (the test asserts that every packet is valid)
    * - SLVERR on a data read and DECERR on a tag read
      - ``vrb_states.test_read_errors``
-     - read error packet
+     - packet dumped with a read error, read error response
    * - restart to a lower index with a dropped packet, whose slot holds the old frame of the same index
      - ``vrb_restart.test_restart_with_dropped_packet``
-     - missing packet
+     - header with the restart flag taken, packet dumped missing
    * - restart to a lower index while reads of the dump are in flight, never valid
      - ``vrb_restart.test_restart_with_reads_in_flight``
-     - expired at the recheck
+     - header with the restart flag taken, packet dumped expired
    * - disable, new epoch and enable, a slot left from the old epoch
      - ``vrb_restart.test_new_epoch_after_reenable``
-     - missing packet
+     - packet dumped missing
    * - register reset values, access rules, strobes, the delay table's index and sign
      - ``vrb_regs.test_reset_values``, ``test_access_rules``
-     - SLVERR for an unmapped address, a read-only register and an out-of-range value
+     - SLVERR for a write to an unmapped address, to a read-only register, and of an out-of-range F or
+       DELAY_INDEX
    * - writes refused while draining, accepted once drained
      - ``vrb_regs.test_writes_refused_while_draining``
-     - SLVERR for a write that needs idle or drained
+     - SLVERR for a write that needs idle, that needs drained, and for setting the enable before drained
    * - a ``PRE`` write and a trigger at thirteen offsets around each other while idle, one of them on the same edge,
        where the write is accepted and the dump uses it
      - ``vrb_regs.test_write_meets_trigger``
      -
    * - counter clear, write-one-to-clear status and the interrupt line
      - ``vrb_regs.test_counters_and_interrupt``
-     - irq raised
+     - irq rises
    * - every framing error
      - ``vrb_input.test_framing_errors``
-     - each framing error
+     - none (the test asserts the framing count)
    * - late packets and gaps
      - ``vrb_input.test_late_packets_and_gaps``
-     - late packet, gap
+     - none (the test asserts the late and gap counts)
    * - full packet FIFO, with ``tready`` held high
      - ``vrb_input.test_full_packet_fifo``
-     - packet dropped for room
+     - none (the test asserts the room count)
    * - full trigger queue, ``tready`` low and no trigger lost
      - ``vrb_input.test_full_trigger_queue``
      - trigger held with the queue full
    * - triggers outside the build, malformed and while disabled, and packets while disabled
      - ``vrb_input.test_trigger_drops``, ``test_packets_while_disabled``
-     - trigger dropped, packet dropped while disabled
+     - none (the tests assert the drop counts)
    * - reset in mid-traffic, and an access on every port at the first clock after reset
      - ``vrb_reset.test_reset_in_mid_traffic``, ``test_access_at_first_clock_after_reset``
      - reset with a write and a read outstanding
@@ -603,14 +604,13 @@ The two rate budgets of the specification are printed by the tests that measure 
      - 0.957 (17,408 R beats of a 1,024-packet dump in 18,187 clocks, from the first read request to the last beat)
      - ``make test-vrb_large``
 
-The dump rate is counted from the first read request, so it includes the 100 clocks before the first beat comes
-back.
+The dump rate is counted from the first read request, so it includes the 100 clocks before the first beat comes back.
 
 Coverage
 ~~~~~~~~
 
 The Verilator runs of the small build's controller tests (``make test-vrb_dump`` and the others with
-``VERILATOR_COVERAGE=1``), merged and measured with ``dv/coverage/rtl_coverage.sh`` over the controller's files
-alone, gave 168 of 172 line points (97.7%) and 384 of 390 branch points (98.5%). ``rtl/mfb_vrb.v`` only connects
-the units and has no points. Every cover point of ``mfb_vrb_plan_cover`` was hit by them. The whole ``make coverage``
-has not been run with the controller in it.
+``VERILATOR_COVERAGE=1``), merged and measured with ``dv/coverage/rtl_coverage.sh`` over the controller's files alone,
+gave 168 of 172 line points (97.7%) and 384 of 390 branch points (98.5%). ``rtl/mfb_vrb.v`` only connects the units and
+has no points. Every cover point of ``mfb_vrb_plan_cover`` was hit by them. The whole ``make coverage`` has not been run
+with the controller in it.
