@@ -611,6 +611,6 @@ Coverage
 
 The Verilator runs of the small build's controller tests (``make test-vrb_dump`` and the others with
 ``VERILATOR_COVERAGE=1``), merged and measured with ``dv/coverage/rtl_coverage.sh`` over the controller's files alone,
-gave 168 of 172 line points (97.7%) and 384 of 390 branch points (98.5%). ``rtl/mfb_vrb.v`` only connects the units and
+gave 167 of 171 line points (97.7%) and 386 of 392 branch points (98.5%). ``rtl/mfb_vrb.v`` only connects the units and
 has no points. Every cover point of ``mfb_vrb_plan_cover`` was hit by them. The whole ``make coverage`` has not been run
 with the controller in it.
