@@ -555,6 +555,10 @@ bank's own tests, and the controller starts unknown until its reset.
    * - full packet FIFO, with ``tready`` held high
      - ``vrb_input.test_full_packet_fifo``
      - none (the test asserts the room count)
+   * - a packet dropped for room while the previous frame's last tag write is held by the memory, with a trigger for
+       that frame: it waits for the tag and dumps every channel valid
+     - ``vrb_input.test_room_drop_with_tag_outstanding``
+     - none (the test asserts the room count and that nothing was dumped before the tag)
    * - full trigger queue, ``tready`` low and no trigger lost
      - ``vrb_input.test_full_trigger_queue``
      - trigger held with the queue full

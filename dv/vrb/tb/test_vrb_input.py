@@ -2,6 +2,8 @@
 
 import cocotb
 
+from vrb_model import VALID
+
 from vrb_bench import VrbBench, landed_ring, volt_header, wait_writes
 
 
@@ -121,3 +123,38 @@ async def test_packets_while_disabled(dut):
     counters = await bench.finish()
     bench.assert_clean()
     assert counters["CNT_PKT_IDLE"] == 2 * build.channels and not bench.env.trace.aw, counters
+
+
+@cocotb.test()
+async def test_room_drop_with_tag_outstanding(dut):
+    """The memory stops taking W beats just after the data response of frame 4's last packet, so that packet's tag
+    write is outstanding while frames 5 and 6 arrive and all but two of their packets are dropped for room. A trigger
+    for frame 4 waits for the tag and then dumps every channel valid."""
+    bench = VrbBench(dut, seed=57, allow_room_drops=True)
+    build = await bench.start()
+    await bench.configure(f=3, wait_limit=60000)
+    await landed_ring(bench, [0], range(4))
+    env = bench.env
+    memory = env.memory
+    data_responses = []
+
+    def stall_after_last_data(address, beats):
+        if beats == build.data_beats:
+            data_responses.append(address)
+            if len(data_responses) == build.channels:
+                memory.w_stalled = True
+    memory.after_response = stall_after_last_data
+    bench.send_frames(0, [4])
+    await env.wait_until(lambda: memory.w_stalled, 20000, "the last data response of frame 4")
+    bench.send_frames(0, [5, 6])
+    bench.send_trigger(*bench.trigger_for_frame(4))
+    await bench.wait_streams()
+    await env.cycles(2000)
+    assert env.sink.trailers == 0, "frame 4 was dumped before its last tag was written"
+    memory.after_response = None
+    memory.w_stalled = False
+    counters = await bench.finish()
+    bench.assert_clean()
+    states = {packet[3] for packet in bench.dumps_seen()[0]["packets"]}
+    assert states == {VALID}, f"states {states}"
+    assert counters["CNT_PKT_ROOM"] == 2 * build.channels - 2, counters

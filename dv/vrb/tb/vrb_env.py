@@ -183,6 +183,7 @@ class Memory:
         self.ar_ready = 1.0
         self.w_stalled = False
         self.write_error = None  # (ordinal, address, beats) -> resp
+        self.after_response = None  # (address, beats) of each write response, before the next clock is driven
         self.read_error = None
         self.drive_in_reset = False
         self.words = {}
@@ -238,7 +239,9 @@ class Memory:
             self.w_beats.append(record)
         if driven["b"] and int(dut.m_axi_bready.value):
             self.trace.b.append((cycle, self.b_queue[0][1]))
-            self.b_queue.popleft()
+            _, _, address, beats = self.b_queue.popleft()
+            if self.after_response is not None:
+                self.after_response(address, beats)
         if driven["ar"] and int(dut.m_axi_arvalid.value):
             self._accept_read(cycle, int(dut.m_axi_araddr.value), int(dut.m_axi_arlen.value))
             self.trace.ar.append((cycle, int(dut.m_axi_araddr.value), int(dut.m_axi_arlen.value),
@@ -295,7 +298,7 @@ class Memory:
                     self.words[address + 16 * number] = data
             time = max(cycle + self.write_latency, self.last_b_time + 1)
             self.last_b_time = time
-            self.b_queue.append((time, resp or 0))
+            self.b_queue.append((time, resp or 0, address, length + 1))
 
     def _accept_read(self, cycle, address, length):
         resp = self.read_error(self.read_ordinal, address, length + 1) if self.read_error else 0
