@@ -451,8 +451,9 @@ Some outcomes hang on clocks inside the units, and the tests keep away from them
   test disables the block or lets the limit run out while a landed frame may not yet be seen.
 * A register write that needs idle or drained, close to the clock at which idle rises. The tests poll ``STATUS``
   before such writes, and write while the dump stream is stalled when they expect a refusal.
-* A packet dropped for room. Only ``vrb_input.test_full_packet_fifo`` fills the FIFO. It holds the memory's W
-  channel for the whole of a burst of packets, so exactly two are kept, and lets them drain before the next frames.
+* A packet dropped for room. Only ``vrb_input.test_full_packet_fifo`` and ``test_room_drop_with_tag_outstanding``
+  fill the FIFO. They hold the memory's W channel for the whole of a burst of packets, so exactly two are kept, and let
+  them drain before the next frames.
 * A restart between the reader's decision to read a packet and the issue of its tag read. The model allows expired
   or the state under the new frame state there, as the specification does, and
   ``vrb_restart.test_restart_with_reads_in_flight`` checks that no such packet could have been valid.
