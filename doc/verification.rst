@@ -518,6 +518,10 @@ bank's own tests, and the controller starts unknown until its reset.
        sent, and a trigger after the disable is dropped
      - ``vrb_states.test_disable_ends_waits``
      - packet dumped not written
+   * - frames on both sides of 2^32 and sample indices past 2^63, with the newest frame seven and eight frames above
+       the dumped ones in a ring of eight
+     - ``vrb_states.test_frames_across_32_bits``, ``test_frames_near_the_top_of_the_index``
+     - packet dumped expired
    * - a frame that lands during its wait
      - ``vrb_states.test_frame_lands_during_wait``
      - none (the test asserts that every packet is valid)

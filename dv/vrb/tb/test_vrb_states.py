@@ -223,3 +223,35 @@ async def test_disable_ends_waits(dut):
     for number in range(2):
         assert set(states_of(bench, number).values()) == {UNWRITTEN}
     assert bench.model.counters["CNT_TRIG_DROP"] == 1
+
+
+async def high_frames(dut, seed, base):
+    """Frames from base on, where the newest and the dumped frame differ in the high half of the frame number."""
+    bench = VrbBench(dut, seed=seed)
+    await bench.start()
+    await bench.configure(f=3)
+    await landed_ring(bench, [0], range(base, base + 6))
+    for frame in (base + 2, base + 3):
+        bench.send_trigger(*bench.trigger_for_frame(frame))
+    await bench.wait_dumps(2)
+    await landed_ring(bench, [0], range(base + 6, base + 13))
+    for frame in (base + 4, base + 5, base + 6):
+        bench.send_trigger(*bench.trigger_for_frame(frame))
+    await bench.finish()
+    bench.assert_clean()
+    # the newest frame is base + 12, so base + 5 is seven frames old and the last that the ring of eight holds
+    expected = [VALID, VALID, EXPIRED, VALID, VALID]
+    for number, state in enumerate(expected):
+        assert set(states_of(bench, number).values()) == {state}, f"dump {number}: {states_of(bench, number)}"
+
+
+@cocotb.test()
+async def test_frames_across_32_bits(dut):
+    """Frames on both sides of 2^32, so the age of a frame borrows from the high half of the frame number."""
+    await high_frames(dut, 23, (1 << 32) - 3)
+
+
+@cocotb.test()
+async def test_frames_near_the_top_of_the_index(dut):
+    """Sample indices from just below 2^63 to past it."""
+    await high_frames(dut, 24, (1 << 59) - 3)
