@@ -570,8 +570,10 @@ bank's own tests, and the controller starts unknown until its reset.
    * - triggers outside the build, malformed and while disabled, and packets while disabled
      - ``vrb_input.test_trigger_drops``, ``test_packets_while_disabled``
      - none (the tests assert the drop counts)
-   * - reset in mid-traffic, and an access on every port at the first clock after reset
-     - ``vrb_reset.test_reset_in_mid_traffic``, ``test_access_at_first_clock_after_reset``
+   * - reset in mid-traffic, reset in the middle of a packet after one, two and three whole packets, and an access
+       on every port at the first clock after reset
+     - ``vrb_reset.test_reset_in_mid_traffic``, ``test_resets_after_each_packet_count``,
+       ``test_access_at_first_clock_after_reset``
      - reset with a write and a read outstanding
    * - full-rate input with 100 cycles of write-response latency
      - ``vrb_rate.test_input_rate``, ``vrb_large.test_large_rates``

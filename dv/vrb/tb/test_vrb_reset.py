@@ -63,3 +63,35 @@ async def test_access_at_first_clock_after_reset(dut):
     counters = await bench.finish(drain=False)
     bench.assert_clean()
     assert counters["CNT_PKT_IDLE"] == 1 and counters["CNT_TRIG_DROP"] == 1, counters
+
+
+@cocotb.test()
+async def test_resets_after_each_packet_count(dut):
+    """Reset in the middle of the packet after one, two and three whole packets, so that the intake and the writer
+    are caught at different places, then a fresh configuration that must write and dump cleanly each time."""
+    bench = VrbBench(dut, seed=63)
+    build = await bench.start()
+    env = bench.env
+    for count in range(1, 4):
+        bench.triggers_sent = env.sink.trailers
+        await bench.configure(f=3)
+        beats = []
+        for channel in range(count):
+            beats += bench.packet_beats(0, channel, 0)
+        beats += bench.packet_beats(0, count, 0)[:2]
+        bench.send_beats(beats)
+        await env.wait_until(lambda: env.volt.idle(), 2000, "the packets before the reset")
+        await env.cycles(count)
+        await env.reset()
+        await env.cycles(4)
+        bench.triggers_sent = env.sink.trailers
+        await bench.configure(f=3)
+        await landed_ring(bench, [0], range(4))
+        bench.send_trigger(*bench.trigger_for_frame(1))
+        await bench.wait_dumps(bench.triggers_sent)
+        await env.reset()
+        await env.cycles(4)
+    await bench.finish(drain=False)
+    bench.assert_clean()
+    valid = [packet for dump in bench.dumps_seen() for packet in dump["packets"] if packet[3] == VALID]
+    assert len(valid) == 3 * build.channels, f"{len(valid)} valid packets in three dumps"
