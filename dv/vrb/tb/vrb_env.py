@@ -21,6 +21,9 @@ CLOCK_NS = 2.6
 RESET_QUIET_CYCLES = 2
 MASK128 = (1 << 128) - 1
 
+# Ready outputs of the ports that never wait, high from the fifth edge after reset on
+NEVER_WAIT = ["s_axis_volt_tready", "m_axi_bready", "m_axi_rready"]
+NEVER_WAIT_EDGE = 5
 HANDSHAKE_OUTPUTS = [
     "s_axis_volt_tready", "s_axis_trig_tready", "m_axis_dump_tvalid",
     "m_axi_awvalid", "m_axi_wvalid", "m_axi_bready", "m_axi_arvalid", "m_axi_rready",
@@ -180,6 +183,7 @@ class Memory:
         self.ar_ready = 1.0
         self.w_stalled = False
         self.write_error = None  # (ordinal, address, beats) -> resp
+        self.after_response = None  # (address, beats) of each write response, before the next clock is driven
         self.read_error = None
         self.drive_in_reset = False
         self.words = {}
@@ -235,7 +239,9 @@ class Memory:
             self.w_beats.append(record)
         if driven["b"] and int(dut.m_axi_bready.value):
             self.trace.b.append((cycle, self.b_queue[0][1]))
-            self.b_queue.popleft()
+            _, _, address, beats = self.b_queue.popleft()
+            if self.after_response is not None:
+                self.after_response(address, beats)
         if driven["ar"] and int(dut.m_axi_arvalid.value):
             self._accept_read(cycle, int(dut.m_axi_araddr.value), int(dut.m_axi_arlen.value))
             self.trace.ar.append((cycle, int(dut.m_axi_araddr.value), int(dut.m_axi_arlen.value),
@@ -292,7 +298,7 @@ class Memory:
                     self.words[address + 16 * number] = data
             time = max(cycle + self.write_latency, self.last_b_time + 1)
             self.last_b_time = time
-            self.b_queue.append((time, resp or 0))
+            self.b_queue.append((time, resp or 0, address, length + 1))
 
     def _accept_read(self, cycle, address, length):
         resp = self.read_error(self.read_ordinal, address, length + 1) if self.read_error else 0
@@ -343,7 +349,8 @@ class RegisterMonitor:
 
 
 class QuietCheck:
-    """Every ready and valid output is low in reset and at the first two edges after it.
+    """Every ready and valid output is low in reset and at the first two edges after it, and the ports that never
+    wait are ready from the fifth edge on.
 
     At power-up the check starts at the second edge. A flop whose asynchronous reset comes from a synchronized reset
     that the random start left low sees no falling edge, so in simulation it keeps its random value until the first
@@ -353,6 +360,7 @@ class QuietCheck:
         self.env = env
         self.first_edge = first_edge
         self.ports = [(name, getattr(env.dut, name)) for name in HANDSHAKE_OUTPUTS]
+        self.never_wait = [(name, getattr(env.dut, name)) for name in NEVER_WAIT]
         # Attached to a block already out of reset, there is nothing to check until the next reset
         self.release = None if not int(env.top.rst_n.value) else -RESET_QUIET_CYCLES
 
@@ -363,6 +371,12 @@ class QuietCheck:
             self.release = None
         elif self.release is None:
             self.release = cycle
+        if not in_reset and cycle - self.release >= NEVER_WAIT_EDGE - 1:
+            for name, port in self.never_wait:
+                value = port.value
+                if not value.is_resolvable or not int(value):
+                    self.env.error(f"clock {cycle}: {name} is {value} at edge {cycle - self.release + 1} after reset")
+            return
         if not in_reset and cycle - self.release >= RESET_QUIET_CYCLES:
             return
         for name, port in self.ports:
