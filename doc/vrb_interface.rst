@@ -48,11 +48,11 @@ port group          direction description
 ``irq``             out       level interrupt, high while any enabled status bit is set
 =================== ========= ==============================================================================
 
-The AXI master uses INCR bursts of 16-byte beats (``arsize``/``awsize`` = 4) with all byte strobes set and one ID
-value (zero). Every burst lies inside one aligned packet or tag, so none crosses a 4 KB boundary. ``bready`` and
-``rready`` are high whenever the block is out of reset, because the writer and the reader reserve room before they
-issue a request. The cache, protection, QoS and lock signals are not present and should be tied to their defaults by
-the integrator.
+The AXI master uses INCR bursts of 16-byte beats (``arsize``/``awsize`` = 4) with all byte strobes set and one ID value
+(zero). Every burst lies inside one aligned packet or tag, so none crosses a 4 KB boundary. ``bready`` and ``rready``
+are high from the fifth edge after reset (see Reset), because the writer and the reader reserve room before they issue a
+request. The cache, protection, QoS and lock signals are not present and should be tied to their defaults by the
+integrator.
 
 Reset
 ~~~~~
@@ -83,8 +83,8 @@ bits        header beat field
 
 Frame k of a beam is its voltage samples ``k S`` to ``k S + S - 1`` in every channel, so the packet with index i
 belongs to frame ``k = i / S``. A frame is made of one packet per channel, and the channels of a frame may arrive in
-any order. ``tready`` is high whenever the block is out of reset, because live voltages cannot wait, and every
-decision below is made without stalling the stream.
+any order. ``tready`` is high at every edge from the fifth after reset (see Reset), because live voltages cannot
+wait, and every decision below is made without stalling the stream.
 
 Framing
 ~~~~~~~
