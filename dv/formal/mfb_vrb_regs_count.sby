@@ -14,3 +14,4 @@ rtl/mfb_vrb_regs.v
 rtl/include/mfb_vrb_defs.vh
 rtl/small/mfb_vrb_build.vh
 dv/formal/mfb_vrb_regs_count_formal.sv
+dv/sva/mfb_vrb_regs_steps.svh

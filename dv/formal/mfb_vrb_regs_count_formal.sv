@@ -44,26 +44,7 @@ module mfb_vrb_regs_count_formal (
   input logic dump_cnt_state_valid;
   input logic [VRB_STATE_W-1:0] dump_cnt_state;
 
-  // Events of each counter, in address order
-  wire [2*VRB_COUNTERS-1:0] counter_steps = {
-    {1'b0, dump_cnt_cut},
-    {1'b0, rd_cnt_rd_err},
-    {1'b0, wr_cnt_err},
-    {1'b0, dump_cnt_state_valid && dump_cnt_state == VRB_STATE_READ_ERROR},
-    {1'b0, dump_cnt_state_valid && dump_cnt_state == VRB_STATE_UNWRITTEN},
-    {1'b0, dump_cnt_state_valid && dump_cnt_state == VRB_STATE_MISSING},
-    {1'b0, dump_cnt_state_valid && dump_cnt_state == VRB_STATE_EXPIRED},
-    {1'b0, dump_cnt_state_valid && dump_cnt_state == VRB_STATE_VALID},
-    {1'b0, dump_cnt_dump},
-    {1'b0, trig_cnt_drop},
-    {1'b0, trig_cnt_queued},
-    {1'b0, in_cnt_idle},
-    in_cnt_framing,
-    {1'b0, in_cnt_gap},
-    {1'b0, in_cnt_late},
-    {1'b0, in_cnt_room},
-    {1'b0, wr_cnt_pkt}
-  };
+  `include "mfb_vrb_regs_steps.svh"
 
   // The state before the first clock is free, so the check covers every value a counter can hold
   logic checked = 1'b0;

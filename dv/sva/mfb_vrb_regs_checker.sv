@@ -37,11 +37,20 @@ module mfb_vrb_regs_checker (
     drained,
     irq_status,
     irq_enable,
+    in_cnt_framing,
     in_cnt_room,
-    trig_cnt_drop,
+    in_cnt_late,
+    in_cnt_gap,
+    in_cnt_idle,
+    wr_cnt_pkt,
     wr_cnt_err,
+    trig_cnt_queued,
+    trig_cnt_drop,
     rd_cnt_rd_err,
     dump_cnt_dump,
+    dump_cnt_cut,
+    dump_cnt_state_valid,
+    dump_cnt_state,
     counter_clear,
     counter_words
 );
@@ -88,11 +97,20 @@ module mfb_vrb_regs_checker (
   input logic drained;
   input logic [VRB_IRQ_W-1:0] irq_status;
   input logic [VRB_IRQ_W-1:0] irq_enable;
+  input logic [1:0] in_cnt_framing;
   input logic in_cnt_room;
-  input logic trig_cnt_drop;
+  input logic in_cnt_late;
+  input logic in_cnt_gap;
+  input logic in_cnt_idle;
+  input logic wr_cnt_pkt;
   input logic wr_cnt_err;
+  input logic trig_cnt_queued;
+  input logic trig_cnt_drop;
   input logic rd_cnt_rd_err;
   input logic dump_cnt_dump;
+  input logic dump_cnt_cut;
+  input logic dump_cnt_state_valid;
+  input logic [VRB_STATE_W-1:0] dump_cnt_state;
   input logic counter_clear;
   input logic [SLOTS*COUNTER_W-1:0] counter_words;
 
@@ -278,11 +296,15 @@ module mfb_vrb_regs_checker (
     end
   endgenerate
 
-  // Counters only grow by their events, saturate and clear. The last value is held in a flop of
-  // the checker, because the same check written with $past stopped the Verilator run on counts
-  // that the simulator, given the same stimulus, read back as expected.
+  // Every counter takes exactly its events, saturates and clears, the same property that the
+  // counter proof checks. The last value, the events and the clear are held in flops of the
+  // checker rather than taken by $past, which stopped the Verilator run on counts that the
+  // simulator, given the same stimulus, read back as expected.
+  `include "mfb_vrb_regs_steps.svh"
+
   logic clear_q;
   logic [SLOTS*COUNTER_W-1:0] counter_words_q;
+  logic [2*VRB_COUNTERS-1:0] counter_steps_q;
   logic counters_armed;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -292,28 +314,20 @@ module mfb_vrb_regs_checker (
       counters_armed <= reset_seen;
       clear_q <= counter_clear;
       counter_words_q <= counter_words;
+      counter_steps_q <= counter_steps;
     end
   end
 
   genvar count_index;
   generate
     for (count_index = 0; count_index < VRB_COUNTERS; count_index = count_index + 1) begin : g_count
-      wire [COUNTER_W:0] value = {1'b0, counter_words[count_index*COUNTER_W+:COUNTER_W]};
-      wire [COUNTER_W:0] last = {1'b0, counter_words_q[count_index*COUNTER_W+:COUNTER_W]};
+      wire [COUNTER_W-1:0] value = counter_words[count_index*COUNTER_W+:COUNTER_W];
+      wire [COUNTER_W:0] sum = {1'b0, counter_words_q[count_index*COUNTER_W+:COUNTER_W]} +
+          {{(COUNTER_W - 1) {1'b0}}, counter_steps_q[2*count_index+:2]};
+      wire [COUNTER_W-1:0] expected = clear_q ? '0 : sum[COUNTER_W] ? '1 : sum[COUNTER_W-1:0];
 
-      always_ff @(posedge clk) begin
-        if (rst_n && reset_seen && counters_armed) begin
-          if (clear_q) begin
-            assert (value == '0)
-            else $error("counter %0d not cleared", count_index);
-          end else begin
-            assert (value >= last && value <= last + 2)
-            else $error("counter %0d stepped from %0d to %0d", count_index, last, value);
-            assert (last != {1'b0, {COUNTER_W{1'b1}}} || value == last)
-            else $error("counter %0d wrapped", count_index);
-          end
-        end
-      end
+      assert property (counters_armed |-> value == expected)
+      else $error("counter %0d is %0d, expected %0d", count_index, value, expected);
     end
   endgenerate
 
