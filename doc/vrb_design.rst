@@ -642,7 +642,7 @@ Verification
 
 The register file's checker (``mfb_vrb_regs_checker``) watches both bus handshakes, every refusal rule against the
 state before the accepting edge, the read latency, the delay table port, the interrupt bits against their events and
-the counters. ``make test-unit_vrb_regs`` and ``make test-unit_vrb_regs_large`` compare every access with the
+every counter's next value against its events. ``make test-unit_vrb_regs`` and ``make test-unit_vrb_regs_large`` compare every access with the
 specification's register rules: reset values and build words, the drained and idle rules under every busy input, the
 delay table with its stepping and whole-word rule, the counter events and the interrupt bits, random accesses, write
 channels that arrive apart with a held response, and a reset with accesses in flight. Saturation is never reached in
