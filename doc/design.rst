@@ -175,7 +175,12 @@ Normalizer
 
 ``mfb_norm`` scales every level sample by the baseline and reciprocal that were loaded with its series, so nothing is
 buffered. The scaling pipeline sits in ``mfb_norm_scale``. A slot leaves ``mfb_norm`` seven clocks after it enters,
-because the scaling multiply is cut into short slice products whose sum is split over two stages. The loaded
+because the scaling multiply is cut into short slice products whose sum is split over two stages. The difference and
+the reciprocal are registered once for each row of partial products that reads them (three copies of the difference,
+one per reciprocal slice, and two of the reciprocal, one per half of the difference), so no operand bit drives more
+than one multiplier. With a single register, one reciprocal bit drove 32 loads without a buffer and left the timer
+with under 30 ps to spare. The copies sit in an ``always`` block with the ``keep`` attribute, because synthesis
+otherwise joins equal registers. The loaded
 statistics are looked up by level and bank in the slot's own clock and registered, so the offset subtract starts
 from flops. This is safe because a bank is only loaded while it is free. Meanwhile ``mfb_norm_collect`` keeps each
 level's 32 strided samples with their clip flags. Once a level is complete, its set goes through the shared 32-input
@@ -249,7 +254,9 @@ candidate against every entry in one stage (``mfb_clus_match``) and updates the 
 update forwarded into the following match. Its ready comes straight from a flop, because a one-candidate skid register in front of the
 match stage takes the candidate whenever that stage is held, so the FIFO's pop never waits on the update stage's
 decisions. Swept entries stay in place, marked as closing, until the drain takes them out one per clock in index
-order, either to the carry store (a RAM behind ``mfb_ram_sp``) or to top-K as candidate records.
+order, either to the carry store (a RAM behind ``mfb_ram_sp``) or to top-K as candidate records. The open set's carry
+count is a register of its own, a copy of its beam's count, so that the drain's decision and the carry store's
+address start from flops, and the address is chosen by the state, because reloads only happen while a set opens.
 
 Extent window
   The specification gives every entry a time extent per trial, but a candidate of trial t only looks at trials t - 1,
@@ -259,6 +266,36 @@ Extent window
   only ever land in the middle slot. The upper slot is there for recorded members of carried entries, which can lie
   one trial ahead. Because the window is shared, an update is a plain slot-by-slot union and no entry needs its own
   frontier trial. The sweep and the early close use a separate last-trial field.
+
+Relative times
+  Every candidate of a block set is stamped from the set's index I (interface specification, Time of arrival), so
+  its integer time x stays within a fixed distance of I. The earliest stamp has offset -1, fraction -8 and the
+  largest group delay (511 sixteenths) at the deepest level, and the latest lies on the block's last raw sample:
+
+  ``-ceil((527 * 2^(levels - 1) + 8) / 16) <= x - I <= block - 1``
+
+  That is -1,055 to 1,023 in the large build and -264 to 255 in the small one. The table therefore keeps times as
+  signed offsets from the set's index, ``MFB_REL_W`` bits wide (12 bits large, 10 small), computed as the low bits of
+  ``x - I`` when the candidate enters the match stage. The checker asserts the bound there
+  (``relative_time_bounded`` in ``mfb_clus_checker``), and the unit testbench only sends stamps inside it.
+
+  A window slot does not hold its extent [lo, hi] but the link bounds lo - D and hi + D, clamped to one step outside
+  the offsets of a set (-1,056 to 1,024 in the large build). A candidate links the slot when its offset lies between
+  the two bounds, so the match is 384 compares of 12 bits instead of 768 subtracts of 32 bits. The clamp changes no
+  test, because no candidate offset lies outside the range, and the union of two slots is still the smaller lower
+  bound and the larger upper bound. For example, with D = 16 in the large build a member at offset 1,020 gives the
+  bounds 1,004 and 1,024 (1,036 clamped), and a candidate at 1,023 links it. The near extent and the member log keep
+  plain offsets, because the next set may have another D. The entry's lowest and highest member times, which give
+  the record's span and the carry test, stay 32-bit times.
+
+  Recorded members come back in the beam's next set, whose index may lie anywhere. When a set opens, the trace logic
+  forms the beam's previous index less the new one as a signed 32-bit difference, subtracts and adds the new D, and
+  adds the results to the offsets of every word it delivers before the clamp. If the two sets lie close enough for a
+  link, this is exactly the difference that the specification's modulo 2^32 rule takes. If they lie further apart
+  (by more than D plus the width of the range, 2,078 raw samples in the large build), including differences near 2^31
+  where that rule's signs turn over, the specification lets no candidate link an old extent, since an extent of one
+  set is no wider than the range, and the clamped bounds lie wholly above or below every candidate, so nothing links
+  here either. Old and new times meet in one extent only after such a link, so a union never needs the wrapped order.
 
 Serial fold
   A candidate that links n entries merges them into the lowest one. Instead of a merge tree, the update stage folds
@@ -306,13 +343,15 @@ Trace delivery
   the entry closes, like the log's. After each start event the sequencer reads the beam's trace region in order,
   up to the beam's word count, until it meets a word beyond the new trial plus one. Each word is unioned into the
   window slot of its trial in the entry that its slot maps to, and words behind the window are dropped. A word costs
-  two clocks, and each word is read once per block set.
+  two clocks, and each word is read once per block set. The table reads the slot in the clock the word arrives and
+  writes the union in the next, which keeps the 64-way read apart from the entry's write enable. The two clocks a word
+  leave room for that, and the write counts as table work, so a start event waits for it.
 
 Sizes
   The log holds one word per trial of a beam (1,024 in the large build, 256 in the small one), so a single cluster
-  across every trial still fits. Its tags are one byte of flops and a comparator pair per word. Each beam's trace
-  region has as many words of 80 bits, about 655 kbit of RAM in the large build, which is the largest cost of this
-  scheme.
+  across every trial still fits. Its words are 34 bits wide (30 in the small build), a trial and two offsets. Its
+  tags are one byte of flops and a comparator pair per word. Each beam's trace region has as many words of 40 bits
+  (36 in the small build), about 328 kbit of RAM in the large build, which is the largest cost of this scheme.
 
 Beside its best member every entry keeps a tau holder (tau class, S/N, level, tau state and ``tau8``, 35 bits), and
 a join or a fold takes the best holder by class, then S/N, on the same compare path that picks the best member. The
@@ -327,9 +366,21 @@ Top-K
 ~~~~~
 
 ``mfb_topk`` writes the closed clusters of a block set into a record store and collects them in groups of K. Each
-full group is sorted by the K-input bitonic sorter and merged with the kept list by the top-half bitonic merger, so
-only sort keys and store slots travel through the networks. The list-header template closes the set, the partial
-group is padded and merged, and the header and the kept records go out in order.
+full group is sorted by the K-input bitonic sorter and merged with the kept list by the top-half bitonic merger. Only
+the S/N, a short rank and the store slot travel through the networks. The list-header template closes the set, the
+partial group is padded and merged, and the header and the kept records go out in order.
+
+Ties in S/N go to the cluster that closed first, and we get that order without counting closes. Every kept cluster
+closed before every cluster of the new group, and among equal S/N each list is already in closing order by position.
+So a kept entry ranks by its position with a top bit set and a group entry by its position with the top bit clear,
+and the merged list is again in closing order among equal S/N. The rank is log2(K) + 1 bits wide and is rebuilt from
+the positions at every merge, so it is never stored.
+
+Both networks are folded. A group enters the networks only after the previous merge has finished, because the store
+slots that the merge frees are needed for the next group, so a pipelined network would hold one set at a time anyway.
+Each network keeps one register of K elements and a single level of K/2 comparators (``mfb_bitonic_level``), whose
+inputs are picked by a one-hot span select from the valid pipeline. The sorter and the merger take as many clocks as
+they have levels (10 and 5 in the large build), the same as the pipelines they replace.
 
 Ring writer and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~
