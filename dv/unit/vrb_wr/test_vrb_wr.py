@@ -14,6 +14,8 @@ from vrb_wr_model import (
 
 LATENCY = 100
 WATCHDOG_CYCLES = 60000
+# While a beam waits only for packets of its open frames, a landing shows within this many edges
+LAG_EDGES = 4
 DEBUG = bool(os.environ.get("VRB_DEBUG"))
 RESP_OKAY = 0
 RESP_SLVERR = 2
@@ -38,6 +40,7 @@ class Memory:
         self.latency = latency
         self.spread = spread
         self.stall = stall
+        self.failing = fail is not None
         self.fail = fail or (lambda burst: False)
         self.w_blocked = False
         self.addresses = deque()
@@ -115,6 +118,7 @@ class WriteBench:
         self.events = {name: 0 for name in ("framing", "room", "late", "gap", "idle", "pkt", "err")}
         self.lag_edges = 0
         self.most_in_flight = 0
+        self.history = deque(maxlen=LAG_EDGES + 1)
         self.edge = 0
         self.enable = 0
         self.start_pulse = 0
@@ -220,6 +224,7 @@ class WriteBench:
                         self.lag_edges += 1
                 elif exact is not None:
                     self.lag_edges += 1
+            self.check_lag(edge, landed_valid)
 
             model.snapshot(edge)
             if int(dut.regs_start.value):
@@ -246,6 +251,26 @@ class WriteBench:
             self.most_in_flight = max(self.most_in_flight, int(dut.u_wr.ring_count.value))
             if edge % 64 == 0:
                 model.retire_ended()
+
+    def check_lag(self, edge, landed_valid):
+        """With no error responses, a beam that has waited only for packets of its open frames for
+        LAG_EDGES edges, with no fresh start among them and a landed frame still, shows at least the
+        frame that had landed LAG_EDGES edges ago"""
+        model = self.model
+        now = [(model.landed(beam), model.open_only(beam), model.fresh_edge.get(beam))
+               for beam in range(self.build.beams)]
+        self.history.append(now)
+        if self.memory.failing or len(self.history) <= LAG_EDGES:
+            return
+        for beam in range(self.build.beams):
+            past = self.history[0][beam][0]
+            steps = [step[beam] for step in self.history]
+            if past is None or steps[-1][0] is None or not all(step[1] and step[2] == steps[0][2] for step in steps):
+                continue
+            landed = self.field(self.dut.wr_beam_landed, beam, self.build.frame_bits)
+            assert landed_valid >> beam & 1 and landed >= past, \
+                f"edge {edge}: beam {beam} shows landed {landed if landed_valid >> beam & 1 else None}, " \
+                f"but frame {past} had landed {LAG_EDGES} edges before"
 
     # Memory side
     def burst(self, burst, edge):

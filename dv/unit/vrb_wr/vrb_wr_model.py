@@ -211,5 +211,12 @@ class WriteHalfModel:
             limit = min(limit, min(waiting) - 1)
         return limit if limit >= state.start else None
 
+    def open_only(self, beam):
+        """Every packet the beam still waits for is of one of its open frames and of its current start"""
+        state = self.shown[beam]
+        fresh = self.fresh_edge.get(beam, 0)
+        return all(p.frame >= state.newest - 1 and p.accepted >= fresh
+                   for p in self.in_flight if p.beam == beam and not p.ended and p.accepted <= self.shown_edge)
+
     def retire_ended(self):
         self.in_flight = [p for p in self.in_flight if not p.ended]
