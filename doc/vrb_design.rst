@@ -289,7 +289,10 @@ invariants over the tag queue, and the bound grows steeply in time (15 clocks ta
 ``make test-unit_vrb_wr`` runs the two units together against a memory that answers each burst 100 clocks after its
 last beat, with injectable errors and stalls. An expectation written from the interface specification follows the
 stream as accepted and checks every write's address and data, the order of the tags, the frame state in every clock,
-every counter event, and that no landed frame is ever ahead of its definition or short of it at rest. The cases are
+every counter event, that no landed frame is ever ahead of its definition or short of it at rest, and that no packet
+is still counted as waiting at rest. Where no error response is injected, it also checks the lateness bound of the
+specification's Writes section while a beam waits only for its open frames, allowing one clock for when the bench
+samples (a landed frame must show within four edges). The cases are
 full rate, error responses, framing faults mixed with disable and re-enable, a held W channel, drawn latencies
 with stalls, errors and restarts, and a frame whose tag waits while a later header is dropped for room (it must land
 with that tag's response and not before).
