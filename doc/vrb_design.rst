@@ -294,8 +294,8 @@ is still counted as waiting at rest. Where no error response is injected, it als
 specification's Writes section while a beam waits only for its open frames, allowing one clock for when the bench
 samples (a landed frame must show within four edges). The cases are
 full rate, error responses, framing faults mixed with disable and re-enable, a held W channel, drawn latencies
-with stalls, errors and restarts, and a frame whose tag waits while a later header is dropped for room (it must land
-with that tag's response and not before).
+with stalls, errors and restarts, a frame whose tag waits while a later header is dropped for room (it must land
+with that tag's response and not before), and a reset with packets in the FIFO and writes in flight.
 
 Trigger unit
 ------------

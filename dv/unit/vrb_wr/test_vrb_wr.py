@@ -65,6 +65,12 @@ class Memory:
             await RisingEdge(dut.clk)
             edge += 1
             if not dut.rst_n.value:
+                # The memory is reset with the block and forgets every burst
+                self.addresses.clear()
+                self.beats = []
+                self.bursts.clear()
+                self.answers.clear()
+                dut.m_axi_bvalid.value = 0
                 continue
             if dut.m_axi_awvalid.value and dut.m_axi_awready.value:
                 self.addresses.append((int(dut.m_axi_awaddr.value), int(dut.m_axi_awlen.value)))
@@ -146,6 +152,27 @@ class WriteBench:
         cocotb.start_soon(self.monitor())
         cocotb.start_soon(self.drive())
 
+    async def reset(self):
+        """Reset in mid-traffic: the block and the memory drop everything, and the expectation
+        starts again"""
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.regs_enable.value = 0
+        self.beats.clear()
+        await ClockCycles(dut.clk, 3)
+        self.model = WriteHalfModel(self.build, self.config)
+        self.data_wait.clear()
+        self.tag_wait.clear()
+        self.history.clear()
+        self.events = {name: 0 for name in self.events}
+        dut.rst_n.value = 1
+        for _ in range(2):
+            await RisingEdge(dut.clk)
+            if int(dut.s_axis_volt_tready.value) or int(dut.m_axi_awvalid.value) or int(dut.m_axi_wvalid.value):
+                raise AssertionError("a port opened within two edges of reset")
+        assert not int(dut.in_beam_live.value) and not int(dut.wr_beam_landed_valid.value)
+        assert not int(dut.in_busy.value) and not int(dut.wr_busy.value)
+
     async def set_enable(self, value):
         self.dut.regs_enable.value = value
         self.dut.regs_start.value = value
@@ -174,7 +201,7 @@ class WriteBench:
             else:
                 dut.s_axis_volt_tvalid.value = 0
             await RisingEdge(dut.clk)
-            if offered and dut.s_axis_volt_tready.value:
+            if offered and self.beats and dut.s_axis_volt_tready.value:
                 self.beats.popleft()
 
     async def flush(self):
@@ -194,12 +221,14 @@ class WriteBench:
     async def monitor(self):
         dut = self.dut
         build = self.build
-        model = self.model
         frame_bits = build.frame_bits
         while True:
             await RisingEdge(dut.clk)
             self.edge += 1
             edge = self.edge
+            model = self.model
+            if not dut.rst_n.value:
+                continue
             live = int(dut.in_beam_live.value)
             landed_valid = int(dut.wr_beam_landed_valid.value)
             for beam in range(build.beams):
@@ -552,3 +581,25 @@ async def test_landed_in_write_order(dut):
         dut._log.info("frame %d landed %d clocks after its tag response", frame, clocks)
 
     await run_bench(bench, body)
+
+
+@cocotb.test()
+async def test_reset_in_flight(dut):
+    """A reset with packets in the FIFO and writes in flight clears the frame state, and the
+    write half then runs as after the first reset"""
+    bench = WriteBench(dut, seed=cocotb.RANDOM_SEED + 6)
+    build = bench.build
+    channels = None if build.channels <= 16 else list(range(12))
+
+    async def body():
+        frame_traffic(bench, frames=4, channels=channels)
+        await ClockCycles(dut.clk, 150)
+        assert bench.written and int(dut.wr_busy.value), "no write in flight at the reset"
+        await bench.reset()
+        await bench.set_enable(1)
+        frame_traffic(bench, frames=3, channels=channels)
+        while bench.beats:
+            await RisingEdge(dut.clk)
+
+    await run_bench(bench, body)
+    assert bench.model.counts["pkt"] > 0
