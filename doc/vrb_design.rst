@@ -238,9 +238,13 @@ settings, which change only while the block is drained.
 A packet is in flight from its data burst to its tag's response. At 100 clocks of latency that is D beats, 100
 clocks, a few clocks to stage and offer the tag, and 100 more, about 210 clocks in the small build and 225 in the
 large. One packet arrives every D + 1 clocks at full rate, so the small build needs about 42 entries and the large
-about 13. The small build has 64 (a power of two, which keeps every ring read inside its array), and the large keeps
-16. ``make test-unit_vrb_wr`` and ``make test-unit_vrb_wr_large`` saw at most 43 and 14 entries in use at full rate
-with 100 clocks of latency, with no packet dropped for room.
+about 14. We give the small build 64 and the large 32, powers of two, which keep every ring read inside its array,
+and leave room for latencies well above the budget's 100 clocks. ``make test-unit_vrb_wr`` and
+``make test-unit_vrb_wr_large`` (``test_full_rate``) saw at most 43 and 14 entries in use at full rate with 100 clocks
+of latency, with no packet dropped for room. With the bench's latency raised (``VRB_WR_LATENCY=140 make
+sim-unit_vrb_wr.test_full_rate``) the same case ran without a drop at 140 clocks in the small build and 250 in the
+large, and dropped packets at 160 and 270. With the first sizing of 16 the large build already dropped packets at 120
+clocks.
 
 Landed frames
 ~~~~~~~~~~~~~

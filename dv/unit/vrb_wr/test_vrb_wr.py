@@ -12,7 +12,8 @@ from cocotb.triggers import ClockCycles, RisingEdge, with_timeout
 from vrb_wr_model import (
     MASK64, Config, WriteHalfModel, data_address, header_beat, read_build, tag_address, tag_word)
 
-LATENCY = 100
+# Write-response latency of the bench's memory; the environment can raise it to find the margin
+LATENCY = int(os.environ.get("VRB_WR_LATENCY", "100"))
 WATCHDOG_CYCLES = 60000
 # While a beam waits only for packets of its open frames, a landing shows within this many edges
 LAG_EDGES = 4
