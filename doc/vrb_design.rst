@@ -243,8 +243,7 @@ and leave room for latencies well above the budget's 100 clocks. ``make test-uni
 ``make test-unit_vrb_wr_large`` (``test_full_rate``) saw at most 43 and 14 entries in use at full rate with 100 clocks
 of latency, with no packet dropped for room. With the bench's latency raised (``VRB_WR_LATENCY=140 make
 sim-unit_vrb_wr.test_full_rate``) the same case ran without a drop at 140 clocks in the small build and 250 in the
-large, and dropped packets at 160 and 270. With the first sizing of 16 the large build already dropped packets at 120
-clocks.
+large, and dropped packets at 160 and 270.
 
 Landed frames
 ~~~~~~~~~~~~~
