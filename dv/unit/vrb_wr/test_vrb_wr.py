@@ -595,6 +595,10 @@ async def test_reset_in_flight(dut):
     async def body():
         frame_traffic(bench, frames=4, channels=channels)
         await ClockCycles(dut.clk, 150)
+        # Reset in the middle of a packet's way out of the FIFO, so that no place or beat count
+        # can carry over
+        while not int(dut.u_in.read_index.value):
+            await RisingEdge(dut.clk)
         assert bench.written and int(dut.wr_busy.value), "no write in flight at the reset"
         await bench.reset()
         await bench.set_enable(1)
