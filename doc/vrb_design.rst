@@ -238,9 +238,12 @@ settings, which change only while the block is drained.
 A packet is in flight from its data burst to its tag's response. At 100 clocks of latency that is D beats, 100
 clocks, a few clocks to stage and offer the tag, and 100 more, about 210 clocks in the small build and 225 in the
 large. One packet arrives every D + 1 clocks at full rate, so the small build needs about 42 entries and the large
-about 13. The small build has 64 (a power of two, which keeps every ring read inside its array), and the large keeps
-16. ``make test-unit_vrb_wr`` and ``make test-unit_vrb_wr_large`` saw at most 43 and 14 entries in use at full rate
-with 100 clocks of latency, with no packet dropped for room.
+about 14. We give the small build 64 and the large 32, powers of two, which keep every ring read inside its array,
+and leave room for latencies well above the budget's 100 clocks. ``make test-unit_vrb_wr`` and
+``make test-unit_vrb_wr_large`` (``test_full_rate``) saw at most 43 and 14 entries in use at full rate with 100 clocks
+of latency, with no packet dropped for room. With the bench's latency raised (``VRB_WR_LATENCY=140 make
+sim-unit_vrb_wr.test_full_rate``) the same case ran without a drop at 140 clocks in the small build and 250 in the
+large, and dropped packets at 160 and 270.
 
 Landed frames
 ~~~~~~~~~~~~~
@@ -289,10 +292,13 @@ invariants over the tag queue, and the bound grows steeply in time (15 clocks ta
 ``make test-unit_vrb_wr`` runs the two units together against a memory that answers each burst 100 clocks after its
 last beat, with injectable errors and stalls. An expectation written from the interface specification follows the
 stream as accepted and checks every write's address and data, the order of the tags, the frame state in every clock,
-every counter event, and that no landed frame is ever ahead of its definition or short of it at rest. The cases are
+every counter event, that no landed frame is ever ahead of its definition or short of it at rest, and that no packet
+is still counted as waiting at rest. Where no error response is injected, it also checks the lateness bound of the
+specification's Writes section while a beam waits only for its open frames, allowing one clock for when the bench
+samples (a landed frame must show within four edges). The cases are
 full rate, error responses, framing faults mixed with disable and re-enable, a held W channel, drawn latencies
-with stalls, errors and restarts, and a frame whose tag waits while a later header is dropped for room (it must land
-with that tag's response and not before).
+with stalls, errors and restarts, a frame whose tag waits while a later header is dropped for room (it must land
+with that tag's response and not before), and a reset with packets in the FIFO and writes in flight.
 
 Trigger unit
 ------------

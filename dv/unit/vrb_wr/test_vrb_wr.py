@@ -12,8 +12,11 @@ from cocotb.triggers import ClockCycles, RisingEdge, with_timeout
 from vrb_wr_model import (
     MASK64, Config, WriteHalfModel, data_address, header_beat, read_build, tag_address, tag_word)
 
-LATENCY = 100
+# Write-response latency of the bench's memory; the environment can raise it to find the margin
+LATENCY = int(os.environ.get("VRB_WR_LATENCY", "100"))
 WATCHDOG_CYCLES = 60000
+# While a beam waits only for packets of its open frames, a landing shows within this many edges
+LAG_EDGES = 4
 DEBUG = bool(os.environ.get("VRB_DEBUG"))
 RESP_OKAY = 0
 RESP_SLVERR = 2
@@ -38,6 +41,7 @@ class Memory:
         self.latency = latency
         self.spread = spread
         self.stall = stall
+        self.failing = fail is not None
         self.fail = fail or (lambda burst: False)
         self.w_blocked = False
         self.addresses = deque()
@@ -62,6 +66,12 @@ class Memory:
             await RisingEdge(dut.clk)
             edge += 1
             if not dut.rst_n.value:
+                # The memory is reset with the block and forgets every burst
+                self.addresses.clear()
+                self.beats = []
+                self.bursts.clear()
+                self.answers.clear()
+                dut.m_axi_bvalid.value = 0
                 continue
             if dut.m_axi_awvalid.value and dut.m_axi_awready.value:
                 self.addresses.append((int(dut.m_axi_awaddr.value), int(dut.m_axi_awlen.value)))
@@ -115,6 +125,7 @@ class WriteBench:
         self.events = {name: 0 for name in ("framing", "room", "late", "gap", "idle", "pkt", "err")}
         self.lag_edges = 0
         self.most_in_flight = 0
+        self.history = deque(maxlen=LAG_EDGES + 1)
         self.edge = 0
         self.enable = 0
         self.start_pulse = 0
@@ -141,6 +152,27 @@ class WriteBench:
                 raise AssertionError("a port opened within two edges of reset")
         cocotb.start_soon(self.monitor())
         cocotb.start_soon(self.drive())
+
+    async def reset(self):
+        """Reset in mid-traffic: the block and the memory drop everything, and the expectation
+        starts again"""
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.regs_enable.value = 0
+        self.beats.clear()
+        await ClockCycles(dut.clk, 3)
+        self.model = WriteHalfModel(self.build, self.config)
+        self.data_wait.clear()
+        self.tag_wait.clear()
+        self.history.clear()
+        self.events = {name: 0 for name in self.events}
+        dut.rst_n.value = 1
+        for _ in range(2):
+            await RisingEdge(dut.clk)
+            if int(dut.s_axis_volt_tready.value) or int(dut.m_axi_awvalid.value) or int(dut.m_axi_wvalid.value):
+                raise AssertionError("a port opened within two edges of reset")
+        assert not int(dut.in_beam_live.value) and not int(dut.wr_beam_landed_valid.value)
+        assert not int(dut.in_busy.value) and not int(dut.wr_busy.value)
 
     async def set_enable(self, value):
         self.dut.regs_enable.value = value
@@ -170,7 +202,7 @@ class WriteBench:
             else:
                 dut.s_axis_volt_tvalid.value = 0
             await RisingEdge(dut.clk)
-            if offered and dut.s_axis_volt_tready.value:
+            if offered and self.beats and dut.s_axis_volt_tready.value:
                 self.beats.popleft()
 
     async def flush(self):
@@ -190,12 +222,14 @@ class WriteBench:
     async def monitor(self):
         dut = self.dut
         build = self.build
-        model = self.model
         frame_bits = build.frame_bits
         while True:
             await RisingEdge(dut.clk)
             self.edge += 1
             edge = self.edge
+            model = self.model
+            if not dut.rst_n.value:
+                continue
             live = int(dut.in_beam_live.value)
             landed_valid = int(dut.wr_beam_landed_valid.value)
             for beam in range(build.beams):
@@ -220,6 +254,7 @@ class WriteBench:
                         self.lag_edges += 1
                 elif exact is not None:
                     self.lag_edges += 1
+            self.check_lag(edge, landed_valid)
 
             model.snapshot(edge)
             if int(dut.regs_start.value):
@@ -246,6 +281,26 @@ class WriteBench:
             self.most_in_flight = max(self.most_in_flight, int(dut.u_wr.ring_count.value))
             if edge % 64 == 0:
                 model.retire_ended()
+
+    def check_lag(self, edge, landed_valid):
+        """With no error responses, a beam that has waited only for packets of its open frames for
+        LAG_EDGES edges, with no fresh start among them and a landed frame still, shows at least the
+        frame that had landed LAG_EDGES edges ago"""
+        model = self.model
+        now = [(model.landed(beam), model.open_only(beam), model.fresh_edge.get(beam))
+               for beam in range(self.build.beams)]
+        self.history.append(now)
+        if self.memory.failing or len(self.history) <= LAG_EDGES:
+            return
+        for beam in range(self.build.beams):
+            past = self.history[0][beam][0]
+            steps = [step[beam] for step in self.history]
+            if past is None or steps[-1][0] is None or not all(step[1] and step[2] == steps[0][2] for step in steps):
+                continue
+            landed = self.field(self.dut.wr_beam_landed, beam, self.build.frame_bits)
+            assert landed_valid >> beam & 1 and landed >= past, \
+                f"edge {edge}: beam {beam} shows landed {landed if landed_valid >> beam & 1 else None}, " \
+                f"but frame {past} had landed {LAG_EDGES} edges before"
 
     # Memory side
     def burst(self, burst, edge):
@@ -527,3 +582,29 @@ async def test_landed_in_write_order(dut):
         dut._log.info("frame %d landed %d clocks after its tag response", frame, clocks)
 
     await run_bench(bench, body)
+
+
+@cocotb.test()
+async def test_reset_in_flight(dut):
+    """A reset with packets in the FIFO and writes in flight clears the frame state, and the
+    write half then runs as after the first reset"""
+    bench = WriteBench(dut, seed=cocotb.RANDOM_SEED + 6)
+    build = bench.build
+    channels = None if build.channels <= 16 else list(range(12))
+
+    async def body():
+        frame_traffic(bench, frames=4, channels=channels)
+        await ClockCycles(dut.clk, 150)
+        # Reset in the middle of a packet's way out of the FIFO, so that no place or beat count
+        # can carry over
+        while not int(dut.u_in.read_index.value):
+            await RisingEdge(dut.clk)
+        assert bench.written and int(dut.wr_busy.value), "no write in flight at the reset"
+        await bench.reset()
+        await bench.set_enable(1)
+        frame_traffic(bench, frames=3, channels=channels)
+        while bench.beats:
+            await RisingEdge(dut.clk)
+
+    await run_bench(bench, body)
+    assert bench.model.counts["pkt"] > 0
