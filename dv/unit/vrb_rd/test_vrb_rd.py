@@ -105,6 +105,27 @@ async def test_valid_packets(dut):
 
 
 @cocotb.test()
+async def test_addresses_wrap(dut):
+    """Tag and data addresses wrap modulo 2^64 when the bases sit just below the top."""
+    bench = make_bench(dut, seed=33)
+    # the two regions must not share a word among the slots read here
+    bench.data_base = (1 << 64) - 4096
+    bench.tag_base = (1 << 64) - 6 * 16
+    await bench.start()
+    beam = 0
+    live_beam(bench, beam, newest=11, start=0)
+    channels = [0, 1, bench.channels - 1]
+    write_frames(bench, beam, channels, range(0, 8))
+    bench.queue_dump(dump_of(bench, beam, channels, 0, 8))
+    await bench.drain()
+    outcomes = bench.check_dumps()
+    assert states_of(outcomes) == [VALID] * len(outcomes)
+    wrapped = [burst for burst in bench.bursts if burst.address < bench.data_base and burst.address < bench.tag_base]
+    assert wrapped, "no read wrapped past 2^64"
+    bench.finish()
+
+
+@cocotb.test()
 async def test_mixed_states(dut):
     """Expired, missing, read error, not written and valid packets in one dump, with error counts."""
     bench = make_bench(dut, seed=22, wait_limit=300)
