@@ -527,13 +527,14 @@ N >= k + 2^F) at any clock from its tag read to the sample after its last data b
 on build sizes of its own (two channels, two data beats a packet, two reads ahead) with F = 2. The harness lets beam
 0's frame state move as the write half may move it, lets a write reach any slot whose frame the frame state has shown
 and which has not landed, and lets the memory answer with any timing, data and response. It asserts that a watched
-read whose slot was written between its tag read and its last data beat is not reported valid, and that the watched
-packet's item is its own. The check is bounded at 21 steps (clocks 0 to 20 after the reset), and the cover job
-(``mfb_vrb_rd_reuse_cover.sby``) finds the first watched packet shown at clock 18. So it covers every timing of
-writes, frame-state changes and responses around the first reads of a dump, but not long runs with many reads in
-flight, which the checker's property covers in simulation. The job takes about six minutes, and each further clock
-roughly doubles the solver's time. With the recheck's expiry test removed from a copy of the RTL, the job finds a
-counterexample.
+read whose slot was written between its tag read and its last data beat is expired by its recheck and not reported
+valid, and that the watched packet's item is its own. The check is bounded at 20 steps (clocks 0 to 19 after the
+reset), and the cover job (``mfb_vrb_rd_reuse_cover.sby``) finds the first watched packet shown at clock 18, a few
+clocks after its recheck. So it covers every timing of writes, frame-state changes and responses around the first
+reads of a dump, but not long runs with many reads in flight, which the checker's property covers in simulation. The
+job takes three to six minutes, depending on the machine's load, and each further clock roughly doubles the solver's
+time (21 steps took twelve minutes on a loaded machine). With the recheck's expiry test removed from a copy of the
+RTL, the job finds a counterexample.
 
 ================================================ =========== =====================================================
 result                                           figure      measured by

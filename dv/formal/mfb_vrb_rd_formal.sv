@@ -279,6 +279,7 @@ module mfb_vrb_rd_formal (
   logic [7:0] watch_alloc;
   logic watch_loaded;
   logic watch_shown;
+  logic watch_checked;
 
   wire [SLOT_BITS-1:0] tag_slot = m_axi_araddr[4+:SLOT_BITS];
   wire [SLOT_BITS-1:0] write_slot = {write_frame[1:0], write_channel};
@@ -287,6 +288,11 @@ module mfb_vrb_rd_formal (
   wire watch_open = watch_now || (watching && !watch_done);
   wire watch_write = write_valid && (write_slot == (watch_now ? tag_slot : watch_slot));
   wire watch_load = watching && dut.item_entry && !dut.head_plain && read_items == watch_alloc;
+
+  // Slots are taken in ring order from reset, so the watched read's slot is its place in that
+  // order, and its recheck is the first on that slot after its last data beat
+  wire watch_recheck = watch_done && !watch_checked && dut.rck_valid_s3 &&
+      dut.rck_slot_s3 == watch_alloc[$clog2(VRB_RD_PACKETS)-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -300,6 +306,7 @@ module mfb_vrb_rd_formal (
       watch_alloc <= '0;
       watch_loaded <= 1'b0;
       watch_shown <= 1'b0;
+      watch_checked <= 1'b0;
     end else begin
       if (watch_now) begin
         watching <= 1'b1;
@@ -313,6 +320,7 @@ module mfb_vrb_rd_formal (
       if (watch_open && watch_write) watch_hit <= 1'b1;
       if (watch_load) watch_loaded <= 1'b1;
       watch_shown <= watch_load;
+      if (watch_recheck) watch_checked <= 1'b1;
     end
   end
 
@@ -327,6 +335,8 @@ module mfb_vrb_rd_formal (
         assert (!(rd_item_state == VRB_STATE_VALID && watch_hit));
       end
       if (watch_load) assert (watch_done);
+      // the recheck itself expires a read whose slot was written, a few clocks before its item shows
+      if (watch_recheck && watch_hit) assert (dut.rck_expired_s3 || dut.rck_restarted_s3);
     end
   end
 

@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 21
+depth 20
 
 [engines]
 smtbmc boolector

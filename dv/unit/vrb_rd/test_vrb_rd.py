@@ -126,6 +126,25 @@ async def test_addresses_wrap(dut):
 
 
 @cocotb.test()
+async def test_high_frames(dut):
+    """Frames just below 2^40, where the low half of N - k borrows from a high half that is not zero."""
+    bench = make_bench(dut, seed=34)
+    await bench.start()
+    beam = bench.beams - 1
+    ring = 1 << bench.f
+    base = 1 << 40
+    newest = base + 4
+    live_beam(bench, beam, newest=newest, start=base - ring - 8, landed=newest - 2)
+    first = newest - ring - 2
+    write_frames(bench, beam, [5], range(first, newest - 1))
+    bench.queue_dump(Dump(beam, [Window(5, first, bench.max_packets)], 13, 14))
+    await bench.drain()
+    outcomes = bench.check_dumps()
+    assert states_of(outcomes) == [EXPIRED] * 3 + [VALID] * (bench.max_packets - 3), outcomes
+    bench.finish()
+
+
+@cocotb.test()
 async def test_mixed_states(dut):
     """Expired, missing, read error, not written and valid packets in one dump, with error counts."""
     bench = make_bench(dut, seed=22, wait_limit=300)
