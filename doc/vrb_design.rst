@@ -532,7 +532,7 @@ valid, and that the watched packet's item is its own. The check is bounded at 20
 reset), and the cover job (``mfb_vrb_rd_reuse_cover.sby``) finds the first watched packet shown at clock 18, a few
 clocks after its recheck. So it covers every timing of writes, frame-state changes and responses around the first
 reads of a dump, but not long runs with many reads in flight, which the checker's property covers in simulation. The
-job takes three to six minutes, depending on the machine's load, and each further clock roughly doubles the solver's
+job takes two to eight minutes, depending on the machine's load, and each further clock roughly doubles the solver's
 time (21 steps took twelve minutes on a loaded machine). With the recheck's expiry test removed from a copy of the
 RTL, the job finds a counterexample.
 
