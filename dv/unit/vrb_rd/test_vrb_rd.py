@@ -127,20 +127,23 @@ async def test_addresses_wrap(dut):
 
 @cocotb.test()
 async def test_high_frames(dut):
-    """Frames just below 2^40, where the low half of N - k borrows from a high half that is not zero."""
+    """Frames just below 2^40 and sample indices just below 2^63, where the low half of N - k borrows from a high
+    half that is not zero: three frames expire by age and the one just inside the ring is valid."""
     bench = make_bench(dut, seed=34)
     await bench.start()
-    beam = bench.beams - 1
     ring = 1 << bench.f
-    base = 1 << 40
-    newest = base + 4
-    live_beam(bench, beam, newest=newest, start=base - ring - 8, landed=newest - 2)
-    first = newest - ring - 2
-    write_frames(bench, beam, [5], range(first, newest - 1))
-    bench.queue_dump(Dump(beam, [Window(5, first, bench.max_packets)], 13, 14))
+    shift = bench.samples.bit_length() - 1
+    bases = {0: 1 << 40, bench.beams - 1: (1 << 63) >> shift}
+    for beam, base in bases.items():
+        newest = base + 4
+        live_beam(bench, beam, newest=newest, start=base - ring - 8, landed=newest - 2)
+        first = newest - ring - 2
+        write_frames(bench, beam, [5], range(first, newest - 1))
+        bench.queue_dump(Dump(beam, [Window(5, first, bench.max_packets)], beam, base))
     await bench.drain()
     outcomes = bench.check_dumps()
-    assert states_of(outcomes) == [EXPIRED] * 3 + [VALID] * (bench.max_packets - 3), outcomes
+    expected = [EXPIRED] * 3 + [VALID] * (bench.max_packets - 3)
+    assert states_of(outcomes) == expected * len(bases), outcomes
     bench.finish()
 
 
