@@ -395,11 +395,19 @@ class RdBench:
     async def drain(self, dumps=None):
         dumps = len(self.dumps) if dumps is None else dumps
         start = self.cycle
+        packets = sum(len(list(dump.packets())) for dump in self.dumps)
+        most_items = 2 * len(self.dumps) + packets * (1 + self.data_beats)
+        most_cycles = WATCHDOG_CYCLES + packets * (self.latency + 4 * (self.data_beats + 1))
         while self.trailers() < dumps:
             await RisingEdge(self.dut.clk)
             quiet = self.cycle - max(self.last_item_cycle, start)
             if quiet > WATCHDOG_CYCLES:
                 self.check(False, f"no item for {quiet} clocks, {self.trailers()} of {dumps} dumps done")
+                break
+            # a reader that repeats items never goes quiet, so the items and clocks are bounded too
+            if len(self.items) > most_items or self.cycle - start > most_cycles:
+                self.check(False, f"{len(self.items)} items in {self.cycle - start} clocks, {self.trailers()} of "
+                                  f"{dumps} dumps done")
                 break
         for _ in range(4):
             await RisingEdge(self.dut.clk)
