@@ -509,14 +509,16 @@ the buffer ports. ``rd_item_data`` is the read buffer's output through one multi
 Verification
 ~~~~~~~~~~~~
 
-The unit testbench (``dv/unit/vrb_rd``, ``make test-unit_vrb_rd`` and ``make test-unit_vrb_rd_large``) drives
-window items and the frame state, answers reads from a memory with 100 clocks of latency, random gaps and injected
-error responses, and compares every item with a Python implementation of the four rules. Rules 1 and 2 are checked
-at the clocks where the reader could have sampled the state, and the recheck at the exact clock the specification
-gives. Directed cases cover expiry at the recheck (including a header that shows exactly at the clock after the last
-data beat, and one that shows a clock later and must not count), a restart during a read, a wait that lands, a wait
-that runs out, a disable during a wait and a reset in mid-dump. Random dumps run with the frame state moving and with
-restarts below and above the newest frame.
+The unit testbench (``dv/unit/vrb_rd``, ``make test-unit_vrb_rd`` and ``make test-unit_vrb_rd_large``) drives window
+items and the frame state, answers reads from a memory with 100 clocks of latency, random gaps and injected error
+responses, and compares every item with a Python implementation of the four rules. Rules 1 and 2 are checked at the
+clocks where the reader could have sampled the state, and the recheck at the exact clock the specification gives.
+Directed cases cover expiry at the recheck (including a header that shows exactly at the clock after the last data
+beat, and one that shows a clock later and must not count), a restart during a read, a wait that lands, a wait that
+runs out, a disable during a wait, a reset in mid-dump, frames whose high half is not zero where N - k borrows (near
+frame 2^40 and sample index 2^63), and bases just below 2^64 so that both address adds wrap. Random dumps run with the
+frame state moving and with restarts below and above the newest frame. Every case bounds its items and clocks, so a
+reader that hangs or repeats items fails it.
 
 The bound checker (``mfb_vrb_rd_checker``) asserts the handshakes, the read burst shapes and their order, the room
 in the read buffer, at most ``VRB_RD_PACKETS`` packets in flight, the error count, items that follow the accepted
