@@ -131,7 +131,11 @@ module mfb_clus (
   reg [MFB_INDEX_W-1:0] carry_index[0:MFB_BEAMS-1];
   reg carry_bank[0:MFB_BEAMS-1];
   wire [BEAM_ADDR_W-1:0] set_slot = set_beam[BEAM_ADDR_W-1:0];
-  wire [CW-1:0] beam_carry_count = carry_count[set_slot];
+
+  // The open set's count is mirrored in a register of its own, because the beam select in front of
+  // the drain's decision and the carry store's address made the longest path of the unit
+  reg [CW-1:0] set_carry_count;
+  wire [CW-1:0] beam_carry_count = set_carry_count;
 
   // reload
   reg [CW-1:0] open_issued;
@@ -156,8 +160,8 @@ module mfb_clus (
   wire [MFB_RECORD_W-1:0] record_addr;
   wire [MFB_OPEN_W-1:0] record_index;
   wire [MFB_TRIAL_W-1:0] record_trial;
-  wire [TW-1:0] record_lo;
-  wire [TW-1:0] record_hi;
+  wire [MFB_REL_W-1:0] record_lo;
+  wire [MFB_REL_W-1:0] record_hi;
   wire [MFB_RECORD_COUNT_W-1:0] record_count;
   wire drop_valid;
   wire [MFB_RECORD_W-1:0] drop_addr;
@@ -169,8 +173,8 @@ module mfb_clus (
   wire word_valid;
   wire [MFB_OPEN_W-1:0] word_index;
   wire [1:0] word_slot;
-  wire [TW-1:0] word_lo;
-  wire [TW-1:0] word_hi;
+  wire [MFB_REL_W-1:0] word_lo;
+  wire [MFB_REL_W-1:0] word_hi;
   wire retire_valid;
   wire [MFB_OPEN_W-1:0] retire_index;
 
@@ -178,7 +182,7 @@ module mfb_clus (
       .clk               (clk),
       .rst_n             (rst_n),
       .table_link        (set_link),
-      .table_block_end   (set_block_end),
+      .table_base        (set_index[MFB_REL_W-1:0]),
       .table_cand_valid  (table_cand_valid),
       .table_cand_ready  (table_cand_ready),
       .table_cand_best   (table_cand_best),
@@ -373,8 +377,9 @@ module mfb_clus (
   // Carry store
   wire carry_write = d2_advance && (d2_action == ACT_CARRY);
   wire open_read = (state == ST_OPEN) && (open_issued != beam_carry_count);
-  wire [CARRY_ADDR_W-1:0] carry_addr = carry_write ?
-      {set_slot, beam_carry_count[MFB_OPEN_W-1:0]} : {set_slot, open_issued[MFB_OPEN_W-1:0]};
+  // Reloads happen only in ST_OPEN and carries never do, so the state picks the address
+  wire [CARRY_ADDR_W-1:0] carry_addr = (state == ST_OPEN) ?
+      {set_slot, open_issued[MFB_OPEN_W-1:0]} : {set_slot, beam_carry_count[MFB_OPEN_W-1:0]};
 
   mfb_ram_sp #(
       .WIDTH (MFB_CARRY_W),
@@ -438,6 +443,11 @@ module mfb_clus (
   end
 
   assign record_clear = start_open || scan_open;
+
+  // Only an opening set takes up the carried words, so a flush's open needs no time base
+  wire [MFB_LINK_W-1:0] desc_link = desc_cbank ? regs_thr_bank1[MFB_THR_LINK_LSB+:MFB_LINK_W] :
+      regs_thr_bank0[MFB_THR_LINK_LSB+:MFB_LINK_W];
+  wire [TW-1:0] open_origin = carry_index[desc_beam[BEAM_ADDR_W-1:0]][TW-1:0];
   assign retire_valid = d2_advance;
   assign retire_index = d2_index;
 
@@ -446,6 +456,9 @@ module mfb_clus (
       .rst_n             (rst_n),
       .trace_open_valid  (record_clear),
       .trace_open_beam   (start_open ? desc_beam[BEAM_ADDR_W-1:0] : scan_slot),
+      .trace_open_index  (desc_index[TW-1:0]),
+      .trace_open_origin (open_origin),
+      .trace_open_link   (desc_link),
       .trace_record_valid(record_valid),
       .trace_record_addr (record_addr),
       .trace_record_index(record_index),
@@ -477,8 +490,6 @@ module mfb_clus (
       .trace_word_hi     (word_hi)
   );
 
-  wire [MFB_LINK_W-1:0] desc_link = desc_cbank ? regs_thr_bank1[MFB_THR_LINK_LSB+:MFB_LINK_W] :
-      regs_thr_bank0[MFB_THR_LINK_LSB+:MFB_LINK_W];
 
   integer beam;
 
@@ -515,6 +526,7 @@ module mfb_clus (
       clus_cnt_early <= 1'b0;
       clus_cnt_carry_full <= 1'b0;
       clus_cnt_forced <= 1'b0;
+      set_carry_count <= {CW{1'b0}};
       for (beam = 0; beam < MFB_BEAMS; beam = beam + 1) begin
         carry_count[beam] <= {CW{1'b0}};
         carry_index[beam] <= {MFB_INDEX_W{1'b0}};
@@ -572,6 +584,7 @@ module mfb_clus (
         set_block_end <= desc_index[TW-1:0] + MFB_BLOCK;
         set_closed <= 16'd0;
         set_forced <= 16'd0;
+        set_carry_count <= carry_count[desc_beam[BEAM_ADDR_W-1:0]];
         open_issued <= {CW{1'b0}};
         state <= ST_OPEN;
       end
@@ -616,6 +629,7 @@ module mfb_clus (
       end
       if (open_done) begin
         carry_count[set_slot] <= {CW{1'b0}};
+        set_carry_count <= {CW{1'b0}};
         state <= flush_active ? ST_CLOSE_SWEEP : (trace_pending ? ST_TRACE : ST_RUN);
       end
 
@@ -632,6 +646,7 @@ module mfb_clus (
           set_flush <= 1'b1;
           set_closed <= 16'd0;
           set_forced <= 16'd0;
+          set_carry_count <= carry_count[scan_slot];
           open_issued <= {CW{1'b0}};
           state <= ST_OPEN;
         end
@@ -647,6 +662,7 @@ module mfb_clus (
       // drained entries
       if (carry_write) begin
         carry_count[set_slot] <= beam_carry_count + 1'b1;
+        set_carry_count <= beam_carry_count + 1'b1;
       end
       if (d2_advance && (d2_action != ACT_CARRY)) begin
         if (set_closed != 16'hFFFF) begin
