@@ -105,6 +105,49 @@ async def test_valid_packets(dut):
 
 
 @cocotb.test()
+async def test_addresses_wrap(dut):
+    """Tag and data addresses wrap modulo 2^64 when the bases sit just below the top."""
+    bench = make_bench(dut, seed=33)
+    # the two regions must not share a word among the slots read here
+    bench.data_base = (1 << 64) - 4096
+    bench.tag_base = (1 << 64) - 6 * 16
+    await bench.start()
+    beam = 0
+    live_beam(bench, beam, newest=11, start=0)
+    channels = [0, 1, bench.channels - 1]
+    write_frames(bench, beam, channels, range(0, 8))
+    bench.queue_dump(dump_of(bench, beam, channels, 0, 8))
+    await bench.drain()
+    outcomes = bench.check_dumps()
+    assert states_of(outcomes) == [VALID] * len(outcomes)
+    wrapped = [burst for burst in bench.bursts if burst.address < bench.data_base and burst.address < bench.tag_base]
+    assert wrapped, "no read wrapped past 2^64"
+    bench.finish()
+
+
+@cocotb.test()
+async def test_high_frames(dut):
+    """Frames just below 2^40 and sample indices just below 2^63, where the low half of N - k borrows from a high
+    half that is not zero: three frames expire by age and the one just inside the ring is valid."""
+    bench = make_bench(dut, seed=34)
+    await bench.start()
+    ring = 1 << bench.f
+    shift = bench.samples.bit_length() - 1
+    bases = {0: 1 << 40, bench.beams - 1: (1 << 63) >> shift}
+    for beam, base in bases.items():
+        newest = base + 4
+        live_beam(bench, beam, newest=newest, start=base - ring - 8, landed=newest - 2)
+        first = newest - ring - 2
+        write_frames(bench, beam, [5], range(first, newest - 1))
+        bench.queue_dump(Dump(beam, [Window(5, first, bench.max_packets)], beam, base))
+    await bench.drain()
+    outcomes = bench.check_dumps()
+    expected = [EXPIRED] * 3 + [VALID] * (bench.max_packets - 3)
+    assert states_of(outcomes) == expected * len(bases), outcomes
+    bench.finish()
+
+
+@cocotb.test()
 async def test_mixed_states(dut):
     """Expired, missing, read error, not written and valid packets in one dump, with error counts."""
     bench = make_bench(dut, seed=22, wait_limit=300)
