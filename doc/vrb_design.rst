@@ -408,12 +408,17 @@ Verification
 ``dv/sva/mfb_vrb_trig_checker.sv`` and ``mfb_vrb_trig_sweep_checker.sv`` are bound to the unit in every
 simulation. They check every handshake, the queue bounds and ``tready`` against a full queue, the window items (frames
 from 1 to MAXP, channels in order from 0, one last item per dump), one start item per queued trigger in queue order,
-and the delay table port.
+the delay table port, and progress (the unit takes no more than 32 clocks between items while the reader never holds
+ready low for three clocks in a row). The checker also works out t for every start item, and the first frame, frame
+count and cut of every channel item, from the registers and its own copy of the delay words written through
+``regs_delay_*``, so the block's tests check the window arithmetic as well. A channel whose delay word was never
+written is not compared, because the table is not reset.
 
 The unit tests in ``dv/unit/vrb_trig`` run on both builds (``unit_vrb_trig``, ``unit_vrb_trig_large``). They compare
 every item with an exact-integer computation of the Windows section written for the testbench, under random registers
 and delays, triggers with toa near 0 and 2^64, random backpressure on the reader and gaps on the stream, and they
-cover the drops, a full queue, a reset in mid-sweep with a trigger in the first clock after it, and the channel rate.
+cover the drops (directed, and random beats with the enable switched between them), a full queue, a reset in
+mid-sweep with a trigger in the first clock after it, and the channel rate.
 
 SymbiYosys proves the unit's share of "every accepted trigger gives exactly one dump" on the small build, without a
 bound, and the same properties are written as concurrent assertions in the checkers. The reader's ``rd_win_ready`` is
@@ -571,9 +576,12 @@ stage, and ``m_axis_dump_tready`` reaches only the output buffer. The unit has n
 Verification
 ~~~~~~~~~~~~
 
-``dv/sva/mfb_vrb_dump_checker.sv`` is bound to the unit in every simulation. It checks every handshake and the order
-of the beats in every dump, with exactly D data beats after each valid packet beat, and the trailer's tallies. The
-unit tests ``unit_vrb_dump`` and ``unit_vrb_dump_large`` feed random dumps and compare every beat and counter event.
+``dv/sva/mfb_vrb_dump_checker.sv`` is bound to the unit in every simulation. It checks every handshake, the order
+of the beats in every dump, with exactly D data beats after each valid packet beat, the trailer's tallies and
+sequence number, one header pair per start item and one trailer per end item, and progress (an offered item is taken
+within 8 clocks while the stream never holds ready low for three clocks in a row). The unit tests ``unit_vrb_dump``
+and ``unit_vrb_dump_large`` feed random dumps and compare every beat and counter event. The sequence number's wrap
+is tested by setting the count to 2^32 - 2 while idle, because four billion dumps are out of reach.
 
 SymbiYosys proves the formatting on the small build, with the stream's ``tready`` free except that it never stays low
 for more than two clocks in a row.
