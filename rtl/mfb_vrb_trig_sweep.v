@@ -261,12 +261,11 @@ module mfb_vrb_trig_sweep (
 
   // Stages 2 to 4: trial * DELAY from two registered partial products, then / 2^8 rounded
   // toward minus infinity, which is the product's upper bits
-  wire [VRB_TRIAL_W+DELAY_PIECE-1:0] partial_low = bank_trial[bank_s2] * delay_s2[DELAY_PIECE-1:0];
-  wire signed [VRB_TRIAL_W+DELAY_PIECE:0] partial_high = $signed(
-      {1'b0, bank_trial[bank_s2]}
-  ) * $signed(
-      delay_s2[VRB_DELAY_W-1:DELAY_PIECE]
-  );
+  wire [VRB_TRIAL_W-1:0] trial_s2 = bank_trial[bank_s2];
+  wire signed [VRB_TRIAL_W:0] trial_signed_s2 = {1'b0, trial_s2};
+  wire signed [VRB_DELAY_W-DELAY_PIECE-1:0] delay_high_s2 = delay_s2[VRB_DELAY_W-1:DELAY_PIECE];
+  wire [VRB_TRIAL_W+DELAY_PIECE-1:0] partial_low = trial_s2 * delay_s2[DELAY_PIECE-1:0];
+  wire signed [VRB_TRIAL_W+DELAY_PIECE:0] partial_high = trial_signed_s2 * delay_high_s2;
   // The floor drops the product's fraction bits
   /* verilator lint_off UNUSEDSIGNAL */
   wire [PRODUCT_W-1:0] product_s3 = {partial_high_s3, {DELAY_PIECE{1'b0}}} +
