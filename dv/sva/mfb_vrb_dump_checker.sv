@@ -100,23 +100,16 @@ module mfb_vrb_dump_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
     trailers_sent <= ends_taken && ends_taken <= trailers_sent + 2);
 
-  // Progress: an offered item is taken within 8 clocks, as the formal proof has it, counted
-  // afresh whenever the stream has held ready low for a third clock in a row
-  int unsigned ready_low_run;
-  int unsigned stall_run;
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ready_low_run <= 0;
-      stall_run <= 0;
-    end else begin
-      ready_low_run <= m_axis_dump_tready ? 0 : ready_low_run + 1;
-      if (!rd_item_valid || dump_item_ready || (!m_axis_dump_tready && ready_low_run >= 2)) stall_run <= 0;
-      else stall_run <= stall_run + 1;
-    end
-  end
-
-  a_progress :
-  assert property (@(posedge clk) disable iff (!rst_n) stall_run < 8);
+  // Progress: an offered item is taken within 8 clocks, as the formal proof has it
+  mfb_vrb_progress_checker #(
+      .BOUND(8)
+  ) u_progress (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .waiting(rd_item_valid),
+      .moved  (dump_item_ready),
+      .ready  (m_axis_dump_tready)
+  );
 
   // Reset
   // A flop that saw no falling reset edge holds its power-up value until the first rising edge

@@ -180,23 +180,16 @@ module mfb_vrb_trig_checker (
       {trig_win_cut, trig_win_frames, trig_win_frame} ==
       window(dump_words, dump_t, delay_copy[trig_win_channel]));
 
-  // Progress: busy for fewer than 32 clocks without an item taken, as the formal proof has it,
-  // counted afresh whenever the reader has held ready low for a third clock in a row
-  int unsigned ready_low_run;
-  int unsigned stall_run;
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ready_low_run <= 0;
-      stall_run <= 0;
-    end else begin
-      ready_low_run <= rd_win_ready ? 0 : ready_low_run + 1;
-      if (win_take || !trig_busy || (!rd_win_ready && ready_low_run >= 2)) stall_run <= 0;
-      else stall_run <= stall_run + 1;
-    end
-  end
-
-  a_progress :
-  assert property (@(posedge clk) disable iff (!rst_n) stall_run < 32);
+  // Progress: busy for fewer than 32 clocks without an item taken, as the formal proof has it
+  mfb_vrb_progress_checker #(
+      .BOUND(32)
+  ) u_progress (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .waiting(trig_busy),
+      .moved  (win_take),
+      .ready  (rd_win_ready)
+  );
 
   // Reset
   // A flop that saw no falling reset edge holds its power-up value until the first rising edge
