@@ -315,9 +315,10 @@ that fills the queue. While the queue is full no beat is taken at all, word 0 in
 dropped by their second word still wait for room like the others.
 
 A trigger leaves the queue when ``mfb_vrb_trig_ref`` is free, so besides the full queue one trigger can be in the
-reference-time unit and two can be swept (see banks below). With a reader that never takes an item, the intake
-therefore takes ``VRB_TRIG_DEPTH + 2`` triggers before ``tready`` falls for good, because the first dump fills the
-pipeline before it stops.
+reference-time unit and two can be swept (see the banks of the channel sweep). With a reader that never takes an
+item, the intake takes ``VRB_TRIG_DEPTH + 2`` triggers before ``tready`` falls for good, because the first dump fills
+the pipeline and stops before the second bank is taken (``make test-unit_vrb_trig``, ``test_queue_full`` prints the
+count).
 
 Reference time
 ~~~~~~~~~~~~~~
