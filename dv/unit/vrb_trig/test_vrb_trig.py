@@ -498,7 +498,7 @@ async def test_random_framing(dut):
     bench.ready_chance = 0.6
     bench.valid_chance = 0.7
     beats = []
-    for _ in range(60 if build.channels == 16 else 12):
+    for _ in range(60 if build.channels == 16 else 40):
         last = rng.random() < 0.5
         data = word1_of(rng, rng.randrange(8)) if last else rng.getrandbits(64)
         bench.enable = int(rng.random() < 0.8)
