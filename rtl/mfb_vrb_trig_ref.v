@@ -1,10 +1,10 @@
 // Reference voltage sample and window spans of the trigger at the head of the queue
 //
 // We take the 68-bit time of arrival 16 bits a clock and multiply each piece by RATIO as two
-// registered partial products, which the next clock folds into a running carry. Once the
-// fifth piece is folded in, the product's bits 75:12 are added to OFFSET in two 32-bit halves. The result
-// waits here until the sweep takes it, so the next trigger is worked out while the current
-// one is swept.
+// registered partial products, which the next clock folds into a running carry. Once the fifth
+// piece is folded in, the product's bits 75:12 are added to OFFSET in two 32-bit halves. The
+// result waits here until the sweep takes it, so the next trigger is worked out while the
+// current one is swept.
 module mfb_vrb_trig_ref (
     clk,
     rst_n,
