@@ -43,6 +43,11 @@ module mfb_bitonic_sort_formal #(
     else history_valid <= {history_valid[LATENCY-2:0], in_valid};
   end
 
+  // A set enters no earlier than the clock in which the set before it leaves
+  always_comb begin
+    if (in_valid) assume (history_valid[LATENCY-2:0] == '0);
+  end
+
   // Start in reset
   logic started = 1'b0;
 
