@@ -100,6 +100,17 @@ module mfb_vrb_dump_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
     trailers_sent <= ends_taken && ends_taken <= trailers_sent + 2);
 
+  // Progress: an offered item is taken within 8 clocks, as the formal proof has it
+  mfb_vrb_progress_checker #(
+      .BOUND(8)
+  ) u_progress (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .waiting(rd_item_valid),
+      .moved  (dump_item_ready),
+      .ready  (m_axis_dump_tready)
+  );
+
   // Reset
   // A flop that saw no falling reset edge holds its power-up value until the first rising edge
   // in reset, so the checks start once the reset has been low at a rising edge.

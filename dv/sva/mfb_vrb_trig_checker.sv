@@ -180,6 +180,17 @@ module mfb_vrb_trig_checker (
       {trig_win_cut, trig_win_frames, trig_win_frame} ==
       window(dump_words, dump_t, delay_copy[trig_win_channel]));
 
+  // Progress: busy for fewer than 32 clocks without an item taken, as the formal proof has it
+  mfb_vrb_progress_checker #(
+      .BOUND(32)
+  ) u_progress (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .waiting(trig_busy),
+      .moved  (win_take),
+      .ready  (rd_win_ready)
+  );
+
   // Reset
   // A flop that saw no falling reset edge holds its power-up value until the first rising edge
   // in reset, so the checks start once the reset has been low at a rising edge.
