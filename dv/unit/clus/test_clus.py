@@ -618,7 +618,7 @@ async def test_time_wrap(dut):
             index = (index + jump) % (1 << 64)
     await bench.run(stream.bundles)
     check(bench, stream.model)
-    carried = [record for record in cluster_records(bench.records) if field(record, P["MFB_CR_CARRIED_BIT"], 1)]
+    carried = [record for record in cluster_records(bench.records) if layout.decode_candidate(record)["carried"]]
     assert carried, "no carried cluster was reported"
 
 
