@@ -29,7 +29,7 @@ include $(sort $(wildcard dv/*/test.mk dv/*/*/test.mk dv/*/*/*/test.mk))
 include $(wildcard dv/formal/*.mk dv/coverage/*.mk dv/tb/measure.mk)
 include tools/tools.mk
 
-.PHONY: all ci lint test elab mutants coverage synth pnr gls formal model clean
+.PHONY: all ci lint test elab mutants coverage synth pnr gls gls-vrb formal model clean
 .DEFAULT_GOAL := ci
 
 # Check lists. The ring-buffer controller is a second top, and its lint and elaboration entries
@@ -314,7 +314,7 @@ mutant-%:
 
 # Synthesis of the top or of one unit at the slow corner, outside CI
 SYNTH_BUILD ?= small
-SYNTH_LIST ?= rtl/mfb_$(SYNTH_BUILD).f
+SYNTH_TOP ?= $(TOP)
 ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
   INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
@@ -326,21 +326,27 @@ SYNTH_MACRO_LIBS := $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(SYNTH_MACRO
 # The units of the top stay whole, so that the reports count each one
 SYNTH_UNITS := mfb_rst_sync mfb_ingest mfb_ctx mfb_dec mfb_norm mfb_fir mfb_sel mfb_peak mfb_time \
   mfb_clus mfb_topk mfb_out mfb_regs
+VRB_SYNTH_UNITS := mfb_rst_sync mfb_vrb_in mfb_vrb_wr mfb_vrb_trig mfb_vrb_rd mfb_vrb_dump mfb_vrb_regs
 comma := ,
-SYNTH_INSTANCES = $(subst $(eval) ,$(comma),$(foreach unit,$(SYNTH_UNITS),$(patsubst mfb_%,u_%,$(unit))=$(unit)))
+# $(1) top: its file list, the units it keeps whole and their instance=module pairs
+synth_list = rtl/$(if $(filter $(VRB_TOP),$(1)),mfb_vrb,mfb)_$(SYNTH_BUILD).f
+synth_units = $(if $(filter $(TOP),$(1)),$(SYNTH_UNITS),$(if $(filter $(VRB_TOP),$(1)),$(VRB_SYNTH_UNITS)))
+synth_instances = $(subst $(eval) ,$(comma),$(foreach unit,$(call synth_units,$(1)),$(patsubst \
+  mfb_%,u_%,$(patsubst mfb_vrb_%,mfb_%,$(unit)))=$(unit)))
 
 synth:
-	$(call run_checks,synth-$(TOP))
+	$(call run_checks,synth-$(SYNTH_TOP))
 
 synth-%:
 	@$(entry_start)
 	@mkdir -p $(BUILD)/synth/$(SYNTH_BUILD)/$* $(SUMMARY)
 	@echo "synthesis $* ($(SYNTH_BUILD) build)"
-	@$(call synth_command,$*,$(SYNTH_LIST),syn/mfb.sdc,$(BUILD)/synth/$(SYNTH_BUILD)/$*,$(if \
-	    $(filter $(TOP),$*),$(SYNTH_UNITS))) \
+	@$(call synth_command,$*,$(call synth_list,$*),syn/mfb.sdc,$(BUILD)/synth/$(SYNTH_BUILD)/$*,$(call \
+	    synth_units,$*)) \
 	    > $(BUILD)/synth/$(SYNTH_BUILD)/$*/synth.log 2>&1; result=$$?; \
 	  if [ $$result -eq 0 ] && $(call synth_met,$(BUILD)/synth/$(SYNTH_BUILD)/$*/synth.log) \
-	    $(if $(filter $(TOP),$*),&& $(call synth_tables,$(BUILD)/synth/$(SYNTH_BUILD)/$*,$(SYNTH_INSTANCES)) \
+	    $(if $(call synth_units,$*),&& $(call synth_tables,$(BUILD)/synth/$(SYNTH_BUILD)/$*,$(call \
+	      synth_instances,$*)) \
 	      >> $(BUILD)/synth/$(SYNTH_BUILD)/$*/synth.log 2>&1); \
 	  then status=pass; else status=fail; fi; \
 	  $(RESULTS) record --name synth.$(SYNTH_BUILD).$* --status $$status \
@@ -351,7 +357,8 @@ synth-%:
 # reports and proved equal to its RTL.
 PNR_BUILD ?= small
 PNR_UNITS ?= mfb_topk mfb_sel mfb_dec mfb_time mfb_ingest mfb_ctx mfb_out mfb_regs mfb_regs_ctrl mfb_regs_count \
-  mfb_peak mfb_fir mfb_norm mfb_clus
+  mfb_peak mfb_fir mfb_norm mfb_clus $(VRB_PNR_UNITS)
+VRB_PNR_UNITS := mfb_vrb_in mfb_vrb_wr mfb_vrb_trig mfb_vrb_rd mfb_vrb_dump mfb_vrb_regs
 NUM_CORES ?= 4
 # The flow's make always runs serially, even under make -j. Its rule for the floorplan's
 # constraints names 2_1_floorplan.sdc, which only the floorplan step writes and no rule makes,
@@ -362,6 +369,7 @@ FLOW_MAKE = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile
 pnr_dir = $(CURDIR)/$(BUILD)/pnr/$(PNR_BUILD)/$(1)
 pnr_results = $(call pnr_dir,$(1))/results/asap7/mfb_$(PNR_BUILD)_$(1)/base
 pnr_reports = $(call pnr_dir,$(1))/reports/asap7/mfb_$(PNR_BUILD)_$(1)/base
+pnr_list = rtl/$(if $(filter mfb_vrb%,$(1)),mfb_vrb,mfb)_$(PNR_BUILD).f
 pnr_flow = $(FLOW_MAKE) DESIGN_CONFIG=$(CURDIR)/syn/layout/config.mk DESIGN_NAME=$(1) \
   MFB_LAYOUT_BUILD=$(PNR_BUILD) MFB_SYN_DIR=$(CURDIR)/syn MFB_LAYOUT_MACROS="$(SYNTH_MACROS)" \
   WORK_HOME=$(call pnr_dir,$(1)) FLOW_VARIANT=base NUM_CORES=$(NUM_CORES) OPENROAD_EXE=$(LAYOUT_EXE) \
@@ -375,7 +383,7 @@ pnr-%:
 	@mkdir -p $(call pnr_dir,$*)/synth $(call pnr_results,$*) $(SUMMARY)
 	@echo "layout $* ($(PNR_BUILD) build)"
 	@log=$(call pnr_dir,$*)/pnr.log; : > $$log; status=fail; \
-	  if $(call synth_command,$*,rtl/mfb_$(PNR_BUILD).f,syn/mfb.sdc,$(call pnr_dir,$*)/synth,) >> $$log 2>&1 \
+	  if $(call synth_command,$*,$(call pnr_list,$*),syn/mfb.sdc,$(call pnr_dir,$*)/synth,) >> $$log 2>&1 \
 	    && cp $(call pnr_dir,$*)/synth/netlist.v $(call pnr_results,$*)/1_2_yosys.v \
 	    && cp syn/mfb.sdc $(call pnr_results,$*)/1_2_yosys.sdc \
 	    && $(call pnr_flow,$*) finish >> $$log 2>&1 \
@@ -383,18 +391,22 @@ pnr-%:
 	      RUN_LOG_NAME_STEM=7_final_checks >> $$log 2>&1 \
 	    && $(PYTHON) syn/layout/check_reports.py --reports $(call pnr_reports,$*) \
 	      --logs $(call pnr_dir,$*)/logs/asap7/mfb_$(PNR_BUILD)_$*/base >> $$log 2>&1 \
-	    && $(call equiv_command,$*,rtl/mfb_$(PNR_BUILD).f,$(call pnr_results,$*)/6_final.v,$(call \
+	    && $(call equiv_command,$*,$(call pnr_list,$*),$(call pnr_results,$*)/6_final.v,$(call \
 	      pnr_dir,$*)/synth/stages,$(call pnr_dir,$*)/equiv) >> $$log 2>&1; \
 	  then status=pass; fi; \
 	  $(RESULTS) record --name pnr.$(PNR_BUILD).$* --status $$status --log $$log --out $(SUMMARY)/$@.tsv
 
 # Gate-level tests of the small build's synthesized netlist (from make synth), outside CI.
 # Registers start unknown, and the cells' own models run without timing.
-GLS_NETLIST ?= $(BUILD)/synth/small/$(TOP)/netlist.v
+# GLS_NETLIST, when set, takes the place of the top's netlist from make synth.
+GLS_NETLIST ?=
 GLS_CELL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GLS_SOURCES = $(GLS_NETLIST) $(wildcard $(GLS_CELL_DIR)/*_RVT_*.v) $(GLS_CELL_DIR)/empty.v \
+# $(1) top
+gls_netlist = $(or $(GLS_NETLIST),$(BUILD)/synth/small/$(1)/netlist.v)
+gls_sources = $(call gls_netlist,$(1)) $(wildcard $(GLS_CELL_DIR)/*_RVT_*.v) $(GLS_CELL_DIR)/empty.v \
   $(addprefix rtl/macros/,$(addsuffix .v,$(SYNTH_MACROS)))
 GLS_TESTS := gls_reset gls_traffic
+VRB_GLS_TESTS := gls_vrb_reset gls_vrb_dump
 gls_reset_TOP := $(TOP)
 gls_reset_MODULE := test_gls_reset
 gls_reset_DIR := dv/gls
@@ -403,17 +415,30 @@ gls_traffic_TOP := $(TOP)
 gls_traffic_MODULE := test_top_traffic
 gls_traffic_DIR := dv/tb
 gls_traffic_FILTER := test_single_series
+gls_vrb_reset_TOP := $(VRB_TOP)
+gls_vrb_reset_MODULE := test_gls_reset
+gls_vrb_reset_DIR := dv/gls
+gls_vrb_reset_FILTER := test_reset_from_unknown
+gls_vrb_dump_TOP := $(VRB_TOP)
+gls_vrb_dump_MODULE := test_vrb_dump
+gls_vrb_dump_DIR := dv/vrb/tb
+gls_vrb_dump_FILTER := test_single_dump
 
 gls:
 	$(call run_checks,$(GLS_TESTS))
+
+# The controller's netlist comes from make synth SYNTH_TOP=mfb_vrb
+gls-vrb:
+	$(call run_checks,$(VRB_GLS_TESTS))
 
 gls_%:
 	@mkdir -p $(BUILD)/gls/$@ $(SUMMARY)
 	@rm -f $(BUILD)/gls/$@/results.xml
 	@echo "gate-level test $@"
-	@test -s $(GLS_NETLIST) || { echo "no netlist at $(GLS_NETLIST): run make synth first"; exit 1; }; \
+	@test -s $(call gls_netlist,$($@_TOP)) || { echo "no netlist at $(call gls_netlist,$($@_TOP)):" \
+	    "run make synth first"; exit 1; }; \
 	  $(call cocotb_env,$@,$(CURDIR)/$(BUILD)/gls/$@/results.xml) COCOTB_TEST_FILTER=$($@_FILTER) \
-	  timeout $(TEST_TIMEOUT) $(call gls_command,$($@_TOP),$(GLS_SOURCES)) \
+	  timeout $(TEST_TIMEOUT) $(call gls_command,$($@_TOP),$(call gls_sources,$($@_TOP))) \
 	  > $(BUILD)/gls/$@/sim.log 2>&1; result=$$?; \
 	  $(RESULTS) check --name $@ --results $(BUILD)/gls/$@/results.xml --exit $$result \
 	    --log $(BUILD)/gls/$@/sim.log --known $(KNOWN_FAILURES) --out $(SUMMARY)/$@.tsv
