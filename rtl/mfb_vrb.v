@@ -109,6 +109,7 @@ module mfb_vrb #(
   // packet intake
   wire [VRB_BEAMS-1:0] in_beam_live;
   wire [VRB_BEAMS*FW-1:0] in_beam_newest;
+  wire [VRB_BEAMS*FW-1:0] in_beam_closed;
   wire [VRB_BEAMS*FW-1:0] in_beam_start;
   wire [VRB_BEAMS*RW-1:0] in_beam_restarts;
   wire [VRB_BEAMS*FW-1:0] in_beam_prev;
@@ -205,6 +206,7 @@ module mfb_vrb #(
       .regs_start        (regs_start),
       .in_beam_live      (in_beam_live),
       .in_beam_newest    (in_beam_newest),
+      .in_beam_closed    (in_beam_closed),
       .in_beam_start     (in_beam_start),
       .in_beam_restarts  (in_beam_restarts),
       .in_beam_prev      (in_beam_prev),
@@ -250,6 +252,7 @@ module mfb_vrb #(
       .regs_tag_base       (regs_tag_base),
       .in_beam_live        (in_beam_live),
       .in_beam_newest      (in_beam_newest),
+      .in_beam_closed      (in_beam_closed),
       .in_beam_restarts    (in_beam_restarts),
       .in_beam_prev        (in_beam_prev),
       .in_beam_span        (in_beam_span),

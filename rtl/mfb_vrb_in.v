@@ -16,6 +16,7 @@ module mfb_vrb_in (
     regs_start,
     in_beam_live,
     in_beam_newest,
+    in_beam_closed,
     in_beam_start,
     in_beam_restarts,
     in_beam_prev,
@@ -58,6 +59,7 @@ module mfb_vrb_in (
   localparam RW = VRB_RESTARTS_W;
   localparam D = VRB_DATA_BEATS;
   localparam IDX_W = $clog2(D);
+  localparam LOW_W = FW / 2;
   localparam ADDR_W = IDX_W + 1;
   localparam [IDX_W-1:0] LAST_INDEX = {IDX_W{1'b1}};
 
@@ -85,6 +87,7 @@ module mfb_vrb_in (
 
   output wire [VRB_BEAMS-1:0] in_beam_live;
   output wire [VRB_BEAMS*FW-1:0] in_beam_newest;
+  output wire [VRB_BEAMS*FW-1:0] in_beam_closed;
   output wire [VRB_BEAMS*FW-1:0] in_beam_start;
   output wire [VRB_BEAMS*RW-1:0] in_beam_restarts;
   output wire [VRB_BEAMS*FW-1:0] in_beam_prev;
@@ -191,9 +194,10 @@ module mfb_vrb_in (
   reg [BW-1:0] hdr_beam_s1;
   reg [CW-1:0] hdr_channel_s1;
   reg [FW-1:0] hdr_frame_s1;
-  reg [FW:0] hdr_frame_inc_s1;
-  reg [FW-1:0] hdr_frame_dec_s1;
-  reg hdr_frame_zero_s1;
+  reg [LOW_W-1:0] hdr_dec_low_s1;
+  reg hdr_dec_borrow_s1;
+  reg [LOW_W-1:0] hdr_less_two_low_s1;
+  reg hdr_less_two_borrow_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -211,14 +215,16 @@ module mfb_vrb_in (
       hdr_beam_s1 <= bus_beam[BW-1:0];
       hdr_channel_s1 <= bus_channel[CW-1:0];
       hdr_frame_s1 <= bus_frame;
-      hdr_frame_inc_s1 <= {1'b0, bus_frame} + 1'b1;
-      hdr_frame_dec_s1 <= bus_frame - 1'b1;
-      hdr_frame_zero_s1 <= (bus_frame == {FW{1'b0}});
+      hdr_dec_low_s1 <= bus_frame[LOW_W-1:0] - 1'b1;
+      hdr_dec_borrow_s1 <= (bus_frame[LOW_W-1:0] == {LOW_W{1'b0}});
+      hdr_less_two_low_s1 <= bus_frame[LOW_W:1] - 1'b1;
+      hdr_less_two_borrow_s1 <= (bus_frame[LOW_W:1] == {LOW_W{1'b0}});
     end
   end
 
   // Frame state of every beam
   reg [FW-1:0] beam_newest[0:VRB_BEAMS-1];
+  reg [FW-1:0] beam_closed[0:VRB_BEAMS-1];
   reg [FW-1:0] beam_prev[0:VRB_BEAMS-1];
   reg [FW-1:0] beam_start[0:VRB_BEAMS-1];
   reg [RW-1:0] beam_restarts[0:VRB_BEAMS-1];
@@ -231,9 +237,36 @@ module mfb_vrb_in (
   wire [1:0] cur_span = beam_span[hdr_beam_s1];
   wire cur_live = beam_live[hdr_beam_s1];
 
-  wire frame_below = hdr_frame_inc_s1 < {1'b0, cur_newest};
+  // A frame one above another is found from their difference bits, without a carry chain. A
+  // 60-bit increment formed as the header arrives missed the clock at the input port.
+  function successor;
+    input [FW-1:0] lower;
+    input [FW-1:0] upper;
+    reg [FW:0] diff;
+    integer bit_index;
+    begin
+      diff = {1'b0, lower ^ upper};
+      successor = diff[0];
+      for (bit_index = 0; bit_index < FW; bit_index = bit_index + 1) begin
+        if (diff[bit_index] && (lower[bit_index] != diff[bit_index+1])) begin
+          successor = 1'b0;
+        end
+        if ((bit_index > 0) && diff[bit_index] && !diff[bit_index-1]) begin
+          successor = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  // The frame less one and less two are formed in halves, the low half as the header arrives
+  wire [FW-1:0] frame_dec = {hdr_frame_s1[FW-1:LOW_W] - hdr_dec_borrow_s1, hdr_dec_low_s1};
+  wire [FW-1:0] frame_less_two = {
+    hdr_frame_s1[FW-1:LOW_W+1] - hdr_less_two_borrow_s1, hdr_less_two_low_s1, hdr_frame_s1[0]
+  };
+
   wire frame_above = hdr_frame_s1 > cur_newest;
-  wire frame_beyond = !hdr_frame_zero_s1 && (hdr_frame_dec_s1 > cur_newest);
+  wire frame_below = (hdr_frame_s1 < cur_newest) && !successor(hdr_frame_s1, cur_newest);
+  wire frame_beyond = frame_above && !successor(cur_newest, hdr_frame_s1);
   wire frame_equal = hdr_frame_s1 == cur_newest;
 
   wire hdr_idle = hdr_valid_s1 && hdr_well_s1 && !hdr_enable_s1;
@@ -281,6 +314,7 @@ module mfb_vrb_in (
     if (!rst_n) begin
       for (beam = 0; beam < VRB_BEAMS; beam = beam + 1) begin
         beam_newest[beam] <= {FW{1'b0}};
+        beam_closed[beam] <= {{(FW - 1) {1'b1}}, 1'b0};
         beam_prev[beam] <= {FW{1'b1}};
         beam_start[beam] <= {FW{1'b0}};
         beam_restarts[beam] <= {RW{1'b0}};
@@ -288,13 +322,15 @@ module mfb_vrb_in (
       end
     end else if (hdr_fresh) begin
       beam_newest[hdr_beam_s1] <= hdr_frame_s1;
-      beam_prev[hdr_beam_s1] <= hdr_frame_dec_s1;
+      beam_closed[hdr_beam_s1] <= frame_less_two;
+      beam_prev[hdr_beam_s1] <= frame_dec;
       beam_start[hdr_beam_s1] <= hdr_frame_s1;
       beam_restarts[hdr_beam_s1] <= restarts_next;
       beam_span[hdr_beam_s1] <= span_next;
     end else if (hdr_advance) begin
       beam_newest[hdr_beam_s1] <= hdr_frame_s1;
-      beam_prev[hdr_beam_s1]   <= hdr_gap ? hdr_frame_dec_s1 : cur_newest;
+      beam_closed[hdr_beam_s1] <= frame_less_two;
+      beam_prev[hdr_beam_s1]   <= hdr_gap ? frame_dec : cur_newest;
       beam_span[hdr_beam_s1]   <= span_next;
     end
   end
@@ -303,6 +339,7 @@ module mfb_vrb_in (
   generate
     for (out_beam = 0; out_beam < VRB_BEAMS; out_beam = out_beam + 1) begin : g_beam
       assign in_beam_newest[out_beam*FW+:FW] = beam_newest[out_beam];
+      assign in_beam_closed[out_beam*FW+:FW] = beam_closed[out_beam];
       assign in_beam_prev[out_beam*FW+:FW] = beam_prev[out_beam];
       assign in_beam_start[out_beam*FW+:FW] = beam_start[out_beam];
       assign in_beam_restarts[out_beam*RW+:RW] = beam_restarts[out_beam];

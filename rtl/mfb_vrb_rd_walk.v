@@ -68,12 +68,18 @@ module mfb_vrb_rd_walk (
     end
   end
 
+  localparam LOW_W = VRB_FRAME_W / 2;
+  localparam HIGH_W = VRB_FRAME_W - LOW_W;
+
   reg hold_valid;
   reg header_pending;
   reg channel_valid;
   reg [VRB_COUNT_W-1:0] frames_left;
   reg channel_last;
   reg trailer_pending;
+  // The frame's upper half plus one is kept ready, so the frame steps without a carry chain
+  // across all of its bits
+  reg [HIGH_W-1:0] walk_high_next;
 
   // Entries in dump order: header, then the packets of each channel, then the trailer
   assign walk_valid = header_pending || channel_valid || trailer_pending;
@@ -112,6 +118,7 @@ module mfb_vrb_rd_walk (
       walk_beam <= {VRB_BEAM_W{1'b0}};
       walk_channel <= {VRB_CHANNEL_W{1'b0}};
       walk_frame <= {VRB_FRAME_W{1'b0}};
+      walk_high_next <= {{(HIGH_W - 1) {1'b0}}, 1'b1};
       walk_cut <= 1'b0;
     end else begin
       if (walk_header_taken) begin
@@ -133,7 +140,11 @@ module mfb_vrb_rd_walk (
 
       // Next frame of the channel, or the trailer after the last channel
       if (packet_take) begin
-        walk_frame  <= walk_frame + 1'b1;
+        walk_frame[LOW_W-1:0] <= walk_frame[LOW_W-1:0] + 1'b1;
+        if (&walk_frame[LOW_W-1:0]) begin
+          walk_frame[VRB_FRAME_W-1:LOW_W] <= walk_high_next;
+          walk_high_next <= walk_high_next + 1'b1;
+        end
         frames_left <= frames_left - 1'b1;
         if (channel_done) begin
           channel_valid   <= 1'b0;
@@ -145,6 +156,7 @@ module mfb_vrb_rd_walk (
         channel_valid <= 1'b1;
         walk_channel <= trig_win_channel;
         walk_frame <= trig_win_frame;
+        walk_high_next <= trig_win_frame[VRB_FRAME_W-1:LOW_W] + 1'b1;
         frames_left <= trig_win_frames;
         channel_last <= trig_win_last;
         walk_cut <= walk_cut || trig_win_cut;

@@ -366,20 +366,31 @@ module mfb_vrb_regs (
   // A refused write commits to the read-only ID word, which holds nothing
   wire wr_commit = wr_accept && wr_allowed;
   wire [VRB_AXIL_ADDR_W-1:0] commit_address = wr_commit ? wr_address : VRB_REG_ID;
-  wire table_write = commit_address == VRB_REG_DELAY_DATA;
+  // The delay table's writes are decoded from the write itself rather than from commit_address,
+  // because the address arrives late from the port. An index write keeps its own old value.
+  wire [DELAY_INDEX_W-1:0] index_value = (
+      {{(DELAY_INDEX_W - VRB_CHANNEL_W) {1'b0}}, delay_index} & ~wr_mask[DELAY_INDEX_W-1:0]) |
+      (wr_data[DELAY_INDEX_W-1:0] & wr_mask[DELAY_INDEX_W-1:0]);
+  wire index_write = wr_accept && (wr_address == VRB_REG_DELAY_INDEX) && idle &&
+      (index_value[DELAY_INDEX_W-1:0] < INDEX_LIMIT);
+  wire table_write = wr_accept && (wr_address == VRB_REG_DELAY_DATA) && idle &&
+      (wr_strb[2:0] == 3'b111);
   wire enable_rise = (commit_address == VRB_REG_CTRL) && wr_sets_enable && !regs_enable;
   wire [VRB_IRQ_W-1:0] irq_clear = (commit_address == VRB_REG_IRQ_STATUS) ?
       (wr_data[VRB_IRQ_W-1:0] & wr_mask[VRB_IRQ_W-1:0]) : {VRB_IRQ_W{1'b0}};
 
-  assign counter_clear = (commit_address == VRB_REG_CTRL) && wr_strb[0] && wr_data[CTRL_CLEAR_BIT];
+  // The clear is decoded from the write itself rather than from commit_address, because the
+  // address arrives late from the port and the clear fans out to every counter bit.
+  assign counter_clear = wr_accept && (wr_address == VRB_REG_CTRL) && wr_strb[0] &&
+      wr_data[CTRL_CLEAR_BIT] && !(wr_sets_enable && !regs_enable && !drained);
 
   // Index after this edge, which a table read accepted at the same edge uses
   reg [VRB_CHANNEL_W-1:0] delay_index_next;
 
   always @* begin
     delay_index_next = delay_index;
-    if (commit_address == VRB_REG_DELAY_INDEX) begin
-      delay_index_next = wr_value[VRB_CHANNEL_W-1:0];
+    if (index_write) begin
+      delay_index_next = index_value[VRB_CHANNEL_W-1:0];
     end else if (table_write) begin
       delay_index_next = delay_index + INDEX_STEP;
     end

@@ -1,6 +1,6 @@
 // Reference voltage sample and window spans of the trigger at the head of the queue
 //
-// We take the 68-bit time of arrival 16 bits a clock and multiply each piece by RATIO as two
+// We take the 68-bit time of arrival 16 bits a clock and multiply each piece by RATIO as three
 // registered partial products, which the next clock folds into a running carry. Once the fifth
 // piece is folded in, the product's bits 75:12 are added to OFFSET in two 32-bit halves. The
 // result waits here until the sweep takes it, so the next trigger is worked out while the
@@ -29,6 +29,7 @@ module mfb_vrb_trig_ref (
   `include "mfb_vrb_defs.vh"
 
   localparam PIECE_W = 16;
+  localparam HALF_PIECE_W = PIECE_W / 2;
   localparam PIECES = 5;
   localparam PRODUCT_W = PIECES * PIECE_W;
   localparam PARTIAL_HIGH_W = VRB_RATIO_W;
@@ -76,7 +77,8 @@ module mfb_vrb_trig_ref (
 
   // Multiplier
   reg [VRB_TOA_W-1:0] ref_toa;
-  reg [2*PIECE_W-1:0] ref_partial_low;
+  reg [HALF_PIECE_W+PIECE_W-1:0] ref_partial_even;
+  reg [HALF_PIECE_W+PIECE_W-1:0] ref_partial_odd;
   reg [PARTIAL_HIGH_W-1:0] ref_partial_high;
   reg [CARRY_W-1:0] ref_carry;
   // The product's low twelve bits fall below t
@@ -147,7 +149,8 @@ module mfb_vrb_trig_ref (
 
   wire [VRB_LEVEL_W-1:0] ref_level = ref_words[64+VRB_TW1_LEVEL_LSB+:VRB_LEVEL_W];
 
-  // Partial products of one 16-bit piece of toa
+  // Partial products of one 16-bit piece of toa. The piece's product with the low 16 bits of RATIO
+  // is formed from its two bytes, because a 16 by 16 multiply in one clock missed the clock.
   always @(posedge clk) begin
     if (ref_state == ST_LOAD) begin
       ref_toa <= {queue_rdata[63:0], queue_rdata[64+VRB_TW1_FRAC_LSB+:4]};
@@ -155,13 +158,15 @@ module mfb_vrb_trig_ref (
       ref_toa <= ref_toa >> PIECE_W;
     end
     if (ref_state == ST_MULTIPLY) begin
-      ref_partial_low  <= ref_toa[PIECE_W-1:0] * regs_ratio[PIECE_W-1:0];
+      ref_partial_even <= ref_toa[HALF_PIECE_W-1:0] * regs_ratio[PIECE_W-1:0];
+      ref_partial_odd  <= ref_toa[PIECE_W-1:HALF_PIECE_W] * regs_ratio[PIECE_W-1:0];
       ref_partial_high <= ref_toa[PIECE_W-1:0] * regs_ratio[VRB_RATIO_W-1:PIECE_W];
     end
   end
 
   // Running sum, one 16-bit word of the product a clock
-  wire [SUM_W-1:0] ref_sum = {{(SUM_W - 2 * PIECE_W) {1'b0}}, ref_partial_low} +
+  wire [SUM_W-1:0] ref_sum = {{(SUM_W - HALF_PIECE_W - PIECE_W) {1'b0}}, ref_partial_even} +
+      {{(SUM_W - 2 * PIECE_W) {1'b0}}, ref_partial_odd, {HALF_PIECE_W{1'b0}}} +
       {{(SUM_W - PARTIAL_HIGH_W - PIECE_W) {1'b0}}, ref_partial_high, {PIECE_W{1'b0}}} +
       {{(SUM_W - CARRY_W) {1'b0}}, ref_carry};
 

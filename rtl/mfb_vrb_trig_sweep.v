@@ -123,8 +123,16 @@ module mfb_vrb_trig_sweep (
   reg [VRB_TRIAL_W+DELAY_PIECE-1:0] partial_low_s3;
   reg [VRB_TRIAL_W+DELAY_PIECE:0] partial_high_s3;
   reg [OFFSET_W-1:0] offset_s4;
+  // The low half of t is taken from its bank a stage early, which is safe because a bank is
+  // written only while none of its items is in the pipeline
+  reg [31:0] t_low_s4;
   reg [31:0] centre_low_s5;
   reg centre_carry_s5;
+  // The high half of t and its neighbours, so that stage 6 only picks one by the low carry and
+  // the offset's sign
+  reg [31:0] t_high_s5;
+  reg [31:0] t_high_inc_s5;
+  reg [31:0] t_high_dec_s5;
   reg offset_sign_s5;
   reg [31:0] centre_high_s6;
   reg [31:VRB_SAMPLE_SHIFT] first_low_s6;
@@ -255,6 +263,7 @@ module mfb_vrb_trig_sweep (
   end
 
   wire bank_s2 = tag_s2[TAG_BANK];
+  wire bank_s3 = tag_s3[TAG_BANK];
   wire bank_s4 = tag_s4[TAG_BANK];
   wire bank_s5 = tag_s5[TAG_BANK];
   wire bank_s6 = tag_s6[TAG_BANK];
@@ -278,14 +287,15 @@ module mfb_vrb_trig_sweep (
       partial_low_s3 <= partial_low;
       partial_high_s3 <= partial_high;
       offset_s4 <= product_s3[PRODUCT_W-1:VRB_DELAY_FRAC];
+      t_low_s4 <= bank_t[bank_s3][31:0];
     end
   end
 
   // Stages 5 and 6: centre tc = t + offset, and both window ends, low halves first
   wire [31:0] offset_low_s4 = {{(32 - OFFSET_W) {offset_s4[OFFSET_W-1]}}, offset_s4};
-  wire [32:0] centre_low_sum = {1'b0, bank_t[bank_s4][31:0]} + {1'b0, offset_low_s4};
-  wire [31:0] centre_high_sum = bank_t[bank_s5][63:32] + {32{offset_sign_s5}} +
-      {31'd0, centre_carry_s5};
+  wire [32:0] centre_low_sum = {1'b0, t_low_s4} + {1'b0, offset_low_s4};
+  wire [31:0] centre_high_sum = (centre_carry_s5 == offset_sign_s5) ? t_high_s5 :
+      centre_carry_s5 ? t_high_inc_s5 : t_high_dec_s5;
   // Only the frame bits of the window ends are kept
   /* verilator lint_off UNUSEDSIGNAL */
   wire [32:0] first_low_sum = {1'b0, centre_low_s5} - {1'b0, bank_low[bank_s5][31:0]};
@@ -297,6 +307,9 @@ module mfb_vrb_trig_sweep (
       centre_low_s5   <= centre_low_sum[31:0];
       centre_carry_s5 <= centre_low_sum[32];
       offset_sign_s5  <= offset_s4[OFFSET_W-1];
+      t_high_s5       <= bank_t[bank_s4][63:32];
+      t_high_inc_s5   <= bank_t[bank_s4][63:32] + 1'b1;
+      t_high_dec_s5   <= bank_t[bank_s4][63:32] - 1'b1;
       centre_high_s6  <= centre_high_sum;
       first_low_s6    <= first_low_sum[31:VRB_SAMPLE_SHIFT];
       first_borrow_s6 <= first_low_sum[32];

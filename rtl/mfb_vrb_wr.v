@@ -15,6 +15,7 @@ module mfb_vrb_wr #(
     regs_tag_base,
     in_beam_live,
     in_beam_newest,
+    in_beam_closed,
     in_beam_restarts,
     in_beam_prev,
     in_beam_span,
@@ -69,6 +70,8 @@ module mfb_vrb_wr #(
   localparam BW = VRB_BEAM_W;
   localparam CW = VRB_CHANNEL_W;
   localparam RW = VRB_RESTARTS_W;
+  localparam LOW_W = FW / 2;
+  localparam HIGH_W = FW - LOW_W;
   localparam D = VRB_DATA_BEATS;
   localparam DEPTH = VRB_WR_PACKETS;
   localparam PTR_W = $clog2(DEPTH);
@@ -100,6 +103,7 @@ module mfb_vrb_wr #(
 
   input wire [VRB_BEAMS-1:0] in_beam_live;
   input wire [VRB_BEAMS*FW-1:0] in_beam_newest;
+  input wire [VRB_BEAMS*FW-1:0] in_beam_closed;
   input wire [VRB_BEAMS*RW-1:0] in_beam_restarts;
   input wire [VRB_BEAMS*FW-1:0] in_beam_prev;
   input wire [VRB_BEAMS-1:0] in_beam_span;
@@ -216,6 +220,12 @@ module mfb_vrb_wr #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire [63:0] data_address;
+  reg [63:0] data_address_q;
+  reg [BW-1:0] slot_beam_q;
+  reg [CW-1:0] slot_channel_q;
+  reg [VRB_F_MAX-1:0] slot_frame_q;
+  reg slot_ready;
+  reg data_address_ready;
   wire [63:0] tag_address;
   wire [TAG_FIELDS_W-1:0] staged_fields;
   wire [BW-1:0] staged_beam = staged_fields[0+:BW];
@@ -225,7 +235,8 @@ module mfb_vrb_wr #(
 
   wire aw_free = !aw_valid_q || m_axi_awready;
   wire order_room = (w_order_count != ORDER_FULL);
-  wire data_go = aw_free && open_q[1] && in_pkt_valid && (ring_count != FULL) && order_room;
+  wire data_go = aw_free && open_q[1] && in_pkt_valid && data_address_ready &&
+      (ring_count != FULL) && order_room;
   wire tag_go = aw_free && !data_go && tag_staged && order_room;
   wire stage_go = (tag_waiting != {COUNT_W{1'b0}}) && (!tag_staged || tag_go);
 
@@ -237,9 +248,9 @@ module mfb_vrb_wr #(
       .clk         (clk),
       .regs_f      (regs_f),
       .regs_base   (regs_data_base),
-      .slot_beam   (in_pkt_beam),
-      .slot_frame  (in_pkt_frame[VRB_F_MAX-1:0]),
-      .slot_channel(in_pkt_channel),
+      .slot_beam   (slot_beam_q),
+      .slot_frame  (slot_frame_q),
+      .slot_channel(slot_channel_q),
       .slot_address(data_address)
   );
 
@@ -254,6 +265,26 @@ module mfb_vrb_wr #(
       .slot_channel(staged_channel),
       .slot_address(tag_address)
   );
+
+  // The offered packet's slot and then its data address are registered before its burst is
+  // issued, because the slot sum from the packet FIFO's descriptor missed the clock in the large
+  // build. The descriptor holds until it is taken, so the address is good from its third clock.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_ready <= 1'b0;
+      data_address_ready <= 1'b0;
+    end else begin
+      slot_ready <= in_pkt_valid && !data_go;
+      data_address_ready <= slot_ready && in_pkt_valid && !data_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    slot_beam_q <= in_pkt_beam;
+    slot_channel_q <= in_pkt_channel;
+    slot_frame_q <= in_pkt_frame[VRB_F_MAX-1:0];
+    data_address_q <= data_address;
+  end
 
   // The tag word as the tag table lays it out
   wire [127:0] staged_tag;
@@ -274,7 +305,7 @@ module mfb_vrb_wr #(
       aw_entry_q <= {PTR_W{1'b0}};
     end else if (data_go) begin
       aw_valid_q <= 1'b1;
-      aw_addr_q  <= data_address;
+      aw_addr_q  <= data_address_q;
       aw_len_q   <= DATA_LEN;
       aw_kind_q  <= KIND_DATA;
       aw_beam_q  <= in_pkt_beam;
@@ -462,7 +493,10 @@ module mfb_vrb_wr #(
   reg [FW-1:0] retire_frame_r2;
   reg [RW-1:0] retire_restarts_r2;
   reg retire_span_r2;
-  reg [FW-1:0] retire_landed_r2;
+  reg [HIGH_W-1:0] retire_high_r2;
+  reg [HIGH_W-1:0] retire_high_dec_r2;
+  reg [LOW_W-1:0] retire_low_r2;
+  reg retire_borrow_r2;
 
   mfb_ram_1r1w #(
       .WIDTH (RETIRE_W),
@@ -502,9 +536,18 @@ module mfb_vrb_wr #(
       retire_frame_r2 <= retire_frame_r1;
       retire_restarts_r2 <= retire_restarts_r1;
       retire_span_r2 <= retire_span_r1;
-      retire_landed_r2 <= retire_frame_r1 - {{(FW - 2) {1'b0}}, !retire_class_r1, retire_class_r1};
+      retire_high_r2 <= retire_frame_r1[FW-1:LOW_W];
+      retire_high_dec_r2 <= retire_frame_r1[FW-1:LOW_W] - 1'b1;
+      {retire_borrow_r2, retire_low_r2} <= {1'b0, retire_frame_r1[LOW_W-1:0]} -
+          {{(LOW_W - 1) {1'b0}}, !retire_class_r1, retire_class_r1};
     end
   end
+
+  // The subtraction from the RAM's read data is split in halves, and the upper half is picked
+  // by the borrow in the next clock
+  wire [FW-1:0] retire_landed_r2 = {
+    retire_borrow_r2 ? retire_high_dec_r2 : retire_high_r2, retire_low_r2
+  };
 
   // Landed frame of every beam
   wire [FW-1:0] retire_beam_newest = in_beam_newest[retire_beam_r2*FW+:FW];
@@ -532,7 +575,7 @@ module mfb_vrb_wr #(
       wire acc_here = in_acc_valid && (in_acc_beam == BEAM_ID);
       wire drop_here = in_drop_valid && (in_drop_beam == BEAM_ID);
       wire retire_here = retire_r2 && (retire_beam_r2 == BEAM_ID);
-      wire [FW-1:0] newest = in_beam_newest[beam*FW+:FW];
+      wire [FW-1:0] closed = in_beam_closed[beam*FW+:FW];
 
       assign beam_fresh[beam] = acc_here && in_acc_fresh;
 
@@ -605,7 +648,7 @@ module mfb_vrb_wr #(
             landed_valid <= 1'b0;
           end else if (by_counts) begin
             landed_valid <= 1'b1;
-            landed <= newest - {{(FW - 2) {1'b0}}, 2'd2};
+            landed <= closed;
           end else if (by_retire) begin
             landed_valid <= 1'b1;
             landed <= retire_landed_r2;

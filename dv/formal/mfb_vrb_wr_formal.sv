@@ -54,6 +54,7 @@ module mfb_vrb_wr_formal #(
       .regs_tag_base       (regs_tag_base),
       .in_beam_live        (in_beam_live),
       .in_beam_newest      (in_beam_newest),
+      .in_beam_closed      ({in_beam_newest[119:60] - 60'd2, in_beam_newest[59:0] - 60'd2}),
       .in_beam_restarts    (in_beam_restarts),
       .in_beam_prev        (in_beam_prev),
       .in_beam_span        (in_beam_span),

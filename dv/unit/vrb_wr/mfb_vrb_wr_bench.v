@@ -121,6 +121,8 @@ module mfb_vrb_wr_bench (
   wire [127:0] in_beat_data;
   wire in_beat_last;
 
+  wire [VRB_BEAMS*FW-1:0] in_beam_closed;
+
   mfb_vrb_in u_in (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -132,6 +134,7 @@ module mfb_vrb_wr_bench (
       .regs_start        (regs_start),
       .in_beam_live      (in_beam_live),
       .in_beam_newest    (in_beam_newest),
+      .in_beam_closed    (in_beam_closed),
       .in_beam_start     (in_beam_start),
       .in_beam_restarts  (in_beam_restarts),
       .in_beam_prev      (in_beam_prev),
@@ -177,6 +180,7 @@ module mfb_vrb_wr_bench (
       .regs_tag_base       (regs_tag_base),
       .in_beam_live        (in_beam_live),
       .in_beam_newest      (in_beam_newest),
+      .in_beam_closed      (in_beam_closed),
       .in_beam_restarts    (in_beam_restarts),
       .in_beam_prev        (in_beam_prev),
       .in_beam_span        (in_beam_span),
