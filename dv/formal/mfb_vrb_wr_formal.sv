@@ -134,6 +134,26 @@ module mfb_vrb_wr_formal #(
     end
   end
 
+  // An offered packet holds until the writer takes it, as the input unit's checker asserts
+  logic pkt_held;
+  logic pkt_beam_last;
+  logic [3:0] pkt_channel_last;
+  logic [59:0] pkt_frame_last;
+  logic [7:0] pkt_restarts_last;
+  always_ff @(posedge clk) begin
+    pkt_held <= rst_n && in_pkt_valid && !dut.wr_pkt_ready;
+    pkt_beam_last <= in_pkt_beam;
+    pkt_channel_last <= in_pkt_channel;
+    pkt_frame_last <= in_pkt_frame;
+    pkt_restarts_last <= in_pkt_restarts;
+  end
+  always_comb begin
+    if (!init && rst_n && pkt_held) begin
+      assume (in_pkt_valid && in_pkt_beam == pkt_beam_last && in_pkt_channel == pkt_channel_last &&
+              in_pkt_frame == pkt_frame_last && in_pkt_restarts == pkt_restarts_last);
+    end
+  end
+
   // The offered address, less its base, divided by the beam's ring is the burst's beam
   wire [63:0] base = dut.aw_kind_q ? regs_tag_base : regs_data_base;
   wire [5:0] shift = dut.aw_kind_q ? 6'd4 : 6'(VRB_PACKET_SHIFT);
