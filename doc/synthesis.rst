@@ -339,6 +339,133 @@ because every input arrives a third of the period late by the SDC. The peak dete
 into its look-back misses by 83 ps (small) and 182 ps (large) there. In the whole block that input comes from a flop,
 and the layouts meet the port budget.
 
+Ring-buffer controller
+----------------------
+
+The voltage ring-buffer controller (``mfb_vrb``) is synthesized on its own, with the same libraries, constraints and
+clock as the bank. ``make synth SYNTH_TOP=mfb_vrb`` runs the small build and
+``make synth SYNTH_TOP=mfb_vrb SYNTH_BUILD=large`` the large one. Its units are kept as modules, and the run writes
+its reports and ``tables.rst`` into ``build/synth/<build>/mfb_vrb``. The figures below are from one run of each on
+the RTL as it is now, after the timing cuts described further down.
+
+The small build has 49,961 cells, 8,561 square microns and 13,135 flops, and the timer meets the clock with 104 ps to
+spare (in ``mfb_vrb_regs``, from ``s_axil_awaddr`` into a window register). The synthesis summary's estimate meets it
+with 48 ps.
+
+=============  ======  ==========  ======  ==========  ================  =============
+unit           cells   area (um2)  flops   RAM macros  worst slack (ps)  cells on path
+=============  ======  ==========  ======  ==========  ================  =============
+mfb_rst_sync   4       1           2       0           2416              1
+mfb_vrb_in     7,837   1,167       2,099   0           169               36
+mfb_vrb_wr     7,209   1,952       1,527   4           158               46
+mfb_vrb_trig   11,356  1,751       3,030   0           123               38
+mfb_vrb_rd     16,993  2,708       5,079   0           486               34
+mfb_vrb_dump   1,538   234         386     0           889               7
+mfb_vrb_regs   4,964   744         1,012   0           104               19
+whole block    49,961  8,561       13,135  4           104
+=============  ======  ==========  ======  ==========  ================  =============
+
+The large build has 80,851 cells, 14,561 square microns and 20,815 flops. The timer meets the clock with 119 ps to
+spare (in ``mfb_vrb_wr``, from the tag base register into the AW address), and the summary's estimate with 9 ps.
+
+=============  ======  ==========  ======  ==========  ================  =============
+unit           cells   area (um2)  flops   RAM macros  worst slack (ps)  cells on path
+=============  ======  ==========  ======  ==========  ================  =============
+mfb_rst_sync   4       1           2       0           2415              1
+mfb_vrb_in     23,337  3,593       6,629   0           218               35
+mfb_vrb_wr     20,247  2,974       4,568   0           119               43
+mfb_vrb_trig   15,469  3,764       4,226   4           148               40
+mfb_vrb_rd     15,192  3,235       3,976   4           473               9
+mfb_vrb_dump   1,539   235         386     0           1088              4
+mfb_vrb_regs   5,003   755         1,028   0           270               20
+whole block    80,851  14,561      20,815  8           119
+=============  ======  ==========  ======  ==========  ================  =============
+
+The columns mean the same as in the bank's tables. The input unit grows threefold in the large build because it keeps
+the frame state of eight beams instead of two, and its packet FIFO of 32 beats stays in flops.
+
+Timing cuts
+~~~~~~~~~~~
+
+The first runs met the clock in the summary's estimate but not at the timer, which missed by 190 ps (small) and
+249 ps (large). Synthesis had built every 58 and 60-bit increment and decrement of a frame number as a ripple chain of
+some 60 gates, about 2.5 ns, and the estimate did not see it. We cut these paths in the RTL.
+
+* The input unit formed the header's frame plus one and minus one straight from the input port. It now tests whether
+  a frame lies one above another from the bits of their difference, with no carry chain, and forms the frame less one
+  and less two in halves, the low half as the header arrives.
+* The writer set a beam's landed frame to the newest frame less two. The input unit now keeps that value beside the
+  newest frame (``in_beam_closed``), so the writer only copies it.
+* The writer's landed frame of a retiring packet was a subtraction from the retire RAM's read data. It is now split
+  in halves, and the upper half is picked by the borrow in the next clock.
+* In the large build the writer's slot sum from the packet FIFO's descriptor missed by up to 228 ps. The slot and the
+  data address are now registered before the burst is issued. A packet's AW request leaves two clocks later, which
+  costs nothing because the W channel carries 17 beats for each packet.
+* The reader's window walker keeps the upper half of the next frame ready, so a frame steps by one without a 60-bit
+  carry.
+* The reference unit multiplied 16 bits of the time of arrival by the low 16 bits of RATIO in one clock (-62 ps
+  small, -158 ps large). Each piece is now multiplied as two bytes, and the running sum takes three partial products.
+* The window sweep takes t from its bank a stage early and forms the upper half of the centre from t, t + 1 and t - 1
+  made in the previous stage. A bank is written only while none of its items is in the pipeline, so this is safe.
+* The register file decoded the counter clear and the delay table's index and data writes from ``commit_address``,
+  after the write rules. They are now decoded from the write itself, which takes the late AXI4-Lite address off the
+  rules' path. The function is the same.
+
+After the cuts every unit test of the controller in both builds and every ``vrb_*`` top-level test passed again on
+the simulator (``make test-unit_vrb_wr``, ``make test-vrb_dump`` and so on, with ``RUN_VERILATOR=0``), and so did
+the writer's two proofs. ``vrb_system`` fails at the bank's own reset check as before, and stays in
+``dv/known_failures.txt``. The Verilator runs of these tests were not repeated.
+
+Flops and RAM macros
+~~~~~~~~~~~~~~~~~~~~
+
+The controller's arrays use the same RAM wrappers as the bank. These are the arrays over 4,096 bits.
+
+==========================  ================  =====  ===================  ===============================
+array                       unit              build  size (bits)          kept as
+==========================  ================  =====  ===================  ===============================
+tag fields of ring entries  ``mfb_vrb_wr``    small  64 x 73 = 4,672      two 64x64 register file macros
+retire fields               ``mfb_vrb_wr``    small  64 x 71 = 4,544      two 64x64 register file macros
+delay table                 ``mfb_vrb_trig``  large  1,024 x 24 = 24,576  four 256x32 RAM macros
+read buffer                 ``mfb_vrb_rd``    large  128 x 128 = 16,384   four 64x64 register file macros
+==========================  ================  =====  ===================  ===============================
+
+Every other array is at most 4,096 bits and stays in flops. The largest are the large build's packet FIFO
+(``mfb_vrb_in``, 32 x 128, exactly 4,096 bits), the writer's tag and retire fields of 32 entries (2,528 and 2,272 bits)
+and the small build's read buffer (2,048 bits).
+
+Port to port
+~~~~~~~~~~~~
+
+No path may run from an input port to an output port of the controller either. In both builds the timer reports that
+no path is found from ``all_inputs`` to ``all_outputs`` of the flat netlist (``port_to_port.txt``).
+
+Layout
+~~~~~~
+
+The controller is past 40,000 cells in both builds, so ``make pnr`` lays it out unit by unit at full size, like the
+bank, with the same ``syn/layout/config.mk``, the same ``syn/mfb.sdc`` and the same report checks and equivalence
+check. No setting of the controller's own was needed. ``make pnr`` includes the controller's six units, and
+``make pnr PNR_UNITS="mfb_vrb_in mfb_vrb_wr mfb_vrb_trig mfb_vrb_rd mfb_vrb_dump mfb_vrb_regs"`` lays out those
+alone. The reset synchronizer is the bank's and was not laid out alone.
+
+In the small build (``make pnr``, controller units) every unit has every net routed, no router DRC violation, no
+negative setup or hold slack at either corner, and a routed netlist that the equivalence checker proved equal to its
+RTL. The cells are counted after layout without fill and tap cells, and the area includes the RAM macros.
+
+===============  =======  ==========  ==========  ========  ==========  ========
+unit             cells    area (um2)  setup WC    hold WC   setup BC    hold BC
+===============  =======  ==========  ==========  ========  ==========  ========
+mfb_vrb_in       9,310    1,290       469.00 ps   43.68 ps  1184.24 ps  22.01 ps
+mfb_vrb_wr       10,889   2,255       210.27 ps   35.56 ps  632.81 ps   20.81 ps
+mfb_vrb_trig     13,252   1,873       86.92 ps    36.13 ps  909.22 ps   25.40 ps
+mfb_vrb_rd       21,655   3,097       304.26 ps   34.35 ps  734.62 ps   19.37 ps
+mfb_vrb_dump     2,035    268         692.17 ps   59.97 ps  757.69 ps   22.76 ps
+mfb_vrb_regs     5,838    823         442.92 ps   50.68 ps  1082.78 ps  23.32 ps
+===============  =======  ==========  ==========  ========  ==========  ========
+
+The large build's layouts of the controller's units (``make pnr PNR_BUILD=large``) have not finished yet.
+
 Gate level
 ----------
 
@@ -350,3 +477,11 @@ passes. ``gls_traffic`` runs the top-level test ``test_single_series`` on the sa
 against the reference model, and passes: 7 lists and 5 triggers equal to the model's. Both ran on the netlist of the
 ``make synth`` run in the tables above. ``gls_traffic`` took 46 minutes on a machine busy with other runs, and 29
 minutes in an earlier run on a quieter one.
+
+The controller has targets of its own. ``make gls-vrb`` runs its small build's netlist from
+``make synth SYNTH_TOP=mfb_vrb`` the same way. ``gls_vrb_reset`` runs the same reset check on the controller's 14
+control outputs (valid, ready and ``irq`` of each port). All 14 were unknown before reset and every one was known on
+each of the 200 clocks after it. ``gls_vrb_dump`` runs the top-level test ``vrb_dump.test_single_dump`` with its
+scoreboard against the controller's reference model, and passes: one dump of 16 packets, 192 memory writes and 32
+reads equal to the model's. It took under four minutes. Both ran on the netlist of the ``make synth SYNTH_TOP=mfb_vrb``
+run in the controller's table above. The large build's netlist was not run at gate level.

@@ -88,8 +88,10 @@ described in `tools/README.rst`.
 | `make measure` | the long measurement of every target on the large build, outside CI (about 20 minutes with `-j3`) |
 | `make model` | Murphi models of the context ordering, outside CI (needs the `rumur` package) |
 | `make synth`, `make synth SYNTH_BUILD=large` | synthesis of the whole block at the slow corner, outside CI |
-| `make pnr`, `make pnr PNR_BUILD=large` | layout of every unit alone at both corners and the equivalence check of each routed netlist, outside CI; `-j` lays units out side by side |
+| `make synth SYNTH_TOP=mfb_vrb`, `make synth SYNTH_TOP=mfb_vrb SYNTH_BUILD=large` | synthesis of the ring-buffer controller at the slow corner, outside CI |
+| `make pnr`, `make pnr PNR_BUILD=large` | layout of every unit of the bank and of the controller alone at both corners and the equivalence check of each routed netlist, outside CI; `-j` lays units out side by side |
 | `make gls` | gate-level tests of the small build's synthesized netlist, outside CI |
+| `make gls-vrb` | gate-level reset check and `test_single_dump` on the controller's small netlist from `make synth SYNTH_TOP=mfb_vrb`, outside CI |
 
 ## Measured results
 
@@ -121,6 +123,11 @@ submitted.
 | layout of every unit alone, both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | 14 of 14 small-build units and 14 of 14 large-build units pass, each laid out alone at full size; the large `mfb_clus` (301,276 cells) with a hold margin of its own | `make pnr`, `make pnr PNR_BUILD=large` |
 | gate level, small build netlist started from unknowns | every control output known after reset | 16 of 16 control outputs unknown before reset and known on every one of the 200 clocks after it | `make gls_reset` |
 | gate level, small build netlist, one top-level test | passes | `test_single_series` passes, 7 lists and 5 triggers equal to the model, in 46 minutes | `make gls_traffic` |
+| ring-buffer controller synthesis, small build, slow corner, 2,604 ps | no negative slack | 49,961 cells, 8,561 um², 4 RAM macros; the timer meets the clock with 104 ps to spare (`mfb_vrb_regs`), the layout estimate with 48 ps | `make synth SYNTH_TOP=mfb_vrb` |
+| ring-buffer controller synthesis, large build, slow corner, 2,604 ps | no negative slack | 80,851 cells, 14,561 um², 8 RAM macros; the timer meets the clock with 119 ps to spare (`mfb_vrb_wr`), the layout estimate with 9 ps | `make synth SYNTH_TOP=mfb_vrb SYNTH_BUILD=large` |
+| ring-buffer controller layout of every unit alone, small build, both corners, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | 6 of 6 units pass; the large build's layouts have not finished | `make pnr` |
+| ring-buffer controller gate level, small build netlist started from unknowns | every control output known after reset | 14 of 14 control outputs unknown before reset and known on every one of the 200 clocks after it | `make gls-vrb` (`gls_vrb_reset`) |
+| ring-buffer controller gate level, small build netlist, one top-level test | passes | `vrb_dump.test_single_dump` passes, one dump of 16 packets equal to the model | `make gls-vrb` (`gls_vrb_dump`) |
 
 Every candidate's time of arrival, every list record, every trigger, every context record written and every counter
 is compared bit for bit with the reference model or an independent implementation in the top-level tests. Synthesis
@@ -149,10 +156,15 @@ These checks ran on the tree as submitted, on a machine of eight cores:
   corner by 8 ps, and passed on a second run with a larger hold margin for that unit alone.
 - `make gls_reset` and `make gls_traffic` on the small build's netlist from the `make synth` run above.
 - `make measure` once, and `make model` (both Murphi models pass).
+- For the ring-buffer controller, after its timing cuts: `make synth SYNTH_TOP=mfb_vrb` and
+  `make synth SYNTH_TOP=mfb_vrb SYNTH_BUILD=large`, each once; `make pnr` and `make pnr PNR_BUILD=large` over its six
+  units, each laid out alone because the controller is past 40,000 cells in both builds; `make gls-vrb` on the small
+  build's netlist; every `unit_vrb_*` and `vrb_*` test on the simulator; and the writer's two proofs.
 
 These were not run:
 
-- A gate-level test of the large build's netlist.
+- A gate-level test of the large build's netlist, for the bank or the controller.
+- The Verilator runs of the controller's tests and the rest of `make ci` after the controller's timing cuts.
 - An unbounded proof of the context read-after-write order (runs did not finish), so that proof stands at depth 30.
 - Coverage of the cases added in this release beyond the Verilator cases that `make ci` already runs.
 - Timing of a path between two units as a whole, since every unit is laid out alone against the port budgets.
