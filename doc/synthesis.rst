@@ -388,8 +388,9 @@ Timing cuts
 ~~~~~~~~~~~
 
 The first runs met the clock in the summary's estimate but not at the timer, which missed by 190 ps (small) and
-249 ps (large). Synthesis had built every 58 and 60-bit increment and decrement of a frame number as a ripple chain of
-some 60 gates, about 2.5 ns, and the estimate did not see it. We cut these paths in the RTL.
+249 ps (large). Most of the failing paths were 58 and 60-bit increments and decrements of a frame number, which
+synthesis had built as ripple chains of some 60 gates (about 2.5 ns) that its estimate did not see. We cut every
+failing path in the RTL.
 
 * The input unit formed the header's frame plus one and minus one straight from the input port. It now tests whether
   a frame lies one above another from the bits of their difference, with no carry chain, and forms the frame less one

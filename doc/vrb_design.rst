@@ -159,6 +159,7 @@ by the signals below, which only the write half uses.
 signal                     width                     meaning
 ========================== ========================= ==================================================================
 ``in_beam_prev``           ``VRB_BEAMS*FRAME_W``     newest frame less one, N - 1
+``in_beam_closed``         ``VRB_BEAMS*FRAME_W``     newest frame less two, N - 2, kept beside N
 ``in_beam_span``           ``VRB_BEAMS``             N is at least R + 2, so frame N - 2 can have landed
 ``in_hdr_fresh``           ``VRB_BEAMS``             the header accepted at the last edge starts this beam afresh
 ``in_acc_valid``           1                         a header was taken into the frame state (not idle, late or
@@ -268,14 +269,17 @@ start withdraws the beam's landed frame already in the clock after the edge that
 Timing
 ~~~~~~
 
-The units have not been synthesized, so these are estimates from the usual stage delays at the slow corner (a 32-bit
-add about 1.1 ns). By stage: the header check is a beam multiplexer and 60-bit comparators, about
-1.6 ns with the state update; the data path has no logic between its registers and the RAM; the address clock holds
-a table multiplexer, a 37-bit add and a carry select, about 1.5 ns; the retirement computes the newest frame of the
-entry less two (a 60-bit add) in one clock and compares it with the landed frame in the next; the landed frame is
-decided from the counts after the clock, so the counting logic feeds the 60-bit decrement of N and the landed
-register in one clock, about 1.8 ns. ``m_axi_wready`` reaches the FIFO's read enable through a few gates, and
-``m_axi_wdata`` is a two-way multiplexer of registers.
+These were the estimates we planned with, from the usual stage delays at the slow corner (a 32-bit add about
+1.1 ns). By stage: the header check is a beam multiplexer and 60-bit comparators with the state update; the data
+path has no logic between its registers and the RAM; the address clock holds a table multiplexer, a 37-bit add and a
+carry select; the retirement forms the newest frame of the entry less two and compares it with the landed frame in
+the next clock. ``m_axi_wready`` reaches the FIFO's read enable through a few gates, and ``m_axi_wdata`` is a
+two-way multiplexer of registers.
+
+Synthesis built the 60-bit decrements and increments as ripple chains that missed the clock, so they are now formed
+in halves or kept ready in registers (``in_beam_closed`` for N - 2), and the data address of the offered packet is
+registered two clocks before its burst. The figures and every cut are in the synthesis document (Ring-buffer
+controller).
 
 Verification
 ~~~~~~~~~~~~
@@ -394,13 +398,15 @@ Timing
 ~~~~~~
 
 The stages were laid out against the figures of about 1.1 ns for a 32-bit add and 1.5 ns for a 16x16 multiply at the
-slow corner, with 2,604 ps to spend. This has not been checked by a synthesis run of the unit yet.
+slow corner, with 2,604 ps to spend. In synthesis the 16 x 16 partial missed the clock, and the centre's halves did in some runs,
+so each piece is now multiplied by RATIO's low half as two 8 x 16 partials, and t and its neighbours are taken from
+the bank a stage early (the synthesis document, Ring-buffer controller).
 
 ================================= ===============================================================================
 path                              estimate
 ================================= ===============================================================================
-16 x 16 and 16 x 8 partials       one multiply behind a flop, about 1.5 ns
-piece sum                         41-bit three-input add, a carry-save level and a 41-bit carry chain, about 1.4 ns
+8 x 16 and 16 x 8 partials        one multiply behind a flop, about 1.2 ns
+piece sum                         41-bit four-input add, two carry-save levels and a 41-bit carry chain, about 1.5 ns
 t halves                          32-bit add each
 trial x delay partials            10 x 12 multiply, a bank mux in front, under 1.5 ns
 35-bit product                    35-bit add of two registered partials, about 1.2 ns
