@@ -398,9 +398,9 @@ Timing
 ~~~~~~
 
 The stages were laid out against the figures of about 1.1 ns for a 32-bit add and 1.5 ns for a 16x16 multiply at the
-slow corner, with 2,604 ps to spend. In synthesis the 16 x 16 partial missed the clock, and the centre's halves did in some runs,
-so each piece is now multiplied by RATIO's low half as two 8 x 16 partials, and t and its neighbours are taken from
-the bank a stage early (the synthesis document, Ring-buffer controller).
+slow corner, with 2,604 ps to spend. In synthesis the 16 x 16 partial missed the clock, and the centre's halves did
+in some runs, so each piece is now multiplied by RATIO's low half as two 8 x 16 partials, and t and its neighbours
+are taken from the bank a stage early (the synthesis document, Ring-buffer controller).
 
 ================================= ===============================================================================
 path                              estimate
