@@ -465,7 +465,24 @@ mfb_vrb_dump     2,035    268         692.17 ps   59.97 ps  757.69 ps   22.76 ps
 mfb_vrb_regs     5,838    823         442.92 ps   50.68 ps  1082.78 ps  23.32 ps
 ===============  =======  ==========  ==========  ========  ==========  ========
 
-The large build's layouts of the controller's units (``make pnr PNR_BUILD=large``) have not finished yet.
+The large build (``make pnr PNR_BUILD=large``, controller units) passes the same checks in every unit. The large
+``mfb_vrb_trig`` has the thinnest setup margin of all twelve layouts, 40 ps at the slow corner, on its window sweep.
+
+===============  =======  ==========  ==========  ========  ==========  ========
+unit             cells    area (um2)  setup WC    hold WC   setup BC    hold BC
+===============  =======  ==========  ==========  ========  ==========  ========
+mfb_vrb_in       28,031   3,990       552.28 ps   57.74 ps  1168.82 ps  21.18 ps
+mfb_vrb_wr       26,438   3,492       157.52 ps   47.42 ps  558.30 ps   19.92 ps
+mfb_vrb_trig     19,679   4,104       40.17 ps    58.34 ps  900.92 ps   22.64 ps
+mfb_vrb_rd       23,873   3,989       241.43 ps   40.21 ps  739.64 ps   16.97 ps
+mfb_vrb_dump     2,047    270         701.26 ps   54.45 ps  760.89 ps   19.84 ps
+mfb_vrb_regs     5,874    826         527.24 ps   40.23 ps  1137.00 ps  26.28 ps
+===============  =======  ==========  ==========  ========  ==========  ========
+
+Each unit was laid out once in each build, on the RTL of the synthesis tables above, two at a time with four threads
+each, in about two to five minutes a unit from synthesis to the equivalence verdict. As with the bank, a path between
+two units is only checked against the port budgets of ``syn/mfb.sdc``, and the whole controller's synthesis above
+is the only run that times such paths as a whole.
 
 Gate level
 ----------

@@ -125,7 +125,7 @@ submitted.
 | gate level, small build netlist, one top-level test | passes | `test_single_series` passes, 7 lists and 5 triggers equal to the model, in 46 minutes | `make gls_traffic` |
 | ring-buffer controller synthesis, small build, slow corner, 2,604 ps | no negative slack | 49,961 cells, 8,561 um², 4 RAM macros; the timer meets the clock with 104 ps to spare (`mfb_vrb_regs`), the layout estimate with 48 ps | `make synth SYNTH_TOP=mfb_vrb` |
 | ring-buffer controller synthesis, large build, slow corner, 2,604 ps | no negative slack | 80,851 cells, 14,561 um², 8 RAM macros; the timer meets the clock with 119 ps to spare (`mfb_vrb_wr`), the layout estimate with 9 ps | `make synth SYNTH_TOP=mfb_vrb SYNTH_BUILD=large` |
-| ring-buffer controller layout of every unit alone, small build, both corners, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | 6 of 6 units pass; the large build's layouts have not finished | `make pnr` |
+| ring-buffer controller layout of every unit alone, both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | 6 of 6 small-build units and 6 of 6 large-build units pass, each laid out alone because the controller is past 40,000 cells | `make pnr`, `make pnr PNR_BUILD=large` |
 | ring-buffer controller gate level, small build netlist started from unknowns | every control output known after reset | 14 of 14 control outputs unknown before reset and known on every one of the 200 clocks after it | `make gls-vrb` (`gls_vrb_reset`) |
 | ring-buffer controller gate level, small build netlist, one top-level test | passes | `vrb_dump.test_single_dump` passes, one dump of 16 packets equal to the model | `make gls-vrb` (`gls_vrb_dump`) |
 
