@@ -159,12 +159,13 @@ These checks ran on the tree as submitted, on a machine of eight cores:
 - For the ring-buffer controller, after its timing cuts: `make synth SYNTH_TOP=mfb_vrb` and
   `make synth SYNTH_TOP=mfb_vrb SYNTH_BUILD=large`, each once; `make pnr` and `make pnr PNR_BUILD=large` over its six
   units, each laid out alone because the controller is past 40,000 cells in both builds; `make gls-vrb` on the small
-  build's netlist; every `unit_vrb_*` and `vrb_*` test on the simulator; and the writer's two proofs.
+  build's netlist; every `unit_vrb_*` and `vrb_*` test on the simulator and, for the small build, on Verilator; the
+  writer's two proofs; and the mutants m35, m38 and m40.
 
 These were not run:
 
 - A gate-level test of the large build's netlist, for the bank or the controller.
-- The Verilator runs of the controller's tests and the rest of `make ci` after the controller's timing cuts.
+- The rest of `make ci` (coverage, the other mutants and proofs) after the controller's timing cuts.
 - An unbounded proof of the context read-after-write order (runs did not finish), so that proof stands at depth 30.
 - Coverage of the cases added in this release beyond the Verilator cases that `make ci` already runs.
 - Timing of a path between two units as a whole, since every unit is laid out alone against the port budgets.
