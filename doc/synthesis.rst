@@ -259,10 +259,13 @@ Every unit in the two tables has every net routed, no router DRC violation, no n
 corner, and a routed netlist that the equivalence checker proved equal to the RTL. The rows marked with an asterisk
 were laid out after the third round of timing cuts and the context check word, and their cell column is the unit's
 synthesized count. The other rows are from earlier runs, counted after layout without fill and tap cells, on RTL
-that has not changed since in those units. The ``mfb_clus`` and ``mfb_norm`` rows of both tables are from the RTL of
-release 1.0. Both units have changed since (the fourth round of cuts and the relative times), and those rows do not
-describe the RTL as it is now. The small build's ``mfb_clus`` and both builds' ``mfb_norm`` have not been laid out
-again.
+that has not changed since in those units. The ``mfb_norm`` rows of both tables and the small build's ``mfb_clus``
+row are from the RTL of release 1.0. Both units have changed since (the fourth round of cuts and the relative
+times), and those rows do not describe the RTL as it is now, because those layouts have not been run again. The
+large build's ``mfb_clus`` row, marked with a plus, is from ``make pnr PNR_BUILD=large PNR_UNITS=mfb_clus`` on the
+current RTL, with its cell column the unit's synthesized count. It passed every check, and the equivalence checker
+found the routed netlist equal to the RTL. Release 1.0's layout of that unit had 301,276 cells, 101,839 square
+microns and 307.15 ps of setup slack at the slow corner.
 
 ===============  =======  ==========  ==========  ========  ==========  ========
 unit             cells    area (um2)  setup WC    hold WC   setup BC    hold BC
@@ -294,7 +297,7 @@ mfb_fir *        208,786  34,034      466.34 ps   43.41 ps  1119.15 ps  18.38 ps
 mfb_sel          3,927    518         1071.52 ps  26.38 ps  1392.22 ps  19.18 ps
 mfb_peak *       46,377   8,374       451.94 ps   43.45 ps  1105.17 ps  17.55 ps
 mfb_time *       3,649    650         1021.83 ps  29.09 ps  1375.24 ps  19.58 ps
-mfb_clus *       301,276  101,839     307.15 ps   30.37 ps  1070.08 ps  41.50 ps
+mfb_clus +       215,664  74,739      330.75 ps   79.90 ps  1036.81 ps  27.42 ps
 mfb_topk *       110,990  18,588      314.59 ps   51.74 ps  1095.53 ps  19.74 ps
 mfb_out          11,078   1,587       284.14 ps   32.87 ps  1054.14 ps  19.88 ps
 mfb_regs *       2,836    511         342.03 ps   30.65 ps  776.80 ps   30.35 ps
