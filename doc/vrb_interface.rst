@@ -381,6 +381,10 @@ The writes in flight end as usual. ``STATUS.idle`` rises when the last dump has 
 the last write has ended as well. A beat accepted at the clock edge at which the response of the enabling or
 disabling write is first offered still sees the old enable.
 
+A packet whose header was kept holds its place until its last data beat arrives or a header ends it short. So when
+the source stops in the middle of a packet, the block does not become drained until the source sends another beat
+or header, or the block is reset.
+
 Where requests meet
 -------------------
 
