@@ -1,0 +1,39 @@
+TESTS += unit_vrb_trig
+unit_vrb_trig_TOP       := mfb_vrb_trig
+unit_vrb_trig_MODULE    := test_vrb_trig
+unit_vrb_trig_DIR       := dv/unit/vrb_trig
+unit_vrb_trig_BUILD     := small
+unit_vrb_trig_FILELIST  := rtl/mfb_vrb_small.f
+unit_vrb_trig_SVA       := $(VRB_SVA_LIST)
+unit_vrb_trig_SRCS      :=
+unit_vrb_trig_VERILATOR := 1
+
+TESTS += unit_vrb_trig_large
+unit_vrb_trig_large_TOP       := mfb_vrb_trig
+unit_vrb_trig_large_MODULE    := test_vrb_trig
+unit_vrb_trig_large_DIR       := dv/unit/vrb_trig
+unit_vrb_trig_large_BUILD     := large
+unit_vrb_trig_large_FILELIST  := rtl/mfb_vrb_large.f
+unit_vrb_trig_large_SVA       := $(VRB_SVA_LIST)
+unit_vrb_trig_large_SRCS      :=
+unit_vrb_trig_large_VERILATOR := 0
+
+TESTS += unit_vrb_dump
+unit_vrb_dump_TOP       := mfb_vrb_dump
+unit_vrb_dump_MODULE    := test_vrb_dump
+unit_vrb_dump_DIR       := dv/unit/vrb_trig
+unit_vrb_dump_BUILD     := small
+unit_vrb_dump_FILELIST  := rtl/mfb_vrb_small.f
+unit_vrb_dump_SVA       := $(VRB_SVA_LIST)
+unit_vrb_dump_SRCS      :=
+unit_vrb_dump_VERILATOR := 1
+
+TESTS += unit_vrb_dump_large
+unit_vrb_dump_large_TOP       := mfb_vrb_dump
+unit_vrb_dump_large_MODULE    := test_vrb_dump
+unit_vrb_dump_large_DIR       := dv/unit/vrb_trig
+unit_vrb_dump_large_BUILD     := large
+unit_vrb_dump_large_FILELIST  := rtl/mfb_vrb_large.f
+unit_vrb_dump_large_SVA       := $(VRB_SVA_LIST)
+unit_vrb_dump_large_SRCS      :=
+unit_vrb_dump_large_VERILATOR := 0
