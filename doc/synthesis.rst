@@ -110,6 +110,10 @@ whole block  large  787,032       716,219      -49                95            
 The clustering unit's area went from 40,084 to 27,312 square microns in the small build and from 93,996 to 68,829 in
 the large one, and its flops from 41,416 to 29,957 and from 48,212 to 37,825.
 
+The two runs in the tables above had the top-K unit of release 1.0, so their ``mfb_topk`` rows and whole-block
+figures do not include the folded top-K (see Top-K below). No synthesis run has yet covered the tree with both the
+folded top-K and the changes to the clustering unit and the normalizer.
+
 Timing cuts
 -----------
 
@@ -249,7 +253,8 @@ from unchanged RTL. Their cells differ from the tables above by at most 2.3% (``
 up to 470 ps, which is the run-to-run spread of synthesis described under Timing cuts. In those runs the whole block
 came to 432,820 cells in the small build and 683,313 in the large one. The timer's worst path was the normalizer's
 scaling product in both, and it missed the clock by 117 ps (small) and 32 ps (large), while the large build's
-``mfb_clus`` met it by 160 ps.
+``mfb_clus`` met it by 160 ps. Those runs had the normalizer and the clustering unit of release 1.0, before the
+normalizer's operand copies and the fourth round of cuts.
 
 Port to port
 ------------
