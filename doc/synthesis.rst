@@ -286,14 +286,15 @@ corner, and a routed netlist that the equivalence checker proved equal to the RT
 were laid out after the third round of timing cuts and the context check word, and their cell column is the unit's
 synthesized count. The ``mfb_topk`` rows were laid out again on the folded unit by ``make pnr PNR_UNITS=mfb_topk`` and
 ``make pnr PNR_BUILD=large PNR_UNITS=mfb_topk``, one run each. The other rows are from earlier runs, counted after
-layout without fill and tap cells, on RTL that has not changed since in those units. The ``mfb_norm`` rows of both
-tables and the small build's ``mfb_clus`` row are from the RTL of release 1.0. Both units have changed since (the
-fourth round of cuts and the relative times), and those rows do not describe the RTL as it is now, because those
-layouts have not been run again. The large build's ``mfb_clus`` row, marked with a plus, is from
-``make pnr PNR_BUILD=large PNR_UNITS=mfb_clus`` on the current clustering RTL, with its cell column the unit's
-synthesized count. It passed every check, and the equivalence checker found the routed netlist equal to the RTL.
-Release 1.0's layout of that unit had 301,276 cells, 101,839 square microns and 307.15 ps of setup slack at the slow
-corner.
+layout without fill and tap cells, on RTL that has not changed since in those units. The small build's
+``mfb_norm`` and ``mfb_clus`` rows are from the RTL of release 1.0. Both units have changed since (the fourth round
+of cuts and the relative times), and those two rows do not describe the RTL as it is now, because those layouts have
+not been run again. The large build's ``mfb_clus`` and ``mfb_norm`` rows, marked with a plus, are from
+``make pnr PNR_BUILD=large PNR_UNITS=mfb_clus`` and ``make pnr PNR_BUILD=large PNR_UNITS=mfb_norm`` on the current
+RTL of those units, one run each, with the cell column the unit's synthesized count. Both passed every check, and the
+equivalence checker found each routed netlist equal to the RTL. Release 1.0's layouts of those units had 301,276
+cells, 101,839 square microns and 307.15 ps of setup slack at the slow corner (``mfb_clus``), and 85,105 cells,
+14,358 square microns and 441.61 ps (``mfb_norm``).
 
 ===============  =======  ==========  ==========  ========  ==========  ========
 unit             cells    area (um2)  setup WC    hold WC   setup BC    hold BC
@@ -320,7 +321,7 @@ unit             cells    area (um2)  setup WC    hold WC   setup BC    hold BC
 mfb_ingest       2,887    960         720.23 ps   28.19 ps  770.26 ps   20.94 ps
 mfb_ctx *        6,979    1,177       757.24 ps   41.44 ps  1231.88 ps  23.32 ps
 mfb_dec          1,540    216         408.94 ps   37.58 ps  613.69 ps   30.81 ps
-mfb_norm *       85,105   14,358      441.61 ps   50.11 ps  642.18 ps   17.79 ps
+mfb_norm +       85,389   14,386      452.32 ps   41.57 ps  647.76 ps   14.60 ps
 mfb_fir *        208,786  34,034      466.34 ps   43.41 ps  1119.15 ps  18.38 ps
 mfb_sel          3,927    518         1071.52 ps  26.38 ps  1392.22 ps  19.18 ps
 mfb_peak *       46,377   8,374       451.94 ps   43.45 ps  1105.17 ps  17.55 ps
