@@ -47,5 +47,6 @@ bind mfb_clus mfb_clus_checker u_clus_checker (
     .table_load_time    (u_table.load_best[MFB_BEST_TOA_LSB+MFB_TOA_FRAC+:MFB_CLUS_TIME_W]),
     .table_set_base     (set_index[MFB_CLUS_TIME_W-1:0]),
     .table_cand_load    (u_table.s1_load),
-    .carry_stored       (carry_count[set_slot])
+    .carry_stored       (carry_count[set_slot]),
+    .carry_reloading    (state == ST_OPEN)
 );

@@ -47,7 +47,8 @@ module mfb_clus_checker (
     table_load_time,
     table_set_base,
     table_cand_load,
-    carry_stored
+    carry_stored,
+    carry_reloading
 );
 
 `include "mfb_defs.vh"
@@ -104,6 +105,7 @@ module mfb_clus_checker (
   input logic [MFB_CLUS_TIME_W-1:0] table_set_base;
   input logic table_cand_load;
   input logic [6:0] carry_stored;
+  input logic carry_reloading;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -282,6 +284,11 @@ module mfb_clus_checker (
   carry_count_mirrored :
   assert property (carry_count == carry_stored)
   else $error("the open set's carry count %0d differs from its beam's %0d", carry_count, carry_stored);
+
+  // the carry store's address is chosen by the state, so no carry may be written during a reload
+  carry_not_in_reload :
+  assert property (carry_write |-> !carry_reloading)
+  else $error("a carry was written while the set's carried entries were reloading");
 
   carry_write_has_room :
   assert property (carry_write |-> carry_count < 64)
