@@ -111,8 +111,10 @@ The clustering unit's area went from 40,084 to 27,312 square microns in the smal
 the large one, and its flops from 41,416 to 29,957 and from 48,212 to 37,825.
 
 The two runs in the tables above had the top-K unit of release 1.0, so their ``mfb_topk`` rows and whole-block
-figures do not include the folded top-K (see Top-K below). No synthesis run has yet covered the tree with both the
-folded top-K and the changes to the clustering unit and the normalizer.
+figures do not include the folded top-K (see Top-K below). One ``make synth`` run of the small build covers the tree
+with both: 354,256 cells, 56,923 square microns and 79,766 flops, the summary met with 72 ps to spare and the timer
+with 104 ps (in ``mfb_topk``), ``mfb_clus`` at 168,172 cells and 193 ps and ``mfb_norm`` at 72,711 cells and
+110 ps, and no port-to-port path. The large build has not been synthesized on that tree.
 
 Timing cuts
 -----------
