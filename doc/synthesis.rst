@@ -39,82 +39,79 @@ every output          868 ps     20 ps
 Results
 -------
 
-The small build (``make synth``) has 360,323 cells, 57,951 square microns and 82,814 flops. The synthesis summary
-meets the clock with 21 ps to spare, and the timer meets it too, with 82 ps to spare on its worst path (in
-``mfb_clus``, from the candidate FIFO's head into the trace logic's difference of two set indices).
+The small build (``make synth``) has 354,256 cells, 56,923 square microns and 79,766 flops. The synthesis summary
+meets the clock with 72 ps to spare, and the timer meets it too, with 104 ps to spare on its worst path (in
+``mfb_topk``, from the unit's state into the folded network's work register).
 
 ============  =======  ==========  ======  ==========  ================  =============
 unit          cells    area (um2)  flops   RAM macros  worst slack (ps)  cells on path
 ============  =======  ==========  ======  ==========  ================  =============
 mfb_rst_sync  4        1           2       0           2413              1
-mfb_ingest    2,892    890         756     2           754               22
-mfb_ctx       6,855    989         1,416   0           619               17
-mfb_dec       967      156         267     0           482               24
-mfb_norm      72,754   11,374      23,009  0           111               64
-mfb_fir       51,502   7,699       9,919   0           240               60
-mfb_sel       1,077    177         415     0           1403              14
-mfb_peak      21,334   3,382       6,474   0           600               27
-mfb_time      3,526    548         1,056   0           632               35
-mfb_clus      163,462  27,312      29,957  13          82                35
-mfb_topk      20,483   3,073       5,727   0           133               51
-mfb_out       9,100    1,388       2,544   0           493               44
-mfb_regs      2,816    443         600     0           507               41
-whole block   360,323  57,951      82,814  15          82
+mfb_ingest    3,027    894         756     2           748               13
+mfb_ctx       6,857    990         1,416   0           708               26
+mfb_dec       972      157         267     0           475               24
+mfb_norm      72,711   11,370      23,009  0           110               64
+mfb_fir       51,378   7,693       9,919   0           240               60
+mfb_sel       1,076    177         415     0           1417              14
+mfb_peak      21,296   3,383       6,474   0           600               28
+mfb_time      3,522    549         1,056   0           511               35
+mfb_clus      168,172  27,892      29,957  13          193               35
+mfb_topk      9,830    1,465       2,679   0           104               23
+mfb_out       9,104    1,394       2,544   0           496               44
+mfb_regs      2,799    442         600     0           454               45
+whole block   354,256  56,923      79,766  15          104
 ============  =======  ==========  ======  ==========  ================  =============
 
-The large build (``make synth SYNTH_BUILD=large``) has 716,219 cells, 143,602 square microns and 156,167 flops. The
-summary meets the clock with 34 ps to spare, and the timer meets it with 95 ps to spare on its worst path (in
+The large build (``make synth SYNTH_BUILD=large``) has 617,432 cells, 128,715 square microns and 128,071 flops. The
+summary meets the clock with 100 ps to spare, and the timer meets it with 66 ps to spare on its worst path (in
 ``mfb_norm``, in the strided collection).
 
 ============  =======  ==========  =======  ==========  ================  =============
 unit          cells    area (um2)  flops    RAM macros  worst slack (ps)  cells on path
 ============  =======  ==========  =======  ==========  ================  =============
 mfb_rst_sync  4        1           2        0           2412              1
-mfb_ingest    2,903    888         758      2           743               13
-mfb_ctx       6,911    992         1,413    0           859               26
-mfb_dec       1,184    185         317      0           362               27
-mfb_norm      85,702   13,351      26,801   0           95                62
-mfb_fir       210,960  31,491      38,952   0           125               62
-mfb_sel       2,417    391         984      0           1381              15
-mfb_peak      46,402   7,392       13,727   0           212               30
-mfb_time      3,567    555         1,072    0           527               32
-mfb_clus      229,357  68,829      37,825   37          153               50
-mfb_topk      111,295  17,144      30,448   6           357               50
-mfb_out       9,254    1,427       2,596    0           475               44
-mfb_regs      2,768    439         600      0           413               45
-whole block   716,219  143,602     156,167  45          95
+mfb_ingest    2,915    890         758      2           647               22
+mfb_ctx       6,889    995         1,413    0           802               28
+mfb_dec       1,183    186         317      0           384               27
+mfb_norm      85,111   13,337      26,801   0           66                64
+mfb_fir       211,376  31,525      38,952   0           126               62
+mfb_sel       2,418    393         984      0           1366              17
+mfb_peak      46,535   7,405       13,727   0           257               39
+mfb_time      3,567    555         1,072    0           694               35
+mfb_clus      228,860  68,709      37,825   37          169               21
+mfb_topk      13,066   2,352       2,352    6           166               25
+mfb_out       9,259    1,415       2,596    0           471               44
+mfb_regs      2,764    438         600      0           415               43
+whole block   617,432  128,715     128,071  45          66
 ============  =======  ==========  =======  ==========  ================  =============
 
 Cell counts hold every cell of the unit, flops and macros included. The area is the cell area before layout and
 includes the RAM macros. The last column counts the logic cells on the unit's worst path, without its launch flop.
 ``mfb_regs`` is the AXI4-Lite slave and register file alone, and its control and counters (``mfb_regs_ctrl``,
-``mfb_regs_count``) are counted in the whole block.
+``mfb_regs_count``) are counted in the whole block. In both builds the port-to-port report finds no path.
 
-Since release 1.0 the clustering unit and the normalizer have changed (see Timing cuts and Area below). The table
-compares them with release 1.0, whose figures are those that this document gave for it. A rerun of
-``make synth SYNTH_BUILD=large`` on the release 1.0 tree gave the same large-build figures (787,032 cells, -49 ps),
-and the small build's were not run again. The timer's slack of the normalizer's slice products, read from the list
-of endpoints of the same runs, went from 18 to 290 ps in the large build and from 26 to 327 ps in the small one.
+Since release 1.0 the clustering unit, the normalizer and the top-K unit have changed (see Timing cuts, Area and
+Top-K below). The table compares them with release 1.0, whose figures are those that this document gave for it, and
+the runs above are on the tree with all three changes. A rerun of ``make synth SYNTH_BUILD=large`` on the release
+1.0 tree gave the same large-build figures (787,032 cells, -49 ps), and the small build's were not run again. The
+timer's slack of the normalizer's slice products, read from the list of endpoints of runs with the new normalizer,
+went from 18 to 290 ps in the large build and from 26 to 327 ps in the small one.
 
 ===========  =====  ============  ===========  =================  =================  ==================================
 unit         build  cells in 1.0  cells now    slack in 1.0 (ps)  slack now (ps)     make target
 ===========  =====  ============  ===========  =================  =================  ==================================
-mfb_clus     small  241,956       163,462      245                82                 ``make synth``
-mfb_norm     small  72,283        72,754       26                 111                ``make synth``
-whole block  small  438,355       360,323      26                 82                 ``make synth``
-mfb_clus     large  300,929       229,357      -49                153                ``make synth SYNTH_BUILD=large``
-mfb_norm     large  85,261        85,702       18                 95                 ``make synth SYNTH_BUILD=large``
-whole block  large  787,032       716,219      -49                95                 ``make synth SYNTH_BUILD=large``
+mfb_clus     small  241,956       168,172      245                193                ``make synth``
+mfb_norm     small  72,283        72,711       26                 110                ``make synth``
+mfb_topk     small  20,657        9,830        83                 104                ``make synth``
+whole block  small  438,355       354,256      26                 104                ``make synth``
+mfb_clus     large  300,929       228,860      -49                169                ``make synth SYNTH_BUILD=large``
+mfb_norm     large  85,261        85,111       18                 66                 ``make synth SYNTH_BUILD=large``
+mfb_topk     large  111,207       13,066       384                166                ``make synth SYNTH_BUILD=large``
+whole block  large  787,032       617,432      -49                66                 ``make synth SYNTH_BUILD=large``
 ===========  =====  ============  ===========  =================  =================  ==================================
 
-The clustering unit's area went from 40,084 to 27,312 square microns in the small build and from 93,996 to 68,829 in
+The clustering unit's area went from 40,084 to 27,892 square microns in the small build and from 93,996 to 68,709 in
 the large one, and its flops from 41,416 to 29,957 and from 48,212 to 37,825.
-
-The two runs in the tables above had the top-K unit of release 1.0, so their ``mfb_topk`` rows and whole-block
-figures do not include the folded top-K (see Top-K below). One ``make synth`` run of the small build covers the tree
-with both: 354,256 cells, 56,923 square microns and 79,766 flops, the summary met with 72 ps to spare and the timer
-with 104 ps (in ``mfb_topk``), ``mfb_clus`` at 168,172 cells and 193 ps and ``mfb_norm`` at 72,711 cells and
-110 ps, and no port-to-port path. The large build has not been synthesized on that tree.
 
 Timing cuts
 -----------
@@ -222,7 +219,7 @@ Units out of proportion
 
 Two units hold far more logic than their throughput asks for.
 
-* ``mfb_clus`` is 163,462 cells in the small build and 229,357 in the large one (45% and 32% of the block). The
+* ``mfb_clus`` is 168,172 cells in the small build and 228,860 in the large one (47% and 37% of the block). The
   serial fold replaced the merge tree, whose nodes held 27,528 flop bits, so the unit shrank from 376,503 cells in the
   small build, and the relative times took it down from 241,956 (see Area). Most of what is left is the table's
   entries, their 64-way multiplexers and parallel match, and the member log's owner tags with their comparators.
