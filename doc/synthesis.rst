@@ -223,7 +223,7 @@ Two units hold far more logic than their throughput asks for.
   serial fold replaced the merge tree, whose nodes held 27,528 flop bits, so the unit shrank from 376,503 cells in the
   small build, and the relative times took it down from 241,956 (see Area). Most of what is left is the table's
   entries, their 64-way multiplexers and parallel match, and the member log's owner tags with their comparators.
-* ``mfb_norm`` is 72,754 cells and 23,009 flops in the small build (85,702 and 26,801 in the large one). Its 32-input
+* ``mfb_norm`` is 72,711 cells and 23,009 flops in the small build (85,111 and 26,801 in the large one). Its 32-input
   sort network is pipelined at every level, yet it sorts only twice per level and series block, twelve times in
   some 2,000 clocks in the large build. A network that reuses one level of compare-exchange cells over several clocks
   would do.
