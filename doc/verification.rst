@@ -115,6 +115,13 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
    * - enable set again while the block drains, then after idle
      - ``top_swap.test_enable_refused_while_draining``
      - flush list
+   * - a swap answered after the header that ends a block short and before that header's block starts (on seed
+       731 the header went in 7 clocks before the swap response and its first data beat 323 clocks after)
+     - ``top_swap.test_swap_while_a_short_header_waits``
+     - none (the test asserts the order of the header, the swap response and the first data beat)
+   * - a header that ends a block short after enable is cleared, held through idle, an idle swap and the enable
+     - ``top_swap.test_swap_while_a_header_is_held_disabled``
+     - none (the test asserts that the header and nothing after it went in while disabled)
    * - full ring while the trigger stream is stalled, then recovery
      - ``top_corner.test_full_ring_trigger_stall``
      - list dropped, trigger dropped, each only while the ring or FIFO lacked room

@@ -424,3 +424,114 @@ async def test_enable_refused_while_draining(dut):
     assert len(accepted) > block_start + BEATS_PER_BLOCK, "no beat went in after enabling again"
     counters = await bench.finish()
     assert counters["CNT_ORDER"] >= 1, "the set cut by the drain did not restart as an order error"
+
+
+def cut_last_trial(blocks, beam, index, data_beats):
+    """End a set's last block short with no tlast, so the next set's first header ends it."""
+    last = [block for block in blocks if block.beam == beam and block.index == index][-1]
+    last.data_beats = data_beats
+    last.tlast = False
+
+
+def header_number(beats, first_number, beam, trial, index):
+    for number, (tdata, tuser, _) in enumerate(beats):
+        if tuser & 1 and (tuser >> 1) & 0x7 == beam and (tuser >> 4) & 0x3FF == trial and tdata == index:
+            return first_number + number
+    raise AssertionError(f"no header for beam {beam}, trial {trial}, index {index:#x}")
+
+
+# A short header's block must start this many clocks after the swap response, so the case is far from the edge
+START_MARGIN = 8
+
+
+@cocotb.test()
+async def test_swap_while_a_short_header_waits(dut):
+    """A swap answered after a header that ends a block short, and before its own block starts."""
+    seed = 731
+    bench = Bench(dut, seed=seed, port_order=True, stream_pause=0.0, axil_pause=0.0)
+    await bench.start(trials=TRIALS)
+    env = bench.env
+    driver = bench.driver
+    traffic = Traffic(bench.build, seed, trials=TRIALS)
+    await load_bank(bench, BANK_CONFIGS[1])
+    await bench.enable()
+
+    blocks = traffic.periods(4, lambda period, beam: directed_pulses(traffic, period, beam))
+    index = traffic.period_index(2)
+    cut_last_trial(blocks, 0, index, 20)
+    base = env.beats_sent
+    beats = bench.send(blocks)
+    header = header_number(beats, base, 1, 0, index)
+
+    # Swap as soon as the header is in, while the short block is still being padded
+    accepted = env.stream_monitor.accepted
+    await env.wait_until(lambda: len(accepted) > header, 200000, "the header that ends the block short")
+    old_bank = bench.model.bank
+    await driver.write("CTRL", CTRL_ENABLE | CTRL_SWAP, expect=RESP_OKAY)
+    offered = bench.feed.last_transfer.offered
+    await env.wait_until(lambda: len(accepted) > header + 1, 20000, "the first data beat after the header")
+    env.log.info("header at cycle %d, swap response at cycle %d, next data beat at cycle %d",
+                 accepted[header], offered, accepted[header + 1])
+    assert accepted[header] < offered, "the swap was answered before the header went in"
+    assert accepted[header + 1] >= offered + START_MARGIN, \
+        f"the header's block started within {accepted[header + 1] - offered} clocks of the swap response"
+
+    await wait_swap_settled(bench)
+    await bench.drain_while_streaming()
+    counters = await bench.finish()
+    assert counters["CNT_SHORT"] == 1, f"CNT_SHORT is {counters['CNT_SHORT']}, one short block expected"
+    assert ring_list_bank(driver.lists, 0, index) == old_bank, "the set of the short block left its bank"
+    seen = ring_list_bank(driver.lists, 1, index)
+    assert seen == 1 - old_bank, f"the set opened by the short header used bank {seen}, its block started on " \
+                                 f"bank {1 - old_bank}"
+
+
+@cocotb.test()
+async def test_swap_while_a_header_is_held_disabled(dut):
+    """A header that ends a block short after enable is cleared waits through idle and a swap to the enable."""
+    seed = 732
+    bench = Bench(dut, seed=seed, port_order=True, stream_pause=0.0, axil_pause=0.0)
+    await bench.start(trials=TRIALS)
+    env = bench.env
+    driver = bench.driver
+    traffic = Traffic(bench.build, seed, trials=TRIALS)
+    await driver.write("IRQ_ENABLE", IRQ_IDLE, expect=RESP_OKAY)
+    await load_bank(bench, BANK_CONFIGS[1])
+    await bench.enable()
+    await driver.write("IRQ_STATUS", 0x3F, expect=RESP_OKAY)
+
+    blocks = traffic.periods(4, lambda period, beam: directed_pulses(traffic, period, beam))
+    index = traffic.period_index(2)
+    cut_last_trial(blocks, 0, index, 40)
+    base = env.beats_sent
+    beats = bench.send(blocks)
+    header = header_number(beats, base, 1, 0, index)
+
+    # Clear enable ten data beats into the cut block, so its header arrives while the block drains
+    accepted = env.stream_monitor.accepted
+    cut_start = header - 40 - 1
+    await env.wait_until(lambda: len(accepted) > cut_start + 10, 200000, "the cut block")
+    await driver.write("CTRL", 0, expect=RESP_OKAY)
+    assert len(accepted) <= header, "the header went in before enable was cleared"
+    watch = IrqWatch(env)
+    await env.wait_until(lambda: watch.rose is not None, 200000, "the idle interrupt")
+    await env.wait_cycles(200)
+    assert len(accepted) == header + 1, \
+        f"{len(accepted) - header - 1} beats after the header went in while disabled, the header and none after"
+    await driver.drain_ring()
+    bench.sync_model()
+    bench.model.flush()
+    assert bench.model.held is not None, "the model holds no header, so the case was not reached"
+
+    # Swap while idle, then enable, which starts the held header's block on the new bank
+    old_bank = bench.model.bank
+    await driver.swap_banks(enabled=False)
+    assert (await driver.read_value("STATUS") & STATUS_BANK) >> 1 == 1 - old_bank, "the idle swap did not settle"
+    await driver.write("CTRL", CTRL_ENABLE, expect=RESP_OKAY)
+    await bench.drain_while_streaming()
+    counters = await bench.finish()
+    assert counters["CNT_SHORT"] == 1, f"CNT_SHORT is {counters['CNT_SHORT']}, one short block expected"
+    assert ring_list_bank(driver.lists, 0, index) == old_bank, "the set of the short block left its bank"
+    seen = ring_list_bank(driver.lists, 1, index)
+    assert seen == 1 - old_bank, f"the set opened by the held header used bank {seen}, the block was enabled on " \
+                                 f"bank {1 - old_bank}"

@@ -5,8 +5,9 @@ Build.small() and Build.large() give the sizes. MfbModel(build) takes register a
 input beats (push_beat(tdata, tuser, tlast)). Its outputs are lists (each a list of 256-bit
 records, header first), written (whether each list went to the ring), triggers ((beat0, beat1)
 pairs), trigger_lists (the number of the list each trigger came from) and counters (by register
-name). flush() does what the block does after it is disabled and
-drained, invalidate_context(series) makes a series' record absent, context_write_error(series,
+name). A header that ends a block short is held until its own block starts, which is at the next
+beat, at the enable if it came while disabled, or when start_held() is called. flush() does what
+the block does after it is disabled and drained, invalidate_context(series) makes a series' record absent, context_write_error(series,
 memory) answers its last writeback with an error, ring_write_error(records) counts error responses
 on ring records, and reset() is a block reset.
 The ring fill, the trigger FIFO and bus errors depend on timing, so the model sends every trigger

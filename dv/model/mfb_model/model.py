@@ -105,6 +105,7 @@ class MfbModel:
         self.irq_status = 0
 
         self.block = None
+        self.held = None
         self.discarding = False
         self.stray_counted = False
         self.open_set = None
@@ -270,6 +271,7 @@ class MfbModel:
         if enable and not self.enabled:
             self.idle = False
         self.enabled = bool(enable)
+        self.start_held()
         return "OKAY"
 
     def list_out(self, number):
@@ -346,6 +348,7 @@ class MfbModel:
         if tuser & 1:
             self._header(tdata & MASK64, tuser)
             return
+        self.start_held()
         if self.block is not None:
             for lane in range(4):
                 self.block.samples.append(to_signed((tdata >> (16 * lane)) & 0xFFFF, 16))
@@ -358,8 +361,28 @@ class MfbModel:
             self.stray_counted = True
 
     def _header(self, index, tuser):
+        self.start_held()
+
+        # A header that ends a block short waits until its own block starts, and takes the bank and ACTIVE of then
         if self.block is not None:
             self._finish_block(short=True)
+            self.held = (index, tuser)
+            return
+        self._start_block(index, tuser)
+
+    def start_held(self):
+        """The held header's block starts, which needs the block enabled. Without a held header nothing happens.
+
+        The ports show the start no later than the next beat taken, where the model starts it anyway, so a bench
+        needs to call this only when it knows an earlier clock.
+        """
+        if self.held is None or not self.enabled:
+            return
+        index, tuser = self.held
+        self.held = None
+        self._start_block(index, tuser)
+
+    def _start_block(self, index, tuser):
         self.discarding = False
         self.stray_counted = False
 
@@ -575,7 +598,8 @@ class MfbModel:
     # End of traffic
 
     def flush(self):
-        """What the block does once it has been disabled and has drained."""
+        """What the block does once it has been disabled and has drained. A header held while disabled stays held."""
+        self.start_held()
         if self.block is not None:
             self._finish_block(short=True)
         # A range discard ends only at the next header

@@ -5,6 +5,8 @@ import pytest
 from mfb_model import ADDRESS, Build, COUNTERS, MfbModel, decode_header
 from mfb_model.registers import coef_address, gd_address
 
+from mfb_model.stream import block_beats
+
 from helpers import push_block, started_model
 
 
@@ -183,3 +185,93 @@ def test_clear_counters():
     model.write_reg(ADDRESS["CTRL"], 0x11)
     assert all(value == 0 for value in model.counters.values())
     assert model.read_reg(ADDRESS["CTRL"])[0] == 1
+
+
+def cut_block(model, beam, trial, index, beats):
+    """A header and its first few data beats, with no tlast, so the next header ends the block short."""
+    for beat in block_beats(beam, trial, index, [0] * 256)[:1 + beats]:
+        model.push_beat(beat[0], beat[1], False)
+
+
+def test_header_ending_a_block_short_takes_the_bank_of_its_block_start():
+    model = started_model(ACTIVE=2 | 2 << 16)
+    push_block(model, 0, 0, 0, [0] * 256)
+    cut_block(model, 0, 1, 0, 10)
+
+    # The header of beam 1 is taken before the swap, but its block starts after it
+    beats = block_beats(1, 0, 0, [0] * 256)
+    model.push_beat(*beats[0])
+    assert model.counters["CNT_SHORT"] == 1
+    assert model.write_reg(ADDRESS["CTRL"], 0x3) == "OKAY"
+    for beat in beats[1:]:
+        model.push_beat(*beat)
+    assert (model.open_set.beam, model.open_set.bank) == (1, 0)
+
+    # A header taken between blocks keeps the bank of its own clock
+    model.list_out(0)
+    push_block(model, 1, 1, 0, [0] * 256)
+    model.list_out(1)
+    assert model.read_reg(ADDRESS["STATUS"])[0] & 0x6 == 0x0
+    beats = block_beats(0, 0, 256, [0] * 256)
+    model.push_beat(*beats[0])
+    assert model.write_reg(ADDRESS["CTRL"], 0x3) == "OKAY"
+    for beat in beats[1:]:
+        model.push_beat(*beat)
+    assert (model.open_set.beam, model.open_set.bank) == (0, 0)
+    banks = [decode_header(records[0])["bank"] for records in model.lists]
+    assert banks == [1, 0]
+
+
+def test_header_held_while_disabled_takes_the_bank_and_active_of_the_enable():
+    model = started_model(ACTIVE=2 | 2 << 16)
+    push_block(model, 0, 0, 0, [0] * 256)
+    cut_block(model, 0, 1, 0, 10)
+    assert model.write_reg(ADDRESS["CTRL"], 0x0) == "OKAY"
+
+    # The header ends the block short and waits through the drain, the flush and an idle swap
+    beats = block_beats(1, 1, 0, [0] * 256)
+    model.push_beat(*beats[0])
+    model.flush()
+    assert model.idle and model.held is not None
+    assert model.counters["CNT_SHORT"] == 1 and model.counters["CNT_ORDER"] == 0
+    assert model.write_reg(ADDRESS["CTRL"], 0x2) == "OKAY"
+    assert model.read_reg(ADDRESS["STATUS"])[0] & 0x7 == 0x1
+
+    # Enabling starts its block on the new bank, as an order error against ACTIVE as it stands then
+    assert model.write_reg(ADDRESS["ACTIVE"], 2 | 4 << 16) == "OKAY"
+    assert model.write_reg(ADDRESS["CTRL"], 0x1) == "OKAY"
+    assert model.held is None
+    assert (model.open_set.beam, model.open_set.bank, model.open_set.brk) == (1, 0, True)
+    assert model.counters["CNT_ORDER"] == 1 and model.counters["CNT_MISSING"] == 1
+    for beat in beats[1:]:
+        model.push_beat(*beat)
+    for trial in (2, 3):
+        push_block(model, 1, trial, 0, [0] * 256)
+    assert [decode_header(records[0])["bank"] for records in model.lists] == [1, 0]
+    assert model.counters["CNT_BLOCK"] == 5
+
+
+def test_held_header_checked_against_active_at_the_enable():
+    model = started_model(ACTIVE=2 | 4 << 16)
+    cut_block(model, 0, 0, 0, 3)
+    assert model.write_reg(ADDRESS["CTRL"], 0x0) == "OKAY"
+    beats = block_beats(1, 3, 0, [0] * 256)
+    model.push_beat(*beats[0])
+    model.flush()
+    assert model.counters["CNT_RANGE"] == 0
+    assert model.write_reg(ADDRESS["ACTIVE"], 2 | 2 << 16) == "OKAY"
+    assert model.write_reg(ADDRESS["CTRL"], 0x1) == "OKAY"
+    assert model.counters["CNT_RANGE"] == 1 and model.open_set is None
+    for beat in beats[1:]:
+        model.push_beat(*beat)
+    assert model.counters["CNT_LONG"] == 0 and model.counters["CNT_BLOCK"] == 1
+
+
+def test_held_header_is_lost_in_a_reset():
+    model = started_model(ACTIVE=2 | 2 << 16)
+    cut_block(model, 0, 0, 0, 3)
+    assert model.write_reg(ADDRESS["CTRL"], 0x0) == "OKAY"
+    model.push_beat(*block_beats(1, 0, 0, [0] * 256)[0])
+    assert model.held is not None
+    model.reset()
+    assert model.held is None and model.block is None

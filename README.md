@@ -185,8 +185,6 @@ run and are reported without failing CI.
   the large build.
 - The dense storm (`top_storm`) reaches 228.5 of the 240 candidates per series-block only with the detection
   threshold at its lowest value, and it writes few lists (6, of 10 or 16 records), so its record comparison is short.
-- The reference model does not apply the bank rule to a header that ends a block short or is held while disabled, so
-  no test swaps banks around such a header.
 - The context, framing, swap and storm cases added in this release are not in the coverage data, and `top_swap` and
   `top_storm` run on the simulator alone. Which cases run on Verilator was chosen from one set of coverage data
   (`doc/verification.rst`), and must be chosen again when the coverage figure drops.
