@@ -91,7 +91,7 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
      - ``review_cluster.test_review_missing_trial_with_carry``, ``top_order.test_missing_trial``
      - forward trial jump
    * - single active series over several blocks
-     - ``top_traffic.test_single_series``
+     - ``top_traffic.test_single_series``, ``top_large.test_large_single_series_throughput``
      - fetch held by the read-after-write check
    * - context record with one flipped bit, a wrong check word, or a middle beat left from an older writeback
      - ``unit_ctx.test_check_word``, ``test_stale_beat``, ``test_written_check_word``

@@ -8,6 +8,7 @@ from mfb_stimulus import Pulse, Traffic
 CLOCKS_PER_SERIES_BLOCK_TARGET = 2100
 SLOTS_PER_SERIES_BLOCK = 2016
 THROUGHPUT_SERIES = 8
+SINGLE_SERIES_BLOCKS = 8
 
 
 @cocotb.test()
@@ -67,3 +68,48 @@ async def test_large_throughput(dut):
         f"{per_block:.1f} clocks per series-block is below the {SLOTS_PER_SERIES_BLOCK} slots that one takes"
     assert per_block <= CLOCKS_PER_SERIES_BLOCK_TARGET, \
         f"{per_block:.1f} clocks per series-block, the target is {CLOCKS_PER_SERIES_BLOCK_TARGET}"
+
+
+@cocotb.test()
+async def test_large_single_series_throughput(dut):
+    """Clocks per block of one active series, whose every fetch waits for the previous block's writeback."""
+    seed = 621
+    periods = SINGLE_SERIES_BLOCKS + 2
+    bench = Bench(dut, seed=seed, ctx_latency=100, stream_pause=0.0, memory_ready=1.0, trigger_ready=1.0)
+    await bench.start(beams=1, trials=1)
+    build = bench.build
+    env = bench.env
+    traffic = Traffic(build, seed, beams=1, trials=1)
+    responses = []
+    env.ctx_mem.after_write.append(lambda address: responses.append(env.cycle))
+    await bench.enable()
+
+    # The first block is a seed, and the measurement starts at the second block's header
+    base = env.beats_sent
+    beats = bench.send(traffic.periods(periods))
+    await bench.drain_while_streaming()
+    await bench.finish()
+
+    headers = [number for number, (_, tuser, _) in enumerate(beats) if tuser & 1]
+    assert len(headers) == periods, f"{len(headers)} header beats for {periods} blocks"
+    accepted = env.stream_monitor.accepted
+    first = base + headers[1]
+    last = base + headers[1 + SINGLE_SERIES_BLOCKS]
+    per_block = (accepted[last] - accepted[first]) / SINGLE_SERIES_BLOCKS
+
+    # Every fetch after the first must follow the writeback response of the block before it
+    # A block flagged first may go without a fetch, so the fetches are matched to blocks from the last one back
+    fetches = [cycle for cycle, _, _ in env.ctx_mem.read_bursts]
+    assert periods - 1 <= len(fetches) <= periods and len(responses) == periods, \
+        f"{len(fetches)} fetches and {len(responses)} writeback responses for {periods} blocks"
+    skipped = periods - len(fetches)
+    waits = [fetch - responses[number + skipped - 1] for number, fetch in enumerate(fetches) if number + skipped]
+    assert min(waits) > 0, f"a fetch went out {-min(waits)} clocks before the previous writeback's response"
+
+    env.log.info("fetch after the previous writeback response: %d to %d clocks", min(waits), max(waits))
+    env.log.info("%-60s %-10s %-34s %-10s", "quantity", "floor", "compared with", "measured")
+    env.log.info("%-60s %-10s %-34s %-10s", "clocks per series-block, one active series (large build)",
+                 f"{SLOTS_PER_SERIES_BLOCK:,}", f"none given; {CLOCKS_PER_SERIES_BLOCK_TARGET:,} for 8 series",
+                 f"{per_block:,.1f}")
+    assert per_block >= SLOTS_PER_SERIES_BLOCK, \
+        f"{per_block:.1f} clocks per series-block is below the {SLOTS_PER_SERIES_BLOCK} slots that one takes"

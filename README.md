@@ -99,6 +99,7 @@ submitted.
 | quantity | target | measured | make target |
 | --- | --- | --- | --- |
 | clocks per 1,024-sample series-block, large build, header beats of series i and i + 8 of one beam, source never pausing, 100-cycle context latency | at most 2,100 (floor 2,016) | 2,016.0 | `make test-top_large` |
+| the same with one active series, every fetch waiting for the previous block's writeback response | none given (floor 2,016) | 2,432.0, each fetch 3 clocks after the writeback response | `make test-top_large` |
 | ToA within a quarter level sample, unscattered Gaussian pulses at S/N 12 to 50 | at least 95% | 238 of 245 (97.1%) | `make measure` |
 | | | 41 of 43 (95.3%) | `make test-top_measure` |
 | reported S/N within 2% of the float reference | every candidate | 245 of 245 | `make measure` |
@@ -189,8 +190,7 @@ run and are reported without failing CI.
   `top_storm` run on the simulator alone. Which cases run on Verilator was chosen from one set of coverage data
   (`doc/verification.rst`), and must be chosen again when the coverage figure drops.
 - The normalizer retires a bank 76 clocks after the last slot in the large build and up to 91 in the small build, as
-  read from a probe outside the repository. The stall of a single active series at a block boundary was not measured
-  at the top level.
+  read from a probe outside the repository.
 - Units laid out alone meet their neighbours only through the port delays of `syn/mfb.sdc`.
 - The mutant draw splits lines into control and datapath by their form, and some lines filed as datapath (m21, m26,
   m32, m33) set handshake or control flops, so control lines are more than half of the table.
