@@ -67,17 +67,24 @@ def ring_list_bank(lists, beam, index):
     return banks[0]
 
 
+async def flowing_bench(dut, seed, irq_enable=0):
+    """A bench with the source never pausing, the second config in the inactive bank, and the block enabled."""
+    bench = Bench(dut, seed=seed, port_order=True, stream_pause=0.0, axil_pause=0.0)
+    await bench.start(trials=TRIALS)
+    if irq_enable:
+        await bench.driver.write("IRQ_ENABLE", irq_enable, expect=RESP_OKAY)
+    await load_bank(bench, BANK_CONFIGS[1])
+    await bench.enable()
+    return bench, Traffic(bench.build, seed, trials=TRIALS)
+
+
 @cocotb.test()
 async def test_swaps_with_the_stream_flowing(dut):
     """Five swaps, each timed near the first header of a block set, with the source never pausing."""
     seed = 701
-    bench = Bench(dut, seed=seed, port_order=True, stream_pause=0.0, axil_pause=0.0)
-    await bench.start(trials=TRIALS)
+    bench, traffic = await flowing_bench(dut, seed)
     env = bench.env
     driver = bench.driver
-    traffic = Traffic(bench.build, seed, trials=TRIALS)
-    await load_bank(bench, BANK_CONFIGS[1])
-    await bench.enable()
 
     blocks = traffic.periods(6, lambda period, beam: directed_pulses(traffic, period, beam))
     starts = set_starts(blocks, env.beats_sent)
@@ -426,18 +433,31 @@ async def test_enable_refused_while_draining(dut):
     assert counters["CNT_ORDER"] >= 1, "the set cut by the drain did not restart as an order error"
 
 
-def cut_last_trial(blocks, beam, index, data_beats):
-    """End a set's last block short with no tlast, so the next set's first header ends it."""
-    last = [block for block in blocks if block.beam == beam and block.index == index][-1]
+def send_with_cut_set(bench, traffic, data_beats):
+    """Four periods whose period 2 set of beam 0 ends short with no tlast, so beam 1's first header ends it.
+
+    Returns the index of period 2 and the beat number of that header.
+    """
+    blocks = traffic.periods(4, lambda period, beam: directed_pulses(traffic, period, beam))
+    index = traffic.period_index(2)
+    last = [block for block in blocks if block.beam == 0 and block.index == index][-1]
     last.data_beats = data_beats
     last.tlast = False
-
-
-def header_number(beats, first_number, beam, trial, index):
+    base = bench.env.beats_sent
+    beats = bench.send(blocks)
     for number, (tdata, tuser, _) in enumerate(beats):
-        if tuser & 1 and (tuser >> 1) & 0x7 == beam and (tuser >> 4) & 0x3FF == trial and tdata == index:
-            return first_number + number
-    raise AssertionError(f"no header for beam {beam}, trial {trial}, index {index:#x}")
+        if tuser & 1 and (tuser >> 1) & 0x7 == 1 and (tuser >> 4) & 0x3FF == 0 and tdata == index:
+            return index, base + number
+    raise AssertionError(f"no header of beam 1, trial 0 at index {index:#x}")
+
+
+async def finish_short_header_case(bench, index, old_bank, cause):
+    counters = await bench.finish()
+    assert counters["CNT_SHORT"] == 1, f"CNT_SHORT is {counters['CNT_SHORT']}, one short block expected"
+    assert ring_list_bank(bench.driver.lists, 0, index) == old_bank, "the set of the short block left its bank"
+    seen = ring_list_bank(bench.driver.lists, 1, index)
+    assert seen == 1 - old_bank, f"the set opened by the {cause} used bank {seen}, its block started on " \
+                                 f"bank {1 - old_bank}"
 
 
 # A short header's block must start this many clocks after the swap response, so the case is far from the edge
@@ -447,27 +467,15 @@ START_MARGIN = 8
 @cocotb.test()
 async def test_swap_while_a_short_header_waits(dut):
     """A swap answered after a header that ends a block short, and before its own block starts."""
-    seed = 731
-    bench = Bench(dut, seed=seed, port_order=True, stream_pause=0.0, axil_pause=0.0)
-    await bench.start(trials=TRIALS)
+    bench, traffic = await flowing_bench(dut, 731)
     env = bench.env
-    driver = bench.driver
-    traffic = Traffic(bench.build, seed, trials=TRIALS)
-    await load_bank(bench, BANK_CONFIGS[1])
-    await bench.enable()
-
-    blocks = traffic.periods(4, lambda period, beam: directed_pulses(traffic, period, beam))
-    index = traffic.period_index(2)
-    cut_last_trial(blocks, 0, index, 20)
-    base = env.beats_sent
-    beats = bench.send(blocks)
-    header = header_number(beats, base, 1, 0, index)
+    index, header = send_with_cut_set(bench, traffic, 20)
 
     # Swap as soon as the header is in, while the short block is still being padded
     accepted = env.stream_monitor.accepted
     await env.wait_until(lambda: len(accepted) > header, 200000, "the header that ends the block short")
     old_bank = bench.model.bank
-    await driver.write("CTRL", CTRL_ENABLE | CTRL_SWAP, expect=RESP_OKAY)
+    await bench.driver.write("CTRL", CTRL_ENABLE | CTRL_SWAP, expect=RESP_OKAY)
     offered = bench.feed.last_transfer.offered
     await env.wait_until(lambda: len(accepted) > header + 1, 20000, "the first data beat after the header")
     env.log.info("header at cycle %d, swap response at cycle %d, next data beat at cycle %d",
@@ -478,38 +486,22 @@ async def test_swap_while_a_short_header_waits(dut):
 
     await wait_swap_settled(bench)
     await bench.drain_while_streaming()
-    counters = await bench.finish()
-    assert counters["CNT_SHORT"] == 1, f"CNT_SHORT is {counters['CNT_SHORT']}, one short block expected"
-    assert ring_list_bank(driver.lists, 0, index) == old_bank, "the set of the short block left its bank"
-    seen = ring_list_bank(driver.lists, 1, index)
-    assert seen == 1 - old_bank, f"the set opened by the short header used bank {seen}, its block started on " \
-                                 f"bank {1 - old_bank}"
+    await finish_short_header_case(bench, index, old_bank, "short header")
 
 
 @cocotb.test()
 async def test_swap_while_a_header_is_held_disabled(dut):
     """A header that ends a block short after enable is cleared waits through idle and a swap to the enable."""
-    seed = 732
-    bench = Bench(dut, seed=seed, port_order=True, stream_pause=0.0, axil_pause=0.0)
-    await bench.start(trials=TRIALS)
+    bench, traffic = await flowing_bench(dut, 732, irq_enable=IRQ_IDLE)
     env = bench.env
     driver = bench.driver
-    traffic = Traffic(bench.build, seed, trials=TRIALS)
-    await driver.write("IRQ_ENABLE", IRQ_IDLE, expect=RESP_OKAY)
-    await load_bank(bench, BANK_CONFIGS[1])
-    await bench.enable()
     await driver.write("IRQ_STATUS", 0x3F, expect=RESP_OKAY)
-
-    blocks = traffic.periods(4, lambda period, beam: directed_pulses(traffic, period, beam))
-    index = traffic.period_index(2)
-    cut_last_trial(blocks, 0, index, 40)
-    base = env.beats_sent
-    beats = bench.send(blocks)
-    header = header_number(beats, base, 1, 0, index)
+    cut_beats = 40
+    index, header = send_with_cut_set(bench, traffic, cut_beats)
 
     # Clear enable ten data beats into the cut block, so its header arrives while the block drains
     accepted = env.stream_monitor.accepted
-    cut_start = header - 40 - 1
+    cut_start = header - cut_beats - 1
     await env.wait_until(lambda: len(accepted) > cut_start + 10, 200000, "the cut block")
     await driver.write("CTRL", 0, expect=RESP_OKAY)
     assert len(accepted) <= header, "the header went in before enable was cleared"
@@ -529,9 +521,4 @@ async def test_swap_while_a_header_is_held_disabled(dut):
     assert (await driver.read_value("STATUS") & STATUS_BANK) >> 1 == 1 - old_bank, "the idle swap did not settle"
     await driver.write("CTRL", CTRL_ENABLE, expect=RESP_OKAY)
     await bench.drain_while_streaming()
-    counters = await bench.finish()
-    assert counters["CNT_SHORT"] == 1, f"CNT_SHORT is {counters['CNT_SHORT']}, one short block expected"
-    assert ring_list_bank(driver.lists, 0, index) == old_bank, "the set of the short block left its bank"
-    seen = ring_list_bank(driver.lists, 1, index)
-    assert seen == 1 - old_bank, f"the set opened by the held header used bank {seen}, the block was enabled on " \
-                                 f"bank {1 - old_bank}"
+    await finish_short_header_case(bench, index, old_bank, "held header")

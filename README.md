@@ -111,6 +111,7 @@ submitted.
 | trigger latency, every beam closing its set back to back, full lists, a trigger on every record | at most 4,096 clocks | 756 clocks worst of 866, 937 sent, none dropped | `make measure` |
 | candidates per series-block in the dense top-level storm, small build | at most 240 (the specification's bound) | 228.5, nothing lost or duplicated | `make test-top_storm` |
 | bank swaps with the stream flowing, first header of a set within three clocks of the swap response | bank by the clock rule, lists equal to the model | 5 of 5 swaps, lists, triggers and counters equal to the model | `make test-top_swap` |
+| bank swaps around a header that ends a block short, and one held while disabled | bank of the block's start, lists equal to the model | both sets on the new bank, lists, triggers and counters equal to the model | `make test-top_swap` |
 | line and branch coverage of the RTL | 90% each | 98.7% of lines (962 of 975) and 98.8% of branches (1,705 of 1,726) | `make ci` (`coverage-rtl`) |
 | test-plan cover points hit | every one | 29 of 29 | `make ci` (`coverage-covers`) |
 | formal proofs | all pass | 10 of 10 (the context read-after-write proof bounded at depth 30) | `make formal` |
