@@ -99,6 +99,7 @@ submitted.
 | quantity | target | measured | make target |
 | --- | --- | --- | --- |
 | clocks per 1,024-sample series-block, large build, header beats of series i and i + 8 of one beam, source never pausing, 100-cycle context latency | at most 2,100 (floor 2,016) | 2,016.0 | `make test-top_large` |
+| the same with one active series, every fetch waiting for the previous block's writeback response | none given (floor 2,016) | 2,432.0, each fetch 3 clocks after the writeback response | `make test-top_large` |
 | ToA within a quarter level sample, unscattered Gaussian pulses at S/N 12 to 50 | at least 95% | 238 of 245 (97.1%) | `make measure` |
 | | | 41 of 43 (95.3%) | `make test-top_measure` |
 | reported S/N within 2% of the float reference | every candidate | 245 of 245 | `make measure` |
@@ -110,6 +111,7 @@ submitted.
 | trigger latency, every beam closing its set back to back, full lists, a trigger on every record | at most 4,096 clocks | 756 clocks worst of 866, 937 sent, none dropped | `make measure` |
 | candidates per series-block in the dense top-level storm, small build | at most 240 (the specification's bound) | 228.5, nothing lost or duplicated | `make test-top_storm` |
 | bank swaps with the stream flowing, first header of a set within three clocks of the swap response | bank by the clock rule, lists equal to the model | 5 of 5 swaps, lists, triggers and counters equal to the model | `make test-top_swap` |
+| bank swaps around a header that ends a block short, and one held while disabled | bank of the block's start, lists equal to the model | both sets on the new bank, lists, triggers and counters equal to the model | `make test-top_swap` |
 | line and branch coverage of the RTL | 90% each | 98.7% of lines (962 of 975) and 98.8% of branches (1,705 of 1,726) | `make ci` (`coverage-rtl`) |
 | test-plan cover points hit | every one | 29 of 29 | `make ci` (`coverage-covers`) |
 | formal proofs | all pass | 10 of 10 (the context read-after-write proof bounded at depth 30) | `make formal` |
@@ -185,14 +187,11 @@ run and are reported without failing CI.
   the large build.
 - The dense storm (`top_storm`) reaches 228.5 of the 240 candidates per series-block only with the detection
   threshold at its lowest value, and it writes few lists (6, of 10 or 16 records), so its record comparison is short.
-- The reference model does not apply the bank rule to a header that ends a block short or is held while disabled, so
-  no test swaps banks around such a header.
 - The context, framing, swap and storm cases added in this release are not in the coverage data, and `top_swap` and
   `top_storm` run on the simulator alone. Which cases run on Verilator was chosen from one set of coverage data
   (`doc/verification.rst`), and must be chosen again when the coverage figure drops.
 - The normalizer retires a bank 76 clocks after the last slot in the large build and up to 91 in the small build, as
-  read from a probe outside the repository. The stall of a single active series at a block boundary was not measured
-  at the top level.
+  read from a probe outside the repository.
 - Units laid out alone meet their neighbours only through the port delays of `syn/mfb.sdc`.
 - The mutant draw splits lines into control and datapath by their form, and some lines filed as datapath (m21, m26,
   m32, m33) set handshake or control flops, so control lines are more than half of the table.
