@@ -3,7 +3,12 @@
 Murray-MFB is a streaming matched-filter bank for real-time fast-transient search. It sits after the dedisperser in a
 survey telescope's search chip, takes blocks of dedispersed samples for every beam and DM trial, and returns a sorted
 candidate list per beam and block period to a memory ring, with the brightest candidates repeated as voltage-capture
-triggers on a stream.
+triggers on a stream. Beside the bank, this repository holds its companion block, the voltage ring-buffer controller
+(`mfb_vrb`), which keeps the last frames of every beam's channelized voltages in external memory and dumps the
+stretch around a dispersed pulse when the bank's trigger arrives. The two blocks share the clock, the reset, the RAM
+wrappers, the builds and the house style, and each has its own top, file lists and interface specification.
+
+## Matched-filter bank
 
 ```
  s_axis ─> ingest ─> dec ─> norm ─> fir ─> sel ─> peak ─> time ─> clus ─> topk ─> out ─> m_axi_ring
@@ -23,7 +28,7 @@ carried into the next block set through per-trial records of their members, and 
 per-series state (filter history, statistics, peak look-back, expected index) lives in external memory and is
 fetched and written back around every series block.
 
-## Features
+### Features
 
 - 64-bit AXI4-Stream input with a header beat per series block, backpressure from a flop, and checks of beam, trial,
   block length and sample-index continuity (gaps are counted, flagged and clear the series' history).
@@ -45,7 +50,7 @@ fetched and written back around every series block.
 - AXI4-Lite registers with counters, shadow banks, a register header (`sw/mfb_regs.h`), and a drain and flush on
   disable.
 
-## Builds
+### Builds
 
 | size | large | small |
 | --- | --- | --- |
@@ -56,6 +61,58 @@ fetched and written back around every series block.
 | kept clusters per list | 16 | 4 |
 
 The build is chosen by the file list: `rtl/mfb_large.f` or `rtl/mfb_small.f`.
+
+## Voltage ring-buffer controller
+
+```
+ s_axis_volt ─> in ─> wr ─────────────> m_axi aw/w/b
+                 │     │
+                 └─────┴─ frame state (newest, start, restarts, landed) ─┐
+                                                                        ▼
+ s_axis_trig ─> trig ── windows ──────> rd <─> m_axi ar/r
+                 ▲                      │
+          delay table                   └── items ─> dump ─> m_axis_dump
+                 │
+ s_axil <──> regs ── configuration, status, counters ──> irq
+```
+
+Voltage packets of one channel of one beam arrive on a 128-bit stream, pass a store-and-forward FIFO and are written
+to a ring of 2^F frames per beam, each packet's data burst followed by a tag burst once the data has landed. Each
+trigger of the bank (the same two-beat words it sends) becomes one dump: the window arithmetic turns its time of
+arrival, level and DM trial into one frame range per channel, one channel a clock, with a dispersion delay table
+written by software, and the reader reads every packet of every window and reports it valid, expired, missing, not
+written or a read error. The read rules, model-checked in Murphi (`doc/vrb_model.rst`), make a valid packet hold
+exactly the voltages of its frame in its generation, even when the writer reuses the slot during the read or the
+source restarts its count. The specification is `doc/vrb_interface.rst` and the design notes `doc/vrb_design.rst`.
+
+### Features
+
+- 128-bit voltage stream that never stalls, with framing checks (short, long, misaligned, beam or channel outside the
+  build), per-beam frame tracking with two open frames, late packets, gaps and restarts, and whole-packet drops when
+  the FIFO lacks room.
+- Ring of 2^F frames per beam in external memory over an AXI4 master, a tag per packet with the epoch and the beam's
+  restart count, and enough writes in flight for full input rate at 100 cycles of write latency.
+- Trigger queue that holds the bank's stream back when full, and window arithmetic from registered partial products
+  (reference sample, per-channel dispersion delay, pulse width at the trigger's level, PRE and POST, a cut at the
+  build's most packets per channel).
+- Dump reader with reads for several packets in flight, room reserved for every read so that the R channel is never
+  stalled, a wait for frames not yet landed with a per-dump limit, and a recheck at the last data beat.
+- 128-bit dump stream with header, packet, data and trailer beats, the count of packets in each state and a sequence
+  number.
+- AXI4-Lite registers with writes refused while a dump or the drain could see them change, saturating counters, an
+  interrupt and a register header (`sw/mfb_vrb_regs.h`).
+
+### Builds
+
+| size | large | small |
+| --- | --- | --- |
+| beams, channels | 8, 1,024 | 2, 16 |
+| voltage samples per packet, data beats per packet | 64, 16 | 16, 4 |
+| trigger queue | 16 | 4 |
+| most packets per channel in one dump | 32 | 8 |
+| packets read ahead | 8 | 4 |
+
+The build is chosen by the file list: `rtl/mfb_vrb_large.f` or `rtl/mfb_vrb_small.f`.
 
 ## Layout
 
@@ -70,9 +127,10 @@ The build is chosen by the file list: `rtl/mfb_large.f` or `rtl/mfb_small.f`.
 
 ## Build and test
 
-The test command is `make ci`. It runs lint, every unit and top-level test on the simulator and the cases chosen for
-Verilator, the elaboration check, the 30 mutants, the formal proofs, and line, branch and cover-point coverage, and it
-ends with a line `N passed, N failed` after a table of each entry's wall time. Each Verilator model is built beside
+The test command is `make ci`. For both blocks it runs lint, every unit and top-level test on the simulator and the
+cases chosen for Verilator, the elaboration check, the 40 mutants (30 in the bank and 10 in the controller), the
+formal proofs, and line, branch and cover-point coverage, and it ends with a line `N passed, N failed` after a table
+of each entry's wall time. Each Verilator model is built beside
 the other entries and its cases run as soon as it is ready. `.ci/run` installs the packages the checks use and then
 runs it. The simulator, synthesis, layout and equivalence tools, their versions and the step each one runs are
 described in `tools/README.rst`.
@@ -86,10 +144,11 @@ described in `tools/README.rst`.
 | `make formal` | SymbiYosys proofs |
 | `make coverage` | line, branch and test-plan cover-point coverage from the Verilator runs |
 | `make measure` | the long measurement of every target on the large build, outside CI (about 20 minutes with `-j3`) |
-| `make model` | Murphi models of the context ordering, outside CI (needs the `rumur` package) |
-| `make synth`, `make synth SYNTH_BUILD=large` | synthesis of the whole block at the slow corner, outside CI |
-| `make pnr`, `make pnr PNR_BUILD=large` | layout of every unit alone at both corners and the equivalence check of each routed netlist, outside CI; `-j` lays units out side by side |
-| `make gls` | gate-level tests of the small build's synthesized netlist, outside CI |
+| `make model` | Murphi models of the bank's context ordering and of the controller's read rules, outside CI (needs the `rumur` package) |
+| `make synth`, `make synth SYNTH_BUILD=large` | synthesis of the whole bank at the slow corner, outside CI |
+| `make synth SYNTH_TOP=mfb_vrb`, the same with `SYNTH_BUILD=large` | synthesis of the whole controller at the slow corner, outside CI |
+| `make pnr`, `make pnr PNR_BUILD=large` | layout of every unit of both blocks alone at both corners and the equivalence check of each routed netlist, outside CI; `PNR_UNITS` picks units and `-j` lays them out side by side |
+| `make gls`, `make gls-vrb` | gate-level tests of the small build's synthesized netlist of the bank and of the controller, outside CI |
 
 ## Measured results
 
