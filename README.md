@@ -223,10 +223,13 @@ These were not run:
 Each line is one issue and its reason. The failing tests among them are listed in `dv/known_failures.txt`, where they
 run and are reported without failing CI.
 
-- The synthesis timer misses the clock by 49 ps in the large build's `mfb_clus`, on a path from the trace's word
-  index into a table entry. Three rounds of timing cuts closed every other path in both builds, and the small build's
-  `mfb_clus` meets the clock by 352 ps after layout. The normalizer's slice product of its scaling multiply meets the
-  timer with only 26 ps (small) and 18 ps (large) to spare, because one reciprocal bit drives 32 loads unbuffered.
+Matched-filter bank:
+
+- The tau target is shown only for S/N 15 to 50. It reads "S/N 15 or more", and a study of the reference model across
+  S/N bands found the present tau holder short of it at S/N 15 to 20 (87.5% in the large build) and above the
+  normalizer's 128-sigma saturation (72.2% at S/N 256 to 400). A per-level tau ladder was studied in the model and
+  reviewed, and it met the target from S/N 20 up to saturation in both builds but not at S/N 15 to 20 or above
+  saturation, and it is not in the RTL.
 - The short CI run of the tau choice misses its target by one pulse (35 of 39, `top_measure.test_tau_choice`), while
   the long run of `make measure` meets it. The short run is a known failure for that reason.
 - The small build misses the tau target in the reference model (138 of 224, `model.test_tau_study[small]`). It has one
@@ -234,25 +237,61 @@ run and are reported without failing CI.
   an octave short, wins on S/N.
 - Bright unscattered pulses are often reported with a small tau (86 of 245 report tau state 0 in `make measure`). On
   a finer level the pulse is wider than both unscattered templates, so a scattered template still fits it best there.
+- With one active series the large build takes 2,432.0 clocks per series-block (`make test-top_large`), because every
+  fetch waits for the previous block's writeback response. The specification gives no figure for this case, and the
+  2,100 of the requirements is for eight series.
+- The specification does not say in which clock the block of a header that ended a block short starts, and the RTL
+  holds `s_axis_tready` low while it pads a short block. The swap cases around such a header keep a margin of eight
+  clocks from that start.
 - After a failed context writeback, a record whose middle beats were partly lost is taken as good only when the mixed
   beats give the same CRC as the new ones, which happens about once in 2^32 for random contents.
 - The context read-after-write proof is bounded at depth 30 on four-beat records. Unbounded runs did not finish. On a
   heavily loaded machine it takes three to seven minutes, so each proof has fifteen minutes before it fails.
 - m31 is proved equivalent by a SymbiYosys miter from reset, not by eqy or mcy. eqy matches the two designs register
   by register and cannot prove a changed reset value.
-- The filter's split multiply costs about 30% more cells in `mfb_fir` (51,450 small, 210,661 large).
-- `mfb_clus`, `mfb_norm` and the large build's `mfb_topk` hold far more logic than their rates need (figures in
-  `doc/synthesis.rst`). The clustering's member log keeps 1,024 owner tags in flops and about 655 kbit of trace RAM in
-  the large build.
+- The filter's split multiply costs about 30% more cells in `mfb_fir` (51,378 small, 211,376 large).
+- `mfb_clus` and `mfb_norm` hold far more logic than their rates need (figures in `doc/synthesis.rst`). The
+  clustering's member log keeps 1,024 owner tags in flops, and its best member's 68-bit time could become an offset.
+- The clustering unit keeps times as offsets from the set's index and trusts the time unit to keep every candidate
+  within the bound that the time-of-arrival rule gives. Only its checker catches a violation, in simulation.
+- The folded top-K networks' proofs assume that a new set enters no earlier than the clock the previous one leaves.
+  The unit's state machine keeps that rule and the checker asserts it in simulation, but no proof covers it. Ties in
+  S/N are rare in the top-level traffic, and only `top_storm` and `top_corner.test_equal_snr_closing_order` rank them.
 - The dense storm (`top_storm`) reaches 228.5 of the 240 candidates per series-block only with the detection
   threshold at its lowest value, and it writes few lists (6, of 10 or 16 records), so its record comparison is short.
-- The context, framing, swap and storm cases added in this release are not in the coverage data, and `top_swap` and
-  `top_storm` run on the simulator alone. Which cases run on Verilator was chosen from one set of coverage data
-  (`doc/verification.rst`), and must be chosen again when the coverage figure drops.
+- Which cases run on Verilator was chosen from one set of coverage data (`doc/verification.rst`). The context,
+  framing, swap, storm and single-series cases added since are not in the coverage data, and `top_swap` and
+  `top_storm` run on the simulator alone. The choice has not been made again on this tree.
 - The normalizer retires a bank 76 clocks after the last slot in the large build and up to 91 in the small build, as
   read from a probe outside the repository.
 - Units laid out alone meet their neighbours only through the port delays of `syn/mfb.sdc`.
 - The mutant draw splits lines into control and datapath by their form, and some lines filed as datapath (m21, m26,
-  m32, m33) set handshake or control flops, so control lines are more than half of the table.
+  m32, m33, m43, m44, m45) set handshake or control flops, so control lines are more than half of the table.
 - The clustering unit testbench keeps a small clustering model of its own (`dv/unit/clus/clus_reference.py`) beside
   the block's reference model, and some unit testbenches read internal signals of their unit.
+
+Voltage ring-buffer controller:
+
+- The writer's "no tag before its data's OKAY" proof is bounded at 15 clocks from reset, and the reader's proof that
+  no packet is reported valid across a write to its slot is bounded at 20 steps on reduced sizes (2 channels, 2 data
+  beats, 2 reads ahead, F = 2), so it covers the first reads of a dump only. The same properties run as assertions in
+  every simulation. The reader's proof lets a write reach a slot only once the frame state shows its header, which
+  is stronger than the specification's promise.
+- For a packet that was not read (expired or not written), the decision clock is not visible at the ports, so the
+  reference model accepts any state that a decision in the possible range gives, and only the directed cases pin it.
+  The tests avoid a wait that ends close to its limit, register writes at the clock idle rises and the exact clock of
+  a drop for room.
+- The landed frame can lag the specification's definition by up to a packet's lifetime when packets of older frames
+  are still in flight, and further after a data write error, which the specification allows.
+- At full input rate the W channel must run at one beat a clock with about two clocks of slack. A memory that loses
+  a clock per burst drops packets, which the input-rate budget's assumption of one W beat a clock rules out.
+- A packet cut off by a source that stops keeps the block from becoming drained until the next beat or header, as the
+  specification says.
+- The system test (`vrb_system`) fails on the simulator because the bank's ingest checker fires at the first clock
+  edge of the wrapper's random start, before any reset, where flops that saw no falling reset edge keep their random
+  value. Every trigger of the bank still gives its dump with the model's windows.
+- The large build runs only the rate tests and the reset values at the top level. The windows, the packet states and
+  the restart cases run on the small build.
+- A second packet of the same beam, channel and frame in one generation, and more than 255 restarts of a beam within
+  one enable, are limits of the source in the specification and are not tested. No test has a window longer than
+  the ring.
