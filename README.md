@@ -226,10 +226,10 @@ run and are reported without failing CI.
 Matched-filter bank:
 
 - The tau target is shown only for S/N 15 to 50. It reads "S/N 15 or more", and a study of the reference model across
-  S/N bands found the present tau holder short of it at S/N 15 to 20 (87.5% in the large build) and above the
-  normalizer's 128-sigma saturation (72.2% at S/N 256 to 400). A per-level tau ladder was studied in the model and
-  reviewed, and it met the target from S/N 20 up to saturation in both builds but not at S/N 15 to 20 or above
-  saturation, and it is not in the RTL.
+  S/N bands, run by a script outside the repository, found the present tau holder short of it at S/N 15 to 20 (87.5%
+  in the large build) and above the normalizer's 128-sigma saturation (72.2% at S/N 256 to 400). A per-level tau
+  ladder was studied in the model and reviewed. Over four draws it met the target from S/N 20 up to saturation in
+  both builds, but not at S/N 15 to 20 or above saturation, and it is not in the RTL.
 - The short CI run of the tau choice misses its target by one pulse (35 of 39, `top_measure.test_tau_choice`), while
   the long run of `make measure` meets it. The short run is a known failure for that reason.
 - The small build misses the tau target in the reference model (138 of 224, `model.test_tau_study[small]`). It has one
