@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it and were given only the requirements and
 the plan. They worked concrete cases through it and reported only faults they could show with a failing case. A
 second reading of the plan later added the cases marked R2, the review of the serial merge fold and the member
-records for carried clusters added those marked R3, and the review of the tau estimate those marked T. The table keeps each case, its severity, the fix now in
+records for carried clusters added those marked R3, and the reviews of the tau estimate those marked T. The table keeps each case, its severity, the fix now in
 the design, and the test or run that covers it. Test names are written as ``<make test>.<cocotb test>``.
 
 .. list-table::
@@ -116,6 +116,11 @@ the design, and the test or run that covers it. Test names are written as ``<mak
      - medium
      - Not fixed. The tau target is measured on the large build, and the small build's figure is listed as a known issue.
      - ``model.test_tau_study[small]`` (a known failure)
+   * - T-3
+     - The tau target reads "S/N 15 or more", but it was shown only over S/N 15 to 50. Across S/N bands the holder chose the injected tau for 87.5% of the large build's scattered pulses at S/N 15 to 20 and 72.2% at S/N 256 to 400, above the normalizer's 128-sigma saturation, where the filter outputs flatten.
+     - high
+     - Not fixed in the RTL. A per-level tau ladder was studied in the reference model and reviewed in its turn. It met the target from S/N 20 up to saturation in both builds, not at S/N 15 to 20 or above saturation, and it needs more storage per cluster entry than the holder, so it was not built.
+     - a study script outside the repository; the README lists the miss
    * - R3-1
      - A bright pulse at the two deepest levels of 257 trials (large build) gave 514 members within reach. With one record per member the 512 records were used up, the cluster closed forced and its next-block members opened a second cluster, and every later cluster of the set that reached the deep levels was forced the same way.
      - high
