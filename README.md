@@ -3,7 +3,12 @@
 Murray-MFB is a streaming matched-filter bank for real-time fast-transient search. It sits after the dedisperser in a
 survey telescope's search chip, takes blocks of dedispersed samples for every beam and DM trial, and returns a sorted
 candidate list per beam and block period to a memory ring, with the brightest candidates repeated as voltage-capture
-triggers on a stream.
+triggers on a stream. Beside the bank, this repository holds its companion block, the voltage ring-buffer controller
+(`mfb_vrb`), which keeps the last frames of every beam's channelized voltages in external memory and dumps the
+stretch around a dispersed pulse when the bank's trigger arrives. The two blocks share the clock, the reset, the RAM
+wrappers, the builds and the house style, and each has its own top, file lists and interface specification.
+
+## Matched-filter bank
 
 ```
  s_axis ─> ingest ─> dec ─> norm ─> fir ─> sel ─> peak ─> time ─> clus ─> topk ─> out ─> m_axi_ring
@@ -23,7 +28,7 @@ carried into the next block set through per-trial records of their members, and 
 per-series state (filter history, statistics, peak look-back, expected index) lives in external memory and is
 fetched and written back around every series block.
 
-## Features
+### Features
 
 - 64-bit AXI4-Stream input with a header beat per series block, backpressure from a flop, and checks of beam, trial,
   block length and sample-index continuity (gaps are counted, flagged and clear the series' history).
@@ -45,7 +50,7 @@ fetched and written back around every series block.
 - AXI4-Lite registers with counters, shadow banks, a register header (`sw/mfb_regs.h`), and a drain and flush on
   disable.
 
-## Builds
+### Builds
 
 | size | large | small |
 | --- | --- | --- |
@@ -56,6 +61,58 @@ fetched and written back around every series block.
 | kept clusters per list | 16 | 4 |
 
 The build is chosen by the file list: `rtl/mfb_large.f` or `rtl/mfb_small.f`.
+
+## Voltage ring-buffer controller
+
+```
+ s_axis_volt ─> in ─> wr ─────────────> m_axi aw/w/b
+                 │     │
+                 └─────┴─ frame state (newest, start, restarts, landed) ─┐
+                                                                        ▼
+ s_axis_trig ─> trig ── windows ──────> rd <─> m_axi ar/r
+                 ▲                      │
+          delay table                   └── items ─> dump ─> m_axis_dump
+                 │
+ s_axil <──> regs ── configuration, status, counters ──> irq
+```
+
+Voltage packets of one channel of one beam arrive on a 128-bit stream, pass a store-and-forward FIFO and are written
+to a ring of 2^F frames per beam, each packet's data burst followed by a tag burst once the data has landed. Each
+trigger of the bank (the same two-beat words it sends) becomes one dump: the window arithmetic turns its time of
+arrival, level and DM trial into one frame range per channel, one channel a clock, with a dispersion delay table
+written by software, and the reader reads every packet of every window and reports it valid, expired, missing, not
+written or a read error. The read rules, model-checked in Murphi (`doc/vrb_model.rst`), make a valid packet hold
+exactly the voltages of its frame in its generation, even when the writer reuses the slot during the read or the
+source restarts its count. The specification is `doc/vrb_interface.rst` and the design notes `doc/vrb_design.rst`.
+
+### Features
+
+- 128-bit voltage stream that never stalls, with framing checks (short, long, misaligned, beam or channel outside the
+  build), per-beam frame tracking with two open frames, late packets, gaps and restarts, and whole-packet drops when
+  the FIFO lacks room.
+- Ring of 2^F frames per beam in external memory over an AXI4 master, a tag per packet with the epoch and the beam's
+  restart count, and enough writes in flight for full input rate at 100 cycles of write latency.
+- Trigger queue that holds the bank's stream back when full, and window arithmetic from registered partial products
+  (reference sample, per-channel dispersion delay, pulse width at the trigger's level, PRE and POST, a cut at the
+  build's most packets per channel).
+- Dump reader with reads for several packets in flight, room reserved for every read so that the R channel is never
+  stalled, a wait for frames not yet landed with a per-dump limit, and a recheck at the last data beat.
+- 128-bit dump stream with header, packet, data and trailer beats, the count of packets in each state and a sequence
+  number.
+- AXI4-Lite registers with writes refused while a dump or the drain could see them change, saturating counters, an
+  interrupt and a register header (`sw/mfb_vrb_regs.h`).
+
+### Builds
+
+| size | large | small |
+| --- | --- | --- |
+| beams, channels | 8, 1,024 | 2, 16 |
+| voltage samples per packet, data beats per packet | 64, 16 | 16, 4 |
+| trigger queue | 16 | 4 |
+| most packets per channel in one dump | 32 | 8 |
+| packets read ahead | 8 | 4 |
+
+The build is chosen by the file list: `rtl/mfb_vrb_large.f` or `rtl/mfb_vrb_small.f`.
 
 ## Layout
 
@@ -70,9 +127,10 @@ The build is chosen by the file list: `rtl/mfb_large.f` or `rtl/mfb_small.f`.
 
 ## Build and test
 
-The test command is `make ci`. It runs lint, every unit and top-level test on the simulator and the cases chosen for
-Verilator, the elaboration check, the 30 mutants, the formal proofs, and line, branch and cover-point coverage, and it
-ends with a line `N passed, N failed` after a table of each entry's wall time. Each Verilator model is built beside
+The test command is `make ci`. For both blocks it runs lint, every unit and top-level test on the simulator and the
+cases chosen for Verilator, the elaboration check, the 40 mutants (30 in the bank and 10 in the controller), the
+formal proofs, and line, branch and cover-point coverage, and it ends with a line `N passed, N failed` after a table
+of each entry's wall time. Each Verilator model is built beside
 the other entries and its cases run as soon as it is ready. `.ci/run` installs the packages the checks use and then
 runs it. The simulator, synthesis, layout and equivalence tools, their versions and the step each one runs are
 described in `tools/README.rst`.
@@ -86,12 +144,11 @@ described in `tools/README.rst`.
 | `make formal` | SymbiYosys proofs |
 | `make coverage` | line, branch and test-plan cover-point coverage from the Verilator runs |
 | `make measure` | the long measurement of every target on the large build, outside CI (about 20 minutes with `-j3`) |
-| `make model` | Murphi models of the context ordering, outside CI (needs the `rumur` package) |
-| `make synth`, `make synth SYNTH_BUILD=large` | synthesis of the whole block at the slow corner, outside CI |
-| `make synth SYNTH_TOP=mfb_vrb`, `make synth SYNTH_TOP=mfb_vrb SYNTH_BUILD=large` | synthesis of the ring-buffer controller at the slow corner, outside CI |
-| `make pnr`, `make pnr PNR_BUILD=large` | layout of every unit of the bank and of the controller alone at both corners and the equivalence check of each routed netlist, outside CI; `-j` lays units out side by side |
-| `make gls` | gate-level tests of the small build's synthesized netlist, outside CI |
-| `make gls-vrb` | gate-level reset check and `test_single_dump` on the controller's small netlist from `make synth SYNTH_TOP=mfb_vrb`, outside CI |
+| `make model` | Murphi models of the bank's context ordering and of the controller's read rules, outside CI (needs the `rumur` package) |
+| `make synth`, `make synth SYNTH_BUILD=large` | synthesis of the whole bank at the slow corner, outside CI |
+| `make synth SYNTH_TOP=mfb_vrb`, the same with `SYNTH_BUILD=large` | synthesis of the whole controller at the slow corner, outside CI |
+| `make pnr`, `make pnr PNR_BUILD=large` | layout of every unit of both blocks alone at both corners and the equivalence check of each routed netlist, outside CI; `PNR_UNITS` picks units and `-j` lays them out side by side |
+| `make gls`, `make gls-vrb` | gate-level tests of the small build's synthesized netlist of the bank (from `make synth`) and of the controller (from `make synth SYNTH_TOP=mfb_vrb`), outside CI |
 
 ## Measured results
 
@@ -101,6 +158,7 @@ submitted.
 | quantity | target | measured | make target |
 | --- | --- | --- | --- |
 | clocks per 1,024-sample series-block, large build, header beats of series i and i + 8 of one beam, source never pausing, 100-cycle context latency | at most 2,100 (floor 2,016) | 2,016.0 | `make test-top_large` |
+| the same with one active series, every fetch waiting for the previous block's writeback response | none given (floor 2,016) | 2,432.0, each fetch 3 clocks after the writeback response | `make test-top_large` |
 | ToA within a quarter level sample, unscattered Gaussian pulses at S/N 12 to 50 | at least 95% | 238 of 245 (97.1%) | `make measure` |
 | | | 41 of 43 (95.3%) | `make test-top_measure` |
 | reported S/N within 2% of the float reference | every candidate | 245 of 245 | `make measure` |
@@ -112,6 +170,7 @@ submitted.
 | trigger latency, every beam closing its set back to back, full lists, a trigger on every record | at most 4,096 clocks | 756 clocks worst of 866, 937 sent, none dropped | `make measure` |
 | candidates per series-block in the dense top-level storm, small build | at most 240 (the specification's bound) | 228.5, nothing lost or duplicated | `make test-top_storm` |
 | bank swaps with the stream flowing, first header of a set within three clocks of the swap response | bank by the clock rule, lists equal to the model | 5 of 5 swaps, lists, triggers and counters equal to the model | `make test-top_swap` |
+| bank swaps around a header that ends a block short, and one held while disabled | bank of the block's start, lists equal to the model | both sets on the new bank, lists, triggers and counters equal to the model | `make test-top_swap` |
 | line and branch coverage of the RTL | 90% each | 98.7% of lines (962 of 975) and 98.8% of branches (1,705 of 1,726) | `make ci` (`coverage-rtl`) |
 | test-plan cover points hit | every one | 29 of 29 | `make ci` (`coverage-covers`) |
 | formal proofs | all pass | 10 of 10 (the context read-after-write proof bounded at depth 30) | `make formal` |
@@ -175,10 +234,13 @@ These were not run:
 Each line is one issue and its reason. The failing tests among them are listed in `dv/known_failures.txt`, where they
 run and are reported without failing CI.
 
-- The synthesis timer misses the clock by 49 ps in the large build's `mfb_clus`, on a path from the trace's word
-  index into a table entry. Three rounds of timing cuts closed every other path in both builds, and the small build's
-  `mfb_clus` meets the clock by 352 ps after layout. The normalizer's slice product of its scaling multiply meets the
-  timer with only 26 ps (small) and 18 ps (large) to spare, because one reciprocal bit drives 32 loads unbuffered.
+Matched-filter bank:
+
+- The tau target is shown only for S/N 15 to 50. It reads "S/N 15 or more", and a study of the reference model across
+  S/N bands, run by a script outside the repository, found the present tau holder short of it at S/N 15 to 20 (87.5%
+  in the large build) and above the normalizer's 128-sigma saturation (72.2% at S/N 256 to 400). A per-level tau
+  ladder was studied in the model and reviewed. Over four draws it met the target from S/N 20 up to saturation in
+  both builds, but not at S/N 15 to 20 or above saturation, and it is not in the RTL.
 - The short CI run of the tau choice misses its target by one pulse (35 of 39, `top_measure.test_tau_choice`), while
   the long run of `make measure` meets it. The short run is a known failure for that reason.
 - The small build misses the tau target in the reference model (138 of 224, `model.test_tau_study[small]`). It has one
@@ -186,28 +248,61 @@ run and are reported without failing CI.
   an octave short, wins on S/N.
 - Bright unscattered pulses are often reported with a small tau (86 of 245 report tau state 0 in `make measure`). On
   a finer level the pulse is wider than both unscattered templates, so a scattered template still fits it best there.
+- With one active series the large build takes 2,432.0 clocks per series-block (`make test-top_large`), because every
+  fetch waits for the previous block's writeback response. The specification gives no figure for this case, and the
+  2,100 of the requirements is for eight series.
+- The specification does not say in which clock the block of a header that ended a block short starts, and the RTL
+  holds `s_axis_tready` low while it pads a short block. The swap cases around such a header keep a margin of eight
+  clocks from that start.
 - After a failed context writeback, a record whose middle beats were partly lost is taken as good only when the mixed
   beats give the same CRC as the new ones, which happens about once in 2^32 for random contents.
 - The context read-after-write proof is bounded at depth 30 on four-beat records. Unbounded runs did not finish. On a
   heavily loaded machine it takes three to seven minutes, so each proof has fifteen minutes before it fails.
 - m31 is proved equivalent by a SymbiYosys miter from reset, not by eqy or mcy. eqy matches the two designs register
   by register and cannot prove a changed reset value.
-- The filter's split multiply costs about 30% more cells in `mfb_fir` (51,450 small, 210,661 large).
-- `mfb_clus`, `mfb_norm` and the large build's `mfb_topk` hold far more logic than their rates need (figures in
-  `doc/synthesis.rst`). The clustering's member log keeps 1,024 owner tags in flops and about 655 kbit of trace RAM in
-  the large build.
+- The filter's split multiply costs about 30% more cells in `mfb_fir` (51,378 small, 211,376 large).
+- `mfb_clus` and `mfb_norm` hold far more logic than their rates need (figures in `doc/synthesis.rst`). The
+  clustering's member log keeps 1,024 owner tags in flops, and its best member's 68-bit time could become an offset.
+- The clustering unit keeps times as offsets from the set's index and trusts the time unit to keep every candidate
+  within the bound that the time-of-arrival rule gives. Only its checker catches a violation, in simulation.
+- The folded top-K networks' proofs assume that a new set enters no earlier than the clock the previous one leaves.
+  The unit's state machine keeps that rule and the checker asserts it in simulation, but no proof covers it. Ties in
+  S/N are rare in the top-level traffic, and only `top_storm` and `top_corner.test_equal_snr_closing_order` rank them.
 - The dense storm (`top_storm`) reaches 228.5 of the 240 candidates per series-block only with the detection
   threshold at its lowest value, and it writes few lists (6, of 10 or 16 records), so its record comparison is short.
-- The reference model does not apply the bank rule to a header that ends a block short or is held while disabled, so
-  no test swaps banks around such a header.
-- The context, framing, swap and storm cases added in this release are not in the coverage data, and `top_swap` and
-  `top_storm` run on the simulator alone. Which cases run on Verilator was chosen from one set of coverage data
-  (`doc/verification.rst`), and must be chosen again when the coverage figure drops.
+- Which cases run on Verilator was chosen from one set of coverage data (`doc/verification.rst`). The context,
+  framing, swap, storm and single-series cases added since are not in the coverage data, and `top_swap` and
+  `top_storm` run on the simulator alone. The choice has not been made again on this tree.
 - The normalizer retires a bank 76 clocks after the last slot in the large build and up to 91 in the small build, as
-  read from a probe outside the repository. The stall of a single active series at a block boundary was not measured
-  at the top level.
+  read from a probe outside the repository.
 - Units laid out alone meet their neighbours only through the port delays of `syn/mfb.sdc`.
 - The mutant draw splits lines into control and datapath by their form, and some lines filed as datapath (m21, m26,
-  m32, m33) set handshake or control flops, so control lines are more than half of the table.
+  m32, m33, m43, m44, m45) set handshake or control flops, so control lines are more than half of the table.
 - The clustering unit testbench keeps a small clustering model of its own (`dv/unit/clus/clus_reference.py`) beside
   the block's reference model, and some unit testbenches read internal signals of their unit.
+
+Voltage ring-buffer controller:
+
+- The writer's "no tag before its data's OKAY" proof is bounded at 15 clocks from reset, and the reader's proof that
+  no packet is reported valid across a write to its slot is bounded at 20 steps on reduced sizes (2 channels, 2 data
+  beats, 2 reads ahead, F = 2), so it covers the first reads of a dump only. The same properties run as assertions in
+  every simulation. The reader's proof lets a write reach a slot only once the frame state shows its header, which
+  is stronger than the specification's promise.
+- For a packet that was not read (expired or not written), the decision clock is not visible at the ports, so the
+  reference model accepts any state that a decision in the possible range gives, and only the directed cases pin it.
+  The tests avoid a wait that ends close to its limit, register writes at the clock idle rises and the exact clock of
+  a drop for room.
+- The landed frame can lag the specification's definition by up to a packet's lifetime when packets of older frames
+  are still in flight, and further after a data write error, which the specification allows.
+- At full input rate the W channel must run at one beat a clock with about two clocks of slack. A memory that loses
+  a clock per burst drops packets, which the input-rate budget's assumption of one W beat a clock rules out.
+- A packet cut off by a source that stops keeps the block from becoming drained until the next beat or header, as the
+  specification says.
+- The system test (`vrb_system`) fails on the simulator because the bank's ingest checker fires at the first clock
+  edge of the wrapper's random start, before any reset, where flops that saw no falling reset edge keep their random
+  value. Every trigger of the bank still gives its dump with the model's windows.
+- The large build runs only the rate tests and the reset values at the top level. The windows, the packet states and
+  the restart cases run on the small build.
+- A second packet of the same beam, channel and frame in one generation, and more than 255 restarts of a beam within
+  one enable, are limits of the source in the specification and are not tested. No test has a window longer than
+  the ring.
