@@ -409,8 +409,10 @@ failing path in the RTL.
 * The writer's landed frame of a retiring packet was a subtraction from the retire RAM's read data. It is now split
   in halves, and the upper half is picked by the borrow in the next clock.
 * In the large build the writer's slot sum from the packet FIFO's descriptor missed by up to 228 ps. The slot and the
-  data address are now registered before the burst is issued. A packet's AW request leaves two clocks later, which
-  costs nothing because the W channel carries 17 beats for each packet.
+  data address are now registered before the burst is issued. A packet's AW request leaves two clocks later. The W
+  channel carries 17 beats for each packet, so the rate is unchanged, and ``vrb_rate`` and ``vrb_large`` still take
+  one input beat a clock with no drop in both builds. The two clocks do come out of the packet FIFO's margin at full
+  rate, which we have not measured.
 * The reader's window walker keeps the upper half of the next frame ready, so a frame steps by one without a 60-bit
   carry.
 * The reference unit multiplied 16 bits of the time of arrival by the low 16 bits of RATIO in one clock (-62 ps

@@ -294,6 +294,9 @@ Voltage ring-buffer controller:
   a drop for room.
 - The landed frame can lag the specification's definition by up to a packet's lifetime when packets of older frames
   are still in flight, and further after a data write error, which the specification allows.
+- The writer registers a packet's data address for two clocks before its burst, to meet the clock, and those two
+  clocks come out of the packet FIFO's margin at full input rate, which was not measured again (the rate tests still
+  pass with no drop).
 - At full input rate the W channel must run at one beat a clock with about two clocks of slack. A memory that loses
   a clock per burst drops packets, which the input-rate budget's assumption of one W beat a clock rules out.
 - A packet cut off by a source that stops keeps the block from becoming drained until the next beat or header, as the
