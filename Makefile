@@ -334,6 +334,11 @@ synth_units = $(if $(filter $(TOP),$(1)),$(SYNTH_UNITS),$(if $(filter $(VRB_TOP)
 synth_instances = $(subst $(eval) ,$(comma),$(foreach unit,$(call synth_units,$(1)),$(patsubst \
   mfb_%,u_%,$(patsubst mfb_vrb_%,mfb_%,$(unit)))=$(unit)))
 
+# The summary's estimate can meet the clock while the timer misses it, so a run passes only when
+# the whole block's worst slack at the timer is not negative as well
+# $(1) tables of the run
+timer_met = awk '$$1 == "whole" && $$2 == "block" { found = 1; ok = ($$7 !~ /^-/) } END { exit !(found && ok) }' $(1)
+
 synth:
 	$(call run_checks,synth-$(SYNTH_TOP))
 
@@ -347,7 +352,8 @@ synth-%:
 	  if [ $$result -eq 0 ] && $(call synth_met,$(BUILD)/synth/$(SYNTH_BUILD)/$*/synth.log) \
 	    $(if $(call synth_units,$*),&& $(call synth_tables,$(BUILD)/synth/$(SYNTH_BUILD)/$*,$(call \
 	      synth_instances,$*)) \
-	      >> $(BUILD)/synth/$(SYNTH_BUILD)/$*/synth.log 2>&1); \
+	      >> $(BUILD)/synth/$(SYNTH_BUILD)/$*/synth.log 2>&1 \
+	      && $(call timer_met,$(BUILD)/synth/$(SYNTH_BUILD)/$*/tables.rst)); \
 	  then status=pass; else status=fail; fi; \
 	  $(RESULTS) record --name synth.$(SYNTH_BUILD).$* --status $$status \
 	    --log $(BUILD)/synth/$(SYNTH_BUILD)/$*/synth.log --out $(SUMMARY)/$@.tsv
