@@ -285,15 +285,13 @@ corner, and a routed netlist that the equivalence checker proved equal to the RT
 were laid out after the third round of timing cuts and the context check word, and their cell column is the unit's
 synthesized count. The ``mfb_topk`` rows were laid out again on the folded unit by ``make pnr PNR_UNITS=mfb_topk`` and
 ``make pnr PNR_BUILD=large PNR_UNITS=mfb_topk``, one run each. The other rows are from earlier runs, counted after
-layout without fill and tap cells, on RTL that has not changed since in those units. The small build's
-``mfb_norm`` and ``mfb_clus`` rows are from the RTL of release 1.0. Both units have changed since (the fourth round
-of cuts and the relative times), and those two rows do not describe the RTL as it is now, because those layouts have
-not been run again. The large build's ``mfb_clus`` and ``mfb_norm`` rows, marked with a plus, are from
-``make pnr PNR_BUILD=large PNR_UNITS=mfb_clus`` and ``make pnr PNR_BUILD=large PNR_UNITS=mfb_norm`` on the current
-RTL of those units, one run each, with the cell column the unit's synthesized count. Both passed every check, and the
-equivalence checker found each routed netlist equal to the RTL. Release 1.0's layouts of those units had 301,276
-cells, 101,839 square microns and 307.15 ps of setup slack at the slow corner (``mfb_clus``), and 85,105 cells,
-14,358 square microns and 441.61 ps (``mfb_norm``).
+layout without fill and tap cells, on RTL that has not changed since in those units. The ``mfb_clus`` and
+``mfb_norm`` rows of both builds, marked with a plus, were laid out again on their RTL after the fourth round of cuts
+and the relative times, by ``make pnr PNR_UNITS="mfb_clus mfb_norm"`` and ``make pnr PNR_BUILD=large
+PNR_UNITS=mfb_clus`` and ``PNR_UNITS=mfb_norm``, one run each, with the cell column the unit's synthesized count.
+All four passed every check, and the equivalence checker found each routed netlist equal to the RTL. Release 1.0's
+layouts of those units had 243,703 and 301,276 cells and 352.14 and 307.15 ps of setup slack at the slow corner
+(``mfb_clus``, small and large), and 72,302 and 85,105 cells and 493.77 and 441.61 ps (``mfb_norm``).
 
 ===============  =======  ==========  ==========  ========  ==========  ========
 unit             cells    area (um2)  setup WC    hold WC   setup BC    hold BC
@@ -301,12 +299,12 @@ unit             cells    area (um2)  setup WC    hold WC   setup BC    hold BC
 mfb_ingest       2,885    970         718.15 ps   34.27 ps  769.27 ps   17.56 ps
 mfb_ctx *        6,952    1,176       847.43 ps   36.63 ps  1283.40 ps  23.94 ps
 mfb_dec          1,299    182         342.06 ps   37.77 ps  582.15 ps   25.80 ps
-mfb_norm *       72,302   12,262      493.77 ps   46.85 ps  748.01 ps   17.40 ps
+mfb_norm +       72,857   12,296      482.46 ps   46.50 ps  669.48 ps   17.01 ps
 mfb_fir *        49,554   8,168       565.88 ps   36.77 ps  1221.22 ps  18.63 ps
 mfb_sel          1,835    239         1107.66 ps  32.67 ps  1398.59 ps  19.34 ps
 mfb_peak *       21,699   3,914       559.17 ps   41.93 ps  1153.00 ps  17.43 ps
 mfb_time *       3,657    657         1007.02 ps  28.57 ps  1364.91 ps  19.75 ps
-mfb_clus *       243,703  43,538      352.14 ps   41.80 ps  1091.20 ps  15.29 ps
+mfb_clus +       167,268  29,961      252.12 ps   39.85 ps  1000.17 ps  16.95 ps
 mfb_topk *       11,675   1,900       1232.43 ps  35.58 ps  1453.24 ps  26.14 ps
 mfb_out          11,078   1,587       284.14 ps   32.87 ps  1054.14 ps  19.88 ps
 mfb_regs *       2,850    512         324.17 ps   30.53 ps  775.77 ps   29.49 ps
