@@ -44,15 +44,19 @@ Three weakened copies of the model, each checked once, show why the rules have t
 
 * Without the recheck at the last data beat, a packet is reported valid with a beat of the frame that reuses its
   slot. The header of frame k + 4 arrives while frame k is being read, and its data lands between the tag and the last
-  data beat.
+  data beat. The controller's test ``vrb_states.test_overwrite_while_dump_stalled`` holds the dump stream back while
+  the writer overwrites the dumped frames, and none of them may be valid.
 * With the recheck but without the comparison of restart counts, a packet read across a restart to a lower frame is
   reported valid with data of the old generation, because the newest frame falls back below the read frame's reuse
-  distance (finding V2 of the design review).
+  distance (finding V2 of the design review). ``vrb_restart.test_restart_with_reads_in_flight`` restarts a beam while
+  the first reads of a dump are in flight.
 * When a dropped packet moves the landed frame at once instead of in write order, a frame is taken as landed while
   the write of an earlier kept packet of that frame is still in flight, so a dump could read it before its tag lands
   and report it missing. The landed
   frame therefore moves only when the packet at the head of the write order ends its writes, and a dropped packet
-  keeps its place in that order.
+  keeps its place in that order. ``unit_vrb_wr.test_landed_in_write_order`` and
+  ``vrb_input.test_room_drop_with_tag_outstanding`` drop packets for room while an earlier frame's tag write is
+  outstanding, and that frame must land with its tag's response and be dumped valid.
 
 Decisions
 ---------
