@@ -152,8 +152,10 @@ described in `tools/README.rst`.
 
 ## Measured results
 
-The targets are the requirements' figures. Each figure was printed by the make target beside it, on the tree as
-submitted.
+The targets are the requirements' figures and the controller's budgets from its specification. Each figure was
+printed by the make target beside it, on the tree as submitted.
+
+### Matched-filter bank
 
 | quantity | target | measured | make target |
 | --- | --- | --- | --- |
@@ -162,7 +164,7 @@ submitted.
 | ToA within a quarter level sample, unscattered Gaussian pulses at S/N 12 to 50 | at least 95% | 238 of 245 (97.1%) | `make measure` |
 | | | 41 of 43 (95.3%) | `make test-top_measure` |
 | reported S/N within 2% of the float reference | every candidate | 245 of 245 | `make measure` |
-| chosen tau equal to the injected one, scattered pulses on the tau grid at S/N 15 or more, large build | at least 90% | 221 of 244 (90.6%) | `make measure` |
+| chosen tau equal to the injected one, scattered pulses on the tau grid at S/N 15 to 50, large build | at least 90% (the target reads S/N 15 or more) | 221 of 244 (90.6%) | `make measure` |
 | | | 35 of 39 (89.7%), one pulse short, missed | `make test-top_measure` |
 | the same, small build, reference model only | at least 90% | 138 of 224 (62%), missed | `make test-model` |
 | unscattered pulses reported with tau state 0 | none stated | 86 of 245 | `make measure` |
@@ -171,62 +173,78 @@ submitted.
 | candidates per series-block in the dense top-level storm, small build | at most 240 (the specification's bound) | 228.5, nothing lost or duplicated | `make test-top_storm` |
 | bank swaps with the stream flowing, first header of a set within three clocks of the swap response | bank by the clock rule, lists equal to the model | 5 of 5 swaps, lists, triggers and counters equal to the model | `make test-top_swap` |
 | bank swaps around a header that ends a block short, and one held while disabled | bank of the block's start, lists equal to the model | both sets on the new bank, lists, triggers and counters equal to the model | `make test-top_swap` |
-| line and branch coverage of the RTL | 90% each | 98.7% of lines (962 of 975) and 98.8% of branches (1,705 of 1,726) | `make ci` (`coverage-rtl`) |
-| test-plan cover points hit | every one | 29 of 29 | `make ci` (`coverage-covers`) |
-| formal proofs | all pass | 10 of 10 (the context read-after-write proof bounded at depth 30) | `make formal` |
+| synthesis, small build, slow corner, 2,604 ps | no negative slack | 354,256 cells, 56,923 um², 15 RAM macros; the timer meets the clock with 104 ps to spare (`mfb_topk`), the layout estimate with 72 ps | `make synth` |
+| synthesis, large build, slow corner, 2,604 ps | no negative slack | 617,432 cells, 128,715 um², 45 RAM macros; the timer meets the clock with 66 ps to spare (`mfb_norm`), the layout estimate with 100 ps | `make synth SYNTH_BUILD=large` |
+| `mfb_clus` and `mfb_topk` cells, small and large build | what their rates need | `mfb_clus` 168,172 and 228,860 (241,956 and 300,929 in release 1.0), `mfb_topk` 9,830 and 13,066 (20,657 and 111,207) | `make synth`, `make synth SYNTH_BUILD=large` |
+| layout of every unit alone, both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | 14 of 14 small-build units and 14 of 14 large-build units pass, each laid out alone at full size | `make pnr`, `make pnr PNR_BUILD=large` |
+| gate level, small build netlist started from unknowns | every control output known after reset | 16 of 16 control outputs unknown before reset and known on every one of the 200 clocks after it | `make gls` (`gls_reset`) |
+| gate level, small build netlist, one top-level test | passes | `test_single_series` passes, 7 lists and 5 triggers equal to the model | `make gls` (`gls_traffic`) |
 | Murphi models of the context ordering | no error, no deadlock | 2 of 2 | `make model` |
-| mutants | every one killed or proved equivalent, at most two waived | 30 of 30: 27 killed, 1 proved equivalent (m31), 2 waived as equivalent (m19, m22) | `make mutants` |
-| whole CI run on eight cores | about half an hour | 656 passed, 0 failed, in 32 minutes 44 seconds, with `make measure`, a gate-level run and a layout running beside it | `.ci/run` |
-| synthesis, small build, slow corner, 2,604 ps | no negative slack | 438,355 cells, 70,691 um², 19 RAM macros; the timer meets the clock with 26 ps to spare (`mfb_norm`), the layout estimate with 42 ps | `make synth` |
-| synthesis, large build, slow corner, 2,604 ps | no negative slack | 787,032 cells, 168,691 um², 53 RAM macros; the layout estimate meets the clock with 39 ps to spare, the timer misses it by 49 ps on one path of `mfb_clus` and meets it in every other unit; missed | `make synth SYNTH_BUILD=large` |
-| layout of every unit alone, both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | 14 of 14 small-build units and 14 of 14 large-build units pass, each laid out alone at full size; the large `mfb_clus` (301,276 cells) with a hold margin of its own | `make pnr`, `make pnr PNR_BUILD=large` |
-| gate level, small build netlist started from unknowns | every control output known after reset | 16 of 16 control outputs unknown before reset and known on every one of the 200 clocks after it | `make gls_reset` |
-| gate level, small build netlist, one top-level test | passes | `test_single_series` passes, 7 lists and 5 triggers equal to the model, in 46 minutes | `make gls_traffic` |
-| ring-buffer controller synthesis, small build, slow corner, 2,604 ps | no negative slack | 49,961 cells, 8,561 um², 4 RAM macros; the timer meets the clock with 104 ps to spare (`mfb_vrb_regs`), the layout estimate with 48 ps | `make synth SYNTH_TOP=mfb_vrb` |
-| ring-buffer controller synthesis, large build, slow corner, 2,604 ps | no negative slack | 80,851 cells, 14,561 um², 8 RAM macros; the timer meets the clock with 119 ps to spare (`mfb_vrb_wr`), the layout estimate with 9 ps | `make synth SYNTH_TOP=mfb_vrb SYNTH_BUILD=large` |
-| ring-buffer controller layout of every unit alone, both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | 6 of 6 small-build units and 6 of 6 large-build units pass, each laid out alone because the controller is past 40,000 cells | `make pnr`, `make pnr PNR_BUILD=large` |
-| ring-buffer controller gate level, small build netlist started from unknowns | every control output known after reset | 14 of 14 control outputs unknown before reset and known on every one of the 200 clocks after it | `make gls-vrb` (`gls_vrb_reset`) |
-| ring-buffer controller gate level, small build netlist, one top-level test | passes | `vrb_dump.test_single_dump` passes, one dump of 16 packets equal to the model | `make gls-vrb` (`gls_vrb_dump`) |
+
+### Voltage ring-buffer controller
+
+| quantity | budget or target | measured | make target |
+| --- | --- | --- | --- |
+| input rate, one beat a clock with 100 cycles of write-response latency, small build | no drop | 3,840 beats in 3,840 clocks, none dropped | `make test-vrb_rate` |
+| the same, large build | no drop | 17,425 beats in 17,425 clocks, none dropped | `make test-vrb_large` |
+| dump rate with 100 cycles of read latency and a free dump stream, large build | at least 0.90 R beats a clock | 0.957 at the ports | `make test-vrb_large` |
+| | | 0.972 for the reader alone | `make test-unit_vrb_rd_large` |
+| window arithmetic, large build | one channel a clock | 3,075 channels in 3,075 clocks | `make test-unit_vrb_trig_large` |
+| every trigger of the small bank gives one dump with the model's windows | every trigger | every trigger, with the run failing on a checker of the bank at power-up (known issue) | `make test-vrb_system` |
+| Murphi model of the read rules | no error, no deadlock, a valid packet and an expiry at the recheck reached | passes, 12,014,032 states | `make model` |
+| synthesis, small build, slow corner, 2,604 ps | no negative slack | 49,961 cells, 8,561 um², 4 RAM macros; the timer meets the clock with 104 ps to spare (`mfb_vrb_regs`), the layout estimate with 48 ps | `make synth SYNTH_TOP=mfb_vrb` |
+| synthesis, large build, slow corner, 2,604 ps | no negative slack | 80,851 cells, 14,561 um², 8 RAM macros; the timer meets the clock with 119 ps to spare (`mfb_vrb_wr`), the layout estimate with 9 ps | `make synth SYNTH_TOP=mfb_vrb SYNTH_BUILD=large` |
+| layout of every unit alone (the controller is past 40,000 cells), both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | 6 of 6 small-build units and 6 of 6 large-build units pass | `make pnr`, `make pnr PNR_BUILD=large` |
+| gate level, small build netlist started from unknowns | every control output known after reset | 14 of 14 control outputs unknown before reset and known on every one of the 200 clocks after it | `make gls-vrb` (`gls_vrb_reset`) |
+| gate level, small build netlist, one top-level test | passes | `vrb_dump.test_single_dump` passes, one dump of 16 packets equal to the model | `make gls-vrb` (`gls_vrb_dump`) |
+
+### Both blocks
+
+| quantity | target | measured | make target |
+| --- | --- | --- | --- |
+| line and branch coverage of the RTL | 90% each | 98.6% of lines (1,359 of 1,378) and 98.9% of branches (2,548 of 2,576) over both blocks; the controller alone 98.6% of lines (343 of 348) and 99.1% of branches (801 of 808) | `make ci` (`coverage-rtl`) |
+| test-plan cover points hit | every one | 48 of 48 (29 of the bank and 19 of the controller) | `make ci` (`coverage-covers`) |
+| formal proofs and cover jobs | all pass | 20 of 20 (10 of the bank and 10 of the controller, three of them cover jobs); the context read-after-write proof bounded at depth 30, the writer's tag order at 15 clocks and the reader's slot reuse at 20 steps | `make formal` |
+| mutants | every one killed or proved equivalent, at most two waived | 40 of 40: 37 killed, 1 proved equivalent (m31), 2 waived as equivalent (m19, m22) | `make mutants` |
+| whole CI run on eight cores | about half an hour | 1,139 passed, 0 failed, in 28 minutes 47 seconds, with a gate-level run of the bank beside it | `.ci/run` |
 
 Every candidate's time of arrival, every list record, every trigger, every context record written and every counter
-is compared bit for bit with the reference model or an independent implementation in the top-level tests. Synthesis
-and layout figures, with the unit tables, are in `doc/synthesis.rst`. Gate-level runs use the small build, because
-one short top-level test on its netlist already takes about half an hour, and the large build's netlist is nearly
-twice its size.
+of the bank, and every dump beat, memory write and counter of the controller, is compared bit for bit with the
+reference models or an independent implementation in the top-level tests. Synthesis and layout figures, with the unit
+tables, are in `doc/synthesis.rst`. Gate-level runs use the small builds, because one short top-level test on the
+bank's netlist already takes about half an hour, and the large netlists are nearly twice their size.
 
-## Release 1.0
+## Release 1.1
 
-This tree is release 1.0 of the block. It has every feature that the requirements name, in both builds, and the
-known-issues list below holds no data corruption or hang that we know of. Its misses are listed there: the large
-build's synthesis timer on one clustering path, the short CI run and the small build on the tau target, and the
-limits of what was checked.
+This tree is release 1.1. It adds the voltage ring-buffer controller, with every unit, test, check and layout that
+its specification and the requirements ask for in both builds, and in the bank it closes the large build's timing,
+shrinks the clustering and top-K units, models and tests the bank rule around short and held headers, decodes
+records by named fields in the testbench and measures the single-series case. The known-issues list below holds no
+data corruption or hang that we know of. Its misses are listed there: the tau target over its full S/N range and in
+the small build, the short CI run of the tau choice, and the limits of what was checked.
 
 These checks ran on the tree as submitted, on a machine of eight cores:
 
-- `.ci/run` in a fresh clone with an empty HOME: 656 passed and 0 failed in 32 minutes 44 seconds, while `make
-  measure`, `make gls_traffic` and a layout ran beside it. It runs lint, every unit and top-level test, the
-  elaboration check, the 30 mutants, the 10 formal proofs, and line, branch and cover-point coverage. Since that run
-  only documents, one layout setting and the default list of units to lay out have changed.
-- `make synth` and `make synth SYNTH_BUILD=large`, each once.
-- `make pnr` and `make pnr PNR_BUILD=large` over every unit, each unit laid out alone. Units whose RTL changed in
-  this release were laid out on their final RTL. The others (`mfb_ingest`, `mfb_dec`, `mfb_sel`, `mfb_out`,
-  `mfb_regs_count`, and the small build's `mfb_topk`) keep the results of earlier runs on RTL that has not changed
-  since, and `doc/synthesis.rst` marks which is which. The large build's `mfb_clus` first missed hold at the slow
-  corner by 8 ps, and passed on a second run with a larger hold margin for that unit alone.
-- `make gls_reset` and `make gls_traffic` on the small build's netlist from the `make synth` run above.
-- `make measure` once, and `make model` (both Murphi models pass).
-- For the ring-buffer controller, after its timing cuts: `make synth SYNTH_TOP=mfb_vrb` and
-  `make synth SYNTH_TOP=mfb_vrb SYNTH_BUILD=large`, each once; `make pnr` and `make pnr PNR_BUILD=large` over its six
-  units, each laid out alone because the controller is past 40,000 cells in both builds; `make gls-vrb` on the small
-  build's netlist; every `unit_vrb_*` and `vrb_*` test on the simulator and, for the small build, on Verilator; the
-  writer's two proofs; and the mutants m35, m38 and m40.
+- `.ci/run` in a fresh clone with an empty HOME: 1,139 passed and 0 failed in 28 minutes 47 seconds, while the bank's
+  gate-level traffic test ran beside it. It runs lint and elaboration of both blocks in both builds, every unit and
+  top-level test, the 40 mutants, the 20 formal jobs, and line, branch and cover-point coverage. Since that run only
+  documents and the pass rule of the synthesis target (outside CI) have changed.
+- `make synth` and `make synth SYNTH_BUILD=large` on the bank, and `make synth SYNTH_TOP=mfb_vrb` and
+  `make synth SYNTH_TOP=mfb_vrb SYNTH_BUILD=large` on the controller, each once on the final RTL.
+- `make pnr` and `make pnr PNR_BUILD=large` over every unit of both blocks, each unit laid out alone. The bank's
+  units whose RTL changed in this release (`mfb_clus`, `mfb_norm`, `mfb_topk`) and all of the controller's were laid
+  out on their final RTL. The bank's other units keep the results of earlier runs on RTL that has not changed since,
+  and `doc/synthesis.rst` marks which is which.
+- `make gls` on the bank's small netlist and `make gls-vrb` on the controller's, each from the final `make synth`
+  run of its block.
+- `make measure` once on the bank's final RTL, and `make model` (all three Murphi models pass).
 
 These were not run:
 
-- A gate-level test of the large build's netlist, for the bank or the controller.
-- The rest of `make ci` (coverage, the other mutants and proofs) after the controller's timing cuts.
-- An unbounded proof of the context read-after-write order (runs did not finish), so that proof stands at depth 30.
-- Coverage of the cases added in this release beyond the Verilator cases that `make ci` already runs.
+- A gate-level test of a large build's netlist, for the bank or the controller.
+- An unbounded proof of the context read-after-write order (runs did not finish), of the writer's tag order (bounded
+  at 15 clocks) or of the reader's slot reuse (bounded at 20 steps on reduced sizes).
+- A new choice of the cases that run on Verilator, from coverage of this tree.
 - Timing of a path between two units as a whole, since every unit is laid out alone against the port budgets.
 
 ## Known issues
