@@ -82,47 +82,61 @@ Measured figures
 ----------------
 
 The figures below come from a complete ``.ci/run`` on the RTL as submitted, with every Verilator entry of ``make ci``
-writing its data. All 29 points of the test plan were hit in that run.
+writing its data, the bank's and the ring-buffer controller's together. All 48 points of the test plan were hit in
+that run (29 of the bank and 19 of the controller).
 
-===================  ===============  =================
-file                 lines            branches
-===================  ===============  =================
-mfb_bitonic_merge.v  15/15 (100.0%)   40/40 (100.0%)
-mfb_bitonic_sort.v   10/10 (100.0%)   30/30 (100.0%)
-mfb_clus.v           34/36 (94.4%)    160/164 (97.6%)
-mfb_clus_fifo.v      6/6 (100.0%)     28/28 (100.0%)
-mfb_clus_match.v     16/16 (100.0%)   8/8 (100.0%)
-mfb_clus_table.v     98/102 (96.1%)   136/140 (97.1%)
-mfb_clus_trace.v     25/26 (96.2%)    75/76 (98.7%)
-mfb_clus_union.v     18/18 (100.0%)   62/64 (96.9%)
-mfb_ctx.v            58/58 (100.0%)   200/200 (100.0%)
-mfb_ctx_crc.v        2/2 (100.0%)     8/8 (100.0%)
-mfb_dec.v            42/42 (100.0%)   64/64 (100.0%)
-mfb_fir.v            56/56 (100.0%)   48/48 (100.0%)
-mfb_fir_tree.v       3/3 (100.0%)     no branches
-mfb_ingest.v         58/58 (100.0%)   124/124 (100.0%)
-mfb_level_bank.v     81/81 (100.0%)   108/108 (100.0%)
-mfb_norm.v           53/54 (98.1%)    107/108 (99.1%)
-mfb_norm_collect.v   10/10 (100.0%)   16/16 (100.0%)
-mfb_norm_div.v       8/8 (100.0%)     20/20 (100.0%)
-mfb_norm_scale.v     12/12 (100.0%)   4/4 (100.0%)
-mfb_norm_stats.v     33/33 (100.0%)   48/48 (100.0%)
-mfb_norm_update.v    4/4 (100.0%)     8/8 (100.0%)
-mfb_oem_sort32.v     8/8 (100.0%)     24/24 (100.0%)
-mfb_out.v            7/7 (100.0%)     49/50 (98.0%)
-mfb_peak.v           54/54 (100.0%)   84/84 (100.0%)
-mfb_peak_div.v       10/10 (100.0%)   8/8 (100.0%)
-mfb_peak_tau.v       10/10 (100.0%)   12/12 (100.0%)
-mfb_peak_vertex.v    10/10 (100.0%)   8/8 (100.0%)
-mfb_ram_1r1w.v       2/2 (100.0%)     8/8 (100.0%)
-mfb_ram_sp.v         5/5 (100.0%)     10/10 (100.0%)
-mfb_regs.v           99/101 (98.0%)   44/48 (91.7%)
-mfb_regs_count.v     6/7 (85.7%)      2/2 (100.0%)
-mfb_regs_ctrl.v      12/12 (100.0%)   20/20 (100.0%)
-mfb_rst_sync.v       1/1 (100.0%)     2/2 (100.0%)
-mfb_sel.v            10/10 (100.0%)   12/12 (100.0%)
-mfb_time.v           50/50 (100.0%)   48/48 (100.0%)
-mfb_top.v            excluded         excluded
-mfb_topk.v           36/38 (94.7%)    80/84 (95.2%)
-total                962/975 (98.7%)  1705/1726 (98.8%)
-===================  ===============  =================
+====================  =================  =================
+file                  lines              branches
+====================  =================  =================
+mfb_bitonic_level.v   20/20 (100.0%)     10/10 (100.0%)
+mfb_bitonic_merge.v   15/15 (100.0%)     30/30 (100.0%)
+mfb_bitonic_sort.v    20/20 (100.0%)     30/30 (100.0%)
+mfb_clus.v            34/36 (94.4%)      160/164 (97.6%)
+mfb_clus_fifo.v       6/6 (100.0%)       28/28 (100.0%)
+mfb_clus_match.v      16/16 (100.0%)     8/8 (100.0%)
+mfb_clus_table.v      104/108 (96.3%)    136/140 (97.1%)
+mfb_clus_trace.v      32/34 (94.1%)      79/80 (98.8%)
+mfb_clus_union.v      18/18 (100.0%)     62/64 (96.9%)
+mfb_ctx.v             58/58 (100.0%)     200/200 (100.0%)
+mfb_ctx_crc.v         2/2 (100.0%)       8/8 (100.0%)
+mfb_dec.v             42/42 (100.0%)     64/64 (100.0%)
+mfb_fir.v             56/56 (100.0%)     48/48 (100.0%)
+mfb_fir_tree.v        3/3 (100.0%)       no branches
+mfb_ingest.v          58/58 (100.0%)     124/124 (100.0%)
+mfb_level_bank.v      81/81 (100.0%)     108/108 (100.0%)
+mfb_norm.v            53/54 (98.1%)      107/108 (99.1%)
+mfb_norm_collect.v    10/10 (100.0%)     16/16 (100.0%)
+mfb_norm_div.v        8/8 (100.0%)       20/20 (100.0%)
+mfb_norm_scale.v      14/14 (100.0%)     8/8 (100.0%)
+mfb_norm_stats.v      33/33 (100.0%)     48/48 (100.0%)
+mfb_norm_update.v     4/4 (100.0%)       8/8 (100.0%)
+mfb_oem_sort32.v      8/8 (100.0%)       24/24 (100.0%)
+mfb_out.v             7/7 (100.0%)       49/50 (98.0%)
+mfb_peak.v            54/54 (100.0%)     84/84 (100.0%)
+mfb_peak_div.v        10/10 (100.0%)     8/8 (100.0%)
+mfb_peak_tau.v        10/10 (100.0%)     12/12 (100.0%)
+mfb_peak_vertex.v     10/10 (100.0%)     8/8 (100.0%)
+mfb_ram_1r1w.v        8/8 (100.0%)       32/32 (100.0%)
+mfb_ram_sp.v          7/7 (100.0%)       18/18 (100.0%)
+mfb_regs.v            99/101 (98.0%)     44/48 (91.7%)
+mfb_regs_count.v      6/7 (85.7%)        2/2 (100.0%)
+mfb_regs_ctrl.v       12/12 (100.0%)     20/20 (100.0%)
+mfb_rst_sync.v        2/2 (100.0%)       4/4 (100.0%)
+mfb_sel.v             10/10 (100.0%)     12/12 (100.0%)
+mfb_time.v            50/50 (100.0%)     48/48 (100.0%)
+mfb_top.v             excluded           excluded
+mfb_topk.v            36/38 (94.7%)      80/84 (95.2%)
+mfb_vrb.v             excluded           excluded
+mfb_vrb_dump.v        40/40 (100.0%)     44/44 (100.0%)
+mfb_vrb_in.v          48/48 (100.0%)     120/120 (100.0%)
+mfb_vrb_rd.v          26/26 (100.0%)     188/188 (100.0%)
+mfb_vrb_rd_rule.v     4/4 (100.0%)       4/4 (100.0%)
+mfb_vrb_rd_walk.v     6/6 (100.0%)       51/52 (98.1%)
+mfb_vrb_regs.v        91/94 (96.8%)      89/92 (96.7%)
+mfb_vrb_trig.v        6/6 (100.0%)       24/24 (100.0%)
+mfb_vrb_trig_ref.v    30/32 (93.8%)      48/48 (100.0%)
+mfb_vrb_trig_sweep.v  30/30 (100.0%)     86/88 (97.7%)
+mfb_vrb_wr.v          54/54 (100.0%)     140/140 (100.0%)
+mfb_vrb_wr_addr.v     8/8 (100.0%)       7/8 (87.5%)
+total                 1359/1378 (98.6%)  2548/2576 (98.9%)
+====================  =================  =================
