@@ -327,3 +327,13 @@ Voltage ring-buffer controller:
 - A second packet of the same beam, channel and frame in one generation, and more than 255 restarts of a beam within
   one enable, are limits of the source in the specification and are not tested. No test has a window longer than
   the ring.
+- "Every accepted trigger gives exactly one dump" is proved for the trigger unit (one start item and one run of
+  channel items per queued trigger, in order) and for the dump unit (one header pair and one trailer per start item).
+  The reader's part, one end item for every start item, is checked by its bound assertions in every simulation but not
+  proved.
+- The controller's timing margins are thin: the summary's estimate meets the clock by 9 ps in the large build, and
+  the large `mfb_vrb_trig` layout has 40 ps of setup slack at the slow corner. Slacks moved by up to about 200 ps
+  between synthesis runs during closure.
+- The controller's timing cuts were made after its unit designs were finished and were checked by every unit and
+  top-level test of the controller, its proofs, its synthesis and layouts and the equivalence checks, not by a
+  separate review.
