@@ -113,15 +113,42 @@ Back end
 ``mfb_clus`` sends closed clusters to ``mfb_topk`` as 256-bit candidate records on ``clus_out_*`` and ends each block
 set with one list-header template (``clus_out_end``) whose index, beam, closed, forced, flag and bank fields are
 filled. ``mfb_topk`` fills the count and discard fields and sends the list (header first, then the kept
-records in order) to ``mfb_out`` on ``topk_lst_*``. ``mfb_out`` writes the list to the ring, sends triggers, and
-pulses ``out_set_done`` with the list's bank for every list that is not a flush list, which lets ``mfb_regs`` finish
-a pending bank swap.
+records in order) to ``mfb_coin`` on ``topk_lst_*``. ``mfb_coin`` passes it on to ``mfb_out`` on ``coin_lst_*``, with
+the same signals and framing, after the coincidence judgement fills the mask, flag and count fields. ``mfb_out``
+writes the list to the ring and pulses ``out_set_done`` with the list's bank for every list that is not a flush list,
+which lets ``mfb_regs`` finish a pending bank swap.
+
+Triggers come from one of two places, chosen by ``regs_coin_mode``, which only changes while idle. With the mode off,
+``mfb_out`` takes them from the records it accepts on ``coin_lst_*``, as before the coincidence stage existed. In the
+flag and drop modes it takes them only from ``coin_trg_*``:
+
+=================== ======================= ==========================================================================
+signal              width                   meaning
+=================== ======================= ==========================================================================
+``coin_trg_valid``  1                       one candidate record of the arriving list, in list order; no ready,
+                                            ``mfb_out`` takes one every clock
+``coin_trg_rec``    ``MFB_TRIG_W``          words 0 and 1 of the record
+``coin_trg_bank``   1                       the list's bank, which selects ``TRIG``
+``coin_trg_veto``   1                       the veto holds for this record (``COIN_CTRL.veto`` and at least
+                                            ``COIN_BEAMS`` beams in its mask after its pass)
+=================== ======================= ==========================================================================
+
+``mfb_out`` compares the record's S/N with ``TRIG`` of its bank. A record below it is ignored, a vetoed one pulses
+``out_cnt_trig_veto``, and any other is queued or dropped exactly as before.
+
+``mfb_coin`` gets from ``mfb_regs`` the mode and veto bit (``regs_coin_mode``, ``regs_coin_veto``), ``regs_coin_time``,
+``regs_coin_trial``, ``regs_coin_beams``, ``regs_active_beams``, ``regs_idle`` (the key store and latest indices are
+cleared while it is high) and ``regs_coin_drain``. ``mfb_regs_ctrl`` raises ``regs_coin_drain`` during a drain once
+every unit ahead of ``mfb_coin`` has stayed idle for the settle clocks, and holds it until idle. ``mfb_coin`` reports
+``coin_idle`` (nothing held, stored or being sent), which joins the back end's idle, and pulses the counter events
+``coin_cnt_flag`` and ``coin_cnt_drop`` (record counts of a judged list, ``MFB_COIN_COUNT_W`` bits) and
+``coin_cnt_partial``.
 
 Counters
 ~~~~~~~~
 
-Units report events on ``U_cnt_*`` pulses (or small amounts for ``ingest_cnt_missing``, ``topk_cnt_discard`` and
-``out_cnt_cand_drop``). ``mfb_regs`` holds every counter.
+Units report events on ``U_cnt_*`` pulses (or small amounts for ``ingest_cnt_missing``, ``topk_cnt_discard``,
+``out_cnt_cand_drop``, ``coin_cnt_flag`` and ``coin_cnt_drop``). ``mfb_regs`` holds every counter.
 
 Units as built
 --------------

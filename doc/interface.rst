@@ -450,6 +450,9 @@ word   bits    field
 2      1       break: the set was opened by an order break
 2      2       flush: the list was produced by a flush
 2      3       the bank the set used
+2      4       partial: judged by the coincidence stage before its rule held (see Cross-beam coincidence)
+2      15:8    records flagged as interference by the coincidence stage (before any removal)
+2      23:16   records removed by the coincidence stage
 3      63:56   record type 0x01
 ====== ======= ==================================================================================
 
@@ -477,6 +480,8 @@ word   bits    field
 2      38:36   lowest member level
 2      41:39   highest member level
 3      31:0    ``time_hi - time_lo`` of the members, integer raw samples
+3      39:32   coincidence mask: bit b set when a record of beam b coincides (see Cross-beam coincidence)
+3      40      interference: the mask holds at least ``COIN_BEAMS`` beams
 3      63:56   record type 0x02
 ====== ======= ==================================================================================
 
@@ -506,6 +511,130 @@ record and then word 1 with ``tlast``. This holds whether or not the list fits i
 of 16 triggers, in list order. A trigger that does not fit whole is dropped and counted in ``CNT_TRIG_DROP``, and
 ``IRQ_STATUS.trig_drop`` is raised. A stalled trigger stream never blocks the ring and a full ring never blocks the
 triggers.
+
+Cross-beam coincidence
+----------------------
+
+Terrestrial interference reaches many beams at the same time and over much the same DM trials, while a real pulse
+is seen in one beam or a few neighbours. The coincidence stage sits between top-K and the ring writer. It compares
+every list's candidate records with the records of the other active beams' lists and flags, or removes, the records
+seen in too many beams. ``COIN_CTRL.mode`` selects what it does:
+
+========= =====================================================================================================
+mode      behaviour
+========= =====================================================================================================
+off (0)   Lists and triggers are exactly as described above. Every coincidence field and counter stays zero.
+flag (1)  Every list is judged and written whole, with each record's mask and interference flag and the
+          header's flagged count.
+drop (2)  As flag, but the interference records are left out of the list. The header's count gives the records
+          that follow, and its removed count and ``CNT_COIN_DROP`` give the records left out. A list left with no
+          record is still written.
+========= =====================================================================================================
+
+The coincidence registers can only be written while idle, so the mode never changes with lists in flight. The stage
+works on the lists that top-K keeps (K per beam and set), not on every cluster, so an interference storm that fills a
+beam's list still hides that beam's weaker clusters from the comparison.
+
+The rest of this section describes the flag and drop modes.
+
+Coincidence rule
+~~~~~~~~~~~~~~~~
+
+Two candidate records a and b of different beams coincide when all three of these hold:
+
+- their lists' block-set indices differ by at most the block length, ``|P_a - P_b| <= MFB_BLOCK`` as 64-bit
+  unsigned numbers,
+- their integer times differ by at most ``COIN_TIME``. The integer time is ``toa[35:4]`` as a 32-bit number, as in the
+  clustering, and the difference is taken modulo 2^32 as a signed number,
+- their member trial ranges, each widened by ``COIN_TRIAL`` on both sides, overlap:
+  ``lo_a <= hi_b + 2 * COIN_TRIAL`` and ``lo_b <= hi_a + 2 * COIN_TRIAL``, with ``lo`` and ``hi`` the lowest and
+  highest member trials of the candidate record.
+
+A record's mask has bit b' set when at least one record of beam b' that the record met (see below) coincides with it.
+Only other active beams can appear in a mask. The record is interference when its mask holds at least
+``COIN_BEAMS`` beams.
+
+Arrival and the compare pass
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Lists reach the stage one at a time in the order top-K closes them (their arrival order). Each arriving list runs a
+compare pass against the key store, which holds one key per candidate record of earlier lists: the list's beam and
+set index, the record's integer time, its trial range and a mask. During the pass every record of the arriving list
+is compared with every key of another beam, and for each coinciding pair the key's beam goes into the new record's
+mask and the new list's beam into the key's mask. Keys of the arriving list's own beam are skipped. When the pass
+ends, the new list's keys are appended to the key store with the masks that the pass gave them. Then the beam's latest
+set index is set to the list's set index. A list that arrives later therefore sees this list's keys, and ORs its own
+beam into their masks, up to the moment this list is judged.
+
+The key store holds ``4 * beams * K`` keys (512 in the large build, 32 in the small one) in arrival order. A key of
+beam b and set index P is expired when every other active beam has a latest set index above ``P + MFB_BLOCK`` (unsigned,
+64 bits), because no list that could coincide with it is still to come from those beams. Expiry is decided at the
+start of every compare pass, with the latest indices as they stand then. Expired keys take no part in that pass, and
+when it ends, the expired keys at the oldest end of the store are freed. A list whose keys do not fit in the remaining
+room frees the oldest keys, expired or not, until they fit. Keys of a list that is not yet judged are never freed
+this way, because the store holds more keys than the record store can hold waiting records.
+
+Judgement
+~~~~~~~~~
+
+Lists are judged, and then written to the ring, in arrival order. The masks of a list are final when it is judged,
+and that is also when its interference flags, its header counts and the coincidence counters are decided. A list
+(b, P) is judged once every other active beam's latest set index is at least P. The check is made after every compare
+pass (with the latest indices it leaves) and before the next pass starts, for the oldest list not yet judged, then the
+next, and so on, so a list whose rule holds still waits for the older ones. In ordinary traffic every list of a block
+period is judged when the last beam's list of that period has ended its pass. With a single active beam every list is
+judged right after its own pass.
+
+Partners that arrive after a list has been judged (for example a cluster that the clustering carries into its beam's
+next list) still see the judged list's keys. The later record is flagged and the judged record keeps the mask it had.
+
+A list can also be judged before its rule holds. It is then marked partial in its header (``[4]`` of word 2) and
+counted in ``CNT_COIN_PARTIAL``:
+
+- The record store holds ``2 * beams * (K + 1)`` records (272 in the large build, 20 in the small one) in at most
+  ``4 * beams`` lists (32 and 8). When a list has ended its pass, and the records of the lists not yet judged,
+  together with its own ``1 + n`` records, are more than the record store holds, or the lists not yet judged,
+  together with it, are more than the list limit, the oldest list not yet judged is judged at once. This repeats
+  until they fit. The new list then enters once the ring writer has taken enough records of the judged lists. This
+  is what happens when an active beam's data stop.
+- At the drain (see Control), once every list of the block sets in flight has ended its pass, every list not yet
+  judged is judged in arrival order. Every list that arrives after that point (the flush lists) is judged right after
+  its own pass.
+
+A list is marked partial only when its rule did not hold at its judgement.
+
+When ``STATUS.idle`` is set, the key store is empty and no beam has a latest set index, so a new run starts afresh.
+
+Triggers with coincidence
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the flag and drop modes the triggers of a list are decided when its compare pass ends, by the rule of the
+Triggers section, and queued in list order. They never wait for the record store or the ring. When
+``COIN_CTRL.veto`` is set, a record at or above ``TRIG`` whose mask at the end of its own pass already holds
+``COIN_BEAMS`` beams is not sent and is counted in ``CNT_COIN_VETO``. It is not counted in ``CNT_TRIG`` or
+``CNT_TRIG_DROP``. The veto is causal: the mask at that point comes only from the lists that arrived earlier, so the
+beams whose lists arrive first in an interference event still trigger, and a trigger once sent is never recalled.
+The record written to the ring carries the final mask, which may hold more beams. The trigger beats are words 0 and
+1 of the record, which hold no coincidence field.
+
+Latency
+~~~~~~~
+
+A trigger leaves within 4,096 clocks of the close of its beam's block set in every mode. The compare pass of a list
+takes about one clock per key in the store, at most 512 in the large build and 32 in the small one.
+
+A list in the flag or drop mode reaches the ring within one block period of the close of the block set that
+completes its judgement (the last of the other beams' lists of its period). We call the clocks from that close to the
+list's last ring write the list latency. Note that a beam's list can therefore reach the ring up to about one block
+period after its own set closed, because it waits for the other beams.
+
+Coincidence registers
+~~~~~~~~~~~~~~~~~~~~~
+
+``COIN_CTRL``, ``COIN_TIME``, ``COIN_TRIAL`` and ``COIN_BEAMS`` are writable only while idle, and a write at any other
+time is refused with SLVERR, as for ``ACTIVE``. ``CNT_COIN_FLAG`` counts the interference records of judged lists
+(both modes), ``CNT_COIN_DROP`` the records removed, ``CNT_COIN_VETO`` the vetoed triggers and ``CNT_COIN_PARTIAL``
+the lists judged partial.
 
 Context records
 ---------------
@@ -615,6 +744,14 @@ address   name                 access reset        fields
 0x03C     ``IRQ_ENABLE``       RW     0            one bit per status bit
 0x040     ``IRQ_STATUS``       W1C    0            ``[0]`` list written, ``[1]`` list_drop, ``[2]`` trig_drop,
                                                    ``[3]`` error, ``[4]`` gap, ``[5]`` idle reached
+0x050     ``COIN_CTRL``        RW     0            ``[1:0]`` coincidence mode (0 off, 1 flag, 2 drop; 3 refused), ``[4]``
+                                                   trigger veto; writable only while idle
+0x054     ``COIN_TIME``        RW     16           ``[15:0]`` coincidence time window, integer raw samples; writable only
+                                                   while idle
+0x058     ``COIN_TRIAL``       RW     2            ``[9:0]`` trial widening on each side; writable only while idle
+0x05C     ``COIN_BEAMS``       RW     build        ``[3:0]`` beams in a mask that make a record interference, 1 to
+                                                   beams - 1 (others refused); reset 3 in the large build, 1 in the
+                                                   small one; writable only while idle
 0x080     ``DET0``             RW     0x00A00      bank 0 detection threshold, ``[19:0]`` signed Q8 (10.0)
 0x084     ``TRIG0``            RW     0x01400      bank 0 trigger threshold, ``[19:0]`` signed Q8 (20.0)
 0x088     ``LINK0``            RW     16           bank 0 time link, ``[15:0]`` raw samples
@@ -642,6 +779,10 @@ address   name                 access reset        fields
 0x144     ``CNT_TRIG``         RO     0            triggers sent
 0x148     ``CNT_TRIG_DROP``    RO     0            triggers dropped
 0x14C     ``CNT_RING_ERR``     RO     0            ring write error responses
+0x150     ``CNT_COIN_FLAG``    RO     0            records flagged as interference
+0x154     ``CNT_COIN_DROP``    RO     0            records removed by the coincidence stage
+0x158     ``CNT_COIN_VETO``    RO     0            triggers vetoed by the coincidence stage
+0x15C     ``CNT_COIN_PARTIAL`` RO     0            lists judged partial
 0x400     ``GD[k]``            RW     0            group delay of template k in the inactive bank at 0x400 + 4k,
                                                    ``[8:0]``
 0x800     ``COEF[k][j]``       RW     0            tap j of template k in the inactive bank at 0x800 + 4 (32k + j),
@@ -689,6 +830,12 @@ writebacks and the back end have drained, the clustering is flushed (the open se
 reported in a flush list), and when those lists and their triggers are out, ``STATUS.idle`` rises and
 ``IRQ_STATUS.idle`` is raised. Setting enable again clears idle. Changing ``ACTIVE``, ``EPOCH``, the bases or the ring
 size needs idle. Writing the ring base or size sets head and tail to 0.
+
+With coincidence in the flag or drop mode, the drain judges the lists that the coincidence stage still holds. Once
+the block is disabled and every unit ahead of the coincidence stage has emptied (all lists of the sets in flight have
+ended their compare passes), every list not yet judged is judged in arrival order, partial where its rule does not
+hold. The flush lists that follow are judged right after their own passes, and ``STATUS.idle`` rises only when the
+coincidence stage is empty and every list and trigger is out.
 
 Software moves the tail by writing ``RING_TAIL``. A tail write is accepted when its index is below ``RING_SIZE`` and
 it moves the tail forward by no more than the current fill, and refused otherwise. A tail write and a head advance in the same clock both take effect, and

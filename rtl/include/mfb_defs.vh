@@ -111,6 +111,8 @@ localparam MFB_CR_TRIAL_HI_LSB = 154;
 localparam MFB_CR_LEVEL_LO_LSB = 164;
 localparam MFB_CR_LEVEL_HI_LSB = 167;
 localparam MFB_CR_SPAN_LSB = 192;
+localparam MFB_CR_COIN_MASK_LSB = 224;
+localparam MFB_CR_COIN_FLAG_BIT = 232;
 
 // List header record fields
 localparam MFB_LH_INDEX_LSB = 0;
@@ -123,6 +125,23 @@ localparam MFB_LH_GAP_BIT = 128;
 localparam MFB_LH_BREAK_BIT = 129;
 localparam MFB_LH_FLUSH_BIT = 130;
 localparam MFB_LH_CBANK_BIT = 131;
+localparam MFB_LH_PARTIAL_BIT = 132;
+localparam MFB_LH_FLAGGED_LSB = 136;
+localparam MFB_LH_REMOVED_LSB = 144;
+
+// Cross-beam coincidence
+localparam MFB_COIN_MASK_W = 8;
+localparam MFB_COIN_COUNT_W = 8;
+localparam MFB_COIN_TIME_W = 16;
+localparam MFB_COIN_TRIAL_W = 10;
+localparam MFB_COIN_BEAMS_W = 4;
+localparam [1:0] MFB_COIN_MODE_OFF = 2'd0;
+localparam [1:0] MFB_COIN_MODE_FLAG = 2'd1;
+localparam [1:0] MFB_COIN_MODE_DROP = 2'd2;
+localparam MFB_COIN_KEYS = 4 * MFB_BEAMS * MFB_TOPK;
+localparam MFB_COIN_RECS = 2 * MFB_BEAMS * (MFB_TOPK + 1);
+localparam MFB_COIN_LISTS = 4 * MFB_BEAMS;
+localparam MFB_TRIG_W = 128;
 
 // Context record
 localparam MFB_CTX_BEATS = 64;
