@@ -44,3 +44,29 @@ coverage-covers:
 	@$(RESULTS) covers --plan $(COVER_POINTS) --known $(KNOWN_FAILURES) --out $(SUMMARY)/$@.tsv \
 	  $(wildcard $(patsubst %,$(BUILD)/tests/%/verilator/coverage.dat,$(COVERAGE_RUNS))) \
 	  > $(BUILD)/coverage/covers.log 2>&1; status=$$?; cat $(BUILD)/coverage/covers.log; exit $$status
+
+# Choice of the cases that run on Verilator. Every case of a test of the bank's or the controller's
+# top runs on the coverage models, whatever its registration says, and the script then picks the
+# fewest seconds of cases that hit every point the whole set hits, beside the kept runs. The unit
+# tests stay as registered, and the reset tests stay whole, because reset in mid-traffic is where
+# Verilator's start state and scheduling differ most from the simulator's. The system test is left
+# out, because its wrapper holds a second instance of both blocks, whose points the checks count
+# apart from those of the blocks' own tops.
+CHOICE_TESTS = $(foreach test,$(TESTS),$(if $(filter $(TOP) $(VRB_TOP),$($(test)_TOP)),$(test)))
+CHOICE_KEEP := unit_* top_reset.* vrb_reset.*
+CHOICE_ALL = $(foreach test,$(CHOICE_TESTS),$(test)_VERILATOR=1 $(test)_VERILATOR_CASES=)
+
+.PHONY: coverage-choice coverage-choose
+
+coverage-choice:
+	-@$(MAKE) --no-print-directory coverage $(CHOICE_ALL)
+	@$(MAKE) --no-print-directory coverage-choose $(CHOICE_ALL)
+
+# Reads the data and wall times that the last coverage-choice run left
+coverage-choose:
+	@mkdir -p $(BUILD)/coverage
+	@$(PYTHON) dv/coverage/choose_cases.py --exclusions $(COVERAGE_EXCLUSIONS) --plan $(COVER_POINTS) \
+	  --rtl $(COVERAGE_RTL) $(addprefix --keep ,$(CHOICE_KEEP)) \
+	  $$(awk -F '\t' '$$1 == "TIME" { sub(/^verilator-/, "", $$2); print "--seconds", $$2 "=" $$3 }' \
+	    $(wildcard $(patsubst %,$(SUMMARY)/%.tsv,$(VERILATOR_CHECKS))) /dev/null) \
+	  $(patsubst %,$(BUILD)/tests/%/verilator/coverage.dat,$(COVERAGE_RUNS)) | tee $(BUILD)/coverage/choice.txt

@@ -121,5 +121,5 @@ $(BUILD)/vrb_system/files.f: rtl/mfb_vrb_small.f rtl/mfb_small.f
 	@awk '!seen[$$0]++' $^ > $@
 	@echo dv/vrb/tb/vrb_system_tb.v >> $@
 
-# The system test's case needs the list
-sim-vrb_system.test_bank_triggers_give_dumps: $(BUILD)/vrb_system/files.f
+# The system test's case and its Verilator model need the list
+sim-vrb_system.test_bank_triggers_give_dumps verilate-vrb_system_tb-small: $(BUILD)/vrb_system/files.f
