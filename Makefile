@@ -300,8 +300,10 @@ verilator-%: $$(if $$(MODELS_BUILT),,$$(addprefix verilate-,$$(call model_key,$$
 	    --log $(BUILD)/tests/$*/verilator/sim.log --known $(KNOWN_FAILURES) --out $(SUMMARY)/$@.tsv
 
 # Coverage of the RTL and of the test plan's cover points, merged once every Verilator entry has
-# written its data. In make ci those entries run inside the model entries.
-$(COVERAGE_CHECKS): | $(if $(filter 1,$(CI_RUN)),$(CI_MODELS),$(VERILATOR_CHECKS))
+# written its data. In make ci those entries run inside the model entries. COVERAGE_RERUN=0 reads
+# the data that the entries wrote before, without running them again.
+COVERAGE_RERUN ?= 1
+$(COVERAGE_CHECKS): | $(if $(filter 1,$(COVERAGE_RERUN)),$(if $(filter 1,$(CI_RUN)),$(CI_MODELS),$(VERILATOR_CHECKS)))
 
 coverage:
 	$(call run_checks,$(MODEL_CHECKS) $(VERILATOR_CHECKS) $(COVERAGE_CHECKS),VERILATOR_COVERAGE=1)

@@ -142,12 +142,14 @@ def main():
                                                               for kind in kinds))
     print()
 
-    # The registrations, one test at a time
+    # The registrations of the tests that had cases to choose from. A test whose runs are all kept
+    # stays as it is registered.
     tests = {}
+    for entry in candidates:
+        tests.setdefault(entry.partition(".")[0], [])
     for entry in sorted(runs):
         test, _, case = entry.partition(".")
-        tests.setdefault(test, [])
-        if entry in chosen or entry in kept:
+        if test in tests and (entry in chosen or entry in kept):
             tests[test].append(case)
     for test, cases in sorted(tests.items()):
         print(f"{test}_VERILATOR := {1 if cases else 0}")

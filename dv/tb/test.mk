@@ -6,6 +6,7 @@ top_regs_DIR    := dv/tb
 top_regs_BUILD  := small
 top_regs_SRCS   :=
 top_regs_VERILATOR := 1
+top_regs_VERILATOR_CASES := test_refused_writes test_reset_values test_strobes_interrupts_and_counter_clear
 top_regs_SPLIT     := 1
 
 TESTS += top_reset
@@ -42,7 +43,7 @@ top_corner_DIR    := dv/tb
 top_corner_BUILD  := small
 top_corner_SRCS   :=
 top_corner_VERILATOR := 1
-top_corner_VERILATOR_CASES := test_full_ring_trigger_stall test_constant_input test_bank_writes_while_swap_pending
+top_corner_VERILATOR_CASES := test_constant_input test_full_ring_trigger_stall test_ring_write_errors
 top_corner_SPLIT     := 1
 
 TESTS += top_swap
@@ -51,7 +52,9 @@ top_swap_MODULE := test_top_swap
 top_swap_DIR    := dv/tb
 top_swap_BUILD  := small
 top_swap_SRCS   :=
-top_swap_VERILATOR := 0
+top_swap_VERILATOR := 1
+top_swap_VERILATOR_CASES := \
+  test_swap_settles_when_the_old_list_is_dropped test_swap_while_a_header_is_held_disabled
 top_swap_SPLIT     := 1
 
 TESTS += top_context
@@ -61,7 +64,7 @@ top_context_DIR    := dv/tb
 top_context_BUILD  := small
 top_context_SRCS   :=
 top_context_VERILATOR := 1
-top_context_VERILATOR_CASES := test_bad_records test_write_errors test_write_error_single_series
+top_context_VERILATOR_CASES := test_write_error_single_series
 top_context_SPLIT     := 1
 
 TESTS += top_framing
@@ -70,8 +73,7 @@ top_framing_MODULE := test_top_framing
 top_framing_DIR    := dv/tb
 top_framing_BUILD  := small
 top_framing_SRCS   :=
-top_framing_VERILATOR := 1
-top_framing_VERILATOR_CASES := test_short_block_by_header
+top_framing_VERILATOR := 0
 top_framing_SPLIT     := 1
 
 TESTS += top_order
@@ -81,7 +83,7 @@ top_order_DIR    := dv/tb
 top_order_BUILD  := small
 top_order_SRCS   :=
 top_order_VERILATOR := 1
-top_order_VERILATOR_CASES := test_out_of_range_header test_order_break
+top_order_VERILATOR_CASES := test_order_break test_out_of_range_header
 top_order_SPLIT     := 1
 
 TESTS += top_measure
@@ -90,7 +92,8 @@ top_measure_MODULE := test_top_measure
 top_measure_DIR    := dv/tb
 top_measure_BUILD  := large
 top_measure_SRCS   :=
-top_measure_VERILATOR := 0
+top_measure_VERILATOR := 1
+top_measure_VERILATOR_CASES := test_trigger_latency_worst
 top_measure_SPLIT     := 1
 
 TESTS += top_large
@@ -99,8 +102,7 @@ top_large_MODULE := test_top_large
 top_large_DIR    := dv/tb
 top_large_BUILD  := large
 top_large_SRCS   :=
-top_large_VERILATOR := 1
-top_large_VERILATOR_CASES := test_large_short_traffic
+top_large_VERILATOR := 0
 top_large_SPLIT     := 1
 
 TESTS += top_storm
@@ -109,5 +111,6 @@ top_storm_MODULE := test_top_storm
 top_storm_DIR    := dv/tb
 top_storm_BUILD  := small
 top_storm_SRCS   :=
-top_storm_VERILATOR := 0
+top_storm_VERILATOR := 1
+top_storm_VERILATOR_CASES := test_dense_storm_full_table
 top_storm_SPLIT     := 1

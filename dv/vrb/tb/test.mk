@@ -1,5 +1,5 @@
-# Tests of the ring-buffer controller, most on the small build. The small build's tests also run on
-# Verilator for coverage, which takes a few seconds a case once the model is built.
+# Tests of the ring-buffer controller, most on the small build. A case runs on Verilator only where it
+# adds coverage (doc/verification.rst).
 
 TESTS += vrb_dump
 vrb_dump_TOP      := mfb_vrb
@@ -10,6 +10,7 @@ vrb_dump_FILELIST := rtl/mfb_vrb_small.f
 vrb_dump_SVA      := dv/sva/vrb_sva.f
 vrb_dump_SRCS     :=
 vrb_dump_VERILATOR := 1
+vrb_dump_VERILATOR_CASES := test_dispersed_levels
 vrb_dump_SPLIT    := 1
 
 TESTS += vrb_states
@@ -21,6 +22,7 @@ vrb_states_FILELIST := rtl/mfb_vrb_small.f
 vrb_states_SVA      := dv/sva/vrb_sva.f
 vrb_states_SRCS     :=
 vrb_states_VERILATOR := 1
+vrb_states_VERILATOR_CASES := test_frames_near_the_top_of_the_index
 vrb_states_SPLIT    := 1
 
 TESTS += vrb_restart
@@ -32,6 +34,7 @@ vrb_restart_FILELIST := rtl/mfb_vrb_small.f
 vrb_restart_SVA      := dv/sva/vrb_sva.f
 vrb_restart_SRCS     :=
 vrb_restart_VERILATOR := 1
+vrb_restart_VERILATOR_CASES := test_restart_with_dropped_packet
 vrb_restart_SPLIT    := 1
 
 TESTS += vrb_regs
@@ -43,6 +46,7 @@ vrb_regs_FILELIST := rtl/mfb_vrb_small.f
 vrb_regs_SVA      := dv/sva/vrb_sva.f
 vrb_regs_SRCS     :=
 vrb_regs_VERILATOR := 1
+vrb_regs_VERILATOR_CASES := test_counters_and_interrupt test_writes_refused_while_draining
 vrb_regs_SPLIT    := 1
 
 TESTS += vrb_input
@@ -54,6 +58,7 @@ vrb_input_FILELIST := rtl/mfb_vrb_small.f
 vrb_input_SVA      := dv/sva/vrb_sva.f
 vrb_input_SRCS     :=
 vrb_input_VERILATOR := 1
+vrb_input_VERILATOR_CASES := test_framing_errors test_late_packets_and_gaps
 vrb_input_SPLIT    := 1
 
 TESTS += vrb_reset
@@ -75,7 +80,7 @@ vrb_rate_BUILD    := small
 vrb_rate_FILELIST := rtl/mfb_vrb_small.f
 vrb_rate_SVA      := dv/sva/vrb_sva.f
 vrb_rate_SRCS     :=
-vrb_rate_VERILATOR := 1
+vrb_rate_VERILATOR := 0
 vrb_rate_SPLIT    := 1
 
 TESTS += vrb_large
@@ -86,7 +91,8 @@ vrb_large_BUILD    := large
 vrb_large_FILELIST := rtl/mfb_vrb_large.f
 vrb_large_SVA      := dv/sva/vrb_sva.f
 vrb_large_SRCS     :=
-vrb_large_VERILATOR := 0
+vrb_large_VERILATOR := 1
+vrb_large_VERILATOR_CASES := test_large_rates
 vrb_large_SPLIT    := 1
 
 TESTS += vrb_random
@@ -98,6 +104,7 @@ vrb_random_FILELIST := rtl/mfb_vrb_small.f
 vrb_random_SVA      := dv/sva/vrb_sva.f
 vrb_random_SRCS     :=
 vrb_random_VERILATOR := 1
+vrb_random_VERILATOR_CASES := test_random_seed102
 vrb_random_SPLIT    := 1
 
 # The small bank drives the small controller through a testbench wrapper
