@@ -2,9 +2,9 @@ Coverage
 ========
 
 We measure line and branch coverage of the RTL with Verilator, because the simulator counts neither. Every test that
-is registered with ``_VERILATOR := 1`` (the top-level tests and most unit tests) also runs on a Verilator model, and
-when that model is built with ``--coverage-line`` the run writes its counts to ``coverage.dat`` in its own test
-folder. The check merges the files of all those runs, small and large builds together, and reports each file in
+is registered with ``_VERILATOR := 1`` (most unit tests, and the top-level cases chosen below) also runs on a
+Verilator model, and when that model is built with ``--coverage-line`` the run writes its counts to ``coverage.dat``
+in its own test folder. The check merges the files of all those runs, small and large builds together, and reports each file in
 ``rtl/`` and the total over them. The requirement is 90% of the lines and 90% of the branches, and the check passes
 only when both totals reach it.
 
@@ -52,20 +52,49 @@ differs from the bank for new block sets while a swap is pending.
 Running it
 ----------
 
-=========================================== ========================================================================
-command                                     effect
-=========================================== ========================================================================
-``make test VERILATOR_COVERAGE=1``          runs every test, the Verilator runs on coverage models
-``make coverage``                           builds the coverage models and runs only the Verilator entries, then
-                                            both checks below
-``make coverage-rtl``                       merges the data already written, prints the table and records the result
-``make coverage-covers``                    reports the cover points from the data already written
-=========================================== ========================================================================
+=============================================== ====================================================================
+command                                         effect
+=============================================== ====================================================================
+``make test VERILATOR_COVERAGE=1``              runs every test, the Verilator runs on coverage models
+``make coverage``                               builds the coverage models and runs only the Verilator entries, then
+                                                both checks below
+``make coverage-rtl``                           runs the Verilator entries, then merges their data, prints the table
+                                                and records the result
+``make coverage-covers``                        the same for the cover points
+``make coverage-rtl COVERAGE_RERUN=0``          either check on the data already written, without running the
+                                                entries again
+``make coverage-choice``                        runs every top-level case on the coverage models and prints the
+                                                Verilator case list chosen from their data (below)
+=============================================== ====================================================================
 
 Both checks wait for every Verilator entry to finish (the entries are their order-only prerequisites) and then read
 their data. ``make ci`` runs the tests on coverage models and these checks after them. ``coverage-rtl`` fails when a
 Verilator entry has no data, or when its data is older than any file in ``rtl/``, because such data measured another
 design. The merged data, the per-file tables and the logs are placed in ``$(BUILD)/coverage/``.
+
+Choosing the Verilator cases
+----------------------------
+
+Only a part of the top-level cases runs on Verilator in CI, and the list is chosen from coverage data. ``make
+coverage-choice`` runs ``make coverage`` with every case of every test of ``mfb_top`` and ``mfb_vrb`` switched on,
+whatever its registration says, so that each case writes its own data file and its entry records its wall time. It
+then calls ``dv/coverage/choose_cases.py``, which reads only those data files and the times, and prints the choice.
+
+The script counts points as the checks do: the line and branch points of ``rtl/*.v`` without the excluded lines, one
+for each instance, and the plan's cover points summed over instances. The unit tests and the reset tests
+(``top_reset``, ``vrb_reset``) are always kept. Starting from their points, the script adds the case with the most
+new points per second of wall time until every point that the whole set hits is hit, and then drops again, the
+longest first, every chosen case whose points the others already hit. It prints what each chosen case alone adds, the
+seconds of the chosen and of all cases, and the ``_VERILATOR`` and ``_VERILATOR_CASES`` lines for every test, which
+are copied into the ``test.mk`` files by hand. The output is also kept in ``$(BUILD)/coverage/choice.txt``.
+
+The system test (``vrb_system``) is not part of the choice. Its wrapper holds a second instance of both blocks, whose
+points are counted apart from those of the blocks' own tops, and its model would be a third build of the bank. Run
+once on Verilator on this tree, it passed, and with its data the totals fell to 95.1% of the line and of the branch
+points, because it reaches only part of its own instances' points.
+
+A new top-level test is taken into the next choice without any change to the procedure. A new case of a test whose
+cases are listed runs on the simulator alone until the choice is made again.
 
 Exclusions
 ----------
@@ -81,9 +110,11 @@ those lines.
 Measured figures
 ----------------
 
-The figures below come from a complete ``.ci/run`` on the RTL as submitted, with every Verilator entry of ``make ci``
-writing its data, the bank's and the ring-buffer controller's together. All 48 points of the test plan were hit in
-that run (29 of the bank and 19 of the controller).
+The figures below come from ``make coverage-rtl COVERAGE_RERUN=0`` over the data that ``make coverage-choice`` left on
+this tree, counting only the runs of the present Verilator list (74 entries of both blocks). All 48 points of the test
+plan were hit by the same runs (29 of the bank and 19 of the controller, ``make coverage-covers COVERAGE_RERUN=0``).
+The previous list gave 1,359 of 1,378 line points and 2,548 of 2,576 branch points over the same data, and every
+case together gives the same figures as the present list.
 
 ====================  =================  =================
 file                  lines              branches
@@ -91,11 +122,11 @@ file                  lines              branches
 mfb_bitonic_level.v   20/20 (100.0%)     10/10 (100.0%)
 mfb_bitonic_merge.v   15/15 (100.0%)     30/30 (100.0%)
 mfb_bitonic_sort.v    20/20 (100.0%)     30/30 (100.0%)
-mfb_clus.v            34/36 (94.4%)      160/164 (97.6%)
+mfb_clus.v            36/36 (100.0%)     160/164 (97.6%)
 mfb_clus_fifo.v       6/6 (100.0%)       28/28 (100.0%)
 mfb_clus_match.v      16/16 (100.0%)     8/8 (100.0%)
-mfb_clus_table.v      104/108 (96.3%)    136/140 (97.1%)
-mfb_clus_trace.v      32/34 (94.1%)      79/80 (98.8%)
+mfb_clus_table.v      105/108 (97.2%)    139/140 (99.3%)
+mfb_clus_trace.v      33/34 (97.1%)      80/80 (100.0%)
 mfb_clus_union.v      18/18 (100.0%)     62/64 (96.9%)
 mfb_ctx.v             58/58 (100.0%)     200/200 (100.0%)
 mfb_ctx_crc.v         2/2 (100.0%)       8/8 (100.0%)
@@ -111,13 +142,13 @@ mfb_norm_scale.v      14/14 (100.0%)     8/8 (100.0%)
 mfb_norm_stats.v      33/33 (100.0%)     48/48 (100.0%)
 mfb_norm_update.v     4/4 (100.0%)       8/8 (100.0%)
 mfb_oem_sort32.v      8/8 (100.0%)       24/24 (100.0%)
-mfb_out.v             7/7 (100.0%)       49/50 (98.0%)
+mfb_out.v             7/7 (100.0%)       50/50 (100.0%)
 mfb_peak.v            54/54 (100.0%)     84/84 (100.0%)
 mfb_peak_div.v        10/10 (100.0%)     8/8 (100.0%)
 mfb_peak_tau.v        10/10 (100.0%)     12/12 (100.0%)
 mfb_peak_vertex.v     10/10 (100.0%)     8/8 (100.0%)
-mfb_ram_1r1w.v        8/8 (100.0%)       32/32 (100.0%)
-mfb_ram_sp.v          7/7 (100.0%)       18/18 (100.0%)
+mfb_ram_1r1w.v        13/13 (100.0%)     50/50 (100.0%)
+mfb_ram_sp.v          8/8 (100.0%)       20/20 (100.0%)
 mfb_regs.v            99/101 (98.0%)     44/48 (91.7%)
 mfb_regs_count.v      6/7 (85.7%)        2/2 (100.0%)
 mfb_regs_ctrl.v       12/12 (100.0%)     20/20 (100.0%)
@@ -137,6 +168,10 @@ mfb_vrb_trig.v        6/6 (100.0%)       24/24 (100.0%)
 mfb_vrb_trig_ref.v    30/32 (93.8%)      48/48 (100.0%)
 mfb_vrb_trig_sweep.v  30/30 (100.0%)     86/88 (97.7%)
 mfb_vrb_wr.v          54/54 (100.0%)     140/140 (100.0%)
-mfb_vrb_wr_addr.v     8/8 (100.0%)       7/8 (87.5%)
-total                 1359/1378 (98.6%)  2548/2576 (98.9%)
+mfb_vrb_wr_addr.v     10/10 (100.0%)     8/10 (80.0%)
+total                 1371/1386 (98.9%)  2574/2598 (99.1%)
 ====================  =================  =================
+
+No test places the controller's ring base so that a slot address carries into the upper base bits
+(``rtl/mfb_vrb_wr_addr.v`` line 58), in either build. That file therefore has 8 of 10 branch points now that the
+large controller's model is measured as well.

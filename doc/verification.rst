@@ -283,55 +283,210 @@ Second simulator
 
 Verilator runs a test for the line, branch and cover point figures, and its own model build costs far more than the
 run itself (about 1,300 CPU seconds for the small build's coverage model against 10 to 50 for one top-level case). A
-test therefore runs on Verilator only where it adds coverage. To choose, every unit test, ``unit_peak_large`` and every
-top-level case was run once on the coverage models, each with its own data file, and a greedy cover picked cases
-until every line, branch and cover point hit by any of them was hit again. A point is counted as the coverage check
-counts it, once for each instance, so a unit test's points and the same lines inside ``mfb_top`` are different points.
-The registrations keep the chosen cases in ``_VERILATOR_CASES`` and set ``_VERILATOR := 0`` for the tests that add
-nothing. The data came from one run of each, on the seeds of the tests and the RTL of this revision, and the result
-was:
+top-level case therefore runs on Verilator only where it adds coverage. The unit tests stay on Verilator as they are
+registered, and so do the reset tests (``top_reset``, ``vrb_reset``), because reset in mid-traffic is where the two
+simulators' start states and scheduling differ most (the context checker's reset assertion failed first on
+Verilator). The other top-level cases are chosen by ``make coverage-choice``, which runs every case of every test of
+``mfb_top`` and ``mfb_vrb`` on the coverage models and picks the cheapest set that hits every line, branch and cover
+point that the whole set hits. ``doc/coverage.rst`` describes how it counts and picks. The registrations keep the
+chosen cases in ``_VERILATOR_CASES`` and set ``_VERILATOR := 0`` for the tests that add nothing.
+
+The choice below was made on this tree with seed 1, from 144 runs (the 108 top-level cases of both blocks and the 36
+unit entries). All of them passed on Verilator, except
+``top_measure.test_tau_choice``, which misses its target there as on the simulator and is a known failure. The
+system test (``vrb_system``) is not part of the choice (see ``doc/coverage.rst``), and it passed on Verilator
+although it is a known failure on the simulator. Together the 144 runs hit 1,371 line points, 2,574 branch points and all 48 cover points, and the kept unit and reset runs alone hit 1,268, 2,383 and
+18 of them. The chosen cases hit the rest. The table gives each chosen case's wall time and the points that it alone
+hits among the chosen and kept runs.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 58 12 10 10 10
 
-   * - test
-     - cases on Verilator
-   * - ``top_regs``, ``review_datapath``
-     - all of them
-   * - ``top_context``
-     - ``test_bad_records``, ``test_write_errors``, ``test_write_error_single_series``
-   * - ``top_reset``
-     - all six, kept although they add no point, because reset in mid-traffic is where the two simulators' start
-       states and scheduling differ most (the context checker's reset assertion failed first on Verilator)
-   * - ``review_cluster``
-     - ``test_review_missing_trial_with_carry``, ``test_review_repeating_interference``,
-       ``test_review_disable_with_carry``
-   * - ``top_corner``
-     - ``test_full_ring_trigger_stall``, ``test_constant_input``
-   * - ``top_framing``
-     - ``test_short_block_by_header``
-   * - ``top_order``
-     - ``test_out_of_range_header``, ``test_order_break``
-   * - ``top_large``
-     - ``test_large_short_traffic``, the shortest of the four large-build cases, each of which adds the same 14
-       points that only the large build's top level has
-   * - ``top_traffic``, ``top_random``, ``top_measure``
-     - none, because every point they hit is hit by the cases above
-   * - ``top_storm``, and the context and framing cases added with the check word and the disabled discard
-     - none, because they came after the coverage data. The two disabled-discard cases, the mixed-record case and the
-       flipped-bit case passed once on the Verilator model without coverage, and the storm cases were not run there.
-   * - unit tests
-     - every small-build unit test, and ``unit_peak_large``, which adds the peak detector's large-build lines
+   * - case
+     - seconds
+     - lines
+     - branches
+     - cover points
+   * - ``review_datapath.test_review_baseline_step``
+     - 66
+     - 4
+     - 0
+     - 0
+   * - ``review_datapath.test_review_gap_after_rising_pulse``
+     - 58
+     - 0
+     - 0
+     - 1
+   * - ``review_datapath.test_review_short_negative_baseline``
+     - 44
+     - 0
+     - 1
+     - 0
+   * - ``review_cluster.test_review_disable_with_carry``
+     - 83
+     - 0
+     - 1
+     - 0
+   * - ``review_cluster.test_review_missing_trial_with_carry``
+     - 54
+     - 1
+     - 1
+     - 1
+   * - ``top_regs.test_refused_writes``
+     - 37
+     - 0
+     - 0
+     - 4
+   * - ``top_regs.test_reset_values``
+     - 43
+     - 4
+     - 3
+     - 4
+   * - ``top_regs.test_strobes_interrupts_and_counter_clear``
+     - 36
+     - 1
+     - 0
+     - 0
+   * - ``top_corner.test_constant_input``
+     - 147
+     - 2
+     - 1
+     - 0
+   * - ``top_corner.test_full_ring_trigger_stall``
+     - 174
+     - 0
+     - 0
+     - 1
+   * - ``top_corner.test_ring_write_errors``
+     - 123
+     - 0
+     - 1
+     - 0
+   * - ``top_swap.test_swap_settles_when_the_old_list_is_dropped``
+     - 165
+     - 0
+     - 1
+     - 2
+   * - ``top_swap.test_swap_while_a_header_is_held_disabled``
+     - 133
+     - 1
+     - 3
+     - 0
+   * - ``top_context.test_write_error_single_series``
+     - 58
+     - 0
+     - 1
+     - 0
+   * - ``top_order.test_order_break``
+     - 70
+     - 0
+     - 1
+     - 0
+   * - ``top_order.test_out_of_range_header``
+     - 52
+     - 0
+     - 1
+     - 0
+   * - ``top_measure.test_trigger_latency_worst`` (large build)
+     - 185
+     - 52
+     - 75
+     - 0
+   * - ``top_storm.test_dense_storm_full_table``
+     - 166
+     - 3
+     - 5
+     - 0
+   * - ``vrb_dump.test_dispersed_levels``
+     - 22
+     - 0
+     - 0
+     - 1
+   * - ``vrb_states.test_frames_near_the_top_of_the_index``
+     - 7
+     - 0
+     - 1
+     - 0
+   * - ``vrb_restart.test_restart_with_dropped_packet``
+     - 8
+     - 0
+     - 0
+     - 1
+   * - ``vrb_regs.test_counters_and_interrupt``
+     - 6
+     - 1
+     - 1
+     - 0
+   * - ``vrb_regs.test_writes_refused_while_draining``
+     - 9
+     - 1
+     - 1
+     - 3
+   * - ``vrb_input.test_framing_errors``
+     - 5
+     - 1
+     - 0
+     - 0
+   * - ``vrb_input.test_late_packets_and_gaps``
+     - 5
+     - 1
+     - 0
+     - 0
+   * - ``vrb_large.test_large_rates`` (large build)
+     - 39
+     - 0
+     - 9
+     - 0
+   * - ``vrb_random.test_random_seed102``
+     - 19
+     - 2
+     - 6
+     - 4
+   * - ``vrb_top_smoke_large`` (large build)
+     - 4
+     - 0
+     - 1
+     - 2
 
-``top_swap`` was written after the data was taken, and it runs on the simulator alone until its coverage has been
-measured. In the data, the 52 runs hit 2,252 points, and the kept runs hit every one of them. ``unit_peak_large`` was not on
-Verilator before, so the line and branch figures now also count its points.
+The large build's cases carry most of the points that only one case hits, because Verilator names a module by its
+parameters, so the large build's copy of a parameterized unit has points of its own. Of the six cases on the large
+bank, ``top_measure.test_trigger_latency_worst`` hits the most of them, including a line and a branch of
+``mfb_clus_trace`` that no other case reaches. The large controller's model is new to the list, and
+``vrb_large.test_large_rates`` and ``vrb_top_smoke_large`` are the only cases on it.
+
+The seconds are wall times of the entries in that run, with three entries at a time on a machine that other jobs
+loaded to 14 to 32 runnable processes on its eight cores, so they overstate the times of an idle machine about two to
+three times. By the same measure, the Verilator entries of the previous list took 3,334 seconds (104 entries) and
+those of the new list take 3,020 (74 entries, of which the 36 unit entries took 604 and the 10 reset cases 598). The
+new list needs one model more, the large controller's (117 seconds of wall time to build in that run, against 143 for
+the small controller's).
+
+The RTL figures of ``coverage-rtl``, taken by ``make coverage-rtl COVERAGE_RERUN=0`` over the data of that run, are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Verilator runs
+     - lines
+     - branches
+   * - previous list (104 entries)
+     - 1,359 of 1,378 (98.6%)
+     - 2,548 of 2,576 (98.9%)
+   * - every case (144 entries)
+     - 1,371 of 1,386 (98.9%)
+     - 2,574 of 2,598 (99.1%)
+   * - new list (74 entries)
+     - 1,371 of 1,386 (98.9%)
+     - 2,574 of 2,598 (99.1%)
+
+The total of points grows with the list, because the large controller's model adds points of its own. Both lists hit
+all 48 cover points (``coverage-covers``).
 
 Every case that leaves Verilator still runs on the simulator with the same checkers, so no check is lost. The choice
-rests on one set of data, so when a coverage figure drops after an RTL change, the dropped cases are the first place to
-look. Setting every test's ``_VERILATOR`` to 1 and emptying its ``_VERILATOR_CASES`` measures them all
-again with ``make coverage``.
+rests on one set of data, so when a coverage figure drops after an RTL change, ``make coverage-choice`` is run again
+and its printed settings are copied into the ``test.mk`` files.
 
 Time of a run
 ~~~~~~~~~~~~~
@@ -402,6 +557,13 @@ over eight cores plus the package installation, or about 10 to 13 minutes. The o
 32 minutes 44 seconds, with its entries adding up to 221 minutes 38 seconds of wall time, but ``make measure`` (three
 jobs), a gate-level run and a four-core layout ran beside it, so it does not show the figure of an otherwise idle
 machine.
+
+The table above is of the bank alone and of the Verilator list of its time. The present list of both blocks is given
+under `Second simulator`_. In the run that chose it, its Verilator entries took 314 seconds of wall time less than
+those of the previous list, and its one added model (the large controller's) took 117 seconds to build, so a complete
+run is expected to take no longer than the 28 minutes 47 seconds of the last one in the README. Because the run is
+limited by the CPU time of all entries spread over eight cores, two more minutes of Verilator runs for the cases of a
+new unit would add about a quarter of a minute to it. A complete run with the new list has not been timed.
 
 Ring-buffer controller
 ----------------------
@@ -477,8 +639,8 @@ Test plan
 ~~~~~~~~~
 
 Every test below is a test of ``mfb_vrb`` on the small build, except ``vrb_large`` on the large build and
-``vrb_system``. The small build's tests also run on Verilator, for line, branch and cover point coverage. The cover
-points (``mfb_vrb_plan_cover``) watch only the controller's ports.
+``vrb_system``. The cases chosen under `Second simulator`_ also run on Verilator, for line, branch and cover point
+coverage. The cover points (``mfb_vrb_plan_cover``) watch only the controller's ports.
 
 The system test runs a testbench wrapper (``dv/vrb/tb/vrb_system_tb.v``) that feeds the small bank's trigger stream to
 the small controller. The bank's own bench drives its traffic and checks its lists and triggers as in ``top_traffic``,
@@ -630,8 +792,7 @@ The dump rate is counted from the first read request, so it includes the 100 clo
 Coverage
 ~~~~~~~~
 
-The Verilator runs of the small build's controller tests (``make test-vrb_dump`` and the others with
-``VERILATOR_COVERAGE=1``), merged and measured with ``dv/coverage/rtl_coverage.sh`` over the controller's files alone,
-gave 167 of 171 line points (97.7%) and 386 of 392 branch points (98.5%). ``rtl/mfb_vrb.v`` only connects the units and
-has no points. Every cover point of ``mfb_vrb_plan_cover`` was hit by them. The whole ``make coverage`` has not been run
-with the controller in it.
+The controller's cases on the present Verilator list, with its unit tests, hit 345 of the 350 line points (98.6%) and
+802 of the 810 branch points (99.0%) of the ``mfb_vrb_*`` files, both builds together, and every cover point of
+``mfb_vrb_plan_cover`` (``make coverage-rtl COVERAGE_RERUN=0`` after ``make coverage-choice``). ``rtl/mfb_vrb.v`` only
+connects the units and has no points.

@@ -143,6 +143,7 @@ described in `tools/README.rst`.
 | `make mutants` | the mutant table's faults, each against its test |
 | `make formal` | SymbiYosys proofs |
 | `make coverage` | line, branch and test-plan cover-point coverage from the Verilator runs |
+| `make coverage-choice` | every top-level case of both blocks on the coverage models, then the Verilator case list chosen from their data, outside CI (about an hour with `-j3`) |
 | `make measure` | the long measurement of every target on the large build, outside CI (about 20 minutes with `-j3`) |
 | `make model` | Murphi models of the bank's context ordering and of the controller's read rules, outside CI (needs the `rumur` package) |
 | `make synth`, `make synth SYNTH_BUILD=large` | synthesis of the whole bank at the slow corner, outside CI |
@@ -202,8 +203,8 @@ printed by the make target beside it, on the tree as submitted.
 
 | quantity | target | measured | make target |
 | --- | --- | --- | --- |
-| line and branch coverage of the RTL | 90% each | 98.6% of lines (1,359 of 1,378) and 98.9% of branches (2,548 of 2,576) over both blocks; the controller alone 98.6% of lines (343 of 348) and 99.1% of branches (801 of 808) | `make ci` (`coverage-rtl`) |
-| test-plan cover points hit | every one | 48 of 48 (29 of the bank and 19 of the controller) | `make ci` (`coverage-covers`) |
+| line and branch coverage of the RTL | 90% each | 98.9% of lines (1,371 of 1,386) and 99.1% of branches (2,574 of 2,598) over both blocks; the controller alone 98.6% of lines (345 of 350) and 99.0% of branches (802 of 810) | `make coverage-choice`, then `make coverage-rtl COVERAGE_RERUN=0` |
+| test-plan cover points hit | every one | 48 of 48 (29 of the bank and 19 of the controller) | `make coverage-choice`, then `make coverage-covers COVERAGE_RERUN=0` |
 | formal proofs and cover jobs | all pass | 20 of 20 (10 of the bank and 10 of the controller, three of them cover jobs); the context read-after-write proof bounded at depth 30, the writer's tag order at 15 clocks and the reader's slot reuse at 20 steps | `make formal` |
 | mutants | every one killed or proved equivalent, at most two waived | 40 of 40: 37 killed, 1 proved equivalent (m31), 2 waived as equivalent (m19, m22) | `make mutants` |
 | whole CI run on eight cores | about half an hour | 1,139 passed, 0 failed, in 28 minutes 47 seconds, with a gate-level run of the bank beside it | `.ci/run` |
@@ -227,8 +228,12 @@ These checks ran on the tree as submitted, on a machine of eight cores:
 
 - `.ci/run` in a fresh clone with an empty HOME: 1,139 passed and 0 failed in 28 minutes 47 seconds, while the bank's
   gate-level traffic test ran beside it. It runs lint and elaboration of both blocks in both builds, every unit and
-  top-level test, the 40 mutants, the 20 formal jobs, and line, branch and cover-point coverage. Since that run only
-  documents and the pass rule of the synthesis target (outside CI) have changed.
+  top-level test, the 40 mutants, the 20 formal jobs, and line, branch and cover-point coverage. Since that run
+  documents, the pass rule of the synthesis target (outside CI) and the list of cases that run on Verilator have
+  changed.
+- `make coverage-choice`, which ran all 108 top-level cases of both blocks and the 36 unit entries on the coverage
+  models (all passed, with `top_measure.test_tau_choice` a known failure as on the simulator) and chose the Verilator
+  list again. The coverage figures above come from its data.
 - `make synth` and `make synth SYNTH_BUILD=large` on the bank, and `make synth SYNTH_TOP=mfb_vrb` and
   `make synth SYNTH_TOP=mfb_vrb SYNTH_BUILD=large` on the controller, each once on the final RTL.
 - `make pnr` and `make pnr PNR_BUILD=large` over every unit of both blocks, each unit laid out alone. The bank's
@@ -244,7 +249,6 @@ These were not run:
 - A gate-level test of a large build's netlist, for the bank or the controller.
 - An unbounded proof of the context read-after-write order (runs did not finish), of the writer's tag order (bounded
   at 15 clocks) or of the reader's slot reuse (bounded at 20 steps on reduced sizes).
-- A new choice of the cases that run on Verilator, from coverage of this tree.
 - Timing of a path between two units as a whole, since every unit is laid out alone against the port budgets.
 
 ## Known issues
@@ -288,9 +292,10 @@ Matched-filter bank:
   S/N are rare in the top-level traffic, and only `top_storm` and `top_corner.test_equal_snr_closing_order` rank them.
 - The dense storm (`top_storm`) reaches 228.5 of the 240 candidates per series-block only with the detection
   threshold at its lowest value, and it writes few lists (6, of 10 or 16 records), so its record comparison is short.
-- Which cases run on Verilator was chosen from one set of coverage data (`doc/verification.rst`). The context,
-  framing, swap, storm and single-series cases added since are not in the coverage data, and `top_swap` and
-  `top_storm` run on the simulator alone. The choice has not been made again on this tree.
+- Which cases run on Verilator was chosen from one run of every top-level case on seed 1 (`make coverage-choice`,
+  `doc/verification.rst`), and a case that adds a point only on another seed may have been left out. The wall times
+  behind the choice were taken on a heavily loaded machine, and a complete CI run with the new list has not been
+  timed.
 - The normalizer retires a bank 76 clocks after the last slot in the large build and up to 91 in the small build, as
   read from a probe outside the repository.
 - Units laid out alone meet their neighbours only through the port delays of `syn/mfb.sdc`.
@@ -301,6 +306,11 @@ Matched-filter bank:
 
 Voltage ring-buffer controller:
 
+- The system test (`vrb_system`) is left out of the Verilator list, because its wrapper holds second instances of
+  both blocks whose points would be counted apart from those of the blocks' own tops. It passed on Verilator in
+  `make coverage-choice`, while it is a known failure on the simulator.
+- No test places the ring base so that a slot address carries into the upper base bits, so `rtl/mfb_vrb_wr_addr.v`
+  has 8 of its 10 branch points in both builds together.
 - The writer's "no tag before its data's OKAY" proof is bounded at 15 clocks from reset, and the reader's proof that
   no packet is reported valid across a write to its slot is bounded at 20 steps on reduced sizes (2 channels, 2 data
   beats, 2 reads ahead, F = 2), so it covers the first reads of a dump only. The same properties run as assertions in
