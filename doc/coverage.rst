@@ -86,7 +86,9 @@ for each instance, and the plan's cover points summed over instances. The unit t
 new points per second of wall time until every point that the whole set hits is hit, and then drops again, the
 longest first, every chosen case whose points the others already hit. It prints what each chosen case alone adds, the
 seconds of the chosen and of all cases, and the ``_VERILATOR`` and ``_VERILATOR_CASES`` lines for every test, which
-are copied into the ``test.mk`` files by hand. The output is also kept in ``$(BUILD)/coverage/choice.txt``.
+are copied into the ``test.mk`` files by hand. The output is also kept in ``$(BUILD)/coverage/choice.txt``, and
+``make coverage-choose`` prints it again from the data and times already written. The times are wall times, so on a
+loaded machine two runs can rank cases of nearly equal worth differently.
 
 The system test (``vrb_system``) is not part of the choice. Its wrapper holds a second instance of both blocks, whose
 points are counted apart from those of the blocks' own tops, and its model would be a third build of the bank. Run

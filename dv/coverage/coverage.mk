@@ -55,12 +55,14 @@ coverage-covers:
 CHOICE_TESTS = $(foreach test,$(TESTS),$(if $(filter $(TOP) $(VRB_TOP),$($(test)_TOP)),$(test)))
 CHOICE_KEEP := unit_* top_reset.* vrb_reset.*
 CHOICE_ALL = $(foreach test,$(CHOICE_TESTS),$(test)_VERILATOR=1 $(test)_VERILATOR_CASES=)
+CHOICE_RUNS = $(filter-out $(foreach test,$(CHOICE_TESTS),$(test) $(test).%),$(COVERAGE_RUNS)) \
+  $(foreach test,$(CHOICE_TESTS),$(call sim_stems,$(test)))
 
 .PHONY: coverage-choice coverage-choose
 
 coverage-choice:
 	-@$(MAKE) --no-print-directory coverage $(CHOICE_ALL)
-	@$(MAKE) --no-print-directory coverage-choose $(CHOICE_ALL)
+	@$(MAKE) --no-print-directory coverage-choose
 
 # Reads the data and wall times that the last coverage-choice run left
 coverage-choose:
@@ -68,5 +70,5 @@ coverage-choose:
 	@$(PYTHON) dv/coverage/choose_cases.py --exclusions $(COVERAGE_EXCLUSIONS) --plan $(COVER_POINTS) \
 	  --rtl $(COVERAGE_RTL) $(addprefix --keep ,$(CHOICE_KEEP)) \
 	  $$(awk -F '\t' '$$1 == "TIME" { sub(/^verilator-/, "", $$2); print "--seconds", $$2 "=" $$3 }' \
-	    $(wildcard $(patsubst %,$(SUMMARY)/%.tsv,$(VERILATOR_CHECKS))) /dev/null) \
-	  $(patsubst %,$(BUILD)/tests/%/verilator/coverage.dat,$(COVERAGE_RUNS)) | tee $(BUILD)/coverage/choice.txt
+	    $(wildcard $(patsubst %,$(SUMMARY)/verilator-%.tsv,$(CHOICE_RUNS))) /dev/null) \
+	  $(patsubst %,$(BUILD)/tests/%/verilator/coverage.dat,$(CHOICE_RUNS)) | tee $(BUILD)/coverage/choice.txt
