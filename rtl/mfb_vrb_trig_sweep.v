@@ -120,11 +120,13 @@ module mfb_vrb_trig_sweep (
   reg [TAG_W-1:0] tag_s9;
   wire [VRB_DELAY_W-1:0] delay_s1;
   reg [VRB_DELAY_W-1:0] delay_s2;
+  // Values of an item's bank are taken into a stage register a clock before they are used,
+  // which is safe because a bank is written only while none of its items is in the pipeline
+  reg [VRB_TRIAL_W-1:0] trial_for_low_s2;
+  reg [VRB_TRIAL_W-1:0] trial_for_high_s2;
   reg [VRB_TRIAL_W+DELAY_PIECE-1:0] partial_low_s3;
   reg [VRB_TRIAL_W+DELAY_PIECE:0] partial_high_s3;
   reg [OFFSET_W-1:0] offset_s4;
-  // The low half of t is taken from its bank a stage early, which is safe because a bank is
-  // written only while none of its items is in the pipeline
   reg [31:0] t_low_s4;
   reg [31:0] centre_low_s5;
   reg centre_carry_s5;
@@ -134,6 +136,10 @@ module mfb_vrb_trig_sweep (
   reg [31:0] t_high_inc_s5;
   reg [31:0] t_high_dec_s5;
   reg offset_sign_s5;
+  reg [SPAN_W-1:0] low_s5;
+  reg [SPAN_W-1:0] high_s5;
+  reg low_top_s6;
+  reg high_top_s6;
   reg [31:0] centre_high_s6;
   reg [31:VRB_SAMPLE_SHIFT] first_low_s6;
   reg first_borrow_s6;
@@ -262,18 +268,25 @@ module mfb_vrb_trig_sweep (
     end
   end
 
-  wire bank_s2 = tag_s2[TAG_BANK];
+  wire bank_s1 = tag_s1[TAG_BANK];
   wire bank_s3 = tag_s3[TAG_BANK];
   wire bank_s4 = tag_s4[TAG_BANK];
-  wire bank_s5 = tag_s5[TAG_BANK];
-  wire bank_s6 = tag_s6[TAG_BANK];
+
+  // One copy of the trial for each partial product, kept by attribute, because the timer found
+  // the shared register's fan-out on the signed product's path
+  (* keep *)
+  always @(posedge clk) begin
+    if (advance) begin
+      trial_for_low_s2  <= bank_trial[bank_s1];
+      trial_for_high_s2 <= bank_trial[bank_s1];
+    end
+  end
 
   // Stages 2 to 4: trial * DELAY from two registered partial products, then / 2^8 rounded
   // toward minus infinity, which is the product's upper bits
-  wire [VRB_TRIAL_W-1:0] trial_s2 = bank_trial[bank_s2];
-  wire signed [VRB_TRIAL_W:0] trial_signed_s2 = {1'b0, trial_s2};
+  wire signed [VRB_TRIAL_W:0] trial_signed_s2 = {1'b0, trial_for_high_s2};
   wire signed [VRB_DELAY_W-DELAY_PIECE-1:0] delay_high_s2 = delay_s2[VRB_DELAY_W-1:DELAY_PIECE];
-  wire [VRB_TRIAL_W+DELAY_PIECE-1:0] partial_low = trial_s2 * delay_s2[DELAY_PIECE-1:0];
+  wire [VRB_TRIAL_W+DELAY_PIECE-1:0] partial_low = trial_for_low_s2 * delay_s2[DELAY_PIECE-1:0];
   wire signed [VRB_TRIAL_W+DELAY_PIECE:0] partial_high = trial_signed_s2 * delay_high_s2;
   // The floor drops the product's fraction bits
   /* verilator lint_off UNUSEDSIGNAL */
@@ -298,8 +311,8 @@ module mfb_vrb_trig_sweep (
       centre_carry_s5 ? t_high_inc_s5 : t_high_dec_s5;
   // Only the frame bits of the window ends are kept
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [32:0] first_low_sum = {1'b0, centre_low_s5} - {1'b0, bank_low[bank_s5][31:0]};
-  wire [32:0] last_low_sum = {1'b0, centre_low_s5} + {1'b0, bank_high[bank_s5][31:0]};
+  wire [32:0] first_low_sum = {1'b0, centre_low_s5} - {1'b0, low_s5[31:0]};
+  wire [32:0] last_low_sum = {1'b0, centre_low_s5} + {1'b0, high_s5[31:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
@@ -310,18 +323,22 @@ module mfb_vrb_trig_sweep (
       t_high_s5       <= bank_t[bank_s4][63:32];
       t_high_inc_s5   <= bank_t[bank_s4][63:32] + 1'b1;
       t_high_dec_s5   <= bank_t[bank_s4][63:32] - 1'b1;
+      low_s5          <= bank_low[bank_s4];
+      high_s5         <= bank_high[bank_s4];
       centre_high_s6  <= centre_high_sum;
       first_low_s6    <= first_low_sum[31:VRB_SAMPLE_SHIFT];
       first_borrow_s6 <= first_low_sum[32];
       last_low_s6     <= last_low_sum[31:VRB_SAMPLE_SHIFT];
       last_carry_s6   <= last_low_sum[32];
+      low_top_s6      <= low_s5[32];
+      high_top_s6     <= high_s5[32];
     end
   end
 
   // Stage 7: high halves, first clamped at zero and last at 2^64 - 1, kept as frames
-  wire [32:0] first_high_sum = {1'b0, centre_high_s6} - {32'd0, bank_low[bank_s6][32]} -
+  wire [32:0] first_high_sum = {1'b0, centre_high_s6} - {32'd0, low_top_s6} -
       {32'd0, first_borrow_s6};
-  wire [32:0] last_high_sum = {1'b0, centre_high_s6} + {32'd0, bank_high[bank_s6][32]} +
+  wire [32:0] last_high_sum = {1'b0, centre_high_s6} + {32'd0, high_top_s6} +
       {32'd0, last_carry_s6};
 
   always @(posedge clk) begin
