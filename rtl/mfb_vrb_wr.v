@@ -194,6 +194,7 @@ module mfb_vrb_wr #(
   reg [PTR_W-1:0] tag_resp_ptr;
   reg [COUNT_W-1:0] tag_waiting;
   reg tag_staged;
+  reg tag_address_ready;
   reg [PTR_W-1:0] tag_staged_entry;
 
   // Burst order for W and for B
@@ -221,9 +222,6 @@ module mfb_vrb_wr #(
 
   wire [63:0] data_address;
   reg [63:0] data_address_q;
-  reg [BW-1:0] slot_beam_q;
-  reg [CW-1:0] slot_channel_q;
-  reg [VRB_F_MAX-1:0] slot_frame_q;
   reg slot_ready;
   reg data_address_ready;
   wire [63:0] tag_address;
@@ -235,9 +233,14 @@ module mfb_vrb_wr #(
 
   wire aw_free = !aw_valid_q || m_axi_awready;
   wire order_room = (w_order_count != ORDER_FULL);
-  wire data_go = aw_free && open_q[1] && in_pkt_valid && data_address_ready &&
-      (ring_count != FULL) && order_room;
-  wire tag_go = aw_free && !data_go && tag_staged && order_room;
+  // The bursts that could be offered are decided without m_axi_awready, which arrives late from
+  // the port and reaches only the AW register and the pointers. A tag waits for an empty AW
+  // register, so it never depends on the handshake.
+  wire data_next = open_q[1] && in_pkt_valid && data_address_ready && (ring_count != FULL) &&
+      order_room;
+  wire tag_next = !data_next && tag_address_ready && order_room;
+  wire data_go = aw_free && data_next;
+  wire tag_go = !aw_valid_q && tag_next;
   wire stage_go = (tag_waiting != {COUNT_W{1'b0}}) && (!tag_staged || tag_go);
 
   assign wr_pkt_ready = data_go;
@@ -248,9 +251,9 @@ module mfb_vrb_wr #(
       .clk         (clk),
       .regs_f      (regs_f),
       .regs_base   (regs_data_base),
-      .slot_beam   (slot_beam_q),
-      .slot_frame  (slot_frame_q),
-      .slot_channel(slot_channel_q),
+      .slot_beam   (in_pkt_beam),
+      .slot_frame  (in_pkt_frame[VRB_F_MAX-1:0]),
+      .slot_channel(in_pkt_channel),
       .slot_address(data_address)
   );
 
@@ -266,9 +269,10 @@ module mfb_vrb_wr #(
       .slot_address(tag_address)
   );
 
-  // The offered packet's slot and then its data address are registered before its burst is
-  // issued, because the slot sum from the packet FIFO's descriptor missed the clock in the large
-  // build. The descriptor holds until it is taken, so the address is good from its third clock.
+  // The offered packet's slot position and then its data address are registered before its
+  // burst is issued, because the slot sum from the packet FIFO's descriptor missed the clock in
+  // the large build. The descriptor holds until it is taken, so the address is good from its
+  // third clock.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_ready <= 1'b0;
@@ -280,9 +284,6 @@ module mfb_vrb_wr #(
   end
 
   always @(posedge clk) begin
-    slot_beam_q <= in_pkt_beam;
-    slot_channel_q <= in_pkt_channel;
-    slot_frame_q <= in_pkt_frame[VRB_F_MAX-1:0];
     data_address_q <= data_address;
   end
 
@@ -344,7 +345,10 @@ module mfb_vrb_wr #(
   wire w_fire = m_axi_wvalid && m_axi_wready;
   wire w_done = w_fire && m_axi_wlast;
   wire order_push = data_go || tag_go;
-  wire order_kind = tag_go ? KIND_TAG : KIND_DATA;
+  wire order_kind = data_next ? KIND_DATA : KIND_TAG;
+  // The free entries at the write pointers are written whenever a burst could be offered, and
+  // the pointers move only when it is, so the writes do not wait for the handshake
+  wire order_write = data_next || tag_next;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -371,10 +375,10 @@ module mfb_vrb_wr #(
   end
 
   always @(posedge clk) begin
-    if (order_push) begin
+    if (order_write) begin
       w_order[w_order_wr] <= order_kind;
     end
-    if (tag_go) begin
+    if (tag_next) begin
       tag_word[tag_word_wr] <= staged_tag;
     end
   end
@@ -403,7 +407,7 @@ module mfb_vrb_wr #(
   end
 
   always @(posedge clk) begin
-    if (order_push) begin
+    if (order_write) begin
       b_order[b_order_wr] <= order_kind;
     end
     if (data_okay) begin
@@ -426,13 +430,16 @@ module mfb_vrb_wr #(
       tag_resp_ptr <= {PTR_W{1'b0}};
       tag_waiting <= {COUNT_W{1'b0}};
       tag_staged <= 1'b0;
+      tag_address_ready <= 1'b0;
       tag_staged_entry <= {PTR_W{1'b0}};
       wr_cnt_pkt <= 1'b0;
       wr_cnt_err <= 1'b0;
     end else begin
+      if (data_next) begin
+        ring_ended[ring_tail] <= 1'b0;
+      end
       if (data_go) begin
         ring_tail <= ptr_next(ring_tail);
-        ring_ended[ring_tail] <= 1'b0;
       end
       if (retire_go) begin
         ring_head <= ptr_next(ring_head);
@@ -465,6 +472,8 @@ module mfb_vrb_wr #(
       end else if (tag_go) begin
         tag_staged <= 1'b0;
       end
+      // The tag address takes a clock from the staged fields
+      tag_address_ready <= tag_staged && !tag_go;
 
       wr_cnt_pkt <= tag_answer && b_okay;
       wr_cnt_err <= b_fire && !b_okay;
@@ -477,7 +486,7 @@ module mfb_vrb_wr #(
       .ADDR_W(PTR_W)
   ) u_tag_ram (
       .clk      (clk),
-      .ram_we   (data_go),
+      .ram_we   (data_next),
       .ram_waddr(ring_tail),
       .ram_wdata({in_pkt_restarts, in_pkt_frame, in_pkt_channel, in_pkt_beam}),
       .ram_re   (stage_go),
@@ -504,7 +513,7 @@ module mfb_vrb_wr #(
       .ADDR_W(PTR_W)
   ) u_retire_ram (
       .clk      (clk),
-      .ram_we   (data_go),
+      .ram_we   (data_next),
       .ram_waddr(ring_tail),
       .ram_wdata({in_pkt_span, in_pkt_class, in_pkt_restarts, in_pkt_frame, in_pkt_beam}),
       .ram_re   (retire_go),
@@ -550,12 +559,6 @@ module mfb_vrb_wr #(
   };
 
   // Landed frame of every beam
-  wire [FW-1:0] retire_beam_newest = in_beam_newest[retire_beam_r2*FW+:FW];
-  wire [FW-1:0] retire_beam_prev = in_beam_prev[retire_beam_r2*FW+:FW];
-  wire retire_current = retire_restarts_r2 == in_beam_restarts[retire_beam_r2*RW+:RW];
-  wire retire_is_newest = retire_frame_r2 == retire_beam_newest;
-  wire retire_is_prev = retire_frame_r2 == retire_beam_prev;
-
   wire [VRB_BEAMS-1:0] beam_fresh;
 
   genvar beam;
@@ -575,6 +578,11 @@ module mfb_vrb_wr #(
       wire acc_here = in_acc_valid && (in_acc_beam == BEAM_ID);
       wire drop_here = in_drop_valid && (in_drop_beam == BEAM_ID);
       wire retire_here = retire_r2 && (retire_beam_r2 == BEAM_ID);
+      // Every beam compares the retiring packet with its own frame state, which keeps the beam
+      // multiplexer off the path into the counts
+      wire retire_current = retire_restarts_r2 == in_beam_restarts[beam*RW+:RW];
+      wire retire_is_newest = retire_frame_r2 == in_beam_newest[beam*FW+:FW];
+      wire retire_is_prev = retire_frame_r2 == in_beam_prev[beam*FW+:FW];
       wire [FW-1:0] closed = in_beam_closed[beam*FW+:FW];
 
       assign beam_fresh[beam] = acc_here && in_acc_fresh;
@@ -628,8 +636,17 @@ module mfb_vrb_wr #(
       // The counts after this clock are against the frame state of this clock
       wire waits_open_only = (older_next == {BEAM_COUNT_W{1'b0}}) && (stale_next == {BEAM_COUNT_W{1'b0}});
       wire by_counts = waits_open_only && in_beam_live[beam] && in_beam_span[beam];
+      // Both upper halves are compared with the landed frame, in halves, and the borrow picks
+      // one of the results, so the borrow's fan-out stays off the compare chains
+      wire [HIGH_W-1:0] landed_high = landed[FW-1:LOW_W];
+      wire low_above = retire_low_r2 > landed[LOW_W-1:0];
+      wire plain_above = (retire_high_r2 > landed_high) ||
+          ((retire_high_r2 == landed_high) && low_above);
+      wire less_above = (retire_high_dec_r2 > landed_high) ||
+          ((retire_high_dec_r2 == landed_high) && low_above);
+      wire retire_above = retire_borrow_r2 ? less_above : plain_above;
       wire by_retire = retire_here && retire_current && retire_span_r2 &&
-          (!landed_valid || (retire_landed_r2 > landed));
+          (!landed_valid || retire_above);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

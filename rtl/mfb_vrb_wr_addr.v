@@ -1,4 +1,4 @@
-// Ring address of a slot, base + slot * 2^SHIFT, modulo 2^64
+// Ring address of a slot, base + slot * 2^SHIFT, modulo 2^64, one clock after the slot
 module mfb_vrb_wr_addr #(
     parameter SHIFT = 4
 ) (
@@ -15,6 +15,7 @@ module mfb_vrb_wr_addr #(
 
   localparam POS_W = VRB_BEAM_W + VRB_F_MAX;
   localparam SLOT_W = POS_W + VRB_CHANNEL_W;
+  localparam POS_LSB = SHIFT + VRB_CHANNEL_W;
   localparam HIGH_LSB = SHIFT + SLOT_W;
   localparam HIGH_W = 64 - HIGH_LSB;
 
@@ -51,12 +52,24 @@ module mfb_vrb_wr_addr #(
     end
   endgenerate
 
-  // The slot is added to the bits above SHIFT and the carry selects the upper base
-  wire [POS_W-1:0] position = beam_offset[slot_beam] | {{VRB_BEAM_W{1'b0}}, slot_frame & frame_mask};
-  wire [SLOT_W-1:0] slot = {position, slot_channel};
-  wire [SLOT_W:0] low_sum = {1'b0, regs_base[HIGH_LSB-1:SHIFT]} + {1'b0, slot};
-  wire [HIGH_W-1:0] high = low_sum[SLOT_W] ? high_inc : regs_base[63:HIGH_LSB];
+  // Channel sum and ring position
+  // The slot sum is split at the channel, and the channel's part and the position are
+  // registered, because one add of the whole slot missed the clock in the large build.
+  reg [VRB_CHANNEL_W:0] channel_sum_q;
+  reg [POS_W-1:0] position_q;
 
-  assign slot_address = {high, low_sum[SLOT_W-1:0], {SHIFT{1'b0}}};
+  always @(posedge clk) begin
+    channel_sum_q <= {1'b0, regs_base[POS_LSB-1:SHIFT]} + {1'b0, slot_channel};
+    position_q <= beam_offset[slot_beam] | {{VRB_BEAM_W{1'b0}}, slot_frame & frame_mask};
+  end
+
+  // Position sum, and the carry selects the upper base
+  wire [POS_W:0] position_sum = {1'b0, regs_base[HIGH_LSB-1:POS_LSB]} + {1'b0, position_q} +
+      {{POS_W{1'b0}}, channel_sum_q[VRB_CHANNEL_W]};
+  wire [HIGH_W-1:0] high = position_sum[POS_W] ? high_inc : regs_base[63:HIGH_LSB];
+
+  assign slot_address = {
+    high, position_sum[POS_W-1:0], channel_sum_q[VRB_CHANNEL_W-1:0], {SHIFT{1'b0}}
+  };
 
 endmodule
