@@ -198,6 +198,10 @@ module mfb_vrb_in (
   reg hdr_dec_borrow_s1;
   reg [LOW_W-1:0] hdr_less_two_low_s1;
   reg hdr_less_two_borrow_s1;
+  reg [FW-1:0] hdr_newest_s1;
+  reg [RW-1:0] hdr_restarts_s1;
+  reg [1:0] hdr_span_s1;
+  reg hdr_live_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -231,11 +235,11 @@ module mfb_vrb_in (
   reg [1:0] beam_span[0:VRB_BEAMS-1];
   reg [VRB_BEAMS-1:0] beam_live;
 
-  // Header against its beam
-  wire [FW-1:0] cur_newest = beam_newest[hdr_beam_s1];
-  wire [RW-1:0] cur_restarts = beam_restarts[hdr_beam_s1];
-  wire [1:0] cur_span = beam_span[hdr_beam_s1];
-  wire cur_live = beam_live[hdr_beam_s1];
+  // Header against its beam, whose state was captured with the header
+  wire [FW-1:0] cur_newest = hdr_newest_s1;
+  wire [RW-1:0] cur_restarts = hdr_restarts_s1;
+  wire [1:0] cur_span = hdr_span_s1;
+  wire cur_live = hdr_live_s1;
 
   // A frame one above another is found from their difference bits, without a carry chain. A
   // 60-bit increment formed as the header arrives missed the clock at the input port.
@@ -264,10 +268,17 @@ module mfb_vrb_in (
     hdr_frame_s1[FW-1:LOW_W+1] - hdr_less_two_borrow_s1, hdr_less_two_low_s1, hdr_frame_s1[0]
   };
 
-  wire frame_above = hdr_frame_s1 > cur_newest;
-  wire frame_below = (hdr_frame_s1 < cur_newest) && !successor(hdr_frame_s1, cur_newest);
+  // The magnitude compares are made in halves, which run side by side
+  wire [FW-LOW_W-1:0] frame_high = hdr_frame_s1[FW-1:LOW_W];
+  wire [FW-LOW_W-1:0] newest_high = cur_newest[FW-1:LOW_W];
+  wire [LOW_W-1:0] frame_low = hdr_frame_s1[LOW_W-1:0];
+  wire [LOW_W-1:0] newest_low = cur_newest[LOW_W-1:0];
+  wire high_equal = frame_high == newest_high;
+  wire frame_above = (frame_high > newest_high) || (high_equal && (frame_low > newest_low));
+  wire frame_less = (frame_high < newest_high) || (high_equal && (frame_low < newest_low));
+  wire frame_below = frame_less && !successor(hdr_frame_s1, cur_newest);
   wire frame_beyond = frame_above && !successor(cur_newest, hdr_frame_s1);
-  wire frame_equal = hdr_frame_s1 == cur_newest;
+  wire frame_equal = high_equal && (frame_low == newest_low);
 
   wire hdr_idle = hdr_valid_s1 && hdr_well_s1 && !hdr_enable_s1;
   wire hdr_take = hdr_valid_s1 && hdr_well_s1 && hdr_enable_s1;
@@ -332,6 +343,23 @@ module mfb_vrb_in (
       beam_closed[hdr_beam_s1] <= frame_less_two;
       beam_prev[hdr_beam_s1]   <= hdr_gap ? frame_dec : cur_newest;
       beam_span[hdr_beam_s1]   <= span_next;
+    end
+  end
+
+  // Beam state captured with the header
+  // The beam multiplexer is taken off the check clock. A header of the same beam in its check
+  // clock moves the state at the capturing edge, so its new state is forwarded.
+  wire [BW-1:0] bus_beam_index = bus_beam[BW-1:0];
+  wire check_same_beam = hdr_valid_s1 && (hdr_beam_s1 == bus_beam_index);
+  wire check_moves = hdr_fresh || hdr_advance;
+
+  always @(posedge clk) begin
+    if (take_header) begin
+      hdr_newest_s1 <= (check_same_beam && check_moves) ? hdr_frame_s1 : beam_newest[bus_beam_index];
+      hdr_span_s1 <= (check_same_beam && check_moves) ? span_next : beam_span[bus_beam_index];
+      hdr_restarts_s1 <= (check_same_beam && hdr_fresh) ? restarts_next :
+          beam_restarts[bus_beam_index];
+      hdr_live_s1 <= (check_same_beam && hdr_fresh) || (!regs_start && beam_live[bus_beam_index]);
     end
   end
 
