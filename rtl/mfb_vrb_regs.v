@@ -68,6 +68,7 @@ module mfb_vrb_regs (
   `include "mfb_vrb_defs.vh"
 
   localparam COUNTER_W = 32;
+  localparam DATA_W = VRB_AXIL_DATA_W;
   localparam WORD_W = VRB_AXIL_ADDR_W - 2;
 
   // Register fields
@@ -336,13 +337,40 @@ module mfb_vrb_regs (
   wire [VRB_AXIL_DATA_W-1:0] wr_mask = {
     {8{wr_strb[3]}}, {8{wr_strb[2]}}, {8{wr_strb[1]}}, {8{wr_strb[0]}}
   };
-  wire [VRB_AXIL_DATA_W-1:0] wr_old = named_words[wr_word[SLOT_W-1:0]*VRB_AXIL_DATA_W+:32];
-  wire [VRB_AXIL_DATA_W-1:0] wr_value = (wr_old & ~wr_mask) | (wr_data & wr_mask);
+
+  // Each register merges the strobed bytes with its own value, which keeps the read multiplexer
+  // off the path from the late AXI4-Lite address
+  function [DATA_W-1:0] merge;
+    input [DATA_W-1:0] old_word;
+    begin
+      merge = (old_word & ~wr_mask) | (wr_data & wr_mask);
+    end
+  endfunction
+
+  // Bits outside a register's field are ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DATA_W-1:0] epoch_value = merge({{(DATA_W - VRB_EPOCH_W) {1'b0}}, regs_epoch});
+  wire [DATA_W-1:0] f_value = merge({{(DATA_W - VRB_F_W) {1'b0}}, regs_f});
+  wire [DATA_W-1:0] data_base_low_value = merge(
+      {data_base[31:VRB_PACKET_SHIFT], {VRB_PACKET_SHIFT{1'b0}}}
+  );
+  wire [DATA_W-1:0] data_base_high_value = merge(data_base[63:32]);
+  wire [DATA_W-1:0] tag_base_low_value = merge({tag_base[31:4], 4'd0});
+  wire [DATA_W-1:0] tag_base_high_value = merge(tag_base[63:32]);
+  wire [DATA_W-1:0] ratio_value = merge({{(DATA_W - VRB_RATIO_W) {1'b0}}, regs_ratio});
+  wire [DATA_W-1:0] offset_low_value = merge(regs_offset[31:0]);
+  wire [DATA_W-1:0] offset_high_value = merge(regs_offset[63:32]);
+  wire [DATA_W-1:0] pre_value = merge(regs_pre);
+  wire [DATA_W-1:0] post_value = merge(regs_post);
+  wire [DATA_W-1:0] wait_limit_value = merge(regs_wait_limit);
+  wire [DATA_W-1:0] irq_enable_value = merge({{(DATA_W - VRB_IRQ_W) {1'b0}}, irq_enable});
+  wire [DATA_W-1:0] index_value = merge({{(DATA_W - VRB_CHANNEL_W) {1'b0}}, delay_index});
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Write rules, against the state before the accepting edge
   wire wr_sets_enable = wr_strb[0] && wr_data[CTRL_ENABLE_BIT];
-  wire wr_f_ok = wr_value[VRB_F_W-1:0] >= F_MIN && wr_value[VRB_F_W-1:0] <= F_MAX;
-  wire wr_index_ok = wr_value[DELAY_INDEX_W-1:0] < INDEX_LIMIT;
+  wire wr_f_ok = f_value[VRB_F_W-1:0] >= F_MIN && f_value[VRB_F_W-1:0] <= F_MAX;
+  wire wr_index_ok = index_value[DELAY_INDEX_W-1:0] < INDEX_LIMIT;
   reg wr_allowed;
 
   always @* begin
@@ -367,12 +395,8 @@ module mfb_vrb_regs (
   wire wr_commit = wr_accept && wr_allowed;
   wire [VRB_AXIL_ADDR_W-1:0] commit_address = wr_commit ? wr_address : VRB_REG_ID;
   // The delay table's writes are decoded from the write itself rather than from commit_address,
-  // because the address arrives late from the port. An index write keeps its own old value.
-  wire [DELAY_INDEX_W-1:0] index_value = (
-      {{(DELAY_INDEX_W - VRB_CHANNEL_W) {1'b0}}, delay_index} & ~wr_mask[DELAY_INDEX_W-1:0]) |
-      (wr_data[DELAY_INDEX_W-1:0] & wr_mask[DELAY_INDEX_W-1:0]);
-  wire index_write = wr_accept && (wr_address == VRB_REG_DELAY_INDEX) && idle &&
-      (index_value[DELAY_INDEX_W-1:0] < INDEX_LIMIT);
+  // because the address arrives late from the port.
+  wire index_write = wr_accept && (wr_address == VRB_REG_DELAY_INDEX) && idle && wr_index_ok;
   wire table_write = wr_accept && (wr_address == VRB_REG_DELAY_DATA) && idle &&
       (wr_strb[2:0] == 3'b111);
   wire enable_rise = (commit_address == VRB_REG_CTRL) && wr_sets_enable && !regs_enable;
@@ -453,19 +477,20 @@ module mfb_vrb_regs (
             regs_enable <= wr_data[CTRL_ENABLE_BIT];
           end
         end
-        VRB_REG_EPOCH: regs_epoch <= wr_value[VRB_EPOCH_W-1:0];
-        VRB_REG_F: regs_f <= wr_value[VRB_F_W-1:0];
-        VRB_REG_DATA_BASE_LO: data_base[31:VRB_PACKET_SHIFT] <= wr_value[31:VRB_PACKET_SHIFT];
-        VRB_REG_DATA_BASE_HI: data_base[63:32] <= wr_value;
-        VRB_REG_TAG_BASE_LO: tag_base[31:4] <= wr_value[31:4];
-        VRB_REG_TAG_BASE_HI: tag_base[63:32] <= wr_value;
-        VRB_REG_RATIO: regs_ratio <= wr_value[VRB_RATIO_W-1:0];
-        VRB_REG_OFFSET_LO: regs_offset[31:0] <= wr_value;
-        VRB_REG_OFFSET_HI: regs_offset[63:32] <= wr_value;
-        VRB_REG_PRE: regs_pre <= wr_value;
-        VRB_REG_POST: regs_post <= wr_value;
-        VRB_REG_WAIT_LIMIT: regs_wait_limit <= wr_value;
-        VRB_REG_IRQ_ENABLE: irq_enable <= wr_value[VRB_IRQ_W-1:0];
+        VRB_REG_EPOCH: regs_epoch <= epoch_value[VRB_EPOCH_W-1:0];
+        VRB_REG_F: regs_f <= f_value[VRB_F_W-1:0];
+        VRB_REG_DATA_BASE_LO:
+        data_base[31:VRB_PACKET_SHIFT] <= data_base_low_value[31:VRB_PACKET_SHIFT];
+        VRB_REG_DATA_BASE_HI: data_base[63:32] <= data_base_high_value;
+        VRB_REG_TAG_BASE_LO: tag_base[31:4] <= tag_base_low_value[31:4];
+        VRB_REG_TAG_BASE_HI: tag_base[63:32] <= tag_base_high_value;
+        VRB_REG_RATIO: regs_ratio <= ratio_value[VRB_RATIO_W-1:0];
+        VRB_REG_OFFSET_LO: regs_offset[31:0] <= offset_low_value;
+        VRB_REG_OFFSET_HI: regs_offset[63:32] <= offset_high_value;
+        VRB_REG_PRE: regs_pre <= pre_value;
+        VRB_REG_POST: regs_post <= post_value;
+        VRB_REG_WAIT_LIMIT: regs_wait_limit <= wait_limit_value;
+        VRB_REG_IRQ_ENABLE: irq_enable <= irq_enable_value[VRB_IRQ_W-1:0];
         default: ;
       endcase
     end
@@ -570,7 +595,7 @@ module mfb_vrb_regs (
       regs_delay_re <= table_read_issue;
       if (table_write) begin
         regs_delay_addr  <= delay_index;
-        regs_delay_wdata <= wr_value[VRB_DELAY_W-1:0];
+        regs_delay_wdata <= wr_data[VRB_DELAY_W-1:0];
       end else if (table_read_pending) begin
         regs_delay_addr <= table_read_index;
       end else if (table_read_accept) begin
