@@ -342,29 +342,39 @@ module mfb_vrb_regs (
   // off the path from the late AXI4-Lite address
   function [DATA_W-1:0] merge;
     input [DATA_W-1:0] old_word;
+    input [DATA_W-1:0] new_word;
+    input [DATA_W-1:0] mask;
     begin
-      merge = (old_word & ~wr_mask) | (wr_data & wr_mask);
+      merge = (old_word & ~mask) | (new_word & mask);
     end
   endfunction
 
   // Bits outside a register's field are ignored
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [DATA_W-1:0] epoch_value = merge({{(DATA_W - VRB_EPOCH_W) {1'b0}}, regs_epoch});
-  wire [DATA_W-1:0] f_value = merge({{(DATA_W - VRB_F_W) {1'b0}}, regs_f});
-  wire [DATA_W-1:0] data_base_low_value = merge(
-      {data_base[31:VRB_PACKET_SHIFT], {VRB_PACKET_SHIFT{1'b0}}}
+  wire [DATA_W-1:0] epoch_value = merge(
+      {{(DATA_W - VRB_EPOCH_W) {1'b0}}, regs_epoch}, wr_data, wr_mask
   );
-  wire [DATA_W-1:0] data_base_high_value = merge(data_base[63:32]);
-  wire [DATA_W-1:0] tag_base_low_value = merge({tag_base[31:4], 4'd0});
-  wire [DATA_W-1:0] tag_base_high_value = merge(tag_base[63:32]);
-  wire [DATA_W-1:0] ratio_value = merge({{(DATA_W - VRB_RATIO_W) {1'b0}}, regs_ratio});
-  wire [DATA_W-1:0] offset_low_value = merge(regs_offset[31:0]);
-  wire [DATA_W-1:0] offset_high_value = merge(regs_offset[63:32]);
-  wire [DATA_W-1:0] pre_value = merge(regs_pre);
-  wire [DATA_W-1:0] post_value = merge(regs_post);
-  wire [DATA_W-1:0] wait_limit_value = merge(regs_wait_limit);
-  wire [DATA_W-1:0] irq_enable_value = merge({{(DATA_W - VRB_IRQ_W) {1'b0}}, irq_enable});
-  wire [DATA_W-1:0] index_value = merge({{(DATA_W - VRB_CHANNEL_W) {1'b0}}, delay_index});
+  wire [DATA_W-1:0] f_value = merge({{(DATA_W - VRB_F_W) {1'b0}}, regs_f}, wr_data, wr_mask);
+  wire [DATA_W-1:0] data_base_low_value = merge(
+      {data_base[31:VRB_PACKET_SHIFT], {VRB_PACKET_SHIFT{1'b0}}}, wr_data, wr_mask
+  );
+  wire [DATA_W-1:0] data_base_high_value = merge(data_base[63:32], wr_data, wr_mask);
+  wire [DATA_W-1:0] tag_base_low_value = merge({tag_base[31:4], 4'd0}, wr_data, wr_mask);
+  wire [DATA_W-1:0] tag_base_high_value = merge(tag_base[63:32], wr_data, wr_mask);
+  wire [DATA_W-1:0] ratio_value = merge(
+      {{(DATA_W - VRB_RATIO_W) {1'b0}}, regs_ratio}, wr_data, wr_mask
+  );
+  wire [DATA_W-1:0] offset_low_value = merge(regs_offset[31:0], wr_data, wr_mask);
+  wire [DATA_W-1:0] offset_high_value = merge(regs_offset[63:32], wr_data, wr_mask);
+  wire [DATA_W-1:0] pre_value = merge(regs_pre, wr_data, wr_mask);
+  wire [DATA_W-1:0] post_value = merge(regs_post, wr_data, wr_mask);
+  wire [DATA_W-1:0] wait_limit_value = merge(regs_wait_limit, wr_data, wr_mask);
+  wire [DATA_W-1:0] irq_enable_value = merge(
+      {{(DATA_W - VRB_IRQ_W) {1'b0}}, irq_enable}, wr_data, wr_mask
+  );
+  wire [DATA_W-1:0] index_value = merge(
+      {{(DATA_W - VRB_CHANNEL_W) {1'b0}}, delay_index}, wr_data, wr_mask
+  );
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Write rules, against the state before the accepting edge
