@@ -355,37 +355,39 @@ clock as the bank. ``make synth SYNTH_TOP=mfb_vrb`` runs the small build and
 its reports and ``tables.rst`` into ``build/synth/<build>/mfb_vrb``. The figures below are from one run of each on
 the RTL as it is now, after the timing cuts described further down.
 
-The small build has 49,961 cells, 8,561 square microns and 13,135 flops, and the timer meets the clock with 104 ps to
-spare (in ``mfb_vrb_regs``, from ``s_axil_awaddr`` into a window register). The synthesis summary's estimate meets it
-with 48 ps.
-
-=============  ======  ==========  ======  ==========  ================  =============
-unit           cells   area (um2)  flops   RAM macros  worst slack (ps)  cells on path
-=============  ======  ==========  ======  ==========  ================  =============
-mfb_rst_sync   4       1           2       0           2416              1
-mfb_vrb_in     7,837   1,167       2,099   0           169               36
-mfb_vrb_wr     7,209   1,952       1,527   4           158               46
-mfb_vrb_trig   11,356  1,751       3,030   0           123               38
-mfb_vrb_rd     16,993  2,708       5,079   0           486               34
-mfb_vrb_dump   1,538   234         386     0           889               7
-mfb_vrb_regs   4,964   744         1,012   0           104               19
-whole block    49,961  8,561       13,135  4           104
-=============  ======  ==========  ======  ==========  ================  =============
-
-The large build has 80,851 cells, 14,561 square microns and 20,815 flops. The timer meets the clock with 119 ps to
-spare (in ``mfb_vrb_wr``, from the tag base register into the AW address), and the summary's estimate with 9 ps.
+The small build has 50,722 cells, 8,667 square microns and 13,326 flops, and the timer meets the clock with 121 ps to
+spare (in ``mfb_vrb_trig``, from the reference unit's time of arrival ``u_ref.ref_toa[2]`` into its partial product
+``u_ref.ref_partial_even[23]``). The synthesis summary's estimate meets it with 226 ps, on the path from the W order
+(``u_wr.w_order_rd[0]``) to ``m_axi_wdata``.
 
 =============  ======  ==========  ======  ==========  ================  =============
 unit           cells   area (um2)  flops   RAM macros  worst slack (ps)  cells on path
 =============  ======  ==========  ======  ==========  ================  =============
 mfb_rst_sync   4       1           2       0           2415              1
-mfb_vrb_in     23,337  3,593       6,629   0           218               35
-mfb_vrb_wr     20,247  2,974       4,568   0           119               43
-mfb_vrb_trig   15,469  3,764       4,226   4           148               40
-mfb_vrb_rd     15,192  3,235       3,976   4           473               9
-mfb_vrb_dump   1,539   235         386     0           1088              4
-mfb_vrb_regs   5,003   755         1,028   0           270               20
-whole block    80,851  14,561      20,815  8           119
+mfb_vrb_in     8,048   1,201       2,170   0           273               33
+mfb_vrb_wr     7,391   1,980       1,559   4           552               25
+mfb_vrb_trig   11,550  1,785       3,118   0           121               42
+mfb_vrb_rd     17,038  2,710       5,079   0           510               33
+mfb_vrb_dump   1,542   234         386     0           889               7
+mfb_vrb_regs   5,089   752         1,012   0           337               14
+whole block    50,722  8,667       13,326  4           121
+=============  ======  ==========  ======  ==========  ================  =============
+
+The large build has 82,403 cells, 14,773 square microns and 21,012 flops. The timer meets the clock with 131 ps to
+spare (in ``mfb_vrb_trig``, on the same partial product as in the small build), and the summary's estimate with
+206 ps (from the retirement's borrow ``u_wr.retire_borrow_r2`` into a beam's landed frame).
+
+=============  ======  ==========  ======  ==========  ================  =============
+unit           cells   area (um2)  flops   RAM macros  worst slack (ps)  cells on path
+=============  ======  ==========  ======  ==========  ================  =============
+mfb_rst_sync   4       1           2       0           2415              1
+mfb_vrb_in     23,385  3,624       6,698   0           428               28
+mfb_vrb_wr     20,940  3,094       4,608   0           143               24
+mfb_vrb_trig   15,813  3,799       4,314   4           131               40
+mfb_vrb_rd     15,197  3,231       3,976   4           514               33
+mfb_vrb_dump   1,551   235         386     0           1040              4
+mfb_vrb_regs   5,453   784         1,028   0           495               16
+whole block    82,403  14,773      21,012  8           131
 =============  ======  ==========  ======  ==========  ================  =============
 
 The columns mean the same as in the bank's tables. The input unit grows threefold in the large build because it keeps
@@ -427,6 +429,80 @@ Verilator entries of the same tests passed too (65 of 65, through the ``ci-model
 the writer's two proofs and the controller's mutants m35, m38 and m40. ``vrb_system`` fails at the bank's own reset
 check as before, and stays in ``dv/known_failures.txt``.
 
+Second round of cuts
+~~~~~~~~~~~~~~~~~~~~
+
+After the first round the controller met the clock with little to spare: the summary's estimate by 48 ps (small) and
+9 ps (large), and the timer by 104 ps and 119 ps. Every figure below is the worst path of the whole controller. We set
+ourselves 100 ps at both the timer and the estimate in both builds, since slacks had moved by up to about 200 ps
+between runs, and cut the paths in the RTL. The clock and the constraints are unchanged and no path is excepted.
+
+=====  ========  ======  =================================  ======  ================================  ================================
+build  figure    before  worst path before                  after   worst path after                  make target
+=====  ========  ======  =================================  ======  ================================  ================================
+small  timer     104 ps  ``s_axil_awaddr[4]`` into          121 ps  ``u_trig.u_ref.ref_toa[2]`` into  ``make synth SYNTH_TOP=mfb_vrb``
+                         ``u_regs.regs_pre[0]``                     ``ref_partial_even[23]``
+small  estimate  48 ps   ``u_in.hdr_beam_s1`` into          226 ps  ``u_wr.w_order_rd[0]`` into       ``make synth SYNTH_TOP=mfb_vrb``
+                         ``u_in.beam_prev[0][34]``                  ``m_axi_wdata[27]``
+large  timer     119 ps  ``u_regs.tag_base[5]`` into        131 ps  ``u_trig.u_ref.ref_toa[2]`` into  ``make synth SYNTH_TOP=mfb_vrb``
+                         ``u_wr.aw_addr_q[60]``                     ``ref_partial_even[23]``          ``SYNTH_BUILD=large``
+large  estimate  9 ps    ``u_trig.u_sweep.tag_s5[3]`` into  206 ps  ``u_wr.retire_borrow_r2`` into    ``make synth SYNTH_TOP=mfb_vrb``
+                         ``first_low_s6[31]``                       ``g_beam[6].landed[19]``          ``SYNTH_BUILD=large``
+=====  ========  ======  =================================  ======  ================================  ================================
+
+* The window sweep read both spans through the bank multiplexer in front of the 32-bit ends of stage 6, and the trial
+  in front of the partial products of stage 3. Both are now taken into stage registers a clock early, like t. Each
+  partial product also has its own copy of the trial, kept by attribute, because the timer found the shared
+  register's fan-out on the signed product's path (86 ps in one large run).
+* The writer's slot sum is split at the channel. The channel sum and the ring position are registered from the
+  descriptor, and the position sum and the carry select follow in the next clock, so the data address still leaves
+  in the third clock of the offer. The tag's address is formed the same way from the staged tag fields, so a tag
+  now waits a clock longer for the AW register. Tags have no timing of their own at the ports, and a frame lands
+  counted from the tag's response, so the landing bound of the specification is unchanged.
+* ``m_axi_awready`` reached the write enables of the B order (64 entries in the small build) through the decision of
+  which burst goes next, and one run gave that path -17 ps at the timer. The decision is now made without it, the
+  free entries at the write pointers are written whenever a burst could go, and a tag waits for an empty AW register,
+  so the handshake only loads the AW register and moves the pointers.
+* The intake took its beam's state through the beam multiplexer in the check clock. The state is now captured with
+  the header, and a header of the same beam in its check clock forwards the state it writes. The frame compares are
+  made in halves side by side.
+* The writer compared a retiring packet with the newest and previous frames of its beam through a beam
+  multiplexer, and its landed frame with the landed frame after the borrow's 29-bit selection, whose fan-out the
+  timer saw unbuffered (8 ps in one large run). Every beam now compares with its own frame state, and both upper
+  halves that the borrow can pick are compared, in halves, before the borrow picks the result.
+* The register file merged a write's strobed bytes with the old value read through the 32-way read multiplexer.
+  Every register now merges with its own value, which takes that multiplexer off the path from the port.
+
+Each cut keeps the behaviour at the ports as the interface specification gives it. Frame state, register writes and
+windows appear at exactly the clocks they did before, and a landed frame at the same edge after the response that
+completes it. Only a tag's AW request can leave a clock later than before, which the specification leaves free.
+
+The cuts were made in three runs of each build, and the figures in between show how synthesis spends time that a
+cut frees. It builds an operator as small and slow as its own estimate allows, and the timer, which sees
+high-fanout nets unbuffered, can then find less slack than before. The first run (sweep banks, slot sum, tag address
+and the intake's capture) gave the estimate 57 ps (small) and 125 ps (large) but the timer -17 ps (small, the
+``m_axi_awready`` path) and 90 ps (large, the sweep's trial product). The second (the handshake, the compares in
+halves and the register merge) gave 169 ps and 153 ps in the estimate and 122 ps and 8 ps at the timer (the
+landed frame's borrow). The third added the per-beam compares and the borrow's late pick and gave the figures in the
+table. The smallest margin left is the reference unit's 8 x 16 partial product (121 and 131 ps at the timer), which
+no cut touched.
+
+Two more cuts were tried and dropped, each on a run of both builds. Registering RATIO, OFFSET, PRE and POST inside
+the reference unit, which is safe because they change only while the block is idle, took the small build's timer to
+89 ps on the same partial product, which synthesis built smaller once both of its inputs came from nearby flops.
+Registering OFFSET alone, for the ``mfb_vrb_trig`` layouts' port path below, gave 167 ps (small) at the timer but
+96 ps (large), on the writer's landed frame, a unit the change did not touch. So a later change elsewhere can still
+move these margins by some tens of picoseconds.
+
+On the final RTL of the second round the following ran and passed: lint (Verilator and slang), formatting and the
+elaboration check of both controller builds; every ``vrb_*`` top-level test and the unit tests of the four changed
+units in both builds (``make test-vrb_dump``, ``make test-unit_vrb_wr_large`` and so on), on the simulator and, for
+the small build's entries, on Verilator, where ``vrb_system`` fails at the bank's own reset check as before and stays
+in ``dv/known_failures.txt``; the formal jobs ``mfb_vrb_wr_ring``, ``mfb_vrb_wr_tag``, ``mfb_vrb_trig_order``,
+``mfb_vrb_trig_items``, ``mfb_vrb_trig_cover`` and ``mfb_vrb_regs_count``; and the mutants of the changed units
+(m35, m36, m38, m40 and m42), each killed by its test. No mutant's line was changed. The unit tests of the reader
+and the dump unit, whose RTL did not change, and ``.ci/run`` were not run again.
+
 Flops and RAM macros
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -467,30 +543,36 @@ RTL. The cells are counted after layout without fill and tap cells, and the area
 ===============  =======  ==========  ==========  ========  ==========  ========
 unit             cells    area (um2)  setup WC    hold WC   setup BC    hold BC
 ===============  =======  ==========  ==========  ========  ==========  ========
-mfb_vrb_in       9,310    1,290       469.00 ps   43.68 ps  1184.24 ps  22.01 ps
-mfb_vrb_wr       10,889   2,255       210.27 ps   35.56 ps  632.81 ps   20.81 ps
-mfb_vrb_trig     13,252   1,873       86.92 ps    36.13 ps  909.22 ps   25.40 ps
+mfb_vrb_in *     9,522    1,324       693.56 ps   46.91 ps  1231.53 ps  22.53 ps
+mfb_vrb_wr *     10,734   2,263       287.51 ps   36.92 ps  634.38 ps   20.60 ps
+mfb_vrb_trig *   13,437   1,909       66.94 ps    40.37 ps  900.65 ps   20.74 ps
 mfb_vrb_rd       21,655   3,097       304.26 ps   34.35 ps  734.62 ps   19.37 ps
 mfb_vrb_dump     2,035    268         692.17 ps   59.97 ps  757.69 ps   22.76 ps
-mfb_vrb_regs     5,838    823         442.92 ps   50.68 ps  1082.78 ps  23.32 ps
+mfb_vrb_regs *   5,545    784         479.50 ps   49.63 ps  1118.80 ps  21.04 ps
 ===============  =======  ==========  ==========  ========  ==========  ========
 
-The large build (``make pnr PNR_BUILD=large``, controller units) passes the same checks in every unit. The large
-``mfb_vrb_trig`` has the thinnest setup margin of all twelve layouts, 40 ps at the slow corner, on its window sweep.
+The large build (``make pnr PNR_BUILD=large``, controller units) passes the same checks in every unit. The
+``mfb_vrb_trig`` layouts have the thinnest setup margins of the twelve, 51 ps (large) and 67 ps (small) at the slow
+corner, on the path from the input port ``regs_offset[32]`` into the upper half of t (``u_ref.ref_t``), which starts
+a third of the period late by the port budget. In the whole controller that input comes from a register of
+``mfb_vrb_regs``. The worst path between registers in the same layouts has 433 ps (large) and 400 ps (small). Before
+the second round of cuts the large one had 40 ps, on its window sweep.
 
 ===============  =======  ==========  ==========  ========  ==========  ========
 unit             cells    area (um2)  setup WC    hold WC   setup BC    hold BC
 ===============  =======  ==========  ==========  ========  ==========  ========
-mfb_vrb_in       28,031   3,990       552.28 ps   57.74 ps  1168.82 ps  21.18 ps
-mfb_vrb_wr       26,438   3,492       157.52 ps   47.42 ps  558.30 ps   19.92 ps
-mfb_vrb_trig     19,679   4,104       40.17 ps    58.34 ps  900.92 ps   22.64 ps
+mfb_vrb_in *     28,121   4,016       534.88 ps   57.15 ps  1170.36 ps  20.95 ps
+mfb_vrb_wr *     26,917   3,575       202.54 ps   38.44 ps  580.48 ps   21.17 ps
+mfb_vrb_trig *   19,422   4,109       50.69 ps    61.24 ps  902.97 ps   22.30 ps
 mfb_vrb_rd       23,873   3,989       241.43 ps   40.21 ps  739.64 ps   16.97 ps
 mfb_vrb_dump     2,047    270         701.26 ps   54.45 ps  760.89 ps   19.84 ps
-mfb_vrb_regs     5,874    826         527.24 ps   40.23 ps  1137.00 ps  26.28 ps
+mfb_vrb_regs *   5,640    796         400.42 ps   47.94 ps  1079.94 ps  23.86 ps
 ===============  =======  ==========  ==========  ========  ==========  ========
 
-Each unit was laid out once in each build, on the RTL of the synthesis tables above, two at a time with four threads
-each, in about two to five minutes a unit from synthesis to the equivalence verdict. As with the bank, a path between
+The units marked * were laid out again in each build on the RTL of the synthesis tables above, after the second
+round of cuts, one at a time with two threads, in two to ten minutes a unit from synthesis to the
+equivalence verdict on a busy machine. ``mfb_vrb_rd`` and ``mfb_vrb_dump``, whose RTL did not change, keep the
+results of the earlier runs, which were laid out two at a time with four threads each. As with the bank, a path between
 two units is only checked against the port budgets of ``syn/mfb.sdc``, and the whole controller's synthesis above
 is the only run that times such paths as a whole.
 

@@ -190,17 +190,21 @@ Intake
 ~~~~~~
 
 ``s_axis_volt_tready`` comes from a flop that rises at the second edge after reset and stays high. A header beat
-is captured at the edge that accepts it, together with its frame plus and minus one and the enable, and it is checked
-against its beam in the next clock. The beam's newest frame, start, restart count and the keep decision register at
-the edge after that, so a header accepted at edge E shows on ``in_beam_*`` from edge E + 1, as the reader's recheck
-expects. Because every header is checked against the state left by the one before it, two headers in consecutive
-clocks need no forwarding.
+is captured at the edge that accepts it, together with the low halves of its frame less one and less two, the enable
+and its beam's state (N, the span, the restart count and the live flag), and it is checked against that state in the
+next clock. The beam's newest frame, start, restart count and the keep decision register at the edge after that, so a
+header accepted at edge E shows on ``in_beam_*`` from edge E + 1, as the reader's recheck expects.
 
-The check compares the frame with N in three magnitude comparators (k + 1 < N for late, k > N, and k - 1 > N for a
-gap) and one equality, all 60 bits wide in the small build and 58 in the large. We precompute k + 1 and k - 1 in the
-capture clock, where the header comes straight from the port with a third of the clock used by its input delay, so
-the check clock holds only the beam multiplexer, the comparators and the state update. ``regs_start`` clears every
-beam's live flag at the edge at which it is high, which is the first edge at which a header can see the new enable.
+Two headers can arrive in consecutive clocks when a packet is cut short. The later one is captured at the edge at
+which the earlier one's check moves the state, so when both name the same beam the capture takes the state that the
+check is writing (its frame as N, its span and restart count, and the live flag it sets) instead of the beam's
+registers. ``regs_start`` clears every beam's live flag at the edge at which it is high, which is the first edge at
+which a header can see the new enable, and the captured live flag is cleared with it.
+
+The check compares the frame k with N in two magnitude comparators and an equality, 60 bits wide in the small build
+and 58 in the large, each made of its two halves side by side. Whether k is N + 1 or N - 1 comes from the bits of
+k XOR N, with no carry chain. So the check clock holds the comparators and the state update, and the beam
+multiplexer sits in the capture clock.
 
 Data beats pass through one register, so a beat is written to the FIFO RAM only once its packet's keep decision has
 registered. The FIFO has two places of D beats each behind ``mfb_ram_1r1w`` (128 by 8 words in the small build and
@@ -220,21 +224,30 @@ Writer
 
 The writer has one AW register. A complete packet from the intake takes it first, and a tag whose data was answered
 OKAY takes it when no packet is waiting, because a packet that waits can cost the next header its room while a tag
-that waits only delays a landed frame. Each offered burst is entered in two order queues: a four-entry W order, which
-steers the W channel between the intake's beats and a four-entry queue of tag words, and a B order as deep as the
-ring. W beats follow a burst as soon as it is offered on AW, which AXI allows, and the responses are matched against
-the B order because one ID keeps them in order.
+that waits only delays a landed frame. A packet can take the register in the clock in which ``m_axi_awready`` accepts
+the burst before it, while a tag waits for an empty register. Whether a burst is ready to go is decided without
+``m_axi_awready``, which arrives late from the port. The handshake only loads the AW register and moves the write
+pointers, and the free entries at the pointers of the order queues, the tag word queue, the two field RAMs and the
+ring are written whenever a burst could go. Each offered burst is entered in two order queues: a four-entry W order,
+which steers the W channel between the intake's beats and a four-entry queue of tag words, and a B order as deep as
+the ring. W beats follow a burst as soon as it is offered on AW, which AXI allows, and the responses are matched
+against the B order because one ID keeps them in order.
 
 Every packet takes an entry of a ring of ``VRB_WR_PACKETS`` when its data burst is offered. Two copies of its fields
 are written then, one for its tag and one for its retirement. A data OKAY puts the entry on a tag queue, from which the
 tag RAM is read one entry ahead of the AW register. A data error or the tag's response ends the entry, and entries
 retire in ring order as their ends come in, so an entry that failed early waits for those ahead of it.
 
-The slot address is formed in one clock from the packet's fields. The frame's low F bits are masked, the beam
-shifted by F is taken from a small table, the channel is appended, and the slot is added to the base above its
-alignment bits. The upper base bits take a precomputed increment when the add carries, so no adder is wider than the
-slot (37 bits in the large build). The mask, the beam table and the incremented base are registered from the ring
-settings, which change only while the block is drained.
+The slot address is formed over two clocks from the packet's fields (``mfb_vrb_wr_addr``). In the first, the
+frame's low F bits are masked, the beam shifted by F is taken from a small table and ORed in, which gives the ring
+position, and the channel is added to the base bits above its alignment. Both are registered. In the second, the
+position and the channel sum's carry are added to the base bits above them, and the upper base bits take a
+precomputed increment when that add carries. So no adder is wider than the position (27 bits in the large build).
+The mask, the beam table and the incremented base are registered from the ring settings, which change only while the
+block is drained. The data address of the offered packet is registered once more before its burst, so a packet's AW
+request leaves at the earliest in the third clock in which the intake offers it. A tag's address is formed from the
+staged fields of the tag RAM in the same way, so a staged tag can take the AW register from the second clock after
+its fields are read.
 
 A packet is in flight from its data burst to its tag's response. At 100 clocks of latency that is D beats, 100
 clocks, a few clocks to stage and offer the tag, and 100 more, about 210 clocks in the small build and 225 in the
@@ -278,8 +291,11 @@ two-way multiplexer of registers.
 
 Synthesis built the 60-bit decrements and increments as ripple chains that missed the clock, so they are now formed
 in halves or kept ready in registers (``in_beam_closed`` for N - 2), and the data address of the offered packet is
-registered two clocks before its burst. The figures and every cut are in the synthesis document (Ring-buffer
-controller).
+registered two clocks before its burst. A second round took the beam multiplexer out of the header check into the
+capture clock, split the slot sum over two clocks, took ``m_axi_awready`` off the decision and the queue writes, and
+made every beam compare a retiring packet with its own frame state. The retirement's compare with the landed frame
+is made in halves for both upper halves the borrow can pick, and the borrow picks the result. The figures and every
+cut are in the synthesis document (Ring-buffer controller).
 
 Verification
 ~~~~~~~~~~~~
@@ -360,21 +376,24 @@ Channel sweep
 ~~~~~~~~~~~~~
 
 When the sweep is free and the reference time is ready, the sweep copies the trigger's words, t, the two spans, the
-trial and the beam into one of two banks and issues the start item. It then issues channels 0 to
-``VRB_CHANNELS - 1``, one a clock, each with a read of its delay word. An item carries its bank number down the
-pipeline and reads the bank's values where it needs them. A bank is pending from the start item until its dump's
-last item has been taken by the reader, and a new trigger takes the other bank only when that one is not pending.
-The next dump can therefore start in the clock after the last channel of the current one has been issued.
+trial and the beam into one of two banks and issues the start item. It then issues channels 0 to ``VRB_CHANNELS - 1``,
+one a clock, each with a read of its delay word. An item carries its bank number down the pipeline, and every value of
+the bank is taken into a stage register a clock before the stage that uses it (the trial in stage 2, the low half of t
+in stage 4, the high half of t with its neighbours and both spans in stage 5). That is safe because a bank is written
+only while none of its items is in the pipeline. A bank is pending from the start item until its dump's last item has
+been taken by the reader, and a new trigger takes the other bank only when that one is not pending. The next dump can
+therefore start in the clock after the last channel of the current one has been issued.
 
 ===== ======================================================================================================
 stage work
 ===== ======================================================================================================
 1     delay RAM read data (the RAM's own output register)
-2     delay word registered
+2     delay word and two copies of the trial registered, one for each partial product
 3     ``trial * DELAY[11:0]`` and ``trial * DELAY[23:12]`` (signed) as two registered partial products
 4     the 35-bit product from the two partials, bits 34:8 kept, which is the floor toward minus infinity
 5     ``tc[31:0] = t[31:0] + offset`` and its carry
-6     ``tc[63:32]`` with the sign of the offset, ``first`` and ``last`` low halves with borrow and carry
+6     ``tc[63:32]`` with the sign of the offset, ``first`` and ``last`` low halves with borrow and carry, from the
+      spans registered in stage 5
 7     ``first`` and ``last`` high halves, clamped at 0 and 2^64 - 1, kept as frame numbers
 8     frame difference, low 32 bits and borrow
 9     frame difference, high bits tested for zero, low bits against MAXP
@@ -400,7 +419,10 @@ Timing
 The stages were laid out against the figures of about 1.1 ns for a 32-bit add and 1.5 ns for a 16x16 multiply at the
 slow corner, with 2,604 ps to spend. In synthesis the 16 x 16 partial missed the clock, and the centre's halves did
 in some runs, so each piece is now multiplied by RATIO's low half as two 8 x 16 partials, and t and its neighbours
-are taken from the bank a stage early (the synthesis document, Ring-buffer controller).
+are taken from the bank a stage early. A second round took the trial and both spans from their banks a stage early
+too, so no bank multiplexer stands in front of an adder or a multiplier, and gave each trial partial product its own
+copy of the trial (kept by attribute) to halve the fan-out of the trial's bits (the synthesis document, Ring-buffer
+controller).
 
 ================================= ===============================================================================
 path                              estimate
@@ -408,7 +430,7 @@ path                              estimate
 8 x 16 and 16 x 8 partials        one multiply behind a flop, about 1.2 ns
 piece sum                         41-bit four-input add, two carry-save levels and a 41-bit carry chain, about 1.5 ns
 t halves                          32-bit add each
-trial x delay partials            10 x 12 multiply, a bank mux in front, under 1.5 ns
+trial x delay partials            10 x 12 multiply behind a flop, under 1.5 ns
 35-bit product                    35-bit add of two registered partials, about 1.2 ns
 stages 5 to 9                     one 32-bit add or subtract, or a 28-bit subtract and zero test, per stage
 stage 7 clamp                     a 33-bit decrement chain and a 60-bit mux, about 1.3 ns
@@ -656,10 +678,12 @@ seen high in the same clock.
 Timing
 ~~~~~~
 
-The write check and commit are one level of address decode, a 32-way read of the current value for the byte merge,
-two small range compares and the register enables, all from the bus inputs. We expect that to fit in the two thirds
-of the clock that the port constraints leave. A read is a 32-way multiplexer after a register, and each counter a
-32-bit increment with saturation. The unit has not been synthesized.
+The write check and commit are one level of address decode, two small range compares and the register enables, all
+from the bus inputs, which must fit in the two thirds of the clock that the port constraints leave. Every register
+merges the strobed bytes with its own value, so the 32-way read multiplexer is not on that path. It was at first,
+and the timer gave the path from ``s_axil_awaddr`` only 104 ps in the small build. A read is a 32-way multiplexer
+after a register, and each counter a 32-bit increment with saturation. The figures are in the synthesis document
+(Ring-buffer controller).
 
 Verification
 ~~~~~~~~~~~~

@@ -192,8 +192,8 @@ printed by the make target beside it, on the tree as submitted.
 | window arithmetic, large build | one channel a clock | 3,075 channels in 3,075 clocks | `make test-unit_vrb_trig_large` |
 | every trigger of the small bank gives one dump with the model's windows | every trigger | every trigger, with the run failing on a checker of the bank at power-up (known issue) | `make test-vrb_system` |
 | Murphi model of the read rules | no error, no deadlock, a valid packet and an expiry at the recheck reached | passes, 12,014,032 states | `make model` |
-| synthesis, small build, slow corner, 2,604 ps | no negative slack | 49,961 cells, 8,561 um², 4 RAM macros; the timer meets the clock with 104 ps to spare (`mfb_vrb_regs`), the layout estimate with 48 ps | `make synth SYNTH_TOP=mfb_vrb` |
-| synthesis, large build, slow corner, 2,604 ps | no negative slack | 80,851 cells, 14,561 um², 8 RAM macros; the timer meets the clock with 119 ps to spare (`mfb_vrb_wr`), the layout estimate with 9 ps | `make synth SYNTH_TOP=mfb_vrb SYNTH_BUILD=large` |
+| synthesis, small build, slow corner, 2,604 ps | no negative slack | 50,722 cells, 8,667 um², 4 RAM macros; the timer meets the clock with 121 ps to spare (`mfb_vrb_trig`), the layout estimate with 226 ps (104 ps in `mfb_vrb_regs` and 48 ps in `mfb_vrb_in` before the second round of cuts) | `make synth SYNTH_TOP=mfb_vrb` |
+| synthesis, large build, slow corner, 2,604 ps | no negative slack | 82,403 cells, 14,773 um², 8 RAM macros; the timer meets the clock with 131 ps to spare (`mfb_vrb_trig`), the layout estimate with 206 ps (119 ps in `mfb_vrb_wr` and 9 ps in `mfb_vrb_trig` before) | `make synth SYNTH_TOP=mfb_vrb SYNTH_BUILD=large` |
 | layout of every unit alone (the controller is past 40,000 cells), both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | 6 of 6 small-build units and 6 of 6 large-build units pass | `make pnr`, `make pnr PNR_BUILD=large` |
 | gate level, small build netlist started from unknowns | every control output known after reset | 14 of 14 control outputs unknown before reset and known on every one of the 200 clocks after it | `make gls-vrb` (`gls_vrb_reset`) |
 | gate level, small build netlist, one top-level test | passes | `vrb_dump.test_single_dump` passes, one dump of 16 packets equal to the model | `make gls-vrb` (`gls_vrb_dump`) |
@@ -227,8 +227,11 @@ These checks ran on the tree as submitted, on a machine of eight cores:
 
 - `.ci/run` in a fresh clone with an empty HOME: 1,139 passed and 0 failed in 28 minutes 47 seconds, while the bank's
   gate-level traffic test ran beside it. It runs lint and elaboration of both blocks in both builds, every unit and
-  top-level test, the 40 mutants, the 20 formal jobs, and line, branch and cover-point coverage. Since that run only
-  documents and the pass rule of the synthesis target (outside CI) have changed.
+  top-level test, the 40 mutants, the 20 formal jobs, and line, branch and cover-point coverage. Since that run the
+  documents, the pass rule of the synthesis target (outside CI) and the controller's second round of timing cuts
+  (`doc/synthesis.rst`, Ring-buffer controller) have changed. After the cuts the controller's lint and elaboration in
+  both builds, every `vrb_*` top-level test, the unit tests of the changed units in both builds, the formal jobs of
+  those units and the mutants in them were run again, but not `.ci/run` or the bank's checks.
 - `make synth` and `make synth SYNTH_BUILD=large` on the bank, and `make synth SYNTH_TOP=mfb_vrb` and
   `make synth SYNTH_TOP=mfb_vrb SYNTH_BUILD=large` on the controller, each once on the final RTL.
 - `make pnr` and `make pnr PNR_BUILD=large` over every unit of both blocks, each unit laid out alone. The bank's
@@ -331,9 +334,13 @@ Voltage ring-buffer controller:
   channel items per queued trigger, in order) and for the dump unit (one header pair and one trailer per start item).
   The reader's part, one end item for every start item, is checked by its bound assertions in every simulation but not
   proved.
-- The controller's timing margins are thin: the summary's estimate meets the clock by 9 ps in the large build, and
-  the large `mfb_vrb_trig` layout has 40 ps of setup slack at the slow corner. Slacks moved by up to about 200 ps
-  between synthesis runs during closure.
+- The controller's margins after the second round of timing cuts are 121 ps (small) and 131 ps (large) at the
+  timer, on the reference unit's 8 x 16 partial product, and 226 ps and 206 ps in the layout estimate. Synthesis
+  builds each operator as small as its own estimate allows, and during the cuts a unit's worst path at the timer
+  moved by tens of picoseconds in runs that did not change that unit (the writer's landed frame went from 143 to
+  96 ps in the large build when only the reference unit changed), so a later change can take a margin below 100 ps. The
+  `mfb_vrb_trig` layouts have 51 ps (large) and 67 ps (small) of setup slack at the slow corner, on a path from an
+  input port that a register drives in the whole controller.
 - The controller's timing cuts were made after its unit designs were finished and were checked by every unit and
   top-level test of the controller, its proofs, its synthesis and layouts and the equivalence checks, not by a
   separate review.
