@@ -569,10 +569,12 @@ beam into their masks, up to the moment this list is judged.
 The key store holds ``4 * beams * K`` keys (512 in the large build, 32 in the small one) in arrival order. A key of
 beam b and set index P is expired when every other active beam has a latest set index above ``P + MFB_BLOCK`` (unsigned,
 64 bits), because no list that could coincide with it is still to come from those beams. Expiry is decided at the
-start of every compare pass, with the latest indices as they stand then. Expired keys take no part in that pass, and
-when it ends, the expired keys at the oldest end of the store are freed. A list whose keys do not fit in the remaining
-room frees the oldest keys, expired or not, until they fit. Keys of a list that is not yet judged are never freed
-this way, because the store holds more keys than the record store can hold waiting records.
+start of every compare pass, with the latest indices as they stand then. Expired keys take no part in that pass or
+any later one, so their masks no longer change. When the pass ends, the expired keys at the oldest end of the store
+are freed, up to the first key of a list not yet judged. A list whose keys do not fit in the remaining room then frees
+the oldest keys of judged lists, expired or not, until they fit. Keys of a list not yet judged are never freed, and
+there is always room, because the store holds more keys than the record store can hold records of lists not yet
+judged.
 
 Judgement
 ~~~~~~~~~
@@ -620,8 +622,13 @@ The record written to the ring carries the final mask, which may hold more beams
 Latency
 ~~~~~~~
 
-A trigger leaves within 4,096 clocks of the close of its beam's block set in every mode. The compare pass of a list
-takes about one clock per key in the store, at most 512 in the large build and 32 in the small one.
+A trigger leaves within 4,096 clocks of the close of its beam's block set in every mode, as long as the ring writer
+keeps taking records. The compare pass of a list takes about one clock per key in the store, at most 512 in the large
+build and 32 in the small one. Note that the stage holds one arriving list at a time. When the record store is full
+of judged lists and the ring's write channel stalls, an arriving list still sends its triggers, but the next list
+waits in top-K until the first one has moved into the store. A stall shorter than the interval between two lists
+therefore delays no trigger. With the mode off, the triggers leave as the ring writer takes the records, as they
+always have, so a stalled ring write channel delays them too.
 
 A list in the flag or drop mode reaches the ring within one block period of the close of the block set that
 completes its judgement (the last of the other beams' lists of its period). We call the clocks from that close to the
