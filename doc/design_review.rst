@@ -191,3 +191,49 @@ arithmetic at one channel a clock.
      - medium
      - The model has a ring of four frames and a restart, and cover checks fail the run unless a valid packet, a valid packet after the restart and an expiry at the recheck all occur.
      - ``make model`` (``mfb_vrb_read``, ``doc/vrb_model.rst``)
+
+Cross-beam coincidence
+----------------------
+
+The plan of the coincidence stage was reviewed against the requirements by one reviewer who had no part in it, across
+ordinary operation, limits and mode changes, and budgets, before the specification's coincidence section was written.
+The reviewer also worked through and found sound the record store's size (lists wait under two block periods even with
+a period of skew between beams), key retention over the set-index window in ordinary traffic, a compare pass of at most
+512 keys per list, the spare bits for the mask and flag in the candidate record and for the counts in the list header,
+the ring room check on the count after removal, a stopped beam causing no hang, a pending bank swap still clearing,
+and the idle-only registers with the mode off as a pass-through.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - case
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - C1
+     - Beams sent in order 0 to 7. A list waited for every other beam's list of the next period, which closes most of a block period later, so every list reached the ring one to two block periods after its set closed, and triggers that waited for the judgement missed 4,096 clocks.
+     - high
+     - A list is judged once every other active beam has delivered a list whose set index is at least its own. A partner that the clustering carries into a later list flags only the later record, and the specification says so. Triggers never wait for a judgement.
+     - ``top_coin.test_interference_flagged`` (list latency printed against the block period), ``top_coin.test_carried_partner``, ``top_coin_large.test_large_coincidence_flag``
+   * - C2
+     - Triggers that left with their list in arrival order waited behind older lists for up to a whole beam's block set after their own rule held.
+     - high
+     - Triggers leave from the arriving list when its compare pass ends. An optional causal veto withholds a trigger whose record already coincides with ``COIN_BEAMS`` beams among the lists that arrived earlier.
+     - ``top_coin.test_trigger_veto``; trigger latency printed against 4,096 clocks in every ``top_coin`` and ``top_coin_large`` case
+   * - C3
+     - A stopped active beam kept keys alive for many periods, keys and latest indices survived idle into a new run, and a short time key matched a new pulse in one beam modulo its range, so a real pulse was flagged and dropped and lists were judged early without the partial flag.
+     - high
+     - Records coincide only when their lists' set indices are within one block length. Keys expire by that window, and idle clears the key store and the latest indices.
+     - ``top_coin.test_key_older_than_window``, ``top_coin.test_new_run_after_idle``, ``top_coin.test_stopped_beam``
+   * - C4
+     - A list that carried a cluster coinciding with an older waiting list set its beam's latest index at its header, so the older list was judged and left before the pass ORed the beam into its record's mask. An interference record was written unflagged and not marked partial.
+     - high
+     - A beam's latest index is set only after its list's compare pass has written back every key, and judgement is checked only between passes.
+     - ``top_coin.test_carried_partner``; the unit checker's judgement property in simulation and its formal job
+   * - C5
+     - A full record store and a ring write channel stalled for 5,000 clocks held the arriving list in top-K, so its triggers left more than 4,096 clocks after its set closed.
+     - high
+     - The arriving list is taken into the compare registers whatever the store's room, and its triggers leave from there. Only its move into the store waits.
+     - ``top_coin.test_stopped_beam`` (ring write channel stalled for 5,000 clocks, trigger latency printed against 4,096)
