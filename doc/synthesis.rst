@@ -477,15 +477,16 @@ Each cut keeps the behaviour at the ports as the interface specification gives i
 windows appear at exactly the clocks they did before, and a landed frame at the same edge after the response that
 completes it. Only a tag's AW request can leave a clock later than before, which the specification leaves free.
 
-The cuts were made in three runs of each build, and the figures in between show how synthesis spends time that a
+The cuts were made in four runs of each build, and the figures in between show how synthesis spends time that a
 cut frees. It builds an operator as small and slow as its own estimate allows, and the timer, which sees
 high-fanout nets unbuffered, can then find less slack than before. The first run (sweep banks, slot sum, tag address
 and the intake's capture) gave the estimate 57 ps (small) and 125 ps (large) but the timer -17 ps (small, the
 ``m_axi_awready`` path) and 90 ps (large, the sweep's trial product). The second (the handshake, the compares in
 halves and the register merge) gave 169 ps and 153 ps in the estimate and 122 ps and 8 ps at the timer (the
-landed frame's borrow). The third added the per-beam compares and the borrow's late pick and gave the figures in the
-table. The smallest margin left is the reference unit's 8 x 16 partial product (121 and 131 ps at the timer), which
-no cut touched.
+landed frame's borrow). The third (the borrow's late pick and the trial copies) gave 77 ps and 141 ps in the
+estimate (small, the retiring packet's beam multiplexer into the counts) and 114 ps and 150 ps at the timer. The
+fourth added the per-beam compares and gave the figures in the table. The smallest margin left is the reference
+unit's 8 x 16 partial product (121 and 131 ps at the timer), which no cut touched.
 
 Two more cuts were tried and dropped, each on a run of both builds. Registering RATIO, OFFSET, PRE and POST inside
 the reference unit, which is safe because they change only while the block is idle, took the small build's timer to
@@ -500,7 +501,8 @@ units in both builds (``make test-vrb_dump``, ``make test-unit_vrb_wr_large`` an
 the small build's entries, on Verilator, where ``vrb_system`` fails at the bank's own reset check as before and stays
 in ``dv/known_failures.txt``; the formal jobs ``mfb_vrb_wr_ring``, ``mfb_vrb_wr_tag``, ``mfb_vrb_trig_order``,
 ``mfb_vrb_trig_items``, ``mfb_vrb_trig_cover`` and ``mfb_vrb_regs_count``; and the mutants of the changed units
-(m35, m36, m38, m40 and m42), each killed by its test. No mutant's line was changed. The unit tests of the reader
+(m35, m36, m38, m40 and m42), each killed by its test; and ``make gls-vrb`` on the small build's new netlist (see
+Gate level). No mutant's line was changed. The unit tests of the reader
 and the dump unit, whose RTL did not change, and ``.ci/run`` were not run again.
 
 Flops and RAM macros
