@@ -92,8 +92,8 @@ loaded machine two runs can rank cases of nearly equal worth differently.
 
 The system test (``vrb_system``) is not part of the choice. Its wrapper holds a second instance of both blocks, whose
 points are counted apart from those of the blocks' own tops, and its model would be a third build of the bank. Run
-once on Verilator on this tree, it passed, and with its data the totals fell to 95.1% of the line and of the branch
-points, because it reaches only part of its own instances' points.
+once on Verilator before the controller's last timing cuts, it passed, and with its data the totals fell to 95.1% of
+the line and of the branch points, because it reaches only part of its own instances' points.
 
 A new top-level test is taken into the next choice without any change to the procedure. A new case of a test whose
 cases are listed runs on the simulator alone until the choice is made again.
@@ -112,11 +112,15 @@ those lines.
 Measured figures
 ----------------
 
-The figures below come from ``make coverage-rtl COVERAGE_RERUN=0`` over the data that ``make coverage-choice`` left on
-this tree, counting only the runs of the present Verilator list (74 entries of both blocks). All 48 points of the test
-plan were hit by the same runs (29 of the bank and 19 of the controller, ``make coverage-covers COVERAGE_RERUN=0``).
-The previous list gave 1,359 of 1,378 line points and 2,548 of 2,576 branch points over the same data, and every
-case together gives the same figures as the present list.
+The figures below come from ``make coverage`` on this tree, which ran the 74 entries of the present Verilator list
+of both blocks. ``vrb_states.test_frames_across_32_bits`` then took the place of
+``test_frames_near_the_top_of_the_index`` in the list, and ``make coverage-rtl COVERAGE_RERUN=0`` over the data of
+both runs gave the same totals. 47 of the 48 points of the test plan were hit (29 of the bank and 18 of the
+controller, ``coverage-covers``). The controller's reset with a write and a read burst outstanding
+(``mfb_vrb_plan_cover.c_reset_with_bursts_open``) was hit by no case, not even with every top-level case run by ``make
+coverage-choice``, and it is listed in ``dv/known_failures.txt``. Before the controller's second round of timing cuts,
+the previous list gave 1,359 of 1,378 line points and 2,548 of 2,576 branch points, the present list 1,371 of 1,386
+and 2,574 of 2,598, and every case together the same as the present list, with all 48 cover points hit.
 
 ====================  =================  =================
 file                  lines              branches
@@ -161,19 +165,19 @@ mfb_top.v             excluded           excluded
 mfb_topk.v            36/38 (94.7%)      80/84 (95.2%)
 mfb_vrb.v             excluded           excluded
 mfb_vrb_dump.v        40/40 (100.0%)     44/44 (100.0%)
-mfb_vrb_in.v          48/48 (100.0%)     120/120 (100.0%)
+mfb_vrb_in.v          50/50 (100.0%)     132/136 (97.1%)
 mfb_vrb_rd.v          26/26 (100.0%)     188/188 (100.0%)
 mfb_vrb_rd_rule.v     4/4 (100.0%)       4/4 (100.0%)
 mfb_vrb_rd_walk.v     6/6 (100.0%)       51/52 (98.1%)
-mfb_vrb_regs.v        91/94 (96.8%)      89/92 (96.7%)
+mfb_vrb_regs.v        93/96 (96.9%)      89/92 (96.7%)
 mfb_vrb_trig.v        6/6 (100.0%)       24/24 (100.0%)
 mfb_vrb_trig_ref.v    30/32 (93.8%)      48/48 (100.0%)
-mfb_vrb_trig_sweep.v  30/30 (100.0%)     86/88 (97.7%)
-mfb_vrb_wr.v          54/54 (100.0%)     140/140 (100.0%)
-mfb_vrb_wr_addr.v     10/10 (100.0%)     8/10 (80.0%)
-total                 1371/1386 (98.9%)  2574/2598 (99.1%)
+mfb_vrb_trig_sweep.v  32/32 (100.0%)     90/92 (97.8%)
+mfb_vrb_wr.v          54/54 (100.0%)     147/148 (99.3%)
+mfb_vrb_wr_addr.v     15/15 (100.0%)     8/10 (80.0%)
+total                 1382/1397 (98.9%)  2597/2626 (98.9%)
 ====================  =================  =================
 
 No test places the controller's ring base so that a slot address carries into the upper base bits
-(``rtl/mfb_vrb_wr_addr.v`` line 58), in either build. That file therefore has 8 of 10 branch points now that the
+(``rtl/mfb_vrb_wr_addr.v`` line 69), in either build. That file therefore has 8 of 10 branch points now that the
 large controller's model is measured as well.

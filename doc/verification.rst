@@ -291,13 +291,18 @@ Verilator). The other top-level cases are chosen by ``make coverage-choice``, wh
 point that the whole set hits. ``doc/coverage.rst`` describes how it counts and picks. The registrations keep the
 chosen cases in ``_VERILATOR_CASES`` and set ``_VERILATOR := 0`` for the tests that add nothing.
 
-The choice below was made on this tree with seed 1, from 144 runs (the 108 top-level cases of both blocks and the 36
-unit entries). All of them passed on Verilator, except
-``top_measure.test_tau_choice``, which misses its target there as on the simulator and is a known failure. The
-system test (``vrb_system``) is not part of the choice (see ``doc/coverage.rst``), and it passed on Verilator
-although it is a known failure on the simulator. Together the 144 runs hit 1,371 line points, 2,574 branch points and all 48 cover points, and the kept unit and reset runs alone hit 1,268, 2,383 and
-18 of them. The chosen cases hit the rest. The table gives each chosen case's wall time and the points that it alone
-hits among the chosen and kept runs.
+The choice was made with seed 1 from 144 runs (the 108 top-level cases of both blocks and the 36 unit entries). The
+bank's runs were made on the RTL of this tree, and the controller's were made again after its second round of timing
+cuts had changed its RTL. All of them passed on Verilator, except ``top_measure.test_tau_choice``, which misses its
+target there as on the simulator and is a known failure. The system test (``vrb_system``) is not part of the choice
+(see ``doc/coverage.rst``), and it passed on Verilator before the cuts, although it is a known failure on the
+simulator. Together the 144 runs hit 1,382 line points, 2,597 branch points and 47 of the 48 cover points, and the
+kept unit and reset runs alone hit 1,278, 2,404 and 17 of them. The chosen cases hit the rest. The cover point that
+no run hits is the controller's reset with a write and a read burst outstanding, which the ``vrb_reset`` cases met
+before the cuts and no longer meet. It is listed in ``dv/known_failures.txt`` until a test hits it again.
+
+The table gives each chosen case's wall time in its last run and the points that it alone hits among the chosen and
+kept runs.
 
 .. list-table::
    :header-rows: 1
@@ -309,142 +314,142 @@ hits among the chosen and kept runs.
      - branches
      - cover points
    * - ``review_datapath.test_review_baseline_step``
-     - 66
+     - 24
      - 4
      - 0
      - 0
    * - ``review_datapath.test_review_gap_after_rising_pulse``
-     - 58
+     - 21
      - 0
      - 0
      - 1
    * - ``review_datapath.test_review_short_negative_baseline``
-     - 44
+     - 24
      - 0
      - 1
      - 0
    * - ``review_cluster.test_review_disable_with_carry``
-     - 83
+     - 34
      - 0
      - 1
      - 0
    * - ``review_cluster.test_review_missing_trial_with_carry``
-     - 54
+     - 29
      - 1
      - 1
      - 1
    * - ``top_regs.test_refused_writes``
-     - 37
+     - 13
      - 0
      - 0
      - 4
    * - ``top_regs.test_reset_values``
-     - 43
+     - 16
      - 4
      - 3
      - 4
    * - ``top_regs.test_strobes_interrupts_and_counter_clear``
-     - 36
+     - 17
      - 1
      - 0
      - 0
    * - ``top_corner.test_constant_input``
-     - 147
+     - 91
      - 2
      - 1
      - 0
    * - ``top_corner.test_full_ring_trigger_stall``
-     - 174
+     - 138
      - 0
      - 0
      - 1
    * - ``top_corner.test_ring_write_errors``
-     - 123
+     - 79
      - 0
      - 1
      - 0
    * - ``top_swap.test_swap_settles_when_the_old_list_is_dropped``
-     - 165
+     - 94
      - 0
      - 1
      - 2
    * - ``top_swap.test_swap_while_a_header_is_held_disabled``
-     - 133
+     - 111
      - 1
      - 3
      - 0
    * - ``top_context.test_write_error_single_series``
-     - 58
+     - 49
      - 0
      - 1
      - 0
    * - ``top_order.test_order_break``
-     - 70
+     - 98
      - 0
      - 1
      - 0
    * - ``top_order.test_out_of_range_header``
-     - 52
+     - 74
      - 0
      - 1
      - 0
    * - ``top_measure.test_trigger_latency_worst`` (large build)
-     - 185
+     - 180
      - 52
      - 75
      - 0
    * - ``top_storm.test_dense_storm_full_table``
-     - 166
+     - 118
      - 3
      - 5
      - 0
    * - ``vrb_dump.test_dispersed_levels``
-     - 22
+     - 14
      - 0
      - 0
      - 1
-   * - ``vrb_states.test_frames_near_the_top_of_the_index``
-     - 7
+   * - ``vrb_states.test_frames_across_32_bits``
+     - 5
      - 0
      - 1
      - 0
    * - ``vrb_restart.test_restart_with_dropped_packet``
-     - 8
+     - 4
      - 0
      - 0
      - 1
    * - ``vrb_regs.test_counters_and_interrupt``
-     - 6
+     - 3
      - 1
      - 1
      - 0
    * - ``vrb_regs.test_writes_refused_while_draining``
-     - 9
+     - 4
      - 1
      - 1
      - 3
    * - ``vrb_input.test_framing_errors``
-     - 5
+     - 2
      - 1
      - 0
      - 0
    * - ``vrb_input.test_late_packets_and_gaps``
-     - 5
+     - 2
      - 1
      - 0
      - 0
    * - ``vrb_large.test_large_rates`` (large build)
-     - 39
+     - 14
      - 0
      - 9
      - 0
    * - ``vrb_random.test_random_seed102``
-     - 19
+     - 7
      - 2
-     - 6
+     - 8
      - 4
    * - ``vrb_top_smoke_large`` (large build)
-     - 4
+     - 2
      - 0
      - 1
      - 2
@@ -453,36 +458,43 @@ The large build's cases carry most of the points that only one case hits, becaus
 parameters, so the large build's copy of a parameterized unit has points of its own. Of the six cases on the large
 bank, ``top_measure.test_trigger_latency_worst`` hits the most of them, including a line and a branch of
 ``mfb_clus_trace`` that no other case reaches. The large controller's model is new to the list, and
-``vrb_large.test_large_rates`` and ``vrb_top_smoke_large`` are the only cases on it.
+``vrb_large.test_large_rates`` and ``vrb_top_smoke_large`` are the only cases on it. Two cases of nearly equal worth
+can trade places between runs, because the times are wall times (``vrb_states.test_frames_across_32_bits`` took the
+place of ``test_frames_near_the_top_of_the_index`` when the controller's cases were run again).
 
-The seconds are wall times of the entries in that run, with three entries at a time on a machine that other jobs
-loaded to 14 to 32 runnable processes on its eight cores, so they overstate the times of an idle machine about two to
-three times. By the same measure, the Verilator entries of the previous list took 3,334 seconds (104 entries) and
-those of the new list take 3,020 (74 entries, of which the 36 unit entries took 604 and the 10 reset cases 598). The
-new list needs one model more, the large controller's (117 seconds of wall time to build in that run, against 143 for
-the small controller's).
+The seconds were taken with three entries at a time on a machine that other jobs loaded to 14 to 32 runnable
+processes on its eight cores, so they overstate the times of an idle machine about two to three times. In the first
+run of ``make coverage-choice``, where every entry ran under the same load, the Verilator entries of the previous list
+took 3,334 seconds (104 entries) and those of the new list 3,020 (74 entries, of which the 36 unit entries took 604
+and the 10 reset cases 598). In the ``make coverage`` run that checked the new list on this tree its 74 entries took
+2,036 seconds. The new list needs one model more, the large controller's (117 seconds of wall time to build in the
+first run, against 143 for the small controller's).
 
-The RTL figures of ``coverage-rtl``, taken by ``make coverage-rtl COVERAGE_RERUN=0`` over the data of that run, are:
+The RTL figures of ``coverage-rtl`` were:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 34 22 22 22
 
    * - Verilator runs
      - lines
      - branches
-   * - previous list (104 entries)
+     - make target
+   * - previous list (104 entries), before the controller's cuts
      - 1,359 of 1,378 (98.6%)
      - 2,548 of 2,576 (98.9%)
-   * - every case (144 entries)
+     - ``make coverage-rtl COVERAGE_RERUN=0`` after ``make coverage-choice``
+   * - new list (74 entries), before the controller's cuts
      - 1,371 of 1,386 (98.9%)
      - 2,574 of 2,598 (99.1%)
-   * - new list (74 entries)
-     - 1,371 of 1,386 (98.9%)
-     - 2,574 of 2,598 (99.1%)
+     - the same
+   * - new list (74 entries), this tree
+     - 1,382 of 1,397 (98.9%)
+     - 2,597 of 2,626 (98.9%)
+     - ``make coverage``
 
-The total of points grows with the list, because the large controller's model adds points of its own. Both lists hit
-all 48 cover points (``coverage-covers``).
+Before the cuts, every case together gave the same figures as the new list, and both lists hit all 48 cover points.
+The total of points grows with the new list, because the large controller's model adds points of its own.
 
 Every case that leaves Verilator still runs on the simulator with the same checkers, so no check is lost. The choice
 rests on one set of data, so when a coverage figure drops after an RTL change, ``make coverage-choice`` is run again
@@ -559,7 +571,7 @@ jobs), a gate-level run and a four-core layout ran beside it, so it does not sho
 machine.
 
 The table above is of the bank alone and of the Verilator list of its time. The present list of both blocks is given
-under `Second simulator`_. In the run that chose it, its Verilator entries took 314 seconds of wall time less than
+under `Second simulator`_. In the first run of ``make coverage-choice``, its Verilator entries took 314 seconds of wall time less than
 those of the previous list, and its one added model (the large controller's) took 117 seconds to build, so a complete
 run is expected to take no longer than the 28 minutes 47 seconds of the last one in the README. Because the run is
 limited by the CPU time of all entries spread over eight cores, two more minutes of Verilator runs for the cases of a
@@ -746,7 +758,7 @@ bank's own tests, and the controller starts unknown until its reset.
        on every port at the first clock after reset
      - ``vrb_reset.test_reset_in_mid_traffic``, ``test_resets_after_each_packet_count``,
        ``test_access_at_first_clock_after_reset``
-     - reset with a write and a read outstanding
+     - reset with a write and a read outstanding (missed since the second round of timing cuts)
    * - full-rate input with 100 cycles of write-response latency
      - ``vrb_rate.test_input_rate``, ``vrb_large.test_large_rates``
      -
@@ -792,7 +804,8 @@ The dump rate is counted from the first read request, so it includes the 100 clo
 Coverage
 ~~~~~~~~
 
-The controller's cases on the present Verilator list, with its unit tests, hit 345 of the 350 line points (98.6%) and
-802 of the 810 branch points (99.0%) of the ``mfb_vrb_*`` files, both builds together, and every cover point of
-``mfb_vrb_plan_cover`` (``make coverage-rtl COVERAGE_RERUN=0`` after ``make coverage-choice``). ``rtl/mfb_vrb.v`` only
-connects the units and has no points.
+The controller's cases on the present Verilator list, with its unit tests, hit 356 of the 361 line points (98.6%) and
+825 of the 838 branch points (98.4%) of the ``mfb_vrb_*`` files, both builds together (``make coverage``). They hit
+every cover point of ``mfb_vrb_plan_cover`` except the reset with a write and a read burst outstanding, which no
+controller case has hit since the second round of timing cuts (a known failure). ``rtl/mfb_vrb.v`` only connects the
+units and has no points.

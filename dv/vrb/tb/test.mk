@@ -22,7 +22,7 @@ vrb_states_FILELIST := rtl/mfb_vrb_small.f
 vrb_states_SVA      := dv/sva/vrb_sva.f
 vrb_states_SRCS     :=
 vrb_states_VERILATOR := 1
-vrb_states_VERILATOR_CASES := test_frames_near_the_top_of_the_index
+vrb_states_VERILATOR_CASES := test_frames_across_32_bits
 vrb_states_SPLIT    := 1
 
 TESTS += vrb_restart

@@ -203,8 +203,8 @@ printed by the make target beside it, on the tree as submitted.
 
 | quantity | target | measured | make target |
 | --- | --- | --- | --- |
-| line and branch coverage of the RTL | 90% each | 98.9% of lines (1,371 of 1,386) and 99.1% of branches (2,574 of 2,598) over both blocks; the controller alone 98.6% of lines (345 of 350) and 99.0% of branches (802 of 810) | `make coverage-choice`, then `make coverage-rtl COVERAGE_RERUN=0` |
-| test-plan cover points hit | every one | 48 of 48 (29 of the bank and 19 of the controller) | `make coverage-choice`, then `make coverage-covers COVERAGE_RERUN=0` |
+| line and branch coverage of the RTL | 90% each | 98.9% of lines (1,382 of 1,397) and 98.9% of branches (2,597 of 2,626) over both blocks; the controller alone 98.6% of lines (356 of 361) and 98.4% of branches (825 of 838) | `make coverage` (`coverage-rtl`) |
+| test-plan cover points hit | every one | 47 of 48 (29 of the bank and 18 of the controller), missed | `make coverage` (`coverage-covers`) |
 | formal proofs and cover jobs | all pass | 20 of 20 (10 of the bank and 10 of the controller, three of them cover jobs); the context read-after-write proof bounded at depth 30, the writer's tag order at 15 clocks and the reader's slot reuse at 20 steps | `make formal` |
 | mutants | every one killed or proved equivalent, at most two waived | 40 of 40: 37 killed, 1 proved equivalent (m31), 2 waived as equivalent (m19, m22) | `make mutants` |
 | whole CI run on eight cores | about half an hour | 1,139 passed, 0 failed, in 28 minutes 47 seconds, with a gate-level run of the bank beside it | `.ci/run` |
@@ -222,7 +222,8 @@ its specification and the requirements ask for in both builds, and in the bank i
 shrinks the clustering and top-K units, models and tests the bank rule around short and held headers, decodes
 records by named fields in the testbench and measures the single-series case. The known-issues list below holds no
 data corruption or hang that we know of. Its misses are listed there: the tau target over its full S/N range and in
-the small build, the short CI run of the tau choice, and the limits of what was checked.
+the small build, the short CI run of the tau choice, the controller's cover point of a reset with a write and a read
+burst outstanding, and the limits of what was checked.
 
 These checks ran on the tree as submitted, on a machine of eight cores:
 
@@ -236,7 +237,8 @@ These checks ran on the tree as submitted, on a machine of eight cores:
   `.ci/run` or the bank's checks.
 - `make coverage-choice`, which ran all 108 top-level cases of both blocks and the 36 unit entries on the coverage
   models (all passed, with `top_measure.test_tau_choice` a known failure as on the simulator) and chose the Verilator
-  list again. The coverage figures above come from its data.
+  list again. The controller's cases were run again after its timing cuts, and `make coverage` ran the new list on
+  the final tree, which gave the coverage figures above.
 - `make synth` and `make synth SYNTH_BUILD=large` on the bank, and `make synth SYNTH_TOP=mfb_vrb` and
   `make synth SYNTH_TOP=mfb_vrb SYNTH_BUILD=large` on the controller, each once on the final RTL.
 - `make pnr` and `make pnr PNR_BUILD=large` over every unit of both blocks, each unit laid out alone. The bank's
@@ -311,9 +313,12 @@ Voltage ring-buffer controller:
 
 - The system test (`vrb_system`) is left out of the Verilator list, because its wrapper holds second instances of
   both blocks whose points would be counted apart from those of the blocks' own tops. It passed on Verilator in
-  `make coverage-choice`, while it is a known failure on the simulator.
+  `make coverage-choice` before the controller's timing cuts, while it is a known failure on the simulator.
 - No test places the ring base so that a slot address carries into the upper base bits, so `rtl/mfb_vrb_wr_addr.v`
   has 8 of its 10 branch points in both builds together.
+- Since the second round of timing cuts no case resets the controller with a write and a read burst both
+  outstanding, so that cover point of the test plan is missed (`dv/known_failures.txt`). The `vrb_reset` cases met
+  it before the cuts.
 - The writer's "no tag before its data's OKAY" proof is bounded at 15 clocks from reset, and the reader's proof that
   no packet is reported valid across a write to its slot is bounded at 20 steps on reduced sizes (2 channels, 2 data
   beats, 2 reads ahead, F = 2), so it covers the first reads of a dump only. The same properties run as assertions in
