@@ -575,7 +575,10 @@ under `Second simulator`_. In the first run of ``make coverage-choice``, its Ver
 those of the previous list, and its one added model (the large controller's) took 117 seconds to build, so a complete
 run is expected to take no longer than the 28 minutes 47 seconds of the last one in the README. Because the run is
 limited by the CPU time of all entries spread over eight cores, two more minutes of Verilator runs for the cases of a
-new unit would add about a quarter of a minute to it. A complete run with the new list has not been timed.
+new unit would add about a quarter of a minute to it. The longest chain, the large bank's model and then its one
+case, grows by about a minute, because that case is now ``top_measure.test_trigger_latency_worst`` (185 seconds in
+the first run) in place of ``top_large.test_large_short_traffic`` (116). A complete run with the new list has not
+been timed.
 
 Ring-buffer controller
 ----------------------
