@@ -424,8 +424,8 @@ failing path in the RTL.
 After the cuts every unit test of the controller in both builds and every ``vrb_*`` top-level test passed again on
 the simulator (``make test-unit_vrb_wr``, ``make test-vrb_dump`` and so on, 91 of 92 entries), and the small build's
 Verilator entries of the same tests passed too (65 of 65, through the ``ci-model-*`` entries of ``make ci``). So did
-the writer's two proofs and the controller's mutants m35, m38 and m40. ``vrb_system`` fails at the bank's own reset
-check as before, and stays in ``dv/known_failures.txt``.
+the writer's two proofs and the controller's mutants m35, m38 and m40. ``vrb_system`` failed at the bank's own reset
+check as before, a fault of its testbench start that has since been mended.
 
 Flops and RAM macros
 ~~~~~~~~~~~~~~~~~~~~

@@ -484,7 +484,11 @@ The system test runs a testbench wrapper (``dv/vrb/tb/vrb_system_tb.v``) that fe
 the small controller. The bank's own bench drives its traffic and checks its lists and triggers as in ``top_traffic``,
 and the controller's bench joins the same clock and checks the dumps. The bank's trigger sink keeps its ready high, and
 the wrapper shows it a transfer only when the controller takes one. Its random start is drawn over the bank, as in the
-bank's own tests, and the controller starts unknown until its reset.
+bank's own tests, and the controller starts unknown until its reset. The random start can leave the output of the
+bank's reset synchronizer low, and then the bank's synchronized reset never falls in simulation and its flops keep
+their random values up to the first clock edge, where the ingest checker sees them. So the test sets the
+synchronizer high before the bench's reset falls, and the reset reaches every flop of the bank before any edge, as it
+does in silicon.
 
 .. list-table::
    :header-rows: 1

@@ -25,6 +25,12 @@ async def test_bank_triggers_give_dumps(dut):
     out the wait limit and reads not written."""
     for name in CONTROLLER_INPUTS:
         getattr(dut, "vrb_" + name).value = 0
+
+    # The random start can leave the bank's reset synchronizer low, and then its reset never falls
+    # in simulation, so the bank's flops would keep their random values up to the first clock edge
+    # while a real flop is held clear. We set the synchronizer high before the bench's falling reset,
+    # so that the reset reaches every flop of the bank before any edge.
+    dut.u_bank.u_rst_sync.sync_q.value = 0b11
     bank = Bench(dut, seed=91, trigger_ready=1.0)
     bank.trigger_drops_allowed = True
     await bank.start()

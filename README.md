@@ -190,7 +190,7 @@ printed by the make target beside it, on the tree as submitted.
 | dump rate with 100 cycles of read latency and a free dump stream, large build | at least 0.90 R beats a clock | 0.957 at the ports | `make test-vrb_large` |
 | | | 0.972 for the reader alone | `make test-unit_vrb_rd_large` |
 | window arithmetic, large build | one channel a clock | 3,075 channels in 3,075 clocks | `make test-unit_vrb_trig_large` |
-| every trigger of the small bank gives one dump with the model's windows | every trigger | every trigger, with the run failing on a checker of the bank at power-up (known issue) | `make test-vrb_system` |
+| every trigger of the small bank gives one dump with the model's windows | every trigger | 4 triggers give 4 dumps of 106 packets equal to the model, and the bank's 8 lists equal its own model | `make test-vrb_system` |
 | Murphi model of the read rules | no error, no deadlock, a valid packet and an expiry at the recheck reached | passes, 12,014,032 states | `make model` |
 | synthesis, small build, slow corner, 2,604 ps | no negative slack | 49,961 cells, 8,561 um², 4 RAM macros; the timer meets the clock with 104 ps to spare (`mfb_vrb_regs`), the layout estimate with 48 ps | `make synth SYNTH_TOP=mfb_vrb` |
 | synthesis, large build, slow corner, 2,604 ps | no negative slack | 80,851 cells, 14,561 um², 8 RAM macros; the timer meets the clock with 119 ps to spare (`mfb_vrb_wr`), the layout estimate with 9 ps | `make synth SYNTH_TOP=mfb_vrb SYNTH_BUILD=large` |
@@ -319,9 +319,10 @@ Voltage ring-buffer controller:
   a clock per burst drops packets, which the input-rate budget's assumption of one W beat a clock rules out.
 - A packet cut off by a source that stops keeps the block from becoming drained until the next beat or header, as the
   specification says.
-- The system test (`vrb_system`) fails on the simulator because the bank's ingest checker fires at the first clock
-  edge of the wrapper's random start, before any reset, where flops that saw no falling reset edge keep their random
-  value. Every trigger of the bank still gives its dump with the model's windows.
+- The bank's own top-level tests start with a falling reset that reaches the bank's flops only when the random start
+  leaves the output of its reset synchronizer high, as it does on their seed. On a start that leaves it low, the
+  bank's checkers see random values at the first clock edge. The system test sets the synchronizer high before its
+  reset falls, and the bank's own tests do not.
 - The large build runs only the rate tests and the reset values at the top level. The windows, the packet states and
   the restart cases run on the small build.
 - A second packet of the same beam, channel and frame in one generation, and more than 255 restarts of a beam within
