@@ -5,7 +5,7 @@ import cocotb
 from vrb_model import VALID
 
 from vrb_bench import VrbBench, landed_ring
-from vrb_rates import dump_rate, input_rate
+from vrb_rates import FifoRoom, dump_rate, input_rate
 
 DUMP_RATE_BUDGET = 0.90
 
@@ -18,6 +18,7 @@ async def test_large_rates(dut):
     await bench.start()
     await bench.configure(f=2, wait_limit=1000)
     first = len(bench.env.trace.volt)
+    room = FifoRoom(bench)
     bench.send_frames(0, [0])
     bench.send_beats(bench.packet_beats(0, 0, 2))
     await landed_ring(bench, [], [])
@@ -26,6 +27,7 @@ async def test_large_rates(dut):
     counters = await bench.finish()
     bench.assert_clean()
     input_rate(bench, first, counters)
+    room.report(bench)
     states = {packet[3] for packet in bench.dumps_seen()[0]["packets"]}
     assert states == {VALID}, f"states {states}"
     rate = dump_rate(bench, read_start)

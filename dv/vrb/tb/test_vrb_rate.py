@@ -3,7 +3,7 @@
 import cocotb
 
 from vrb_bench import VrbBench, landed_ring
-from vrb_rates import input_rate
+from vrb_rates import FifoRoom, input_rate
 
 
 @cocotb.test()
@@ -13,6 +13,7 @@ async def test_input_rate(dut):
     build = await bench.start()
     await bench.configure(f=4)
     first = len(bench.env.trace.volt)
+    room = FifoRoom(bench)
     for frame in range(24):
         for beam in range(build.beams):
             bench.send_frames(beam, [frame])
@@ -20,3 +21,4 @@ async def test_input_rate(dut):
     counters = await bench.finish()
     bench.assert_clean()
     input_rate(bench, first, counters)
+    room.report(bench)

@@ -26,3 +26,55 @@ def dump_rate(bench, read_start):
                  "latency %d; budget: at least 0.90 of one R beat a clock", bench.build.name, len(beats), clocks,
                  rate, env.read_latency)
     return rate
+
+
+class FifoRoom:
+    """Least free room of the packet FIFO, read from its place flags through the hierarchy, because the FIFO's level
+    is not visible at the ports. A header accepted at one edge is decided at the next, against the places left by
+    the first, and a place freed at the edge that accepts the header is already free for it."""
+
+    PLACES = 2
+
+    def __init__(self, bench):
+        self.env = bench.env
+        unit = bench.dut.u_in
+        self.used = unit.slot_used
+        self.decided = unit.hdr_valid_s1
+        self.alloc = unit.alloc_slot
+        self.freed = [None] * self.PLACES
+        self.last_used = 0
+        self.least_any = self.PLACES
+        self.least_header = None
+        self.least_spare = None
+        self.headers = 0
+        self.env.ticker.add(self.step)
+
+    def step(self, cycle, in_reset):
+        if in_reset:
+            return
+        # the values read here are those left by the previous edge
+        used = int(self.used.value)
+        for place in range(self.PLACES):
+            if self.last_used >> place & 1 and not used >> place & 1:
+                self.freed[place] = cycle - 1
+        self.last_used = used
+        free = self.PLACES - bin(used).count("1")
+        self.least_any = min(self.least_any, free)
+        if int(self.decided.value):
+            self.headers += 1
+            self.least_header = free if self.least_header is None else min(self.least_header, free)
+            freed = self.freed[int(self.alloc.value)]
+            if free == 1 and freed is not None:
+                spare = cycle - 1 - freed
+                self.least_spare = spare if self.least_spare is None else min(self.least_spare, spare)
+
+    def report(self, bench):
+        beats = bench.build.data_beats
+        spare = "no header found only one place" if self.least_spare is None else \
+            f"a header that found one place free was accepted {self.least_spare} clocks after that place was freed"
+        self.env.log.info("packet FIFO (%s build): size %d packets (%d data beats); least free room %d packets (%d "
+                          "beats) at a header's decision over %d headers, %d packets at any clock; %s",
+                          bench.build.name, self.PLACES, self.PLACES * beats, self.least_header or 0,
+                          (self.least_header or 0) * beats, self.headers, self.least_any, spare)
+        assert self.headers, "no header was decided while the FIFO was watched"
+        assert self.least_header is not None and self.least_header >= 1, "a header found the packet FIFO full"

@@ -187,6 +187,8 @@ printed by the make target beside it, on the tree as submitted.
 | --- | --- | --- | --- |
 | input rate, one beat a clock with 100 cycles of write-response latency, small build | no drop | 3,840 beats in 3,840 clocks, none dropped | `make test-vrb_rate` |
 | the same, large build | no drop | 17,425 beats in 17,425 clocks, none dropped | `make test-vrb_large` |
+| least free room of the packet FIFO at full input rate, with the writer's registered address, small build | none given (the input rate asks for no drop) | 1 of 2 packets (4 of 8 data beats) at every header's decision, the place freed at the edge that accepts the header | `make test-vrb_rate` |
+| the same, large build | none given | 1 of 2 packets (16 of 32 data beats) at every header's decision, the place freed at the edge that accepts the header | `make test-vrb_large` |
 | dump rate with 100 cycles of read latency and a free dump stream, large build | at least 0.90 R beats a clock | 0.957 at the ports | `make test-vrb_large` |
 | | | 0.972 for the reader alone | `make test-unit_vrb_rd_large` |
 | window arithmetic, large build | one channel a clock | 3,075 channels in 3,075 clocks | `make test-unit_vrb_trig_large` |
@@ -313,8 +315,9 @@ Voltage ring-buffer controller:
 - The landed frame can lag the specification's definition by up to a packet's lifetime when packets of older frames
   are still in flight, and further after a data write error, which the specification allows.
 - The writer registers a packet's data address for two clocks before its burst, to meet the clock, and those two
-  clocks come out of the packet FIFO's margin at full input rate, which was not measured again (the rate tests still
-  pass with no drop).
+  clocks come out of the packet FIFO's margin at full input rate. The rate tests leave no clock of that margin: at
+  full rate the place that a header takes is freed at the very edge that accepts the header, in both builds, so one
+  more clock between the FIFO and W would drop packets.
 - At full input rate the W channel must run at one beat a clock with about two clocks of slack. A memory that loses
   a clock per burst drops packets, which the input-rate budget's assumption of one W beat a clock rules out.
 - A packet cut off by a source that stops keeps the block from becoming drained until the next beat or header, as the
