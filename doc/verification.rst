@@ -437,36 +437,52 @@ The model predicts every write burst (address, beats and order, the tag only aft
 and it checks that every read is a tag read followed by the data read of the same slot, decided while its frame had
 landed (at some clock between the dump's trigger and the tag read's issue). For every packet of every dump it decides
 the state. A packet that was read gets its state from the read exactly: the recheck against the headers accepted
-before the last data beat, the error responses, and the tag that came back compared with the expected one. A packet
-that was not read was decided at a clock that the ports do not show, somewhere between its dump's trigger and its
-packet beat. The model takes every clock in that range at which the beam's frame state changed, less 12 clocks of slack
-(the specification lets a wait end up to 12 clocks after the frame is seen to land or the limit runs out), and allows
+before the last data beat, the error responses, and the tag that came back compared with the expected one. The first
+packet of a dump whose trigger found the block idle is decided at the clocks that the specification gives (Wait
+timing): the model steps through its tests from 27 clocks after the trigger, every third clock, against the frame
+state of four clocks before each test, and gives exactly one state, or a read. Any other packet that was not read was
+decided at a clock that the ports do not show, somewhere between its dump's trigger and its packet beat. For those the
+model takes every clock in that range at which the beam's frame state changed, less 12 clocks of slack, and allows
 each state that a decision at one of them would give. A test fails if the block's state is not among them, and a test
 that avoids the boundaries also fails if more than one was possible (``assert_clean``).
 
 Packets dropped for want of room in the packet FIFO are not visible at the ports either. The model infers them from the
 write stream, which must carry the complete packets in order, so a packet passed over was dropped. Only the tests that
-fill the FIFO allow that, and there the drop counter is compared with the model's count. Every inferred drop must also
-have met two earlier packets that could still hold their places, which a packet does at most until the last W beat of
-its data.
+fill the FIFO allow that, and there the drop counter is compared with the model's count. The model then applies the
+specification's rule to every header: a packet holds its place up to the edge at which W accepts its last data beat
+but one, or up to the header that ends it short, and a header finds room unless two earlier packets still hold
+theirs. A drop that the rule does not give, and a kept packet that the rule drops, are both errors.
+
+Register writes that need idle are checked against the clock rule of the specification, which keeps a dump in
+progress up to the edge after the one that accepts its trailer.
 
 Timing at the boundaries
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Some outcomes hang on clocks inside the units, and the tests keep away from them:
+Three clock rules of the specification are tested at their boundary by ``vrb_corner``, on the small build, with
+the model exact there and each test asserting the rule's outcome itself as well:
 
-* A wait that ends with the frame landing close to the wait limit. The tests either let the frame land thousands of
-  clocks before the limit, or never. The model takes a frame as landed when the specification's definition holds, and
-  the block may see it later (with few channels at full rate, until a later packet of the beam is written), so no
-  test disables the block or lets the limit run out while a landed frame may not yet be seen.
-* A register write that needs idle or drained, close to the clock at which idle rises. The tests poll ``STATUS``
-  before such writes, and write while the dump stream is stalled when they expect a refusal.
-* A packet dropped for room. Only ``vrb_input.test_full_packet_fifo`` and ``test_room_drop_with_tag_outstanding``
-  fill the FIFO. They hold the memory's W channel for the whole of a burst of packets, so exactly two are kept, and let
-  them drain before the next frames.
-* A restart between the reader's decision to read a packet and the issue of its tag read. The model allows expired
-  or the state under the new frame state there, as the specification does, and
-  ``vrb_restart.test_restart_with_reads_in_flight`` checks that no such packet could have been valid.
+* ``test_wait_ends_at_its_limit`` sends triggers to an idle block whose first packet waits for a frame that lands
+  with a tag response 55 to 57 clocks after the trigger, under limits of 30 to 34 clocks. The other channels point far
+  above the stream and wait out the limit. It covers a read at the very test where the limit runs out, a not written
+  there, and a response that shows at a test exactly seven clocks later, or a clock too late for it.
+* ``test_write_as_idle_rises`` holds each trailer on the dump stream and lets a ``PRE`` write be accepted from three
+  clocks before to four clocks after the edge that takes the trailer. Writes up to the edge after the trailer are
+  refused and later ones accepted.
+* ``test_room_frees_at_last_data_beat_but_one`` fills the packet FIFO with W stalled, lets W go and sends a third
+  header from two clocks before to three clocks after the edge at which W takes the first packet's last data beat
+  but one. The header is dropped before that edge and kept from it on.
+
+Each case takes a few thousand clocks. Other tests still keep away from these clocks where they do not aim at them.
+A wait that ends close to its limit is exact only for a dump's first packet from idle, and for other packets the
+tests let the frame land long before the limit, or never. The model takes a frame as landed when the specification's
+definition holds, and the block may see it later (with few channels at full rate, until a later packet of the beam
+is written), so no test disables the block or lets the limit run out while a landed frame may not yet be seen. A
+write that needs drained is not tested at the clock drained rises.
+
+A restart between the reader's decision to read a packet and the issue of its tag read is allowed either outcome. The
+model allows expired or the state under the new frame state there, as the specification does, and
+``vrb_restart.test_restart_with_reads_in_flight`` checks that no such packet could have been valid.
 
 The model's own checks run with pytest (``make test-vrb_model``). They build short port timelines by hand, as a block
 that keeps the specification would show them, and check that the model accepts them and that it catches a changed data
@@ -589,9 +605,18 @@ does in silicon.
      - ``vrb_reset.test_reset_in_mid_traffic``, ``test_resets_after_each_packet_count``,
        ``test_access_at_first_clock_after_reset``
      - reset with a write and a read outstanding
-   * - full-rate input with 100 cycles of write-response latency
+   * - full-rate input with 100 cycles of write-response latency, and the packet FIFO's least free room there
      - ``vrb_rate.test_input_rate``, ``vrb_large.test_large_rates``
      -
+   * - a wait whose frame lands at the test where the limit runs out, a clock before and after it
+     - ``vrb_corner.test_wait_ends_at_its_limit``
+     - packet dumped not written
+   * - a write that needs idle, accepted from three clocks before to four after the last trailer
+     - ``vrb_corner.test_write_as_idle_rises``
+     - SLVERR for a write that needs idle
+   * - a header from two clocks before to three after the edge that frees a place in the full packet FIFO
+     - ``vrb_corner.test_room_frees_at_last_data_beat_but_one``
+     - none (the test asserts the drop or the write of each header)
    * - random traffic on both beams with short and late packets, rare error responses on writes and reads,
        backpressure, and triggers for old, landed, open and coming frames
      - ``vrb_random.test_random_seed101``, ``test_random_seed102``
@@ -630,6 +655,11 @@ The two rate budgets of the specification are printed by the tests that measure 
      - ``make test-vrb_large``
 
 The dump rate is counted from the first read request, so it includes the 100 clocks before the first beat comes back.
+
+The rate tests also print the packet FIFO's least free room, read from the input unit's place flags through the
+hierarchy because the ports do not show it. In both builds every header at full rate found one of the two places
+free, but only because that place had been freed at the very edge that accepted the header. So the writer's
+registered data address leaves no clock of margin at full rate.
 
 Coverage
 ~~~~~~~~

@@ -120,10 +120,13 @@ headers accepted before it:
 4. Otherwise, ``k > N`` makes k the newest frame, and ``k > N + 1`` also counts one gap in ``CNT_PKT_GAP``.
 5. The packet then needs room in the packet FIFO for all of it (two packets). If there is none, it is dropped and
    counted in ``CNT_PKT_ROOM``, and ``IRQ_STATUS.drop`` is raised. The frame state of step 2 or 4 stands all the same.
-   A packet holds its place from its header until its last data beat has left the FIFO towards the W channel, or
-   until it is dropped short. A header finds room when fewer than two packets hold a place at the clock edge at
-   which it is accepted, not counting the packet that this header ends short. With W stalled, two packets are held
-   and the third is dropped.
+   A packet holds its place from the edge at which its header is accepted up to the edge at which W accepts its
+   last data beat but one (beat D - 2, counting from 0), because the FIFO reads the last beat out at that edge. A
+   packet dropped short holds its place up to the header that ends it. A header accepted at edge A finds room when
+   fewer than two packets accepted before it still hold a place after edge A. So a place given up at edge A is
+   free for it, and the packet that this header ends short does not count. With W stalled, two packets are held and
+   the third is dropped. For example, in the small build (D = 4), when W then takes the first packet's data beats at
+   edges E to E + 3, a header accepted at E + 2 finds room and one accepted at E + 1 is dropped.
 
 A source sets the restart flag on the first packet after it restarts its count, and on no other, because every
 packet with the flag starts the beam afresh. A packet whose frame state was updated and which is then dropped short
@@ -243,8 +246,7 @@ frame, in the generation in which the frame was written.
    disabled, or when the dump's wait limit runs out. The limit counts ``WAIT_LIMIT`` clocks from the start of the
    dump's first wait, and once it has run out, no other packet of the dump waits. A wait that ends without the frame
    landing gives not written, and the dump moves on. A beam that has had no packet since enable has no landed frame.
-   The reader samples the frame state a few clocks before it decides, so a wait ends up to 12 clocks after the
-   frame is seen to land (see Writes) or after the limit runs out.
+   The clocks of the tests are given below (Wait timing).
 3. Otherwise the reader issues the tag read (one beat) and the data read (D beats), in that order. When the last
    beat of the data read has been accepted, it tests rule 1 again and compares the beam's restart count with its
    value at issue. A frame that is now expired, or whose beam has restarted, is expired.
@@ -262,6 +264,31 @@ then. The decision comes before the tag read's ``arvalid`` rises, and the addres
 ``arready``. A restart accepted after the decision gives expired. The decision cannot be seen at the ports, so a
 restart accepted shortly before the tag read's ``arvalid`` rises gives either expired or the state that the rules give
 with the new frame state, and never valid.
+
+Wait timing
+~~~~~~~~~~~
+
+A packet that waits is tested every third clock until it is decided. A test at edge t uses the frame state left by
+edge t - 4, in which a frame has landed from the third edge after the response that completes it (see Writes), and
+it uses the enable as it is before edge t. Let S be the edge of the dump's first test that found a packet waiting.
+The limit has run out for every test of the dump at edge ``S + WAIT_LIMIT + 2`` or later. A test that finds the frame
+landed issues the read, even when the limit has run out at that test. A test that finds it not landed gives not
+written when the limit has run out or the block is disabled, and otherwise the packet waits for the next test.
+
+When a trigger's second beat is accepted at edge A while the block is idle, the reader tests the dump's first packet
+first at edge A + 27, in both builds, so S = A + 27 when that packet waits. The first test of any other packet comes
+a few clocks after the packet before it is decided and is not given here, so such a wait ends up to 12 clocks after
+the frame is seen to land or after the limit runs out.
+
+For example, take a dump from idle with A = 0 and ``WAIT_LIMIT`` = 32, whose first packet's frame lands with a tag
+response at edge 55. The packet is tested at edges 27, 30 and so on, and the limit has run out from edge 61 on. The
+test at edge 60 uses the state after edge 56, in which the frame has not landed, and the limit has not run out, so
+the packet waits. The test at edge 63 uses the state after edge 59, in which the frame has landed since edge 58, so
+the packet is read. With ``WAIT_LIMIT`` = 31 the limit has run out from edge 60 on, and the test at edge 60 gives not
+written.
+
+Reads in flight
+~~~~~~~~~~~~~~~
 
 The reader keeps up to the build's packets read ahead in flight, in visiting order, and issues a read only when its
 buffer has room for the whole packet, so the R channel is never stalled. A dump stream that is held back only slows
@@ -302,8 +329,10 @@ Reads have no side effects. The write and read channels are independent, and the
 the same clock is free. A write is checked against the state at the clock edge at which it is accepted, and it takes
 effect at the edge at which its response is first offered.
 
-The block is idle when no trigger is queued and no dump is in progress. It is drained when it is disabled, idle,
-holds no packet and has no write in flight.
+The block is idle when no trigger is queued and no dump is in progress. A dump stays in progress up to and
+including the edge after the one that accepts its trailer. So when the last trailer is accepted at edge T, a write
+that needs idle is refused at T and at T + 1, and from T + 2 on it sees the block idle unless a trigger has been
+queued since. The block is drained when it is disabled, idle, holds no packet and has no write in flight.
 
 ========= ==================== ====== ============ =======================================================================
 address   name                 access reset        fields

@@ -123,3 +123,15 @@ $(BUILD)/vrb_system/files.f: rtl/mfb_vrb_small.f rtl/mfb_small.f
 
 # The system test's case needs the list
 sim-vrb_system.test_bank_triggers_give_dumps: $(BUILD)/vrb_system/files.f
+
+# Decisions at their exact clock
+TESTS += vrb_corner
+vrb_corner_TOP      := mfb_vrb
+vrb_corner_MODULE   := test_vrb_corner
+vrb_corner_DIR      := dv/vrb/tb
+vrb_corner_BUILD    := small
+vrb_corner_FILELIST := rtl/mfb_vrb_small.f
+vrb_corner_SVA      := dv/sva/vrb_sva.f
+vrb_corner_SRCS     :=
+vrb_corner_VERILATOR := 1
+vrb_corner_SPLIT    := 1

@@ -148,6 +148,8 @@ class DumpSink:
         self.driven = 0
         self.trailers = 0
         self.drive_in_reset = False
+        # ready stays low once this many beats have been taken, until it is set back to None
+        self.hold_from = None
         dut.m_axis_dump_tready.value = 0
 
     def step(self, cycle, in_reset):
@@ -163,6 +165,8 @@ class DumpSink:
             if last:
                 self.trailers += 1
         ready = int(self.ready >= 1.0 or (self.ready > 0 and self.rng.random() < self.ready))
+        if self.hold_from is not None and len(self.trace.dump) >= self.hold_from:
+            ready = 0
         if ready != self.driven:
             dut.m_axis_dump_tready.value = ready
             self.driven = ready

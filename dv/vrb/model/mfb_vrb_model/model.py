@@ -21,6 +21,20 @@ TAG_MAGIC = 0x5654
 # frame is seen to land or the limit runs out, so a decision is allowed to have used frame state this many clocks old.
 SLACK = 12
 
+# A dump is in progress up to and including the edge after the one that accepts its trailer
+IDLE_AFTER_TRAILER = 2
+
+# A dump whose trigger finds the block idle tests its first packet this many clocks after the trigger's second beat.
+# A waiting packet is tested every WAIT_TEST_PERIOD clocks against the frame state left by the edge
+# WAIT_STATE_AGE clocks before the test, in which a frame lands LANDED_SEEN clocks after its response, and the limit
+# runs out WAIT_LIMIT_AFTER clocks after the first test that found the packet waiting.
+FIRST_TEST = {"small": 27, "large": 27}
+WAIT_TEST_PERIOD = 3
+WAIT_STATE_AGE = 4
+LANDED_SEEN = 3
+WAIT_LIMIT_AFTER = 2
+READ = "read"
+
 # Order of the events of one clock edge. Checks that use the state before the edge come first.
 (P_RESET, P_REG_CHECK, P_R, P_AR, P_DUMP, P_VOLT, P_TRIG, P_AW, P_W, P_B, P_REG_EFFECT) = range(11)
 
@@ -105,6 +119,7 @@ class Dump:
     decided_low: int = 0
     data_expected: list = field(default_factory=list)
     counts: list = field(default_factory=lambda: [0] * 5)
+    from_idle: bool = False
 
 
 class VrbModel:
@@ -126,7 +141,8 @@ class VrbModel:
         self.delays_at_start = list(self.delays)
         prepass = _Replay(self, trace, room=None)
         prepass.replay(inputs_only=True)
-        room, abandoned = infer_room_drops(prepass.accepted, trace, self.build)
+        room, abandoned, bursts = infer_room_drops(prepass.accepted, trace, self.build)
+        self.place_freed = place_freed(bursts, trace, self.build)
         self.delays = list(self.delays_at_start)
         replay = _Replay(self, trace, room=room)
         replay.replay(inputs_only=False)
@@ -153,15 +169,19 @@ class VrbModel:
 def infer_room_drops(accepted, trace, build):
     """Ordinals of complete packets that no data write carries. Packets are written in the order in which they
     became complete, so a packet passed over by a later write, or left unwritten at the end of the test, was
-    dropped for room. One left unwritten when a reset came was abandoned by it."""
-    data_writes = [(cycle, address) for cycle, address, length, *_ in trace.aw if length == build.data_beats - 1]
+    dropped for room. One left unwritten when a reset came was abandoned by it. bursts gives the place in trace.aw
+    of each written packet's data burst."""
+    data_writes = [(cycle, address, number) for number, (cycle, address, length, *_) in enumerate(trace.aw)
+                   if length == build.data_beats - 1]
     complete = [packet for packet in accepted if packet.complete_cycle is not None and packet.dropped is None]
     room = set()
     abandoned = set()
+    bursts = {}
     position = 0
     for packet in complete:
         if position < len(data_writes) and data_writes[position][1] == packet.address \
                 and data_writes[position][0] > packet.complete_cycle:
+            bursts[packet.ordinal] = data_writes[position][2]
             position += 1
             continue
         later_reset = [cycle for cycle in trace.resets if cycle > packet.header_cycle]
@@ -170,7 +190,28 @@ def infer_room_drops(accepted, trace, build):
             abandoned.add(packet.ordinal)
         else:
             room.add(packet.ordinal)
-    return room, abandoned
+    return room, abandoned, bursts
+
+
+def place_freed(bursts, trace, build):
+    """Edge at which each written packet gives up its place in the packet FIFO, which is the edge that accepts its
+    last data beat but one on W. W beats follow the order of the bursts on AW, matched afresh after every reset."""
+    resets = sorted(trace.resets)
+    beats = {}
+    for cycle, *_ in trace.w:
+        beats.setdefault(bisect.bisect_right(resets, cycle), []).append(cycle)
+    taken = {}
+    edges = {}
+    for number, (cycle, address, length, *_) in enumerate(trace.aw):
+        segment = bisect.bisect_right(resets, cycle)
+        first = taken.get(segment, 0)
+        edges[number] = beats.get(segment, [])[first:first + length + 1]
+        taken[segment] = first + length + 1
+    freed = {}
+    for ordinal, number in bursts.items():
+        burst = edges[number]
+        freed[ordinal] = burst[build.data_beats - 2] if len(burst) >= build.data_beats - 1 else None
+    return freed
 
 
 class _Replay:
@@ -219,6 +260,7 @@ class _Replay:
         self.trigger_words = None
         self.triggers = deque()
         self.dump = None
+        self.dump_closed = None
         self.sequence = 0
         self.last_decided = cycle
         self.reg_decisions = {}
@@ -253,13 +295,16 @@ class _Replay:
             state = value
         return state
 
-    def idle(self):
-        return not self.triggers and self.dump is None
+    def idle(self, cycle=None):
+        """Idle as a write accepted at the edge cycle sees it, or after the replay without one."""
+        if self.triggers or self.dump is not None:
+            return False
+        return cycle is None or self.dump_closed is None or cycle >= self.dump_closed + IDLE_AFTER_TRAILER
 
-    def drained(self):
+    def drained(self, cycle=None):
         receiving = isinstance(self.current, Packet) and self.current.complete_cycle is None \
             and self.current.dropped is None
-        return not self.enabled and self.idle() and not receiving and self.open_writes == 0
+        return not self.enabled and self.idle(cycle) and not receiving and self.open_writes == 0
 
     # replay
     def replay(self, inputs_only):
@@ -303,23 +348,29 @@ class _Replay:
             self.error(0, f"{len(self.bursts) - self.b_count} write bursts never had a response")
 
     def _check_room_drops(self):
-        """A packet may be dropped for room only when two earlier packets could still hold their places, which they
-        do at most until the last W beat of their data."""
+        """A header finds room unless two packets accepted before it still hold their places at its edge. A packet
+        holds its place from its header up to the edge that accepts its last data beat but one on W, or up to the
+        header that ends it short, and a reset frees every place."""
+        freed = self.model.place_freed
+        resets = sorted(self.trace.resets)
         holders = []
         for packet in self.accepted:
-            if packet.dropped == "room":
-                header = packet.header_cycle
-                holding = [other for other in holders if other.header_cycle < header
-                           and not (other.dropped == "short" and other.end_cycle <= header)
-                           and (other.written_cycle is None or other.written_cycle >= header)]
-                if len(holding) < 2:
-                    self.error(header, f"beam {packet.beam} channel {packet.channel} frame {packet.frame} was "
-                                       f"dropped for room with at most {len(holding)} packets in the FIFO")
-            elif packet.dropped in (None, "short"):
+            header = packet.header_cycle
+            segment = bisect.bisect_right(resets, header)
+            holders = [other for other in holders
+                       if bisect.bisect_right(resets, other.header_cycle) == segment
+                       and not (other.dropped == "short" and other.end_cycle <= header)
+                       and (freed.get(other.ordinal) is None or freed[other.ordinal] > header)]
+            room = len(holders) < 2
+            if room and packet.dropped == "room":
+                self.error(header, f"beam {packet.beam} channel {packet.channel} frame {packet.frame} was dropped "
+                                   f"for room with {len(holders)} packets holding a place")
+            elif not room and packet.dropped != "room":
+                self.error(header, f"beam {packet.beam} channel {packet.channel} frame {packet.frame} was kept with "
+                                   f"two packets holding a place (headers at clocks "
+                                   f"{', '.join(str(other.header_cycle) for other in holders)})")
+            if packet.dropped != "room":
                 holders.append(packet)
-                if len(holders) > 64:
-                    holders = [other for other in holders if other.written_cycle is None
-                               or other.written_cycle >= packet.header_cycle]
 
     def _reset(self, cycle):
         if getattr(self, "inputs_only", True) is False and self.dump is not None:
@@ -327,14 +378,14 @@ class _Replay:
         self._reset_state(cycle)
 
     # registers
-    def _reg_decide(self, address, data, strb):
+    def _reg_decide(self, cycle, address, data, strb):
         name = NAME.get(address & 0xFFC)
         if name is None or name not in WRITABLE:
             return SLVERR
         mask, condition = WRITABLE[name]
-        if condition == "drained" and not self.drained():
+        if condition == "drained" and not self.drained(cycle):
             return SLVERR
-        if condition == "idle" and not self.idle():
+        if condition == "idle" and not self.idle(cycle):
             return SLVERR
         old = self.registers.get(name, 0)
         value = merge_strobes(old, data, strb)
@@ -344,7 +395,7 @@ class _Replay:
             return SLVERR
         if name == "DELAY_DATA" and strb & 0x7 != 0x7:
             return SLVERR
-        if name == "CTRL" and strb & 1 and data & CTRL_ENABLE and not self.enabled and not self.drained():
+        if name == "CTRL" and strb & 1 and data & CTRL_ENABLE and not self.enabled and not self.drained(cycle):
             return SLVERR
         return OKAY
 
@@ -353,7 +404,7 @@ class _Replay:
             # The first pass has no write responses, so it takes the block's answers, which the second checks
             self.reg_decisions[number] = resp
             return
-        decided = self._reg_decide(address, data, strb)
+        decided = self._reg_decide(accept, address, data, strb)
         self.reg_decisions[number] = decided
         if decided == OKAY and WRITABLE[NAME[address & 0xFFC]][1] == "idle":
             self.window_writes[number] = (number, accept, response, address, data, strb, resp)
@@ -676,6 +727,23 @@ class _Replay:
                 states.add(UNWRITTEN)
         return states
 
+    def first_packet_state(self, dump, beam, frame):
+        """State of the first packet of a dump that started from idle, from its tests at their exact clocks, READ
+        when a test finds the frame landed and reads it, or None past a bound of tests, for a limit too long to step
+        through."""
+        test = dump.trigger_cycle + FIRST_TEST[self.build.name]
+        limit_out = test + dump.wait_limit + WAIT_LIMIT_AFTER
+        for _ in range(100000):
+            seen = test - WAIT_STATE_AGE + 1
+            if self.expired(self.history[beam].before(seen), frame):
+                return EXPIRED
+            if self.landed(beam, frame, seen - LANDED_SEEN):
+                return READ
+            if not self.enabled_before(test) or test >= limit_out:
+                return UNWRITTEN
+            test += WAIT_TEST_PERIOD
+        return None
+
     # triggers and dumps
     def _trig(self, cycle, tdata, tlast):
         if self.trigger_words is None:
@@ -732,6 +800,7 @@ class _Replay:
         self.finished_dumps.append(dump)
         self.sequence = (self.sequence + 1) & 0xFFFFFFFF
         self.dump = None
+        self.dump_closed = cycle
 
     def _start_dump(self, cycle, tdata, tuser, tlast):
         if not self.triggers:
@@ -754,6 +823,7 @@ class _Replay:
         start_low = max(trigger_cycle + 1, self.last_decided) - SLACK
         dump = Dump(plan, self.sequence, trigger_cycle, start_low, plan.packets(), decided_low=start_low)
         dump.wait_limit = registers["WAIT_LIMIT"]
+        dump.from_idle = self.dump_closed is None or trigger_cycle >= self.dump_closed + IDLE_AFTER_TRAILER
         self.dump = dump
         self._prune(start_low - 1)
         self._expect(cycle, tuser, KIND_HEADER, tlast, tdata, trigger.word0 | trigger.word1 << 64, "first header beat")
@@ -782,8 +852,14 @@ class _Replay:
         slot = self.slot(beam, channel, frame)
         pair = self.pairs[0] if self.pairs else None
         data = []
+        exact = dump.from_idle and dump.position == 1
         if pair is not None and pair.slot == slot and seen_state != UNWRITTEN:
             self.pairs.popleft()
+            # A read after the limit ran out is wrong. One decided while the frame state said expired is tested
+            # again at its last beat, and the rules below give it expired.
+            if exact and self.first_packet_state(dump, beam, frame) == UNWRITTEN:
+                self.error(pair.tag_cycle, f"read of beam {beam} channel {channel} frame {frame}, the first packet "
+                                           f"of dump {dump.sequence}, after its wait limit ran out")
             if not self.landed_between(beam, frame, dump.decided_low, pair.tag_cycle):
                 self.error(pair.tag_cycle, f"read of beam {beam} channel {channel} frame {frame} issued before "
                                            "the frame landed")
@@ -797,7 +873,11 @@ class _Replay:
                                   f"{' or '.join(STATE_NAMES[state] for state in sorted(states))}")
             data = pair.data_beats
         else:
-            states = self.possible_states(dump, beam, frame, dump.decided_low, cycle)
+            decided = self.first_packet_state(dump, beam, frame) if exact else None
+            if decided is None:
+                states = self.possible_states(dump, beam, frame, dump.decided_low, cycle)
+            else:
+                states = set() if decided == READ else {decided}
             if len(states) > 1:
                 self.ambiguous.append((cycle, beam, channel, frame, sorted(states), seen_state))
             if seen_state in states:

@@ -205,3 +205,39 @@ def test_data_write_error_leaves_the_tag_unwritten():
     model = replay(line)
     assert model.errors == []
     assert model.counters["CNT_WR_ERR"] == 1 and model.counters["CNT_PKT"] == 0 and model.irq_status == 0b100
+
+
+def wait_at_limit(limit, read):
+    """A dump from idle whose first packet's frame lands with a tag response 56 clocks after the trigger, and whose
+    other channels point far above the stream. The first packet is reported read or not written."""
+    delays = [channel * 64 * 256 for channel in range(16)]
+    line = Timeline(f=3)
+    line.configure(wait_limit=limit, delays=delays)
+    frame = 1
+    word0, word1 = 16 * frame + 4, make_word1(level=0, trial=1, beam=0)
+    line.trigger(word0, word1)
+    accept = line.cycle
+    line.send(0, 0, frame)
+    line.send(0, 0, frame + 2)
+    line.cycle = accept + 47
+    line.store(0, 0, frame)
+    assert line.trace.b[-1][0] == accept + 56
+    line.store(0, 0, frame + 2)
+    line.cycle = max(line.cycle, accept + 64)
+    line.dump_beat(word0 | word1 << 64, 1)
+    line.dump_beat(word0 << 64, 1)
+    data = line.read(0, 0, frame) if read else ()
+    line.packet_beat(0, 0, frame, VALID if read else UNWRITTEN, data)
+    for channel in range(1, 16):
+        line.packet_beat(0, channel, frame + 4 * channel, UNWRITTEN)
+    line.trailer([int(read), 0, 0, 16 - int(read), 0])
+    return line
+
+
+def test_wait_decided_at_its_exact_test():
+    # the test at 63 sees the frame landed, and the limit of 32 has not run out at the test at 60
+    assert replay(wait_at_limit(32, read=True)).errors == []
+    assert any("without a read" in error for error in replay(wait_at_limit(32, read=False)).errors)
+    # a limit of 31 has run out at the test at 60, where the frame has not landed
+    assert replay(wait_at_limit(31, read=False)).errors == []
+    assert any("after its wait limit ran out" in error for error in replay(wait_at_limit(31, read=True)).errors)

@@ -191,7 +191,7 @@ def test_room_drop_needs_two_packets_held():
     for channel in (0, 2):
         line.store(0, channel, 0)
     model = replay(line, allow_room_drops=True)
-    assert any("dropped for room with at most" in error for error in model.errors)
+    assert any("dropped for room with" in error for error in model.errors)
     line = Timeline(f=3)
     line.configure()
     # writes held back until after the third header: the first two packets still hold their places
@@ -202,3 +202,44 @@ def test_room_drop_needs_two_packets_held():
     line.store(0, 1, 0)
     model = replay(line, allow_room_drops=True)
     assert model.errors == [] and model.counters["CNT_PKT_ROOM"] == 1
+
+
+def room_timeline(offset):
+    """Two packets held while the first one's data burst goes out, and a third header offset clocks after the edge
+    that accepts that burst's last data beat but one."""
+    line = Timeline(f=3)
+    line.configure()
+    build = line.build
+    line.send(0, 0, 0)
+    line.send(0, 1, 0)
+    slot = line.slot(0, 0, 0)
+    line.trace.aw.append((line.tick(), DATA_BASE + slot * build.packet_bytes, build.data_beats - 1, 4, 1, 0))
+    beats = payload(0, 0, 0, build)
+    edges = [line.tick() for _ in beats]
+    for number, (edge, beat) in enumerate(zip(edges, beats)):
+        line.trace.w.append((edge, beat, 0xFFFF, int(number == build.data_beats - 1)))
+    arrival = edges[build.data_beats - 2] + offset
+    line.trace.volt.append((arrival, header(0, 2, 0, build), 1))
+    for number, beat in enumerate(payload(0, 2, 0, build)):
+        line.trace.volt.append((arrival + 1 + number, beat, 0))
+    line.cycle = max(line.cycle, arrival + build.data_beats)
+    line.trace.b.append((line.tick(), 0))
+    line.trace.aw.append((line.tick(), TAG_BASE + slot * 16, 0, 4, 1, 0))
+    line.trace.w.append((line.tick(), line.tag(0, 0, 0), 0xFFFF, 1))
+    line.trace.b.append((line.tick(), 0))
+    line.store(0, 1, 0)
+    return line
+
+
+def test_room_frees_at_last_data_beat_but_one():
+    early = room_timeline(-1)
+    model = replay(early, allow_room_drops=True)
+    assert model.errors == [] and model.counters["CNT_PKT_ROOM"] == 1
+    on_time = room_timeline(0)
+    on_time.store(0, 2, 0)
+    model = replay(on_time)
+    assert model.errors == [] and model.counters["CNT_PKT_ROOM"] == 0
+    # the early header kept against the rule
+    early.store(0, 2, 0)
+    model = replay(early, allow_room_drops=True)
+    assert any("kept with two packets holding a place" in error for error in model.errors)

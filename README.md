@@ -308,10 +308,11 @@ Voltage ring-buffer controller:
   beats, 2 reads ahead, F = 2), so it covers the first reads of a dump only. The same properties run as assertions in
   every simulation. The reader's proof lets a write reach a slot only once the frame state shows its header, which
   is stronger than the specification's promise.
-- For a packet that was not read (expired or not written), the decision clock is not visible at the ports, so the
-  reference model accepts any state that a decision in the possible range gives, and only the directed cases pin it.
-  The tests avoid a wait that ends close to its limit, register writes at the clock idle rises and the exact clock of
-  a drop for room.
+- The specification gives the clock of a wait's tests only for the first packet of a dump that starts from idle.
+  For any other packet that was not read (expired or not written), the reference model accepts every state that a
+  decision in the possible range gives, and the tests keep such waits away from their limit. The clock at which
+  drained rises is not tested at its boundary. A wait at its limit, a write as idle rises and a drop for room are
+  tested at their exact clocks (`vrb_corner`).
 - The landed frame can lag the specification's definition by up to a packet's lifetime when packets of older frames
   are still in flight, and further after a data write error, which the specification allows.
 - The writer registers a packet's data address for two clocks before its burst, to meet the clock, and those two
