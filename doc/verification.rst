@@ -194,7 +194,7 @@ Formal proofs
 
 SymbiYosys proves the properties that simulation misses most easily. Each property is written as an immediate
 assertion for the proof and again as concurrent SVA in a bound checker for simulation. ``make ci`` runs every job, each
-with a five-minute limit, and an undecided proof fails.
+with a fifteen-minute limit (``FORMAL_TIMEOUT``), and an undecided proof fails.
 
 .. list-table::
    :header-rows: 1
@@ -660,6 +660,53 @@ The rate tests also print the packet FIFO's least free room, read from the input
 hierarchy because the ports do not show it. In both builds every header at full rate found one of the two places
 free, but only because that place had been freed at the very edge that accepted the header. So the writer's
 registered data address leaves no clock of margin at full rate.
+
+Proofs
+~~~~~~
+
+SymbiYosys checks the controller's units on the small build or on reduced sizes of their own (``make formal-vrb``
+runs the twelve jobs). Each property is also a concurrent assertion in the unit's bound checker, which runs in every
+simulation. The design notes give each harness's assumptions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 50 25
+
+   * - job
+     - property
+     - kind
+   * - ``mfb_vrb_trig_order``
+     - every queued trigger gives exactly one start item, in queue order, and no dropped trigger gives one
+     - k-induction over 12 steps, unbounded
+   * - ``mfb_vrb_trig_items``
+     - each start item is followed by one item per channel with only the last one marked, and the unit makes progress
+     - PDR, unbounded
+   * - ``mfb_vrb_rd_items``
+     - every start item taken by the reader gives one header item and then one trailer item, in order, the trailer
+       only after the dump's last channel item, and nothing else outside a dump
+     - bounded, 22 steps on reduced sizes, six minutes on a loaded machine
+   * - ``mfb_vrb_dump_frame``
+     - every start item gives one header pair and every end item one trailer on the dump stream, in a well-formed dump
+     - PDR, unbounded
+   * - ``mfb_vrb_rd_reuse``
+     - no packet is reported valid when its slot was written between its tag read and its last data beat
+     - bounded, 20 steps on reduced sizes
+   * - ``mfb_vrb_wr_ring``
+     - every write stays inside its beam's ring
+     - k-induction over 8 steps, unbounded
+   * - ``mfb_vrb_wr_tag``
+     - no tag is offered before its data burst's OKAY
+     - bounded, 19 clocks from reset, eight minutes on a loaded machine
+   * - ``mfb_vrb_regs_count``
+     - every counter steps by its events, saturates and clears
+     - one clock from a free state, which covers every value
+   * - ``mfb_vrb_trig_cover``, ``mfb_vrb_rd_items_cover``, ``mfb_vrb_rd_reuse_cover``, ``mfb_vrb_dump_cover``
+     - the assumptions of the jobs above leave the properties' cases reachable
+     - cover
+
+Together, ``mfb_vrb_trig_order``, ``mfb_vrb_rd_items`` and ``mfb_vrb_dump_frame`` give "every accepted trigger gives
+exactly one dump", the reader's part only within its bound. A fault planted in the reader on a copy of the RTL (a
+trailer after every channel) gave a counterexample in its harness and failed its checker in simulation.
 
 Coverage
 ~~~~~~~~

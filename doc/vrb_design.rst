@@ -290,8 +290,11 @@ whose data was answered OKAY, the burst shapes, every write inside its beam's ri
 behind N and never moving back within a start. ``make formal-mfb_vrb_wr_ring`` proves the ring property of the small
 build's writer by k-induction at depth 8, against free packets, free bus responses and any fixed ring settings.
 ``make formal-mfb_vrb_wr_tag`` checks on the same harness that no tag is offered before its data's OKAY, but only to a
-bound of 15 clocks from reset, which covers the first two packets. Induction does not close for it without
-invariants over the tag queue, and the bound grows steeply in time (15 clocks take under a minute, 17 took ten).
+bound of 19 clocks from reset. Induction does not close for it without invariants over the tag queue. K-induction
+over 20 steps gave a counterexample to induction, and PDR had not converged after twelve minutes, nor after three
+with four packets in flight instead of 64. The bound grows steeply in time, roughly doubling with every clock: 19
+clocks took two and a half minutes on a less loaded machine and seven and a half (200 seconds of process time) on
+one loaded about three times over its cores, and 20 clocks took six minutes on the less loaded one.
 
 ``make test-unit_vrb_wr`` runs the two units together against a memory that answers each burst 100 clocks after its
 last beat, with injectable errors and stalls. An expectation written from the interface specification follows the
@@ -555,6 +558,24 @@ reads of a dump, but not long runs with many reads in flight, which the checker'
 job takes two to eight minutes, depending on the machine's load, and each further clock roughly doubles the solver's
 time (21 steps took twelve minutes on a loaded machine). With the recheck's expiry test removed from a copy of the
 RTL, the job finds a counterexample.
+
+``dv/formal/mfb_vrb_rd_items.sby`` (``make formal-mfb_vrb_rd_items``) checks the reader's share of "every accepted
+trigger gives exactly one dump" on the same sizes, with F = 2. The window items form dumps as the trigger unit sends
+them, and everything else is free at every clock: the frame state of both beams, the enable, the wait limit, the dump
+unit's ready, and the memory's timing and responses. The harness asserts that a header item is taken only for a
+start item taken before it and carries that start's trigger words, that its trailer follows inside the dump and only
+once the dump's last channel item was taken, that packet and data items come only inside a dump, that at most one
+start item waits for its header, and that ``rd_busy`` is high exactly while a dump is open. To reach further in the
+bound, frames stay below 16, wait limits below 8, trigger words differ only in their two low bits, and data beats
+read as zero, while tag beats stay free so that packets still come out valid or missing. PDR had not converged after
+ten minutes, so the check is bounded at 22 steps (``abc bmc3``, clocks 0 to 21 after the reset). It took six
+minutes of wall time on a machine loaded about three times over its cores (73 seconds of process time), and each
+further step roughly doubles it. The cover job
+(``mfb_vrb_rd_items_cover``) reaches a second dump's header after a trailer at step 18 and a valid packet's data item
+at step 20, so the bound holds a whole dump and the start of the next, but not long runs of dumps, which
+the same properties in ``mfb_vrb_rd_checker`` cover in every simulation. With the walker planted on a copy of the
+RTL to send a trailer after every channel, the harness gave a counterexample at step 12, and the checker's new
+assertions failed ``unit_vrb_rd.test_valid_packets`` on the same copy.
 
 ================================================ =========== =====================================================
 result                                           figure      measured by

@@ -315,6 +315,48 @@ module mfb_vrb_rd_checker #(
   end
 
   // ------------------------------------------------------------------
+  // One header and then one trailer for every start item, as proved on the reader alone
+  // (dv/formal/mfb_vrb_rd_items_formal.sv)
+  // ------------------------------------------------------------------
+
+  wire start_taken = win_taken && trig_win_start;
+  wire last_taken = win_taken && !trig_win_start && trig_win_last;
+  wire header_taken = item_taken && rd_item_kind == VRB_KIND_HEADER;
+  wire trailer_taken = item_taken && rd_item_kind == VRB_KIND_TRAILER;
+  logic [1:0] starts_ahead;
+  logic [1:0] lasts_ahead;
+  logic item_in_dump;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      starts_ahead <= '0;
+      lasts_ahead <= '0;
+      item_in_dump <= 1'b0;
+    end else if (reset_seen) begin
+      starts_ahead <= starts_ahead + 2'(start_taken) - 2'(header_taken);
+      lasts_ahead <= lasts_ahead + 2'(last_taken) - 2'(trailer_taken);
+      if (header_taken) item_in_dump <= 1'b1;
+      if (trailer_taken) item_in_dump <= 1'b0;
+    end
+  end
+
+  assert property (header_taken |-> starts_ahead == 2'd1 && !item_in_dump)
+  else $error("header item with no start item ahead of it, or inside a dump");
+
+  assert property (trailer_taken |-> item_in_dump && lasts_ahead != 2'd0)
+  else $error("trailer item outside a dump or before its last channel item");
+
+  assert property (item_taken && (rd_item_kind == VRB_KIND_PACKET || rd_item_kind == VRB_KIND_DATA) |->
+                   item_in_dump)
+  else $error("packet or data item outside a dump");
+
+  assert property (starts_ahead <= 2'd1 && lasts_ahead <= 2'd2)
+  else $error("%0d start and %0d last channel items ahead of their items", starts_ahead, lasts_ahead);
+
+  assert property (rd_busy == (starts_ahead != 2'd0 || item_in_dump))
+  else $error("busy disagrees with the open dumps");
+
+  // ------------------------------------------------------------------
   // No valid packet whose slot was reused while it was read. A header that reuses the slot of
   // frame k shows in the frame state before any write to the slot, as N >= k + 2^F or as a new
   // restart count, so the frame state from the tag read's issue up to the clock after the last
