@@ -439,8 +439,8 @@ landed (at some clock between the dump's trigger and the tag read's issue). For 
 the state. A packet that was read gets its state from the read exactly: the recheck against the headers accepted
 before the last data beat, the error responses, and the tag that came back compared with the expected one. The first
 packet of a dump whose trigger found the block idle is decided at the clocks that the specification gives (Wait
-timing): the model steps through its tests from 27 clocks after the trigger, every third clock, against the frame
-state of four clocks before each test, and gives exactly one state, or a read. Any other packet that was not read was
+timing): the model steps through its tests from 27 clocks after the trigger, every third clock, each against the
+headers and write responses that the specification lets it see, and gives exactly one state, or a read. Any other packet that was not read was
 decided at a clock that the ports do not show, somewhere between its dump's trigger and its packet beat. For those the
 model takes every clock in that range at which the beam's frame state changed, less 12 clocks of slack, and allows
 each state that a decision at one of them would give. A test fails if the block's state is not among them, and a test

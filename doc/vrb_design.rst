@@ -475,6 +475,13 @@ out, because the frame has not landed or because the read buffer, the AR registe
 is not held. The entry is checked again from the first stage, with the entries behind it, so every decision rests on
 a frame state at most three clocks old. A packet that waits is therefore checked every three clocks.
 
+The specification's wait timing takes its clocks from these depths. The budget's flag registers a clock after the
+count reaches the limit and is read by the decision, which gives its ``S + WAIT_LIMIT + 2``. The first stage samples
+a frame state that the input unit updates a clock after a header and the writer three clocks after a response, so a
+decision at edge t sees headers up to t - 5 and responses up to t - 7. A trigger that finds the block idle reaches
+its first packet's decision 27 clocks after its second beat, through the trigger queue, the window arithmetic and
+the walker. A change of any of these depths must change the specification and ``vrb_corner`` with it.
+
 ==================== ===================================================================================================
 decision             action
 ==================== ===================================================================================================

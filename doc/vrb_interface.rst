@@ -268,9 +268,10 @@ with the new frame state, and never valid.
 Wait timing
 ~~~~~~~~~~~
 
-A packet that waits is tested every third clock until it is decided. A test at edge t uses the frame state left by
-edge t - 4, in which a frame has landed from the third edge after the response that completes it (see Writes), and
-it uses the enable as it is before edge t. Let S be the edge of the dump's first test that found a packet waiting.
+A packet that waits is tested every third clock until it is decided. A test at edge t sees the headers accepted up
+to edge t - 5, and it sees a frame landed when the response that completes it was accepted at edge t - 7 or earlier,
+while only packets of the two open frames are in flight (see Writes). It sees the enable as it is before edge t.
+Let S be the edge of the dump's first test that found a packet waiting.
 The limit has run out for every test of the dump at edge ``S + WAIT_LIMIT + 2`` or later. A test that finds the frame
 landed issues the read, even when the limit has run out at that test. A test that finds it not landed gives not
 written when the limit has run out or the block is disabled, and otherwise the packet waits for the next test.
@@ -282,10 +283,9 @@ the frame is seen to land or after the limit runs out.
 
 For example, take a dump from idle with A = 0 and ``WAIT_LIMIT`` = 32, whose first packet's frame lands with a tag
 response at edge 55. The packet is tested at edges 27, 30 and so on, and the limit has run out from edge 61 on. The
-test at edge 60 uses the state after edge 56, in which the frame has not landed, and the limit has not run out, so
-the packet waits. The test at edge 63 uses the state after edge 59, in which the frame has landed since edge 58, so
-the packet is read. With ``WAIT_LIMIT`` = 31 the limit has run out from edge 60 on, and the test at edge 60 gives not
-written.
+test at edge 60 sees responses up to edge 53, so the frame has not landed for it, and the limit has not run out, so
+the packet waits. The test at edge 63 sees responses up to edge 56, so the packet is read. With ``WAIT_LIMIT`` = 31
+the limit has run out from edge 60 on, and the test at edge 60 gives not written.
 
 Reads in flight
 ~~~~~~~~~~~~~~~

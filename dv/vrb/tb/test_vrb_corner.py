@@ -10,13 +10,11 @@ from vrb_bench import OKAY, SLVERR, TAG_BASE, VrbBench, wait_writes
 # A write that needs idle is refused up to and including the edge after the last trailer
 IDLE_AFTER_TRAILER = 2
 
-# Wait timing of the specification: the first test of a dump from idle after the trigger, the test period, the age
-# of the frame state a test uses, when a response shows as landed, and when the limit has run out after the first
-# test that found the packet waiting
+# Wait timing of the specification: the first test of a dump from idle after the trigger, the test period, how old a
+# response a test sees, and when the limit has run out after the first test that found the packet waiting
 FIRST_TEST = 27
 WAIT_TEST_PERIOD = 3
-WAIT_STATE_AGE = 4
-LANDED_SEEN = 3
+RESPONSE_SEEN = 7
 WAIT_LIMIT_AFTER = 2
 
 
@@ -77,7 +75,8 @@ async def test_room_frees_at_last_data_beat_but_one(dut):
     memory = env.memory
     outcomes = {}
 
-    for frame, gap in enumerate(range(6)):
+    for gap in range(6):
+        frame = gap
         memory.w_stalled = True
         bursts = len(env.trace.aw)
         beats = len(env.trace.w)
@@ -142,7 +141,7 @@ async def test_wait_ends_at_its_limit(dut):
             first = accept + FIRST_TEST
             test = first
             while True:
-                if response + LANDED_SEEN <= test - WAIT_STATE_AGE:
+                if response <= test - RESPONSE_SEEN:
                     expected = VALID
                     break
                 if test >= first + limit + WAIT_LIMIT_AFTER:

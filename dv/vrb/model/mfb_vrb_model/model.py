@@ -25,13 +25,13 @@ SLACK = 12
 IDLE_AFTER_TRAILER = 2
 
 # A dump whose trigger finds the block idle tests its first packet this many clocks after the trigger's second beat.
-# A waiting packet is tested every WAIT_TEST_PERIOD clocks against the frame state left by the edge
-# WAIT_STATE_AGE clocks before the test, in which a frame lands LANDED_SEEN clocks after its response, and the limit
-# runs out WAIT_LIMIT_AFTER clocks after the first test that found the packet waiting.
+# A waiting packet is tested every WAIT_TEST_PERIOD clocks. A test sees the headers accepted HEADER_SEEN clocks
+# before it and earlier, and the write responses RESPONSE_SEEN clocks before it and earlier, and the limit runs out
+# WAIT_LIMIT_AFTER clocks after the first test that found the packet waiting.
 FIRST_TEST = {"small": 27, "large": 27}
 WAIT_TEST_PERIOD = 3
-WAIT_STATE_AGE = 4
-LANDED_SEEN = 3
+HEADER_SEEN = 5
+RESPONSE_SEEN = 7
 WAIT_LIMIT_AFTER = 2
 READ = "read"
 
@@ -734,10 +734,9 @@ class _Replay:
         test = dump.trigger_cycle + FIRST_TEST[self.build.name]
         limit_out = test + dump.wait_limit + WAIT_LIMIT_AFTER
         for _ in range(100000):
-            seen = test - WAIT_STATE_AGE + 1
-            if self.expired(self.history[beam].before(seen), frame):
+            if self.expired(self.history[beam].before(test - HEADER_SEEN + 1), frame):
                 return EXPIRED
-            if self.landed(beam, frame, seen - LANDED_SEEN):
+            if self.landed(beam, frame, test - RESPONSE_SEEN + 1):
                 return READ
             if not self.enabled_before(test) or test >= limit_out:
                 return UNWRITTEN

@@ -301,6 +301,10 @@ Matched-filter bank:
   m32, m33, m43, m44, m45) set handshake or control flops, so control lines are more than half of the table.
 - The clustering unit testbench keeps a small clustering model of its own (`dv/unit/clus/clus_reference.py`) beside
   the block's reference model, and some unit testbenches read internal signals of their unit.
+- The bank's own top-level tests start with a falling reset that reaches the bank's flops only when the random start
+  leaves the output of its reset synchronizer high, as it does on their seed. On a start that leaves it low, the
+  bank's checkers see random values at the first clock edge. The system test sets the synchronizer high before its
+  reset falls, and the bank's own tests do not.
 
 Voltage ring-buffer controller:
 
@@ -313,7 +317,9 @@ Voltage ring-buffer controller:
   For any other packet that was not read (expired or not written), the reference model accepts every state that a
   decision in the possible range gives, and the tests keep such waits away from their limit. The clock at which
   drained rises is not tested at its boundary. A wait at its limit, a write as idle rises and a drop for room are
-  tested at their exact clocks (`vrb_corner`).
+  tested at their exact clocks (`vrb_corner`). Those clocks are the present RTL's pipeline depths, written into the
+  specification, so a change of the controller's pipeline for timing must change the specification, the model's
+  constants and `vrb_corner` with it.
 - The landed frame can lag the specification's definition by up to a packet's lifetime when packets of older frames
   are still in flight, and further after a data write error, which the specification allows.
 - The writer registers a packet's data address for two clocks before its burst, to meet the clock, and those two
@@ -324,10 +330,6 @@ Voltage ring-buffer controller:
   a clock per burst drops packets, which the input-rate budget's assumption of one W beat a clock rules out.
 - A packet cut off by a source that stops keeps the block from becoming drained until the next beat or header, as the
   specification says.
-- The bank's own top-level tests start with a falling reset that reaches the bank's flops only when the random start
-  leaves the output of its reset synchronizer high, as it does on their seed. On a start that leaves it low, the
-  bank's checkers see random values at the first clock edge. The system test sets the synchronizer high before its
-  reset falls, and the bank's own tests do not.
 - The large build runs only the rate tests and the reset values at the top level. The windows, the packet states and
   the restart cases run on the small build.
 - A second packet of the same beam, channel and frame in one generation, and more than 255 restarts of a beam within
@@ -336,9 +338,9 @@ Voltage ring-buffer controller:
 - "Every accepted trigger gives exactly one dump" is proved for the trigger unit (one start item and one run of
   channel items per queued trigger, in order) and for the dump unit (one header pair and one trailer per start item).
   The reader's part, one header and then one trailer item for every start item, is proved only to 22 steps from reset
-  on reduced sizes (2 channels, 2 data beats, 2 reads ahead, F = 2, frames below 16, wait limits below 8), which
-  holds one whole dump with a valid packet and the start of the next. The same properties run as assertions in every
-  simulation.
+  on reduced sizes (2 channels, 2 data beats, 2 reads ahead, F = 2, frames below 16, wait limits below 8). The bound
+  reaches a valid packet's data item (step 20) and a second dump's header after a first trailer (step 18), but not
+  long runs of dumps. The same properties run as assertions in every simulation.
 - The controller's timing margins are thin: the summary's estimate meets the clock by 9 ps in the large build, and
   the large `mfb_vrb_trig` layout has 40 ps of setup slack at the slow corner. Slacks moved by up to about 200 ps
   between synthesis runs during closure.
