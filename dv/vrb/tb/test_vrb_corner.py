@@ -31,20 +31,20 @@ async def test_write_as_idle_rises(dut):
     beats = 2 + build.channels + 1
     outcomes = {}
 
-    for lead in range(-3, 5):
+    for offset in range(-3, 5):
         # everything but the trailer, then hold
         sink.hold_from = len(env.trace.dump) + beats - 1
         bench.send_trigger(*bench.trigger_for_frame(0))
         await env.wait_until(lambda: len(env.trace.dump) == sink.hold_from and int(dut.m_axis_dump_tvalid.value)
                              and int(dut.m_axis_dump_tlast.value), 2000, "the trailer to be offered")
         writes = len(env.trace.reg_writes)
-        if lead <= 0:
+        if offset <= 0:
             write = cocotb.start_soon(bench.write("PRE", 0, expect=None))
-            await env.cycles(-lead)
+            await env.cycles(-offset)
             sink.hold_from = None
         else:
             sink.hold_from = None
-            await env.cycles(lead)
+            await env.cycles(offset)
             write = cocotb.start_soon(bench.write("PRE", 0, expect=None))
         resp = await write
         await bench.wait_dumps(bench.triggers_sent, limit=2000)
