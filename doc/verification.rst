@@ -665,7 +665,7 @@ Proofs
 ~~~~~~
 
 SymbiYosys checks the controller's units on the small build or on reduced sizes of their own (``make formal-vrb``
-runs the twelve jobs). Each property is also a concurrent assertion in the unit's bound checker, which runs in every
+runs the thirteen jobs). Each property is also a concurrent assertion in the unit's bound checker, which runs in every
 simulation. The design notes give each harness's assumptions.
 
 .. list-table::
@@ -694,8 +694,11 @@ simulation. The design notes give each harness's assumptions.
    * - ``mfb_vrb_wr_ring``
      - every write stays inside its beam's ring
      - k-induction over 8 steps, unbounded
+   * - ``mfb_vrb_wr_tag_induct``
+     - no tag is offered before its data burst's OKAY, with four packets in flight
+     - k-induction over 6 steps with lemmas, unbounded, half a minute
    * - ``mfb_vrb_wr_tag``
-     - no tag is offered before its data burst's OKAY
+     - the same on the small build's 64 packets in flight
      - bounded, 19 clocks from reset, eight minutes on a loaded machine
    * - ``mfb_vrb_regs_count``
      - every counter steps by its events, saturates and clears

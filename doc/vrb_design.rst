@@ -289,12 +289,21 @@ handshakes between the units, AW and W stability, W beats against the bursts off
 whose data was answered OKAY, the burst shapes, every write inside its beam's ring, and landed frames at least two
 behind N and never moving back within a start. ``make formal-mfb_vrb_wr_ring`` proves the ring property of the small
 build's writer by k-induction at depth 8, against free packets, free bus responses and any fixed ring settings.
-``make formal-mfb_vrb_wr_tag`` checks on the same harness that no tag is offered before its data's OKAY, but only to a
-bound of 19 clocks from reset. Induction does not close for it without invariants over the tag queue. K-induction
-over 20 steps gave a counterexample to induction, and PDR had not converged after twelve minutes, nor after three
-with four packets in flight instead of 64. The bound grows steeply in time, roughly doubling with every clock: 19
-clocks took two and a half minutes on a less loaded machine and seven and a half (200 seconds of process time) on
-one loaded about three times over its cores, and 20 clocks took six minutes on the less loaded one.
+``make formal-mfb_vrb_wr_tag_induct`` proves on the same harness that no tag is offered before its data's OKAY, by
+k-induction over 6 steps, on the small build with four packets in flight instead of 64
+(``dv/formal/mfb_vrb_wr_build.vh``). With ``LEMMAS`` set the harness also asserts, and so proves, the invariants that
+make the property inductive: the ring's pointers and count agree, the data bursts that have had their response form
+a prefix of the ring, the bursts in flight are recorded in the order and with the kinds in which their responses
+come, the burst offered on AW is the newest of them, and every entry that is queued, staged or offered as a tag burst
+had an OKAY, is still in the ring and has not ended, in ring order. The job takes under half a minute. With a data
+burst's error response let into the tag queue on a copy of the RTL, the lemmas fail at step 6, and the induction
+does not close.
+
+``make formal-mfb_vrb_wr_tag`` checks the same property on the full small build, without the lemmas, to 19 clocks
+from reset. The induction with the lemmas over 64 entries had not closed after ten minutes. The bound grows steeply
+in time, roughly doubling with every clock: 19 clocks took two and a half minutes on a less loaded machine and seven
+and a half (200 seconds of process time) on one loaded about three times over its cores, and 20 clocks took six
+minutes on the less loaded one.
 
 ``make test-unit_vrb_wr`` runs the two units together against a memory that answers each burst 100 clocks after its
 last beat, with injectable errors and stalls. An expectation written from the interface specification follows the

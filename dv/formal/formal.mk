@@ -8,7 +8,7 @@ formal-sort:
 # Ring-buffer controller proofs and their cover jobs
 VRB_PROOFS := mfb_vrb_trig_items mfb_vrb_trig_order mfb_vrb_trig_cover mfb_vrb_rd_items mfb_vrb_rd_items_cover \
   mfb_vrb_rd_reuse mfb_vrb_rd_reuse_cover mfb_vrb_dump_frame mfb_vrb_dump_cover mfb_vrb_wr_ring mfb_vrb_wr_tag \
-  mfb_vrb_regs_count
+  mfb_vrb_wr_tag_induct mfb_vrb_regs_count
 
 .PHONY: formal-vrb
 formal-vrb:

@@ -1,7 +1,9 @@
 // Every write of the ring writer stays inside its beam's ring, and with TAG_ORDER set no tag goes
-// out before its data's OKAY, against free packets, free bus responses and any fixed ring settings
+// out before its data's OKAY, against free packets, free bus responses and any fixed ring settings.
+// LEMMAS adds the invariants that make the tag order inductive.
 module mfb_vrb_wr_formal #(
-    parameter TAG_ORDER = 0
+    parameter TAG_ORDER = 0,
+    parameter LEMMAS = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -191,6 +193,92 @@ module mfb_vrb_wr_formal #(
   always_comb begin
     if (TAG_ORDER && !init && rst_n && m_axi_awvalid && aw_taken_last && dut.aw_kind_q) begin
       assert (data_okay[dut.aw_entry_q]);
+    end
+  end
+
+  // Lemmas that make the tag order inductive: the ring, the answered data bursts as a prefix of
+  // it, the outstanding bursts in order, and the tag queue's entries all answered OKAY
+  localparam int DEPTH = VRB_WR_PACKETS;
+  localparam int PW = $clog2(DEPTH);
+  logic [DEPTH-1:0] answered;
+  logic [7:0] bursts_open;
+  logic [7:0] tags_open;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      answered <= '0;
+      bursts_open <= '0;
+      tags_open <= '0;
+    end else begin
+      if (dut.data_go) answered[dut.ring_tail] <= 1'b0;
+      if (dut.b_fire && !dut.b_kind) answered[dut.data_resp_ptr] <= 1'b1;
+      bursts_open <= bursts_open + 8'(dut.data_go || dut.tag_go) - 8'(dut.b_fire);
+      tags_open <= tags_open + 8'(dut.tag_go) - 8'(dut.tag_answer);
+    end
+  end
+
+  function automatic logic [PW-1:0] at(input logic [PW-1:0] base, input int offset);
+    return PW'(int'(base) + offset);
+  endfunction
+
+  int answered_count;
+  int data_open;
+  int tag_kinds;
+  always_comb begin
+    answered_count = 0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (i < int'(dut.ring_count) && answered[at(dut.ring_head, i)]) answered_count++;
+    end
+    data_open = 0;
+    tag_kinds = 0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (i < int'(bursts_open)) begin
+        if (dut.b_order[at(dut.b_order_rd, i)]) tag_kinds++;
+        else data_open++;
+      end
+    end
+  end
+
+  always_comb begin
+    if (TAG_ORDER && LEMMAS && !init && rst_n) begin
+      assert (int'(dut.ring_count) <= DEPTH);
+      assert (dut.ring_tail == at(dut.ring_head, int'(dut.ring_count)));
+      assert (dut.data_resp_ptr == at(dut.ring_head, answered_count));
+      for (int i = 1; i < DEPTH; i++) begin
+        if (i < int'(dut.ring_count) && answered[at(dut.ring_head, i)]) assert (answered[at(dut.ring_head, i - 1)]);
+      end
+      for (int i = 0; i < DEPTH; i++) begin
+        if (i < int'(dut.ring_count) && !answered[at(dut.ring_head, i)]) assert (!dut.ring_ended[at(dut.ring_head, i)]);
+      end
+      assert (int'(bursts_open) <= DEPTH);
+      assert (dut.b_order_wr == at(dut.b_order_rd, int'(bursts_open)));
+      assert (int'(owed) + int'(m_axi_awvalid) == int'(bursts_open));
+      assert (data_open == int'(dut.ring_count) - answered_count);
+      assert (tag_kinds == int'(tags_open));
+      assert (dut.tag_stage_ptr == at(dut.tag_resp_ptr, int'(tags_open) + int'(dut.tag_staged)));
+      assert (dut.tag_push_ptr == at(dut.tag_stage_ptr, int'(dut.tag_waiting)));
+      assert (int'(tags_open) + int'(dut.tag_staged) + int'(dut.tag_waiting) <= answered_count);
+      for (int i = 0; i < DEPTH; i++) begin
+        if (i < int'(tags_open) + int'(dut.tag_staged) + int'(dut.tag_waiting)) begin
+          assert (data_okay[dut.tag_entry[at(dut.tag_resp_ptr, i)]]);
+          assert (answered[dut.tag_entry[at(dut.tag_resp_ptr, i)]]);
+          assert (!dut.ring_ended[dut.tag_entry[at(dut.tag_resp_ptr, i)]]);
+          assert (int'(PW'(dut.tag_entry[at(dut.tag_resp_ptr, i)] - dut.ring_head)) < int'(dut.ring_count));
+        end
+        if (i >= 1 && i < int'(tags_open) + int'(dut.tag_staged) + int'(dut.tag_waiting)) begin
+          assert (PW'(dut.tag_entry[at(dut.tag_resp_ptr, i - 1)] - dut.ring_head) <
+                  PW'(dut.tag_entry[at(dut.tag_resp_ptr, i)] - dut.ring_head));
+        end
+      end
+      if (dut.tag_staged) assert (dut.tag_staged_entry == dut.tag_entry[at(dut.tag_stage_ptr, -1)]);
+      if (m_axi_awvalid) begin
+        assert (bursts_open != 0 && dut.b_order[at(dut.b_order_wr, -1)] == dut.aw_kind_q);
+        if (!dut.aw_kind_q) begin
+          assert (dut.ring_count != 0 && dut.aw_entry_q == at(dut.ring_tail, -1) && !answered[dut.aw_entry_q]);
+        end
+      end
+      if (m_axi_awvalid && dut.aw_kind_q) begin
+        assert (tags_open != 0 && dut.aw_entry_q == dut.tag_entry[at(dut.tag_resp_ptr, int'(tags_open) - 1)]);
+      end
     end
   end
 

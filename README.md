@@ -206,7 +206,7 @@ printed by the make target beside it, on the tree as submitted.
 | --- | --- | --- | --- |
 | line and branch coverage of the RTL | 90% each | 98.6% of lines (1,359 of 1,378) and 98.9% of branches (2,548 of 2,576) over both blocks; the controller alone 98.6% of lines (343 of 348) and 99.1% of branches (801 of 808) | `make ci` (`coverage-rtl`) |
 | test-plan cover points hit | every one | 48 of 48 (29 of the bank and 19 of the controller) | `make ci` (`coverage-covers`) |
-| formal proofs and cover jobs | all pass | 20 of 20 in the release run (10 of the bank and 10 of the controller, three of them cover jobs); the controller now has 12, and the three new or changed ones pass (the reader's items bounded at 22 steps, its cover job, the writer's tag order at 19 clocks); the context read-after-write proof bounded at depth 30 and the reader's slot reuse at 20 steps | `make formal`, `make formal-vrb` |
+| formal proofs and cover jobs | all pass | 20 of 20 in the release run (10 of the bank and 10 of the controller, three of them cover jobs); the controller now has 13, and the four new or changed ones pass (the reader's items bounded at 22 steps, its cover job, the writer's tag order by induction with 4 packets in flight and bounded at 19 clocks with 64); the context read-after-write proof bounded at depth 30 and the reader's slot reuse at 20 steps | `make formal`, `make formal-vrb` |
 | mutants | every one killed or proved equivalent, at most two waived | 40 of 40: 37 killed, 1 proved equivalent (m31), 2 waived as equivalent (m19, m22) | `make mutants` |
 | whole CI run on eight cores | about half an hour | 1,139 passed, 0 failed, in 28 minutes 47 seconds, with a gate-level run of the bank beside it | `.ci/run` |
 
@@ -244,9 +244,10 @@ These checks ran on the tree as submitted, on a machine of eight cores:
 These were not run:
 
 - A gate-level test of a large build's netlist, for the bank or the controller.
-- An unbounded proof of the context read-after-write order (runs did not finish), of the writer's tag order (bounded
-  at 19 clocks), of the reader's slot reuse (bounded at 20 steps on reduced sizes) or of the reader's items (bounded
-  at 22 steps on reduced sizes).
+- An unbounded proof of the context read-after-write order (runs did not finish), of the writer's tag order with
+  the small build's 64 packets in flight (bounded at 19 clocks, and proved by induction with 4), of the reader's
+  slot reuse (bounded at 20 steps on reduced sizes) or of the reader's items (bounded at 22 steps on reduced
+  sizes).
 - A new choice of the cases that run on Verilator, from coverage of this tree.
 - Timing of a path between two units as a whole, since every unit is laid out alone against the port budgets.
 
@@ -308,9 +309,10 @@ Matched-filter bank:
 
 Voltage ring-buffer controller:
 
-- The writer's "no tag before its data's OKAY" proof is bounded at 19 clocks from reset, and the reader's proof that
-  no packet is reported valid across a write to its slot is bounded at 20 steps on reduced sizes (2 channels, 2 data
-  beats, 2 reads ahead, F = 2), so it covers the first reads of a dump only. The same properties run as assertions in
+- The writer's "no tag before its data's OKAY" is proved by induction only with 4 packets in flight, and bounded at
+  19 clocks from reset with the small build's 64. The reader's proof that no packet is reported valid across a
+  write to its slot is bounded at 20 steps on reduced sizes (2 channels, 2 data beats, 2 reads ahead, F = 2), so it
+  covers the first reads of a dump only. The same properties run as assertions in
   every simulation. The reader's proof lets a write reach a slot only once the frame state shows its header, which
   is stronger than the specification's promise.
 - The specification gives the clock of a wait's tests only for the first packet of a dump that starts from idle.
