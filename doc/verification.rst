@@ -684,7 +684,7 @@ simulation. The design notes give each harness's assumptions.
    * - ``mfb_vrb_rd_items``
      - every start item taken by the reader gives one header item and then one trailer item, in order, the trailer
        only after the dump's last channel item, and nothing else outside a dump
-     - bounded, 22 steps on reduced sizes, six minutes on a loaded machine
+     - bounded, 22 steps on reduced sizes, two to six minutes with the machine's load
    * - ``mfb_vrb_dump_frame``
      - every start item gives one header pair and every end item one trailer on the dump stream, in a well-formed dump
      - PDR, unbounded

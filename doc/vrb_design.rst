@@ -571,7 +571,8 @@ valid, and that the watched packet's item is its own. The check is bounded at 20
 reset), and the cover job (``mfb_vrb_rd_reuse_cover.sby``) finds the first watched packet shown at clock 18, a few
 clocks after its recheck. So it covers every timing of writes, frame-state changes and responses around the first
 reads of a dump, but not long runs with many reads in flight, which the checker's property covers in simulation. The
-job takes two to eight minutes, depending on the machine's load, and each further clock roughly doubles the solver's
+job takes two to eight minutes, depending on the machine's load (eleven in a run beside the controller's other jobs
+on a machine loaded about three times over its cores), and each further clock roughly doubles the solver's
 time (21 steps took twelve minutes on a loaded machine). With the recheck's expiry test removed from a copy of the
 RTL, the job finds a counterexample.
 
@@ -585,8 +586,8 @@ start item waits for its header, and that ``rd_busy`` is high exactly while a du
 bound, frames stay below 16, wait limits below 8, trigger words differ only in their two low bits, and data beats
 read as zero, while tag beats stay free so that packets still come out valid or missing. PDR had not converged after
 ten minutes, so the check is bounded at 22 steps (``abc bmc3``, clocks 0 to 21 after the reset). It took six
-minutes of wall time on a machine loaded about three times over its cores (73 seconds of process time), and each
-further step roughly doubles it. The cover job
+minutes of wall time on a machine loaded about three times over its cores (73 seconds of process time) and two in a
+later run, and each further step roughly doubles it. The cover job
 (``mfb_vrb_rd_items_cover``) reaches a second dump's header after a trailer at step 18 and a valid packet's data item
 at step 20, so the bound holds a whole dump and the start of the next, but not long runs of dumps, which
 the same properties in ``mfb_vrb_rd_checker`` cover in every simulation. With the walker planted on a copy of the
