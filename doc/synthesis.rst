@@ -498,8 +498,8 @@ move these margins by some tens of picoseconds.
 On the final RTL of the second round the following ran and passed: lint (Verilator and slang), formatting and the
 elaboration check of both controller builds; every ``vrb_*`` top-level test and the unit tests of the four changed
 units in both builds (``make test-vrb_dump``, ``make test-unit_vrb_wr_large`` and so on), on the simulator and, for
-the small build's entries, on Verilator, where ``vrb_system`` fails at the bank's own reset check as before and stays
-in ``dv/known_failures.txt``; the formal jobs ``mfb_vrb_wr_ring``, ``mfb_vrb_wr_tag``, ``mfb_vrb_trig_order``,
+the small build's entries, on Verilator, where ``vrb_system`` failed at the bank's own reset check as before, a fault
+of its testbench start that has since been mended; the formal jobs ``mfb_vrb_wr_ring``, ``mfb_vrb_wr_tag``, ``mfb_vrb_trig_order``,
 ``mfb_vrb_trig_items``, ``mfb_vrb_trig_cover`` and ``mfb_vrb_regs_count``; and the mutants of the changed units
 (m35, m36, m38, m40 and m42), each killed by its test; and ``make gls-vrb`` on the small build's new netlist (see
 Gate level). No mutant's line was changed. The unit tests of the reader
