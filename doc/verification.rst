@@ -699,7 +699,7 @@ simulation. The design notes give each harness's assumptions.
      - k-induction over 6 steps with lemmas, unbounded, half a minute
    * - ``mfb_vrb_wr_tag``
      - the same on the small build's 64 packets in flight
-     - bounded, 19 clocks from reset, eight minutes on a loaded machine
+     - bounded, 19 clocks from reset, two to eight minutes with the machine's load
    * - ``mfb_vrb_regs_count``
      - every counter steps by its events, saturates and clears
      - one clock from a free state, which covers every value
