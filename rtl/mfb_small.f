@@ -38,6 +38,8 @@ rtl/mfb_bitonic_level.v
 rtl/mfb_bitonic_sort.v
 rtl/mfb_bitonic_merge.v
 rtl/mfb_topk.v
+rtl/mfb_coin_pass.v
+rtl/mfb_coin_emit.v
 rtl/mfb_coin.v
 rtl/mfb_out.v
 rtl/mfb_regs_ctrl.v
