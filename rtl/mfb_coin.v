@@ -407,6 +407,8 @@ module mfb_coin (
   // Events for the checkers: a pass ends when the list's beam takes its latest index
   wire coin_pass_end = (coin_state == ST_LATEST) && !append_we;
   wire coin_judge_end = (coin_state == ST_JUDGE_DONE);
+  wire latest_clear = (coin_state == ST_IDLE) && !cmp_held && regs_idle &&
+      !(regs_coin_drain && (lists_waiting != {(LIST_PTR_W + 1) {1'b0}}));
 
   wire [REC_IDX_W-1:0] step_index = step[REC_IDX_W-1:0];
   wire [REC_IDX_W-1:0] store_index = step_index - 1'b1;
@@ -498,7 +500,7 @@ module mfb_coin (
           end else if (regs_coin_drain && (lists_waiting != {(LIST_PTR_W + 1) {1'b0}})) begin
             coin_state <= ST_JUDGE_LOAD;
             judge_pending <= 1'b0;
-          end else if (regs_idle) begin
+          end else if (latest_clear) begin
             key_head <= {KEY_PTR_W{1'b0}};
             key_count <= {(KEY_PTR_W + 1) {1'b0}};
             latest_valid <= {MFB_BEAMS{1'b0}};

@@ -2,6 +2,7 @@
 dv/sva/mfb_bitonic_merge_checker.sv
 dv/sva/mfb_bitonic_sort_checker.sv
 dv/sva/mfb_clus_checker.sv
+dv/sva/mfb_coin_checker.sv
 dv/sva/mfb_ctx_checker.sv
 dv/sva/mfb_dec_checker.sv
 dv/sva/mfb_fir_checker.sv
@@ -19,6 +20,7 @@ dv/sva/mfb_sel_checker.sv
 dv/sva/mfb_time_checker.sv
 dv/sva/mfb_topk_checker.sv
 dv/sva/mfb_bind_clus.sv
+dv/sva/mfb_bind_coin.sv
 dv/sva/mfb_bind_ctx.sv
 dv/sva/mfb_bind_filt.sv
 dv/sva/mfb_bind_front.sv
