@@ -409,6 +409,102 @@ Each network keeps one register of K elements and a single level of K/2 comparat
 inputs are picked by a one-hot span select from the valid pipeline. The sorter and the merger take as many clocks as
 they have levels (10 and 5 in the large build), the same as the pipelines they replace.
 
+Coincidence
+~~~~~~~~~~~
+
+``mfb_coin`` sits between top-K and the ring writer. With ``COIN_CTRL.mode`` off it is only a two-entry skid buffer
+whose ready comes from a flop, so lists leave unchanged one or two clocks later and the rest of the unit stays idle.
+In the flag and drop modes an arriving list goes through four steps, one list at a time: intake into the compare
+registers, the compare pass against the key store, the end of the pass (key store upkeep, triggers, latest index)
+and judgement, and finally the move into the record store. Judged lists leave from the record store through the
+emitter, which runs on its own beside all of this.
+
+=================== ====================================== ================================================
+store               contents                               size (small / large build)
+=================== ====================================== ================================================
+compare registers   header, up to K records and their      1 + 4 / 1 + 16 records of 256 bits, in flops
+                    masks
+key store           one key per record of earlier lists:   32 / 512 keys of 127 bits (``mfb_ram_1r1w``)
+                    beam, set index, ``toa[35:4]``, lowest
+                    and highest member trial, mask
+record store        waiting lists, header first            20 / 272 records of 256 bits (``mfb_ram_1r1w``)
+mask store          judged mask and flag of each record,   20 / 272 words of 9 bits (``mfb_ram_1r1w``)
+                    at the record's own slot
+list queue          per stored list: record slot, count,   8 / 32 entries in flops
+                    first key, set index, beam, flagged
+                    count, partial bit
+latest indices      per beam: last set index and a valid   2 / 8 entries of 64 bits
+                    bit
+=================== ====================================== ================================================
+
+The key store is a FIFO in arrival order with a head pointer and a count, and its size is a power of two, so its
+pointers wrap by themselves. The key layout is in ``mfb_coin_key.vh``. The record store is a ring of its own size
+with a tail pointer and a count of the slots in use, and each list queue entry records where its list starts. The
+list queue has three pointers: the head (next list to emit), the judge pointer (oldest list not yet judged) and the
+tail. Two counts, of the waiting (not yet judged) lists and of their records, decide the forced judgements, and the
+count of all stored lists and records decides the physical room.
+
+Intake
+  ``topk_lst_ready`` is a flop that drops in the clock after the last beat of a list is taken and rises again when
+  that list has been written into the record store. The header and the records go into the compare registers, and
+  the records' masks start at zero. A list never waits in top-K for store room while the compare registers are free.
+
+Compare pass
+  The pass reads the key store from the oldest key to the newest, one key a clock, and ``mfb_coin_pass`` compares
+  each key with every held record at once. Its five stages keep one 32-bit add or compare in each:
+
+  1. the key is registered off the RAM;
+  2. low halves of Pk - Pn, Pn - Pk and Pk + ``MFB_BLOCK``, the 32-bit time difference of every record, and the
+     key's highest trial plus 2 ``COIN_TRIAL``;
+  3. high halves with the borrows and carry, the time window test (two signed compares against ``COIN_TIME`` and
+     its negation) and the two trial tests of every record, low halves of the expiry compares;
+  4. the set-index window and the high halves of the expiry compares;
+  5. the key's expiry (every other active beam's latest index above Pk + ``MFB_BLOCK``), the hit vector, and the
+     key with the new beam ORed into its mask, which goes back into the store in the next clock.
+
+  Keys of the arriving beam and expired keys give no hit. The hit vector ORs the key's beam into the held masks. The
+  key goes back whole, because the RAM has no write mask, and only when it had a hit. Each key is read and written
+  once in a pass, and no other access to the key store runs during a pass, so the read-modify-write stream needs no
+  forwarding. A pass takes one clock per stored key plus about eight clocks to empty the pipeline. While the keys stream
+  through, the unit also counts the run of expired keys at the oldest end.
+
+End of the pass
+  Two clocks of upkeep follow. The expired run at the oldest end is freed, but never past the first key of the
+  oldest waiting list. We clamp it because an empty waiting list can sit in front of a later waiting list whose keys
+  have expired, and the judge still has to read those keys. Then the oldest keys are evicted until the new list's
+  keys fit, and the new keys are appended one a clock with the masks the pass gave them. The list's triggers leave
+  on ``coin_trg_*`` in the same clocks, one per record, with the veto taken from the mask at that point. Only after
+  the last key write does the beam's latest index take the list's set index. That clock is the pass end that the
+  checker watches.
+
+Judgement
+  The judge looks at the oldest waiting list. It loads the list's set index and beam from the list queue, compares
+  the index with every beam's latest index (low and high halves in one clock, the rule in the next), and judges the
+  list when the rule holds, when ``regs_coin_drain`` is high, or when the list now in the compare registers would
+  not fit beside the waiting lists (records or list count). A judgement reads the list's keys from the key store,
+  writes each mask with its interference flag into the mask store, counts the flags, and then writes the flagged
+  count and the partial bit into the list queue and pulses the counters. The loop repeats with the next waiting list
+  until one is left waiting. With the drain high the FSM also runs this loop from idle, so lists that were waiting
+  when the drain rose are judged in arrival order.
+
+Store and emit
+  After the judge loop the new list waits until the record store has room for its 1 + n records and the list queue
+  has a free entry, then it is written header first, one record a clock, and the compare registers are released.
+  The judge loop runs once more, which judges the new list at once when its rule already holds (a single active
+  beam, the last beam of a period, or the drain). ``mfb_coin_emit`` reads the oldest judged list from the record
+  store and the mask store together and fills in the coincidence fields. The header gets the kept count, the partial
+  bit and the flagged and removed counts, and each record its mask and flag. In the drop mode a flagged record is
+  read but not queued, and ``last`` goes on the header of a list left with no record. The emitter has a two-entry
+  output queue and issues a read only while the queue and the read in flight leave room, so it sends about one
+  record every two clocks, which is as fast as the ring writer takes them. The list's slots are given back as soon
+  as its last read is issued.
+
+For example, take two active beams with K = 4 and an empty key store. List (0, P) arrives with two records and runs
+an empty pass, appends two keys and sets beam 0's latest index to P. Its rule needs beam 1 at P or above, so it waits
+in the record store. List (1, P) then runs a pass over the two keys, and a coinciding pair sets bit 1 in the stored
+key and bit 0 in the held record. After its pass beam 1's latest index is P, so the judge takes (0, P) with the key's
+final mask, and then (1, P) right after it has entered the record store. Both lists leave in that order.
+
 Ring writer and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
