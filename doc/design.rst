@@ -424,7 +424,7 @@ store               contents                               size (small / large b
 =================== ====================================== ================================================
 compare registers   header, up to K records and their      1 + 4 / 1 + 16 records of 256 bits, in flops
                     masks
-key store           one key per record of earlier lists:   32 / 512 keys of 127 bits (``mfb_ram_1r1w``)
+key store           one key per record of earlier lists:   32 / 512 keys of 128 bits (``mfb_ram_1r1w``)
                     beam, set index, ``toa[35:4]``, lowest
                     and highest member trial, mask
 record store        waiting lists, header first            20 / 272 records of 256 bits (``mfb_ram_1r1w``)

@@ -538,6 +538,7 @@ module mfb_coin (
             append_we <= 1'b1;
             append_addr <= key_tail + {{(KEY_PTR_W - N_W) {1'b0}}, step_index};
             append_key <= {
+              1'b0,
               cmp_mask[step_index],
               cmp_rec[step_index][MFB_CR_TRIAL_HI_LSB+:MFB_TRIAL_W],
               cmp_rec[step_index][MFB_CR_TRIAL_LO_LSB+:MFB_TRIAL_W],

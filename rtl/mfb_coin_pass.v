@@ -165,7 +165,7 @@ module mfb_coin_pass (
   reg [HALF_W-1:0] behind_lo_s3;
   reg [HALF_W:0] ahead_hi_s3;
   reg [HALF_W:0] behind_hi_s3;
-  reg [HALF_W:0] bound_hi_s3;
+  reg [HALF_W-1:0] bound_hi_s3;
   reg [MFB_BEAMS-1:0] later_lo_s3;
   reg [K-1:0] near_s3;
 
@@ -193,7 +193,8 @@ module mfb_coin_pass (
         {{HALF_W{1'b0}}, ahead_lo_s2[HALF_W]};
     behind_hi_s3 <= {1'b0, pass_index[MFB_INDEX_W-1:HALF_W]} - {1'b0, key_index_hi_s2} -
         {{HALF_W{1'b0}}, behind_lo_s2[HALF_W]};
-    bound_hi_s3 <= {1'b0, key_index_hi_s2} + {{HALF_W{1'b0}}, bound_lo_s2[HALF_W]};
+    // The bound wraps at 64 bits, as the specification's unsigned sum does
+    bound_hi_s3 <= key_index_hi_s2 + {{(HALF_W - 1) {1'b0}}, bound_lo_s2[HALF_W]};
     for (beam = 0; beam < MFB_BEAMS; beam = beam + 1) begin
       later_lo_s3[beam] <= pass_latest[beam*MFB_INDEX_W+:HALF_W] > bound_lo_s2[HALF_W-1:0];
     end
@@ -219,8 +220,8 @@ module mfb_coin_pass (
         ((behind_hi_s3 == {(HALF_W + 1) {1'b0}}) && (behind_lo_s3 <= WINDOW));
     later_lo_s4 <= later_lo_s3;
     for (beam = 0; beam < MFB_BEAMS; beam = beam + 1) begin
-      later_hi_s4[beam] <= {1'b0, pass_latest[beam*MFB_INDEX_W+HALF_W+:HALF_W]} > bound_hi_s3;
-      equal_hi_s4[beam] <= {1'b0, pass_latest[beam*MFB_INDEX_W+HALF_W+:HALF_W]} == bound_hi_s3;
+      later_hi_s4[beam] <= pass_latest[beam*MFB_INDEX_W+HALF_W+:HALF_W] > bound_hi_s3;
+      equal_hi_s4[beam] <= pass_latest[beam*MFB_INDEX_W+HALF_W+:HALF_W] == bound_hi_s3;
     end
     near_s4 <= near_s3;
   end
@@ -232,7 +233,8 @@ module mfb_coin_pass (
   wire [MFB_BEAM_W-1:0] key_beam_s4 = key_s4[MFB_KEY_BEAM_LSB+:MFB_BEAM_W];
   wire [MFB_COIN_MASK_W-1:0] key_mask_s4 = key_s4[MFB_KEY_MASK_LSB+:MFB_COIN_MASK_W];
 
-  // A key expires when every other active beam is past its window
+  // A key expires when every other active beam is past its window, and stays expired
+  wire was_expired_s4 = key_s4[MFB_KEY_EXPIRED_BIT];
   reg expired_s4;
 
   always @(*) begin
@@ -246,7 +248,7 @@ module mfb_coin_pass (
     end
   end
 
-  wire takes_part_s4 = !expired_s4 && window_s4 && (key_beam_s4 != pass_beam);
+  wire takes_part_s4 = !expired_s4 && !was_expired_s4 && window_s4 && (key_beam_s4 != pass_beam);
   wire [K-1:0] hit_s4 = takes_part_s4 ? (near_s4 & pass_rec_valid) : {K{1'b0}};
   wire [MFB_COIN_MASK_W-1:0] new_bit = {{(MFB_COIN_MASK_W - 1) {1'b0}}, 1'b1} << pass_beam;
 
@@ -256,17 +258,19 @@ module mfb_coin_pass (
       pass_wb_valid  <= 1'b0;
     end else begin
       pass_hit_valid <= valid_s4;
-      pass_wb_valid  <= valid_s4 && (hit_s4 != {K{1'b0}});
+      pass_wb_valid  <= valid_s4 && ((hit_s4 != {K{1'b0}}) || (expired_s4 && !was_expired_s4));
     end
   end
 
   always @(posedge clk) begin
     pass_hit <= hit_s4;
     pass_hit_beam <= key_beam_s4;
-    pass_expired <= expired_s4;
+    pass_expired <= expired_s4 || was_expired_s4;
     pass_wb_addr <= addr_s4;
     pass_wb_key <= key_s4;
-    pass_wb_key[MFB_KEY_MASK_LSB+:MFB_COIN_MASK_W] <= key_mask_s4 | new_bit;
+    pass_wb_key[MFB_KEY_MASK_LSB+:MFB_COIN_MASK_W] <= key_mask_s4 |
+        ((hit_s4 != {K{1'b0}}) ? new_bit : {MFB_COIN_MASK_W{1'b0}});
+    pass_wb_key[MFB_KEY_EXPIRED_BIT] <= expired_s4 || was_expired_s4;
   end
 
 endmodule
