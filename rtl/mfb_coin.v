@@ -119,11 +119,22 @@ module mfb_coin (
     end
   endfunction
 
-  wire coin_on = (regs_coin_mode != MFB_COIN_MODE_OFF);
-  wire coin_drop = (regs_coin_mode == MFB_COIN_MODE_DROP);
+  // The mode only changes while idle, so a registered copy steers the ports
+  reg coin_on;
+  reg coin_drop;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coin_on   <= 1'b0;
+      coin_drop <= 1'b0;
+    end else begin
+      coin_on   <= (regs_coin_mode != MFB_COIN_MODE_OFF);
+      coin_drop <= (regs_coin_mode == MFB_COIN_MODE_DROP);
+    end
+  end
 
   // Ports open one clock after reset
-  reg  coin_live;
+  reg coin_live;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -314,7 +325,14 @@ module mfb_coin (
   wire [KEY_PTR_W-1:0] waiting_keys_at = list_key_base[list_judge] - key_head;
   wire [KEY_PTR_W:0] key_free_limit = (lists_waiting != {(LIST_PTR_W + 1) {1'b0}}) ?
       {1'b0, waiting_keys_at} : key_count;
-  wire [KEY_PTR_W:0] key_free = (prefix_count < key_free_limit) ? prefix_count : key_free_limit;
+  // The limit is registered during the pass, because its inputs stay put until the pass ends
+  reg [KEY_PTR_W:0] key_free_limit_q;
+
+  always @(posedge clk) begin
+    key_free_limit_q <= key_free_limit;
+  end
+
+  wire [KEY_PTR_W:0] key_free = (prefix_count < key_free_limit_q) ? prefix_count : key_free_limit_q;
 
   wire [KEY_PTR_W+1:0] key_need = {1'b0, key_count} + {{(KEY_PTR_W + 1 - N_W) {1'b0}}, cmp_count};
   wire key_evict = key_need > {1'b0, KEYS};
