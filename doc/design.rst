@@ -412,8 +412,10 @@ they have levels (10 and 5 in the large build), the same as the pipelines they r
 Coincidence
 ~~~~~~~~~~~
 
-``mfb_coin`` sits between top-K and the ring writer. With ``COIN_CTRL.mode`` off it is only a two-entry skid buffer
-whose ready comes from a flop, so lists leave unchanged one or two clocks later and the rest of the unit stays idle.
+``mfb_coin`` sits between top-K and the ring writer. With ``COIN_CTRL.mode`` off the arriving beats go straight into
+the emitter's two-entry output queue, whose ready comes from flops, so lists leave unchanged one clock later and the
+rest of the unit stays idle. The mode is registered inside the unit, because it only changes while idle, and every
+output is driven from a flop.
 In the flag and drop modes an arriving list goes through four steps, one list at a time: intake into the compare
 registers, the compare pass against the key store, the end of the pass (key store upkeep, triggers, latest index)
 and judgement, and finally the move into the record store. Judged lists leave from the record store through the
@@ -438,7 +440,9 @@ latest indices      per beam: last set index and a valid   2 / 8 entries of 64 b
 =================== ====================================== ================================================
 
 The key store is a FIFO in arrival order with a head pointer and a count, and its size is a power of two, so its
-pointers wrap by themselves. The key layout is in ``mfb_coin_key.vh``. The record store is a ring of its own size
+pointers wrap by themselves. The record and mask stores are instantiated 32 and 512 deep, the next power of two,
+because synthesis refuses a read address that can pass the end of the array. Only the first 20 or 272 slots are
+used, so the large build carries three rows of register file macros that are never written. The key layout is in ``mfb_coin_key.vh``. The record store is a ring of its own size
 with a tail pointer and a count of the slots in use, and each list queue entry records where its list starts. The
 list queue has three pointers: the head (next list to emit), the judge pointer (oldest list not yet judged) and the
 tail. Two counts, of the waiting (not yet judged) lists and of their records, decide the forced judgements, and the

@@ -2,7 +2,7 @@
 // compare registers and runs a pass over the key store, one key a clock, after which its keys are
 // appended and its triggers leave. Lists are then judged in arrival order as the other beams'
 // latest set indices allow, and stream from the record store to the ring writer once judged.
-// With the mode off, lists pass through a two-entry skid buffer unchanged.
+// With the mode off, lists pass through the emitter's two-entry output queue unchanged.
 module mfb_coin (
     clk,
     rst_n,
@@ -77,7 +77,6 @@ module mfb_coin (
   output wire coin_idle;
 
   localparam K = MFB_TOPK;
-  localparam SKID_W = MFB_REC_W + 2;
   localparam FLAG_W = MFB_COIN_MASK_W + 1;
   localparam TIME_W = MFB_COIN_KEY_TIME_W;
   localparam HALF_W = MFB_INDEX_W / 2;
@@ -90,6 +89,7 @@ module mfb_coin (
   localparam [REC_PTR_W:0] RECS = MFB_COIN_RECS;
   localparam [LIST_PTR_W:0] LISTS = MFB_COIN_LISTS;
   localparam [REC_PTR_W-1:0] LAST_SLOT = MFB_COIN_RECS - 1;
+  localparam REC_SLOTS = 1 << REC_PTR_W;
 
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_PASS = 4'd1;
@@ -150,41 +150,6 @@ module mfb_coin (
   always @(posedge clk) begin
     for (beam = 0; beam < MFB_BEAMS; beam = beam + 1) begin
       active[beam] <= beam < regs_active_beams;
-    end
-  end
-
-  // ------------------------------------------------------------------
-  // Pass-through with the mode off
-  // ------------------------------------------------------------------
-
-  reg skid_main_valid;
-  reg [SKID_W-1:0] skid_main;
-  reg skid_spare_valid;
-  reg [SKID_W-1:0] skid_spare;
-
-  wire skid_ready = coin_live && !skid_spare_valid;
-  wire skid_take = topk_lst_valid && !coin_on && skid_ready;
-  wire skid_give = skid_main_valid && coin_lst_ready;
-  wire skid_shift = skid_give || !skid_main_valid;
-  wire [SKID_W-1:0] skid_in = {topk_lst_first, topk_lst_last, topk_lst_rec};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      skid_main_valid  <= 1'b0;
-      skid_spare_valid <= 1'b0;
-    end else if (skid_shift) begin
-      skid_main_valid  <= skid_spare_valid || skid_take;
-      skid_spare_valid <= 1'b0;
-    end else if (skid_take) begin
-      skid_spare_valid <= 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (skid_shift) begin
-      skid_main <= skid_spare_valid ? skid_spare : skid_in;
-    end else if (skid_take) begin
-      skid_spare <= skid_in;
     end
   end
 
@@ -760,9 +725,11 @@ module mfb_coin (
   wire [MFB_REC_W-1:0] emit_rd_rec;
   wire [FLAG_W-1:0] emit_rd_mask;
 
+  // The record and mask stores are built a power of two deep, so that no read can pass the
+  // end of the array in synthesis. The slots above MFB_COIN_RECS are never used.
   mfb_ram_1r1w #(
       .WIDTH (MFB_REC_W),
-      .DEPTH (MFB_COIN_RECS),
+      .DEPTH (REC_SLOTS),
       .ADDR_W(REC_PTR_W)
   ) u_record_store (
       .clk      (clk),
@@ -776,7 +743,7 @@ module mfb_coin (
 
   mfb_ram_1r1w #(
       .WIDTH (FLAG_W),
-      .DEPTH (MFB_COIN_RECS),
+      .DEPTH (REC_SLOTS),
       .ADDR_W(REC_PTR_W)
   ) u_mask_store (
       .clk      (clk),
@@ -792,43 +759,39 @@ module mfb_coin (
   // Emission of judged lists
   // ------------------------------------------------------------------
 
-  wire emit_lst_valid;
-  wire [MFB_REC_W-1:0] emit_lst_rec;
-  wire emit_lst_first;
-  wire emit_lst_last;
   wire emit_idle;
+  wire bypass_ready;
 
   mfb_coin_emit u_emit (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .emit_drop     (coin_drop),
-      .emit_ready    (lists_judged != {(LIST_PTR_W + 1) {1'b0}}),
-      .emit_base     (list_rec_base[list_head]),
-      .emit_count    (emit_count),
-      .emit_flagged  (list_flagged[list_head]),
-      .emit_partial  (list_partial[list_head]),
-      .emit_done     (emit_done),
-      .emit_rd_en    (emit_rd_en),
-      .emit_rd_addr  (emit_rd_addr),
-      .emit_rd_rec   (emit_rd_rec),
-      .emit_rd_mask  (emit_rd_mask),
-      .coin_lst_valid(emit_lst_valid),
-      .coin_lst_ready(coin_lst_ready && coin_on),
-      .coin_lst_rec  (emit_lst_rec),
-      .coin_lst_first(emit_lst_first),
-      .coin_lst_last (emit_lst_last),
-      .emit_idle     (emit_idle)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .emit_drop        (coin_drop),
+      .emit_ready       (lists_judged != {(LIST_PTR_W + 1) {1'b0}}),
+      .emit_base        (list_rec_base[list_head]),
+      .emit_count       (emit_count),
+      .emit_flagged     (list_flagged[list_head]),
+      .emit_partial     (list_partial[list_head]),
+      .emit_done        (emit_done),
+      .emit_rd_en       (emit_rd_en),
+      .emit_rd_addr     (emit_rd_addr),
+      .emit_rd_rec      (emit_rd_rec),
+      .emit_rd_mask     (emit_rd_mask),
+      .emit_bypass_valid(topk_lst_valid && !coin_on),
+      .emit_bypass_ready(bypass_ready),
+      .emit_bypass_beat ({topk_lst_first, topk_lst_last, topk_lst_rec}),
+      .coin_lst_valid   (coin_lst_valid),
+      .coin_lst_ready   (coin_lst_ready),
+      .coin_lst_rec     (coin_lst_rec),
+      .coin_lst_first   (coin_lst_first),
+      .coin_lst_last    (coin_lst_last),
+      .emit_idle        (emit_idle)
   );
 
   // ------------------------------------------------------------------
   // Outputs
   // ------------------------------------------------------------------
 
-  assign topk_lst_ready = coin_on ? intake_open : skid_ready;
-  assign coin_lst_valid = coin_on ? emit_lst_valid : skid_main_valid;
-  assign coin_lst_first = coin_on ? emit_lst_first : skid_main[SKID_W-1];
-  assign coin_lst_last = coin_on ? emit_lst_last : skid_main[SKID_W-2];
-  assign coin_lst_rec = coin_on ? emit_lst_rec : skid_main[MFB_REC_W-1:0];
+  assign topk_lst_ready = coin_live && (coin_on ? intake_open : bypass_ready);
 
   assign coin_trg_valid = trg_valid;
   assign coin_trg_rec = trg_rec;
@@ -838,7 +801,7 @@ module mfb_coin (
   assign coin_cnt_drop = cnt_drop;
   assign coin_cnt_partial = cnt_partial;
 
-  assign coin_idle = !skid_main_valid && !skid_spare_valid && !cmp_open && !cmp_held &&
+  assign coin_idle = !cmp_open && !cmp_held &&
       (coin_state == ST_IDLE) && (lists_stored == {(LIST_PTR_W + 1) {1'b0}}) && emit_idle &&
       !trg_valid;
 

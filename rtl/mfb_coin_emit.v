@@ -1,6 +1,7 @@
 // List emitter of the coincidence stage. The oldest judged list is read from the record store one
 // record a clock, with each record's judged mask and flag, and leaves through a two-entry queue.
-// The header gets the judged counts, and in the drop mode flagged records are left out.
+// The header gets the judged counts, and in the drop mode flagged records are left out. With the
+// mode off the same queue carries the arriving beats straight through.
 module mfb_coin_emit (
     clk,
     rst_n,
@@ -15,6 +16,9 @@ module mfb_coin_emit (
     emit_rd_addr,
     emit_rd_rec,
     emit_rd_mask,
+    emit_bypass_valid,
+    emit_bypass_ready,
+    emit_bypass_beat,
     coin_lst_valid,
     coin_lst_ready,
     coin_lst_rec,
@@ -47,6 +51,11 @@ module mfb_coin_emit (
   output reg [MFB_REC_PTR_W-1:0] emit_rd_addr;
   input wire [MFB_REC_W-1:0] emit_rd_rec;
   input wire [FLAG_W-1:0] emit_rd_mask;
+
+  // Beats passed through unchanged with the mode off, first and last above the record
+  input wire emit_bypass_valid;
+  output wire emit_bypass_ready;
+  input wire [ENTRY_W-1:0] emit_bypass_beat;
 
   output wire coin_lst_valid;
   input wire coin_lst_ready;
@@ -145,7 +154,9 @@ module mfb_coin_emit (
     end
   end
 
-  wire queue_push = fetch_valid && fetch_keep;
+  assign emit_bypass_ready = (queue_count != 2'd2);
+  wire bypass_push = emit_bypass_valid && emit_bypass_ready;
+  wire queue_push = (fetch_valid && fetch_keep) || bypass_push;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -167,7 +178,8 @@ module mfb_coin_emit (
 
   always @(posedge clk) begin
     if (queue_push) begin
-      queue_entry[queue_wr] <= {fetch_header, fetch_last, fetch_rec};
+      queue_entry[queue_wr] <= bypass_push ? emit_bypass_beat :
+          {fetch_header, fetch_last, fetch_rec};
     end
   end
 

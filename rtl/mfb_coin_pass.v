@@ -79,11 +79,15 @@ module mfb_coin_pass (
   reg signed [TIME_W-1:0] time_low;
   reg [WIDE_W-1:0] trial_span;
   reg [K*WIDE_W-1:0] rec_hi_wide;
+  reg [HALF_W:0] index_hi_up;
+  reg [HALF_W:0] index_hi_down;
 
   always @(posedge clk) begin
-    time_high  <= {{(TIME_W - MFB_COIN_TIME_W) {1'b0}}, regs_coin_time};
-    time_low   <= -{{(TIME_W - MFB_COIN_TIME_W) {1'b0}}, regs_coin_time};
+    time_high <= {{(TIME_W - MFB_COIN_TIME_W) {1'b0}}, regs_coin_time};
+    time_low <= -{{(TIME_W - MFB_COIN_TIME_W) {1'b0}}, regs_coin_time};
     trial_span <= {1'b0, regs_coin_trial, 1'b0};
+    index_hi_up <= {1'b0, pass_index[MFB_INDEX_W-1:HALF_W]} + 1'b1;
+    index_hi_down <= {1'b0, pass_index[MFB_INDEX_W-1:HALF_W]} - 1'b1;
     for (rec = 0; rec < K; rec = rec + 1) begin
       rec_hi_wide[rec*WIDE_W+:WIDE_W] <= {2'b00, pass_rec_hi[rec*MFB_TRIAL_W+:MFB_TRIAL_W]} +
           trial_span;
@@ -125,11 +129,13 @@ module mfb_coin_pass (
   end
 
   wire [HALF_W-1:0] key_index_lo_s1 = key_s1[MFB_KEY_INDEX_LSB+:HALF_W];
+  wire [HALF_W-1:0] key_index_hi_s1 = key_s1[MFB_KEY_INDEX_LSB+HALF_W+:HALF_W];
   wire [TIME_W-1:0] key_time_s1 = key_s1[MFB_KEY_TIME_LSB+:TIME_W];
   wire [MFB_TRIAL_W-1:0] key_hi_s1 = key_s1[MFB_KEY_HI_LSB+:MFB_TRIAL_W];
 
   // ------------------------------------------------------------------
-  // Stage 2: low halves of the index differences and of the expiry bound, time differences
+  // Stage 2: low halves of the index differences and of the expiry bound, time differences.
+  // The high halves of the differences are only tested for 0 and 1 apart, so they need no add.
   // ------------------------------------------------------------------
 
   reg [MFB_KEY_W-1:0] key_s2;
@@ -137,6 +143,9 @@ module mfb_coin_pass (
   reg [HALF_W:0] ahead_lo_s2;
   reg [HALF_W:0] behind_lo_s2;
   reg [HALF_W:0] bound_lo_s2;
+  reg hi_same_s2;
+  reg hi_above_s2;
+  reg hi_below_s2;
   reg [K*TIME_W-1:0] time_diff_s2;
   reg [WIDE_W-1:0] key_hi_wide_s2;
 
@@ -146,6 +155,9 @@ module mfb_coin_pass (
     ahead_lo_s2 <= {1'b0, key_index_lo_s1} - {1'b0, pass_index[HALF_W-1:0]};
     behind_lo_s2 <= {1'b0, pass_index[HALF_W-1:0]} - {1'b0, key_index_lo_s1};
     bound_lo_s2 <= {1'b0, key_index_lo_s1} + {1'b0, WINDOW};
+    hi_same_s2 <= key_index_hi_s1 == pass_index[MFB_INDEX_W-1:HALF_W];
+    hi_above_s2 <= {1'b0, key_index_hi_s1} == index_hi_up;
+    hi_below_s2 <= {1'b0, key_index_hi_s1} == index_hi_down;
     for (rec = 0; rec < K; rec = rec + 1) begin
       time_diff_s2[rec*TIME_W+:TIME_W] <= pass_rec_time[rec*TIME_W+:TIME_W] - key_time_s1;
     end
@@ -163,8 +175,8 @@ module mfb_coin_pass (
   reg [MFB_KEY_PTR_W-1:0] addr_s3;
   reg [HALF_W-1:0] ahead_lo_s3;
   reg [HALF_W-1:0] behind_lo_s3;
-  reg [HALF_W:0] ahead_hi_s3;
-  reg [HALF_W:0] behind_hi_s3;
+  reg ahead_near_s3;
+  reg behind_near_s3;
   reg [HALF_W-1:0] bound_hi_s3;
   reg [MFB_BEAMS-1:0] later_lo_s3;
   reg [K-1:0] near_s3;
@@ -189,10 +201,8 @@ module mfb_coin_pass (
     addr_s3 <= addr_s2;
     ahead_lo_s3 <= ahead_lo_s2[HALF_W-1:0];
     behind_lo_s3 <= behind_lo_s2[HALF_W-1:0];
-    ahead_hi_s3 <= {1'b0, key_index_hi_s2} - {1'b0, pass_index[MFB_INDEX_W-1:HALF_W]} -
-        {{HALF_W{1'b0}}, ahead_lo_s2[HALF_W]};
-    behind_hi_s3 <= {1'b0, pass_index[MFB_INDEX_W-1:HALF_W]} - {1'b0, key_index_hi_s2} -
-        {{HALF_W{1'b0}}, behind_lo_s2[HALF_W]};
+    ahead_near_s3 <= ahead_lo_s2[HALF_W] ? hi_above_s2 : hi_same_s2;
+    behind_near_s3 <= behind_lo_s2[HALF_W] ? hi_below_s2 : hi_same_s2;
     // The bound wraps at 64 bits, as the specification's unsigned sum does
     bound_hi_s3 <= key_index_hi_s2 + {{(HALF_W - 1) {1'b0}}, bound_lo_s2[HALF_W]};
     for (beam = 0; beam < MFB_BEAMS; beam = beam + 1) begin
@@ -216,8 +226,8 @@ module mfb_coin_pass (
   always @(posedge clk) begin
     key_s4 <= key_s3;
     addr_s4 <= addr_s3;
-    window_s4 <= ((ahead_hi_s3 == {(HALF_W + 1) {1'b0}}) && (ahead_lo_s3 <= WINDOW)) ||
-        ((behind_hi_s3 == {(HALF_W + 1) {1'b0}}) && (behind_lo_s3 <= WINDOW));
+    window_s4 <= (ahead_near_s3 && (ahead_lo_s3 <= WINDOW)) ||
+        (behind_near_s3 && (behind_lo_s3 <= WINDOW));
     later_lo_s4 <= later_lo_s3;
     for (beam = 0; beam < MFB_BEAMS; beam = beam + 1) begin
       later_hi_s4[beam] <= pass_latest[beam*MFB_INDEX_W+HALF_W+:HALF_W] > bound_hi_s3;

@@ -350,3 +350,25 @@ async def idle_clears_keys_and_latest_indices(dut):
     await bench.settle()
     await bench.wait_idle()
     assert bench.lists[2:] == [judged(list_c, [0], 1, False), judged(list_d, [0], 1, False)]
+
+
+@cocotb.test()
+async def window_across_a_32_bit_boundary(dut):
+    """Set indices on both sides of 2^32: 3/4 block apart they coincide both ways round, 5/4 apart not."""
+    bench = CoinBench(dut, seed=19)
+    await bench.start(MODE_FLAG)
+    edge = 1 << 32
+    block = bench.block
+    list_b = make_list(edge + block // 2, 1, [candidate(5000, 3, 3, 1, extra=1)])
+    list_a = make_list(edge - block // 4, 0, [candidate(5000, 3, 3, 0, extra=2)])
+    list_c = make_list(edge + block, 1, [candidate(5000, 3, 3, 1, extra=3)])
+    list_d = make_list(edge + block, 0, [])
+    for lst in (list_b, list_a, list_c):
+        await bench.send(lst)
+        await bench.settle()
+    assert bench.lists == [], "a list left before beam 0 reached its set index"
+    await bench.send(list_d)
+    await bench.settle()
+    await bench.wait_idle()
+    assert bench.lists == [judged(list_b, [0b01], 1, False), judged(list_a, [0b10], 1, False),
+                           judged(list_c, [0b00], 1, False), judged(list_d, [], 1, False)]
