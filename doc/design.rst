@@ -416,6 +416,7 @@ Coincidence
 the emitter's two-entry output queue, whose ready comes from flops, so lists leave unchanged one clock later and the
 rest of the unit stays idle. The mode is registered inside the unit, because it only changes while idle, and every
 output is driven from a flop.
+
 In the flag and drop modes an arriving list goes through four steps, one list at a time: intake into the compare
 registers, the compare pass against the key store, the end of the pass (key store upkeep, triggers, latest index)
 and judgement, and finally the move into the record store. Judged lists leave from the record store through the
@@ -442,11 +443,12 @@ latest indices      per beam: last set index and a valid   2 / 8 entries of 64 b
 The key store is a FIFO in arrival order with a head pointer and a count, and its size is a power of two, so its
 pointers wrap by themselves. The record and mask stores are instantiated 32 and 512 deep, the next power of two,
 because synthesis refuses a read address that can pass the end of the array. Only the first 20 or 272 slots are
-used, so the large build carries three rows of register file macros that are never written. The key layout is in ``mfb_coin_key.vh``. The record store is a ring of its own size
-with a tail pointer and a count of the slots in use, and each list queue entry records where its list starts. The
-list queue has three pointers: the head (next list to emit), the judge pointer (oldest list not yet judged) and the
-tail. Two counts, of the waiting (not yet judged) lists and of their records, decide the forced judgements, and the
-count of all stored lists and records decides the physical room.
+used, so in the large build each of the two stores carries three rows of register file macros that are never
+written. The key layout is in ``mfb_coin_key.vh``. The record store is a ring of its own size with a tail pointer
+and a count of the slots in use, and each list queue entry records where its list starts. The list queue has three
+pointers: the head (next list to emit), the judge pointer (oldest list not yet judged) and the tail. Two counts, of
+the waiting (not yet judged) lists and of their records, decide the forced judgements, and the count of all stored
+lists and records decides the physical room.
 
 Intake
   ``topk_lst_ready`` is a flop that drops in the clock after the last beat of a list is taken and rises again when
@@ -458,19 +460,25 @@ Compare pass
   each key with every held record at once. Its five stages keep one 32-bit add or compare in each:
 
   1. the key is registered off the RAM;
-  2. low halves of Pk - Pn, Pn - Pk and Pk + ``MFB_BLOCK``, the 32-bit time difference of every record, and the
-     key's highest trial plus 2 ``COIN_TRIAL``;
-  3. high halves with the borrows and carry, the time window test (two signed compares against ``COIN_TIME`` and
-     its negation) and the two trial tests of every record, low halves of the expiry compares;
+  2. low halves of Pk - Pn, Pn - Pk and Pk + ``MFB_BLOCK``, equality of the high halves of Pk and Pn, and of Pk's
+     high half with Pn's plus and minus one, the 32-bit time difference of every record, and the key's highest trial
+     plus 2 ``COIN_TRIAL``;
+  3. the borrows of the low halves pick which high-half test applies, the high half of the expiry bound takes its
+     carry, and the time window (two signed compares against ``COIN_TIME`` and its negation) and the two trial tests
+     of every record are made, with the low halves of the expiry compares;
   4. the set-index window and the high halves of the expiry compares;
-  5. the key's expiry (every other active beam's latest index above Pk + ``MFB_BLOCK``), the hit vector, and the
-     key with the new beam ORed into its mask, which goes back into the store in the next clock.
+  5. the key's expiry (every other active beam's latest index above Pk + ``MFB_BLOCK``, wrapping at 64 bits), the
+     hit vector, and the key with the new beam ORed into its mask, which goes back into the store in the next clock.
 
-  Keys of the arriving beam and expired keys give no hit. The hit vector ORs the key's beam into the held masks. The
-  key goes back whole, because the RAM has no write mask, and only when it had a hit. Each key is read and written
-  once in a pass, and no other access to the key store runs during a pass, so the read-modify-write stream needs no
-  forwarding. A pass takes one clock per stored key plus about eight clocks to empty the pipeline. While the keys stream
-  through, the unit also counts the run of expired keys at the oldest end.
+  The high halves of the two index differences are never formed. The window only asks whether a difference is below
+  2^32, which holds when the high halves are equal and the low half did not borrow, or when they are one apart in the
+  right direction and it did. Keys of the arriving beam and expired keys give no hit. The hit vector ORs the key's
+  beam into the held masks. The key goes back whole, because the RAM has no write mask, when it had a hit or has just
+  expired. An expired key is marked in the store and takes part in no later pass, so its mask stays as it was even if
+  a beam's latest index goes down again. Each key is read and written once in a pass, and no other access to the key
+  store runs during a pass, so the read-modify-write stream needs no forwarding. A pass takes one clock per stored
+  key plus about eight clocks to empty the pipeline. While the keys stream through, the unit also counts the run of
+  expired keys at the oldest end.
 
 End of the pass
   Two clocks of upkeep follow. The expired run at the oldest end is freed, but never past the first key of the
