@@ -776,7 +776,7 @@ module mfb_coin (
       .emit_rd_addr     (emit_rd_addr),
       .emit_rd_rec      (emit_rd_rec),
       .emit_rd_mask     (emit_rd_mask),
-      .emit_bypass_valid(topk_lst_valid && !coin_on),
+      .emit_bypass_valid(topk_lst_valid && coin_live && !coin_on),
       .emit_bypass_ready(bypass_ready),
       .emit_bypass_beat ({topk_lst_first, topk_lst_last, topk_lst_rec}),
       .coin_lst_valid   (coin_lst_valid),
