@@ -372,3 +372,60 @@ async def window_across_a_32_bit_boundary(dut):
     await bench.wait_idle()
     assert bench.lists == [judged(list_b, [0b01], 1, False), judged(list_a, [0b10], 1, False),
                            judged(list_c, [0b00], 1, False), judged(list_d, [], 1, False)]
+
+
+@cocotb.test()
+async def list_limit_forces_partial_judgement(dut):
+    """Empty lists of one beam fill the list limit long before the record limit, and then force the oldest out."""
+    bench = CoinBench(dut, seed=21)
+    await bench.start(MODE_DROP)
+    limit = 4 * bench.beams
+    sent = [make_list(number * bench.block, 0, []) for number in range(limit + 2)]
+    for lst in sent:
+        await bench.send(lst)
+        await bench.settle()
+    assert bench.lists == [judged(lst, [], 1, True, partial=1) for lst in sent[:2]]
+    dut.regs_coin_drain.value = 1
+    await bench.wait_idle()
+    assert bench.lists == [judged(lst, [], 1, True, partial=1) for lst in sent]
+    assert bench.counts == {"flag": 0, "drop": 0, "partial": len(sent)}
+
+
+@cocotb.test()
+async def reset_in_mid_traffic_then_first_cycle(dut):
+    """A reset with lists held and one arriving empties the stage; a list offered as it ends starts afresh."""
+    bench = CoinBench(dut, seed=23)
+    await bench.start(MODE_FLAG)
+    list_a = make_list(0, 0, [candidate(1000, 5, 7, 0, extra=1)])
+    await bench.send(list_a)
+    await bench.settle()
+    list_b = make_list(0, 0, [candidate(1200, 5, 7, 0, extra=2), candidate(1300, 5, 7, 0, extra=3)])
+    dut.topk_lst_valid.value = 1
+    dut.topk_lst_rec.value = list_b[0]
+    dut.topk_lst_first.value = 1
+    dut.topk_lst_last.value = 0
+    await RisingEdge(dut.clk)
+    dut.topk_lst_rec.value = list_b[1]
+    dut.topk_lst_first.value = 0
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 0
+    dut.topk_lst_valid.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+        assert not dut.topk_lst_ready.value and not dut.coin_lst_valid.value and not dut.coin_trg_valid.value
+    bench.lists.clear()
+    bench.partial_list.clear()
+    bench.triggers.clear()
+
+    # The first list after the reset is offered in the clock in which the reset ends
+    list_c = make_list(0, 1, [candidate(1000, 5, 7, 1, extra=4)])
+    dut.rst_n.value = 1
+    await bench.send(list_c)
+    await bench.settle()
+    assert bench.lists == [], "list judged against a latest index from before the reset"
+    list_d = make_list(0, 0, [candidate(4000, 5, 7, 0, extra=5)])
+    await bench.send(list_d)
+    await bench.settle()
+    await bench.wait_idle()
+    assert bench.lists == [judged(list_c, [0], 1, False), judged(list_d, [0], 1, False)]
+    assert bench.triggers == [trigger_of(list_c[1], 0, 0), trigger_of(list_d[1], 0, 0)]
