@@ -1,8 +1,9 @@
-// Ring writer and trigger stream. A list is taken from top-K one record at a time. Its header
-// decides whether the whole list fits in the ring, and if it does, every record is written as
-// its own two-beat burst and the head advances once the last write response is back. Records
-// at or above the trigger threshold are queued as triggers whether or not the list fits, and a
-// full trigger queue drops them, so neither output can hold up the other.
+// Ring writer and trigger stream. A list is taken from the coincidence stage one record at a
+// time. Its header decides whether the whole list fits in the ring, and if it does, every record
+// is written as its own two-beat burst and the head advances once the last write response is
+// back. Records at or above the trigger threshold are queued as triggers whether or not the list
+// fits, and a full trigger queue drops them, so neither output can hold up the other. With
+// coincidence on, the triggers come from the stage's own trigger port instead of the list.
 module mfb_out #(
     parameter AXI_ID_W = 4
 ) (
@@ -14,11 +15,16 @@ module mfb_out #(
     regs_ring_reset,
     regs_thr_bank0,
     regs_thr_bank1,
-    topk_lst_valid,
-    topk_lst_ready,
-    topk_lst_rec,
-    topk_lst_first,
-    topk_lst_last,
+    regs_coin_mode,
+    coin_lst_valid,
+    coin_lst_ready,
+    coin_lst_rec,
+    coin_lst_first,
+    coin_lst_last,
+    coin_trg_valid,
+    coin_trg_rec,
+    coin_trg_bank,
+    coin_trg_veto,
     m_axi_ring_awid,
     m_axi_ring_awaddr,
     m_axi_ring_awlen,
@@ -48,6 +54,7 @@ module mfb_out #(
     out_cnt_cand_drop,
     out_cnt_trig,
     out_cnt_trig_drop,
+    out_cnt_trig_veto,
     out_cnt_axi_err,
     out_idle
 );
@@ -64,13 +71,20 @@ module mfb_out #(
   input wire regs_ring_reset;
   input wire [MFB_THR_W-1:0] regs_thr_bank0;
   input wire [MFB_THR_W-1:0] regs_thr_bank1;
+  input wire [1:0] regs_coin_mode;
 
-  // Lists from top-K
-  input wire topk_lst_valid;
-  output wire topk_lst_ready;
-  input wire [MFB_REC_W-1:0] topk_lst_rec;
-  input wire topk_lst_first;
-  input wire topk_lst_last;
+  // Lists from the coincidence stage
+  input wire coin_lst_valid;
+  output wire coin_lst_ready;
+  input wire [MFB_REC_W-1:0] coin_lst_rec;
+  input wire coin_lst_first;
+  input wire coin_lst_last;
+
+  // Trigger candidates from the coincidence stage, one record a clock
+  input wire coin_trg_valid;
+  input wire [MFB_TRIG_W-1:0] coin_trg_rec;
+  input wire coin_trg_bank;
+  input wire coin_trg_veto;
 
   // Ring master, write channels only
   output wire [AXI_ID_W-1:0] m_axi_ring_awid;
@@ -106,6 +120,7 @@ module mfb_out #(
   output reg [7:0] out_cnt_cand_drop;
   output reg out_cnt_trig;
   output reg out_cnt_trig_drop;
+  output reg out_cnt_trig_veto;
   output reg out_cnt_axi_err;
   output wire out_idle;
 
@@ -119,7 +134,7 @@ module mfb_out #(
   localparam OUTSTANDING_W = 6;
   localparam TRIG_DEPTH = 16;
   localparam TRIG_PTR_W = 4;
-  localparam TRIG_W = 128;
+  localparam TRIG_W = MFB_TRIG_W;
   localparam [TRIG_PTR_W:0] TRIG_FULL = TRIG_DEPTH;
   localparam [OUTSTANDING_W-1:0] OUTSTANDING_MAX = 6'd32;
   localparam ADDR_SETTLE = 2'd2;
@@ -203,9 +218,9 @@ module mfb_out #(
   reg aw_sent;
   reg [OUTSTANDING_W-1:0] outstanding;
 
-  wire [7:0] header_count = topk_lst_rec[MFB_LH_COUNT_LSB+:8];
-  wire header_bank = topk_lst_rec[MFB_LH_CBANK_BIT];
-  wire header_flush = topk_lst_rec[MFB_LH_FLUSH_BIT];
+  wire [7:0] header_count = coin_lst_rec[MFB_LH_COUNT_LSB+:8];
+  wire header_bank = coin_lst_rec[MFB_LH_CBANK_BIT];
+  wire header_flush = coin_lst_rec[MFB_LH_FLUSH_BIT];
   wire header_fits = (regs_ring_size != {RING_W{1'b0}}) &&
       (free_q > {{(RING_W - 7) {1'b0}}, header_count});
 
@@ -214,11 +229,11 @@ module mfb_out #(
   wire take_header = !list_active && (settle == 2'd0) && addr_ready;
   wire take_record = list_taking &&
       (!list_fits || (!hold_valid && addr_ready && outstanding < OUTSTANDING_MAX));
-  assign topk_lst_ready = out_live && (take_header || take_record);
+  assign coin_lst_ready = out_live && (take_header || take_record);
 
-  wire accept = topk_lst_valid && topk_lst_ready;
-  wire accept_header = accept && !list_active && topk_lst_first;
-  wire accept_write = accept && (list_active ? list_fits : (topk_lst_first && header_fits));
+  wire accept = coin_lst_valid && coin_lst_ready;
+  wire accept_header = accept && !list_active && coin_lst_first;
+  wire accept_write = accept && (list_active ? list_fits : (coin_lst_first && header_fits));
 
   // AXI handshakes
   wire aw_done = m_axi_ring_awvalid && m_axi_ring_awready;
@@ -282,7 +297,7 @@ module mfb_out #(
       // Header: the fit is decided once for the whole list
       if (accept_header) begin
         list_active <= 1'b1;
-        list_taking <= !topk_lst_last;
+        list_taking <= !coin_lst_last;
         list_fits   <= header_fits;
         list_bank   <= header_bank;
         list_flush  <= header_flush;
@@ -290,14 +305,14 @@ module mfb_out #(
           out_cnt_list_drop <= 1'b1;
           out_cnt_cand_drop <= header_count;
         end
-      end else if (accept && topk_lst_last) begin
+      end else if (accept && coin_lst_last) begin
         list_taking <= 1'b0;
       end
 
       // Record into the write buffer, with its address and the next cursor
       if (accept_write) begin
         hold_valid <= 1'b1;
-        hold_rec <= topk_lst_rec;
+        hold_rec <= coin_lst_rec;
         w_sent <= 2'd0;
         aw_sent <= 1'b0;
         m_axi_ring_awvalid <= 1'b1;
@@ -355,10 +370,23 @@ module mfb_out #(
   reg [TRIG_PTR_W:0] trig_count;
   reg trig_beat;
 
-  wire signed [MFB_SNR_W-1:0] trig_threshold = list_bank ?
-      regs_thr_bank1[MFB_THR_TRIG_LSB+:MFB_SNR_W] : regs_thr_bank0[MFB_THR_TRIG_LSB+:MFB_SNR_W];
-  wire signed [MFB_SNR_W-1:0] record_snr = topk_lst_rec[MFB_CR_SNR_LSB+:MFB_SNR_W];
-  wire trig_candidate = accept && list_active && (record_snr >= trig_threshold);
+  wire signed [MFB_SNR_W-1:0] trig_threshold_0 = regs_thr_bank0[MFB_THR_TRIG_LSB+:MFB_SNR_W];
+  wire signed [MFB_SNR_W-1:0] trig_threshold_1 = regs_thr_bank1[MFB_THR_TRIG_LSB+:MFB_SNR_W];
+
+  // Source of the triggers. The mode changes only while idle, so the two never meet.
+  wire coin_on = (regs_coin_mode != MFB_COIN_MODE_OFF);
+
+  wire signed [MFB_SNR_W-1:0] trig_threshold = list_bank ? trig_threshold_1 : trig_threshold_0;
+  wire signed [MFB_SNR_W-1:0] record_snr = coin_lst_rec[MFB_CR_SNR_LSB+:MFB_SNR_W];
+  wire list_above = !coin_on && accept && list_active && (record_snr >= trig_threshold);
+
+  wire signed [MFB_SNR_W-1:0] coin_threshold = coin_trg_bank ? trig_threshold_1 : trig_threshold_0;
+  wire signed [MFB_SNR_W-1:0] coin_snr = coin_trg_rec[MFB_CR_SNR_LSB+:MFB_SNR_W];
+  wire coin_above = coin_on && coin_trg_valid && (coin_snr >= coin_threshold);
+  wire coin_vetoed = coin_above && coin_trg_veto;
+
+  wire trig_candidate = list_above || (coin_above && !coin_trg_veto);
+  wire [TRIG_W-1:0] trig_data = coin_on ? coin_trg_rec : coin_lst_rec[TRIG_W-1:0];
   wire trig_pop = m_axis_trig_tvalid && m_axis_trig_tready && trig_beat;
   wire trig_room = (trig_count != TRIG_FULL) || trig_pop;
   wire trig_push = trig_candidate && trig_room;
@@ -370,7 +398,7 @@ module mfb_out #(
 
   always @(posedge clk) begin
     if (trig_push) begin
-      trig_mem[trig_wr_ptr] <= topk_lst_rec[TRIG_W-1:0];
+      trig_mem[trig_wr_ptr] <= trig_data;
     end
   end
 
@@ -382,9 +410,11 @@ module mfb_out #(
       trig_beat <= 1'b0;
       out_cnt_trig <= 1'b0;
       out_cnt_trig_drop <= 1'b0;
+      out_cnt_trig_veto <= 1'b0;
     end else begin
       out_cnt_trig <= trig_pop;
       out_cnt_trig_drop <= trig_candidate && !trig_room;
+      out_cnt_trig_veto <= coin_vetoed;
       if (trig_push) begin
         trig_wr_ptr <= trig_wr_ptr + 1'b1;
       end

@@ -294,6 +294,7 @@ module mfb_top #(
   wire [               7:0] out_cnt_cand_drop;
   wire                      out_cnt_trig;
   wire                      out_cnt_trig_drop;
+  wire                      out_cnt_trig_veto;
   wire                      out_cnt_axi_err;
   wire                      out_idle;
 
@@ -684,11 +685,16 @@ module mfb_top #(
       .regs_ring_reset   (regs_ring_reset),
       .regs_thr_bank0    (regs_thr_bank0),
       .regs_thr_bank1    (regs_thr_bank1),
-      .topk_lst_valid    (topk_lst_valid),
-      .topk_lst_ready    (topk_lst_ready),
-      .topk_lst_rec      (topk_lst_rec),
-      .topk_lst_first    (topk_lst_first),
-      .topk_lst_last     (topk_lst_last),
+      .regs_coin_mode    (MFB_COIN_MODE_OFF),
+      .coin_lst_valid    (topk_lst_valid),
+      .coin_lst_ready    (topk_lst_ready),
+      .coin_lst_rec      (topk_lst_rec),
+      .coin_lst_first    (topk_lst_first),
+      .coin_lst_last     (topk_lst_last),
+      .coin_trg_valid    (1'b0),
+      .coin_trg_rec      ({MFB_TRIG_W{1'b0}}),
+      .coin_trg_bank     (1'b0),
+      .coin_trg_veto     (1'b0),
       .m_axi_ring_awid   (m_axi_ring_awid),
       .m_axi_ring_awaddr (m_axi_ring_awaddr),
       .m_axi_ring_awlen  (m_axi_ring_awlen),
@@ -718,9 +724,12 @@ module mfb_top #(
       .out_cnt_cand_drop (out_cnt_cand_drop),
       .out_cnt_trig      (out_cnt_trig),
       .out_cnt_trig_drop (out_cnt_trig_drop),
+      .out_cnt_trig_veto (out_cnt_trig_veto),
       .out_cnt_axi_err   (out_cnt_axi_err),
       .out_idle          (out_idle)
   );
+
+  wire unused_coin = out_cnt_trig_veto;
 
   mfb_regs u_regs (
       .clk               (clk),

@@ -7,10 +7,15 @@ module mfb_out_ring_formal #(
     input logic [20:0] ring_size,
     input logic ring_reset,
     input logic [20:0] tail_step,
-    input logic topk_lst_valid,
-    input logic [255:0] topk_lst_rec,
-    input logic topk_lst_first,
-    input logic topk_lst_last,
+    input logic coin_lst_valid,
+    input logic [255:0] coin_lst_rec,
+    input logic coin_lst_first,
+    input logic coin_lst_last,
+    input logic [1:0] coin_mode,
+    input logic coin_trg_valid,
+    input logic [127:0] coin_trg_rec,
+    input logic coin_trg_bank,
+    input logic coin_trg_veto,
     input logic m_axi_ring_awready,
     input logic m_axi_ring_wready,
     input logic [1:0] m_axi_ring_bresp,
@@ -22,7 +27,7 @@ module mfb_out_ring_formal #(
 
   localparam int INDEX_W = 20;
 
-  logic topk_lst_ready;
+  logic coin_lst_ready;
   logic [20:0] ring_head;
   logic [20:0] ring_tail;
   logic out_idle;
@@ -36,11 +41,16 @@ module mfb_out_ring_formal #(
       .regs_ring_reset   (ring_reset),
       .regs_thr_bank0    ('0),
       .regs_thr_bank1    ('0),
-      .topk_lst_valid    (topk_lst_valid),
-      .topk_lst_ready    (topk_lst_ready),
-      .topk_lst_rec      (topk_lst_rec),
-      .topk_lst_first    (topk_lst_first),
-      .topk_lst_last     (topk_lst_last),
+      .regs_coin_mode    (coin_mode),
+      .coin_lst_valid    (coin_lst_valid),
+      .coin_lst_ready    (coin_lst_ready),
+      .coin_lst_rec      (coin_lst_rec),
+      .coin_lst_first    (coin_lst_first),
+      .coin_lst_last     (coin_lst_last),
+      .coin_trg_valid    (coin_trg_valid),
+      .coin_trg_rec      (coin_trg_rec),
+      .coin_trg_bank     (coin_trg_bank),
+      .coin_trg_veto     (coin_trg_veto),
       .m_axi_ring_awid   (),
       .m_axi_ring_awaddr (),
       .m_axi_ring_awlen  (),
@@ -70,6 +80,7 @@ module mfb_out_ring_formal #(
       .out_cnt_cand_drop (),
       .out_cnt_trig      (),
       .out_cnt_trig_drop (),
+      .out_cnt_trig_veto (),
       .out_cnt_axi_err   (),
       .out_idle          (out_idle)
   );
@@ -91,19 +102,19 @@ module mfb_out_ring_formal #(
     if (!init) assume (ring_size == $past(ring_size));
   end
 
-  // Lists as top-K sends them: a header whose count gives the records that follow
+  // Lists as the coincidence stage sends them: a header whose count gives the records that follow
   logic [7:0] records_left;
-  wire accept = topk_lst_valid && topk_lst_ready;
-  wire [7:0] header_count = topk_lst_rec[MFB_LH_COUNT_LSB+:8];
+  wire accept = coin_lst_valid && coin_lst_ready;
+  wire [7:0] header_count = coin_lst_rec[MFB_LH_COUNT_LSB+:8];
 
   always_comb begin
-    assume (topk_lst_first == (records_left == 8'd0));
-    assume (topk_lst_last == ((records_left == 8'd0) ? (header_count == 8'd0) : (records_left == 8'd1)));
+    assume (coin_lst_first == (records_left == 8'd0));
+    assume (coin_lst_last == ((records_left == 8'd0) ? (header_count == 8'd0) : (records_left == 8'd1)));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) records_left <= 8'd0;
-    else if (accept) records_left <= topk_lst_first ? header_count : records_left - 8'd1;
+    else if (accept) records_left <= coin_lst_first ? header_count : records_left - 8'd1;
   end
 
   // Fill from the head and tail indices, with a lap when the wrap bits differ

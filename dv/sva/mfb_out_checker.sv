@@ -5,11 +5,15 @@ module mfb_out_checker (
     regs_ring_base,
     regs_ring_size,
     regs_ring_tail,
-    topk_lst_valid,
-    topk_lst_ready,
-    topk_lst_rec,
-    topk_lst_first,
-    topk_lst_last,
+    regs_coin_mode,
+    coin_lst_valid,
+    coin_lst_ready,
+    coin_lst_rec,
+    coin_lst_first,
+    coin_lst_last,
+    coin_trg_valid,
+    coin_trg_rec,
+    coin_trg_veto,
     m_axi_ring_awaddr,
     m_axi_ring_awlen,
     m_axi_ring_awsize,
@@ -28,7 +32,9 @@ module mfb_out_checker (
     out_ring_head,
     trig_count,
     trig_push,
-    trig_pop
+    trig_pop,
+    trig_data,
+    out_cnt_trig_veto
 );
 
 `include "mfb_defs.vh"
@@ -38,11 +44,15 @@ module mfb_out_checker (
   input logic [63:0] regs_ring_base;
   input logic [20:0] regs_ring_size;
   input logic [20:0] regs_ring_tail;
-  input logic topk_lst_valid;
-  input logic topk_lst_ready;
-  input logic [MFB_REC_W-1:0] topk_lst_rec;
-  input logic topk_lst_first;
-  input logic topk_lst_last;
+  input logic [1:0] regs_coin_mode;
+  input logic coin_lst_valid;
+  input logic coin_lst_ready;
+  input logic [MFB_REC_W-1:0] coin_lst_rec;
+  input logic coin_lst_first;
+  input logic coin_lst_last;
+  input logic coin_trg_valid;
+  input logic [MFB_TRIG_W-1:0] coin_trg_rec;
+  input logic coin_trg_veto;
   input logic [63:0] m_axi_ring_awaddr;
   input logic [7:0] m_axi_ring_awlen;
   input logic [2:0] m_axi_ring_awsize;
@@ -62,6 +72,8 @@ module mfb_out_checker (
   input logic [4:0] trig_count;
   input logic trig_push;
   input logic trig_pop;
+  input logic [MFB_TRIG_W-1:0] trig_data;
+  input logic out_cnt_trig_veto;
 
   localparam int INDEX_W = 20;
   localparam int PAGE_BYTES = 4096;
@@ -98,9 +110,9 @@ module mfb_out_checker (
                    m_axis_trig_tvalid && $stable(m_axis_trig_tdata) && $stable(m_axis_trig_tlast))
   else $error("trigger beat changed before it was taken");
 
-  assert property (topk_lst_valid && !topk_lst_ready |=>
-                   topk_lst_valid && $stable(topk_lst_rec) && $stable(topk_lst_first) &&
-                   $stable(topk_lst_last))
+  assert property (coin_lst_valid && !coin_lst_ready |=>
+                   coin_lst_valid && $stable(coin_lst_rec) && $stable(coin_lst_first) &&
+                   $stable(coin_lst_last))
   else $error("list record changed before it was taken");
 
   // Trigger queue: sixteen entries of two beats each
@@ -120,6 +132,31 @@ module mfb_out_checker (
 
   assert property (m_axis_trig_tvalid == (trig_count != 0))
   else $error("trigger stream valid disagrees with the queue");
+
+  // Trigger source: accepted list records with coincidence off, the coincidence stage's
+  // trigger port otherwise, and a vetoed record never
+  a_trig_from_list :
+  assert property (regs_coin_mode == MFB_COIN_MODE_OFF && trig_push |->
+                   coin_lst_valid && coin_lst_ready && trig_data == coin_lst_rec[MFB_TRIG_W-1:0])
+  else $error("trigger queued with coincidence off that is not an accepted list record");
+
+  a_trig_from_coin :
+  assert property (regs_coin_mode != MFB_COIN_MODE_OFF && trig_push |->
+                   coin_trg_valid && !coin_trg_veto && trig_data == coin_trg_rec)
+  else $error("trigger queued with coincidence on that is not an offered, unvetoed record");
+
+  a_veto_never_queued :
+  assert property (regs_coin_mode != MFB_COIN_MODE_OFF && coin_trg_valid && coin_trg_veto |->
+                   !trig_push)
+  else $error("vetoed trigger queued");
+
+  a_veto_count_source :
+  assert property (out_cnt_trig_veto |->
+                   $past(regs_coin_mode != MFB_COIN_MODE_OFF && coin_trg_valid && coin_trg_veto))
+  else $error("veto counted without a vetoed record offered with coincidence on");
+
+  c_veto_counted :
+  cover property (out_cnt_trig_veto);
 
   logic trig_second_beat;
   always_ff @(posedge clk or negedge rst_n) begin
@@ -181,7 +218,7 @@ module mfb_out_checker (
 
   always @(negedge clk) begin
     if (!rst_n && reset_held) begin
-      assert (!m_axi_ring_awvalid && !m_axi_ring_wvalid && !m_axis_trig_tvalid && !topk_lst_ready)
+      assert (!m_axi_ring_awvalid && !m_axi_ring_wvalid && !m_axis_trig_tvalid && !coin_lst_ready)
       else $error("ring writer handshakes during reset");
     end
   end

@@ -65,14 +65,15 @@ class FailingRam(AxiRamWrite):
 
 
 class OutBench:
-    def __init__(self, dut, size, trig=(0, 0), bad_addresses=()):
+    def __init__(self, dut, size, trig=(0, 0), bad_addresses=(), mode=0):
         self.dut = dut
         self.size = size
         self.trig = list(trig)
+        self.mode = mode
         self.head = 0
         self.tail = 0
         self.events = {name: 0 for name in (
-            "list", "list_drop", "cand_drop", "trig", "trig_drop", "axi_err", "irq_list")}
+            "list", "list_drop", "cand_drop", "trig", "trig_drop", "trig_veto", "axi_err", "irq_list")}
         self.set_done = []
         self.ram = FailingRam(AxiWriteBus.from_prefix(dut, "m_axi_ring"), dut.clk, dut.rst_n,
                               reset_active_level=False, size=1 << 20, bad_addresses=bad_addresses)
@@ -89,10 +90,15 @@ class OutBench:
         dut.regs_ring_reset.value = 0
         dut.regs_thr_bank0.value = thresholds(self.trig[0])
         dut.regs_thr_bank1.value = thresholds(self.trig[1])
-        dut.topk_lst_valid.value = 0
-        dut.topk_lst_rec.value = 0
-        dut.topk_lst_first.value = 0
-        dut.topk_lst_last.value = 0
+        dut.coin_lst_valid.value = 0
+        dut.coin_lst_rec.value = 0
+        dut.coin_lst_first.value = 0
+        dut.coin_lst_last.value = 0
+        dut.regs_coin_mode.value = self.mode
+        dut.coin_trg_valid.value = 0
+        dut.coin_trg_rec.value = 0
+        dut.coin_trg_bank.value = 0
+        dut.coin_trg_veto.value = 0
         await ClockCycles(dut.clk, 4)
         dut.rst_n.value = 1
         cocotb.start_soon(self.monitor())
@@ -109,6 +115,7 @@ class OutBench:
             self.events["cand_drop"] += int(dut.out_cnt_cand_drop.value)
             self.events["trig"] += int(dut.out_cnt_trig.value)
             self.events["trig_drop"] += int(dut.out_cnt_trig_drop.value)
+            self.events["trig_veto"] += int(dut.out_cnt_trig_veto.value)
             self.events["axi_err"] += int(dut.out_cnt_axi_err.value)
             self.events["irq_list"] += int(dut.out_irq_list.value)
             if dut.out_set_done.value:
@@ -117,16 +124,37 @@ class OutBench:
     async def send(self, records):
         dut = self.dut
         for number, record in enumerate(records):
-            dut.topk_lst_valid.value = 1
-            dut.topk_lst_rec.value = record
-            dut.topk_lst_first.value = int(number == 0)
-            dut.topk_lst_last.value = int(number == len(records) - 1)
+            dut.coin_lst_valid.value = 1
+            dut.coin_lst_rec.value = record
+            dut.coin_lst_first.value = int(number == 0)
+            dut.coin_lst_last.value = int(number == len(records) - 1)
             await RisingEdge(dut.clk)
-            while not dut.topk_lst_ready.value:
+            while not dut.coin_lst_ready.value:
                 await RisingEdge(dut.clk)
-        dut.topk_lst_valid.value = 0
-        dut.topk_lst_first.value = 0
-        dut.topk_lst_last.value = 0
+        dut.coin_lst_valid.value = 0
+        dut.coin_lst_first.value = 0
+        dut.coin_lst_last.value = 0
+
+    async def offer_triggers(self, offers, spacing=0):
+        """Offer (record, bank, veto) triggers on the coincidence port, one a clock or spaced out."""
+        dut = self.dut
+        for record, bank, veto in offers:
+            dut.coin_trg_valid.value = 1
+            dut.coin_trg_rec.value = layout.trigger_frame(record)
+            dut.coin_trg_bank.value = bank
+            dut.coin_trg_veto.value = veto
+            await RisingEdge(dut.clk)
+            dut.coin_trg_valid.value = 0
+            if spacing:
+                await ClockCycles(dut.clk, spacing)
+        dut.coin_trg_valid.value = 0
+        dut.coin_trg_veto.value = 0
+
+    async def received(self):
+        frames = []
+        while not self.sink.empty():
+            frames.append(int.from_bytes(bytes((await self.sink.recv()).tdata), "little"))
+        return frames
 
     async def wait_idle(self):
         async def idle():
@@ -293,11 +321,11 @@ async def reset_in_mid_list_then_first_cycle(dut):
     await ClockCycles(dut.clk, 7)
     sender.cancel()
     dut.rst_n.value = 0
-    dut.topk_lst_valid.value = 0
+    dut.coin_lst_valid.value = 0
     for _ in range(3):
         await RisingEdge(dut.clk)
         assert not dut.m_axi_ring_awvalid.value and not dut.m_axi_ring_wvalid.value
-        assert not dut.m_axis_trig_tvalid.value and not dut.topk_lst_ready.value
+        assert not dut.m_axis_trig_tvalid.value and not dut.coin_lst_ready.value
     bench.sink.clear()
 
     # Offered from the first clock after reset
@@ -312,3 +340,111 @@ async def reset_in_mid_list_then_first_cycle(dut):
     while not bench.sink.empty():
         frames.append(int.from_bytes(bytes((await bench.sink.recv()).tdata), "little"))
     assert frames == expected_triggers(records, bench.trig)
+
+
+def trigger_offers(rng, count, trig, veto_rate=0.3):
+    """Records spread around both banks' TRIG, with a bank and a veto bit each."""
+    offers = []
+    for _ in range(count):
+        bank = rng.randrange(2)
+        threshold = signed20(trig[bank] & 0xFFFFF)
+        snr = threshold + rng.choice([-300, -1, 0, 1, 500])
+        offers.append((candidate(rng, snr), bank, int(rng.random() < veto_rate)))
+    return offers
+
+
+def coin_expected(offers, trig):
+    """Queued frames and vetoed count by the trigger rule with coincidence on."""
+    queued, vetoed = [], 0
+    for record, bank, veto in offers:
+        if layout.decode_candidate(record)["snr"] < signed20(trig[bank] & 0xFFFFF):
+            continue
+        if veto:
+            vetoed += 1
+        else:
+            queued.append(layout.trigger_frame(record))
+    return queued, vetoed
+
+
+@cocotb.test()
+async def coin_triggers_follow_threshold_and_veto(dut):
+    """With coincidence on, triggers come only from the trigger port, below TRIG is ignored and a veto is counted."""
+    rng = random.Random(15)
+    bench = OutBench(dut, size=32, trig=(0x800, 0x2000), mode=1)
+    await bench.start()
+
+    # A list with every record far above TRIG goes to the ring and queues nothing
+    lists = [[header(3, bank)] + [candidate(rng, 0x7FFFF) for _ in range(3)] for bank in (0, 1)]
+    offers = trigger_offers(rng, 48, bench.trig)
+    queued, vetoed = coin_expected(offers, bench.trig)
+
+    async def send_lists():
+        for records in lists:
+            await bench.send(records)
+
+    sender = cocotb.start_soon(send_lists())
+    await with_timeout(bench.offer_triggers(offers, spacing=2), WATCHDOG_CYCLES * 10, "ns")
+    await with_timeout(sender, WATCHDOG_CYCLES * 10, "ns")
+    await bench.wait_idle()
+    await ClockCycles(dut.clk, 2)
+
+    position = 0
+    for records in lists:
+        for record in records:
+            assert bench.record_at(position) == record, f"ring record {position}"
+            position += 1
+    assert int(dut.out_ring_head.value) == position
+    received = await bench.received()
+    dut._log.info("%d offers, %d queued, %d vetoed", len(offers), len(queued), vetoed)
+    assert len(queued) >= 8 and vetoed >= 4
+    assert received == queued
+    assert bench.events["trig"] == len(queued)
+    assert bench.events["trig_veto"] == vetoed
+    assert bench.events["trig_drop"] == 0
+    assert bench.events["list"] == 2
+
+
+@cocotb.test()
+async def coin_triggers_drop_on_a_full_queue(dut):
+    """A stalled stream fills the queue from the trigger port; the rest drop and count, vetoes stay apart."""
+    rng = random.Random(16)
+    bench = OutBench(dut, size=8, trig=(0x400, 0x400), mode=2)
+    bench.sink.pause = True
+    await bench.start()
+
+    offers = trigger_offers(rng, 60, bench.trig, veto_rate=0.25)
+    queued, vetoed = coin_expected(offers, bench.trig)
+    await with_timeout(bench.offer_triggers(offers), WATCHDOG_CYCLES * 10, "ns")
+    await ClockCycles(dut.clk, 4)
+    assert len(queued) > 16 and vetoed > 0
+    assert bench.events["trig_drop"] == len(queued) - 16
+    assert bench.events["trig_veto"] == vetoed
+    assert bench.events["trig"] == 0
+    assert not dut.out_idle.value
+
+    bench.sink.pause = False
+    await bench.wait_idle()
+    await ClockCycles(dut.clk, 2)
+    assert await bench.received() == queued[:16]
+    assert bench.events["trig"] == 16
+
+
+@cocotb.test()
+async def coin_port_ignored_with_coincidence_off(dut):
+    """With coincidence off the trigger port queues and counts nothing, and list triggers are unchanged."""
+    rng = random.Random(17)
+    bench = OutBench(dut, size=16, trig=(0x800, 0x800), mode=0)
+    await bench.start()
+
+    records = [header(4, 0)] + [candidate(rng, snr) for snr in (0x900, 0x100, 0x800, 0x7FF)]
+    offers = [(candidate(rng, 0x7FFFF), rng.randrange(2), veto) for veto in (0, 1, 0, 1, 0, 0)]
+    sender = cocotb.start_soon(bench.send(records))
+    await with_timeout(bench.offer_triggers(offers), WATCHDOG_CYCLES * 10, "ns")
+    await with_timeout(sender, WATCHDOG_CYCLES * 10, "ns")
+    await bench.wait_idle()
+    await ClockCycles(dut.clk, 2)
+
+    assert await bench.received() == [layout.trigger_frame(records[1]), layout.trigger_frame(records[3])]
+    assert bench.events["trig"] == 2
+    assert bench.events["trig_veto"] == 0 and bench.events["trig_drop"] == 0
+    assert [bench.record_at(position) for position in range(5)] == records
