@@ -37,6 +37,11 @@ module mfb_regs (
     regs_ring_size,
     regs_ring_tail,
     regs_ring_reset,
+    regs_coin_mode,
+    regs_coin_veto,
+    regs_coin_time,
+    regs_coin_trial,
+    regs_coin_beams,
     regs_coef_wr_valid,
     regs_coef_wr_bank,
     regs_coef_wr_addr,
@@ -96,6 +101,11 @@ module mfb_regs (
   output reg [20:0] regs_ring_size;
   output reg [20:0] regs_ring_tail;
   output reg regs_ring_reset;
+  output reg [1:0] regs_coin_mode;
+  output reg regs_coin_veto;
+  output reg [MFB_COIN_TIME_W-1:0] regs_coin_time;
+  output reg [MFB_COIN_TRIAL_W-1:0] regs_coin_trial;
+  output reg [MFB_COIN_BEAMS_W-1:0] regs_coin_beams;
 
   // Coefficient window into the filter bank
   output reg regs_coef_wr_valid;
@@ -139,6 +149,10 @@ module mfb_regs (
   localparam [11:0] ADDR_RING_TAIL = 12'h038;
   localparam [11:0] ADDR_IRQ_ENABLE = 12'h03C;
   localparam [11:0] ADDR_IRQ_STATUS = 12'h040;
+  localparam [11:0] ADDR_COIN_CTRL = 12'h050;
+  localparam [11:0] ADDR_COIN_TIME = 12'h054;
+  localparam [11:0] ADDR_COIN_TRIAL = 12'h058;
+  localparam [11:0] ADDR_COIN_BEAMS = 12'h05C;
   localparam [11:0] ADDR_THR_BANK0 = 12'h080;
   localparam [11:0] ADDR_THR_BANK1 = 12'h0A0;
   localparam [11:0] ADDR_COUNTERS = 12'h100;
@@ -149,11 +163,12 @@ module mfb_regs (
   localparam CTRL_ENABLE_BIT = 0;
   localparam CTRL_SWAP_BIT = 1;
   localparam CTRL_CLEAR_BIT = 4;
+  localparam COIN_VETO_BIT = 4;
   localparam IRQ_W = 6;
   localparam RING_W = 21;
   localparam RING_INDEX_W = 20;
   localparam THR_FIELDS = 6;
-  localparam COUNTERS = 20;
+  localparam COUNTERS = 24;
   localparam [15:0] ID_MAGIC = 16'h4D46;
   localparam [7:0] ID_VERSION = 8'd1;
 
@@ -165,6 +180,10 @@ module mfb_regs (
   localparam [2:0] WR_COMMIT = 3'd4;
 
   localparam [MFB_THR_W-1:0] THR_RESET = {16'd16, 4'd3, 4'd3, 16'd16, 20'h01400, 20'h00A00};
+  localparam [MFB_COIN_TIME_W-1:0] COIN_TIME_RESET = 16;
+  localparam [MFB_COIN_TRIAL_W-1:0] COIN_TRIAL_RESET = 2;
+  localparam [MFB_COIN_BEAMS_W-1:0] COIN_BEAMS_RESET = MFB_BUILD_LARGE ? 3 : 1;
+  localparam [MFB_COIN_BEAMS_W-1:0] COIN_BEAMS_MAX = MFB_BEAMS - 1;
 
   // Outputs held in registers
   reg [63:10] ctx_base;
@@ -204,7 +223,8 @@ module mfb_regs (
   function [3:0] decode_kind;
     input [11:2] word;
     begin
-      if (word[11:7] == 5'd0 && word[6:2] <= ADDR_IRQ_STATUS[6:2]) begin
+      if (word[11:7] == 5'd0 && (word[6:2] <= ADDR_IRQ_STATUS[6:2] ||
+          (word[6:2] >= ADDR_COIN_CTRL[6:2] && word[6:2] <= ADDR_COIN_BEAMS[6:2]))) begin
         decode_kind = KIND_NAMED;
       end else if ((word[11:5] == ADDR_THR_BANK0[11:5] || word[11:5] == ADDR_THR_BANK1[11:5]) &&
                    word[4:2] < THR_FIELDS) begin
@@ -304,6 +324,10 @@ module mfb_regs (
           ADDR_RING_TAIL: rd_value = {11'd0, regs_ring_tail};
           ADDR_IRQ_ENABLE: rd_value = {26'd0, regs_irq_enable};
           ADDR_IRQ_STATUS: rd_value = {26'd0, regs_irq_status};
+          ADDR_COIN_CTRL: rd_value = {27'd0, regs_coin_veto, 2'd0, regs_coin_mode};
+          ADDR_COIN_TIME: rd_value = {16'd0, regs_coin_time};
+          ADDR_COIN_TRIAL: rd_value = {22'd0, regs_coin_trial};
+          ADDR_COIN_BEAMS: rd_value = {28'd0, regs_coin_beams};
           default: rd_value = 32'd0;
         endcase
       end
@@ -397,6 +421,10 @@ module mfb_regs (
       ADDR_RING_SIZE: wr_old = {11'd0, regs_ring_size};
       ADDR_RING_TAIL: wr_old = {11'd0, regs_ring_tail};
       ADDR_IRQ_ENABLE: wr_old = {26'd0, regs_irq_enable};
+      ADDR_COIN_CTRL: wr_old = {27'd0, regs_coin_veto, 2'd0, regs_coin_mode};
+      ADDR_COIN_TIME: wr_old = {16'd0, regs_coin_time};
+      ADDR_COIN_TRIAL: wr_old = {22'd0, regs_coin_trial};
+      ADDR_COIN_BEAMS: wr_old = {28'd0, regs_coin_beams};
       default: wr_old = 32'd0;
     endcase
     if (wr_kind == KIND_THR) begin
@@ -444,6 +472,7 @@ module mfb_regs (
           ADDR_EPOCH, ADDR_CTX_BASE_LO, ADDR_CTX_BASE_HI, ADDR_RING_BASE_LO, ADDR_RING_BASE_HI:
           wr_allowed = regs_idle;
           ADDR_ACTIVE, ADDR_RING_SIZE: wr_allowed = regs_idle;
+          ADDR_COIN_CTRL, ADDR_COIN_TIME, ADDR_COIN_TRIAL, ADDR_COIN_BEAMS: wr_allowed = regs_idle;
           default: wr_allowed = 1'b0;
         endcase
       end
@@ -463,6 +492,8 @@ module mfb_regs (
         value_ok = (wr_value[3:0] != 4'd0) && (wr_value[3:0] <= MFB_BEAMS) &&
             (wr_value[26:16] != 11'd0) && (wr_value[26:16] <= MFB_TRIALS);
         ADDR_RING_SIZE: value_ok = (wr_value[20:0] != 21'd1) && (wr_value[20:0] <= (21'd1 << 20));
+        ADDR_COIN_CTRL: value_ok = (wr_value[1:0] != 2'd3);
+        ADDR_COIN_BEAMS: value_ok = (wr_value[3:0] != 4'd0) && (wr_value[3:0] <= COIN_BEAMS_MAX);
         default: value_ok = 1'b1;
       endcase
     end
@@ -590,6 +621,11 @@ module mfb_regs (
       regs_ring_tail <= 21'd0;
       regs_ring_reset <= 1'b0;
       regs_irq_enable <= {IRQ_W{1'b0}};
+      regs_coin_mode <= MFB_COIN_MODE_OFF;
+      regs_coin_veto <= 1'b0;
+      regs_coin_time <= COIN_TIME_RESET;
+      regs_coin_trial <= COIN_TRIAL_RESET;
+      regs_coin_beams <= COIN_BEAMS_RESET;
       thr_bank[0] <= THR_RESET;
       thr_bank[1] <= THR_RESET;
     end else begin
@@ -626,6 +662,13 @@ module mfb_regs (
           end
           ADDR_RING_TAIL: regs_ring_tail <= wr_value[20:0];
           ADDR_IRQ_ENABLE: regs_irq_enable <= wr_value[IRQ_W-1:0];
+          ADDR_COIN_CTRL: begin
+            regs_coin_mode <= wr_value[1:0];
+            regs_coin_veto <= wr_value[COIN_VETO_BIT];
+          end
+          ADDR_COIN_TIME: regs_coin_time <= wr_value[MFB_COIN_TIME_W-1:0];
+          ADDR_COIN_TRIAL: regs_coin_trial <= wr_value[MFB_COIN_TRIAL_W-1:0];
+          ADDR_COIN_BEAMS: regs_coin_beams <= wr_value[MFB_COIN_BEAMS_W-1:0];
           default: ;
         endcase
       end

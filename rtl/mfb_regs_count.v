@@ -24,10 +24,16 @@ module mfb_regs_count (
     out_cnt_cand_drop,
     out_cnt_trig,
     out_cnt_trig_drop,
-    out_cnt_axi_err
+    out_cnt_trig_veto,
+    out_cnt_axi_err,
+    coin_cnt_flag,
+    coin_cnt_drop,
+    coin_cnt_partial
 );
 
-  localparam COUNTERS = 20;
+  `include "mfb_defs.vh"
+
+  localparam COUNTERS = 24;
   localparam COUNTER_W = 32;
 
   // Counter numbers, in address order
@@ -51,6 +57,10 @@ module mfb_regs_count (
   localparam CNT_TRIG = 17;
   localparam CNT_TRIG_DROP = 18;
   localparam CNT_RING_ERR = 19;
+  localparam CNT_COIN_FLAG = 20;
+  localparam CNT_COIN_DROP = 21;
+  localparam CNT_COIN_VETO = 22;
+  localparam CNT_COIN_PARTIAL = 23;
 
   input wire clk;
   input wire rst_n;
@@ -78,7 +88,11 @@ module mfb_regs_count (
   input wire [7:0] out_cnt_cand_drop;
   input wire out_cnt_trig;
   input wire out_cnt_trig_drop;
+  input wire out_cnt_trig_veto;
   input wire out_cnt_axi_err;
+  input wire [MFB_COIN_COUNT_W-1:0] coin_cnt_flag;
+  input wire [MFB_COIN_COUNT_W-1:0] coin_cnt_drop;
+  input wire coin_cnt_partial;
 
   reg [COUNTER_W-1:0] counter[0:COUNTERS-1];
 
@@ -103,6 +117,10 @@ module mfb_regs_count (
   assign counter_step[CNT_TRIG] = {31'd0, out_cnt_trig};
   assign counter_step[CNT_TRIG_DROP] = {31'd0, out_cnt_trig_drop};
   assign counter_step[CNT_RING_ERR] = {31'd0, out_cnt_axi_err};
+  assign counter_step[CNT_COIN_FLAG] = {{(COUNTER_W - MFB_COIN_COUNT_W) {1'b0}}, coin_cnt_flag};
+  assign counter_step[CNT_COIN_DROP] = {{(COUNTER_W - MFB_COIN_COUNT_W) {1'b0}}, coin_cnt_drop};
+  assign counter_step[CNT_COIN_VETO] = {31'd0, out_cnt_trig_veto};
+  assign counter_step[CNT_COIN_PARTIAL] = {31'd0, coin_cnt_partial};
 
   genvar count_index;
   generate

@@ -1,7 +1,8 @@
 // Bank swaps, the drain after the enable is cleared, and the interrupt status.
 // A swap flips the bank for new block sets at once and stays pending until every block set
 // of the old bank has sent its list. The drain waits for every unit to stay idle, flushes the
-// clustering, waits again and then raises idle.
+// clustering, waits again and then raises idle. Once the units ahead of the coincidence stage
+// have settled, the drain also tells that stage to judge the lists it still holds.
 module mfb_regs_ctrl (
     clk,
     rst_n,
@@ -14,6 +15,7 @@ module mfb_regs_ctrl (
     regs_swap_pending,
     regs_idle,
     regs_flush,
+    regs_coin_drain,
     regs_irq_status,
     irq,
     ingest_bset_start,
@@ -29,6 +31,7 @@ module mfb_regs_ctrl (
     norm_idle,
     clus_idle,
     topk_idle,
+    coin_idle,
     out_idle,
     ctx_cnt_axi_err,
     time_cnt_gap,
@@ -66,6 +69,7 @@ module mfb_regs_ctrl (
   output reg regs_swap_pending;
   output reg regs_idle;
   output reg regs_flush;
+  output reg regs_coin_drain;
   output reg [IRQ_W-1:0] regs_irq_status;
   output wire irq;
 
@@ -83,6 +87,7 @@ module mfb_regs_ctrl (
   input wire norm_idle;
   input wire clus_idle;
   input wire topk_idle;
+  input wire coin_idle;
   input wire out_idle;
 
   // Interrupt events
@@ -133,7 +138,8 @@ module mfb_regs_ctrl (
 
   // Drain, flush and idle
   wire front_idle = ingest_idle && ctx_idle && dec_idle && norm_idle;
-  wire back_idle = clus_idle && topk_idle && out_idle;
+  wire back_idle = clus_idle && topk_idle && coin_idle && out_idle;
+  wire ahead_idle = front_idle && clus_idle && topk_idle;
   reg  idle_event;
 
   // Every unit must report idle for a few clocks in a row, so that a hand-over between two
@@ -152,19 +158,40 @@ module mfb_regs_ctrl (
     end
   end
 
+  // The coincidence stage holds lists until its drain, so it stays out of this count. It
+  // starts only once the drain has begun, because a header can still be taken in the clock
+  // of the clearing write.
+  reg [2:0] ahead_settle;
+  wire ahead_settled = (ahead_settle == SETTLE_CLOCKS);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      regs_idle   <= 1'b1;
-      regs_flush  <= 1'b0;
+      ahead_settle <= 3'd0;
+    end else if (!ahead_idle || drain_state == DRAIN_RUN) begin
+      ahead_settle <= 3'd0;
+    end else if (!ahead_settled) begin
+      ahead_settle <= ahead_settle + 3'd1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_idle <= 1'b1;
+      regs_flush <= 1'b0;
+      regs_coin_drain <= 1'b0;
       drain_state <= DRAIN_RUN;
-      idle_event  <= 1'b0;
+      idle_event <= 1'b0;
     end else begin
       idle_event <= 1'b0;
       if (regs_enable_rise) begin
-        regs_idle   <= 1'b0;
-        regs_flush  <= 1'b0;
+        regs_idle <= 1'b0;
+        regs_flush <= 1'b0;
+        regs_coin_drain <= 1'b0;
         drain_state <= DRAIN_RUN;
       end else begin
+        if (drain_state != DRAIN_RUN && ahead_settled) begin
+          regs_coin_drain <= 1'b1;
+        end
         case (drain_state)
           DRAIN_RUN: begin
             if (!regs_enable && !regs_idle) begin
@@ -185,8 +212,9 @@ module mfb_regs_ctrl (
           end
           default: begin
             if (settled) begin
-              regs_idle   <= 1'b1;
-              idle_event  <= 1'b1;
+              regs_idle <= 1'b1;
+              regs_coin_drain <= 1'b0;
+              idle_event <= 1'b1;
               drain_state <= DRAIN_RUN;
             end
           end

@@ -94,209 +94,215 @@ module mfb_top #(
   `include "mfb_defs.vh"
 
   // reset
-  wire                      core_rst_n;
+  wire                        core_rst_n;
 
   // configuration from the registers
-  wire                      regs_enable;
-  wire [               3:0] regs_active_beams;
-  wire [              10:0] regs_active_trials;
-  wire                      regs_bank_next;
-  wire [              63:0] regs_ctx_base;
-  wire [              15:0] regs_epoch;
-  wire [     MFB_THR_W-1:0] regs_thr_bank0;
-  wire [     MFB_THR_W-1:0] regs_thr_bank1;
-  wire [              63:0] regs_ring_base;
-  wire [              20:0] regs_ring_size;
-  wire [              20:0] regs_ring_tail;
-  wire                      regs_ring_reset;
-  wire                      regs_flush;
-  wire                      regs_coef_wr_valid;
-  wire                      regs_coef_wr_bank;
-  wire [               8:0] regs_coef_wr_addr;
-  wire [    MFB_COEF_W-1:0] regs_coef_wr_data;
-  wire                      regs_coef_rd_valid;
-  wire                      regs_enable_rise;
-  wire                      regs_swap_request;
-  wire [               5:0] regs_irq_clear;
-  wire [               5:0] regs_irq_enable;
-  wire                      regs_count_clear;
-  wire [               4:0] regs_count_index;
-  wire                      regs_swap_pending;
-  wire                      regs_idle;
-  wire [               5:0] regs_irq_status;
-  wire [              31:0] regs_count_value;
-  wire                      regs_coef_rd_bank;
-  wire [               8:0] regs_coef_rd_addr;
+  wire                        regs_enable;
+  wire [                 3:0] regs_active_beams;
+  wire [                10:0] regs_active_trials;
+  wire                        regs_bank_next;
+  wire [                63:0] regs_ctx_base;
+  wire [                15:0] regs_epoch;
+  wire [       MFB_THR_W-1:0] regs_thr_bank0;
+  wire [       MFB_THR_W-1:0] regs_thr_bank1;
+  wire [                63:0] regs_ring_base;
+  wire [                20:0] regs_ring_size;
+  wire [                20:0] regs_ring_tail;
+  wire                        regs_ring_reset;
+  wire                        regs_flush;
+  wire [                 1:0] regs_coin_mode;
+  wire                        regs_coin_veto;
+  wire [ MFB_COIN_TIME_W-1:0] regs_coin_time;
+  wire [MFB_COIN_TRIAL_W-1:0] regs_coin_trial;
+  wire [MFB_COIN_BEAMS_W-1:0] regs_coin_beams;
+  wire                        regs_coin_drain;
+  wire                        regs_coef_wr_valid;
+  wire                        regs_coef_wr_bank;
+  wire [                 8:0] regs_coef_wr_addr;
+  wire [      MFB_COEF_W-1:0] regs_coef_wr_data;
+  wire                        regs_coef_rd_valid;
+  wire                        regs_enable_rise;
+  wire                        regs_swap_request;
+  wire [                 5:0] regs_irq_clear;
+  wire [                 5:0] regs_irq_enable;
+  wire                        regs_count_clear;
+  wire [                 4:0] regs_count_index;
+  wire                        regs_swap_pending;
+  wire                        regs_idle;
+  wire [                 5:0] regs_irq_status;
+  wire [                31:0] regs_count_value;
+  wire                        regs_coef_rd_bank;
+  wire [                 8:0] regs_coef_rd_addr;
 
   // ingest
-  wire                      ingest_hdr_valid;
-  wire                      ingest_hdr_ready;
-  wire [    MFB_DESC_W-1:0] ingest_hdr_desc;
-  wire                      ingest_hdr_first;
-  wire                      ingest_smp_valid;
-  wire                      ingest_smp_ready;
-  wire [              63:0] ingest_smp_data;
-  wire                      ingest_smp_pad;
-  wire                      ingest_smp_last;
-  wire                      ingest_smp_short;
-  wire                      ingest_bset_start;
-  wire                      ingest_bset_bank;
-  wire                      ingest_bank_next;
-  wire                      ingest_cnt_short;
-  wire                      ingest_cnt_long;
-  wire                      ingest_cnt_range;
-  wire                      ingest_cnt_order;
-  wire [              10:0] ingest_cnt_missing;
-  wire                      ingest_idle;
+  wire                        ingest_hdr_valid;
+  wire                        ingest_hdr_ready;
+  wire [      MFB_DESC_W-1:0] ingest_hdr_desc;
+  wire                        ingest_hdr_first;
+  wire                        ingest_smp_valid;
+  wire                        ingest_smp_ready;
+  wire [                63:0] ingest_smp_data;
+  wire                        ingest_smp_pad;
+  wire                        ingest_smp_last;
+  wire                        ingest_smp_short;
+  wire                        ingest_bset_start;
+  wire                        ingest_bset_bank;
+  wire                        ingest_bank_next;
+  wire                        ingest_cnt_short;
+  wire                        ingest_cnt_long;
+  wire                        ingest_cnt_range;
+  wire                        ingest_cnt_order;
+  wire [                10:0] ingest_cnt_missing;
+  wire                        ingest_idle;
 
   // context manager
-  wire                      ctx_ld_valid;
-  wire                      ctx_ld_bank;
-  wire [MFB_CTX_BEAT_W-1:0] ctx_ld_beat;
-  wire [MFB_CTX_DATA_W-1:0] ctx_ld_data;
-  wire                      ctx_wb_valid;
-  wire                      ctx_wb_bank;
-  wire [MFB_CTX_BEAT_W-1:0] ctx_wb_beat;
-  wire                      ctx_chk_valid;
-  wire                      ctx_chk_bank;
-  wire [              63:0] ctx_chk_index;
-  wire                      ctx_chk_present;
-  wire                      ctx_chk_first;
-  wire                      ctx_ser_valid;
-  wire                      ctx_ser_ready;
-  wire [    MFB_DESC_W-1:0] ctx_ser_desc;
-  wire                      ctx_ser_bank;
-  wire                      ctx_cnt_axi_err;
-  wire                      ctx_cnt_absent;
-  wire                      ctx_idle;
+  wire                        ctx_ld_valid;
+  wire                        ctx_ld_bank;
+  wire [  MFB_CTX_BEAT_W-1:0] ctx_ld_beat;
+  wire [  MFB_CTX_DATA_W-1:0] ctx_ld_data;
+  wire                        ctx_wb_valid;
+  wire                        ctx_wb_bank;
+  wire [  MFB_CTX_BEAT_W-1:0] ctx_wb_beat;
+  wire                        ctx_chk_valid;
+  wire                        ctx_chk_bank;
+  wire [                63:0] ctx_chk_index;
+  wire                        ctx_chk_present;
+  wire                        ctx_chk_first;
+  wire                        ctx_ser_valid;
+  wire                        ctx_ser_ready;
+  wire [      MFB_DESC_W-1:0] ctx_ser_desc;
+  wire                        ctx_ser_bank;
+  wire                        ctx_cnt_axi_err;
+  wire                        ctx_cnt_absent;
+  wire                        ctx_idle;
 
   // decimator and scheduler
-  wire                      dec_slot_valid;
-  wire [   MFB_LEVEL_W-1:0] dec_slot_level;
-  wire [     MFB_POS_W-1:0] dec_slot_pos;
-  wire                      dec_slot_first;
-  wire                      dec_slot_last;
-  wire                      dec_slot_bank;
-  wire [    MFB_DESC_W-1:0] dec_slot_desc;
-  wire                      dec_slot_short;
-  wire                      dec_slot_pad;
-  wire [   MFB_LSAMP_W-1:0] dec_slot_data;
-  wire                      dec_idle;
+  wire                        dec_slot_valid;
+  wire [     MFB_LEVEL_W-1:0] dec_slot_level;
+  wire [       MFB_POS_W-1:0] dec_slot_pos;
+  wire                        dec_slot_first;
+  wire                        dec_slot_last;
+  wire                        dec_slot_bank;
+  wire [      MFB_DESC_W-1:0] dec_slot_desc;
+  wire                        dec_slot_short;
+  wire                        dec_slot_pad;
+  wire [     MFB_LSAMP_W-1:0] dec_slot_data;
+  wire                        dec_idle;
 
   // normalizer
-  wire                      norm_slot_valid;
-  wire [   MFB_LEVEL_W-1:0] norm_slot_level;
-  wire [     MFB_POS_W-1:0] norm_slot_pos;
-  wire                      norm_slot_first;
-  wire                      norm_slot_last;
-  wire                      norm_slot_bank;
-  wire [    MFB_DESC_W-1:0] norm_slot_desc;
-  wire                      norm_slot_short;
-  wire [    MFB_NORM_W-1:0] norm_slot_data;
-  wire [MFB_CTX_DATA_W-1:0] norm_wb_data;
-  wire                      norm_retire_valid;
-  wire                      norm_retire_bank;
-  wire                      norm_idle;
+  wire                        norm_slot_valid;
+  wire [     MFB_LEVEL_W-1:0] norm_slot_level;
+  wire [       MFB_POS_W-1:0] norm_slot_pos;
+  wire                        norm_slot_first;
+  wire                        norm_slot_last;
+  wire                        norm_slot_bank;
+  wire [      MFB_DESC_W-1:0] norm_slot_desc;
+  wire                        norm_slot_short;
+  wire [      MFB_NORM_W-1:0] norm_slot_data;
+  wire [  MFB_CTX_DATA_W-1:0] norm_wb_data;
+  wire                        norm_retire_valid;
+  wire                        norm_retire_bank;
+  wire                        norm_idle;
 
   // filter bank
-  wire                      fir_slot_valid;
-  wire [   MFB_LEVEL_W-1:0] fir_slot_level;
-  wire [     MFB_POS_W-1:0] fir_slot_pos;
-  wire                      fir_slot_first;
-  wire                      fir_slot_last;
-  wire                      fir_slot_bank;
-  wire [    MFB_DESC_W-1:0] fir_slot_desc;
-  wire                      fir_slot_short;
-  wire [       MFB_Y_W-1:0] fir_slot_y;
-  wire [     MFB_GDV_W-1:0] fir_slot_gd;
-  wire [MFB_CTX_DATA_W-1:0] fir_wb_data;
-  wire                      fir_retire_valid;
-  wire                      fir_retire_bank;
-  wire [    MFB_COEF_W-1:0] fir_coef_rd_data;
+  wire                        fir_slot_valid;
+  wire [     MFB_LEVEL_W-1:0] fir_slot_level;
+  wire [       MFB_POS_W-1:0] fir_slot_pos;
+  wire                        fir_slot_first;
+  wire                        fir_slot_last;
+  wire                        fir_slot_bank;
+  wire [      MFB_DESC_W-1:0] fir_slot_desc;
+  wire                        fir_slot_short;
+  wire [         MFB_Y_W-1:0] fir_slot_y;
+  wire [       MFB_GDV_W-1:0] fir_slot_gd;
+  wire [  MFB_CTX_DATA_W-1:0] fir_wb_data;
+  wire                        fir_retire_valid;
+  wire                        fir_retire_bank;
+  wire [      MFB_COEF_W-1:0] fir_coef_rd_data;
 
   // template selector
-  wire                      sel_slot_valid;
-  wire [   MFB_LEVEL_W-1:0] sel_slot_level;
-  wire [     MFB_POS_W-1:0] sel_slot_pos;
-  wire                      sel_slot_first;
-  wire                      sel_slot_last;
-  wire                      sel_slot_bank;
-  wire [    MFB_DESC_W-1:0] sel_slot_desc;
-  wire                      sel_slot_short;
-  wire [       MFB_Y_W-1:0] sel_slot_y;
-  wire [     MFB_GDV_W-1:0] sel_slot_gd;
-  wire [     MFB_SNR_W-1:0] sel_slot_best;
-  wire [    MFB_TMPL_W-1:0] sel_slot_best_k;
+  wire                        sel_slot_valid;
+  wire [     MFB_LEVEL_W-1:0] sel_slot_level;
+  wire [       MFB_POS_W-1:0] sel_slot_pos;
+  wire                        sel_slot_first;
+  wire                        sel_slot_last;
+  wire                        sel_slot_bank;
+  wire [      MFB_DESC_W-1:0] sel_slot_desc;
+  wire                        sel_slot_short;
+  wire [         MFB_Y_W-1:0] sel_slot_y;
+  wire [       MFB_GDV_W-1:0] sel_slot_gd;
+  wire [       MFB_SNR_W-1:0] sel_slot_best;
+  wire [      MFB_TMPL_W-1:0] sel_slot_best_k;
 
   // peak detector
-  wire                      peak_slot_valid;
-  wire [   MFB_LEVEL_W-1:0] peak_slot_level;
-  wire [     MFB_POS_W-1:0] peak_slot_pos;
-  wire                      peak_slot_first;
-  wire                      peak_slot_last;
-  wire                      peak_slot_bank;
-  wire [    MFB_DESC_W-1:0] peak_slot_desc;
-  wire                      peak_slot_short;
-  wire                      peak_cand_valid;
-  wire [   MFB_LEVEL_W-1:0] peak_cand_level;
-  wire [  MFB_OFFSET_W-1:0] peak_cand_offset;
-  wire [    MFB_FRAC_W-1:0] peak_cand_frac;
-  wire [    MFB_TMPL_W-1:0] peak_cand_tmpl;
-  wire [     MFB_SNR_W-1:0] peak_cand_snr;
-  wire [      MFB_GD_W-1:0] peak_cand_gd;
-  wire [    MFB_TAUS_W-1:0] peak_cand_taus;
-  wire [    MFB_TAU8_W-1:0] peak_cand_tau8;
-  wire [MFB_CTX_DATA_W-1:0] peak_wb_data;
-  wire                      peak_retire_valid;
-  wire                      peak_retire_bank;
-  wire                      peak_cnt_cand;
+  wire                        peak_slot_valid;
+  wire [     MFB_LEVEL_W-1:0] peak_slot_level;
+  wire [       MFB_POS_W-1:0] peak_slot_pos;
+  wire                        peak_slot_first;
+  wire                        peak_slot_last;
+  wire                        peak_slot_bank;
+  wire [      MFB_DESC_W-1:0] peak_slot_desc;
+  wire                        peak_slot_short;
+  wire                        peak_cand_valid;
+  wire [     MFB_LEVEL_W-1:0] peak_cand_level;
+  wire [    MFB_OFFSET_W-1:0] peak_cand_offset;
+  wire [      MFB_FRAC_W-1:0] peak_cand_frac;
+  wire [      MFB_TMPL_W-1:0] peak_cand_tmpl;
+  wire [       MFB_SNR_W-1:0] peak_cand_snr;
+  wire [        MFB_GD_W-1:0] peak_cand_gd;
+  wire [      MFB_TAUS_W-1:0] peak_cand_taus;
+  wire [      MFB_TAU8_W-1:0] peak_cand_tau8;
+  wire [  MFB_CTX_DATA_W-1:0] peak_wb_data;
+  wire                        peak_retire_valid;
+  wire                        peak_retire_bank;
+  wire                        peak_cnt_cand;
 
   // time of arrival
-  wire                      time_verdict_valid;
-  wire [               1:0] time_verdict;
-  wire                      time_ev_valid;
-  wire [      MFB_EV_W-1:0] time_ev_data;
-  wire                      time_slot_done;
-  wire [MFB_CTX_DATA_W-1:0] time_wb_data;
-  wire                      time_retire_valid;
-  wire                      time_retire_bank;
-  wire                      time_cnt_gap;
-  wire                      time_cnt_block;
+  wire                        time_verdict_valid;
+  wire [                 1:0] time_verdict;
+  wire                        time_ev_valid;
+  wire [        MFB_EV_W-1:0] time_ev_data;
+  wire                        time_slot_done;
+  wire [  MFB_CTX_DATA_W-1:0] time_wb_data;
+  wire                        time_retire_valid;
+  wire                        time_retire_bank;
+  wire                        time_cnt_gap;
+  wire                        time_cnt_block;
 
   // clustering
-  wire [               6:0] clus_fifo_free;
-  wire                      clus_out_valid;
-  wire                      clus_out_ready;
-  wire [     MFB_REC_W-1:0] clus_out_rec;
-  wire                      clus_out_end;
-  wire                      clus_flush_done;
-  wire                      clus_cnt_early;
-  wire                      clus_cnt_carry_full;
-  wire                      clus_cnt_forced;
-  wire                      clus_idle;
+  wire [                 6:0] clus_fifo_free;
+  wire                        clus_out_valid;
+  wire                        clus_out_ready;
+  wire [       MFB_REC_W-1:0] clus_out_rec;
+  wire                        clus_out_end;
+  wire                        clus_flush_done;
+  wire                        clus_cnt_early;
+  wire                        clus_cnt_carry_full;
+  wire                        clus_cnt_forced;
+  wire                        clus_idle;
 
   // top-K
-  wire                      topk_lst_valid;
-  wire                      topk_lst_ready;
-  wire [     MFB_REC_W-1:0] topk_lst_rec;
-  wire                      topk_lst_first;
-  wire                      topk_lst_last;
-  wire [               5:0] topk_cnt_discard;
-  wire                      topk_idle;
+  wire                        topk_lst_valid;
+  wire                        topk_lst_ready;
+  wire [       MFB_REC_W-1:0] topk_lst_rec;
+  wire                        topk_lst_first;
+  wire                        topk_lst_last;
+  wire [                 5:0] topk_cnt_discard;
+  wire                        topk_idle;
 
   // ring and triggers
-  wire [              20:0] out_ring_head;
-  wire                      out_set_done;
-  wire                      out_set_bank;
-  wire                      out_irq_list;
-  wire                      out_cnt_list;
-  wire                      out_cnt_list_drop;
-  wire [               7:0] out_cnt_cand_drop;
-  wire                      out_cnt_trig;
-  wire                      out_cnt_trig_drop;
-  wire                      out_cnt_trig_veto;
-  wire                      out_cnt_axi_err;
-  wire                      out_idle;
+  wire [                20:0] out_ring_head;
+  wire                        out_set_done;
+  wire                        out_set_bank;
+  wire                        out_irq_list;
+  wire                        out_cnt_list;
+  wire                        out_cnt_list_drop;
+  wire [                 7:0] out_cnt_cand_drop;
+  wire                        out_cnt_trig;
+  wire                        out_cnt_trig_drop;
+  wire                        out_cnt_trig_veto;
+  wire                        out_cnt_axi_err;
+  wire                        out_idle;
 
   mfb_rst_sync u_rst_sync (
       .clk       (clk),
@@ -685,7 +691,7 @@ module mfb_top #(
       .regs_ring_reset   (regs_ring_reset),
       .regs_thr_bank0    (regs_thr_bank0),
       .regs_thr_bank1    (regs_thr_bank1),
-      .regs_coin_mode    (MFB_COIN_MODE_OFF),
+      .regs_coin_mode    (regs_coin_mode),
       .coin_lst_valid    (topk_lst_valid),
       .coin_lst_ready    (topk_lst_ready),
       .coin_lst_rec      (topk_lst_rec),
@@ -729,7 +735,7 @@ module mfb_top #(
       .out_idle          (out_idle)
   );
 
-  wire unused_coin = out_cnt_trig_veto;
+  wire unused_coin = ^{regs_coin_veto, regs_coin_time, regs_coin_trial, regs_coin_beams, regs_coin_drain};
 
   mfb_regs u_regs (
       .clk               (clk),
@@ -765,6 +771,11 @@ module mfb_top #(
       .regs_ring_size    (regs_ring_size),
       .regs_ring_tail    (regs_ring_tail),
       .regs_ring_reset   (regs_ring_reset),
+      .regs_coin_mode    (regs_coin_mode),
+      .regs_coin_veto    (regs_coin_veto),
+      .regs_coin_time    (regs_coin_time),
+      .regs_coin_trial   (regs_coin_trial),
+      .regs_coin_beams   (regs_coin_beams),
       .regs_coef_wr_valid(regs_coef_wr_valid),
       .regs_coef_wr_bank (regs_coef_wr_bank),
       .regs_coef_wr_addr (regs_coef_wr_addr),
@@ -799,6 +810,7 @@ module mfb_top #(
       .regs_swap_pending(regs_swap_pending),
       .regs_idle        (regs_idle),
       .regs_flush       (regs_flush),
+      .regs_coin_drain  (regs_coin_drain),
       .regs_irq_status  (regs_irq_status),
       .irq              (irq),
       .ingest_bset_start(ingest_bset_start),
@@ -814,6 +826,7 @@ module mfb_top #(
       .norm_idle        (norm_idle),
       .clus_idle        (clus_idle),
       .topk_idle        (topk_idle),
+      .coin_idle        (1'b1),
       .out_idle         (out_idle),
       .ctx_cnt_axi_err  (ctx_cnt_axi_err),
       .time_cnt_gap     (time_cnt_gap),
@@ -848,7 +861,11 @@ module mfb_top #(
       .out_cnt_cand_drop  (out_cnt_cand_drop),
       .out_cnt_trig       (out_cnt_trig),
       .out_cnt_trig_drop  (out_cnt_trig_drop),
-      .out_cnt_axi_err    (out_cnt_axi_err)
+      .out_cnt_trig_veto  (out_cnt_trig_veto),
+      .out_cnt_axi_err    (out_cnt_axi_err),
+      .coin_cnt_flag      ({MFB_COIN_COUNT_W{1'b0}}),
+      .coin_cnt_drop      ({MFB_COIN_COUNT_W{1'b0}}),
+      .coin_cnt_partial   (1'b0)
   );
 
 endmodule

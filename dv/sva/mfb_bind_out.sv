@@ -31,7 +31,16 @@ bind mfb_regs_ctrl mfb_regs_ctrl_checker u_regs_ctrl_checker (
     .ingest_bset_bank (ingest_bset_bank),
     .ingest_bank_next (ingest_bank_next),
     .sets_open_0      (sets_open[0]),
-    .sets_open_1      (sets_open[1])
+    .sets_open_1      (sets_open[1]),
+    .regs_idle        (regs_idle),
+    .regs_coin_drain  (regs_coin_drain),
+    .ingest_idle      (ingest_idle),
+    .ctx_idle         (ctx_idle),
+    .dec_idle         (dec_idle),
+    .norm_idle        (norm_idle),
+    .clus_idle        (clus_idle),
+    .topk_idle        (topk_idle),
+    .coin_idle        (coin_idle)
 );
 
 bind mfb_out mfb_out_checker u_out_checker (

@@ -1,4 +1,4 @@
-// Bank swap handshake between the ingest and the register file
+// Bank swap handshake between the ingest and the register file, and the coincidence drain
 module mfb_regs_ctrl_checker (
     clk,
     rst_n,
@@ -8,7 +8,16 @@ module mfb_regs_ctrl_checker (
     ingest_bset_bank,
     ingest_bank_next,
     sets_open_0,
-    sets_open_1
+    sets_open_1,
+    regs_idle,
+    regs_coin_drain,
+    ingest_idle,
+    ctx_idle,
+    dec_idle,
+    norm_idle,
+    clus_idle,
+    topk_idle,
+    coin_idle
 );
 
   input logic clk;
@@ -20,6 +29,15 @@ module mfb_regs_ctrl_checker (
   input logic ingest_bank_next;
   input logic [7:0] sets_open_0;
   input logic [7:0] sets_open_1;
+  input logic regs_idle;
+  input logic regs_coin_drain;
+  input logic ingest_idle;
+  input logic ctx_idle;
+  input logic dec_idle;
+  input logic norm_idle;
+  input logic clus_idle;
+  input logic topk_idle;
+  input logic coin_idle;
 
   // The inputs may toggle at random before the first reset, so nothing is checked until
   // one has been seen.
@@ -47,6 +65,32 @@ module mfb_regs_ctrl_checker (
   a_sets_bounded :
   assert property (sets_open_0 != 8'hFF && sets_open_1 != 8'hFF)
   else $error("open block sets of one bank out of range");
+
+  // The coincidence stage is told to drain only once every unit ahead of it has been idle for
+  // four clocks, and it keeps the drain until the block is idle
+  logic ahead_idle;
+  assign ahead_idle = ingest_idle && ctx_idle && dec_idle && norm_idle && clus_idle && topk_idle;
+
+  a_coin_drain_after_ahead_idle :
+  assert property ($rose(regs_coin_drain) |->
+                   $past(ahead_idle, 1) && $past(ahead_idle, 2) && $past(ahead_idle, 3) &&
+                   $past(ahead_idle, 4))
+  else $error("coincidence drain raised before the units ahead of it settled");
+
+  a_coin_drain_held_until_idle :
+  assert property ($fell(regs_coin_drain) |-> regs_idle)
+  else $error("coincidence drain dropped before idle");
+
+  a_coin_drain_never_idle :
+  assert property (regs_coin_drain |-> !regs_idle)
+  else $error("coincidence drain raised while idle");
+
+  a_idle_after_coin_empty :
+  assert property ($rose(regs_idle) |-> $past(coin_idle))
+  else $error("idle raised while the coincidence stage still held lists");
+
+  c_coin_drain :
+  cover property ($rose(regs_coin_drain));
 
   c_swap_settles_under_traffic :
   cover property ($fell(regs_swap_pending) && (sets_open_0 != 0 || sets_open_1 != 0));

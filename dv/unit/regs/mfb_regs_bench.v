@@ -35,6 +35,12 @@ module mfb_regs_bench (
     regs_ring_tail,
     regs_ring_reset,
     regs_flush,
+    regs_coin_mode,
+    regs_coin_veto,
+    regs_coin_time,
+    regs_coin_trial,
+    regs_coin_beams,
+    regs_coin_drain,
     regs_coef_wr_valid,
     regs_coef_wr_bank,
     regs_coef_wr_addr,
@@ -57,6 +63,7 @@ module mfb_regs_bench (
     norm_idle,
     clus_idle,
     topk_idle,
+    coin_idle,
     out_idle,
     ingest_cnt_short,
     ingest_cnt_long,
@@ -77,7 +84,11 @@ module mfb_regs_bench (
     out_cnt_cand_drop,
     out_cnt_trig,
     out_cnt_trig_drop,
-    out_cnt_axi_err
+    out_cnt_trig_veto,
+    out_cnt_axi_err,
+    coin_cnt_flag,
+    coin_cnt_drop,
+    coin_cnt_partial
 );
 
   `include "mfb_defs.vh"
@@ -121,6 +132,12 @@ module mfb_regs_bench (
   output wire [20:0] regs_ring_tail;
   output wire regs_ring_reset;
   output wire regs_flush;
+  output wire [1:0] regs_coin_mode;
+  output wire regs_coin_veto;
+  output wire [MFB_COIN_TIME_W-1:0] regs_coin_time;
+  output wire [MFB_COIN_TRIAL_W-1:0] regs_coin_trial;
+  output wire [MFB_COIN_BEAMS_W-1:0] regs_coin_beams;
+  output wire regs_coin_drain;
 
   // Coefficient window into the filter bank
   output wire regs_coef_wr_valid;
@@ -147,6 +164,7 @@ module mfb_regs_bench (
   input wire norm_idle;
   input wire clus_idle;
   input wire topk_idle;
+  input wire coin_idle;
   input wire out_idle;
 
   // Counter events
@@ -169,7 +187,11 @@ module mfb_regs_bench (
   input wire [7:0] out_cnt_cand_drop;
   input wire out_cnt_trig;
   input wire out_cnt_trig_drop;
+  input wire out_cnt_trig_veto;
   input wire out_cnt_axi_err;
+  input wire [MFB_COIN_COUNT_W-1:0] coin_cnt_flag;
+  input wire [MFB_COIN_COUNT_W-1:0] coin_cnt_drop;
+  input wire coin_cnt_partial;
 
   wire regs_enable_rise;
   wire regs_swap_request;
@@ -216,6 +238,11 @@ module mfb_regs_bench (
       .regs_ring_size    (regs_ring_size),
       .regs_ring_tail    (regs_ring_tail),
       .regs_ring_reset   (regs_ring_reset),
+      .regs_coin_mode    (regs_coin_mode),
+      .regs_coin_veto    (regs_coin_veto),
+      .regs_coin_time    (regs_coin_time),
+      .regs_coin_trial   (regs_coin_trial),
+      .regs_coin_beams   (regs_coin_beams),
       .regs_coef_wr_valid(regs_coef_wr_valid),
       .regs_coef_wr_bank (regs_coef_wr_bank),
       .regs_coef_wr_addr (regs_coef_wr_addr),
@@ -249,6 +276,7 @@ module mfb_regs_bench (
       .regs_swap_pending(regs_swap_pending),
       .regs_idle        (regs_idle),
       .regs_flush       (regs_flush),
+      .regs_coin_drain  (regs_coin_drain),
       .regs_irq_status  (regs_irq_status),
       .irq              (irq),
       .ingest_bset_start(ingest_bset_start),
@@ -264,6 +292,7 @@ module mfb_regs_bench (
       .norm_idle        (norm_idle),
       .clus_idle        (clus_idle),
       .topk_idle        (topk_idle),
+      .coin_idle        (coin_idle),
       .out_idle         (out_idle),
       .ctx_cnt_axi_err  (ctx_cnt_axi_err),
       .time_cnt_gap     (time_cnt_gap),
@@ -297,7 +326,11 @@ module mfb_regs_bench (
       .out_cnt_cand_drop  (out_cnt_cand_drop),
       .out_cnt_trig       (out_cnt_trig),
       .out_cnt_trig_drop  (out_cnt_trig_drop),
-      .out_cnt_axi_err    (out_cnt_axi_err)
+      .out_cnt_trig_veto  (out_cnt_trig_veto),
+      .out_cnt_axi_err    (out_cnt_axi_err),
+      .coin_cnt_flag      (coin_cnt_flag),
+      .coin_cnt_drop      (coin_cnt_drop),
+      .coin_cnt_partial   (coin_cnt_partial)
   );
 
 endmodule

@@ -12,7 +12,8 @@ from mfb_model.registers import coef_address, gd_address
 
 BUILD = Build.small()
 RESPONSE = {AxiResp.OKAY: "OKAY", AxiResp.SLVERR: "SLVERR"}
-IDLE_INPUTS = ("ingest_idle", "ctx_idle", "dec_idle", "norm_idle", "clus_idle", "topk_idle", "out_idle")
+IDLE_INPUTS = ("ingest_idle", "ctx_idle", "dec_idle", "norm_idle", "clus_idle", "topk_idle", "coin_idle",
+               "out_idle")
 PULSE_INPUTS = {
     "CNT_BLOCK": "time_cnt_block", "CNT_GAP": "time_cnt_gap", "CNT_SHORT": "ingest_cnt_short",
     "CNT_LONG": "ingest_cnt_long", "CNT_RANGE": "ingest_cnt_range", "CNT_ORDER": "ingest_cnt_order",
@@ -20,11 +21,14 @@ PULSE_INPUTS = {
     "CNT_EARLY": "clus_cnt_early", "CNT_CARRY_FULL": "clus_cnt_carry_full",
     "CNT_FORCED": "clus_cnt_forced", "CNT_LIST": "out_cnt_list", "CNT_LIST_DROP": "out_cnt_list_drop",
     "CNT_TRIG": "out_cnt_trig", "CNT_TRIG_DROP": "out_cnt_trig_drop", "CNT_RING_ERR": "out_cnt_axi_err",
+    "CNT_COIN_VETO": "out_cnt_trig_veto", "CNT_COIN_PARTIAL": "coin_cnt_partial",
 }
 AMOUNT_INPUTS = {
     "CNT_MISSING": ("ingest_cnt_missing", 2047),
     "CNT_DISCARD": ("topk_cnt_discard", 63),
     "CNT_CAND_DROP": ("out_cnt_cand_drop", 255),
+    "CNT_COIN_FLAG": ("coin_cnt_flag", 255),
+    "CNT_COIN_DROP": ("coin_cnt_drop", 255),
 }
 WATCHDOG_NS = 200000
 
@@ -161,7 +165,7 @@ async def access_rules(dut):
     """Unmapped and read-only addresses, idle-only registers, ranges and partial strobes."""
     bench = RegsBench(dut)
     await bench.start()
-    for address in (0x044, 0x098, 0x0B8, 0x150, 0x3FC, gd_address(4), coef_address(0, 16),
+    for address in (0x044, 0x04C, 0x060, 0x098, 0x0B8, 0x160, 0x3FC, gd_address(4), coef_address(0, 16),
                     coef_address(4, 0), 0xC00, 0xFFC):
         await bench.both_read(address)
         await bench.both_write(address, 1)
@@ -449,3 +453,190 @@ async def flush_waits_for_four_quiet_clocks(dut):
     dut.dec_idle.value = 1
     await ClockCycles(dut.clk, 10)
     assert dut.regs_flush.value
+
+
+# Coincidence registers and counters of the register table, with the small build's values
+COIN = {"COIN_CTRL": 0x050, "COIN_TIME": 0x054, "COIN_TRIAL": 0x058, "COIN_BEAMS": 0x05C}
+COIN_RESET = {"COIN_CTRL": 0, "COIN_TIME": 16, "COIN_TRIAL": 2, "COIN_BEAMS": 1}
+COIN_COUNTERS = {"CNT_COIN_FLAG": 0x150, "CNT_COIN_DROP": 0x154, "CNT_COIN_VETO": 0x158,
+                 "CNT_COIN_PARTIAL": 0x15C}
+
+
+async def coin_values(bench):
+    values = {}
+    for name, address in COIN.items():
+        values[name] = await bench.read(address)
+    return values
+
+
+def coin_outputs(dut):
+    return {"COIN_CTRL": int(dut.regs_coin_mode.value) | int(dut.regs_coin_veto.value) << 4,
+            "COIN_TIME": int(dut.regs_coin_time.value), "COIN_TRIAL": int(dut.regs_coin_trial.value),
+            "COIN_BEAMS": int(dut.regs_coin_beams.value)}
+
+
+@cocotb.test()
+async def coin_registers_reset_fields_and_ranges(dut):
+    """The coincidence registers reset to the table's values, keep only their fields and refuse values out of range."""
+    bench = RegsBench(dut)
+    await bench.start()
+    assert await coin_values(bench) == {name: (value, "OKAY") for name, value in COIN_RESET.items()}
+    assert coin_outputs(dut) == COIN_RESET
+    for name, address in COIN_COUNTERS.items():
+        assert await bench.read(address) == (0, "OKAY"), name
+
+    # Fields only
+    assert await bench.write(COIN["COIN_CTRL"], 0xFFFFFFF1) == "OKAY"
+    assert await bench.write(COIN["COIN_TIME"], 0xFFFF1234) == "OKAY"
+    assert await bench.write(COIN["COIN_TRIAL"], 0xFFFFFFFF) == "OKAY"
+    assert await coin_values(bench) == {"COIN_CTRL": (0x11, "OKAY"), "COIN_TIME": (0x1234, "OKAY"),
+                                        "COIN_TRIAL": (0x3FF, "OKAY"), "COIN_BEAMS": (1, "OKAY")}
+    assert coin_outputs(dut) == {"COIN_CTRL": 0x11, "COIN_TIME": 0x1234, "COIN_TRIAL": 0x3FF, "COIN_BEAMS": 1}
+
+    # Mode 3 and beams outside 1 to beams - 1 are refused and change nothing
+    for value in (0x3, 0x13):
+        assert await bench.write(COIN["COIN_CTRL"], value) == "SLVERR", hex(value)
+    assert await bench.read(COIN["COIN_CTRL"]) == (0x11, "OKAY")
+    assert await bench.write(COIN["COIN_CTRL"], 0x2) == "OKAY"
+    assert await bench.read(COIN["COIN_CTRL"]) == (0x2, "OKAY")
+    for value in (0, BUILD.beams, 7, 8, 15):
+        assert await bench.write(COIN["COIN_BEAMS"], value) == "SLVERR", value
+    assert await bench.read(COIN["COIN_BEAMS"]) == (1, "OKAY")
+    assert await bench.write(COIN["COIN_BEAMS"], BUILD.beams - 1) == "OKAY"
+
+    # Partial strobes merge with the current value
+    assert await bench.write(COIN["COIN_TIME"], 0xAB00, strb=0b0010) == "OKAY"
+    assert await bench.read(COIN["COIN_TIME"]) == (0xAB34, "OKAY")
+    assert await bench.write(COIN["COIN_CTRL"], 0x00, strb=0b0001) == "OKAY"
+    assert coin_outputs(dut)["COIN_CTRL"] == 0
+
+    # Counters are read-only
+    for address in COIN_COUNTERS.values():
+        assert await bench.write(address, 5) == "SLVERR"
+
+
+@cocotb.test()
+async def coin_registers_only_while_idle(dut):
+    """Writes to the coincidence registers are refused unless idle, during the drain as well."""
+    bench = RegsBench(dut)
+    await bench.start()
+    assert await bench.write(ADDRESS["CTRL"], 0x1) == "OKAY"
+    writes = {"COIN_CTRL": 0x11, "COIN_TIME": 99, "COIN_TRIAL": 7, "COIN_BEAMS": 1}
+    for name, value in writes.items():
+        assert await bench.write(COIN[name], value) == "SLVERR", name
+    assert await coin_values(bench) == {name: (value, "OKAY") for name, value in COIN_RESET.items()}
+
+    # Draining: the enable is clear but the block is not yet idle
+    dut.dec_idle.value = 0
+    assert await bench.write(ADDRESS["CTRL"], 0x0) == "OKAY"
+    for name, value in writes.items():
+        assert await bench.write(COIN[name], value) == "SLVERR", name
+    assert coin_outputs(dut) == COIN_RESET
+
+    dut.dec_idle.value = 1
+    await with_timeout(wait_for(dut, dut.regs_flush), WATCHDOG_NS, "ns")
+    await bench.pulse("clus_flush_done")
+    await with_timeout(wait_for(dut, dut.u_regs_ctrl.regs_idle), WATCHDOG_NS, "ns")
+    for name, value in writes.items():
+        assert await bench.write(COIN[name], value) == "OKAY", name
+    assert coin_outputs(dut) == writes
+
+
+async def wait_for(dut, signal):
+    await RisingEdge(dut.clk)
+    while not signal.value:
+        await RisingEdge(dut.clk)
+
+
+@cocotb.test()
+async def coin_counters_count_saturate_and_clear(dut):
+    """The coincidence counters add their amounts and pulses, saturate and clear with CTRL[4]."""
+    rng = random.Random(23)
+    bench = RegsBench(dut)
+    await bench.start()
+    expected = dict.fromkeys(COIN_COUNTERS, 0)
+    for _ in range(200):
+        name = rng.choice(list(COIN_COUNTERS))
+        if name in ("CNT_COIN_FLAG", "CNT_COIN_DROP"):
+            signal, amount = AMOUNT_INPUTS[name][0], rng.randint(0, 255)
+        else:
+            signal, amount = PULSE_INPUTS[name], 1
+        getattr(dut, signal).value = amount
+        expected[name] += amount
+        await RisingEdge(dut.clk)
+        getattr(dut, signal).value = 0
+    await ClockCycles(dut.clk, 2)
+    for name, address in COIN_COUNTERS.items():
+        assert await bench.read(address) == (expected[name], "OKAY"), name
+    assert all(expected.values())
+
+    # Saturation of the flagged count from its own input
+    top = (1 << 32) - 1
+    dut.u_regs_count.counter[20].value = top - 300
+    await RisingEdge(dut.clk)
+    dut.coin_cnt_flag.value = 255
+    await ClockCycles(dut.clk, 3)
+    dut.coin_cnt_flag.value = 0
+    assert await bench.read(COIN_COUNTERS["CNT_COIN_FLAG"]) == (top, "OKAY")
+
+    assert await bench.write(ADDRESS["CTRL"], 0x10) == "OKAY"
+    for name, address in COIN_COUNTERS.items():
+        assert await bench.read(address) == (0, "OKAY"), name
+
+
+@cocotb.test()
+async def coin_drain_follows_the_units_ahead(dut):
+    """The coincidence drain rises once the units ahead of the stage settle, and idle waits for the stage."""
+    bench = RegsBench(dut)
+    await bench.start()
+    assert await bench.write(ADDRESS["CTRL"], 0x1) == "OKAY"
+    assert not dut.regs_coin_drain.value
+
+    # Running with every unit idle never drains
+    await ClockCycles(dut.clk, 20)
+    assert not dut.regs_coin_drain.value
+
+    # The stage and the ring writer behind it hold lists; a unit ahead is busy at the disable
+    dut.coin_idle.value = 0
+    dut.out_idle.value = 0
+    dut.topk_idle.value = 0
+    assert await bench.write(ADDRESS["CTRL"], 0x0) == "OKAY"
+    await ClockCycles(dut.clk, 20)
+    assert not dut.regs_coin_drain.value and not dut.regs_flush.value
+
+    # Fewer than four quiet clocks ahead do not start it
+    dut.topk_idle.value = 1
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+        assert not dut.regs_coin_drain.value
+    dut.topk_idle.value = 0
+    await ClockCycles(dut.clk, 5)
+    assert not dut.regs_coin_drain.value
+
+    dut.topk_idle.value = 1
+    await ClockCycles(dut.clk, 8)
+    assert dut.regs_coin_drain.value
+    assert not dut.regs_flush.value, "flush started while the coincidence stage held lists"
+    assert (await bench.read(ADDRESS["STATUS"]))[0] & 0x1 == 0
+
+    # The stage empties and the flush follows; the drain holds through the flush lists
+    dut.coin_idle.value = 1
+    dut.out_idle.value = 1
+    await with_timeout(wait_for(dut, dut.regs_flush), WATCHDOG_NS, "ns")
+    assert dut.regs_coin_drain.value
+    dut.clus_idle.value = 0
+    dut.coin_idle.value = 0
+    await bench.pulse("clus_flush_done")
+    await ClockCycles(dut.clk, 10)
+    assert dut.regs_coin_drain.value
+    assert (await bench.read(ADDRESS["STATUS"]))[0] & 0x1 == 0
+    dut.clus_idle.value = 1
+    await ClockCycles(dut.clk, 10)
+    assert dut.regs_coin_drain.value
+    assert (await bench.read(ADDRESS["STATUS"]))[0] & 0x1 == 0, "idle while the coincidence stage held lists"
+
+    dut.coin_idle.value = 1
+    await with_timeout(wait_for(dut, dut.u_regs_ctrl.regs_idle), WATCHDOG_NS, "ns")
+    await RisingEdge(dut.clk)
+    assert not dut.regs_coin_drain.value
+    assert (await bench.read(ADDRESS["STATUS"]))[0] == 0x1
