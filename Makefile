@@ -325,7 +325,7 @@ SYNTH_MACROS := fakeregfile_32x46 fakeregfile_64x64 fakeram7_128x64 fakeram7_256
 SYNTH_MACRO_LIBS := $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(SYNTH_MACROS)))
 # The units of the top stay whole, so that the reports count each one
 SYNTH_UNITS := mfb_rst_sync mfb_ingest mfb_ctx mfb_dec mfb_norm mfb_fir mfb_sel mfb_peak mfb_time \
-  mfb_clus mfb_topk mfb_out mfb_regs
+  mfb_clus mfb_topk mfb_coin mfb_out mfb_regs
 VRB_SYNTH_UNITS := mfb_rst_sync mfb_vrb_in mfb_vrb_wr mfb_vrb_trig mfb_vrb_rd mfb_vrb_dump mfb_vrb_regs
 comma := ,
 # $(1) top: its file list, the units it keeps whole and their instance=module pairs

@@ -290,6 +290,21 @@ module mfb_top #(
   wire [                 5:0] topk_cnt_discard;
   wire                        topk_idle;
 
+  // coincidence
+  wire                        coin_lst_valid;
+  wire                        coin_lst_ready;
+  wire [       MFB_REC_W-1:0] coin_lst_rec;
+  wire                        coin_lst_first;
+  wire                        coin_lst_last;
+  wire                        coin_trg_valid;
+  wire [      MFB_TRIG_W-1:0] coin_trg_rec;
+  wire                        coin_trg_bank;
+  wire                        coin_trg_veto;
+  wire [MFB_COIN_COUNT_W-1:0] coin_cnt_flag;
+  wire [MFB_COIN_COUNT_W-1:0] coin_cnt_drop;
+  wire                        coin_cnt_partial;
+  wire                        coin_idle;
+
   // ring and triggers
   wire [                20:0] out_ring_head;
   wire                        out_set_done;
@@ -680,6 +695,37 @@ module mfb_top #(
       .topk_idle       (topk_idle)
   );
 
+  mfb_coin u_coin (
+      .clk              (clk),
+      .rst_n            (core_rst_n),
+      .regs_coin_mode   (regs_coin_mode),
+      .regs_coin_veto   (regs_coin_veto),
+      .regs_coin_time   (regs_coin_time),
+      .regs_coin_trial  (regs_coin_trial),
+      .regs_coin_beams  (regs_coin_beams),
+      .regs_active_beams(regs_active_beams),
+      .regs_idle        (regs_idle),
+      .regs_coin_drain  (regs_coin_drain),
+      .topk_lst_valid   (topk_lst_valid),
+      .topk_lst_ready   (topk_lst_ready),
+      .topk_lst_rec     (topk_lst_rec),
+      .topk_lst_first   (topk_lst_first),
+      .topk_lst_last    (topk_lst_last),
+      .coin_lst_valid   (coin_lst_valid),
+      .coin_lst_ready   (coin_lst_ready),
+      .coin_lst_rec     (coin_lst_rec),
+      .coin_lst_first   (coin_lst_first),
+      .coin_lst_last    (coin_lst_last),
+      .coin_trg_valid   (coin_trg_valid),
+      .coin_trg_rec     (coin_trg_rec),
+      .coin_trg_bank    (coin_trg_bank),
+      .coin_trg_veto    (coin_trg_veto),
+      .coin_cnt_flag    (coin_cnt_flag),
+      .coin_cnt_drop    (coin_cnt_drop),
+      .coin_cnt_partial (coin_cnt_partial),
+      .coin_idle        (coin_idle)
+  );
+
   mfb_out #(
       .AXI_ID_W(AXI_ID_W)
   ) u_out (
@@ -692,15 +738,15 @@ module mfb_top #(
       .regs_thr_bank0    (regs_thr_bank0),
       .regs_thr_bank1    (regs_thr_bank1),
       .regs_coin_mode    (regs_coin_mode),
-      .coin_lst_valid    (topk_lst_valid),
-      .coin_lst_ready    (topk_lst_ready),
-      .coin_lst_rec      (topk_lst_rec),
-      .coin_lst_first    (topk_lst_first),
-      .coin_lst_last     (topk_lst_last),
-      .coin_trg_valid    (1'b0),
-      .coin_trg_rec      ({MFB_TRIG_W{1'b0}}),
-      .coin_trg_bank     (1'b0),
-      .coin_trg_veto     (1'b0),
+      .coin_lst_valid    (coin_lst_valid),
+      .coin_lst_ready    (coin_lst_ready),
+      .coin_lst_rec      (coin_lst_rec),
+      .coin_lst_first    (coin_lst_first),
+      .coin_lst_last     (coin_lst_last),
+      .coin_trg_valid    (coin_trg_valid),
+      .coin_trg_rec      (coin_trg_rec),
+      .coin_trg_bank     (coin_trg_bank),
+      .coin_trg_veto     (coin_trg_veto),
       .m_axi_ring_awid   (m_axi_ring_awid),
       .m_axi_ring_awaddr (m_axi_ring_awaddr),
       .m_axi_ring_awlen  (m_axi_ring_awlen),
@@ -734,8 +780,6 @@ module mfb_top #(
       .out_cnt_axi_err   (out_cnt_axi_err),
       .out_idle          (out_idle)
   );
-
-  wire unused_coin = ^{regs_coin_veto, regs_coin_time, regs_coin_trial, regs_coin_beams, regs_coin_drain};
 
   mfb_regs u_regs (
       .clk               (clk),
@@ -826,7 +870,7 @@ module mfb_top #(
       .norm_idle        (norm_idle),
       .clus_idle        (clus_idle),
       .topk_idle        (topk_idle),
-      .coin_idle        (1'b1),
+      .coin_idle        (coin_idle),
       .out_idle         (out_idle),
       .ctx_cnt_axi_err  (ctx_cnt_axi_err),
       .time_cnt_gap     (time_cnt_gap),
@@ -863,9 +907,9 @@ module mfb_top #(
       .out_cnt_trig_drop  (out_cnt_trig_drop),
       .out_cnt_trig_veto  (out_cnt_trig_veto),
       .out_cnt_axi_err    (out_cnt_axi_err),
-      .coin_cnt_flag      ({MFB_COIN_COUNT_W{1'b0}}),
-      .coin_cnt_drop      ({MFB_COIN_COUNT_W{1'b0}}),
-      .coin_cnt_partial   (1'b0)
+      .coin_cnt_flag      (coin_cnt_flag),
+      .coin_cnt_drop      (coin_cnt_drop),
+      .coin_cnt_partial   (coin_cnt_partial)
   );
 
 endmodule
