@@ -66,6 +66,21 @@
 #define MFB_IRQ_GAP         (1u << 4)
 #define MFB_IRQ_IDLE        (1u << 5)
 
+/* Cross-beam coincidence, writable only while idle */
+#define MFB_COIN_CTRL       0x050u
+#define MFB_COIN_TIME       0x054u
+#define MFB_COIN_TRIAL      0x058u
+#define MFB_COIN_BEAMS      0x05Cu
+
+#define MFB_COIN_MODE_MASK  0x3u
+#define MFB_COIN_MODE_OFF   0u
+#define MFB_COIN_MODE_FLAG  1u
+#define MFB_COIN_MODE_DROP  2u
+#define MFB_COIN_VETO       (1u << 4)
+#define MFB_COIN_TIME_MASK  0xFFFFu
+#define MFB_COIN_TRIAL_MASK 0x3FFu
+#define MFB_COIN_BEAMS_MASK 0xFu
+
 /* Threshold banks, bank b at MFB_THR_BANK(b) plus the field offset */
 #define MFB_THR_BANK(b)     (0x080u + 0x20u * (b))
 #define MFB_THR_DET         0x00u
@@ -96,6 +111,10 @@
 #define MFB_CNT_TRIG        0x144u
 #define MFB_CNT_TRIG_DROP   0x148u
 #define MFB_CNT_RING_ERR    0x14Cu
+#define MFB_CNT_COIN_FLAG    0x150u
+#define MFB_CNT_COIN_DROP    0x154u
+#define MFB_CNT_COIN_VETO    0x158u
+#define MFB_CNT_COIN_PARTIAL 0x15Cu
 
 /* Coefficient window onto the inactive bank */
 #define MFB_GD(k)           (0x400u + 4u * (k))
@@ -107,5 +126,17 @@
 #define MFB_REC_TYPE_SHIFT  56
 #define MFB_REC_HEADER      0x01u
 #define MFB_REC_CANDIDATE   0x02u
+
+/* Coincidence fields of a list header, in word 2 */
+#define MFB_LH_PARTIAL          (1u << 4)
+#define MFB_LH_FLAGGED_SHIFT    8
+#define MFB_LH_FLAGGED_MASK     0xFFu
+#define MFB_LH_REMOVED_SHIFT    16
+#define MFB_LH_REMOVED_MASK     0xFFu
+
+/* Coincidence fields of a candidate record, in word 3 */
+#define MFB_CR_COIN_MASK_SHIFT  32
+#define MFB_CR_COIN_MASK_MASK   0xFFu
+#define MFB_CR_INTERFERENCE_SHIFT 40
 
 #endif
