@@ -427,3 +427,9 @@ clock edge. The register file counts the open sets of each bank from these repor
 ``ingest_bank_next`` shows the new bank and no set of the old bank is open or being reported, so neither unit relies
 on the other's pipeline depth. After the enable is cleared, the flush and the idle status wait until every unit has reported idle
 for four clocks in a row, so a unit that is idle for a clock between two handovers does not start the flush.
+
+The coincidence registers (``COIN_CTRL``, ``COIN_TIME``, ``COIN_TRIAL`` and ``COIN_BEAMS``) sit in ``mfb_regs`` beside
+the other registers that only change while idle, and their four counters follow the others in ``mfb_regs_count``. The
+drain keeps a second settle count, started when the drain begins, over the units ahead of ``mfb_coin`` alone and raises
+``regs_coin_drain`` from it. It cannot wait for the whole block to settle as the flush does, because ``mfb_coin`` holds
+its unjudged lists until it sees the drain.
