@@ -11,10 +11,10 @@ wrappers, the builds and the house style, and each has its own top, file lists a
 ## Matched-filter bank
 
 ```
- s_axis ─> ingest ─> dec ─> norm ─> fir ─> sel ─> peak ─> time ─> clus ─> topk ─> out ─> m_axi_ring
-             │               ▲       ▲              ▲       ▲                      ├──> m_axis_trig
-             └─ header ─> ctx ┴───────┴──────────────┴───────┘                      └──> irq
-                           │        (per-series state banks)          regs <── s_axil
+ s_axis ─> ingest ─> dec ─> norm ─> fir ─> sel ─> peak ─> time ─> clus ─> topk ─> coin ─> out ─> m_axi_ring
+             │               ▲       ▲              ▲       ▲                               ├──> m_axis_trig
+             └─ header ─> ctx ┴───────┴──────────────┴───────┘                               └──> irq
+                           │        (per-series state banks)                   regs <── s_axil
                       m_axi_ctx
 ```
 
@@ -45,6 +45,8 @@ fetched and written back around every series block.
 - Exact time of arrival from the block headers, never from counting clocks.
 - Friends-of-friends clustering across trial, time and level, with clusters near a block end carried into the next
   block set, and a bitonic top-K per beam and block set that counts the rest.
+- Cross-beam coincidence on the kept lists, which flags or removes the records seen in too many beams at once and can
+  veto their triggers (off after reset, when the bank behaves as without it).
 - Candidate lists to a memory ring with head and tail pointers and an interrupt, triggers on a 64-bit AXI4-Stream,
   and a full ring or stalled stream that drops and counts, never hangs.
 - AXI4-Lite registers with counters, shadow banks, a register header (`sw/mfb_regs.h`), and a drain and flush on
