@@ -67,14 +67,15 @@ module mfb_regs_ctrl_checker (
   else $error("open block sets of one bank out of range");
 
   // The coincidence stage is told to drain only once every unit ahead of it has been idle for
-  // four clocks, and it keeps the drain until the block is idle
+  // four clocks, and it keeps the drain until the block is idle. The drain follows the fourth
+  // idle clock by one clock, so the window ends two samples back.
   logic ahead_idle;
   assign ahead_idle = ingest_idle && ctx_idle && dec_idle && norm_idle && clus_idle && topk_idle;
 
   a_coin_drain_after_ahead_idle :
   assert property ($rose(regs_coin_drain) |->
-                   $past(ahead_idle, 1) && $past(ahead_idle, 2) && $past(ahead_idle, 3) &&
-                   $past(ahead_idle, 4))
+                   $past(ahead_idle, 2) && $past(ahead_idle, 3) && $past(ahead_idle, 4) &&
+                   $past(ahead_idle, 5))
   else $error("coincidence drain raised before the units ahead of it settled");
 
   a_coin_drain_held_until_idle :
