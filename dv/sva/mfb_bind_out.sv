@@ -19,7 +19,12 @@ bind mfb_regs mfb_regs_checker u_regs_checker (
     .regs_coef_wr_valid(regs_coef_wr_valid),
     .regs_coef_wr_bank (regs_coef_wr_bank),
     .swap_pending      (regs_swap_pending),
-    .idle              (regs_idle)
+    .idle              (regs_idle),
+    .regs_coin_mode    (regs_coin_mode),
+    .regs_coin_veto    (regs_coin_veto),
+    .regs_coin_time    (regs_coin_time),
+    .regs_coin_trial   (regs_coin_trial),
+    .regs_coin_beams   (regs_coin_beams)
 );
 
 bind mfb_regs_ctrl mfb_regs_ctrl_checker u_regs_ctrl_checker (

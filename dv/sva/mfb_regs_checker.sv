@@ -19,8 +19,15 @@ module mfb_regs_checker (
     regs_coef_wr_valid,
     regs_coef_wr_bank,
     swap_pending,
-    idle
+    idle,
+    regs_coin_mode,
+    regs_coin_veto,
+    regs_coin_time,
+    regs_coin_trial,
+    regs_coin_beams
 );
+
+`include "mfb_defs.vh"
 
   input logic clk;
   input logic rst_n;
@@ -42,6 +49,11 @@ module mfb_regs_checker (
   input logic regs_coef_wr_bank;
   input logic swap_pending;
   input logic idle;
+  input logic [1:0] regs_coin_mode;
+  input logic regs_coin_veto;
+  input logic [MFB_COIN_TIME_W-1:0] regs_coin_time;
+  input logic [MFB_COIN_TRIAL_W-1:0] regs_coin_trial;
+  input logic [MFB_COIN_BEAMS_W-1:0] regs_coin_beams;
 
   // The inputs may toggle at random before the first reset, so nothing is checked until
   // one has been seen.
@@ -68,6 +80,17 @@ module mfb_regs_checker (
   // A swap is settled before the block reports idle
   assert property (idle |-> !swap_pending)
   else $error("idle with a swap still pending");
+
+  // Coincidence configuration: changed only while idle, and never out of range
+  a_coin_config_while_idle :
+  assert property (!$stable({regs_coin_mode, regs_coin_veto, regs_coin_time, regs_coin_trial,
+                             regs_coin_beams}) |-> $past(idle))
+  else $error("coincidence configuration changed while not idle");
+
+  a_coin_config_in_range :
+  assert property (regs_coin_mode != 2'd3 && regs_coin_beams != '0 &&
+                   regs_coin_beams <= MFB_COIN_BEAMS_W'(MFB_BEAMS - 1))
+  else $error("coincidence mode %0d or beams %0d out of range", regs_coin_mode, regs_coin_beams);
 
   // At most one write and one read are in flight, and each gets exactly one response
   int writes_open;
