@@ -12,7 +12,16 @@ memory) answers its last writeback with an error, ring_write_error(records) coun
 on ring records, and reset() is a block reset.
 The ring fill, the trigger FIFO and bus errors depend on timing, so the model sends every trigger
 and decides ring room from its own head and tail (exact while software moves the tail only between
-bursts of traffic). The registers affected are listed in TIMING_DEPENDENT. model.closed holds every
+bursts of traffic). The registers affected are listed in TIMING_DEPENDENT.
+
+In the flag and drop modes of COIN_CTRL the coincidence stage (coincidence.py) takes every list as
+top-K hands it on (list_arrives(records) is that entry point). A list's triggers leave at the end of
+its compare pass, and vetoed ones go to vetoed instead. The list joins lists, written and the
+counters only when it is judged, which is in arrival order, so a list's number is its arrival
+number in every mode. judged_by gives, for each list, the arrival number of the list whose pass
+let it be judged (None at the drain). None of this depends on timing: judgement follows the
+arrival order and the record store's count of waiting lists, and the drain point is flush(). When
+a judged list leaves the record store only holds top-K back, which the ports do not show. model.closed holds every
 closed cluster, discarded ones included. MfbModel(build, trace=True) keeps each block's loaded
 statistics, normalized samples, filter outputs and peaks (before clustering) in model.trace.
 

@@ -17,6 +17,7 @@ class Build:
     open: int = 64
     carry: int = 64
     log_words: int = 256  # words of recorded members per block set, one per entry and trial
+    coin_beams: int = 1  # reset value of COIN_BEAMS
 
     @classmethod
     def small(cls):
@@ -25,7 +26,7 @@ class Build:
     @classmethod
     def large(cls):
         return cls("large", beams=8, trials=1024, block=1024, levels=6, templates=8, taps=32, taus=(0, 1, 2, 4), K=16,
-                   log_words=1024)
+                   log_words=1024, coin_beams=3)
 
     @property
     def large_build(self):
@@ -42,6 +43,18 @@ class Build:
     @property
     def series(self):
         return self.beams * self.trials
+
+    @property
+    def coin_keys(self):
+        return 4 * self.beams * self.K
+
+    @property
+    def coin_records(self):
+        return 2 * self.beams * (self.K + 1)
+
+    @property
+    def coin_lists(self):
+        return 4 * self.beams
 
     def level_length(self, level):
         return self.block >> level

@@ -7,9 +7,11 @@ import numpy as np
 
 from . import registers as reg
 from .cluster import ClusterTable, Member, signed32, top_k, MASK32
+from .coincidence import ArrivingList, CoincidenceStage, popcount
 from .datapath import (LevelLookback, Stats, decimate, effective_coefficients, filter_level, find_peaks, tau_class,
                        scale_level, slot_index, to_signed, toa_of, update_stats)
-from .records import encode_candidate, encode_header, trigger_beats
+from .records import (CANDIDATE_FIELDS, HEADER_FIELDS, decode_candidate, decode_header, encode_candidate,
+                      encode_header, replace, trigger_beats)
 
 MASK64 = (1 << 64) - 1
 
@@ -69,7 +71,10 @@ class MfbModel:
         self.written = []
         self.triggers = []
         self.trigger_lists = []
+        self.vetoed = []
+        self.judged_by = []
         self.closed = []
+        self.coin = None
         self.trace = [] if trace else None
         self.reset()
 
@@ -92,6 +97,7 @@ class MfbModel:
         self.swap_pending = False
         self.swap_open_set = None
         self.swap_lists = set()
+        self._lose_waiting_lists()
         self.lists_out = set(range(len(self.lists)))
         self.epoch = 0
         self.active_beams = build.beams
@@ -103,6 +109,12 @@ class MfbModel:
         self.ring_tail = 0
         self.irq_enable = 0
         self.irq_status = 0
+        self.coin_mode = reg.COIN_MODE_OFF
+        self.coin_veto = False
+        self.coin_time = reg.COIN_TIME_RESET
+        self.coin_trial = reg.COIN_TRIAL_RESET
+        self.coin_beams = build.coin_beams
+        self.coin = CoincidenceStage(build)
 
         self.block = None
         self.held = None
@@ -146,6 +158,10 @@ class MfbModel:
             "RING_TAIL": self.ring_tail,
             "IRQ_ENABLE": self.irq_enable,
             "IRQ_STATUS": self.irq_status,
+            "COIN_CTRL": self.coin_mode | int(self.coin_veto) << 4,
+            "COIN_TIME": self.coin_time,
+            "COIN_TRIAL": self.coin_trial,
+            "COIN_BEAMS": self.coin_beams,
         }
         return values.get(name)
 
@@ -225,7 +241,7 @@ class MfbModel:
         if name == "RING_TAIL":
             return self._write_tail(merged(self.ring_tail) & reg.RING_MASK)
         idle_only = {"EPOCH", "ACTIVE", "CTX_BASE_LO", "CTX_BASE_HI", "RING_BASE_LO", "RING_BASE_HI",
-                     "RING_SIZE"}
+                     "RING_SIZE", "COIN_CTRL", "COIN_TIME", "COIN_TRIAL", "COIN_BEAMS"}
         if name not in idle_only or not self.idle:
             return "SLVERR"
         if name == "EPOCH":
@@ -252,6 +268,21 @@ class MfbModel:
                 return "SLVERR"
             self.ring_size = value
             self.ring_head = self.ring_tail = 0
+        elif name == "COIN_CTRL":
+            value = merged(self._named_value("COIN_CTRL"))
+            if value & reg.COIN_MODE_MASK not in (reg.COIN_MODE_OFF, reg.COIN_MODE_FLAG, reg.COIN_MODE_DROP):
+                return "SLVERR"
+            self.coin_mode = value & reg.COIN_MODE_MASK
+            self.coin_veto = bool(value & reg.COIN_VETO)
+        elif name == "COIN_TIME":
+            self.coin_time = merged(self.coin_time) & reg.COIN_TIME_MASK
+        elif name == "COIN_TRIAL":
+            self.coin_trial = merged(self.coin_trial) & reg.COIN_TRIAL_MASK
+        elif name == "COIN_BEAMS":
+            value = merged(self.coin_beams) & reg.COIN_BEAMS_MASK
+            if not 1 <= value <= self.build.beams - 1:
+                return "SLVERR"
+            self.coin_beams = value
         return "OKAY"
 
     def _write_ctrl(self, written, enable):
@@ -262,9 +293,9 @@ class MfbModel:
             self.bank ^= 1
             # The open set and every list not yet out still use the old bank, and nothing is in flight while idle
             if self.idle:
-                self.lists_out.update(range(len(self.lists)))
+                self.lists_out.update(range(self.lists_arrived))
             self.swap_open_set = None if self.idle else self.open_set
-            self.swap_lists = {number for number in range(len(self.lists)) if number not in self.lists_out}
+            self.swap_lists = {number for number in range(self.lists_arrived) if number not in self.lists_out}
             self._settle_swap()
         if written & reg.CTRL_CLEAR:
             self.counters = {name: 0 for name in reg.COUNTERS}
@@ -465,7 +496,7 @@ class MfbModel:
         self.open_set = None
         if current is self.swap_open_set:
             self.swap_open_set = None
-            self.swap_lists.add(len(self.lists) - 1)
+            self.swap_lists.add(self.lists_arrived - 1)
             self._settle_swap()
 
     def _emit_list(self, beam, index, closed, bank, gap, brk, flush):
@@ -475,27 +506,94 @@ class MfbModel:
         forced = sum(1 for cluster in closed if cluster.forced)
         header = encode_header(index, len(kept), beam, len(closed), discarded, forced, gap, brk, flush, bank)
         records = [encode_candidate(cluster) for cluster in kept]
-        self.lists.append([header] + records)
+        self.list_arrives([header] + records)
 
-        fits = self.ring_size >= 1 + len(kept)
+    def list_arrives(self, records):
+        """A list as top-K hands it on, header first, which is where the coincidence stage takes it."""
+        header, records = records[0], records[1:]
+        number = self.lists_arrived
+        self.lists_arrived += 1
+        fields = decode_header(header)
+        trigger = to_signed(self.thresholds[fields["bank"]]["TRIG"], 20)
+        snrs = [decode_candidate(record)["snr"] for record in records]
+
+        if self.coin_mode == reg.COIN_MODE_OFF:
+            self._write_list([header] + records)
+            self.judged_by.append(number)
+            for record, snr in zip(records, snrs):
+                if snr >= trigger:
+                    self._send_trigger(record, number)
+            return
+
+        # Triggers leave at the end of the list's own pass, and the list goes to the ring at its judgement
+        arriving = ArrivingList(number, fields["beam"], fields["index"], header, records, fields["bank"])
+        self.coin.configure(self.active_beams, self.coin_time, self.coin_trial)
+        judged = self.coin.arrive(arriving, time_of=lambda record: record & MASK32, trials_of=self._trial_range)
+        for record, snr, mask in zip(records, snrs, arriving.pass_masks):
+            if snr < trigger:
+                continue
+            if self.coin_veto and popcount(mask) >= self.coin_beams:
+                self._count("CNT_COIN_VETO")
+                self.vetoed.append((trigger_beats(record), number))
+                continue
+            self._send_trigger(record, number)
+        for waiting in judged:
+            self._write_judged(waiting)
+
+    @staticmethod
+    def _trial_range(record):
+        values = decode_candidate(record)
+        return values["trial_lo"], values["trial_hi"]
+
+    def _send_trigger(self, record, number):
+        self.triggers.append(trigger_beats(record))
+        self.trigger_lists.append(number)
+        self._count("CNT_TRIG")
+
+    def _write_judged(self, waiting):
+        flags = [popcount(mask) >= self.coin_beams for mask in waiting.masks]
+        records = [replace(CANDIDATE_FIELDS, record, coin_mask=mask, interference=flag)
+                   for record, mask, flag in zip(waiting.records, waiting.masks, flags)]
+        flagged = sum(flags)
+        removed = 0
+        if self.coin_mode == reg.COIN_MODE_DROP:
+            records = [record for record, flag in zip(records, flags) if not flag]
+            removed = flagged
+        header = replace(HEADER_FIELDS, waiting.header, count=len(records), partial=waiting.partial, flagged=flagged,
+                         removed=removed)
+        self._count("CNT_COIN_FLAG", flagged)
+        self._count("CNT_COIN_DROP", removed)
+        if waiting.partial:
+            self._count("CNT_COIN_PARTIAL")
+        if len(self.lists) != waiting.number:
+            raise AssertionError(f"list {waiting.number} judged as the ring's list {len(self.lists)}")
+        self.judged_by.append(waiting.closer)
+        self._write_list([header] + records)
+
+    def _write_list(self, records):
+        self.lists.append(records)
+        count = len(records) - 1
+        fits = self.ring_size >= 1 + count
         if fits and self.ring_capacity:
-            fits = 1 + len(kept) <= self.ring_size - self._ring_fill(self.ring_head, self.ring_tail)
+            fits = 1 + count <= self.ring_size - self._ring_fill(self.ring_head, self.ring_tail)
         self.written.append(fits)
         if fits:
             self._count("CNT_LIST")
-            self._advance_head(1 + len(kept))
+            self._advance_head(1 + count)
             self.irq_status |= reg.IRQ_LIST
         else:
             self._count("CNT_LIST_DROP")
-            self._count("CNT_CAND_DROP", len(kept))
+            self._count("CNT_CAND_DROP", count)
             self.irq_status |= reg.IRQ_LIST_DROP
 
-        trigger = to_signed(self.thresholds[bank]["TRIG"], 20)
-        for cluster, record in zip(kept, records):
-            if cluster.best.snr >= trigger:
-                self.triggers.append(trigger_beats(record))
-                self.trigger_lists.append(len(self.lists) - 1)
-                self._count("CNT_TRIG")
+    def _lose_waiting_lists(self):
+        # A reset empties the coincidence stage, so the lists waiting there never reach the ring. Their
+        # numbers go to later lists, and their triggers point at no list.
+        if self.coin is not None:
+            self.coin.lose_waiting()
+        self.lists_arrived = len(self.lists)
+        self.trigger_lists = [number if number is not None and number < len(self.lists) else None
+                              for number in self.trigger_lists]
 
     # Series-blocks
 
@@ -602,6 +700,12 @@ class MfbModel:
         self.start_held()
         if self.block is not None:
             self._finish_block(short=True)
+
+        # Drain point of the coincidence stage, once every list of the sets in flight has ended its pass
+        if self.coin_mode != reg.COIN_MODE_OFF:
+            for waiting in self.coin.drain():
+                self._write_judged(waiting)
+
         # A range discard ends only at the next header
         if self.open_set is not None:
             self._close_set(flush=True)
@@ -610,12 +714,15 @@ class MfbModel:
                 closed, self.carry[beam] = self.carry[beam], []
                 self._emit_list(beam, self.carry_index[beam], closed, self.carry_bank[beam], False, False, True)
         # Every list is out once the block has drained
-        self.lists_out.update(range(len(self.lists)))
+        self.lists_out.update(range(self.lists_arrived))
         self.swap_open_set = None
         self._settle_swap()
         if not self.enabled:
             self.idle = True
             self.irq_status |= reg.IRQ_IDLE
+            self.coin.clear()
+        else:
+            self.coin.draining = False
 
     # Convenience
 

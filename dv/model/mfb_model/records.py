@@ -20,6 +20,9 @@ HEADER_FIELDS = (
     ("brk", 129, 1, False),
     ("flush", 130, 1, False),
     ("bank", 131, 1, False),
+    ("partial", 132, 1, False),
+    ("flagged", 136, 8, False),
+    ("removed", 144, 8, False),
     ("type", 248, 8, False),
 )
 
@@ -43,6 +46,8 @@ CANDIDATE_FIELDS = (
     ("level_lo", 164, 3, False),
     ("level_hi", 167, 3, False),
     ("span", 192, 32, False),
+    ("coin_mask", 224, 8, False),
+    ("interference", 232, 1, False),
     ("type", 248, 8, False),
 )
 

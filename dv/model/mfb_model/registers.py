@@ -18,6 +18,10 @@ ADDRESS = {
     "RING_TAIL": 0x038,
     "IRQ_ENABLE": 0x03C,
     "IRQ_STATUS": 0x040,
+    "COIN_CTRL": 0x050,
+    "COIN_TIME": 0x054,
+    "COIN_TRIAL": 0x058,
+    "COIN_BEAMS": 0x05C,
 }
 
 THRESHOLD_FIELDS = (
@@ -56,12 +60,17 @@ COUNTERS = (
     "CNT_TRIG",
     "CNT_TRIG_DROP",
     "CNT_RING_ERR",
+    "CNT_COIN_FLAG",
+    "CNT_COIN_DROP",
+    "CNT_COIN_VETO",
+    "CNT_COIN_PARTIAL",
 )
 for _number, _name in enumerate(COUNTERS):
     ADDRESS[_name] = 0x100 + 4 * _number
 
 # Counters whose value depends on the ring fill, the trigger FIFO or bus responses. The model
-# counts as if every list fitted, every trigger was taken and no bus error happened.
+# counts as if every list fitted, every trigger was taken and no bus error happened. The
+# coincidence counters are exact, because a vetoed trigger never reaches the FIFO.
 TIMING_DEPENDENT = ("CNT_LIST", "CNT_LIST_DROP", "CNT_CAND_DROP", "CNT_TRIG", "CNT_TRIG_DROP",
                     "CNT_RING_ERR", "RING_HEAD", "IRQ_STATUS")
 
@@ -85,6 +94,17 @@ IRQ_ERROR = 1 << 3
 IRQ_GAP = 1 << 4
 IRQ_IDLE = 1 << 5
 IRQ_MASK = 0x3F
+
+COIN_MODE_OFF = 0
+COIN_MODE_FLAG = 1
+COIN_MODE_DROP = 2
+COIN_MODE_MASK = 0x3
+COIN_VETO = 1 << 4
+COIN_TIME_RESET = 16
+COIN_TIME_MASK = 0xFFFF
+COIN_TRIAL_RESET = 2
+COIN_TRIAL_MASK = 0x3FF
+COIN_BEAMS_MASK = 0xF
 
 RING_INDEX_MASK = (1 << 20) - 1
 RING_WRAP = 1 << 20

@@ -22,6 +22,7 @@ def test_reset_values(build, ident):
         "RING_SIZE": 0, "RING_HEAD": 0, "RING_TAIL": 0, "IRQ_STATUS": 0,
         "DET0": 0xA00, "TRIG0": 0x1400, "LINK0": 16, "CLIPK0": 3, "SHIFT0": 3, "FLOOR0": 16,
         "DET1": 0xA00, "TRIG1": 0x1400, "LINK1": 16, "CLIPK1": 3, "SHIFT1": 3, "FLOOR1": 16,
+        "COIN_CTRL": 0, "COIN_TIME": 16, "COIN_TRIAL": 2, "COIN_BEAMS": 3 if build.name == "large" else 1,
     }
     for name, value in expected.items():
         assert model.read_reg(ADDRESS[name]) == (value, "OKAY"), name
@@ -31,7 +32,7 @@ def test_reset_values(build, ident):
 
 def test_unmapped_and_read_only():
     model = MfbModel(Build.small())
-    for address in (0x044, 0x098, 0x0B8, 0x150, 0x3FC, gd_address(4), coef_address(0, 16), coef_address(4, 0)):
+    for address in (0x044, 0x04C, 0x060, 0x098, 0x0B8, 0x160, 0x3FC, gd_address(4), coef_address(0, 16), coef_address(4, 0)):
         assert model.read_reg(address) == (0, "SLVERR"), hex(address)
         assert model.write_reg(address, 1) == "SLVERR"
     for name in ("ID", "STATUS", "RING_HEAD", "CNT_GAP"):
