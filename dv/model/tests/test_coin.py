@@ -225,6 +225,22 @@ def test_expired_key_takes_no_part_in_the_pass():
     assert [masks(model, number) for number in range(3)] == [[0], [], [0]]
 
 
+def test_expired_key_of_a_waiting_list_keeps_its_mask():
+    # Beam 0's list waits behind beam 2's empty list, and its key expires and is freed before its judgement
+    build = Build.large()
+    model = coin_model(build, FLAG, beams=3)
+    arrive(model, 2, 4096)
+    first = record(0, 1000, 5)
+    arrive(model, 0, 0, first)
+    arrive(model, 1, 0, record(1, 1004, 5))
+    for index in (1024, 2048, 3072):
+        arrive(model, 1, index)
+    assert model.lists == [] and [(key.beam, key.index) for key in model.coin.keys] == [(1, 0)]
+    disable_and_flush(model)
+    assert [(header["beam"], header["index"]) for header in headers(model)][:2] == [(2, 4096), (0, 0)]
+    assert model.lists[1][1] == judged(first, 0b010, 0)
+
+
 # Judgement
 
 def test_carried_partner_after_judgement_flags_only_the_later_record():
