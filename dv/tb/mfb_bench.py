@@ -107,13 +107,23 @@ class Bench:
         accepted = self.env.stream_monitor.accepted
         return accepted[beat] if beat is not None and beat < len(accepted) else None
 
-    def list_earliest_cycle(self, number):
-        """No cycle before the last input beat of a model list's block set can have produced the list."""
+    def trigger_earliest_cycle(self, number):
+        """No cycle before the last input beat of a model list's block set can have produced the list's triggers."""
+        if number is None:
+            return 0
         header = decode_header(self.model.lists[number][0])
         if header["flush"]:
             return 0
         cycle = self.set_close_cycle(header["beam"], header["index"])
         return 0 if cycle is None else cycle
+
+    def list_earliest_cycle(self, number):
+        """No cycle before the pass that let the list be judged, nor before its own set closed, can have sent it.
+
+        With coincidence off every list is judged by its own pass.
+        """
+        closer = self.model.judged_by[number]
+        return max(self.trigger_earliest_cycle(number), self.trigger_earliest_cycle(closer))
 
     def send_beats(self, beats):
         if self.port_order:
@@ -167,7 +177,7 @@ class Bench:
         elif self.scoreboard.dropped_lists:
             env.error(f"{len(self.scoreboard.dropped_lists)} lists missing from a ring that was never full")
         if self.trigger_drops_allowed:
-            self.scoreboard.check_trigger_drops(self.list_earliest_cycle)
+            self.scoreboard.check_trigger_drops(self.trigger_earliest_cycle)
         elif self.scoreboard.dropped_triggers:
             env.error(f"{len(self.scoreboard.dropped_triggers)} triggers missing, and the FIFO never filled")
         env.log.info("compared %d lists (%d dropped), %d triggers (%d dropped), %d model lists",
