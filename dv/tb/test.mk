@@ -103,6 +103,15 @@ top_large_VERILATOR := 1
 top_large_VERILATOR_CASES := test_large_short_traffic
 top_large_SPLIT     := 1
 
+TESTS += top_coin_large
+top_coin_large_TOP    := mfb_top
+top_coin_large_MODULE := test_top_coin_large
+top_coin_large_DIR    := dv/tb
+top_coin_large_BUILD  := large
+top_coin_large_SRCS   :=
+top_coin_large_VERILATOR := 0
+top_coin_large_SPLIT     := 1
+
 TESTS += top_storm
 top_storm_TOP    := mfb_top
 top_storm_MODULE := test_top_storm
