@@ -15,6 +15,14 @@ independent Python code in the test, written from the specification.
 Every test runs from a random initial state with the bound SystemVerilog checkers compiled in, on fixed seeds, and
 under a cycle watchdog that fails a test which stops making progress.
 
+In the flag and drop modes of the coincidence stage the model judges every list from the sequence of lists alone
+(its rule, the record store's count of waiting lists, and the drain, which the model takes at its flush), so the
+masks, flags, header counts and coincidence counters are exact. Lists reach the ring in arrival order as before, and
+the model adds a list to its output only when it is judged. A dropped list's room is then bounded from the close of
+the set whose pass let it be judged, while a dropped trigger is still timed from its own set's close, because it
+leaves at the end of its own list's pass. When a judged list leaves the record store only holds top-K back, which
+no port shows. The stage's own rules are checked on lists worked out by hand in ``model.test_coin``.
+
 Port order
 ----------
 
@@ -150,6 +158,12 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
    * - large build with a few active series, 8 consecutive series at 100-cycle latency
      - ``top_large.test_large_short_traffic``, ``test_large_throughput``
      - clocks between header beats eight series apart, printed beside the target and the slot floor
+   * - large build, eight active beams of three trials, interference in six beams at once twice in one period, a
+       two-beam pair and lone pulses, ``COIN_BEAMS`` 3 and ``COIN_TRIAL`` 0, in the flag mode with the veto and in
+       the drop mode
+     - ``top_coin_large.test_large_coincidence_flag``, ``test_large_coincidence_drop``
+     - none (each test asserts the flags and removals that the pulses were placed for, and prints the trigger
+       latency against 4,096 clocks and the list latency against one block period)
    * - every active beam closing its set back to back with a full list, a trigger on every record
      - ``top_measure.test_trigger_latency_worst``
      - trigger FIFO full while lists of other beams are still coming
