@@ -18,6 +18,7 @@ class Key:
     trial_hi: int
     owner: "ArrivingList" = None
     mask: int = 0
+    expired: bool = False
 
 
 @dataclass(eq=False)
@@ -100,10 +101,11 @@ class CoincidenceStage:
             trial_lo, trial_hi = trials_of(record)
             arriving.keys.append(Key(beam, arriving.index, time_of(record) & MASK32, trial_lo, trial_hi, arriving))
 
-        # Compare pass, with expiry decided before it
-        expired = [self.expired(key) for key in self.keys]
-        for key, gone in zip(self.keys, expired):
-            if gone or key.beam == beam:
+        # Compare pass, with expiry decided before it. An expired key stays out of every later pass.
+        for key in self.keys:
+            key.expired = key.expired or self.expired(key)
+        for key in self.keys:
+            if key.expired or key.beam == beam:
                 continue
             for new in arriving.keys:
                 if self.coincide(new, key):
@@ -111,10 +113,8 @@ class CoincidenceStage:
                     key.mask |= 1 << beam
         arriving.pass_masks = [key.mask for key in arriving.keys]
 
-        # Free the expired keys at the oldest end, then the oldest for room
-        for gone in expired:
-            if not gone:
-                break
+        # Free the expired keys at the oldest end up to the first key of a waiting list, then the oldest for room
+        while self.keys and self.keys[0].expired and self.keys[0].owner.judged:
             self.keys.popleft()
         while len(self.keys) + len(arriving.keys) > self.build.coin_keys:
             victim = self.keys.popleft()

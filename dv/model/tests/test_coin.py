@@ -225,8 +225,25 @@ def test_expired_key_takes_no_part_in_the_pass():
     assert [masks(model, number) for number in range(3)] == [[0], [], [0]]
 
 
-def test_expired_key_of_a_waiting_list_keeps_its_mask():
-    # Beam 0's list waits behind beam 2's empty list, and its key expires and is freed before its judgement
+def test_expired_key_stays_out_after_the_latest_index_falls():
+    # Beam 1 restarts twice at lower indices. Beam 0's key expired once and stays out, and an older key of beam 1
+    # keeps it from being freed
+    build = Build.small()
+    model = coin_model(build, FLAG)
+    arrive(model, 1, 0, record(1, 900, 1))
+    arrive(model, 0, 0, record(0, 100, 1))
+    arrive(model, 1, 512)
+    arrive(model, 1, 200, record(1, 100, 1))
+    arrive(model, 1, 100, record(1, 100, 1))
+    assert [(key.beam, key.index, key.expired) for key in model.coin.keys][:2] == [(1, 0, False), (0, 0, True)]
+    disable_and_flush(model)
+    assert [(header["beam"], header["index"]) for header in headers(model)] == [(1, 0), (0, 0), (1, 512), (1, 200),
+                                                                              (1, 100)]
+    assert [masks(model, number) for number in range(5)] == [[0], [0], [], [0], [0]]
+
+
+def test_expired_key_of_a_waiting_list_stays_and_keeps_its_mask():
+    # Beam 0's list waits behind beam 2's empty list, and its key expires before its judgement
     build = Build.large()
     model = coin_model(build, FLAG, beams=3)
     arrive(model, 2, 4096)
@@ -235,7 +252,8 @@ def test_expired_key_of_a_waiting_list_keeps_its_mask():
     arrive(model, 1, 0, record(1, 1004, 5))
     for index in (1024, 2048, 3072):
         arrive(model, 1, index)
-    assert model.lists == [] and [(key.beam, key.index) for key in model.coin.keys] == [(1, 0)]
+    assert model.lists == [] and [(key.beam, key.index, key.expired) for key in model.coin.keys] == [
+        (0, 0, True), (1, 0, False)]
     disable_and_flush(model)
     assert [(header["beam"], header["index"]) for header in headers(model)][:2] == [(2, 4096), (0, 0)]
     assert model.lists[1][1] == judged(first, 0b010, 0)
