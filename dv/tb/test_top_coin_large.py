@@ -183,7 +183,7 @@ def report_latencies(bench):
 
 @cocotb.test()
 async def test_large_coincidence_flag(dut):
-    """Flag mode with the trigger veto: interference in six of eight beams in two periods, COIN_BEAMS 3."""
+    """Flag mode with the trigger veto: two bursts of interference, each in six of the eight beams, COIN_BEAMS 3."""
     bench, traffic, counters, coin = await run_coincidence(dut, 631, FLAG | VETO)
     errors = check_stimulus(bench, traffic, FLAG)
     assert not errors, "; ".join(errors)
