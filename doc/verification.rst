@@ -164,6 +164,10 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
      - ``top_coin_large.test_large_coincidence_flag``, ``test_large_coincidence_drop``
      - none (each test asserts the flags and removals that the pulses were placed for, and prints the trigger
        latency against 4,096 clocks and the list latency against one block period)
+   * - large build, eight active beams of one trial, one of which stops after two periods while interference
+       reaches four or five of the others, drop mode with the veto
+     - ``top_coin_large.test_large_coincidence_stopped_beam``
+     - none (the test asserts that the list limit forced lists out partial and that the drain judged the rest)
    * - every active beam closing its set back to back with a full list, a trigger on every record
      - ``top_measure.test_trigger_latency_worst``
      - trigger FIFO full while lists of other beams are still coming
@@ -183,6 +187,13 @@ The tau target is measured on the large build. The small build has a single scat
 is bounded on both sides by the grid, and the tau holder cannot correct a finer level's estimate there.
 ``model.test_tau_study`` measures the tau choice of both builds in the reference model alone, over pulses at every
 level, width, tau state and sub-sample phase, and the small build's figure is listed among the known issues.
+
+``make test-top_coin_large`` prints the trigger and list latencies with coincidence on, on the large build. The
+list latency is counted from the close of the set whose pass let the list be judged to the list's last ring write
+response, and lists judged at the drain are not timed. On seeds 631, 641 and 651 (flag, drop, stopped beam) the worst
+trigger came 637, 645 and 631 clocks after its set closed (limit 4,096), and the worst list 786, 745 and 694 clocks
+after the close that completed its judgement (limit one block period, 25,165,824 clocks). The traffic is light, so
+these figures say little about a loaded block.
 
 Context records and storms
 --------------------------

@@ -53,6 +53,30 @@ def pulses_of(traffic, period, beam):
     return pulses
 
 
+# A beam that stops: beam 5 sends periods 0 and 1 only, so from period 2 on no list's rule holds. The lists wait
+# until the list limit of 32 forces the oldest out, partial, and the drain judges the rest.
+STOP_TRIALS = 1
+STOP_PERIODS = 8
+STOPPED_BEAM = 5
+STOP_EVENTS = [
+    dict(period=1, arrival=300.0, level=1, beams=(0, 2, 3, 4, 6)),
+    dict(period=3, arrival=420.0, level=2, beams=(1, 2, 3, 4)),
+    dict(period=5, arrival=610.0, level=1, beams=(0, 3, 6, 7)),
+]
+
+
+def stopped_beam_blocks(traffic):
+    blocks = []
+    for period in range(STOP_PERIODS):
+        index = traffic.period_index(period)
+        beams = [beam for beam in BEAM_ORDER[period % 3] if period < 2 or beam != STOPPED_BEAM]
+        for beam in beams:
+            pulses = [Pulse(beam, 0, index, event["arrival"] + 0.5 * beam, event["level"], 1, 0, INTERFERENCE_SNR)
+                      for event in STOP_EVENTS if event["period"] == period and beam in event["beams"]]
+            blocks += traffic.block_set(period, beam, pulses)
+    return blocks
+
+
 def near(candidate, index, arrival, level):
     return abs(candidate["toa"] / 16.0 - (index + arrival)) < 2 * 32 << level
 
@@ -98,22 +122,25 @@ def list_latencies(bench):
     return latencies, drained
 
 
-async def run_coincidence(dut, seed, mode):
+async def run_coincidence(dut, seed, mode, trials=TRIALS, blocks_of=None):
     bench = Bench(dut, seed=seed)
-    await bench.start(beams=BEAMS, trials=TRIALS)
+    await bench.start(beams=BEAMS, trials=trials)
     build = bench.build
     assert build.name == "large", f"this test needs the large build, the block reports {build.name}"
     coin_beams = await bench.driver.read_value(ADDRESS["COIN_BEAMS"])
     assert coin_beams == 3, f"COIN_BEAMS resets to {coin_beams}, the large build's reset value is 3"
     await bench.driver.write(ADDRESS["COIN_TRIAL"], 0, expect=RESP_OKAY)
     await bench.driver.write(ADDRESS["COIN_CTRL"], mode, expect=RESP_OKAY)
-    traffic = Traffic(build, seed, beams=BEAMS, trials=TRIALS)
+    traffic = Traffic(build, seed, beams=BEAMS, trials=trials)
     await bench.enable()
 
-    blocks = []
-    for period in range(PERIODS):
-        for beam in BEAM_ORDER[period]:
-            blocks += traffic.block_set(period, beam, pulses_of(traffic, period, beam))
+    if blocks_of is None:
+        blocks = []
+        for period in range(PERIODS):
+            for beam in BEAM_ORDER[period]:
+                blocks += traffic.block_set(period, beam, pulses_of(traffic, period, beam))
+    else:
+        blocks = blocks_of(traffic)
     await bench.run(blocks)
     counters = await bench.finish()
     coin = await read_coin_counters(bench)
@@ -200,4 +227,23 @@ async def test_large_coincidence_drop(dut):
     assert not errors, "; ".join(errors)
     assert coin["CNT_COIN_DROP"] == coin["CNT_COIN_FLAG"] > 0
     assert coin["CNT_COIN_VETO"] == 0
+    report_latencies(bench)
+
+
+@cocotb.test()
+async def test_large_coincidence_stopped_beam(dut):
+    """Drop mode with the veto while one of eight beams stops: lists forced out partial, the rest at the drain."""
+    bench, traffic, counters, coin = await run_coincidence(dut, 651, DROP | VETO, trials=STOP_TRIALS,
+                                                           blocks_of=stopped_beam_blocks)
+    model = bench.model
+    headers = [decode_header(records[0]) for records in bench.driver.lists]
+    forced = [number for number, closer in enumerate(model.judged_by)
+              if closer is not None and decode_header(model.lists[number][0])["partial"]]
+    drained = [number for number, closer in enumerate(model.judged_by) if closer is None]
+    bench.env.log.info("%d lists, %d forced out partial, %d judged at the drain, %d partial in all", len(headers),
+                       len(forced), len(drained), coin["CNT_COIN_PARTIAL"])
+    assert forced, "no list was forced out by the list limit"
+    assert drained, "no list waited for the drain"
+    assert coin["CNT_COIN_PARTIAL"] == sum(header["partial"] for header in headers) > 0
+    assert coin["CNT_COIN_DROP"] > 0 and coin["CNT_COIN_VETO"] > 0
     report_latencies(bench)
