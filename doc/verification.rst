@@ -164,6 +164,10 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
      - ``top_coin_large.test_large_coincidence_flag``, ``test_large_coincidence_drop``
      - none (each test asserts the flags and removals that the pulses were placed for, and prints the trigger
        latency against 4,096 clocks and the list latency against one block period)
+   * - reset with two lists of beam 0 waiting in the coincidence stage (beam 1 stopped), then a new run over the
+       same set indices with beam 1's pulse where beam 0's was
+     - ``top_coin_reset.test_reset_with_lists_waiting``
+     - none (the test asserts that the lists waited at the reset and that the new pulse meets no old key)
    * - large build, eight active beams of one trial, one of which stops after two periods while interference
        reaches four or five of the others, drop mode with the veto
      - ``top_coin_large.test_large_coincidence_stopped_beam``

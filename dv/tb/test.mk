@@ -17,6 +17,15 @@ top_reset_SRCS   :=
 top_reset_VERILATOR := 1
 top_reset_SPLIT     := 1
 
+TESTS += top_coin_reset
+top_coin_reset_TOP    := mfb_top
+top_coin_reset_MODULE := test_top_coin_reset
+top_coin_reset_DIR    := dv/tb
+top_coin_reset_BUILD  := small
+top_coin_reset_SRCS   :=
+top_coin_reset_VERILATOR := 0
+top_coin_reset_SPLIT     := 1
+
 TESTS += top_traffic
 top_traffic_TOP    := mfb_top
 top_traffic_MODULE := test_top_traffic
