@@ -164,6 +164,12 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
      - ``top_coin_large.test_large_coincidence_flag``, ``test_large_coincidence_drop``
      - none (each test asserts the flags and removals that the pulses were placed for, and prints the trigger
        latency against 4,096 clocks and the list latency against one block period)
+   * - random interference over both beams, lone pulses and a pause of beam 1 for nine or ten periods, on three
+       seeds that pick the mode, the veto, ``COIN_TIME`` and ``COIN_TRIAL``, two of them with a ring of 8 records
+       drained every 8,000 clocks
+     - ``top_coin_random.test_random_coincidence_seed671``, ``seed672``, ``seed673``
+     - list dropped after its judgement (the test asserts flagged records, partial lists and, on the small ring,
+       dropped lists)
    * - reset with two lists of beam 0 waiting in the coincidence stage (beam 1 stopped), then a new run over the
        same set indices with beam 1's pulse where beam 0's was
      - ``top_coin_reset.test_reset_with_lists_waiting``

@@ -44,6 +44,15 @@ top_random_SRCS   :=
 top_random_VERILATOR := 0
 top_random_SPLIT     := 1
 
+TESTS += top_coin_random
+top_coin_random_TOP    := mfb_top
+top_coin_random_MODULE := test_top_coin_random
+top_coin_random_DIR    := dv/tb
+top_coin_random_BUILD  := small
+top_coin_random_SRCS   :=
+top_coin_random_VERILATOR := 0
+top_coin_random_SPLIT     := 1
+
 TESTS += top_corner
 top_corner_TOP    := mfb_top
 top_corner_MODULE := test_top_corner
