@@ -15,6 +15,14 @@ independent Python code in the test, written from the specification.
 Every test runs from a random initial state with the bound SystemVerilog checkers compiled in, on fixed seeds, and
 under a cycle watchdog that fails a test which stops making progress.
 
+In the flag and drop modes of the coincidence stage the model judges every list from the sequence of lists alone
+(its rule, the record store's count of waiting lists, and the drain, which the model takes at its flush), so the
+masks, flags, header counts and coincidence counters are exact. Lists reach the ring in arrival order as before, and
+the model adds a list to its output only when it is judged. A dropped list's room is then bounded from the close of
+the set whose pass let it be judged, while a dropped trigger is still timed from its own set's close, because it
+leaves at the end of its own list's pass. When a judged list leaves the record store only holds top-K back, which
+no port shows. The stage's own rules are checked on lists worked out by hand in ``model.test_coin``.
+
 Port order
 ----------
 
@@ -150,6 +158,26 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
    * - large build with a few active series, 8 consecutive series at 100-cycle latency
      - ``top_large.test_large_short_traffic``, ``test_large_throughput``
      - clocks between header beats eight series apart, printed beside the target and the slot floor
+   * - large build, eight active beams of three trials, interference in six beams at once twice in one period, a
+       two-beam pair and lone pulses, ``COIN_BEAMS`` 3 and ``COIN_TRIAL`` 0, in the flag mode with the veto and in
+       the drop mode
+     - ``top_coin_large.test_large_coincidence_flag``, ``test_large_coincidence_drop``
+     - none (each test asserts the flags and removals that the pulses were placed for, and prints the trigger
+       latency against 4,096 clocks and the list latency against one block period)
+   * - random interference over both beams, lone pulses and a pause of beam 1 for nine or ten periods, on three
+       seeds that pick the mode, the veto, ``COIN_TIME`` and ``COIN_TRIAL``, two of them with a ring of 8 records
+       drained every 8,000 clocks
+     - ``top_coin_random.test_random_coincidence_seed671``, ``seed672``, ``seed673``
+     - list dropped after its judgement (the test asserts flagged records, partial lists and, on the small ring,
+       dropped lists)
+   * - reset with two lists of beam 0 waiting in the coincidence stage (beam 1 stopped), then a new run over the
+       same set indices with beam 1's pulse where beam 0's was
+     - ``top_coin_reset.test_reset_with_lists_waiting``
+     - none (the test asserts that the lists waited at the reset and that the new pulse meets no old key)
+   * - large build, eight active beams of one trial, one of which stops after two periods while interference
+       reaches four or five of the others, drop mode with the veto
+     - ``top_coin_large.test_large_coincidence_stopped_beam``
+     - none (the test asserts that the list limit forced lists out partial and that the drain judged the rest)
    * - every active beam closing its set back to back with a full list, a trigger on every record
      - ``top_measure.test_trigger_latency_worst``
      - trigger FIFO full while lists of other beams are still coming
@@ -169,6 +197,13 @@ The tau target is measured on the large build. The small build has a single scat
 is bounded on both sides by the grid, and the tau holder cannot correct a finer level's estimate there.
 ``model.test_tau_study`` measures the tau choice of both builds in the reference model alone, over pulses at every
 level, width, tau state and sub-sample phase, and the small build's figure is listed among the known issues.
+
+``make test-top_coin_large`` prints the trigger and list latencies with coincidence on, on the large build. The
+list latency is counted from the close of the set whose pass let the list be judged to the list's last ring write
+response, and lists judged at the drain are not timed. On seeds 631, 641 and 651 (flag, drop, stopped beam) the worst
+trigger came 637, 645 and 631 clocks after its set closed (limit 4,096), and the worst list 786, 745 and 694 clocks
+after the close that completed its judgement (limit one block period, 25,165,824 clocks). The traffic is light, so
+these figures say little about a loaded block.
 
 Context records and storms
 --------------------------
