@@ -57,6 +57,20 @@ for _bank, _base in ((0, 0x080), (1, 0x0A0)):
         REGISTERS[f"{_field}{_bank}"] = (_base + 4 * _slot, "RW", _reset)
 
 COUNTERS = [name for name in REGISTERS if name.startswith("CNT_")]
+
+# Cross-beam coincidence, read by its own tests until the older tests run on a block that has it
+COIN_REGISTERS = {
+    "COIN_CTRL": (0x050, "RW", 0),
+    "COIN_TIME": (0x054, "RW", 16),
+    "COIN_TRIAL": (0x058, "RW", 2),
+    "COIN_BEAMS": (0x05C, "RW", None),
+    "CNT_COIN_FLAG": (0x150, "RO", 0),
+    "CNT_COIN_DROP": (0x154, "RO", 0),
+    "CNT_COIN_VETO": (0x158, "RO", 0),
+    "CNT_COIN_PARTIAL": (0x15C, "RO", 0),
+}
+COIN_COUNTERS = [name for name in COIN_REGISTERS if name.startswith("CNT_")]
+
 GD_BASE = 0x400
 COEF_BASE = 0x800
 
@@ -68,6 +82,10 @@ STATUS_IDLE = 1 << 0
 STATUS_BANK = 1 << 1
 STATUS_SWAP_PENDING = 1 << 2
 STATUS_ENABLED = 1 << 3
+COIN_OFF = 0
+COIN_FLAG = 1
+COIN_DROP = 2
+COIN_VETO = 1 << 4
 IRQ_BITS = {"list": 0, "list_drop": 1, "trig_drop": 2, "error": 3, "gap": 4, "idle": 5}
 
 
@@ -90,7 +108,9 @@ LOST_RECORD = LostRecord()
 
 
 def address_of(register):
-    return REGISTERS[register][0] if isinstance(register, str) else register
+    if not isinstance(register, str):
+        return register
+    return REGISTERS[register][0] if register in REGISTERS else COIN_REGISTERS[register][0]
 
 
 def record_count(header):
@@ -106,6 +126,7 @@ def build_reset_values(build):
         "SIZE1": build.block | (build.templates << 16) | (build.taps << 24),
         "SIZE2": build.K | (build.open << 8) | (taus << 16) | (build.carry << 24),
         "ACTIVE": build.beams | (build.trials << 16),
+        "COIN_BEAMS": 3 if build.name == "large" else 1,
     }
 
 
@@ -168,9 +189,9 @@ class Driver:
         value, resp = await self.read(register, expect=RESP_OKAY)
         return value
 
-    async def counters(self):
+    async def counters(self, names=COUNTERS):
         values = {}
-        for name in COUNTERS:
+        for name in names:
             values[name] = await self.read_value(name)
         return values
 

@@ -7,7 +7,7 @@ from mfb_driver import (COEF_BASE, CTRL_CLEAR, CTRL_ENABLE, GD_BASE, REGISTERS, 
                         STATUS_IDLE, Driver, IRQ_BITS, build_reset_values)
 from mfb_env import MfbEnv
 
-UNMAPPED = [0x044, 0x07C, 0x098, 0x09C, 0x0B8, 0x0FC, 0x150, 0x3FC, 0x7FC]
+UNMAPPED = [0x044, 0x04C, 0x060, 0x07C, 0x098, 0x09C, 0x0B8, 0x0FC, 0x160, 0x3FC, 0x7FC]
 
 
 async def bring_up(dut, seed):
