@@ -153,6 +153,49 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
    * - every active beam closing its set back to back with a full list, a trigger on every record
      - ``top_measure.test_trigger_latency_worst``
      - trigger FIFO full while lists of other beams are still coming
+   * - interference in both beams at one time over overlapping trials, beam 0's list first in one period and beam
+       1's in the other, beside a pulse in beam 0 alone 40 raw samples later, in the flag and the drop mode
+     - ``top_coin.test_interference_flagged``, ``test_interference_dropped``
+     - each mode
+   * - a pulse in one beam only, and pulses of the other beam one trial beyond the widened trial range or 24 raw
+       samples later
+     - ``top_coin.test_single_beam_pulse_not_flagged``
+     - none (the test asserts that no record is flagged)
+   * - beam 1 made of beam 0's samples moved exactly ``COIN_TIME`` later and ``2 * COIN_TRIAL`` trials up, and a
+       second pair one trial further apart
+     - ``top_coin.test_rule_edges``
+     - none (the test asserts that the copy is exactly 16 raw samples late, the first pair flagged and the second
+       not)
+   * - a coincident pair whose beam 0 cluster is carried into the next list and whose partner is not
+     - ``top_coin.test_carried_partner``
+     - none (the test asserts that the later record is flagged and the judged partner is not)
+   * - an active beam whose data stop for five periods while the other fills the record store, with the ring's
+       write address channel held low for 5,000 clocks
+     - ``top_coin.test_stopped_beam``
+     - a forced judgement
+   * - a disable with lists waiting on the other beam and a carried cluster, which leave partial where their rule
+       does not hold
+     - ``top_coin.test_disable_with_waiting_lists``
+     - a drain with waiting lists
+   * - the same mixed traffic in the off, flag and drop modes, each compared with a second model that has
+       coincidence off
+     - ``top_coin.test_mode_off``, ``test_mode_flag``, ``test_mode_drop``
+     - each mode, a key expiry
+   * - the trigger veto in both beam orders, with a lone bright pulse in the later beam
+     - ``top_coin.test_trigger_veto``
+     - the veto
+   * - a key that has not expired, whose integer time equals a new record's modulo 2\ :sup:`32`, with the set
+       indices 2\ :sup:`32` raw samples apart
+     - ``top_coin.test_key_older_than_window``
+     - none (the test asserts that the two times differ by exactly 2\ :sup:`32` and that neither record is flagged)
+   * - a second run over the same set indices after idle, with a pulse on a key the first run left and a pair whose
+       beam 1 list comes first
+     - ``top_coin.test_new_run_after_idle``
+     - none (the test asserts that the pulse is not flagged and the pair is)
+   * - coincidence registers: reset values, out-of-range values, writes while enabled, under traffic and while
+       draining
+     - ``top_coin.test_coincidence_registers``
+     - SLVERR for each rule
 
 Measurements
 ------------
@@ -188,6 +231,35 @@ that the specification allows. The first case links everything into a few large 
 link of zero, which keeps the table full and closes an entry early for most candidates. Few lists come out of either,
 so the record comparison is short, and the weight of these cases is on the counters and on the datapath slowing down
 without a loss.
+
+Cross-beam coincidence
+----------------------
+
+The coincidence tests (``top_coin``) run the small build with both beams active and eight trials a beam (nine in
+``test_rule_edges``), and compare the ring, the triggers and every counter with the model, as the other top-level
+tests do. Beside that, each case checks from the ring alone what its stimulus was built for: the mask and
+interference bit of the records it placed, the header counts against the records that follow, and the four
+coincidence counters against the headers. A case whose stimulus misses its situation (a cluster that was not carried,
+a copy that is not where it was put) fails rather than passes.
+
+Most pulses are placed by hand over one or three adjacent trials and at least 146 raw samples before the block end,
+so that they are not carried. Where a test needs exact times, beam 1 is built from beam 0's samples. Every beam-1
+series gets the blocks of one beam-0 series a fixed number of trials away, and in the period with the pulses they are
+rolled late by a multiple of 8 raw samples. Both series then hold the same statistics and history, so beam 1's
+clusters are beam 0's moved by exactly that much. ``test_rule_edges`` puts a pair exactly on ``COIN_TIME`` and
+``2 * COIN_TRIAL`` this way, and ``test_key_older_than_window`` a pair whose integer times are 2\ :sup:`32` apart.
+
+The trigger stream is always ready in these tests, so a trigger leaves in the clock in which it is offered. Every case
+prints two latencies. The trigger latency runs from the clock in which the last beat of the trigger's block set is
+accepted to the trigger's second beat, and must stay within 4,096 clocks. The list latency runs from the close of the
+block set that completes the list's judgement to the list's last write response. That set is the latest of the
+list's own set and, for every other active beam, that beam's first set at or above the list's index. In the flag and
+drop modes the list latency must stay within the small build's block period (256 raw samples at 64 us, 6,291,456
+clocks). Flush lists and partial lists have no such set and are not timed.
+
+The mode tests run one mixed traffic three times. A second model with coincidence off takes the same beats. The off
+mode must equal it bit for bit, the flag mode must equal it once the coincidence fields are cleared, and every list of
+the drop mode must be its list less the removed records.
 
 Formal proofs
 -------------

@@ -111,3 +111,13 @@ top_storm_BUILD  := small
 top_storm_SRCS   :=
 top_storm_VERILATOR := 0
 top_storm_SPLIT     := 1
+
+TESTS += top_coin
+top_coin_TOP    := mfb_top
+top_coin_MODULE := test_top_coin
+top_coin_DIR    := dv/tb
+top_coin_BUILD  := small
+top_coin_SRCS   :=
+top_coin_VERILATOR := 1
+top_coin_VERILATOR_CASES := test_coincidence_registers test_rule_edges test_key_older_than_window
+top_coin_SPLIT     := 1
