@@ -31,7 +31,16 @@ bind mfb_regs_ctrl mfb_regs_ctrl_checker u_regs_ctrl_checker (
     .ingest_bset_bank (ingest_bset_bank),
     .ingest_bank_next (ingest_bank_next),
     .sets_open_0      (sets_open[0]),
-    .sets_open_1      (sets_open[1])
+    .sets_open_1      (sets_open[1]),
+    .regs_idle        (regs_idle),
+    .regs_coin_drain  (regs_coin_drain),
+    .ingest_idle      (ingest_idle),
+    .ctx_idle         (ctx_idle),
+    .dec_idle         (dec_idle),
+    .norm_idle        (norm_idle),
+    .clus_idle        (clus_idle),
+    .topk_idle        (topk_idle),
+    .coin_idle        (coin_idle)
 );
 
 bind mfb_out mfb_out_checker u_out_checker (
@@ -40,11 +49,15 @@ bind mfb_out mfb_out_checker u_out_checker (
     .regs_ring_base    (regs_ring_base),
     .regs_ring_size    (regs_ring_size),
     .regs_ring_tail    (regs_ring_tail),
-    .topk_lst_valid    (topk_lst_valid),
-    .topk_lst_ready    (topk_lst_ready),
-    .topk_lst_rec      (topk_lst_rec),
-    .topk_lst_first    (topk_lst_first),
-    .topk_lst_last     (topk_lst_last),
+    .regs_coin_mode    (regs_coin_mode),
+    .coin_lst_valid    (coin_lst_valid),
+    .coin_lst_ready    (coin_lst_ready),
+    .coin_lst_rec      (coin_lst_rec),
+    .coin_lst_first    (coin_lst_first),
+    .coin_lst_last     (coin_lst_last),
+    .coin_trg_valid    (coin_trg_valid),
+    .coin_trg_rec      (coin_trg_rec),
+    .coin_trg_veto     (coin_trg_veto),
     .m_axi_ring_awaddr (m_axi_ring_awaddr),
     .m_axi_ring_awlen  (m_axi_ring_awlen),
     .m_axi_ring_awsize (m_axi_ring_awsize),
@@ -63,5 +76,7 @@ bind mfb_out mfb_out_checker u_out_checker (
     .out_ring_head     (out_ring_head),
     .trig_count        (trig_count),
     .trig_push         (trig_push),
-    .trig_pop          (trig_pop)
+    .trig_pop          (trig_pop),
+    .trig_data         (trig_data),
+    .out_cnt_trig_veto (out_cnt_trig_veto)
 );
