@@ -30,6 +30,10 @@ REGISTERS = {
     "RING_TAIL": (0x038, "RW", 0),
     "IRQ_ENABLE": (0x03C, "RW", 0),
     "IRQ_STATUS": (0x040, "W1C", 0),
+    "COIN_CTRL": (0x050, "RW", 0),
+    "COIN_TIME": (0x054, "RW", 16),
+    "COIN_TRIAL": (0x058, "RW", 2),
+    "COIN_BEAMS": (0x05C, "RW", None),
     "CNT_BLOCK": (0x100, "RO", 0),
     "CNT_GAP": (0x104, "RO", 0),
     "CNT_SHORT": (0x108, "RO", 0),
@@ -50,6 +54,10 @@ REGISTERS = {
     "CNT_TRIG": (0x144, "RO", 0),
     "CNT_TRIG_DROP": (0x148, "RO", 0),
     "CNT_RING_ERR": (0x14C, "RO", 0),
+    "CNT_COIN_FLAG": (0x150, "RO", 0),
+    "CNT_COIN_DROP": (0x154, "RO", 0),
+    "CNT_COIN_VETO": (0x158, "RO", 0),
+    "CNT_COIN_PARTIAL": (0x15C, "RO", 0),
 }
 BANK_FIELDS = [("DET", 0x00A00), ("TRIG", 0x01400), ("LINK", 16), ("CLIPK", 3), ("SHIFT", 3), ("FLOOR", 16)]
 for _bank, _base in ((0, 0x080), (1, 0x0A0)):
@@ -57,19 +65,7 @@ for _bank, _base in ((0, 0x080), (1, 0x0A0)):
         REGISTERS[f"{_field}{_bank}"] = (_base + 4 * _slot, "RW", _reset)
 
 COUNTERS = [name for name in REGISTERS if name.startswith("CNT_")]
-
-# Cross-beam coincidence, read by its own tests until the older tests run on a block that has it
-COIN_REGISTERS = {
-    "COIN_CTRL": (0x050, "RW", 0),
-    "COIN_TIME": (0x054, "RW", 16),
-    "COIN_TRIAL": (0x058, "RW", 2),
-    "COIN_BEAMS": (0x05C, "RW", None),
-    "CNT_COIN_FLAG": (0x150, "RO", 0),
-    "CNT_COIN_DROP": (0x154, "RO", 0),
-    "CNT_COIN_VETO": (0x158, "RO", 0),
-    "CNT_COIN_PARTIAL": (0x15C, "RO", 0),
-}
-COIN_COUNTERS = [name for name in COIN_REGISTERS if name.startswith("CNT_")]
+COIN_COUNTERS = [name for name in COUNTERS if name.startswith("CNT_COIN_")]
 
 GD_BASE = 0x400
 COEF_BASE = 0x800
@@ -108,9 +104,7 @@ LOST_RECORD = LostRecord()
 
 
 def address_of(register):
-    if not isinstance(register, str):
-        return register
-    return REGISTERS[register][0] if register in REGISTERS else COIN_REGISTERS[register][0]
+    return REGISTERS[register][0] if isinstance(register, str) else register
 
 
 def record_count(header):
@@ -189,9 +183,9 @@ class Driver:
         value, resp = await self.read(register, expect=RESP_OKAY)
         return value
 
-    async def counters(self, names=COUNTERS):
+    async def counters(self):
         values = {}
-        for name in names:
+        for name in COUNTERS:
             values[name] = await self.read_value(name)
         return values
 
