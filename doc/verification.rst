@@ -275,6 +275,77 @@ The mode tests run one mixed traffic three times. A second model with coincidenc
 mode must equal it bit for bit, the flag mode must equal it once the coincidence fields are cleared, and every list of
 the drop mode must be its list less the removed records.
 
+The latencies below were printed by ``make test-top_coin`` on the simulator, with every case passing. Set closes in
+these tests follow each other as fast as the stream allows, so the list latency is mostly the pipeline behind the
+last block of the completing set. The one long list latency is beam 1's second list in
+``test_disable_with_waiting_lists``, whose rule held after its own pass but which waited behind a partial list until
+the drain, about 4,000 clocks later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - case
+     - worst trigger latency (limit 4,096)
+     - worst list latency (limit 6,291,456)
+     - partial lists, flush lists left out
+   * - ``test_interference_flagged``
+     - 591 of 6
+     - 630 of 8
+     - 0
+   * - ``test_interference_dropped``
+     - 591 of 6
+     - 627 of 8
+     - 0
+   * - ``test_single_beam_pulse_not_flagged``
+     - 592 of 6
+     - 632 of 10
+     - 0
+   * - ``test_rule_edges``
+     - 586 of 4
+     - 628 of 6
+     - 0
+   * - ``test_carried_partner``
+     - 581 of 2
+     - 610 of 8
+     - 0
+   * - ``test_stopped_beam``
+     - 1,224 of 24
+     - 721 of 9
+     - 2
+   * - ``test_disable_with_waiting_lists``
+     - 588 of 3
+     - 4,406 of 4
+     - 1
+   * - ``test_mode_off``
+     - 583 of 13
+     - 587 of 8
+     - 0
+   * - ``test_mode_flag``
+     - 605 of 13
+     - 650 of 8
+     - 0
+   * - ``test_mode_drop``
+     - 605 of 13
+     - 642 of 8
+     - 0
+   * - ``test_trigger_veto``
+     - 586 of 4
+     - 627 of 8
+     - 0
+   * - ``test_key_older_than_window``
+     - 588 of 4
+     - 623 of 7
+     - 0
+   * - ``test_new_run_after_idle``, first and second run
+     - 574 of 1, 585 of 3
+     - 607 of 4, 623 of 4
+     - 0
+   * - ``test_coincidence_registers``
+     - 581 of 2
+     - 614 of 4
+     - 1
+
 Formal proofs
 -------------
 
@@ -409,6 +480,9 @@ was:
        flipped-bit case passed once on the Verilator model without coverage, and the storm cases were not run there.
    * - unit tests
      - every small-build unit test, and ``unit_peak_large``, which adds the peak detector's large-build lines
+   * - ``top_coin``
+     - ``test_coincidence_registers``, ``test_rule_edges``, ``test_key_older_than_window``, chosen as its shortest
+       cases and not from coverage data
 
 ``top_swap`` was written after the data was taken, and it runs on the simulator alone until its coverage has been
 measured. In the data, the 52 runs hit 2,252 points, and the kept runs hit every one of them. ``unit_peak_large`` was not on
