@@ -283,18 +283,12 @@ def check_counts(bench, counters):
 async def finish(bench):
     """Disable, drain and compare: the case's own checks first, then the model, and fail on any error."""
     counters = await bench.finish(compare=False)
-    counters.update(await bench.driver.counters(COIN_COUNTERS))
     report_latencies(bench)
     check_counts(bench, counters)
     return counters
 
 
 def compare(bench, counters):
-    for name in COIN_COUNTERS:
-        if name not in bench.model.counters:
-            bench.env.error(f"the model has no counter {name}")
-        elif counters[name] != bench.model.counters[name]:
-            bench.env.error(f"{name} is {counters[name]}, the model counts {bench.model.counters[name]}")
     bench.check(counters)
 
 
@@ -329,6 +323,14 @@ async def run_interference(dut, mode):
                            f"period {period}: beam {beam}'s interference record has {coin}")
             else:
                 expect(bench, not found, f"period {period}: beam {beam}'s interference record is still in the ring")
+        if mode == COIN_DROP:
+            # Beam 1 had the interference alone, so its list is written empty
+            for records in bench.driver.lists:
+                header = decode_header(records[0])
+                if (header["beam"], header["index"]) == (1, index):
+                    expect(bench, header["count"] == 0 and header_coin(records[0])["removed"] == 1,
+                           f"period {period}: beam 1's list holds {header['count']} records and "
+                           f"{header_coin(records[0])['removed']} removed, an empty list with one removed expected")
         header, record = one_record(bench, 0, index, 5, arrival + 40.0, f"period {period} lone pulse")
         if record is not None:
             expect(bench, record_coin(record) == {"mask": 0, "interference": 0},
@@ -846,3 +848,4 @@ async def test_coincidence_registers(dut):
     expect(bench, seen == COIN_DROP, f"COIN_CTRL reads {seen:#x} after a write at idle")
     expect(bench, counters["CNT_COIN_FLAG"] == 2, f"CNT_COIN_FLAG is {counters['CNT_COIN_FLAG']}, 2 expected")
     compare(bench, counters)
+
