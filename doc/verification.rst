@@ -210,6 +210,14 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
        draining
      - ``top_coin.test_coincidence_registers``
      - SLVERR for each rule
+   * - a key store filled by one beam while the other is silent, one key past its room, then the silent beam's
+       list on the freed key and on the next key of the same list
+     - ``top_coin.test_key_store_room``
+     - none (the test asserts the number of keys, and that only the pulse on the stored key is flagged)
+   * - a reset while a list waits on the other beam, then a run over the same set indices
+     - ``top_coin.test_reset_with_waiting_lists``
+     - none (the test asserts that the waiting list never reached the ring, that the pulse on the old key is not
+       flagged and that the new pair is)
 
 Measurements
 ------------
@@ -345,6 +353,14 @@ the drain, about 4,000 clocks later.
      - 581 of 2
      - 614 of 4
      - 1
+   * - ``test_reset_with_waiting_lists``, after the reset
+     - 585 of 3
+     - 622 of 4
+     - 0
+   * - ``test_key_store_room``
+     - 625 of 35
+     - 803 of 3
+     - 9
 
 Formal proofs
 -------------

@@ -109,9 +109,9 @@ def copied_sets(traffic, period, pulses, trial_shift=0, time_shift=0, index=None
     """Beam 0's set with the pulses, and beam 1's set made of the same samples.
 
     Beam 1's trial t carries beam 0's trial t - trial_shift (modulo the trials), rolled late by time_shift raw
-    samples, at its own index. With the same shifts in every period each beam-1 series sees exactly the history and
-    statistics of its beam-0 series, so its clusters are beam 0's moved by exactly the shifts, as long as the shift
-    in time is a multiple of 8 (whole samples at every level).
+    samples, at its own index. With one trial shift in every period, each beam-1 series holds exactly the statistics
+    and history of its beam-0 series up to the rolled period, so the clusters of that period are beam 0's moved by
+    exactly the shifts, as long as the roll is a multiple of 8 raw samples (whole samples at every level).
     """
     zero = traffic.block_set(period, 0, pulses)
     count = len(zero)
@@ -849,3 +849,99 @@ async def test_coincidence_registers(dut):
     expect(bench, counters["CNT_COIN_FLAG"] == 2, f"CNT_COIN_FLAG is {counters['CNT_COIN_FLAG']}, 2 expected")
     compare(bench, counters)
 
+
+@cocotb.test()
+async def test_reset_with_waiting_lists(dut):
+    """A reset while beam 0's list waits on beam 1: the list never reaches the ring, and a run after the reset over
+    the same set indices finds neither the old key nor the old latest set index."""
+    bench, traffic = await coin_bench(dut, 911, COIN_FLAG)
+    env = bench.env
+    await bench.enable()
+    blocks = traffic.block_set(0, 0) + traffic.block_set(0, 1)
+    blocks += traffic.block_set(1, 0, event(traffic, 1, 0, 3, 60.0))
+    await bench.run(blocks)
+    await env.wait_stream_drained()
+    await env.wait_cycles(3000)
+    await bench.driver.drain_ring()
+    before = [(decode_header(records[0])["beam"], decode_header(records[0])["index"])
+              for records in bench.driver.lists]
+    wanted = [(0, traffic.period_index(0)), (1, traffic.period_index(0))]
+    expect(bench, before == wanted, f"lists in the ring before the reset: {before}, {wanted} expected, with beam 0's "
+                                    f"second waiting")
+    bench.assert_clean()
+
+    # Records written before the reset carry the old epoch, so a fresh model sees them as absent like the block
+    await env.reset(cycles=4)
+    await bench.program(epoch=1, trials=COIN_TRIALS)
+    seen = await bench.driver.read_value("COIN_CTRL")
+    expect(bench, seen == COIN_OFF, f"COIN_CTRL reads {seen:#x} after reset")
+    await bench.driver.write("COIN_CTRL", COIN_FLAG, expect=RESP_OKAY)
+    bench.list_start = len(bench.feed.list_cycles())
+    bench.timed_trigger_start = len(env.trig_sink.triggers)
+    second = Traffic(bench.build, 912, trials=COIN_TRIALS)
+    await bench.enable()
+    blocks = second.block_set(0, 1) + second.block_set(0, 0)
+    blocks += second.block_set(1, 1, event(second, 1, 1, 3, 60.0) + event(second, 1, 1, 6, 100.0, trials=1))
+    blocks += second.block_set(1, 0, event(second, 1, 0, 6, 100.0, trials=1))
+    await bench.run(blocks)
+    counters = await finish(bench)
+
+    index = second.period_index(1)
+    _, record = one_record(bench, 1, index, 3, 60.0, "beam 1's pulse on the key left before the reset")
+    if record is not None:
+        expect(bench, record_coin(record) == {"mask": 0, "interference": 0},
+               f"beam 1's pulse on the key left before the reset is {record_coin(record)}")
+    for beam in (0, 1):
+        _, record = one_record(bench, beam, index, 6, 100.0, f"pair in beam {beam}")
+        if record is not None:
+            expect(bench, record_coin(record) == {"mask": 1 << (1 - beam), "interference": 1},
+                   f"beam {beam}'s pair record is {record_coin(record)}, flagged expected")
+    expect(bench, counters["CNT_COIN_FLAG"] == 2, f"CNT_COIN_FLAG is {counters['CNT_COIN_FLAG']}, 2 expected")
+    compare(bench, counters)
+
+
+@cocotb.test()
+async def test_key_store_room(dut):
+    """Beam 1 falls silent while beam 0 fills the key store, so the oldest key, of an early list already judged
+    partial, is freed for room. Beam 1's late list then meets only the keys still stored: its pulse on the freed key
+    is not flagged and its pulse on the next key of the same list is."""
+    bench, traffic = await coin_bench(dut, 921, COIN_FLAG)
+    build = bench.build
+    await bench.enable()
+    places = ((0, 40.0), (2, 50.0), (4, 60.0), (6, 70.0))
+    early = ((3, 44.0, 40.0), (6, 84.0, 32.0))
+
+    def pulses(period, count):
+        return [pulse for number, (trial, arrival) in enumerate(places[:count])
+                for pulse in event(traffic, period, 0, trial, arrival + 2.0 * period, snr=24.0 + number, trials=1)]
+
+    # Beam 0's keys: 2 in its first full list, K in each of the next seven, 3 in the last, one more than the store
+    keys = 4 * build.beams * build.K
+    blocks = traffic.block_set(0, 0) + traffic.block_set(0, 1)
+    blocks += traffic.block_set(1, 0, [pulse for trial, arrival, snr in early
+                                       for pulse in event(traffic, 1, 0, trial, arrival, snr=snr, trials=1)])
+    full = (keys - 2 - 3 + 1) // build.K
+    for period in range(2, 2 + full):
+        blocks += traffic.block_set(period, 0, pulses(period, build.K))
+    last = 2 + full
+    blocks += traffic.block_set(last, 0, pulses(last, 3))
+    late = [pulse for trial, arrival, _ in early for pulse in event(traffic, 1, 1, trial, arrival, snr=40.0, trials=1)]
+    blocks += traffic.block_set(1, 1, late)
+    await bench.run(blocks)
+    counters = await finish(bench)
+
+    stored = [len(records) - 1 for records in bench.driver.lists if decode_header(records[0])["beam"] == 0]
+    expect(bench, sum(stored) == keys + 1, f"beam 0's lists hold {stored} records, {keys + 1} keys in all intended")
+    index = traffic.period_index(1)
+    for trial, arrival, flagged in ((3, 44.0, False), (6, 84.0, True)):
+        _, record = one_record(bench, 1, index, trial, arrival, f"beam 1's late pulse at trial {trial}")
+        if record is not None:
+            expected = {"mask": 1, "interference": 1} if flagged else {"mask": 0, "interference": 0}
+            expect(bench, record_coin(record) == expected,
+                   f"beam 1's late pulse at trial {trial} is {record_coin(record)}, {expected} expected with the "
+                   f"{'stored' if flagged else 'freed'} key")
+        _, record = one_record(bench, 0, index, trial, arrival, f"beam 0's early pulse at trial {trial}")
+        if record is not None:
+            expect(bench, record_coin(record) == {"mask": 0, "interference": 0},
+                   f"beam 0's early pulse at trial {trial}, judged long before, is {record_coin(record)}")
+    compare(bench, counters)
