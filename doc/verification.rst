@@ -214,6 +214,9 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
        list on the freed key and on the next key of the same list
      - ``top_coin.test_key_store_room``
      - none (the test asserts the number of keys, and that only the pulse on the stored key is flagged)
+   * - the veto with the trigger stream held until the trigger FIFO overflows
+     - ``top_coin.test_veto_with_stalled_triggers``
+     - the veto
    * - a reset while a list waits on the other beam, then a run over the same set indices
      - ``top_coin.test_reset_with_waiting_lists``
      - none (the test asserts that the waiting list never reached the ring, that the pulse on the old key is not
@@ -271,7 +274,8 @@ rolled late by a multiple of 8 raw samples. Both series then hold the same stati
 clusters are beam 0's moved by exactly that much. ``test_rule_edges`` puts a pair exactly on ``COIN_TIME`` and
 ``2 * COIN_TRIAL`` this way, and ``test_key_older_than_window`` a pair whose integer times are 2\ :sup:`32` apart.
 
-The trigger stream is always ready in these tests, so a trigger leaves in the clock in which it is offered. Every case
+The trigger stream is always ready in these tests, so a trigger leaves in the clock in which it is offered, except in
+``test_veto_with_stalled_triggers``, which holds it until the trigger FIFO overflows. Every case
 prints two latencies. The trigger latency runs from the clock in which the last beat of the trigger's block set is
 accepted to the trigger's second beat, and must stay within 4,096 clocks. The list latency runs from the close of the
 block set that completes the list's judgement to the list's last write response. That set is the latest of the
@@ -361,6 +365,10 @@ the drain, about 4,000 clocks later.
      - 625 of 35
      - 803 of 3
      - 9
+   * - ``test_veto_with_stalled_triggers``
+     - not timed, the stream was held
+     - 681 of 10
+     - 0
 
 Formal proofs
 -------------

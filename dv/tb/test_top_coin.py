@@ -9,8 +9,8 @@ from mfb_model import decode_candidate, decode_header
 from mfb_model.records import trigger_beats
 
 from mfb_bench import Bench
-from mfb_driver import (COIN_COUNTERS, COIN_DROP, COIN_FLAG, COIN_OFF, COIN_VETO, CTRL_ENABLE, RESP_OKAY,
-                        RESP_SLVERR, STATUS_IDLE, build_reset_values)
+from mfb_driver import (COIN_COUNTERS, COIN_DROP, COIN_FLAG, COIN_OFF, COIN_VETO, CTRL_ENABLE, REGISTERS,
+                        RESP_OKAY, RESP_SLVERR, STATUS_IDLE, build_reset_values)
 from mfb_stimulus import Pulse, Traffic, pulse_samples, quantize
 
 COIN_TRIALS = 8
@@ -213,22 +213,26 @@ def latencies(bench):
     return trigger, listed, unplaced, partial
 
 
-def report_latencies(bench):
-    """Print both latencies against their limits, with every miss, and fail the test on a miss."""
+def report_latencies(bench, trigger_stall=False):
+    """Print both latencies against their limits, with every miss, and fail the test on a miss.
+
+    Where the test itself holds the trigger stream, the trigger latency is printed but cannot be held to its limit.
+    """
     log = bench.env.log
     period = bench.build.block * CLOCKS_PER_RAW_SAMPLE
     trigger, listed, unplaced, partial = latencies(bench)
     limits = {"trigger": TRIGGER_LATENCY_LIMIT, "list": period}
+    timed = (("list", listed),) if trigger_stall else (("trigger", trigger), ("list", listed))
     misses = [f"{kind} of beam {beam} set {index:#x} after {clocks} clocks"
-              for kind, measured in (("trigger", trigger), ("list", listed))
-              for clocks, beam, index in measured if clocks > limits[kind]]
+              for kind, measured in timed for clocks, beam, index in measured if clocks > limits[kind]]
     worst_trigger = max((clocks for clocks, _, _ in trigger), default=None)
     worst_list = max((clocks for clocks, _, _ in listed), default=None)
     trigger_met = worst_trigger is None or worst_trigger <= TRIGGER_LATENCY_LIMIT
     list_met = worst_list is None or worst_list <= period
     log.info("MEASURE %-58s %-26s %s", "target", "measured", "result")
     log.info("MEASURE %-58s %-26s %s", "trigger within 4,096 clocks of its set's close",
-             f"worst {worst_trigger} of {len(trigger)}", "met" if trigger_met else "MISSED")
+             f"worst {worst_trigger} of {len(trigger)}",
+             "stream held by the test" if trigger_stall else "met" if trigger_met else "MISSED")
     log.info("MEASURE %-58s %-26s %s", f"list within a block period ({period:,} clocks)",
              f"worst {worst_list} of {len(listed)}", "met" if list_met else "MISSED")
     log.info("MEASURE %-58s %-26s %s", "lists judged partial, not timed", f"{partial}", "-")
@@ -236,8 +240,9 @@ def report_latencies(bench):
         log.info("MEASURE %d triggers match no model or ring record, so they are not timed", unplaced)
     for line in misses:
         log.info("MEASURE miss: %s", line)
-    expect(bench, trigger_met, f"a trigger left {worst_trigger} clocks after its set's close, over "
-                               f"{TRIGGER_LATENCY_LIMIT}")
+    if not trigger_stall:
+        expect(bench, trigger_met, f"a trigger left {worst_trigger} clocks after its set's close, over "
+                                   f"{TRIGGER_LATENCY_LIMIT}")
     if bench.mode != COIN_OFF:
         expect(bench, list_met, f"a list reached the ring {worst_list} clocks after its judgement's set close, "
                                 f"over the block period of {period}")
@@ -280,10 +285,10 @@ def check_counts(bench, counters):
     return flagged, removed, partial
 
 
-async def finish(bench):
+async def finish(bench, trigger_stall=False):
     """Disable, drain and compare: the case's own checks first, then the model, and fail on any error."""
     counters = await bench.finish(compare=False)
-    report_latencies(bench)
+    report_latencies(bench, trigger_stall)
     check_counts(bench, counters)
     return counters
 
@@ -944,4 +949,39 @@ async def test_key_store_room(dut):
         if record is not None:
             expect(bench, record_coin(record) == {"mask": 0, "interference": 0},
                    f"beam 0's early pulse at trial {trial}, judged long before, is {record_coin(record)}")
+    compare(bench, counters)
+
+
+@cocotb.test()
+async def test_veto_with_stalled_triggers(dut):
+    """The veto while the trigger stream is held and the trigger FIFO overflows: every bright record is sent,
+    dropped or vetoed, and a vetoed one is counted in neither of the trigger counters."""
+    bench, traffic = await coin_bench(dut, 931, COIN_FLAG, veto=True, coin_time=8, trigger_ready=0.0)
+    bench.trigger_drops_allowed = True
+    await bench.enable()
+
+    # The interference and three lone pulses in each beam, at least 20 raw samples from any pulse of the other beam
+    lone = {0: ((0, 60.0), (7, 60.0), (0, 100.0)), 1: ((0, 80.0), (7, 80.0), (6, 110.0))}
+    blocks = traffic.block_set(0, 0) + traffic.block_set(0, 1)
+    for period in (1, 2, 3):
+        order = (1, 0) if period == 2 else (0, 1)
+        for beam in order:
+            pulses = event(traffic, period, beam, 4, 30.0)
+            for trial, arrival in lone[beam]:
+                pulses += event(traffic, period, beam, trial, arrival, trials=1)
+            blocks += traffic.block_set(period, beam, pulses)
+    blocks += traffic.block_set(4, 0) + traffic.block_set(4, 1)
+    await bench.run(blocks)
+    await bench.env.wait_cycles(2000)
+    bench.env.trig_sink.ready_probability = 1.0
+    counters = await finish(bench, trigger_stall=True)
+
+    threshold = REGISTERS["TRIG0"][2]
+    bright = sum(1 for records in bench.driver.lists for record in records[1:]
+                 if decode_candidate(record)["snr"] >= threshold)
+    handled = counters["CNT_TRIG"] + counters["CNT_TRIG_DROP"] + counters["CNT_COIN_VETO"]
+    expect(bench, handled == bright, f"{counters['CNT_TRIG']} sent, {counters['CNT_TRIG_DROP']} dropped and "
+                                     f"{counters['CNT_COIN_VETO']} vetoed for {bright} records at or above TRIG")
+    expect(bench, counters["CNT_COIN_VETO"] == 3, f"CNT_COIN_VETO is {counters['CNT_COIN_VETO']}, 3 expected")
+    expect(bench, counters["CNT_TRIG_DROP"] > 0, "no trigger was dropped, so the FIFO never overflowed")
     compare(bench, counters)
