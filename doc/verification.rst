@@ -276,7 +276,7 @@ Cross-beam coincidence
 ----------------------
 
 The coincidence tests (``top_coin``) run the small build with both beams active and eight trials a beam (nine in
-``test_rule_edges``), and compare the ring, the triggers and every counter with the model, as the other top-level
+``test_rule_edges`` and all sixteen in ``test_stopped_beam``), and compare the ring, the triggers and every counter with the model, as the other top-level
 tests do. Beside that, each case checks from the ring alone what its stimulus was built for: the mask and
 interference bit of the records it placed, the header counts against the records that follow, and the four
 coincidence counters against the headers. A case whose stimulus misses its situation (a cluster that was not carried,
@@ -336,9 +336,9 @@ the drain, about 4,000 clocks later.
      - 581 of 2
      - 610 of 8
      - 0
-   * - ``test_stopped_beam``
-     - 1,224 of 24
-     - 721 of 9
+   * - ``test_stopped_beam``, beam 0's sets at least 7,680 clocks apart, the ring stalled for 5,000
+     - 612 of 24
+     - 719 of 9
      - 2
    * - ``test_disable_with_waiting_lists``
      - 588 of 3

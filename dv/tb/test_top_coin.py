@@ -69,7 +69,8 @@ class CoinBench(Bench):
 
 async def coin_bench(dut, seed, mode, veto=False, coin_time=None, coin_trial=None, trials=COIN_TRIALS,
                      shadow=False, **options):
-    """Small build, both beams active, coincidence set up while idle, and a trigger stream that never stalls."""
+    """Small build, both beams active, coincidence set up while idle, and by default a trigger stream that never
+    stalls."""
     options.setdefault("trigger_ready", 1.0)
     bench = CoinBench(dut, seed=seed, **options)
     await bench.start(trials=trials)
@@ -487,8 +488,12 @@ class RingStall:
 @cocotb.test()
 async def test_stopped_beam(dut):
     """Beam 1's data stop after its first set while it stays active, so beam 0's full lists fill the record store
-    and the oldest are judged partial, with the ring's write channel held for 5,000 clocks; then beam 1 returns."""
-    bench, traffic = await coin_bench(dut, 841, COIN_FLAG)
+    and the oldest are judged partial, with the ring's write channel held for 5,000 clocks; then beam 1 returns.
+
+    Every trial is active, so that beam 0's sets close further apart than the stall lasts, which is the condition
+    under which the trigger latency holds with the ring stalled.
+    """
+    bench, traffic = await coin_bench(dut, 841, COIN_FLAG, trials=None)
     await bench.enable()
     build = bench.build
 
@@ -516,6 +521,12 @@ async def test_stopped_beam(dut):
 
     expect(bench, stall.longest >= RING_STALL_CLOCKS and stall.offered > 0,
            f"AWREADY was low for at most {stall.longest} clocks with {stall.offered} offers during it")
+    closes = [bench.set_close_cycle(0, traffic.period_index(period)) for period in range(1, 7)]
+    spacing = min(later - earlier for earlier, later in zip(closes, closes[1:]))
+    bench.env.log.info("MEASURE beam 0's sets closed at least %d clocks apart, the ring stalled for %d", spacing,
+                       RING_STALL_CLOCKS)
+    expect(bench, spacing > RING_STALL_CLOCKS, f"beam 0's sets closed only {spacing} clocks apart, within the "
+                                               f"stall of {RING_STALL_CLOCKS}")
 
     # From beam 1's first list to its return only the record store's room decides
     order = [(decode_header(records[0])["beam"], decode_header(records[0])["index"]) for records in bench.driver.lists]
