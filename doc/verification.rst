@@ -276,11 +276,11 @@ Cross-beam coincidence
 ----------------------
 
 The coincidence tests (``top_coin``) run the small build with both beams active and eight trials a beam (nine in
-``test_rule_edges`` and all sixteen in ``test_stopped_beam``), and compare the ring, the triggers and every counter with the model, as the other top-level
-tests do. Beside that, each case checks from the ring alone what its stimulus was built for: the mask and
-interference bit of the records it placed, the header counts against the records that follow, and the four
-coincidence counters against the headers. A case whose stimulus misses its situation (a cluster that was not carried,
-a copy that is not where it was put) fails rather than passes.
+``test_rule_edges`` and all sixteen in ``test_stopped_beam``), and compare the ring, the triggers and every counter with
+the model, as the other top-level tests do. Beside that, each case checks from the ring alone what its stimulus was
+built for: the mask and interference bit of the records it placed, the header counts against the records that follow,
+and the four coincidence counters against the headers. A case whose stimulus misses its situation (a cluster that was
+not carried, a copy that is not where it was put) fails rather than passes.
 
 Most pulses are placed by hand over one or three adjacent trials and at least 146 raw samples before the block end,
 so that they are not carried. Where a test needs exact times, beam 1 is built from beam 0's samples. Every beam-1
@@ -290,13 +290,13 @@ clusters are beam 0's moved by exactly that much. ``test_rule_edges`` puts a pai
 ``2 * COIN_TRIAL`` this way, and ``test_key_older_than_window`` a pair whose integer times are 2\ :sup:`32` apart.
 
 The trigger stream is always ready in these tests, so a trigger leaves in the clock in which it is offered, except in
-``test_veto_with_stalled_triggers``, which holds it until the trigger FIFO overflows. Every case
-prints two latencies. The trigger latency runs from the clock in which the last beat of the trigger's block set is
-accepted to the trigger's second beat, and must stay within 4,096 clocks. The list latency runs from the close of the
-block set that completes the list's judgement to the list's last write response. That set is the latest of the
-list's own set and, for every other active beam, that beam's first set at or above the list's index. In the flag and
-drop modes the list latency must stay within the small build's block period (256 raw samples at 64 us, 6,291,456
-clocks). Flush lists and partial lists have no such set and are not timed.
+``test_veto_with_stalled_triggers``, which holds it until the trigger FIFO overflows and prints its trigger latency
+without the limit. Every case prints two latencies. The trigger latency runs from the clock in which the last beat of
+the trigger's block set is accepted to the trigger's second beat, and must stay within 4,096 clocks. The list latency
+runs from the close of the block set that completes the list's judgement to the list's last write response. That set is
+the latest of the list's own set and, for every other active beam, that beam's first set at or above the list's index.
+In the flag and drop modes the list latency must stay within the small build's block period (256 raw samples at 64 us,
+6,291,456 clocks). Flush lists and partial lists have no such set and are not timed.
 
 The mode tests run one mixed traffic three times. A second model with coincidence off takes the same beats. The off
 mode must equal it bit for bit, the flag mode must equal it once the coincidence fields are cleared, and every list of
