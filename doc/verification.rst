@@ -209,9 +209,13 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
        coincidence off
      - ``top_coin.test_mode_off``, ``test_mode_flag``, ``test_mode_drop``
      - each mode, a key expiry
-   * - the trigger veto in both beam orders, with a lone bright pulse in the later beam
-     - ``top_coin.test_trigger_veto``
+   * - the trigger veto in both beam orders, with a lone bright pulse in the later beam, in the flag and the drop
+       mode
+     - ``top_coin.test_trigger_veto``, ``test_trigger_veto_dropped``
      - the veto
+   * - a ring of eight records left full in the flag mode, so that judged lists are dropped
+     - ``top_coin.test_full_ring``
+     - list dropped
    * - a key that has not expired, whose integer time equals a new record's modulo 2\ :sup:`32`, with the set
        indices 2\ :sup:`32` raw samples apart
      - ``top_coin.test_key_older_than_window``
@@ -365,6 +369,14 @@ the drain, about 4,000 clocks later.
    * - ``test_trigger_veto``
      - 586 of 4
      - 627 of 8
+     - 0
+   * - ``test_trigger_veto_dropped``
+     - 586 of 4
+     - 623 of 8
+     - 0
+   * - ``test_full_ring``, six of ten lists dropped
+     - 597 of 12
+     - 626 of 4
      - 0
    * - ``test_key_older_than_window``
      - 588 of 4

@@ -68,12 +68,12 @@ class CoinBench(Bench):
 
 
 async def coin_bench(dut, seed, mode, veto=False, coin_time=None, coin_trial=None, trials=COIN_TRIALS,
-                     shadow=False, **options):
+                     shadow=False, ring_size=None, **options):
     """Small build, both beams active, coincidence set up while idle, and by default a trigger stream that never
     stalls."""
     options.setdefault("trigger_ready", 1.0)
     bench = CoinBench(dut, seed=seed, **options)
-    await bench.start(trials=trials)
+    await bench.start(trials=trials, **({} if ring_size is None else {"ring_size": ring_size}))
     if shadow:
         bench.keep_shadow()
     driver = bench.driver
@@ -277,12 +277,11 @@ def check_counts(bench, counters):
         flagged += coin["flagged"]
         removed += coin["removed"]
         partial += coin["partial"]
-    expect(bench, counters["CNT_COIN_FLAG"] == flagged,
-           f"CNT_COIN_FLAG is {counters['CNT_COIN_FLAG']}, the ring's headers count {flagged}")
-    expect(bench, counters["CNT_COIN_DROP"] == removed,
-           f"CNT_COIN_DROP is {counters['CNT_COIN_DROP']}, the ring's headers count {removed}")
-    expect(bench, counters["CNT_COIN_PARTIAL"] == partial,
-           f"CNT_COIN_PARTIAL is {counters['CNT_COIN_PARTIAL']}, the ring's headers mark {partial}")
+    # Lists dropped for a full ring were judged too, so their counts are in the counters but not in the ring
+    dropped = counters["CNT_LIST_DROP"] > 0
+    for name, seen in (("CNT_COIN_FLAG", flagged), ("CNT_COIN_DROP", removed), ("CNT_COIN_PARTIAL", partial)):
+        agrees = counters[name] >= seen if dropped else counters[name] == seen
+        expect(bench, agrees, f"{name} is {counters[name]}, the ring's headers count {seen}")
     return flagged, removed, partial
 
 
@@ -662,11 +661,10 @@ async def test_mode_drop(dut):
     await run_mode(dut, COIN_DROP)
 
 
-@cocotb.test()
-async def test_trigger_veto(dut):
-    """With the veto on, the beam whose list arrives first still triggers on interference and the later one is
-    vetoed and counted, in both beam orders, while a bright pulse in one beam alone triggers."""
-    bench, traffic = await coin_bench(dut, 871, COIN_FLAG, veto=True)
+async def run_veto(dut, mode):
+    """The beam whose list arrives first triggers on the interference and the later one is vetoed, in both beam
+    orders, beside a bright pulse in the later beam alone."""
+    bench, traffic = await coin_bench(dut, 871, mode, veto=True)
     await bench.enable()
     blocks = traffic.block_set(0, 0) + traffic.block_set(0, 1)
     events = {1: (0, 40.0), 2: (1, 50.0)}
@@ -694,6 +692,10 @@ async def test_trigger_veto(dut):
         expect(bench, len(triggered(1 - leader, index, 2, arrival + 60.0)) == 1,
                f"period {period}: beam {1 - leader}'s lone pulse did not trigger once")
         for beam in (0, 1):
+            if mode == COIN_DROP:
+                expect(bench, not find_records(bench, beam, index, 4, arrival),
+                       f"period {period}: beam {beam}'s interference record is in the ring in the drop mode")
+                continue
             _, record = one_record(bench, beam, index, 4, arrival, f"period {period} beam {beam} interference")
             if record is not None:
                 expect(bench, record_coin(record) == {"mask": 1 << (1 - beam), "interference": 1},
@@ -703,6 +705,18 @@ async def test_trigger_veto(dut):
     expect(bench, counters["CNT_TRIG"] == len(bench.env.trig_sink.triggers),
            f"CNT_TRIG is {counters['CNT_TRIG']} for {len(bench.env.trig_sink.triggers)} triggers sent")
     compare(bench, counters)
+
+
+@cocotb.test()
+async def test_trigger_veto(dut):
+    """With the veto on, the earlier beam still triggers on interference and the later one is vetoed and counted."""
+    await run_veto(dut, COIN_FLAG)
+
+
+@cocotb.test()
+async def test_trigger_veto_dropped(dut):
+    """The veto in the drop mode: the earlier beam's trigger is sent although its record later leaves the list."""
+    await run_veto(dut, COIN_DROP)
 
 
 @cocotb.test()
@@ -995,4 +1009,32 @@ async def test_veto_with_stalled_triggers(dut):
                                      f"{counters['CNT_COIN_VETO']} vetoed for {bright} records at or above TRIG")
     expect(bench, counters["CNT_COIN_VETO"] == 3, f"CNT_COIN_VETO is {counters['CNT_COIN_VETO']}, 3 expected")
     expect(bench, counters["CNT_TRIG_DROP"] > 0, "no trigger was dropped, so the FIFO never overflowed")
+    compare(bench, counters)
+
+
+@cocotb.test()
+async def test_full_ring(dut):
+    """Flag mode with a ring of eight records that software leaves full for a while: lists are dropped after their
+    judgement, their triggers still leave, and the lists that fit are flagged as the model flags them."""
+    bench, traffic = await coin_bench(dut, 941, COIN_FLAG, ring_size=8)
+    bench.drops_allowed = True
+    await bench.enable()
+    blocks = traffic.block_set(0, 0) + traffic.block_set(0, 1)
+    for period in (1, 2, 3):
+        order = (1, 0) if period == 2 else (0, 1)
+        for beam in order:
+            pulses = event(traffic, period, beam, 4, 30.0 + 10.0 * period)
+            pulses += event(traffic, period, beam, 1 + 5 * beam, 100.0, trials=1)
+            blocks += traffic.block_set(period, beam, pulses)
+    blocks += traffic.block_set(4, 0) + traffic.block_set(4, 1)
+    bench.send(blocks)
+    await bench.drain_while_streaming(drain=False)
+    await bench.env.wait_cycles(3000)
+    counters = await finish(bench)
+
+    expect(bench, counters["CNT_LIST_DROP"] > 0, "no list was dropped, so the ring never filled")
+    expect(bench, counters["CNT_COIN_FLAG"] == 6, f"CNT_COIN_FLAG is {counters['CNT_COIN_FLAG']}, 6 judged "
+                                                  f"interference records expected, dropped lists included")
+    expect(bench, counters["CNT_TRIG"] + counters["CNT_TRIG_DROP"] == 12,
+           f"{counters['CNT_TRIG']} triggers sent and {counters['CNT_TRIG_DROP']} dropped, 12 bright records")
     compare(bench, counters)
