@@ -30,6 +30,10 @@ REGISTERS = {
     "RING_TAIL": (0x038, "RW", 0),
     "IRQ_ENABLE": (0x03C, "RW", 0),
     "IRQ_STATUS": (0x040, "W1C", 0),
+    "COIN_CTRL": (0x050, "RW", 0),
+    "COIN_TIME": (0x054, "RW", 16),
+    "COIN_TRIAL": (0x058, "RW", 2),
+    "COIN_BEAMS": (0x05C, "RW", None),
     "CNT_BLOCK": (0x100, "RO", 0),
     "CNT_GAP": (0x104, "RO", 0),
     "CNT_SHORT": (0x108, "RO", 0),
@@ -50,6 +54,10 @@ REGISTERS = {
     "CNT_TRIG": (0x144, "RO", 0),
     "CNT_TRIG_DROP": (0x148, "RO", 0),
     "CNT_RING_ERR": (0x14C, "RO", 0),
+    "CNT_COIN_FLAG": (0x150, "RO", 0),
+    "CNT_COIN_DROP": (0x154, "RO", 0),
+    "CNT_COIN_VETO": (0x158, "RO", 0),
+    "CNT_COIN_PARTIAL": (0x15C, "RO", 0),
 }
 BANK_FIELDS = [("DET", 0x00A00), ("TRIG", 0x01400), ("LINK", 16), ("CLIPK", 3), ("SHIFT", 3), ("FLOOR", 16)]
 for _bank, _base in ((0, 0x080), (1, 0x0A0)):
@@ -57,6 +65,8 @@ for _bank, _base in ((0, 0x080), (1, 0x0A0)):
         REGISTERS[f"{_field}{_bank}"] = (_base + 4 * _slot, "RW", _reset)
 
 COUNTERS = [name for name in REGISTERS if name.startswith("CNT_")]
+COIN_COUNTERS = [name for name in COUNTERS if name.startswith("CNT_COIN_")]
+
 GD_BASE = 0x400
 COEF_BASE = 0x800
 
@@ -68,6 +78,10 @@ STATUS_IDLE = 1 << 0
 STATUS_BANK = 1 << 1
 STATUS_SWAP_PENDING = 1 << 2
 STATUS_ENABLED = 1 << 3
+COIN_OFF = 0
+COIN_FLAG = 1
+COIN_DROP = 2
+COIN_VETO = 1 << 4
 IRQ_BITS = {"list": 0, "list_drop": 1, "trig_drop": 2, "error": 3, "gap": 4, "idle": 5}
 
 
@@ -106,6 +120,7 @@ def build_reset_values(build):
         "SIZE1": build.block | (build.templates << 16) | (build.taps << 24),
         "SIZE2": build.K | (build.open << 8) | (taus << 16) | (build.carry << 24),
         "ACTIVE": build.beams | (build.trials << 16),
+        "COIN_BEAMS": 3 if build.name == "large" else 1,
     }
 
 
