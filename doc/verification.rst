@@ -15,6 +15,14 @@ independent Python code in the test, written from the specification.
 Every test runs from a random initial state with the bound SystemVerilog checkers compiled in, on fixed seeds, and
 under a cycle watchdog that fails a test which stops making progress.
 
+In the flag and drop modes of the coincidence stage the model judges every list from the sequence of lists alone
+(its rule, the record store's count of waiting lists, and the drain, which the model takes at its flush), so the
+masks, flags, header counts and coincidence counters are exact. Lists reach the ring in arrival order as before, and
+the model adds a list to its output only when it is judged. A dropped list's room is then bounded from the close of
+the set whose pass let it be judged, while a dropped trigger is still timed from its own set's close, because it
+leaves at the end of its own list's pass. When a judged list leaves the record store only holds top-K back, which
+no port shows. The stage's own rules are checked on lists worked out by hand in ``model.test_coin``.
+
 Port order
 ----------
 
@@ -150,9 +158,87 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
    * - large build with a few active series, 8 consecutive series at 100-cycle latency
      - ``top_large.test_large_short_traffic``, ``test_large_throughput``
      - clocks between header beats eight series apart, printed beside the target and the slot floor
+   * - large build, eight active beams of three trials, interference in six beams at once twice in one period, a
+       two-beam pair and lone pulses, ``COIN_BEAMS`` 3 and ``COIN_TRIAL`` 0, in the flag mode with the veto and in
+       the drop mode
+     - ``top_coin_large.test_large_coincidence_flag``, ``test_large_coincidence_drop``
+     - none (each test asserts the flags and removals that the pulses were placed for, and prints the trigger
+       latency against 4,096 clocks and the list latency against one block period)
+   * - random interference over both beams, lone pulses and a pause of beam 1 for nine or ten periods, on three
+       seeds that pick the mode, the veto, ``COIN_TIME`` and ``COIN_TRIAL``, two of them with a ring of 8 records
+       drained every 8,000 clocks
+     - ``top_coin_random.test_random_coincidence_seed671``, ``seed672``, ``seed673``
+     - list dropped after its judgement (the test asserts flagged records, partial lists and, on the small ring,
+       dropped lists)
+   * - reset with two lists of beam 0 waiting in the coincidence stage (beam 1 stopped), then a new run over the
+       same set indices with beam 1's pulse where beam 0's was
+     - ``top_coin_reset.test_reset_with_lists_waiting``
+     - none (the test asserts that the lists waited at the reset and that the new pulse meets no old key)
+   * - large build, eight active beams of one trial, one of which stops after two periods while interference
+       reaches four or five of the others, drop mode with the veto
+     - ``top_coin_large.test_large_coincidence_stopped_beam``
+     - none (the test asserts that the list limit forced lists out partial and that the drain judged the rest)
    * - every active beam closing its set back to back with a full list, a trigger on every record
      - ``top_measure.test_trigger_latency_worst``
      - trigger FIFO full while lists of other beams are still coming
+   * - interference in both beams at one time over overlapping trials, beam 0's list first in one period and beam
+       1's in the other, beside a pulse in beam 0 alone 40 raw samples later, in the flag and the drop mode
+     - ``top_coin.test_interference_flagged``, ``test_interference_dropped``
+     - each mode
+   * - a pulse in one beam only, and pulses of the other beam one trial beyond the widened trial range or 24 raw
+       samples later
+     - ``top_coin.test_single_beam_pulse_not_flagged``
+     - none (the test asserts that no record is flagged)
+   * - beam 1 made of beam 0's samples moved exactly ``COIN_TIME`` later and ``2 * COIN_TRIAL`` trials up, and a
+       second pair one trial further apart
+     - ``top_coin.test_rule_edges``
+     - none (the test asserts that the copy is exactly 16 raw samples late, the first pair flagged and the second
+       not)
+   * - a coincident pair whose beam 0 cluster is carried into the next list and whose partner is not
+     - ``top_coin.test_carried_partner``
+     - none (the test asserts that the later record is flagged and the judged partner is not)
+   * - an active beam whose data stop for five periods while the other fills the record store, with the ring's
+       write address channel held low for 5,000 clocks
+     - ``top_coin.test_stopped_beam``
+     - a forced judgement
+   * - a disable with lists waiting on the other beam and a carried cluster, which leave partial where their rule
+       does not hold
+     - ``top_coin.test_disable_with_waiting_lists``
+     - a drain with waiting lists
+   * - the same mixed traffic in the off, flag and drop modes, each compared with a second model that has
+       coincidence off
+     - ``top_coin.test_mode_off``, ``test_mode_flag``, ``test_mode_drop``
+     - each mode, a key expiry
+   * - the trigger veto in both beam orders, with a lone bright pulse in the later beam, in the flag and the drop
+       mode
+     - ``top_coin.test_trigger_veto``, ``test_trigger_veto_dropped``
+     - the veto
+   * - a ring of eight records left full in the flag mode, so that judged lists are dropped
+     - ``top_coin.test_full_ring``
+     - list dropped
+   * - a key that has not expired, whose integer time equals a new record's modulo 2\ :sup:`32`, with the set
+       indices 2\ :sup:`32` raw samples apart
+     - ``top_coin.test_key_older_than_window``
+     - none (the test asserts that the two times differ by exactly 2\ :sup:`32` and that neither record is flagged)
+   * - a second run over the same set indices after idle, with a pulse on a key the first run left and a pair whose
+       beam 1 list comes first
+     - ``top_coin.test_new_run_after_idle``
+     - none (the test asserts that the pulse is not flagged and the pair is)
+   * - coincidence registers: reset values, out-of-range values, writes while enabled, under traffic and while
+       draining
+     - ``top_coin.test_coincidence_registers``
+     - SLVERR for each rule
+   * - a key store filled by one beam while the other is silent, one key past its room, then the silent beam's
+       list on the freed key and on the next key of the same list
+     - ``top_coin.test_key_store_room``
+     - none (the test asserts the number of keys, and that only the pulse on the stored key is flagged)
+   * - the veto with the trigger stream held until the trigger FIFO overflows
+     - ``top_coin.test_veto_with_stalled_triggers``
+     - the veto
+   * - a reset while a list waits on the other beam, then a run over the same set indices
+     - ``top_coin.test_reset_with_waiting_lists``
+     - none (the test asserts that the waiting list never reached the ring, that the pulse on the old key is not
+       flagged and that the new pair is)
 
 Measurements
 ------------
@@ -169,6 +255,13 @@ The tau target is measured on the large build. The small build has a single scat
 is bounded on both sides by the grid, and the tau holder cannot correct a finer level's estimate there.
 ``model.test_tau_study`` measures the tau choice of both builds in the reference model alone, over pulses at every
 level, width, tau state and sub-sample phase, and the small build's figure is listed among the known issues.
+
+``make test-top_coin_large`` prints the trigger and list latencies with coincidence on, on the large build. The
+list latency is counted from the close of the set whose pass let the list be judged to the list's last ring write
+response, and lists judged at the drain are not timed. On seeds 631, 641 and 651 (flag, drop, stopped beam) the worst
+trigger came 637, 645 and 631 clocks after its set closed (limit 4,096), and the worst list 786, 745 and 694 clocks
+after the close that completed its judgement (limit one block period, 25,165,824 clocks). The traffic is light, so
+these figures say little about a loaded block.
 
 Context records and storms
 --------------------------
@@ -189,12 +282,133 @@ link of zero, which keeps the table full and closes an entry early for most cand
 so the record comparison is short, and the weight of these cases is on the counters and on the datapath slowing down
 without a loss.
 
+Cross-beam coincidence
+----------------------
+
+The coincidence tests (``top_coin``) run the small build with both beams active and eight trials a beam (nine in
+``test_rule_edges`` and all sixteen in ``test_stopped_beam``), and compare the ring, the triggers and every counter with
+the model, as the other top-level tests do. Beside that, each case checks from the ring alone what its stimulus was
+built for: the mask and interference bit of the records it placed, the header counts against the records that follow,
+and the four coincidence counters against the headers. A case whose stimulus misses its situation (a cluster that was
+not carried, a copy that is not where it was put) fails rather than passes.
+
+Most pulses are placed by hand over one or three adjacent trials and at least 146 raw samples before the block end,
+so that they are not carried. Where a test needs exact times, beam 1 is built from beam 0's samples. Every beam-1
+series gets the blocks of one beam-0 series a fixed number of trials away, and in the period with the pulses they are
+rolled late by a multiple of 8 raw samples. Both series then hold the same statistics and history, so beam 1's
+clusters are beam 0's moved by exactly that much. ``test_rule_edges`` puts a pair exactly on ``COIN_TIME`` and
+``2 * COIN_TRIAL`` this way, and ``test_key_older_than_window`` a pair whose integer times are 2\ :sup:`32` apart.
+
+The trigger stream is always ready in these tests, so a trigger leaves in the clock in which it is offered, except in
+``test_veto_with_stalled_triggers``, which holds it until the trigger FIFO overflows and prints its trigger latency
+without the limit. Every case prints two latencies. The trigger latency runs from the clock in which the last beat of
+the trigger's block set is accepted to the trigger's second beat, and must stay within 4,096 clocks. The list latency
+runs from the close of the block set that completes the list's judgement to the list's last write response. That set is
+the latest of the list's own set and, for every other active beam, that beam's first set at or above the list's index.
+In the flag and drop modes the list latency must stay within the small build's block period (256 raw samples at 64 us,
+6,291,456 clocks). Flush lists and partial lists have no such set and are not timed.
+
+The mode tests run one mixed traffic three times. A second model with coincidence off takes the same beats. The off
+mode must equal it bit for bit, the flag mode must equal it once the coincidence fields are cleared, and every list of
+the drop mode must be its list less the removed records.
+
+The latencies below were printed by ``make test-top_coin`` on the simulator, with every case passing. Set closes in
+these tests follow each other as fast as the stream allows, so the list latency is mostly the pipeline behind the
+last block of the completing set. The one long list latency is beam 1's second list in
+``test_disable_with_waiting_lists``, whose rule held after its own pass but which waited behind a partial list until
+the drain, about 4,000 clocks later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - case
+     - worst trigger latency (limit 4,096)
+     - worst list latency (limit 6,291,456)
+     - partial lists, flush lists left out
+   * - ``test_interference_flagged``
+     - 591 of 6
+     - 630 of 8
+     - 0
+   * - ``test_interference_dropped``
+     - 591 of 6
+     - 627 of 8
+     - 0
+   * - ``test_single_beam_pulse_not_flagged``
+     - 592 of 6
+     - 632 of 10
+     - 0
+   * - ``test_rule_edges``
+     - 586 of 4
+     - 628 of 6
+     - 0
+   * - ``test_carried_partner``
+     - 581 of 2
+     - 610 of 8
+     - 0
+   * - ``test_stopped_beam``, beam 0's sets at least 7,680 clocks apart, the ring stalled for 5,000
+     - 612 of 24
+     - 719 of 9
+     - 2
+   * - ``test_disable_with_waiting_lists``
+     - 588 of 3
+     - 4,406 of 4
+     - 1
+   * - ``test_mode_off``
+     - 583 of 13
+     - 587 of 8
+     - 0
+   * - ``test_mode_flag``
+     - 605 of 13
+     - 650 of 8
+     - 0
+   * - ``test_mode_drop``
+     - 605 of 13
+     - 642 of 8
+     - 0
+   * - ``test_trigger_veto``
+     - 586 of 4
+     - 627 of 8
+     - 0
+   * - ``test_trigger_veto_dropped``
+     - 586 of 4
+     - 623 of 8
+     - 0
+   * - ``test_full_ring``, six of ten lists dropped
+     - 597 of 12
+     - 626 of 4
+     - 0
+   * - ``test_key_older_than_window``
+     - 588 of 4
+     - 623 of 7
+     - 0
+   * - ``test_new_run_after_idle``, first and second run
+     - 574 of 1, 585 of 3
+     - 607 of 4, 623 of 4
+     - 0
+   * - ``test_coincidence_registers``
+     - 581 of 2
+     - 614 of 4
+     - 1
+   * - ``test_reset_with_waiting_lists``, after the reset
+     - 585 of 3
+     - 622 of 4
+     - 0
+   * - ``test_key_store_room``
+     - 625 of 35
+     - 803 of 3
+     - 9
+   * - ``test_veto_with_stalled_triggers``
+     - not timed, the stream was held
+     - 681 of 10
+     - 0
+
 Formal proofs
 -------------
 
 SymbiYosys proves the properties that simulation misses most easily. Each property is written as an immediate
 assertion for the proof and again as concurrent SVA in a bound checker for simulation. ``make ci`` runs every job, each
-with a five-minute limit, and an undecided proof fails.
+with a fifteen-minute limit (``FORMAL_TIMEOUT``), and an undecided proof fails.
 
 .. list-table::
    :header-rows: 1
@@ -496,6 +710,11 @@ The RTL figures of ``coverage-rtl`` were:
 Before the cuts, every case together gave the same figures as the new list, and both lists hit all 48 cover points.
 The total of points grows with the new list, because the large controller's model adds points of its own.
 
+The cross-beam coincidence unit (``mfb_coin``) and the controller's ``vrb_corner`` cases were merged after this
+choice, and they are not in its data. ``top_coin`` runs ``test_coincidence_registers``, ``test_rule_edges`` and
+``test_key_older_than_window`` on Verilator, chosen as its shortest cases and not from coverage data, and
+``vrb_corner`` runs all its cases there. The figures above were taken before ``mfb_coin`` was merged.
+
 Every case that leaves Verilator still runs on the simulator with the same checkers, so no check is lost. The choice
 rests on one set of data, so when a coverage figure drops after an RTL change, ``make coverage-choice`` is run again
 and its printed settings are copied into the ``test.mk`` files.
@@ -614,36 +833,52 @@ The model predicts every write burst (address, beats and order, the tag only aft
 and it checks that every read is a tag read followed by the data read of the same slot, decided while its frame had
 landed (at some clock between the dump's trigger and the tag read's issue). For every packet of every dump it decides
 the state. A packet that was read gets its state from the read exactly: the recheck against the headers accepted
-before the last data beat, the error responses, and the tag that came back compared with the expected one. A packet
-that was not read was decided at a clock that the ports do not show, somewhere between its dump's trigger and its
-packet beat. The model takes every clock in that range at which the beam's frame state changed, less 12 clocks of slack
-(the specification lets a wait end up to 12 clocks after the frame is seen to land or the limit runs out), and allows
+before the last data beat, the error responses, and the tag that came back compared with the expected one. The first
+packet of a dump whose trigger found the block idle is decided at the clocks that the specification gives (Wait
+timing): the model steps through its tests from 27 clocks after the trigger, every third clock, each against the
+headers and write responses that the specification lets it see, and gives exactly one state, or a read. Any other packet that was not read was
+decided at a clock that the ports do not show, somewhere between its dump's trigger and its packet beat. For those the
+model takes every clock in that range at which the beam's frame state changed, less 12 clocks of slack, and allows
 each state that a decision at one of them would give. A test fails if the block's state is not among them, and a test
 that avoids the boundaries also fails if more than one was possible (``assert_clean``).
 
 Packets dropped for want of room in the packet FIFO are not visible at the ports either. The model infers them from the
 write stream, which must carry the complete packets in order, so a packet passed over was dropped. Only the tests that
-fill the FIFO allow that, and there the drop counter is compared with the model's count. Every inferred drop must also
-have met two earlier packets that could still hold their places, which a packet does at most until the last W beat of
-its data.
+fill the FIFO allow that, and there the drop counter is compared with the model's count. The model then applies the
+specification's rule to every header: a packet holds its place up to the edge at which W accepts its last data beat
+but one, or up to the header that ends it short, and a header finds room unless two earlier packets still hold
+theirs. A drop that the rule does not give, and a kept packet that the rule drops, are both errors.
+
+Register writes that need idle are checked against the clock rule of the specification, which keeps a dump in
+progress up to the edge after the one that accepts its trailer.
 
 Timing at the boundaries
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Some outcomes hang on clocks inside the units, and the tests keep away from them:
+Three clock rules of the specification are tested at their boundary by ``vrb_corner``, on the small build, with
+the model exact there and each test asserting the rule's outcome itself as well:
 
-* A wait that ends with the frame landing close to the wait limit. The tests either let the frame land thousands of
-  clocks before the limit, or never. The model takes a frame as landed when the specification's definition holds, and
-  the block may see it later (with few channels at full rate, until a later packet of the beam is written), so no
-  test disables the block or lets the limit run out while a landed frame may not yet be seen.
-* A register write that needs idle or drained, close to the clock at which idle rises. The tests poll ``STATUS``
-  before such writes, and write while the dump stream is stalled when they expect a refusal.
-* A packet dropped for room. Only ``vrb_input.test_full_packet_fifo`` and ``test_room_drop_with_tag_outstanding``
-  fill the FIFO. They hold the memory's W channel for the whole of a burst of packets, so exactly two are kept, and let
-  them drain before the next frames.
-* A restart between the reader's decision to read a packet and the issue of its tag read. The model allows expired
-  or the state under the new frame state there, as the specification does, and
-  ``vrb_restart.test_restart_with_reads_in_flight`` checks that no such packet could have been valid.
+* ``test_wait_ends_at_its_limit`` sends triggers to an idle block whose first packet waits for a frame that lands
+  with a tag response 55 to 57 clocks after the trigger, under limits of 30 to 34 clocks. The other channels point far
+  above the stream and wait out the limit. It covers a read at the very test where the limit runs out, a not written
+  there, and a response that shows at a test exactly seven clocks later, or a clock too late for it.
+* ``test_write_as_idle_rises`` holds each trailer on the dump stream and lets a ``PRE`` write be accepted from three
+  clocks before to four clocks after the edge that takes the trailer. Writes up to the edge after the trailer are
+  refused and later ones accepted.
+* ``test_room_frees_at_last_data_beat_but_one`` fills the packet FIFO with W stalled, lets W go and sends a third
+  header from two clocks before to three clocks after the edge at which W takes the first packet's last data beat
+  but one. The header is dropped before that edge and kept from it on.
+
+Each case takes a few thousand clocks. Other tests still keep away from these clocks where they do not aim at them.
+A wait that ends close to its limit is exact only for a dump's first packet from idle, and for other packets the
+tests let the frame land long before the limit, or never. The model takes a frame as landed when the specification's
+definition holds, and the block may see it later (with few channels at full rate, until a later packet of the beam
+is written), so no test disables the block or lets the limit run out while a landed frame may not yet be seen. A
+write that needs drained is not tested at the clock drained rises.
+
+A restart between the reader's decision to read a packet and the issue of its tag read is allowed either outcome. The
+model allows expired or the state under the new frame state there, as the specification does, and
+``vrb_restart.test_restart_with_reads_in_flight`` checks that no such packet could have been valid.
 
 The model's own checks run with pytest (``make test-vrb_model``). They build short port timelines by hand, as a block
 that keeps the specification would show them, and check that the model accepts them and that it catches a changed data
@@ -661,7 +896,11 @@ The system test runs a testbench wrapper (``dv/vrb/tb/vrb_system_tb.v``) that fe
 the small controller. The bank's own bench drives its traffic and checks its lists and triggers as in ``top_traffic``,
 and the controller's bench joins the same clock and checks the dumps. The bank's trigger sink keeps its ready high, and
 the wrapper shows it a transfer only when the controller takes one. Its random start is drawn over the bank, as in the
-bank's own tests, and the controller starts unknown until its reset.
+bank's own tests, and the controller starts unknown until its reset. The random start can leave the output of the
+bank's reset synchronizer low, and then the bank's synchronized reset never falls in simulation and its flops keep
+their random values up to the first clock edge, where the ingest checker sees them. So the test sets the
+synchronizer high before the bench's reset falls, and the reset reaches every flop of the bank before any edge, as it
+does in silicon.
 
 .. list-table::
    :header-rows: 1
@@ -762,9 +1001,18 @@ bank's own tests, and the controller starts unknown until its reset.
      - ``vrb_reset.test_reset_in_mid_traffic``, ``test_resets_after_each_packet_count``,
        ``test_access_at_first_clock_after_reset``
      - reset with a write and a read outstanding (missed since the second round of timing cuts)
-   * - full-rate input with 100 cycles of write-response latency
+   * - full-rate input with 100 cycles of write-response latency, and the packet FIFO's least free room there
      - ``vrb_rate.test_input_rate``, ``vrb_large.test_large_rates``
      -
+   * - a wait whose frame lands at the test where the limit runs out, a clock before and after it
+     - ``vrb_corner.test_wait_ends_at_its_limit``
+     - packet dumped not written
+   * - a write that needs idle, accepted from three clocks before to four after the last trailer
+     - ``vrb_corner.test_write_as_idle_rises``
+     - SLVERR for a write that needs idle
+   * - a header from two clocks before to three after the edge that frees a place in the full packet FIFO
+     - ``vrb_corner.test_room_frees_at_last_data_beat_but_one``
+     - none (the test asserts the drop or the write of each header)
    * - random traffic on both beams with short and late packets, rare error responses on writes and reads,
        backpressure, and triggers for old, landed, open and coming frames
      - ``vrb_random.test_random_seed101``, ``test_random_seed102``
@@ -803,6 +1051,61 @@ The two rate budgets of the specification are printed by the tests that measure 
      - ``make test-vrb_large``
 
 The dump rate is counted from the first read request, so it includes the 100 clocks before the first beat comes back.
+
+The rate tests also print the packet FIFO's least free room, read from the input unit's place flags through the
+hierarchy because the ports do not show it. In both builds every header at full rate found one of the two places
+free, but only because that place had been freed at the very edge that accepted the header. So the writer's
+registered data address leaves no clock of margin at full rate.
+
+Proofs
+~~~~~~
+
+SymbiYosys checks the controller's units on the small build or on reduced sizes of their own (``make formal-vrb``
+runs the thirteen jobs). Each property is also a concurrent assertion in the unit's bound checker, which runs in every
+simulation. The design notes give each harness's assumptions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 50 25
+
+   * - job
+     - property
+     - kind
+   * - ``mfb_vrb_trig_order``
+     - every queued trigger gives exactly one start item, in queue order, and no dropped trigger gives one
+     - k-induction over 12 steps, unbounded
+   * - ``mfb_vrb_trig_items``
+     - each start item is followed by one item per channel with only the last one marked, and the unit makes progress
+     - PDR, unbounded
+   * - ``mfb_vrb_rd_items``
+     - every start item taken by the reader gives one header item and then one trailer item, in order, the trailer
+       only after the dump's last channel item, and nothing else outside a dump
+     - bounded, 22 steps on reduced sizes, two to six minutes with the machine's load
+   * - ``mfb_vrb_dump_frame``
+     - every start item gives one header pair and every end item one trailer on the dump stream, in a well-formed dump
+     - PDR, unbounded
+   * - ``mfb_vrb_rd_reuse``
+     - no packet is reported valid when its slot was written between its tag read and its last data beat
+     - bounded, 20 steps on reduced sizes
+   * - ``mfb_vrb_wr_ring``
+     - every write stays inside its beam's ring
+     - k-induction over 8 steps, unbounded
+   * - ``mfb_vrb_wr_tag_induct``
+     - no tag is offered before its data burst's OKAY, with four packets in flight
+     - k-induction over 6 steps with lemmas, unbounded, half a minute
+   * - ``mfb_vrb_wr_tag``
+     - the same on the small build's 64 packets in flight
+     - bounded, 19 clocks from reset, two to eight minutes with the machine's load
+   * - ``mfb_vrb_regs_count``
+     - every counter steps by its events, saturates and clears
+     - one clock from a free state, which covers every value
+   * - ``mfb_vrb_trig_cover``, ``mfb_vrb_rd_items_cover``, ``mfb_vrb_rd_reuse_cover``, ``mfb_vrb_dump_cover``
+     - the assumptions of the jobs above leave the properties' cases reachable
+     - cover
+
+Together, ``mfb_vrb_trig_order``, ``mfb_vrb_rd_items`` and ``mfb_vrb_dump_frame`` give "every accepted trigger gives
+exactly one dump", the reader's part only within its bound. A fault planted in the reader on a copy of the RTL (a
+trailer after every channel) gave a counterexample in its harness and failed its checker in simulation.
 
 Coverage
 ~~~~~~~~

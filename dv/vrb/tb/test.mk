@@ -130,3 +130,15 @@ $(BUILD)/vrb_system/files.f: rtl/mfb_vrb_small.f rtl/mfb_small.f
 
 # The system test's case and its Verilator model need the list
 sim-vrb_system.test_bank_triggers_give_dumps verilate-vrb_system_tb-small: $(BUILD)/vrb_system/files.f
+
+# Decisions at their exact clock
+TESTS += vrb_corner
+vrb_corner_TOP      := mfb_vrb
+vrb_corner_MODULE   := test_vrb_corner
+vrb_corner_DIR      := dv/vrb/tb
+vrb_corner_BUILD    := small
+vrb_corner_FILELIST := rtl/mfb_vrb_small.f
+vrb_corner_SVA      := dv/sva/vrb_sva.f
+vrb_corner_SRCS     :=
+vrb_corner_VERILATOR := 1
+vrb_corner_SPLIT    := 1
