@@ -112,15 +112,16 @@ those lines.
 Measured figures
 ----------------
 
-The figures below come from ``make coverage`` on this tree, which ran the 74 entries of the present Verilator list
-of both blocks. ``vrb_states.test_frames_across_32_bits`` then took the place of
+The figures below come from ``make coverage`` before ``mfb_coin`` was merged, which ran the 74 entries of the present
+Verilator list of both blocks. ``vrb_states.test_frames_across_32_bits`` then took the place of
 ``test_frames_near_the_top_of_the_index`` in the list, and ``make coverage-rtl COVERAGE_RERUN=0`` over the data of
 both runs gave the same totals. 47 of the 48 points of the test plan were hit (29 of the bank and 18 of the
 controller, ``coverage-covers``). The controller's reset with a write and a read burst outstanding
-(``mfb_vrb_plan_cover.c_reset_with_bursts_open``) was hit by no case, not even with every top-level case run by ``make
-coverage-choice``, and it is listed in ``dv/known_failures.txt``. Before the controller's second round of timing cuts,
-the previous list gave 1,359 of 1,378 line points and 2,548 of 2,576 branch points, the present list 1,371 of 1,386
-and 2,574 of 2,598, and every case together the same as the present list, with all 48 cover points hit.
+(``mfb_vrb_plan_cover.c_reset_with_bursts_open``) was hit by no case, not even with every top-level case run by
+``make coverage-choice``, and it is listed in ``dv/known_failures.txt``. Before the controller's second round of
+timing cuts, the previous list gave 1,359 of 1,378 line points and 2,548 of 2,576 branch points, the present list
+1,371 of 1,386 and 2,574 of 2,598, and every case together the same as the present list, with all 48 cover points
+hit.
 
 ====================  =================  =================
 file                  lines              branches

@@ -506,14 +506,14 @@ point that the whole set hits. ``doc/coverage.rst`` describes how it counts and 
 chosen cases in ``_VERILATOR_CASES`` and set ``_VERILATOR := 0`` for the tests that add nothing.
 
 The choice was made with seed 1 from 144 runs (the 108 top-level cases of both blocks and the 36 unit entries). The
-bank's runs were made on the RTL of this tree, and the controller's were made again after its second round of timing
-cuts had changed its RTL. All of them passed on Verilator, except ``top_measure.test_tau_choice``, which misses its
-target there as on the simulator and is a known failure. The system test (``vrb_system``) is not part of the choice
-(see ``doc/coverage.rst``), and it passed on Verilator before the cuts, although it is a known failure on the
-simulator. Together the 144 runs hit 1,382 line points, 2,597 branch points and 47 of the 48 cover points, and the
-kept unit and reset runs alone hit 1,278, 2,404 and 17 of them. The chosen cases hit the rest. The cover point that
-no run hits is the controller's reset with a write and a read burst outstanding, which the ``vrb_reset`` cases met
-before the cuts and no longer meet. It is listed in ``dv/known_failures.txt`` until a test hits it again.
+bank's runs were made on its RTL before ``mfb_coin`` was merged, and the controller's were made again after its
+second round of timing cuts had changed its RTL. All of them passed on Verilator, except
+``top_measure.test_tau_choice``, which misses its target there as on the simulator and is a known failure. The system
+test (``vrb_system``) is not part of the choice (see ``doc/coverage.rst``), and it passed on Verilator before the
+cuts. Together the 144 runs hit 1,382 line points, 2,597 branch points and 47 of the 48 cover points, and the kept
+unit and reset runs alone hit 1,278, 2,404 and 17 of them. The chosen cases hit the rest. The cover point that no run
+hits is the controller's reset with a write and a read burst outstanding, which the ``vrb_reset`` cases met before the
+cuts and no longer meet. It is listed in ``dv/known_failures.txt`` until a test hits it again.
 
 The table gives each chosen case's wall time in its last run and the points that it alone hits among the chosen and
 kept runs.
@@ -680,7 +680,7 @@ The seconds were taken with three entries at a time on a machine that other jobs
 processes on its eight cores, so they overstate the times of an idle machine about two to three times. In the first
 run of ``make coverage-choice``, where every entry ran under the same load, the Verilator entries of the previous list
 took 3,334 seconds (104 entries) and those of the new list 3,020 (74 entries, of which the 36 unit entries took 604
-and the 10 reset cases 598). In the ``make coverage`` run that checked the new list on this tree its 74 entries took
+and the 10 reset cases 598). In the ``make coverage`` run that checked the new list after the cuts its 74 entries took
 2,036 seconds. The new list needs one model more, the large controller's (117 seconds of wall time to build in the
 first run, against 143 for the small controller's).
 
@@ -702,7 +702,7 @@ The RTL figures of ``coverage-rtl`` were:
      - 1,371 of 1,386 (98.9%)
      - 2,574 of 2,598 (99.1%)
      - the same
-   * - new list (74 entries), this tree
+   * - new list (74 entries), after the cuts
      - 1,382 of 1,397 (98.9%)
      - 2,597 of 2,626 (98.9%)
      - ``make coverage``

@@ -323,7 +323,7 @@ Voltage ring-buffer controller:
 
 - The system test (`vrb_system`) is left out of the Verilator list, because its wrapper holds second instances of
   both blocks whose points would be counted apart from those of the blocks' own tops. It passed on Verilator in
-  `make coverage-choice` before the controller's timing cuts, while it is a known failure on the simulator.
+  `make coverage-choice` before the controller's timing cuts.
 - No test places the ring base so that a slot address carries into the upper base bits, so `rtl/mfb_vrb_wr_addr.v`
   has 8 of its 10 branch points in both builds together.
 - Since the second round of timing cuts no case resets the controller with a write and a read burst both
