@@ -207,8 +207,8 @@ printed by the make target beside it, on the tree as submitted.
 
 | quantity | target | measured | make target |
 | --- | --- | --- | --- |
-| line and branch coverage of the RTL | 90% each | 98.9% of lines (1,382 of 1,397) and 98.9% of branches (2,597 of 2,626) over both blocks; the controller alone 98.6% of lines (356 of 361) and 98.4% of branches (825 of 838) | `make coverage` (`coverage-rtl`), before `mfb_coin` was merged |
-| test-plan cover points hit | every one | 47 of 48 (29 of the bank and 18 of the controller), missed | `make coverage` (`coverage-covers`), before `mfb_coin` was merged |
+| line and branch coverage of the RTL | 90% each | 98.9% of lines (1,531 of 1,548) and 98.6% of branches (2,863 of 2,904) over both blocks; the controller alone 98.6% of lines (356 of 361) and 98.4% of branches (825 of 838) | `make coverage` (`coverage-rtl`) |
+| test-plan cover points hit | every one | 47 of 48 (29 of the bank and 18 of the controller), missed | `make coverage` (`coverage-covers`) |
 | formal proofs and cover jobs | all pass | 20 of 20 in the release run (10 of the bank and 10 of the controller, three of them cover jobs); the controller now has 13, and the four new or changed ones pass (the reader's items bounded at 22 steps, its cover job, the writer's tag order by induction with 4 packets in flight and bounded at 19 clocks with 64); the context read-after-write proof bounded at depth 30 and the reader's slot reuse at 20 steps | `make formal`, `make formal-vrb` |
 | mutants | every one killed or proved equivalent, at most two waived | 40 of 40: 37 killed, 1 proved equivalent (m31), 2 waived as equivalent (m19, m22) | `make mutants` |
 | whole CI run on eight cores | about half an hour | 1,139 passed, 0 failed, in 28 minutes 47 seconds, with a gate-level run of the bank beside it | `.ci/run` |
@@ -241,8 +241,9 @@ These checks ran on the tree as submitted, on a machine of eight cores:
   `.ci/run` or the bank's checks.
 - `make coverage-choice`, which ran all 108 top-level cases of both blocks and the 36 unit entries on the coverage
   models (all passed, with `top_measure.test_tau_choice` a known failure as on the simulator) and chose the Verilator
-  list again. The controller's cases were run again after its timing cuts, and `make coverage` ran the new list on
-  the final tree, which gave the coverage figures above.
+  list again, before `mfb_coin` was merged. The controller's cases were run again after its timing cuts.
+- `make coverage` on the final tree, with the new list and the `top_coin`, `vrb_corner` and `unit_coin` entries
+  (81 in all, every one passed), which gave the coverage figures above.
 - `make synth` and `make synth SYNTH_BUILD=large` on the bank, and `make synth SYNTH_TOP=mfb_vrb` and
   `make synth SYNTH_TOP=mfb_vrb SYNTH_BUILD=large` on the controller, each once on the final RTL.
 - `make pnr` and `make pnr PNR_BUILD=large` over every unit of both blocks, each unit laid out alone. The bank's
