@@ -81,12 +81,12 @@ whatever its registration says, so that each case writes its own data file and i
 then calls ``dv/coverage/choose_cases.py``, which reads only those data files and the times, and prints the choice.
 
 The script counts points as the checks do: the line and branch points of ``rtl/*.v`` without the excluded lines, one
-for each instance, and the plan's cover points summed over instances. The unit tests and the reset tests
-(``top_reset``, ``vrb_reset``) are always kept. Starting from their points, the script adds the case with the most
+for each instance, and the plan's cover points summed over instances. The unit tests registered for Verilator and the
+reset tests (``top_reset``, ``vrb_reset``) are always kept. Starting from their points, the script adds the case with the most
 new points per second of wall time until every point that the whole set hits is hit, and then drops again, the
 longest first, every chosen case whose points the others already hit. It prints what each chosen case alone adds, the
-seconds of the chosen and of all cases, and the ``_VERILATOR`` and ``_VERILATOR_CASES`` lines for every test, which
-are copied into the ``test.mk`` files by hand. The output is also kept in ``$(BUILD)/coverage/choice.txt``, and
+seconds of the chosen and of all cases, and the ``_VERILATOR`` and ``_VERILATOR_CASES`` lines of every test that had
+cases to choose from, which are copied into the ``test.mk`` files by hand. The output is also kept in ``$(BUILD)/coverage/choice.txt``, and
 ``make coverage-choose`` prints it again from the data and times already written. The times are wall times, so on a
 loaded machine two runs can rank cases of nearly equal worth differently.
 
