@@ -22,5 +22,8 @@ bind mfb_coin mfb_coin_checker u_coin_checker (
     .judge_index      (judge_index),
     .judge_beam       (judge_beam),
     .judge_partial    (judge_partial),
-    .latest_clear     (latest_clear)
+    .latest_clear     (latest_clear),
+    .pass_quiet       (!key_read && !key_read_q && !pass_busy && !pass_hit_valid && !pass_wb_valid &&
+                       !append_we),
+    .coin_trg_valid   (coin_trg_valid)
 );

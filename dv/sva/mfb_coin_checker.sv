@@ -23,7 +23,9 @@ module mfb_coin_checker (
     judge_index,
     judge_beam,
     judge_partial,
-    latest_clear
+    latest_clear,
+    pass_quiet,
+    coin_trg_valid
 );
 
 `include "mfb_defs.vh"
@@ -51,6 +53,8 @@ module mfb_coin_checker (
   input logic [MFB_BEAM_W-1:0] judge_beam;
   input logic judge_partial;
   input logic latest_clear;
+  input logic pass_quiet;
+  input logic coin_trg_valid;
 
   localparam int SEQ_W = 8;
   localparam int ORDER_DEPTH = 64;
@@ -321,6 +325,58 @@ module mfb_coin_checker (
       assert (!judge_end || SEQ_W'(passes - judgements) != '0);
       f_no_judge_in_pass :
       assert (!(judge_end && pass_end));
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Judgement in arrival order, pass ends and the mode off
+  // ------------------------------------------------------------------
+
+  // Lists taken with the coincidence on, in arrival order, for the judgement order
+  logic [SEQ_W-1:0] judge_lists_in;
+  logic [MFB_INDEX_W+MFB_BEAM_W-1:0] judge_order[ORDER_DEPTH];
+
+  wire judge_in = in_header && regs_coin_mode != 2'd0;
+  wire [MFB_INDEX_W+MFB_BEAM_W-1:0] judge_next = judge_order[judgements[ORDER_PTR_W-1:0]];
+  wire judge_in_order = judge_next == {judge_beam, judge_index};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) judge_lists_in <= '0;
+    else judge_lists_in <= judge_lists_in + SEQ_W'(judge_in);
+  end
+
+  always_ff @(posedge clk) begin
+    if (judge_in) begin
+      judge_order[judge_lists_in[ORDER_PTR_W-1:0]] <= {
+        topk_lst_rec[MFB_LH_BEAM_LSB+:MFB_BEAM_W], topk_lst_rec[MFB_LH_INDEX_LSB+:MFB_INDEX_W]
+      };
+    end
+  end
+
+  a_judge_in_order :
+  assert property (judge_end |-> judge_in_order)
+  else $error("list (beam %0d, index 0x%h) judged out of arrival order", judge_beam, judge_index);
+
+  // A pass ends only once its key reads, compares and write-backs are all done
+  a_pass_end_quiet :
+  assert property (pass_end |-> pass_quiet)
+  else $error("compare pass ended with key traffic still in flight");
+
+  // With the mode off nothing is compared, judged or sent as a trigger by the stage
+  wire off_quiet = regs_coin_mode != 2'd0 || !(coin_trg_valid || pass_end || judge_end);
+
+  a_off_quiet :
+  assert property (off_quiet)
+  else $error("pass, judgement or trigger with the coincidence off");
+
+  always @(posedge clk) begin
+    if (checking) begin
+      f_judge_in_order :
+      assert (!judge_end || judge_in_order);
+      f_pass_end_quiet :
+      assert (!pass_end || pass_quiet);
+      f_off_quiet :
+      assert (off_quiet);
     end
   end
 
