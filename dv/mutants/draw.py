@@ -190,6 +190,38 @@ def candidates(path, unit):
     return found
 
 
+def changed_lines(path, since):
+    """Line numbers of a file that differ from the given commit, as git diff counts them."""
+    result = subprocess.run(["git", "diff", "-U0", since, "--", str(path)],
+                            capture_output=True, text=True, check=True)
+    numbers = set()
+    for hunk in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.MULTILINE):
+        start = int(hunk.group(1))
+        numbers.update(range(start, start + int(hunk.group(2) or "1")))
+    return numbers
+
+
+def changed_pools():
+    """Block -> {(file, line number)} of the changed lines that a block takes from other units."""
+    pools = {}
+    for name, block in mutants.BLOCKS.items():
+        changed = block.get("changed")
+        if changed:
+            pools[name] = {
+                (path, number)
+                for path, unit in mutants.unit_files() if unit in changed["units"]
+                for number in changed_lines(path, changed["since"])
+            }
+    return pools
+
+
+def block_of_line(unit, path, number, pools):
+    for name, lines in pools.items():
+        if (path, number) in lines:
+            return name
+    return mutants.block_of(unit)
+
+
 def random_source(path, seed, size=1 << 20):
     # shuf needs a byte stream, and this one is the same on every machine
     stream = bytearray()
@@ -240,18 +272,21 @@ def main():
         print(f"{row['id']}  leaves the table: {row['reason']}")
 
     # Draw as many rows of each kind as the block's share lacks, so it keeps its size and balance
+    pools = changed_pools()
     size = mutants.BLOCKS[args.block]["size"]
     wanted = {"control": (size + 1) // 2, "datapath": size // 2}
     for row in kept:
-        if mutants.block_of(row["unit"]) == args.block:
+        lines = Path(row["file"]).read_text().splitlines()
+        number = mutants.locate(lines, row) + 1
+        if block_of_line(row["unit"], row["file"], number, pools) == args.block:
             wanted[row["kind"]] -= 1
 
     tests = mutants.registered_tests()
     top_test = args.top_test or mutants.first_top_test(tests)
     pool = []
     for path, unit in mutants.unit_files():
-        if mutants.block_of(unit) == args.block:
-            pool.extend(candidates(path, unit))
+        pool.extend(entry for entry in candidates(path, unit)
+                    if block_of_line(unit, path, entry["line"], pools) == args.block)
     taken = {(row["file"], row["old"]) for row in table + left}
     pool = [entry for entry in pool if (entry["file"], entry["old"]) not in taken]
 

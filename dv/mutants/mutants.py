@@ -19,6 +19,13 @@ BLOCKS = {
         "size": 10,
         "units": ["vrb_in", "vrb_wr", "vrb_trig", "vrb_rd", "vrb_dump", "vrb_regs"],
     },
+    # The coincidence stage, and the lines of the ring writer and the register file that its
+    # integration changed since the given commit. Those lines belong to this block alone.
+    "coin": {
+        "size": 8,
+        "units": ["coin"],
+        "changed": {"since": "121af7e", "units": ["out", "regs"]},
+    },
 }
 UNITS = [unit for block in BLOCKS.values() for unit in block["units"]]
 
