@@ -64,7 +64,7 @@ endef
 # early, so that the cores stay busy to the end (doc/verification.rst gives the times behind
 # this order).
 CI_LONGEST := ci-model-$(TOP)-large ci-model-$(TOP)-small sim-top_measure.test_tau_choice sim-top_measure.% \
-  sim-top_large.% formal-mfb_ctx_raw ci-model-% formal-mfb_oem_sort32 formal-mfb_peak_div sim-unit_fir_large \
+  sim-top_large.% formal-mfb_ctx_raw formal-mfb_coin_% ci-model-% formal-mfb_oem_sort32 formal-mfb_peak_div sim-unit_fir_large \
   sim-top_% sim-review_%
 CI_CHECKS = $(LINT_CHECKS) $(SIM_CHECKS) $(VERILATOR_CHECKS) $(ELAB_CHECKS) $(MUTANT_CHECKS) \
   $(FORMAL_CHECKS) $(COVERAGE_CHECKS)
