@@ -170,7 +170,7 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
    * - interference in both beams at one time over overlapping trials, beam 0's list first in one period and beam
        1's in the other, beside a pulse in beam 0 alone 40 raw samples later, in the flag and the drop mode
      - ``top_coin.test_interference_flagged``, ``test_interference_dropped``
-     - each mode
+     - list written in the flag mode and in the drop mode
    * - a pulse in one beam only, and pulses of the other beam one trial beyond the widened trial range or 24 raw
        samples later
      - ``top_coin.test_single_beam_pulse_not_flagged``
@@ -185,19 +185,20 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
      - none (the test asserts that the later record is flagged and the judged partner is not)
    * - an active beam whose data stop for five periods while the other fills the record store, with the ring's
        write address channel held low for 5,000 clocks
-     - ``top_coin.test_stopped_beam``
-     - a forced judgement
+     - ``top_coin.test_stopped_beam``, ``unit_coin.stopped_beam_forces_partial_judgement``
+     - list judged partial for room in the record store
    * - a disable with lists waiting on the other beam and a carried cluster, which leave partial where their rule
        does not hold
-     - ``top_coin.test_disable_with_waiting_lists``
-     - a drain with waiting lists
+     - ``top_coin.test_disable_with_waiting_lists``, ``unit_coin.drain_judges_waiting_and_flush_lists``
+     - waiting list judged by the drain
    * - the same mixed traffic in the off, flag and drop modes, each compared with a second model that has
        coincidence off
-     - ``top_coin.test_mode_off``, ``test_mode_flag``, ``test_mode_drop``
-     - each mode, a key expiry
+     - ``top_coin.test_mode_off``, ``test_mode_flag``, ``test_mode_drop``, ``unit_coin.mode_off_passes_lists_unchanged``,
+       ``flag_mode_marks_coinciding_records``, ``drop_mode_removes_flagged_records``
+     - list written with the mode off, in the flag mode and in the drop mode, expired keys freed after a pass
    * - the trigger veto in both beam orders, with a lone bright pulse in the later beam
-     - ``top_coin.test_trigger_veto``
-     - the veto
+     - ``top_coin.test_trigger_veto``, ``unit_coin.veto_follows_the_mask_at_pass_end``
+     - trigger vetoed
    * - a key that has not expired, whose integer time equals a new record's modulo 2\ :sup:`32`, with the set
        indices 2\ :sup:`32` raw samples apart
      - ``top_coin.test_key_older_than_window``
@@ -351,7 +352,7 @@ Formal proofs
 
 SymbiYosys proves the properties that simulation misses most easily. Each property is written as an immediate
 assertion for the proof and again as concurrent SVA in a bound checker for simulation. ``make ci`` runs every job, each
-with a five-minute limit, and an undecided proof fails.
+with a fifteen-minute limit (``FORMAL_TIMEOUT``), and an undecided proof fails.
 
 .. list-table::
    :header-rows: 1
@@ -384,6 +385,77 @@ with a five-minute limit, and an undecided proof fails.
    * - ``mfb_out_ring``
      - the ring fill never exceeds the ring size (sizes 2 to 8, the tail moving forward by at most the fill)
      - k-induction, unbounded
+
+Coincidence stage
+~~~~~~~~~~~~~~~~~
+
+The coincidence jobs run ``mfb_coin`` in a harness (``dv/formal/mfb_coin_formal.sv``) that sends any lists of the
+active beams from top-K, holds each beat until it is taken, stalls the ring writer at will, and runs, drains and idles
+the stage as the register file does. The coincidence registers are fixed for a whole run. The jobs use the small
+build with one kept cluster a list (``dv/formal/mfb_coin_build.vh``), so the stores keep their rules of size with
+eight keys, eight record slots and eight lists. BMC runs from reset. The times below were measured with
+``make -j2 formal-coin`` on a machine of eight cores shared with other runs (a load average of about 20), as wall time
+and as the job's CPU time on one core.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 15 15
+
+   * - job
+     - property
+     - kind
+     - time (wall, CPU)
+   * - ``mfb_coin_order``
+     - in the flag and drop modes every list that enters leaves exactly once and in arrival order, with its header's
+       set index, beam and flags, and with the count it came with (flag mode) or no more (drop mode); every list
+       leaves framed by its header's count, and the stage is never idle with a list inside
+     - bounded, depth 36 clocks
+     - 3 min 24 s, 62 s
+   * - ``mfb_coin_order_off``
+     - the same with the mode off, where the stage also compares, judges and triggers nothing
+     - bounded, depth 24 clocks
+     - 5 min 59 s, 107 s
+   * - ``mfb_coin_judge``
+     - a list is judged only after its own pass, never in the clock of a pass end, in arrival order, and partial
+       exactly when some other active beam's latest set index, as the passes that have ended left it, is below the
+       list's own; a pass ends only when its key reads, compares and write-backs have all finished
+     - bounded, depth 36 clocks
+     - 3 min 18 s, 59 s
+   * - ``mfb_coin_cover``
+     - reached: a list judged by its rule, a list judged partial at the drain, a list written in each mode, a vetoed
+       trigger, a watched list leaving after an earlier one, and idle after the drain
+     - cover, all reached by step 31 of at most 34
+     - 59 s, 26 s
+   * - ``mfb_coin_forced``
+     - reached: a list judged partial because a new list finds the record store full, with beam 1 silent and the
+       ring writer stalled
+     - cover, reached at step 116 of at most 120
+     - 2 min 10 s, 98 s
+
+We had to narrow the proofs to reach these depths, and each narrowing leaves something out:
+
+- The proof jobs cut the compare pipeline (``mfb_coin_pass``) and the key store's read data loose, so any compare
+  result, expiry, write-back and judged mask can come back, with the pipeline's five-stage timing kept. The order and
+  the judgement are therefore proved for every mask, but the masks themselves are checked only by the unit and
+  top-level tests. The cover jobs run the real pipeline.
+- In ``mfb_coin_order`` and ``mfb_coin_judge`` the set indices take 64 values, three free bits in each 32-bit half
+  (bits 8 to 10 and 31 to 33), so the split compares still see carries between the halves.
+- Lists hold at most one record, and the mode is fixed for a run, so a change of mode at idle is not covered.
+- A forced judgement needs four lists waiting in the record store, which takes more than 100 clocks, far beyond the
+  proof depths. ``mfb_coin_forced`` shows that the harness reaches it, and ``unit_coin`` and ``top_coin`` test it, but
+  no proof covers it.
+- The mode off has a job of its own at a smaller depth. Its pass-through takes a beat every clock, so far more lists
+  pass in the same number of clocks, and with all three modes in one job the proof had reached only 16 clocks after
+  several minutes.
+
+Within these depths the first lists are judged by their rule from clock 17 and leave from clock 21, so the proofs
+follow the first few lists of a run through their judgement and out of the stage. As a check that the proofs can fail, two faults were
+planted in a copy of ``mfb_coin.v`` and run at depth 30: the lower half of the judgement's set-index compare made
+strict failed ``mfb_coin_judge`` at step 26, and the emitter started from the oldest waiting list instead of the
+oldest judged one failed ``mfb_coin_order`` at step 21.
+
+The same properties run as concurrent SVA in ``dv/sva/mfb_coin_checker.sv`` in every simulation of the stage, where
+the order queue holds 64 lists and the judgement rule uses the full set index.
 
 The context ordering was also model-checked in Murphi before its RTL was written (``ctx_model.rst``, ``make model``,
 outside CI).
