@@ -164,6 +164,20 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
      - ``top_coin_large.test_large_coincidence_flag``, ``test_large_coincidence_drop``
      - none (each test asserts the flags and removals that the pulses were placed for, and prints the trigger
        latency against 4,096 clocks and the list latency against one block period)
+   * - random interference over both beams, lone pulses and a pause of beam 1 for nine or ten periods, on three
+       seeds that pick the mode, the veto, ``COIN_TIME`` and ``COIN_TRIAL``, two of them with a ring of 8 records
+       drained every 8,000 clocks
+     - ``top_coin_random.test_random_coincidence_seed671``, ``seed672``, ``seed673``
+     - list dropped after its judgement (the test asserts flagged records, partial lists and, on the small ring,
+       dropped lists)
+   * - reset with two lists of beam 0 waiting in the coincidence stage (beam 1 stopped), then a new run over the
+       same set indices with beam 1's pulse where beam 0's was
+     - ``top_coin_reset.test_reset_with_lists_waiting``
+     - none (the test asserts that the lists waited at the reset and that the new pulse meets no old key)
+   * - large build, eight active beams of one trial, one of which stops after two periods while interference
+       reaches four or five of the others, drop mode with the veto
+     - ``top_coin_large.test_large_coincidence_stopped_beam``
+     - none (the test asserts that the list limit forced lists out partial and that the drain judged the rest)
    * - every active beam closing its set back to back with a full list, a trigger on every record
      - ``top_measure.test_trigger_latency_worst``
      - trigger FIFO full while lists of other beams are still coming
@@ -196,9 +210,13 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
      - ``top_coin.test_mode_off``, ``test_mode_flag``, ``test_mode_drop``, ``unit_coin.mode_off_passes_lists_unchanged``,
        ``flag_mode_marks_coinciding_records``, ``drop_mode_removes_flagged_records``
      - list written with the mode off, in the flag mode and in the drop mode, expired keys freed after a pass
-   * - the trigger veto in both beam orders, with a lone bright pulse in the later beam
-     - ``top_coin.test_trigger_veto``, ``unit_coin.veto_follows_the_mask_at_pass_end``
+   * - the trigger veto in both beam orders, with a lone bright pulse in the later beam, in the flag and the drop
+       mode
+     - ``top_coin.test_trigger_veto``, ``test_trigger_veto_dropped``, ``unit_coin.veto_follows_the_mask_at_pass_end``
      - trigger vetoed
+   * - a ring of eight records left full in the flag mode, so that judged lists are dropped
+     - ``top_coin.test_full_ring``
+     - list dropped
    * - a key that has not expired, whose integer time equals a new record's modulo 2\ :sup:`32`, with the set
        indices 2\ :sup:`32` raw samples apart
      - ``top_coin.test_key_older_than_window``
@@ -211,6 +229,17 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
        draining
      - ``top_coin.test_coincidence_registers``
      - SLVERR for each rule
+   * - a key store filled by one beam while the other is silent, one key past its room, then the silent beam's
+       list on the freed key and on the next key of the same list
+     - ``top_coin.test_key_store_room``
+     - none (the test asserts the number of keys, and that only the pulse on the stored key is flagged)
+   * - the veto with the trigger stream held until the trigger FIFO overflows
+     - ``top_coin.test_veto_with_stalled_triggers``
+     - the veto
+   * - a reset while a list waits on the other beam, then a run over the same set indices
+     - ``top_coin.test_reset_with_waiting_lists``
+     - none (the test asserts that the waiting list never reached the ring, that the pulse on the old key is not
+       flagged and that the new pair is)
 
 Measurements
 ------------
@@ -227,6 +256,13 @@ The tau target is measured on the large build. The small build has a single scat
 is bounded on both sides by the grid, and the tau holder cannot correct a finer level's estimate there.
 ``model.test_tau_study`` measures the tau choice of both builds in the reference model alone, over pulses at every
 level, width, tau state and sub-sample phase, and the small build's figure is listed among the known issues.
+
+``make test-top_coin_large`` prints the trigger and list latencies with coincidence on, on the large build. The
+list latency is counted from the close of the set whose pass let the list be judged to the list's last ring write
+response, and lists judged at the drain are not timed. On seeds 631, 641 and 651 (flag, drop, stopped beam) the worst
+trigger came 637, 645 and 631 clocks after its set closed (limit 4,096), and the worst list 786, 745 and 694 clocks
+after the close that completed its judgement (limit one block period, 25,165,824 clocks). The traffic is light, so
+these figures say little about a loaded block.
 
 Context records and storms
 --------------------------
@@ -251,11 +287,11 @@ Cross-beam coincidence
 ----------------------
 
 The coincidence tests (``top_coin``) run the small build with both beams active and eight trials a beam (nine in
-``test_rule_edges``), and compare the ring, the triggers and every counter with the model, as the other top-level
-tests do. Beside that, each case checks from the ring alone what its stimulus was built for: the mask and
-interference bit of the records it placed, the header counts against the records that follow, and the four
-coincidence counters against the headers. A case whose stimulus misses its situation (a cluster that was not carried,
-a copy that is not where it was put) fails rather than passes.
+``test_rule_edges`` and all sixteen in ``test_stopped_beam``), and compare the ring, the triggers and every counter with
+the model, as the other top-level tests do. Beside that, each case checks from the ring alone what its stimulus was
+built for: the mask and interference bit of the records it placed, the header counts against the records that follow,
+and the four coincidence counters against the headers. A case whose stimulus misses its situation (a cluster that was
+not carried, a copy that is not where it was put) fails rather than passes.
 
 Most pulses are placed by hand over one or three adjacent trials and at least 146 raw samples before the block end,
 so that they are not carried. Where a test needs exact times, beam 1 is built from beam 0's samples. Every beam-1
@@ -264,13 +300,14 @@ rolled late by a multiple of 8 raw samples. Both series then hold the same stati
 clusters are beam 0's moved by exactly that much. ``test_rule_edges`` puts a pair exactly on ``COIN_TIME`` and
 ``2 * COIN_TRIAL`` this way, and ``test_key_older_than_window`` a pair whose integer times are 2\ :sup:`32` apart.
 
-The trigger stream is always ready in these tests, so a trigger leaves in the clock in which it is offered. Every case
-prints two latencies. The trigger latency runs from the clock in which the last beat of the trigger's block set is
-accepted to the trigger's second beat, and must stay within 4,096 clocks. The list latency runs from the close of the
-block set that completes the list's judgement to the list's last write response. That set is the latest of the
-list's own set and, for every other active beam, that beam's first set at or above the list's index. In the flag and
-drop modes the list latency must stay within the small build's block period (256 raw samples at 64 us, 6,291,456
-clocks). Flush lists and partial lists have no such set and are not timed.
+The trigger stream is always ready in these tests, so a trigger leaves in the clock in which it is offered, except in
+``test_veto_with_stalled_triggers``, which holds it until the trigger FIFO overflows and prints its trigger latency
+without the limit. Every case prints two latencies. The trigger latency runs from the clock in which the last beat of
+the trigger's block set is accepted to the trigger's second beat, and must stay within 4,096 clocks. The list latency
+runs from the close of the block set that completes the list's judgement to the list's last write response. That set is
+the latest of the list's own set and, for every other active beam, that beam's first set at or above the list's index.
+In the flag and drop modes the list latency must stay within the small build's block period (256 raw samples at 64 us,
+6,291,456 clocks). Flush lists and partial lists have no such set and are not timed.
 
 The mode tests run one mixed traffic three times. A second model with coincidence off takes the same beats. The off
 mode must equal it bit for bit, the flag mode must equal it once the coincidence fields are cleared, and every list of
@@ -310,9 +347,9 @@ the drain, about 4,000 clocks later.
      - 581 of 2
      - 610 of 8
      - 0
-   * - ``test_stopped_beam``
-     - 1,224 of 24
-     - 721 of 9
+   * - ``test_stopped_beam``, beam 0's sets at least 7,680 clocks apart, the ring stalled for 5,000
+     - 612 of 24
+     - 719 of 9
      - 2
    * - ``test_disable_with_waiting_lists``
      - 588 of 3
@@ -334,6 +371,14 @@ the drain, about 4,000 clocks later.
      - 586 of 4
      - 627 of 8
      - 0
+   * - ``test_trigger_veto_dropped``
+     - 586 of 4
+     - 623 of 8
+     - 0
+   * - ``test_full_ring``, six of ten lists dropped
+     - 597 of 12
+     - 626 of 4
+     - 0
    * - ``test_key_older_than_window``
      - 588 of 4
      - 623 of 7
@@ -346,6 +391,18 @@ the drain, about 4,000 clocks later.
      - 581 of 2
      - 614 of 4
      - 1
+   * - ``test_reset_with_waiting_lists``, after the reset
+     - 585 of 3
+     - 622 of 4
+     - 0
+   * - ``test_key_store_room``
+     - 625 of 35
+     - 803 of 3
+     - 9
+   * - ``test_veto_with_stalled_triggers``
+     - not timed, the stream was held
+     - 681 of 10
+     - 0
 
 Formal proofs
 -------------

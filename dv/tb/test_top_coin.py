@@ -9,8 +9,8 @@ from mfb_model import decode_candidate, decode_header
 from mfb_model.records import trigger_beats
 
 from mfb_bench import Bench
-from mfb_driver import (COIN_COUNTERS, COIN_DROP, COIN_FLAG, COIN_OFF, COIN_VETO, CTRL_ENABLE, RESP_OKAY,
-                        RESP_SLVERR, STATUS_IDLE, build_reset_values)
+from mfb_driver import (COIN_COUNTERS, COIN_DROP, COIN_FLAG, COIN_OFF, COIN_VETO, CTRL_ENABLE, REGISTERS,
+                        RESP_OKAY, RESP_SLVERR, STATUS_IDLE, build_reset_values)
 from mfb_stimulus import Pulse, Traffic, pulse_samples, quantize
 
 COIN_TRIALS = 8
@@ -68,11 +68,12 @@ class CoinBench(Bench):
 
 
 async def coin_bench(dut, seed, mode, veto=False, coin_time=None, coin_trial=None, trials=COIN_TRIALS,
-                     shadow=False, **options):
-    """Small build, both beams active, coincidence set up while idle, and a trigger stream that never stalls."""
+                     shadow=False, ring_size=None, **options):
+    """Small build, both beams active, coincidence set up while idle, and by default a trigger stream that never
+    stalls."""
     options.setdefault("trigger_ready", 1.0)
     bench = CoinBench(dut, seed=seed, **options)
-    await bench.start(trials=trials)
+    await bench.start(trials=trials, **({} if ring_size is None else {"ring_size": ring_size}))
     if shadow:
         bench.keep_shadow()
     driver = bench.driver
@@ -109,9 +110,9 @@ def copied_sets(traffic, period, pulses, trial_shift=0, time_shift=0, index=None
     """Beam 0's set with the pulses, and beam 1's set made of the same samples.
 
     Beam 1's trial t carries beam 0's trial t - trial_shift (modulo the trials), rolled late by time_shift raw
-    samples, at its own index. With the same shifts in every period each beam-1 series sees exactly the history and
-    statistics of its beam-0 series, so its clusters are beam 0's moved by exactly the shifts, as long as the shift
-    in time is a multiple of 8 (whole samples at every level).
+    samples, at its own index. With one trial shift in every period, each beam-1 series holds exactly the statistics
+    and history of its beam-0 series up to the rolled period, so the clusters of that period are beam 0's moved by
+    exactly the shifts, as long as the roll is a multiple of 8 raw samples (whole samples at every level).
     """
     zero = traffic.block_set(period, 0, pulses)
     count = len(zero)
@@ -213,22 +214,26 @@ def latencies(bench):
     return trigger, listed, unplaced, partial
 
 
-def report_latencies(bench):
-    """Print both latencies against their limits, with every miss, and fail the test on a miss."""
+def report_latencies(bench, trigger_stall=False):
+    """Print both latencies against their limits, with every miss, and fail the test on a miss.
+
+    Where the test itself holds the trigger stream, the trigger latency is printed but cannot be held to its limit.
+    """
     log = bench.env.log
     period = bench.build.block * CLOCKS_PER_RAW_SAMPLE
     trigger, listed, unplaced, partial = latencies(bench)
     limits = {"trigger": TRIGGER_LATENCY_LIMIT, "list": period}
+    timed = (("list", listed),) if trigger_stall else (("trigger", trigger), ("list", listed))
     misses = [f"{kind} of beam {beam} set {index:#x} after {clocks} clocks"
-              for kind, measured in (("trigger", trigger), ("list", listed))
-              for clocks, beam, index in measured if clocks > limits[kind]]
+              for kind, measured in timed for clocks, beam, index in measured if clocks > limits[kind]]
     worst_trigger = max((clocks for clocks, _, _ in trigger), default=None)
     worst_list = max((clocks for clocks, _, _ in listed), default=None)
     trigger_met = worst_trigger is None or worst_trigger <= TRIGGER_LATENCY_LIMIT
     list_met = worst_list is None or worst_list <= period
     log.info("MEASURE %-58s %-26s %s", "target", "measured", "result")
     log.info("MEASURE %-58s %-26s %s", "trigger within 4,096 clocks of its set's close",
-             f"worst {worst_trigger} of {len(trigger)}", "met" if trigger_met else "MISSED")
+             f"worst {worst_trigger} of {len(trigger)}",
+             "stream held by the test" if trigger_stall else "met" if trigger_met else "MISSED")
     log.info("MEASURE %-58s %-26s %s", f"list within a block period ({period:,} clocks)",
              f"worst {worst_list} of {len(listed)}", "met" if list_met else "MISSED")
     log.info("MEASURE %-58s %-26s %s", "lists judged partial, not timed", f"{partial}", "-")
@@ -236,8 +241,9 @@ def report_latencies(bench):
         log.info("MEASURE %d triggers match no model or ring record, so they are not timed", unplaced)
     for line in misses:
         log.info("MEASURE miss: %s", line)
-    expect(bench, trigger_met, f"a trigger left {worst_trigger} clocks after its set's close, over "
-                               f"{TRIGGER_LATENCY_LIMIT}")
+    if not trigger_stall:
+        expect(bench, trigger_met, f"a trigger left {worst_trigger} clocks after its set's close, over "
+                                   f"{TRIGGER_LATENCY_LIMIT}")
     if bench.mode != COIN_OFF:
         expect(bench, list_met, f"a list reached the ring {worst_list} clocks after its judgement's set close, "
                                 f"over the block period of {period}")
@@ -271,19 +277,18 @@ def check_counts(bench, counters):
         flagged += coin["flagged"]
         removed += coin["removed"]
         partial += coin["partial"]
-    expect(bench, counters["CNT_COIN_FLAG"] == flagged,
-           f"CNT_COIN_FLAG is {counters['CNT_COIN_FLAG']}, the ring's headers count {flagged}")
-    expect(bench, counters["CNT_COIN_DROP"] == removed,
-           f"CNT_COIN_DROP is {counters['CNT_COIN_DROP']}, the ring's headers count {removed}")
-    expect(bench, counters["CNT_COIN_PARTIAL"] == partial,
-           f"CNT_COIN_PARTIAL is {counters['CNT_COIN_PARTIAL']}, the ring's headers mark {partial}")
+    # Lists dropped for a full ring were judged too, so their counts are in the counters but not in the ring
+    dropped = counters["CNT_LIST_DROP"] > 0
+    for name, seen in (("CNT_COIN_FLAG", flagged), ("CNT_COIN_DROP", removed), ("CNT_COIN_PARTIAL", partial)):
+        agrees = counters[name] >= seen if dropped else counters[name] == seen
+        expect(bench, agrees, f"{name} is {counters[name]}, the ring's headers count {seen}")
     return flagged, removed, partial
 
 
-async def finish(bench):
+async def finish(bench, trigger_stall=False):
     """Disable, drain and compare: the case's own checks first, then the model, and fail on any error."""
     counters = await bench.finish(compare=False)
-    report_latencies(bench)
+    report_latencies(bench, trigger_stall)
     check_counts(bench, counters)
     return counters
 
@@ -482,8 +487,12 @@ class RingStall:
 @cocotb.test()
 async def test_stopped_beam(dut):
     """Beam 1's data stop after its first set while it stays active, so beam 0's full lists fill the record store
-    and the oldest are judged partial, with the ring's write channel held for 5,000 clocks; then beam 1 returns."""
-    bench, traffic = await coin_bench(dut, 841, COIN_FLAG)
+    and the oldest are judged partial, with the ring's write channel held for 5,000 clocks; then beam 1 returns.
+
+    Every trial is active, so that beam 0's sets close further apart than the stall lasts, which is the condition
+    under which the trigger latency holds with the ring stalled.
+    """
+    bench, traffic = await coin_bench(dut, 841, COIN_FLAG, trials=None)
     await bench.enable()
     build = bench.build
 
@@ -511,6 +520,12 @@ async def test_stopped_beam(dut):
 
     expect(bench, stall.longest >= RING_STALL_CLOCKS and stall.offered > 0,
            f"AWREADY was low for at most {stall.longest} clocks with {stall.offered} offers during it")
+    closes = [bench.set_close_cycle(0, traffic.period_index(period)) for period in range(1, 7)]
+    spacing = min(later - earlier for earlier, later in zip(closes, closes[1:]))
+    bench.env.log.info("MEASURE beam 0's sets closed at least %d clocks apart, the ring stalled for %d", spacing,
+                       RING_STALL_CLOCKS)
+    expect(bench, spacing > RING_STALL_CLOCKS, f"beam 0's sets closed only {spacing} clocks apart, within the "
+                                               f"stall of {RING_STALL_CLOCKS}")
 
     # From beam 1's first list to its return only the record store's room decides
     order = [(decode_header(records[0])["beam"], decode_header(records[0])["index"]) for records in bench.driver.lists]
@@ -646,11 +661,10 @@ async def test_mode_drop(dut):
     await run_mode(dut, COIN_DROP)
 
 
-@cocotb.test()
-async def test_trigger_veto(dut):
-    """With the veto on, the beam whose list arrives first still triggers on interference and the later one is
-    vetoed and counted, in both beam orders, while a bright pulse in one beam alone triggers."""
-    bench, traffic = await coin_bench(dut, 871, COIN_FLAG, veto=True)
+async def run_veto(dut, mode):
+    """The beam whose list arrives first triggers on the interference and the later one is vetoed, in both beam
+    orders, beside a bright pulse in the later beam alone."""
+    bench, traffic = await coin_bench(dut, 871, mode, veto=True)
     await bench.enable()
     blocks = traffic.block_set(0, 0) + traffic.block_set(0, 1)
     events = {1: (0, 40.0), 2: (1, 50.0)}
@@ -678,6 +692,10 @@ async def test_trigger_veto(dut):
         expect(bench, len(triggered(1 - leader, index, 2, arrival + 60.0)) == 1,
                f"period {period}: beam {1 - leader}'s lone pulse did not trigger once")
         for beam in (0, 1):
+            if mode == COIN_DROP:
+                expect(bench, not find_records(bench, beam, index, 4, arrival),
+                       f"period {period}: beam {beam}'s interference record is in the ring in the drop mode")
+                continue
             _, record = one_record(bench, beam, index, 4, arrival, f"period {period} beam {beam} interference")
             if record is not None:
                 expect(bench, record_coin(record) == {"mask": 1 << (1 - beam), "interference": 1},
@@ -687,6 +705,18 @@ async def test_trigger_veto(dut):
     expect(bench, counters["CNT_TRIG"] == len(bench.env.trig_sink.triggers),
            f"CNT_TRIG is {counters['CNT_TRIG']} for {len(bench.env.trig_sink.triggers)} triggers sent")
     compare(bench, counters)
+
+
+@cocotb.test()
+async def test_trigger_veto(dut):
+    """With the veto on, the earlier beam still triggers on interference and the later one is vetoed and counted."""
+    await run_veto(dut, COIN_FLAG)
+
+
+@cocotb.test()
+async def test_trigger_veto_dropped(dut):
+    """The veto in the drop mode: the earlier beam's trigger is sent although its record later leaves the list."""
+    await run_veto(dut, COIN_DROP)
 
 
 @cocotb.test()
@@ -849,3 +879,162 @@ async def test_coincidence_registers(dut):
     expect(bench, counters["CNT_COIN_FLAG"] == 2, f"CNT_COIN_FLAG is {counters['CNT_COIN_FLAG']}, 2 expected")
     compare(bench, counters)
 
+
+@cocotb.test()
+async def test_reset_with_waiting_lists(dut):
+    """A reset while beam 0's list waits on beam 1: the list never reaches the ring, and a run after the reset over
+    the same set indices finds neither the old key nor the old latest set index."""
+    bench, traffic = await coin_bench(dut, 911, COIN_FLAG)
+    env = bench.env
+    await bench.enable()
+    blocks = traffic.block_set(0, 0) + traffic.block_set(0, 1)
+    blocks += traffic.block_set(1, 0, event(traffic, 1, 0, 3, 60.0))
+    await bench.run(blocks)
+    await env.wait_stream_drained()
+    await env.wait_cycles(3000)
+    await bench.driver.drain_ring()
+    before = [(decode_header(records[0])["beam"], decode_header(records[0])["index"])
+              for records in bench.driver.lists]
+    wanted = [(0, traffic.period_index(0)), (1, traffic.period_index(0))]
+    expect(bench, before == wanted, f"lists in the ring before the reset: {before}, {wanted} expected, with beam 0's "
+                                    f"second waiting")
+    bench.assert_clean()
+
+    # Records written before the reset carry the old epoch, so a fresh model sees them as absent like the block
+    await env.reset(cycles=4)
+    await bench.program(epoch=1, trials=COIN_TRIALS)
+    seen = await bench.driver.read_value("COIN_CTRL")
+    expect(bench, seen == COIN_OFF, f"COIN_CTRL reads {seen:#x} after reset")
+    await bench.driver.write("COIN_CTRL", COIN_FLAG, expect=RESP_OKAY)
+    bench.list_start = len(bench.feed.list_cycles())
+    bench.timed_trigger_start = len(env.trig_sink.triggers)
+    second = Traffic(bench.build, 912, trials=COIN_TRIALS)
+    await bench.enable()
+    blocks = second.block_set(0, 1) + second.block_set(0, 0)
+    blocks += second.block_set(1, 1, event(second, 1, 1, 3, 60.0) + event(second, 1, 1, 6, 100.0, trials=1))
+    blocks += second.block_set(1, 0, event(second, 1, 0, 6, 100.0, trials=1))
+    await bench.run(blocks)
+    counters = await finish(bench)
+
+    index = second.period_index(1)
+    _, record = one_record(bench, 1, index, 3, 60.0, "beam 1's pulse on the key left before the reset")
+    if record is not None:
+        expect(bench, record_coin(record) == {"mask": 0, "interference": 0},
+               f"beam 1's pulse on the key left before the reset is {record_coin(record)}")
+    for beam in (0, 1):
+        _, record = one_record(bench, beam, index, 6, 100.0, f"pair in beam {beam}")
+        if record is not None:
+            expect(bench, record_coin(record) == {"mask": 1 << (1 - beam), "interference": 1},
+                   f"beam {beam}'s pair record is {record_coin(record)}, flagged expected")
+    expect(bench, counters["CNT_COIN_FLAG"] == 2, f"CNT_COIN_FLAG is {counters['CNT_COIN_FLAG']}, 2 expected")
+    compare(bench, counters)
+
+
+@cocotb.test()
+async def test_key_store_room(dut):
+    """Beam 1 falls silent while beam 0 fills the key store, so the oldest key, of an early list already judged
+    partial, is freed for room. Beam 1's late list then meets only the keys still stored: its pulse on the freed key
+    is not flagged and its pulse on the next key of the same list is."""
+    bench, traffic = await coin_bench(dut, 921, COIN_FLAG)
+    build = bench.build
+    await bench.enable()
+    places = ((0, 40.0), (2, 50.0), (4, 60.0), (6, 70.0))
+    early = ((3, 44.0, 40.0), (6, 84.0, 32.0))
+
+    def pulses(period, count):
+        return [pulse for number, (trial, arrival) in enumerate(places[:count])
+                for pulse in event(traffic, period, 0, trial, arrival + 2.0 * period, snr=24.0 + number, trials=1)]
+
+    # Beam 0's keys: 2 in its first full list, K in each of the next seven, 3 in the last, one more than the store
+    keys = 4 * build.beams * build.K
+    blocks = traffic.block_set(0, 0) + traffic.block_set(0, 1)
+    blocks += traffic.block_set(1, 0, [pulse for trial, arrival, snr in early
+                                       for pulse in event(traffic, 1, 0, trial, arrival, snr=snr, trials=1)])
+    full = (keys - 2 - 3 + 1) // build.K
+    for period in range(2, 2 + full):
+        blocks += traffic.block_set(period, 0, pulses(period, build.K))
+    last = 2 + full
+    blocks += traffic.block_set(last, 0, pulses(last, 3))
+    late = [pulse for trial, arrival, _ in early for pulse in event(traffic, 1, 1, trial, arrival, snr=40.0, trials=1)]
+    blocks += traffic.block_set(1, 1, late)
+    await bench.run(blocks)
+    counters = await finish(bench)
+
+    stored = [len(records) - 1 for records in bench.driver.lists if decode_header(records[0])["beam"] == 0]
+    expect(bench, sum(stored) == keys + 1, f"beam 0's lists hold {stored} records, {keys + 1} keys in all intended")
+    index = traffic.period_index(1)
+    for trial, arrival, flagged in ((3, 44.0, False), (6, 84.0, True)):
+        _, record = one_record(bench, 1, index, trial, arrival, f"beam 1's late pulse at trial {trial}")
+        if record is not None:
+            expected = {"mask": 1, "interference": 1} if flagged else {"mask": 0, "interference": 0}
+            expect(bench, record_coin(record) == expected,
+                   f"beam 1's late pulse at trial {trial} is {record_coin(record)}, {expected} expected with the "
+                   f"{'stored' if flagged else 'freed'} key")
+        _, record = one_record(bench, 0, index, trial, arrival, f"beam 0's early pulse at trial {trial}")
+        if record is not None:
+            expect(bench, record_coin(record) == {"mask": 0, "interference": 0},
+                   f"beam 0's early pulse at trial {trial}, judged long before, is {record_coin(record)}")
+    compare(bench, counters)
+
+
+@cocotb.test()
+async def test_veto_with_stalled_triggers(dut):
+    """The veto while the trigger stream is held and the trigger FIFO overflows: every bright record is sent,
+    dropped or vetoed, and a vetoed one is counted in neither of the trigger counters."""
+    bench, traffic = await coin_bench(dut, 931, COIN_FLAG, veto=True, coin_time=8, trigger_ready=0.0)
+    bench.trigger_drops_allowed = True
+    await bench.enable()
+
+    # The interference and three lone pulses in each beam, at least 20 raw samples from any pulse of the other beam
+    lone = {0: ((0, 60.0), (7, 60.0), (0, 100.0)), 1: ((0, 80.0), (7, 80.0), (6, 110.0))}
+    blocks = traffic.block_set(0, 0) + traffic.block_set(0, 1)
+    for period in (1, 2, 3):
+        order = (1, 0) if period == 2 else (0, 1)
+        for beam in order:
+            pulses = event(traffic, period, beam, 4, 30.0)
+            for trial, arrival in lone[beam]:
+                pulses += event(traffic, period, beam, trial, arrival, trials=1)
+            blocks += traffic.block_set(period, beam, pulses)
+    blocks += traffic.block_set(4, 0) + traffic.block_set(4, 1)
+    await bench.run(blocks)
+    await bench.env.wait_cycles(2000)
+    bench.env.trig_sink.ready_probability = 1.0
+    counters = await finish(bench, trigger_stall=True)
+
+    threshold = REGISTERS["TRIG0"][2]
+    bright = sum(1 for records in bench.driver.lists for record in records[1:]
+                 if decode_candidate(record)["snr"] >= threshold)
+    handled = counters["CNT_TRIG"] + counters["CNT_TRIG_DROP"] + counters["CNT_COIN_VETO"]
+    expect(bench, handled == bright, f"{counters['CNT_TRIG']} sent, {counters['CNT_TRIG_DROP']} dropped and "
+                                     f"{counters['CNT_COIN_VETO']} vetoed for {bright} records at or above TRIG")
+    expect(bench, counters["CNT_COIN_VETO"] == 3, f"CNT_COIN_VETO is {counters['CNT_COIN_VETO']}, 3 expected")
+    expect(bench, counters["CNT_TRIG_DROP"] > 0, "no trigger was dropped, so the FIFO never overflowed")
+    compare(bench, counters)
+
+
+@cocotb.test()
+async def test_full_ring(dut):
+    """Flag mode with a ring of eight records that software leaves full for a while: lists are dropped after their
+    judgement, their triggers still leave, and the lists that fit are flagged as the model flags them."""
+    bench, traffic = await coin_bench(dut, 941, COIN_FLAG, ring_size=8)
+    bench.drops_allowed = True
+    await bench.enable()
+    blocks = traffic.block_set(0, 0) + traffic.block_set(0, 1)
+    for period in (1, 2, 3):
+        order = (1, 0) if period == 2 else (0, 1)
+        for beam in order:
+            pulses = event(traffic, period, beam, 4, 30.0 + 10.0 * period)
+            pulses += event(traffic, period, beam, 1 + 5 * beam, 100.0, trials=1)
+            blocks += traffic.block_set(period, beam, pulses)
+    blocks += traffic.block_set(4, 0) + traffic.block_set(4, 1)
+    bench.send(blocks)
+    await bench.drain_while_streaming(drain=False)
+    await bench.env.wait_cycles(3000)
+    counters = await finish(bench)
+
+    expect(bench, counters["CNT_LIST_DROP"] > 0, "no list was dropped, so the ring never filled")
+    expect(bench, counters["CNT_COIN_FLAG"] == 6, f"CNT_COIN_FLAG is {counters['CNT_COIN_FLAG']}, 6 judged "
+                                                  f"interference records expected, dropped lists included")
+    expect(bench, counters["CNT_TRIG"] + counters["CNT_TRIG_DROP"] == 12,
+           f"{counters['CNT_TRIG']} triggers sent and {counters['CNT_TRIG_DROP']} dropped, 12 bright records")
+    compare(bench, counters)
