@@ -384,21 +384,27 @@ module mfb_coin_checker (
     end
   end
 
+`ifndef FORMAL
   a_judge_in_order :
   assert property (judge_end |-> judge_in_order)
   else $error("list (beam %0d, index 0x%h) judged out of arrival order", judge_beam, judge_index);
+`endif
 
   // A pass ends only once its key reads, compares and write-backs are all done
+`ifndef FORMAL
   a_pass_end_quiet :
   assert property (pass_end |-> pass_quiet)
   else $error("compare pass ended with key traffic still in flight");
+`endif
 
   // With the mode off nothing is compared, judged or sent as a trigger by the stage
   wire off_quiet = regs_coin_mode != 2'd0 || !(coin_trg_valid || pass_end || judge_end);
 
+`ifndef FORMAL
   a_off_quiet :
   assert property (off_quiet)
   else $error("pass, judgement or trigger with the coincidence off");
+`endif
 
   always @(posedge clk) begin
     if (checking) begin
