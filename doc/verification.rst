@@ -467,27 +467,27 @@ and as the job's CPU time on one core.
        set index, beam and flags, and with the count it came with (flag mode) or no more (drop mode); every list
        leaves framed by its header's count, and the stage is never idle with a list inside
      - bounded, depth 36 clocks
-     - 3 min 24 s, 62 s
+     - 3 min 11 s, 55 s
    * - ``mfb_coin_order_off``
      - the same with the mode off, where the stage also compares, judges and triggers nothing
      - bounded, depth 24 clocks
-     - 5 min 59 s, 107 s
+     - 6 min 22 s, 188 s
    * - ``mfb_coin_judge``
      - a list is judged only after its own pass, never in the clock of a pass end, in arrival order, and partial
        exactly when some other active beam's latest set index, as the passes that have ended left it, is below the
        list's own; a pass ends only when its key reads, compares and write-backs have all finished
      - bounded, depth 36 clocks
-     - 3 min 18 s, 59 s
+     - 1 min 21 s, 57 s
    * - ``mfb_coin_cover``
      - reached: a list judged by its rule, a list judged partial at the drain, a list written in each mode, a vetoed
        trigger, a watched list leaving after an earlier one, and idle after the drain
      - cover, all reached by step 31 of at most 34
-     - 59 s, 26 s
+     - 31 s, 23 s
    * - ``mfb_coin_forced``
      - reached: a list judged partial because a new list finds the record store full, with beam 1 silent and the
        ring writer stalled
      - cover, reached at step 116 of at most 120
-     - 2 min 10 s, 98 s
+     - 2 min 10 s, 120 s
 
 We had to narrow the proofs to reach these depths, and each narrowing leaves something out:
 
@@ -503,7 +503,7 @@ We had to narrow the proofs to reach these depths, and each narrowing leaves som
   no proof covers it.
 - The mode off has a job of its own at a smaller depth. Its pass-through takes a beat every clock, so far more lists
   pass in the same number of clocks, and with all three modes in one job the proof had reached only 16 clocks after
-  several minutes.
+  several minutes. Since the mode-off beats go through the emitter's queue, this job takes the longest.
 
 Within these depths the first lists are judged by their rule from clock 17 and leave from clock 21, so the proofs
 follow the first few lists of a run through their judgement and out of the stage. As a check that the proofs can fail, two faults were
