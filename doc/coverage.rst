@@ -28,7 +28,9 @@ Cover points
 The test plan's cover points are ``cover property`` statements, which Verilator counts with ``--coverage-user`` and
 writes to the same data files as user points. Most sit in the unit checkers in ``dv/sva``. The ones that need
 signals of several units, or of the ports, are in ``dv/coverage/mfb_plan_cover.sv``, which is bound into ``mfb_top``
-and compiled into the coverage models only. ``dv/coverage/cover_points.txt`` names every point of the plan, as
+and compiled into the coverage models only. The coincidence stage's points are in
+``dv/coverage/mfb_coin_plan_cover.sv``, bound into ``mfb_coin``, so that both its unit test and the top-level tests
+count them. ``dv/coverage/cover_points.txt`` names every point of the plan, as
 ``<checker module>.<cover label>``, with the plan's words beside it. The check ``coverage-covers`` adds up each
 point's hits over every instance and every Verilator run, lists the runs that hit it, and fails on a point that no
 run hits or that is missing from the data. Cover properties of the checkers that the plan does not name are printed
@@ -83,7 +85,10 @@ Measured figures
 
 The figures below come from a complete ``.ci/run`` on the RTL as submitted, with every Verilator entry of ``make ci``
 writing its data, the bank's and the ring-buffer controller's together. All 48 points of the test plan were hit in
-that run (29 of the bank and 19 of the controller).
+that run (29 of the bank and 19 of the controller). The seven points of the coincidence stage came later and were
+not in that run. In separate Verilator runs of ``unit_coin`` and of the three ``top_coin`` cases chosen for Verilator,
+``unit_coin`` hit all seven, and the ``top_coin`` cases hit the flag mode, a drain with waiting lists and a key
+expiry.
 
 ====================  =================  =================
 file                  lines              branches
