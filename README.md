@@ -189,10 +189,12 @@ printed by the make target beside it, on the tree as submitted.
 | --- | --- | --- | --- |
 | input rate, one beat a clock with 100 cycles of write-response latency, small build | no drop | 3,840 beats in 3,840 clocks, none dropped | `make test-vrb_rate` |
 | the same, large build | no drop | 17,425 beats in 17,425 clocks, none dropped | `make test-vrb_large` |
+| least free room of the packet FIFO at full input rate, with the writer's registered address, small build | none given (the input rate asks for no drop) | 1 of 2 packets (4 of 8 data beats) at every header's decision, the place freed at the edge that accepts the header | `make test-vrb_rate` |
+| the same, large build | none given | 1 of 2 packets (16 of 32 data beats) at every header's decision, the place freed at the edge that accepts the header | `make test-vrb_large` |
 | dump rate with 100 cycles of read latency and a free dump stream, large build | at least 0.90 R beats a clock | 0.957 at the ports | `make test-vrb_large` |
 | | | 0.972 for the reader alone | `make test-unit_vrb_rd_large` |
 | window arithmetic, large build | one channel a clock | 3,075 channels in 3,075 clocks | `make test-unit_vrb_trig_large` |
-| every trigger of the small bank gives one dump with the model's windows | every trigger | every trigger, with the run failing on a checker of the bank at power-up (known issue) | `make test-vrb_system` |
+| every trigger of the small bank gives one dump with the model's windows | every trigger | 4 triggers give 4 dumps of 106 packets equal to the model, and the bank's 8 lists equal its own model | `make test-vrb_system` |
 | Murphi model of the read rules | no error, no deadlock, a valid packet and an expiry at the recheck reached | passes, 12,014,032 states | `make model` |
 | synthesis, small build, slow corner, 2,604 ps | no negative slack | 50,722 cells, 8,667 um², 4 RAM macros; the timer meets the clock with 121 ps to spare (`mfb_vrb_trig`), the layout estimate with 226 ps (104 ps in `mfb_vrb_regs` and 48 ps in `mfb_vrb_in` before the second round of cuts) | `make synth SYNTH_TOP=mfb_vrb` |
 | synthesis, large build, slow corner, 2,604 ps | no negative slack | 82,403 cells, 14,773 um², 8 RAM macros; the timer meets the clock with 131 ps to spare (`mfb_vrb_trig`), the layout estimate with 206 ps (119 ps in `mfb_vrb_wr` and 9 ps in `mfb_vrb_trig` before) | `make synth SYNTH_TOP=mfb_vrb SYNTH_BUILD=large` |
@@ -206,7 +208,7 @@ printed by the make target beside it, on the tree as submitted.
 | --- | --- | --- | --- |
 | line and branch coverage of the RTL | 90% each | 98.6% of lines (1,359 of 1,378) and 98.9% of branches (2,548 of 2,576) over both blocks; the controller alone 98.6% of lines (343 of 348) and 99.1% of branches (801 of 808) | `make ci` (`coverage-rtl`) |
 | test-plan cover points hit | every one | 48 of 48 (29 of the bank and 19 of the controller) | `make ci` (`coverage-covers`) |
-| formal proofs and cover jobs | all pass | 20 of 20 (10 of the bank and 10 of the controller, three of them cover jobs); the context read-after-write proof bounded at depth 30, the writer's tag order at 15 clocks and the reader's slot reuse at 20 steps | `make formal` |
+| formal proofs and cover jobs | all pass | 20 of 20 in the release run (10 of the bank and 10 of the controller, three of them cover jobs); the controller now has 13, and the four new or changed ones pass (the reader's items bounded at 22 steps, its cover job, the writer's tag order by induction with 4 packets in flight and bounded at 19 clocks with 64); the context read-after-write proof bounded at depth 30 and the reader's slot reuse at 20 steps | `make formal`, `make formal-vrb` |
 | mutants | every one killed or proved equivalent, at most two waived | 40 of 40: 37 killed, 1 proved equivalent (m31), 2 waived as equivalent (m19, m22) | `make mutants` |
 | whole CI run on eight cores | about half an hour | 1,139 passed, 0 failed, in 28 minutes 47 seconds, with a gate-level run of the bank beside it | `.ci/run` |
 
@@ -247,8 +249,10 @@ These checks ran on the tree as submitted, on a machine of eight cores:
 These were not run:
 
 - A gate-level test of a large build's netlist, for the bank or the controller.
-- An unbounded proof of the context read-after-write order (runs did not finish), of the writer's tag order (bounded
-  at 15 clocks) or of the reader's slot reuse (bounded at 20 steps on reduced sizes).
+- An unbounded proof of the context read-after-write order (runs did not finish), of the writer's tag order with
+  the small build's 64 packets in flight (bounded at 19 clocks, and proved by induction with 4), of the reader's
+  slot reuse (bounded at 20 steps on reduced sizes) or of the reader's items (bounded at 22 steps on reduced
+  sizes).
 - A new choice of the cases that run on Verilator, from coverage of this tree.
 - Timing of a path between two units as a whole, since every unit is laid out alone against the port budgets.
 
@@ -303,30 +307,36 @@ Matched-filter bank:
   m32, m33, m43, m44, m45) set handshake or control flops, so control lines are more than half of the table.
 - The clustering unit testbench keeps a small clustering model of its own (`dv/unit/clus/clus_reference.py`) beside
   the block's reference model, and some unit testbenches read internal signals of their unit.
+- The bank's own top-level tests start with a falling reset that reaches the bank's flops only when the random start
+  leaves the output of its reset synchronizer high, as it does on their seed. On a start that leaves it low, the
+  bank's checkers see random values at the first clock edge. The system test sets the synchronizer high before its
+  reset falls, and the bank's own tests do not.
 
 Voltage ring-buffer controller:
 
-- The writer's "no tag before its data's OKAY" proof is bounded at 15 clocks from reset, and the reader's proof that
-  no packet is reported valid across a write to its slot is bounded at 20 steps on reduced sizes (2 channels, 2 data
-  beats, 2 reads ahead, F = 2), so it covers the first reads of a dump only. The same properties run as assertions in
+- The writer's "no tag before its data's OKAY" is proved by induction only with 4 packets in flight, and bounded at
+  19 clocks from reset with the small build's 64. The reader's proof that no packet is reported valid across a
+  write to its slot is bounded at 20 steps on reduced sizes (2 channels, 2 data beats, 2 reads ahead, F = 2), so it
+  covers the first reads of a dump only. The same properties run as assertions in
   every simulation. The reader's proof lets a write reach a slot only once the frame state shows its header, which
   is stronger than the specification's promise.
-- For a packet that was not read (expired or not written), the decision clock is not visible at the ports, so the
-  reference model accepts any state that a decision in the possible range gives, and only the directed cases pin it.
-  The tests avoid a wait that ends close to its limit, register writes at the clock idle rises and the exact clock of
-  a drop for room.
+- The specification gives the clock of a wait's tests only for the first packet of a dump that starts from idle.
+  For any other packet that was not read (expired or not written), the reference model accepts every state that a
+  decision in the possible range gives, and the tests keep such waits away from their limit. The clock at which
+  drained rises is not tested at its boundary. A wait at its limit, a write as idle rises and a drop for room are
+  tested at their exact clocks (`vrb_corner`). Those clocks are the present RTL's pipeline depths, written into the
+  specification, so a change of the controller's pipeline for timing must change the specification, the model's
+  constants and `vrb_corner` with it.
 - The landed frame can lag the specification's definition by up to a packet's lifetime when packets of older frames
   are still in flight, and further after a data write error, which the specification allows.
 - The writer registers a packet's data address for two clocks before its burst, to meet the clock, and those two
-  clocks come out of the packet FIFO's margin at full input rate, which was not measured again (the rate tests still
-  pass with no drop).
+  clocks come out of the packet FIFO's margin at full input rate. The rate tests leave no clock of that margin: at
+  full rate the place that a header takes is freed at the very edge that accepts the header, in both builds, so one
+  more clock between the FIFO and W would drop packets.
 - At full input rate the W channel must run at one beat a clock with about two clocks of slack. A memory that loses
   a clock per burst drops packets, which the input-rate budget's assumption of one W beat a clock rules out.
 - A packet cut off by a source that stops keeps the block from becoming drained until the next beat or header, as the
   specification says.
-- The system test (`vrb_system`) fails on the simulator because the bank's ingest checker fires at the first clock
-  edge of the wrapper's random start, before any reset, where flops that saw no falling reset edge keep their random
-  value. Every trigger of the bank still gives its dump with the model's windows.
 - The large build runs only the rate tests and the reset values at the top level. The windows, the packet states and
   the restart cases run on the small build.
 - A second packet of the same beam, channel and frame in one generation, and more than 255 restarts of a beam within
@@ -334,8 +344,10 @@ Voltage ring-buffer controller:
   the ring.
 - "Every accepted trigger gives exactly one dump" is proved for the trigger unit (one start item and one run of
   channel items per queued trigger, in order) and for the dump unit (one header pair and one trailer per start item).
-  The reader's part, one end item for every start item, is checked by its bound assertions in every simulation but not
-  proved.
+  The reader's part, one header and then one trailer item for every start item, is proved only to 22 steps from reset
+  on reduced sizes (2 channels, 2 data beats, 2 reads ahead, F = 2, frames below 16, wait limits below 8). The bound
+  reaches a valid packet's data item (step 20) and a second dump's header after a first trailer (step 18), but not
+  long runs of dumps. The same properties run as assertions in every simulation.
 - The controller's margins after the second round of timing cuts are 121 ps (small) and 131 ps (large) at the
   timer, on the reference unit's 8 x 16 partial product, and 226 ps and 206 ps in the layout estimate. Synthesis
   builds each operator as small as its own estimate allows, and during the cuts a unit's worst path at the timer
