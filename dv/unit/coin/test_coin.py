@@ -172,6 +172,42 @@ def pair_lists(bench):
 
 
 @cocotb.test()
+async def outputs_quiet_from_power_up_through_reset(dut):
+    """From power-up, no counter event, list beat or trigger leaves in reset or in the clocks after it.
+
+    This case must stay the first of the module, because only the first one starts from power-up.
+    """
+    cocotb.start_soon(Clock(dut.clk, PERIOD_NS, unit="ns").start())
+    dut.rst_n.value = 0
+    dut.regs_coin_mode.value = MODE_FLAG
+    dut.regs_coin_veto.value = 1
+    dut.regs_coin_time.value = 16
+    dut.regs_coin_trial.value = 2
+    dut.regs_coin_beams.value = 1
+    dut.regs_active_beams.value = 2
+    dut.regs_idle.value = 1
+    dut.regs_coin_drain.value = 0
+    dut.topk_lst_valid.value = 0
+    dut.topk_lst_rec.value = 0
+    dut.topk_lst_first.value = 0
+    dut.topk_lst_last.value = 0
+    dut.coin_lst_ready.value = 1
+
+    # The first edge in reset loads the reset values, so the check starts after it. Any counter
+    # event seen here would move a counter that the specification starts at zero.
+    await RisingEdge(dut.clk)
+    for cycle in range(10):
+        await FallingEdge(dut.clk)
+        if cycle == 4:
+            dut.rst_n.value = 1
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        events = (int(dut.coin_cnt_flag.value), int(dut.coin_cnt_drop.value), int(dut.coin_cnt_partial.value))
+        assert events == (0, 0, 0), f"counter events {events} {cycle} clocks into the check"
+        assert not dut.coin_lst_valid.value and not dut.coin_trg_valid.value, f"output {cycle} clocks in"
+
+
+@cocotb.test()
 async def mode_off_passes_lists_unchanged(dut):
     """With the mode off every record leaves bit for bit, in order, with no trigger or count."""
     bench = CoinBench(dut, seed=3)
@@ -430,35 +466,3 @@ async def reset_in_mid_traffic_then_first_cycle(dut):
     assert bench.lists == [judged(list_c, [0], 1, False), judged(list_d, [0], 1, False)]
     assert bench.triggers == [trigger_of(list_c[1], 0, 0), trigger_of(list_d[1], 0, 0)]
 
-
-@cocotb.test()
-async def outputs_quiet_from_power_up_through_reset(dut):
-    """From power-up, no counter event, list beat or trigger leaves in reset or in the clocks after it."""
-    cocotb.start_soon(Clock(dut.clk, PERIOD_NS, unit="ns").start())
-    dut.rst_n.value = 0
-    dut.regs_coin_mode.value = MODE_FLAG
-    dut.regs_coin_veto.value = 1
-    dut.regs_coin_time.value = 16
-    dut.regs_coin_trial.value = 2
-    dut.regs_coin_beams.value = 1
-    dut.regs_active_beams.value = 2
-    dut.regs_idle.value = 1
-    dut.regs_coin_drain.value = 0
-    dut.topk_lst_valid.value = 0
-    dut.topk_lst_rec.value = 0
-    dut.topk_lst_first.value = 0
-    dut.topk_lst_last.value = 0
-    dut.coin_lst_ready.value = 1
-
-    # The first edge in reset loads the reset values, so the check starts after it. Any counter
-    # event seen here would move a counter that the specification starts at zero.
-    await RisingEdge(dut.clk)
-    for cycle in range(10):
-        await FallingEdge(dut.clk)
-        if cycle == 4:
-            dut.rst_n.value = 1
-        await RisingEdge(dut.clk)
-        await ReadOnly()
-        events = (int(dut.coin_cnt_flag.value), int(dut.coin_cnt_drop.value), int(dut.coin_cnt_partial.value))
-        assert events == (0, 0, 0), f"counter events {events} {cycle} clocks into the check"
-        assert not dut.coin_lst_valid.value and not dut.coin_trg_valid.value, f"output {cycle} clocks in"
