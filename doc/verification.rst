@@ -524,6 +524,49 @@ Thirty one-line faults were drawn once across the units, half in control logic (
 applied to a copy of the RTL and run against the test named in its row. Two survivors are waived as equivalent, with
 their reasons in ``dv/mutants/waived.txt``. ``make mutants`` runs the units listed in ``dv/mutants/enabled.txt``.
 
+The coincidence stage has eight rows of its own, m46 to m53, drawn with ``draw.py --block coin`` over ``mfb_coin*.v``
+and the lines of the ring writer and the register file that the coincidence work changed (four control and four
+datapath rows, five in the stage and three in the register file). Each was run with ``make mutant-ID`` on the tree
+that merged the stage's latest RTL. Six are killed, m48 only by a case added for it. m49 and m53 are open: both
+project waivers are taken (``waived.txt``), so neither can be waived, and ``make mutants`` fails on them until a
+proof passes. The miters start both copies from independent power-up values, so ``abc pdr`` must find the equality
+of every stored record on its own. A variant that starts every register without a reset value at zero in both
+copies (except the mutated count of m49) did not finish in 15 minutes either.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - row
+     - fault
+     - result
+   * - m46
+     - the record step starts at all ones when a list enters the store
+     - killed by ``unit_coin`` (three cases)
+   * - m47
+     - the flagged-record counter's step gets its upper bits set
+     - killed by ``unit_regs`` (three cases)
+   * - m48
+     - the flagged-record event loses its reset value
+     - survived the first run, then killed by the new case
+       ``unit_coin.outputs_quiet_from_power_up_through_reset``, which checks every counter event, list beat and
+       trigger from power-up through reset
+   * - m49
+     - the compare registers' record count loses its reset value
+     - survived, and is equivalent by reading (every header sets the count to zero before any other use), but its
+       miter (``dv/mutants/equiv/m49.sby``, ``abc pdr``) had not finished after about 20 minutes, so the row fails
+   * - m50, m52
+     - ``COIN_TRIAL`` and ``COIN_BEAMS`` read back with an upper bit set
+     - killed by ``unit_regs`` (three cases each)
+   * - m51
+     - the key's mask is ANDed with the arriving beam's bit instead of ORed
+     - killed by ``unit_coin`` (three cases)
+   * - m53
+     - the record store is written on every clock
+     - survived, and is equivalent by reading (the extra writes put the last record back at its own slot, or at
+       power-up write a slot that every list writes before it is read), but its miter (``equiv/m53.sby``) had not
+       finished after about 15 minutes either, so the row fails
+
 Continuous integration
 ----------------------
 
