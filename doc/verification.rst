@@ -531,7 +531,7 @@ that merged the stage's latest RTL. Six are killed, m48 only by a case added for
 project waivers are taken (``waived.txt``), so neither can be waived, and ``make mutants`` fails on them until a
 proof passes. The miters start both copies from independent power-up values, so ``abc pdr`` must find the equality
 of every stored record on its own. A variant that starts every register without a reset value at zero in both
-copies (except the mutated count of m49) did not finish in 15 minutes either.
+copies (except the mutated count of m49) had not finished after 17 minutes either.
 
 .. list-table::
    :header-rows: 1
@@ -554,7 +554,7 @@ copies (except the mutated count of m49) did not finish in 15 minutes either.
    * - m49
      - the compare registers' record count loses its reset value
      - survived, and is equivalent by reading (every header sets the count to zero before any other use), but its
-       miter (``dv/mutants/equiv/m49.sby``, ``abc pdr``) had not finished after about 20 minutes, so the row fails
+       miter (``dv/mutants/equiv/m49.sby``, ``abc pdr``) had not finished after 15 minutes, so the row fails
    * - m50, m52
      - ``COIN_TRIAL`` and ``COIN_BEAMS`` read back with an upper bit set
      - killed by ``unit_regs`` (three cases each)
@@ -565,7 +565,7 @@ copies (except the mutated count of m49) did not finish in 15 minutes either.
      - the record store is written on every clock
      - survived, and is equivalent by reading (the extra writes put the last record back at its own slot, or at
        power-up write a slot that every list writes before it is read), but its miter (``equiv/m53.sby``) had not
-       finished after about 15 minutes either, so the row fails
+       finished after 22 minutes either, so the row fails
 
 Continuous integration
 ----------------------
