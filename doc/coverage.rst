@@ -28,7 +28,9 @@ Cover points
 The test plan's cover points are ``cover property`` statements, which Verilator counts with ``--coverage-user`` and
 writes to the same data files as user points. Most sit in the unit checkers in ``dv/sva``. The ones that need
 signals of several units, or of the ports, are in ``dv/coverage/mfb_plan_cover.sv``, which is bound into ``mfb_top``
-and compiled into the coverage models only. ``dv/coverage/cover_points.txt`` names every point of the plan, as
+and compiled into the coverage models only. The coincidence stage's points are in
+``dv/coverage/mfb_coin_plan_cover.sv``, bound into ``mfb_coin``, so that both its unit test and the top-level tests
+count them. ``dv/coverage/cover_points.txt`` names every point of the plan, as
 ``<checker module>.<cover label>``, with the plan's words beside it. The check ``coverage-covers`` adds up each
 point's hits over every instance and every Verilator run, lists the runs that hit it, and fails on a point that no
 run hits or that is missing from the data. Cover properties of the checkers that the plan does not name are printed
@@ -124,6 +126,10 @@ Before ``mfb_coin`` was merged, the 74 entries gave 1,382 of 1,397 line points a
 (``make coverage``). Before the controller's second round of timing cuts, the previous list gave 1,359 of 1,378 and
 2,548 of 2,576, the present list 1,371 of 1,386 and 2,574 of 2,598, and every case together the same as the present
 list, with all 48 cover points hit (``make coverage-rtl COVERAGE_RERUN=0`` after ``make coverage-choice``).
+
+The seven points of the coincidence stage were added after that run. In separate Verilator runs,
+``unit_coin`` hit all seven, and the three ``top_coin`` cases chosen for Verilator hit the flag mode, a drain with
+waiting lists and a key expiry.
 
 ====================  =================  =================
 file                  lines              branches

@@ -184,7 +184,7 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
    * - interference in both beams at one time over overlapping trials, beam 0's list first in one period and beam
        1's in the other, beside a pulse in beam 0 alone 40 raw samples later, in the flag and the drop mode
      - ``top_coin.test_interference_flagged``, ``test_interference_dropped``
-     - each mode
+     - list written in the flag mode and in the drop mode
    * - a pulse in one beam only, and pulses of the other beam one trial beyond the widened trial range or 24 raw
        samples later
      - ``top_coin.test_single_beam_pulse_not_flagged``
@@ -199,20 +199,21 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
      - none (the test asserts that the later record is flagged and the judged partner is not)
    * - an active beam whose data stop for five periods while the other fills the record store, with the ring's
        write address channel held low for 5,000 clocks
-     - ``top_coin.test_stopped_beam``
-     - a forced judgement
+     - ``top_coin.test_stopped_beam``, ``unit_coin.stopped_beam_forces_partial_judgement``
+     - list judged partial for room in the record store
    * - a disable with lists waiting on the other beam and a carried cluster, which leave partial where their rule
        does not hold
-     - ``top_coin.test_disable_with_waiting_lists``
-     - a drain with waiting lists
+     - ``top_coin.test_disable_with_waiting_lists``, ``unit_coin.drain_judges_waiting_and_flush_lists``
+     - waiting list judged by the drain
    * - the same mixed traffic in the off, flag and drop modes, each compared with a second model that has
        coincidence off
-     - ``top_coin.test_mode_off``, ``test_mode_flag``, ``test_mode_drop``
-     - each mode, a key expiry
+     - ``top_coin.test_mode_off``, ``test_mode_flag``, ``test_mode_drop``, ``unit_coin.mode_off_passes_lists_unchanged``,
+       ``flag_mode_marks_coinciding_records``, ``drop_mode_removes_flagged_records``
+     - list written with the mode off, in the flag mode and in the drop mode, expired keys freed after a pass
    * - the trigger veto in both beam orders, with a lone bright pulse in the later beam, in the flag and the drop
        mode
-     - ``top_coin.test_trigger_veto``, ``test_trigger_veto_dropped``
-     - the veto
+     - ``top_coin.test_trigger_veto``, ``test_trigger_veto_dropped``, ``unit_coin.veto_follows_the_mask_at_pass_end``
+     - trigger vetoed
    * - a ring of eight records left full in the flag mode, so that judged lists are dropped
      - ``top_coin.test_full_ring``
      - list dropped
@@ -442,6 +443,77 @@ with a fifteen-minute limit (``FORMAL_TIMEOUT``), and an undecided proof fails.
      - the ring fill never exceeds the ring size (sizes 2 to 8, the tail moving forward by at most the fill)
      - k-induction, unbounded
 
+Coincidence stage
+~~~~~~~~~~~~~~~~~
+
+The coincidence jobs run ``mfb_coin`` in a harness (``dv/formal/mfb_coin_formal.sv``) that sends any lists of the
+active beams from top-K, holds each beat until it is taken, stalls the ring writer at will, and runs, drains and idles
+the stage as the register file does. The coincidence registers are fixed for a whole run. The jobs use the small
+build with one kept cluster a list (``dv/formal/mfb_coin_build.vh``), so the stores keep their rules of size with
+eight keys, eight record slots and eight lists. BMC runs from reset. The times below were measured with
+``make -j2 formal-coin`` on a machine of eight cores shared with other runs (a load average of about 20), as wall time
+and as the job's CPU time on one core.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 15 15
+
+   * - job
+     - property
+     - kind
+     - time (wall, CPU)
+   * - ``mfb_coin_order``
+     - in the flag and drop modes every list that enters leaves exactly once and in arrival order, with its header's
+       set index, beam and flags, and with the count it came with (flag mode) or no more (drop mode); every list
+       leaves framed by its header's count, and the stage is never idle with a list inside
+     - bounded, depth 36 clocks
+     - 3 min 11 s, 55 s
+   * - ``mfb_coin_order_off``
+     - the same with the mode off, where the stage also compares, judges and triggers nothing
+     - bounded, depth 24 clocks
+     - 6 min 22 s, 188 s
+   * - ``mfb_coin_judge``
+     - a list is judged only after its own pass, never in the clock of a pass end, in arrival order, and partial
+       exactly when some other active beam's latest set index, as the passes that have ended left it, is below the
+       list's own; a pass ends only when its key reads, compares and write-backs have all finished
+     - bounded, depth 36 clocks
+     - 1 min 21 s, 57 s
+   * - ``mfb_coin_cover``
+     - reached: a list judged by its rule, a list judged partial at the drain, a list written in each mode, a vetoed
+       trigger, a watched list leaving after an earlier one, and idle after the drain
+     - cover, all reached by step 31 of at most 34
+     - 31 s, 23 s
+   * - ``mfb_coin_forced``
+     - reached: a list judged partial because a new list finds the record store full, with beam 1 silent and the
+       ring writer stalled
+     - cover, reached at step 116 of at most 120
+     - 2 min 10 s, 120 s
+
+We had to narrow the proofs to reach these depths, and each narrowing leaves something out:
+
+- The proof jobs cut the compare pipeline (``mfb_coin_pass``) and the key store's read data loose, so any compare
+  result, expiry, write-back and judged mask can come back, with the pipeline's five-stage timing kept. The order and
+  the judgement are therefore proved for every mask, but the masks themselves are checked only by the unit and
+  top-level tests. The cover jobs run the real pipeline.
+- In ``mfb_coin_order`` and ``mfb_coin_judge`` the set indices take 64 values, three free bits in each 32-bit half
+  (bits 8 to 10 and 31 to 33), so the split compares still see carries between the halves.
+- Lists hold at most one record, and the mode is fixed for a run, so a change of mode at idle is not covered.
+- A forced judgement needs four lists waiting in the record store, which takes more than 100 clocks, far beyond the
+  proof depths. ``mfb_coin_forced`` shows that the harness reaches it, and ``unit_coin`` and ``top_coin`` test it, but
+  no proof covers it.
+- The mode off has a job of its own at a smaller depth. Its pass-through takes a beat every clock, so far more lists
+  pass in the same number of clocks, and with all three modes in one job the proof had reached only 16 clocks after
+  several minutes. Since the mode-off beats go through the emitter's queue, this job takes the longest.
+
+Within these depths the first lists are judged by their rule from clock 17 and leave from clock 21, so the proofs
+follow the first few lists of a run through their judgement and out of the stage. As a check that the proofs can fail, two faults were
+planted in a copy of ``mfb_coin.v`` and run at depth 30: the lower half of the judgement's set-index compare made
+strict failed ``mfb_coin_judge`` at step 26, and the emitter started from the oldest waiting list instead of the
+oldest judged one failed ``mfb_coin_order`` at step 21.
+
+The same properties run as concurrent SVA in ``dv/sva/mfb_coin_checker.sv`` in every simulation of the stage, where
+the order queue holds 64 lists and the judgement rule uses the full set index.
+
 The context ordering was also model-checked in Murphi before its RTL was written (``ctx_model.rst``, ``make model``,
 outside CI).
 
@@ -451,6 +523,49 @@ Mutants
 Thirty one-line faults were drawn once across the units, half in control logic (``dv/mutants/table.tsv``). Each is
 applied to a copy of the RTL and run against the test named in its row. Two survivors are waived as equivalent, with
 their reasons in ``dv/mutants/waived.txt``. ``make mutants`` runs the units listed in ``dv/mutants/enabled.txt``.
+
+The coincidence stage has eight rows of its own, m46 to m53, drawn with ``draw.py --block coin`` over ``mfb_coin*.v``
+and the lines of the ring writer and the register file that the coincidence work changed (four control and four
+datapath rows, five in the stage and three in the register file). Each was run with ``make mutant-ID`` on the tree
+that merged the stage's latest RTL. Six are killed, m48 only by a case added for it. m49 and m53 are open: both
+project waivers are taken (``waived.txt``), so neither can be waived, and ``make mutants`` fails on them until a
+proof passes. The miters start both copies from independent power-up values, so ``abc pdr`` must find the equality
+of every stored record on its own. A variant that starts every register without a reset value at zero in both
+copies (except the mutated count of m49) had not finished after 17 minutes either.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - row
+     - fault
+     - result
+   * - m46
+     - the record step starts at all ones when a list enters the store
+     - killed by ``unit_coin`` (three cases)
+   * - m47
+     - the flagged-record counter's step gets its upper bits set
+     - killed by ``unit_regs`` (three cases)
+   * - m48
+     - the flagged-record event loses its reset value
+     - survived the first run, then killed by the new case
+       ``unit_coin.outputs_quiet_from_power_up_through_reset``, which checks every counter event, list beat and
+       trigger from power-up through reset
+   * - m49
+     - the compare registers' record count loses its reset value
+     - survived, and is equivalent by reading (every header sets the count to zero before any other use), but its
+       miter (``dv/mutants/equiv/m49.sby``, ``abc pdr``) had not finished after 15 minutes, so the row fails
+   * - m50, m52
+     - ``COIN_TRIAL`` and ``COIN_BEAMS`` read back with an upper bit set
+     - killed by ``unit_regs`` (three cases each)
+   * - m51
+     - the key's mask is ANDed with the arriving beam's bit instead of ORed
+     - killed by ``unit_coin`` (three cases)
+   * - m53
+     - the record store is written on every clock
+     - survived, and is equivalent by reading (the extra writes put the last record back at its own slot, or at
+       power-up write a slot that every list writes before it is read), but its miter (``equiv/m53.sby``) had not
+       finished after 22 minutes either, so the row fails
 
 Continuous integration
 ----------------------

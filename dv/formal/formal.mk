@@ -5,6 +5,14 @@ SORT_PROOFS := mfb_oem_sort32 mfb_bitonic_sort4 mfb_bitonic_sort16 mfb_bitonic_m
 formal-sort:
 	$(call run_checks,$(addprefix formal-,$(SORT_PROOFS)))
 
+# Coincidence stage: list order in each mode, judgement after the completing passes, and the
+# cover jobs that show both are reached
+COIN_PROOFS := mfb_coin_order mfb_coin_order_off mfb_coin_judge mfb_coin_cover mfb_coin_forced
+
+.PHONY: formal-coin
+formal-coin:
+	$(call run_checks,$(addprefix formal-,$(COIN_PROOFS)))
+
 # Ring-buffer controller proofs and their cover jobs
 VRB_PROOFS := mfb_vrb_trig_items mfb_vrb_trig_order mfb_vrb_trig_cover mfb_vrb_rd_items mfb_vrb_rd_items_cover \
   mfb_vrb_rd_reuse mfb_vrb_rd_reuse_cover mfb_vrb_dump_frame mfb_vrb_dump_cover mfb_vrb_wr_ring mfb_vrb_wr_tag \
