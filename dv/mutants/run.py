@@ -72,8 +72,10 @@ def prove_equivalent(row, root, detail):
     (stage / "mutant.v").write_text(mutant)
     for header in list(Path("rtl/include").glob("*.vh")) + [Path("rtl/small/mfb_build.vh")]:
         shutil.copy(header, stage / "include" / header.name)
-    for name in (f"{row['id']}.sby", f"{row['id']}.sv"):
-        shutil.copy(EQUIV / name, stage / name)
+    # A miter may serve several rows, so every one is staged beside the row's job
+    shutil.copy(EQUIV / f"{row['id']}.sby", stage)
+    for miter in EQUIV.glob("*.sv"):
+        shutil.copy(miter, stage / miter.name)
     with open(stage / "sby.log", "w") as handle:
         result = subprocess.run(["timeout", "900", "sby", "-f", f"{row['id']}.sby"], cwd=stage,
                                 stdout=handle, stderr=subprocess.STDOUT)

@@ -6,7 +6,7 @@ abc pdr
 
 [script]
 read_verilog -sv -formal -Iinclude mfb_ram_1r1w.v mfb_coin_pass.v mfb_coin_emit.v gold.v mutant.v
-read_verilog -sv -formal -Iinclude m53.sv
+read_verilog -sv -formal -Iinclude mfb_coin_miter.sv
 prep -top mfb_coin_miter
 memory_map
 opt -full
@@ -14,7 +14,7 @@ opt -full
 [files]
 gold.v
 mutant.v
-m53.sv
+mfb_coin_miter.sv
 include/mfb_defs.vh
 include/mfb_coin_key.vh
 include/mfb_build.vh ../dv/formal/mfb_coin_build.vh
