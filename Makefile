@@ -362,8 +362,8 @@ synth-%:
 # alone with the block's constraints, laid out at both corners, checked from the flow's
 # reports and proved equal to its RTL.
 PNR_BUILD ?= small
-PNR_UNITS ?= mfb_topk mfb_sel mfb_dec mfb_time mfb_ingest mfb_ctx mfb_out mfb_regs mfb_regs_ctrl mfb_regs_count \
-  mfb_peak mfb_fir mfb_norm mfb_clus $(VRB_PNR_UNITS)
+PNR_UNITS ?= mfb_topk mfb_sel mfb_dec mfb_time mfb_ingest mfb_ctx mfb_coin mfb_out mfb_regs mfb_regs_ctrl \
+  mfb_regs_count mfb_peak mfb_fir mfb_norm mfb_clus $(VRB_PNR_UNITS)
 VRB_PNR_UNITS := mfb_vrb_in mfb_vrb_wr mfb_vrb_trig mfb_vrb_rd mfb_vrb_dump mfb_vrb_regs
 NUM_CORES ?= 4
 # The flow's make always runs serially, even under make -j. Its rule for the floorplan's
