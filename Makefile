@@ -406,6 +406,8 @@ pnr-%:
 # Registers start unknown, and the cells' own models run without timing.
 # GLS_NETLIST, when set, takes the place of the top's netlist from make synth.
 GLS_NETLIST ?=
+# The traffic test takes 30 to 45 minutes on the netlist, far past the timeout of a test on the RTL
+GLS_TIMEOUT ?= 4800
 GLS_CELL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 # $(1) top
 gls_netlist = $(or $(GLS_NETLIST),$(BUILD)/synth/small/$(1)/netlist.v)
@@ -444,7 +446,7 @@ gls_%:
 	@test -s $(call gls_netlist,$($@_TOP)) || { echo "no netlist at $(call gls_netlist,$($@_TOP)):" \
 	    "run make synth first"; exit 1; }; \
 	  $(call cocotb_env,$@,$(CURDIR)/$(BUILD)/gls/$@/results.xml) COCOTB_TEST_FILTER=$($@_FILTER) \
-	  timeout $(TEST_TIMEOUT) $(call gls_command,$($@_TOP),$(call gls_sources,$($@_TOP))) \
+	  timeout $(GLS_TIMEOUT) $(call gls_command,$($@_TOP),$(call gls_sources,$($@_TOP))) \
 	  > $(BUILD)/gls/$@/sim.log 2>&1; result=$$?; \
 	  $(RESULTS) check --name $@ --results $(BUILD)/gls/$@/results.xml --exit $$result \
 	    --log $(BUILD)/gls/$@/sim.log --known $(KNOWN_FAILURES) --out $(SUMMARY)/$@.tsv
