@@ -39,50 +39,54 @@ every output          868 ps     20 ps
 Results
 -------
 
-The small build (``make synth``) has 354,256 cells, 56,923 square microns and 79,766 flops. The synthesis summary
-meets the clock with 72 ps to spare, and the timer meets it too, with 104 ps to spare on its worst path (in
-``mfb_topk``, from the unit's state into the folded network's work register).
+The small build (``make synth``) has 390,248 cells, 62,510 square microns and 88,749 flops. The synthesis summary
+meets the clock with 33 ps to spare (in ``mfb_clus``, from the candidate FIFO's head into the trace's open delta), and
+the timer meets it with 38 ps to spare on its worst path (in ``mfb_topk``, from the unit's state into the folded
+network's work register).
 
 ============  =======  ==========  ======  ==========  ================  =============
 unit          cells    area (um2)  flops   RAM macros  worst slack (ps)  cells on path
 ============  =======  ==========  ======  ==========  ================  =============
 mfb_rst_sync  4        1           2       0           2413              1
-mfb_ingest    3,027    894         756     2           748               13
-mfb_ctx       6,857    990         1,416   0           708               26
-mfb_dec       972      157         267     0           475               24
-mfb_norm      72,711   11,370      23,009  0           110               64
-mfb_fir       51,378   7,693       9,919   0           240               60
-mfb_sel       1,076    177         415     0           1417              14
-mfb_peak      21,296   3,383       6,474   0           600               28
-mfb_time      3,522    549         1,056   0           511               35
-mfb_clus      168,172  27,892      29,957  13          193               35
-mfb_topk      9,830    1,465       2,679   0           104               23
-mfb_out       9,104    1,394       2,544   0           496               44
-mfb_regs      2,799    442         600     0           454               45
-whole block   354,256  56,923      79,766  15          104
+mfb_ingest    2,950    894         756     2           759               13
+mfb_ctx       6,854    989         1,416   0           723               27
+mfb_dec       974      157         267     0           630               24
+mfb_norm      72,532   11,364      23,009  0           88                65
+mfb_fir       51,373   7,699       9,919   0           236               60
+mfb_sel       1,078    177         415     0           1405              14
+mfb_peak      21,306   3,385       6,474   0           405               26
+mfb_time      3,526    546         1,056   0           626               35
+mfb_clus      172,534  28,222      29,957  13          118               25
+mfb_topk      9,814    1,465       2,679   0           38                23
+mfb_coin      30,697   5,090       8,765   6           257               36
+mfb_out       9,484    1,441       2,597   0           468               44
+mfb_regs      3,003    468         633     0           516               29
+whole block   390,248  62,510      88,749  21          38
 ============  =======  ==========  ======  ==========  ================  =============
 
-The large build (``make synth SYNTH_BUILD=large``) has 617,432 cells, 128,715 square microns and 128,071 flops. The
-summary meets the clock with 100 ps to spare, and the timer meets it with 66 ps to spare on its worst path (in
-``mfb_norm``, in the strided collection).
+The large build (``make synth SYNTH_BUILD=large``) has 659,244 cells, 147,964 square microns and 139,508 flops. The
+summary meets the clock with 110 ps to spare (in ``mfb_clus``, from the fold's pick into a table entry), and the timer
+meets it with 36 ps to spare on its worst path (in ``mfb_norm``, from the reciprocal divider's first-step flag into
+its remainder).
 
 ============  =======  ==========  =======  ==========  ================  =============
 unit          cells    area (um2)  flops    RAM macros  worst slack (ps)  cells on path
 ============  =======  ==========  =======  ==========  ================  =============
 mfb_rst_sync  4        1           2        0           2412              1
-mfb_ingest    2,915    890         758      2           647               22
-mfb_ctx       6,889    995         1,413    0           802               28
-mfb_dec       1,183    186         317      0           384               27
-mfb_norm      85,111   13,337      26,801   0           66                64
-mfb_fir       211,376  31,525      38,952   0           126               62
-mfb_sel       2,418    393         984      0           1366              17
-mfb_peak      46,535   7,405       13,727   0           257               39
-mfb_time      3,567    555         1,072    0           694               35
-mfb_clus      228,860  68,709      37,825   37          169               21
-mfb_topk      13,066   2,352       2,352    6           166               25
-mfb_out       9,259    1,415       2,596    0           471               44
-mfb_regs      2,764    438         600      0           415               43
-whole block   617,432  128,715     128,071  45          66
+mfb_ingest    2,909    888         758      2           639               15
+mfb_ctx       6,895    994         1,413    0           608               29
+mfb_dec       1,193    186         317      0           363               28
+mfb_norm      85,982   13,354      26,801   0           36                39
+mfb_fir       210,287  31,447      38,952   0           125               62
+mfb_sel       2,415    393         984      0           1384              14
+mfb_peak      46,424   7,393       13,727   0           241               37
+mfb_time      3,552    554         1,072    0           586               35
+mfb_clus      225,600  68,443      37,825   37          138               40
+mfb_topk      12,932   2,338       2,352    6           138               30
+mfb_coin      44,432   19,453      11,271   56          58                11
+mfb_out       9,467    1,438       2,597    0           467               44
+mfb_regs      3,000    469         633      0           526               29
+whole block   659,244  147,964     139,508  101         36
 ============  =======  ==========  =======  ==========  ================  =============
 
 Cell counts hold every cell of the unit, flops and macros included. The area is the cell area before layout and
@@ -91,8 +95,9 @@ includes the RAM macros. The last column counts the logic cells on the unit's wo
 ``mfb_regs_count``) are counted in the whole block. In both builds the port-to-port report finds no path.
 
 Since release 1.0 the clustering unit, the normalizer and the top-K unit have changed (see Timing cuts, Area and
-Top-K below). The table compares them with release 1.0, whose figures are those that this document gave for it, and
-the runs above are on the tree with all three changes. A rerun of ``make synth SYNTH_BUILD=large`` on the release
+Top-K below). The table compares them with release 1.0, whose figures are those that this document gave for it. Its
+columns marked now are from the release 1.1 runs, on the tree with all three changes and before the coincidence unit
+(354,256 cells small and 617,432 large). A rerun of ``make synth SYNTH_BUILD=large`` on the release
 1.0 tree gave the same large-build figures (787,032 cells, -49 ps), and the small build's were not run again. The
 timer's slack of the normalizer's slice products, read from the list of endpoints of runs with the new normalizer,
 went from 18 to 290 ps in the large build and from 26 to 327 ps in the small one.
@@ -112,6 +117,32 @@ whole block  large  787,032       617,432      -49                66            
 
 The clustering unit's area went from 40,084 to 27,892 square microns in the small build and from 93,996 to 68,709 in
 the large one, and its flops from 41,416 to 29,957 and from 48,212 to 37,825.
+
+Coincidence unit
+~~~~~~~~~~~~~~~~
+
+``mfb_coin`` adds 30,697 cells and six macros to the small build and 44,432 cells and 56 macros to the large one. Its
+key store stays in flops in the small build (32 keys of 128 bits, exactly 4,096 bits), and its record store is six
+32x46 register files. In the large build the key store (512 x 128 bits) is 16 64x64 register files, the record store
+(512 x 256 bits) 32 and the mask store (512 x 9 bits) eight, which is 12,842 of the unit's 19,453 square microns.
+Both stores are built 512 slots deep so that no read can pass their end, while only 272 records are ever held, so
+three of the eight rows of macros in the record and mask stores (15 macros) are never written.
+
+The unit's worst path at the timer differs between the builds. In the small build it is the set-index window's low
+subtract in the pass (``u_coin.cmp_header[2]`` into ``u_coin.u_pass.ahead_lo_s2[32]``, 257 ps), which synthesis
+builds as a ripple of 33 full adders. In the large build it is the record store's read address stepping by one
+(``u_coin.u_emit.emit_rd_addr[0]`` into ``emit_rd_addr[8]``, 58 ps), where the address drives the 40 macros of the
+record and mask stores and the timer sees one unbuffered inverter with 43 loads take 1.4 ns. Placement buffers that
+net, and the unit's own layout (below) meets setup with 618 ps at the slow corner in the small build. The
+counters' worst path in the small build starts in ``mfb_coin`` (``u_coin.cnt_drop[0]`` into a counter of
+``mfb_regs_count``, 464 ps).
+
+Compared with the release 1.1 runs, the small build gained 35,992 cells. The coincidence unit is 30,697 of them,
+and most of the rest (4,362) is in ``mfb_clus``, whose RTL did not change. The worst slack at the
+timer went from 104 to 38 ps (small, ``mfb_topk`` both times) and from 66 to 36 ps (large, ``mfb_norm`` both times).
+Neither unit changed, and the worst paths move by up to about 100 ps from run to run (see Timing cuts), so these
+margins are run-to-run variation. Each build was synthesized once on this tree, and both met the clock, so neither
+was run again.
 
 Timing cuts
 -----------
@@ -192,11 +223,15 @@ carry store              ``mfb_clus``     64 a beam                             
 member log               ``mfb_clus``     one a trial (256 small, 1,024 large)    one word a clock
 trace regions            ``mfb_clus``     one a trial and beam                    one word a clock, in trial order
 record store             ``mfb_topk``     32 of 256 bits (large)                  one record a clock
+key store                ``mfb_coin``     512 of 128 bits (large)                 one key a clock, in a compare pass
+record store             ``mfb_coin``     32 (small) or 512 (large) of 256 bits   one record a clock
+mask store               ``mfb_coin``     512 of 9 bits (large)                   one mask a clock, beside its record
 =======================  ===============  ======================================  ==================================
 
-The small build holds 15 macros (five 128x64 and five 256x32 RAMs, five 64x64 register files) and the large build
-45 (eight 2048x39 and twenty-six 256x32 RAMs, five 64x64 and six 32x46 register files). The small build's record store
-is 2,048 bits and stays in flops. The carry store, the member log and the trace regions are single-ported because
+The small build holds 21 macros (five 128x64 and five 256x32 RAMs, five 64x64 and six 32x46 register files) and the
+large build 101 (eight 2048x39 and twenty-six 256x32 RAMs, 61 64x64 and six 32x46 register files). The coincidence
+unit has six of the small build's and 56 of the large build's. The small build's top-K record store (2,048 bits),
+the coincidence key store (4,096 bits) and mask store (288 bits) stay in flops. The carry store, the member log and the trace regions are single-ported because
 each is either written or read at any one time.
 
 Every other array over 4,096 bits is read in parallel every clock and stays in flops. The figures are the flop bits
@@ -306,10 +341,11 @@ mfb_peak *       21,699   3,914       559.17 ps   41.93 ps  1153.00 ps  17.43 ps
 mfb_time *       3,657    657         1007.02 ps  28.57 ps  1364.91 ps  19.75 ps
 mfb_clus +       167,268  29,961      252.12 ps   39.85 ps  1000.17 ps  16.95 ps
 mfb_topk *       11,675   1,900       1232.43 ps  35.58 ps  1453.24 ps  26.14 ps
-mfb_out          11,078   1,587       284.14 ps   32.87 ps  1054.14 ps  19.88 ps
-mfb_regs *       2,850    512         324.17 ps   30.53 ps  775.77 ps   29.49 ps
-mfb_regs_ctrl *  151      28          633.69 ps   59.41 ps  732.52 ps   23.71 ps
-mfb_regs_count   3,236    520         369.36 ps   51.31 ps  609.84 ps   31.18 ps
+mfb_coin #       36,444   5,830       617.95 ps   40.89 ps  1267.61 ps  15.73 ps
+mfb_out #        11,531   1,634       260.98 ps   45.03 ps  1044.78 ps  19.76 ps
+mfb_regs #       3,850    541         274.26 ps   29.25 ps  774.37 ps   30.22 ps
+mfb_regs_ctrl #  224      31          633.42 ps   57.45 ps  732.39 ps   23.67 ps
+mfb_regs_count # 4,198    615         284.13 ps   49.82 ps  563.44 ps   32.55 ps
 ===============  =======  ==========  ==========  ========  ==========  ========
 
 ===============  =======  ==========  ==========  ========  ==========  ========
