@@ -133,7 +133,7 @@ subtract in the pass (``u_coin.cmp_header[2]`` into ``u_coin.u_pass.ahead_lo_s2[
 builds as a ripple of 33 full adders. In the large build it is the record store's read address stepping by one
 (``u_coin.u_emit.emit_rd_addr[0]`` into ``emit_rd_addr[8]``, 58 ps), where the address drives the 40 macros of the
 record and mask stores and the timer sees one unbuffered inverter with 43 loads take 1.4 ns. Placement buffers that
-net, and the unit's own layout (below) meets setup with 618 ps at the slow corner in the small build. The
+net, and the unit's own layout (below) meets setup with 618 ps (small) and 646 ps (large) at the slow corner. The
 counters' worst path in the small build starts in ``mfb_coin`` (``u_coin.cnt_drop[0]`` into a counter of
 ``mfb_regs_count``, 464 ps).
 
@@ -316,7 +316,12 @@ from the macro's read data to ``u_fifo.out_head[39]`` with 245 ps of clock skew 
 repairs hold with a margin of 60 ps in that unit alone.
 
 Every unit in the two tables has every net routed, no router DRC violation, no negative setup or hold slack at either
-corner, and a routed netlist that the equivalence checker proved equal to the RTL. The rows marked with an asterisk
+corner, and a routed netlist that the equivalence checker proved equal to the RTL. The rows marked with a hash are
+the units that the coincidence unit added or changed, and they were laid out on this tree by ``make pnr
+PNR_UNITS="mfb_coin mfb_out mfb_regs mfb_regs_ctrl mfb_regs_count"`` and the same with ``PNR_BUILD=large``, one unit
+at a time with four threads, and counted after layout without fill and tap cells. The large build's ``mfb_coin`` is
+past 40,000 cells (44,432 in synthesis) and, like every unit, is laid out alone and at full size. Every other row
+keeps the result of an earlier run, on RTL that has not changed since in its unit. The rows marked with an asterisk
 were laid out after the third round of timing cuts and the context check word, and their cell column is the unit's
 synthesized count. The ``mfb_topk`` rows were laid out again on the folded unit by ``make pnr PNR_UNITS=mfb_topk`` and
 ``make pnr PNR_BUILD=large PNR_UNITS=mfb_topk``, one run each. The other rows are from earlier runs, counted after

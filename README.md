@@ -175,9 +175,10 @@ printed by the make target beside it, on the tree as submitted.
 | candidates per series-block in the dense top-level storm, small build | at most 240 (the specification's bound) | 228.5, nothing lost or duplicated | `make test-top_storm` |
 | bank swaps with the stream flowing, first header of a set within three clocks of the swap response | bank by the clock rule, lists equal to the model | 5 of 5 swaps, lists, triggers and counters equal to the model | `make test-top_swap` |
 | bank swaps around a header that ends a block short, and one held while disabled | bank of the block's start, lists equal to the model | both sets on the new bank, lists, triggers and counters equal to the model | `make test-top_swap` |
-| synthesis, small build, slow corner, 2,604 ps | no negative slack | 354,256 cells, 56,923 um², 15 RAM macros; the timer meets the clock with 104 ps to spare (`mfb_topk`), the layout estimate with 72 ps | `make synth` |
-| synthesis, large build, slow corner, 2,604 ps | no negative slack | 617,432 cells, 128,715 um², 45 RAM macros; the timer meets the clock with 66 ps to spare (`mfb_norm`), the layout estimate with 100 ps | `make synth SYNTH_BUILD=large` |
-| `mfb_clus` and `mfb_topk` cells, small and large build | what their rates need | `mfb_clus` 168,172 and 228,860 (241,956 and 300,929 in release 1.0), `mfb_topk` 9,830 and 13,066 (20,657 and 111,207) | `make synth`, `make synth SYNTH_BUILD=large` |
+| synthesis, small build, slow corner, 2,604 ps | no negative slack | 390,248 cells, 62,510 um², 21 RAM macros; the timer meets the clock with 38 ps to spare (`mfb_topk`), the layout estimate with 33 ps (`mfb_clus`) | `make synth` |
+| synthesis, large build, slow corner, 2,604 ps | no negative slack | 659,244 cells, 147,964 um², 101 RAM macros; the timer meets the clock with 36 ps to spare (`mfb_norm`), the layout estimate with 110 ps (`mfb_clus`) | `make synth SYNTH_BUILD=large` |
+| `mfb_clus` and `mfb_topk` cells, small and large build | what their rates need | `mfb_clus` 172,534 and 225,600 (241,956 and 300,929 in release 1.0), `mfb_topk` 9,814 and 12,932 (20,657 and 111,207) | `make synth`, `make synth SYNTH_BUILD=large` |
+| `mfb_coin` in the whole block, small and large build | no negative slack | 30,697 and 44,432 cells, 5,090 and 19,453 um², 6 and 56 RAM macros; worst path at the timer 257 ps (pass window subtract) and 58 ps (record store read address) | `make synth`, `make synth SYNTH_BUILD=large` |
 | layout of every unit alone, both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | 14 of 14 small-build units and 14 of 14 large-build units pass, each laid out alone at full size | `make pnr`, `make pnr PNR_BUILD=large` |
 | gate level, small build netlist started from unknowns | every control output known after reset | 16 of 16 control outputs unknown before reset and known on every one of the 200 clocks after it | `make gls` (`gls_reset`) |
 | gate level, small build netlist, one top-level test | passes | `test_single_series` passes, 7 lists and 5 triggers equal to the model | `make gls` (`gls_traffic`) |
