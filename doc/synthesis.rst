@@ -467,8 +467,8 @@ failing path in the RTL.
 After the cuts every unit test of the controller in both builds and every ``vrb_*`` top-level test passed again on
 the simulator (``make test-unit_vrb_wr``, ``make test-vrb_dump`` and so on, 91 of 92 entries), and the small build's
 Verilator entries of the same tests passed too (65 of 65, through the ``ci-model-*`` entries of ``make ci``). So did
-the writer's two proofs and the controller's mutants m35, m38 and m40. ``vrb_system`` fails at the bank's own reset
-check as before, and stays in ``dv/known_failures.txt``.
+the writer's two proofs and the controller's mutants m35, m38 and m40. ``vrb_system`` failed at the bank's own reset
+check as before, a fault of its testbench start that has since been mended.
 
 Second round of cuts
 ~~~~~~~~~~~~~~~~~~~~
@@ -539,8 +539,8 @@ move these margins by some tens of picoseconds.
 On the final RTL of the second round the following ran and passed: lint (Verilator and slang), formatting and the
 elaboration check of both controller builds; every ``vrb_*`` top-level test and the unit tests of the four changed
 units in both builds (``make test-vrb_dump``, ``make test-unit_vrb_wr_large`` and so on), on the simulator and, for
-the small build's entries, on Verilator, where ``vrb_system`` fails at the bank's own reset check as before and stays
-in ``dv/known_failures.txt``; the formal jobs ``mfb_vrb_wr_ring``, ``mfb_vrb_wr_tag``, ``mfb_vrb_trig_order``,
+the small build's entries, on Verilator, where ``vrb_system`` failed at the bank's own reset check as before, a fault
+of its testbench start that has since been mended; the formal jobs ``mfb_vrb_wr_ring``, ``mfb_vrb_wr_tag``, ``mfb_vrb_trig_order``,
 ``mfb_vrb_trig_items``, ``mfb_vrb_trig_cover`` and ``mfb_vrb_regs_count``; and the mutants of the changed units
 (m35, m36, m38, m40 and m42), each killed by its test; and ``make gls-vrb`` on the small build's new netlist (see
 Gate level). No mutant's line was changed. The unit tests of the reader

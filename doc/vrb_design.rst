@@ -305,9 +305,21 @@ handshakes between the units, AW and W stability, W beats against the bursts off
 whose data was answered OKAY, the burst shapes, every write inside its beam's ring, and landed frames at least two
 behind N and never moving back within a start. ``make formal-mfb_vrb_wr_ring`` proves the ring property of the small
 build's writer by k-induction at depth 8, against free packets, free bus responses and any fixed ring settings.
-``make formal-mfb_vrb_wr_tag`` checks on the same harness that no tag is offered before its data's OKAY, but only to a
-bound of 15 clocks from reset, which covers the first two packets. Induction does not close for it without
-invariants over the tag queue, and the bound grows steeply in time (15 clocks take under a minute, 17 took ten).
+``make formal-mfb_vrb_wr_tag_induct`` proves on the same harness that no tag is offered before its data's OKAY, by
+k-induction over 6 steps, on the small build with four packets in flight instead of 64
+(``dv/formal/mfb_vrb_wr_build.vh``). With ``LEMMAS`` set the harness also asserts, and so proves, the invariants that
+make the property inductive: the ring's pointers and count agree, the data bursts that have had their response form
+a prefix of the ring, the bursts in flight are recorded in the order and with the kinds in which their responses
+come, the burst offered on AW is the newest of them, and every entry that is queued, staged or offered as a tag burst
+had an OKAY, is still in the ring and has not ended, in ring order. The job takes under half a minute. With a data
+burst's error response let into the tag queue on a copy of the RTL, the lemmas fail at step 6, and the induction
+does not close.
+
+``make formal-mfb_vrb_wr_tag`` checks the same property on the full small build, without the lemmas, to 19 clocks
+from reset. The induction with the lemmas over 64 entries had not closed after ten minutes. The bound grows steeply
+in time, roughly doubling with every clock: 19 clocks took two and a half minutes on a less loaded machine and seven
+and a half (200 seconds of process time) on one loaded about three times over its cores, and 20 clocks took six
+minutes on the less loaded one.
 
 ``make test-unit_vrb_wr`` runs the two units together against a memory that answers each burst 100 clocks after its
 last beat, with injectable errors and stalls. An expectation written from the interface specification follows the
@@ -494,6 +506,13 @@ out, because the frame has not landed or because the read buffer, the AR registe
 is not held. The entry is checked again from the first stage, with the entries behind it, so every decision rests on
 a frame state at most three clocks old. A packet that waits is therefore checked every three clocks.
 
+The specification's wait timing takes its clocks from these depths. The budget's flag registers a clock after the
+count reaches the limit and is read by the decision, which gives its ``S + WAIT_LIMIT + 2``. The first stage samples
+a frame state that the input unit updates a clock after a header and the writer three clocks after a response, so a
+decision at edge t sees headers up to t - 5 and responses up to t - 7. A trigger that finds the block idle reaches
+its first packet's decision 27 clocks after its second beat, through the trigger queue, the window arithmetic and
+the walker. A change of any of these depths must change the specification and ``vrb_corner`` with it.
+
 ==================== ===================================================================================================
 decision             action
 ==================== ===================================================================================================
@@ -574,9 +593,28 @@ valid, and that the watched packet's item is its own. The check is bounded at 20
 reset), and the cover job (``mfb_vrb_rd_reuse_cover.sby``) finds the first watched packet shown at clock 18, a few
 clocks after its recheck. So it covers every timing of writes, frame-state changes and responses around the first
 reads of a dump, but not long runs with many reads in flight, which the checker's property covers in simulation. The
-job takes two to eight minutes, depending on the machine's load, and each further clock roughly doubles the solver's
+job takes two to eight minutes, depending on the machine's load (eleven in a run beside the controller's other jobs
+on a machine loaded about three times over its cores), and each further clock roughly doubles the solver's
 time (21 steps took twelve minutes on a loaded machine). With the recheck's expiry test removed from a copy of the
 RTL, the job finds a counterexample.
+
+``dv/formal/mfb_vrb_rd_items.sby`` (``make formal-mfb_vrb_rd_items``) checks the reader's share of "every accepted
+trigger gives exactly one dump" on the same sizes, with F = 2. The window items form dumps as the trigger unit sends
+them, and everything else is free at every clock: the frame state of both beams, the enable, the wait limit, the dump
+unit's ready, and the memory's timing and responses. The harness asserts that a header item is taken only for a
+start item taken before it and carries that start's trigger words, that its trailer follows inside the dump and only
+once the dump's last channel item was taken, that packet and data items come only inside a dump, that at most one
+start item waits for its header, and that ``rd_busy`` is high exactly while a dump is open. To reach further in the
+bound, frames stay below 16, wait limits below 8, trigger words differ only in their two low bits, and data beats
+read as zero, while tag beats stay free so that packets still come out valid or missing. PDR had not converged after
+ten minutes, so the check is bounded at 22 steps (``abc bmc3``, clocks 0 to 21 after the reset). It took six
+minutes of wall time on a machine loaded about three times over its cores (73 seconds of process time) and two in a
+later run, and each further step roughly doubles it. The cover job
+(``mfb_vrb_rd_items_cover``) reaches a second dump's header after a trailer at step 18 and a valid packet's data item
+at step 20, so the bound holds a whole dump and the start of the next, but not long runs of dumps, which
+the same properties in ``mfb_vrb_rd_checker`` cover in every simulation. With the walker planted on a copy of the
+RTL to send a trailer after every channel, the harness gave a counterexample at step 12, and the checker's new
+assertions failed ``unit_vrb_rd.test_valid_packets`` on the same copy.
 
 ================================================ =========== =====================================================
 result                                           figure      measured by
