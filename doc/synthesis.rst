@@ -320,7 +320,10 @@ corner, and a routed netlist that the equivalence checker proved equal to the RT
 the units that the coincidence unit added or changed, and they were laid out on this tree by ``make pnr
 PNR_UNITS="mfb_coin mfb_out mfb_regs mfb_regs_ctrl mfb_regs_count"`` and the same with ``PNR_BUILD=large``, one unit
 at a time with four threads, and counted after layout without fill and tap cells. The large build's ``mfb_coin`` is
-past 40,000 cells (44,432 in synthesis) and, like every unit, is laid out alone and at full size. Every other row
+past 40,000 cells (44,432 in synthesis) and, like every unit, is laid out alone and at full size. It took about
+eight minutes from synthesis to the equivalence verdict in each build, and the other four units one to three minutes
+each. ``mfb_out``, ``mfb_regs_ctrl`` and ``mfb_regs_count`` read no build parameter, so both builds synthesize them to
+the same netlist and their rows agree. Every other row
 keeps the result of an earlier run, on RTL that has not changed since in its unit. The rows marked with an asterisk
 were laid out after the third round of timing cuts and the context check word, and their cell column is the unit's
 synthesized count. The ``mfb_topk`` rows were laid out again on the folded unit by ``make pnr PNR_UNITS=mfb_topk`` and
@@ -333,44 +336,45 @@ All four passed every check, and the equivalence checker found each routed netli
 layouts of those units had 243,703 and 301,276 cells and 352.14 and 307.15 ps of setup slack at the slow corner
 (``mfb_clus``, small and large), and 72,302 and 85,105 cells and 493.77 and 441.61 ps (``mfb_norm``).
 
-===============  =======  ==========  ==========  ========  ==========  ========
-unit             cells    area (um2)  setup WC    hold WC   setup BC    hold BC
-===============  =======  ==========  ==========  ========  ==========  ========
-mfb_ingest       2,885    970         718.15 ps   34.27 ps  769.27 ps   17.56 ps
-mfb_ctx *        6,952    1,176       847.43 ps   36.63 ps  1283.40 ps  23.94 ps
-mfb_dec          1,299    182         342.06 ps   37.77 ps  582.15 ps   25.80 ps
-mfb_norm +       72,857   12,296      482.46 ps   46.50 ps  669.48 ps   17.01 ps
-mfb_fir *        49,554   8,168       565.88 ps   36.77 ps  1221.22 ps  18.63 ps
-mfb_sel          1,835    239         1107.66 ps  32.67 ps  1398.59 ps  19.34 ps
-mfb_peak *       21,699   3,914       559.17 ps   41.93 ps  1153.00 ps  17.43 ps
-mfb_time *       3,657    657         1007.02 ps  28.57 ps  1364.91 ps  19.75 ps
-mfb_clus +       167,268  29,961      252.12 ps   39.85 ps  1000.17 ps  16.95 ps
-mfb_topk *       11,675   1,900       1232.43 ps  35.58 ps  1453.24 ps  26.14 ps
-mfb_coin #       36,444   5,830       617.95 ps   40.89 ps  1267.61 ps  15.73 ps
-mfb_out #        11,531   1,634       260.98 ps   45.03 ps  1044.78 ps  19.76 ps
-mfb_regs #       3,850    541         274.26 ps   29.25 ps  774.37 ps   30.22 ps
-mfb_regs_ctrl #  224      31          633.42 ps   57.45 ps  732.39 ps   23.67 ps
-mfb_regs_count # 4,198    615         284.13 ps   49.82 ps  563.44 ps   32.55 ps
-===============  =======  ==========  ==========  ========  ==========  ========
+================  =======  ==========  ==========  ========  ==========  ========
+unit              cells    area (um2)  setup WC    hold WC   setup BC    hold BC
+================  =======  ==========  ==========  ========  ==========  ========
+mfb_ingest        2,885    970         718.15 ps   34.27 ps  769.27 ps   17.56 ps
+mfb_ctx *         6,952    1,176       847.43 ps   36.63 ps  1283.40 ps  23.94 ps
+mfb_dec           1,299    182         342.06 ps   37.77 ps  582.15 ps   25.80 ps
+mfb_norm +        72,857   12,296      482.46 ps   46.50 ps  669.48 ps   17.01 ps
+mfb_fir *         49,554   8,168       565.88 ps   36.77 ps  1221.22 ps  18.63 ps
+mfb_sel           1,835    239         1107.66 ps  32.67 ps  1398.59 ps  19.34 ps
+mfb_peak *        21,699   3,914       559.17 ps   41.93 ps  1153.00 ps  17.43 ps
+mfb_time *        3,657    657         1007.02 ps  28.57 ps  1364.91 ps  19.75 ps
+mfb_clus +        167,268  29,961      252.12 ps   39.85 ps  1000.17 ps  16.95 ps
+mfb_topk *        11,675   1,900       1232.43 ps  35.58 ps  1453.24 ps  26.14 ps
+mfb_coin #        36,444   5,830       617.95 ps   40.89 ps  1267.61 ps  15.73 ps
+mfb_out #         11,531   1,634       260.98 ps   45.03 ps  1044.78 ps  19.76 ps
+mfb_regs #        3,850    541         274.26 ps   29.25 ps  774.37 ps   30.22 ps
+mfb_regs_ctrl #   224      31          633.42 ps   57.45 ps  732.39 ps   23.67 ps
+mfb_regs_count #  4,198    615         284.13 ps   49.82 ps  563.44 ps   32.55 ps
+================  =======  ==========  ==========  ========  ==========  ========
 
-===============  =======  ==========  ==========  ========  ==========  ========
-unit             cells    area (um2)  setup WC    hold WC   setup BC    hold BC
-===============  =======  ==========  ==========  ========  ==========  ========
-mfb_ingest       2,887    960         720.23 ps   28.19 ps  770.26 ps   20.94 ps
-mfb_ctx *        6,979    1,177       757.24 ps   41.44 ps  1231.88 ps  23.32 ps
-mfb_dec          1,540    216         408.94 ps   37.58 ps  613.69 ps   30.81 ps
-mfb_norm +       85,389   14,386      452.32 ps   41.57 ps  647.76 ps   14.60 ps
-mfb_fir *        208,786  34,034      466.34 ps   43.41 ps  1119.15 ps  18.38 ps
-mfb_sel          3,927    518         1071.52 ps  26.38 ps  1392.22 ps  19.18 ps
-mfb_peak *       46,377   8,374       451.94 ps   43.45 ps  1105.17 ps  17.55 ps
-mfb_time *       3,649    650         1021.83 ps  29.09 ps  1375.24 ps  19.58 ps
-mfb_clus +       215,664  74,739      330.75 ps   79.90 ps  1036.81 ps  27.42 ps
-mfb_topk *       13,019   2,841       1026.23 ps  34.01 ps  1376.51 ps  25.84 ps
-mfb_out          11,078   1,587       284.14 ps   32.87 ps  1054.14 ps  19.88 ps
-mfb_regs *       2,836    511         342.03 ps   30.65 ps  776.80 ps   30.35 ps
-mfb_regs_ctrl *  151      28          633.69 ps   59.41 ps  732.52 ps   23.71 ps
-mfb_regs_count   3,236    520         369.36 ps   51.31 ps  609.84 ps   31.18 ps
-===============  =======  ==========  ==========  ========  ==========  ========
+================  =======  ==========  ==========  ========  ==========  ========
+unit              cells    area (um2)  setup WC    hold WC   setup BC    hold BC
+================  =======  ==========  ==========  ========  ==========  ========
+mfb_ingest        2,887    960         720.23 ps   28.19 ps  770.26 ps   20.94 ps
+mfb_ctx *         6,979    1,177       757.24 ps   41.44 ps  1231.88 ps  23.32 ps
+mfb_dec           1,540    216         408.94 ps   37.58 ps  613.69 ps   30.81 ps
+mfb_norm +        85,389   14,386      452.32 ps   41.57 ps  647.76 ps   14.60 ps
+mfb_fir *         208,786  34,034      466.34 ps   43.41 ps  1119.15 ps  18.38 ps
+mfb_sel           3,927    518         1071.52 ps  26.38 ps  1392.22 ps  19.18 ps
+mfb_peak *        46,377   8,374       451.94 ps   43.45 ps  1105.17 ps  17.55 ps
+mfb_time *        3,649    650         1021.83 ps  29.09 ps  1375.24 ps  19.58 ps
+mfb_clus +        215,664  74,739      330.75 ps   79.90 ps  1036.81 ps  27.42 ps
+mfb_topk *        13,019   2,841       1026.23 ps  34.01 ps  1376.51 ps  25.84 ps
+mfb_coin #        58,864   21,003      645.93 ps   45.56 ps  1220.57 ps  13.43 ps
+mfb_out #         11,531   1,634       260.98 ps   45.03 ps  1044.78 ps  19.76 ps
+mfb_regs #        3,875    542         299.83 ps   29.82 ps  762.18 ps   28.00 ps
+mfb_regs_ctrl #   224      31          633.42 ps   57.45 ps  732.39 ps   23.67 ps
+mfb_regs_count #  4,198    615         284.13 ps   49.82 ps  563.44 ps   32.55 ps
+================  =======  ==========  ==========  ========  ==========  ========
 
 The area includes the RAM macros. A unit laid out alone meets its neighbours only through the port delays of
 ``syn/mfb.sdc``, so a path that crosses units is checked against that budget and not as a whole. The reset

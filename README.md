@@ -179,7 +179,8 @@ printed by the make target beside it, on the tree as submitted.
 | synthesis, large build, slow corner, 2,604 ps | no negative slack | 659,244 cells, 147,964 um², 101 RAM macros; the timer meets the clock with 36 ps to spare (`mfb_norm`), the layout estimate with 110 ps (`mfb_clus`) | `make synth SYNTH_BUILD=large` |
 | `mfb_clus` and `mfb_topk` cells, small and large build | what their rates need | `mfb_clus` 172,534 and 225,600 (241,956 and 300,929 in release 1.0), `mfb_topk` 9,814 and 12,932 (20,657 and 111,207) | `make synth`, `make synth SYNTH_BUILD=large` |
 | `mfb_coin` in the whole block, small and large build | no negative slack | 30,697 and 44,432 cells, 5,090 and 19,453 um², 6 and 56 RAM macros; worst path at the timer 257 ps (pass window subtract) and 58 ps (record store read address) | `make synth`, `make synth SYNTH_BUILD=large` |
-| layout of every unit alone, both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | 14 of 14 small-build units and 14 of 14 large-build units pass, each laid out alone at full size | `make pnr`, `make pnr PNR_BUILD=large` |
+| layout of every unit alone, both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | 15 of 15 small-build units and 15 of 15 large-build units pass, each laid out alone at full size (the large `mfb_coin` is past 40,000 cells); `mfb_coin`, `mfb_out`, `mfb_regs`, `mfb_regs_ctrl` and `mfb_regs_count` laid out on this tree, the other units in earlier runs on RTL that has not changed since | `make pnr`, `make pnr PNR_BUILD=large` (on this tree with `PNR_UNITS="mfb_coin mfb_out mfb_regs mfb_regs_ctrl mfb_regs_count"`) |
+| layout of `mfb_coin` alone, small and large build | every net routed, no DRC violation, no negative setup or hold slack | 36,444 and 58,864 cells, 5,830 and 21,003 um²; setup slack 617.95 and 645.93 ps at the slow corner, hold slack 15.73 and 13.43 ps at the fast corner; equal to the RTL | `make pnr PNR_UNITS=mfb_coin`, the same with `PNR_BUILD=large` |
 | gate level, small build netlist started from unknowns | every control output known after reset | 16 of 16 control outputs unknown before reset and known on every one of the 200 clocks after it | `make gls` (`gls_reset`) |
 | gate level, small build netlist, one top-level test | passes | `test_single_series` passes, 7 lists and 5 triggers equal to the model | `make gls` (`gls_traffic`) |
 | Murphi models of the context ordering | no error, no deadlock | 2 of 2 | `make model` |
