@@ -323,7 +323,8 @@ at a time with four threads, and counted after layout without fill and tap cells
 past 40,000 cells (44,432 in synthesis) and, like every unit, is laid out alone and at full size. It took about
 eight minutes from synthesis to the equivalence verdict in each build, and the other four units one to three minutes
 each. ``mfb_out``, ``mfb_regs_ctrl`` and ``mfb_regs_count`` read no build parameter, so both builds synthesize them to
-the same netlist and their rows agree. Every other row
+the same netlist and their rows agree. The coincidence unit needed no layout setting of its own, because its
+register file macros are among those that ``config.mk`` already lists. Every other row
 keeps the result of an earlier run, on RTL that has not changed since in its unit. The rows marked with an asterisk
 were laid out after the third round of timing cuts and the context check word, and their cell column is the unit's
 synthesized count. The ``mfb_topk`` rows were laid out again on the folded unit by ``make pnr PNR_UNITS=mfb_topk`` and

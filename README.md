@@ -258,6 +258,15 @@ These were not run:
 - A new choice of the cases that run on Verilator, from coverage of this tree.
 - Timing of a path between two units as a whole, since every unit is laid out alone against the port budgets.
 
+With the coincidence unit in place between top-K and the ring writer, the bank's synthesis, the layouts of the units
+that it adds or changes and the gate-level runs were made again on this tree:
+
+- `make synth` and `make synth SYNTH_BUILD=large`, once each. Both meet the clock at the timer and in the estimate.
+- `make pnr PNR_UNITS="mfb_coin mfb_out mfb_regs mfb_regs_ctrl mfb_regs_count"` and the same with `PNR_BUILD=large`,
+  one unit at a time. All ten layouts pass every check and are equal to their RTL.
+- `make gls` on the small netlist of that `make synth` run. `gls_reset` passes, with all 16 control outputs unknown
+  before reset and known on every one of the 200 clocks after it.
+
 ## Known issues
 
 Each line is one issue and its reason. The failing tests among them are listed in `dv/known_failures.txt`, where they
@@ -313,6 +322,15 @@ Matched-filter bank:
   leaves the output of its reset synchronizer high, as it does on their seed. On a start that leaves it low, the
   bank's checkers see random values at the first clock edge. The system test sets the synchronizer high before its
   reset falls, and the bank's own tests do not.
+- With the coincidence unit the bank meets the clock at the timer by 38 ps (small, `mfb_topk`) and 36 ps (large,
+  `mfb_norm`), and the small build's synthesis estimate by 33 ps (`mfb_clus`). None of those units changed, and
+  synthesis moves worst paths by up to about 100 ps from run to run, so a later change anywhere can push one below
+  zero.
+- The large build's coincidence record and mask stores are built 512 slots deep for 272 records, so that no read can
+  pass their end, and 15 of the unit's 56 register file macros are never written. Their read address drives 40
+  macros and is the unit's worst path at the timer (58 ps) until placement buffers it.
+- No coincidence case has run on a netlist. The gate-level runs cover reset and one traffic test with the coincidence
+  mode off.
 
 Voltage ring-buffer controller:
 
