@@ -15,6 +15,14 @@ independent Python code in the test, written from the specification.
 Every test runs from a random initial state with the bound SystemVerilog checkers compiled in, on fixed seeds, and
 under a cycle watchdog that fails a test which stops making progress.
 
+In the flag and drop modes of the coincidence stage the model judges every list from the sequence of lists alone
+(its rule, the record store's count of waiting lists, and the drain, which the model takes at its flush), so the
+masks, flags, header counts and coincidence counters are exact. Lists reach the ring in arrival order as before, and
+the model adds a list to its output only when it is judged. A dropped list's room is then bounded from the close of
+the set whose pass let it be judged, while a dropped trigger is still timed from its own set's close, because it
+leaves at the end of its own list's pass. When a judged list leaves the record store only holds top-K back, which
+no port shows. The stage's own rules are checked on lists worked out by hand in ``model.test_coin``.
+
 Port order
 ----------
 
@@ -150,9 +158,87 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
    * - large build with a few active series, 8 consecutive series at 100-cycle latency
      - ``top_large.test_large_short_traffic``, ``test_large_throughput``
      - clocks between header beats eight series apart, printed beside the target and the slot floor
+   * - large build, eight active beams of three trials, interference in six beams at once twice in one period, a
+       two-beam pair and lone pulses, ``COIN_BEAMS`` 3 and ``COIN_TRIAL`` 0, in the flag mode with the veto and in
+       the drop mode
+     - ``top_coin_large.test_large_coincidence_flag``, ``test_large_coincidence_drop``
+     - none (each test asserts the flags and removals that the pulses were placed for, and prints the trigger
+       latency against 4,096 clocks and the list latency against one block period)
+   * - random interference over both beams, lone pulses and a pause of beam 1 for nine or ten periods, on three
+       seeds that pick the mode, the veto, ``COIN_TIME`` and ``COIN_TRIAL``, two of them with a ring of 8 records
+       drained every 8,000 clocks
+     - ``top_coin_random.test_random_coincidence_seed671``, ``seed672``, ``seed673``
+     - list dropped after its judgement (the test asserts flagged records, partial lists and, on the small ring,
+       dropped lists)
+   * - reset with two lists of beam 0 waiting in the coincidence stage (beam 1 stopped), then a new run over the
+       same set indices with beam 1's pulse where beam 0's was
+     - ``top_coin_reset.test_reset_with_lists_waiting``
+     - none (the test asserts that the lists waited at the reset and that the new pulse meets no old key)
+   * - large build, eight active beams of one trial, one of which stops after two periods while interference
+       reaches four or five of the others, drop mode with the veto
+     - ``top_coin_large.test_large_coincidence_stopped_beam``
+     - none (the test asserts that the list limit forced lists out partial and that the drain judged the rest)
    * - every active beam closing its set back to back with a full list, a trigger on every record
      - ``top_measure.test_trigger_latency_worst``
      - trigger FIFO full while lists of other beams are still coming
+   * - interference in both beams at one time over overlapping trials, beam 0's list first in one period and beam
+       1's in the other, beside a pulse in beam 0 alone 40 raw samples later, in the flag and the drop mode
+     - ``top_coin.test_interference_flagged``, ``test_interference_dropped``
+     - each mode
+   * - a pulse in one beam only, and pulses of the other beam one trial beyond the widened trial range or 24 raw
+       samples later
+     - ``top_coin.test_single_beam_pulse_not_flagged``
+     - none (the test asserts that no record is flagged)
+   * - beam 1 made of beam 0's samples moved exactly ``COIN_TIME`` later and ``2 * COIN_TRIAL`` trials up, and a
+       second pair one trial further apart
+     - ``top_coin.test_rule_edges``
+     - none (the test asserts that the copy is exactly 16 raw samples late, the first pair flagged and the second
+       not)
+   * - a coincident pair whose beam 0 cluster is carried into the next list and whose partner is not
+     - ``top_coin.test_carried_partner``
+     - none (the test asserts that the later record is flagged and the judged partner is not)
+   * - an active beam whose data stop for five periods while the other fills the record store, with the ring's
+       write address channel held low for 5,000 clocks
+     - ``top_coin.test_stopped_beam``
+     - a forced judgement
+   * - a disable with lists waiting on the other beam and a carried cluster, which leave partial where their rule
+       does not hold
+     - ``top_coin.test_disable_with_waiting_lists``
+     - a drain with waiting lists
+   * - the same mixed traffic in the off, flag and drop modes, each compared with a second model that has
+       coincidence off
+     - ``top_coin.test_mode_off``, ``test_mode_flag``, ``test_mode_drop``
+     - each mode, a key expiry
+   * - the trigger veto in both beam orders, with a lone bright pulse in the later beam, in the flag and the drop
+       mode
+     - ``top_coin.test_trigger_veto``, ``test_trigger_veto_dropped``
+     - the veto
+   * - a ring of eight records left full in the flag mode, so that judged lists are dropped
+     - ``top_coin.test_full_ring``
+     - list dropped
+   * - a key that has not expired, whose integer time equals a new record's modulo 2\ :sup:`32`, with the set
+       indices 2\ :sup:`32` raw samples apart
+     - ``top_coin.test_key_older_than_window``
+     - none (the test asserts that the two times differ by exactly 2\ :sup:`32` and that neither record is flagged)
+   * - a second run over the same set indices after idle, with a pulse on a key the first run left and a pair whose
+       beam 1 list comes first
+     - ``top_coin.test_new_run_after_idle``
+     - none (the test asserts that the pulse is not flagged and the pair is)
+   * - coincidence registers: reset values, out-of-range values, writes while enabled, under traffic and while
+       draining
+     - ``top_coin.test_coincidence_registers``
+     - SLVERR for each rule
+   * - a key store filled by one beam while the other is silent, one key past its room, then the silent beam's
+       list on the freed key and on the next key of the same list
+     - ``top_coin.test_key_store_room``
+     - none (the test asserts the number of keys, and that only the pulse on the stored key is flagged)
+   * - the veto with the trigger stream held until the trigger FIFO overflows
+     - ``top_coin.test_veto_with_stalled_triggers``
+     - the veto
+   * - a reset while a list waits on the other beam, then a run over the same set indices
+     - ``top_coin.test_reset_with_waiting_lists``
+     - none (the test asserts that the waiting list never reached the ring, that the pulse on the old key is not
+       flagged and that the new pair is)
 
 Measurements
 ------------
@@ -169,6 +255,13 @@ The tau target is measured on the large build. The small build has a single scat
 is bounded on both sides by the grid, and the tau holder cannot correct a finer level's estimate there.
 ``model.test_tau_study`` measures the tau choice of both builds in the reference model alone, over pulses at every
 level, width, tau state and sub-sample phase, and the small build's figure is listed among the known issues.
+
+``make test-top_coin_large`` prints the trigger and list latencies with coincidence on, on the large build. The
+list latency is counted from the close of the set whose pass let the list be judged to the list's last ring write
+response, and lists judged at the drain are not timed. On seeds 631, 641 and 651 (flag, drop, stopped beam) the worst
+trigger came 637, 645 and 631 clocks after its set closed (limit 4,096), and the worst list 786, 745 and 694 clocks
+after the close that completed its judgement (limit one block period, 25,165,824 clocks). The traffic is light, so
+these figures say little about a loaded block.
 
 Context records and storms
 --------------------------
@@ -188,6 +281,127 @@ that the specification allows. The first case links everything into a few large 
 link of zero, which keeps the table full and closes an entry early for most candidates. Few lists come out of either,
 so the record comparison is short, and the weight of these cases is on the counters and on the datapath slowing down
 without a loss.
+
+Cross-beam coincidence
+----------------------
+
+The coincidence tests (``top_coin``) run the small build with both beams active and eight trials a beam (nine in
+``test_rule_edges`` and all sixteen in ``test_stopped_beam``), and compare the ring, the triggers and every counter with
+the model, as the other top-level tests do. Beside that, each case checks from the ring alone what its stimulus was
+built for: the mask and interference bit of the records it placed, the header counts against the records that follow,
+and the four coincidence counters against the headers. A case whose stimulus misses its situation (a cluster that was
+not carried, a copy that is not where it was put) fails rather than passes.
+
+Most pulses are placed by hand over one or three adjacent trials and at least 146 raw samples before the block end,
+so that they are not carried. Where a test needs exact times, beam 1 is built from beam 0's samples. Every beam-1
+series gets the blocks of one beam-0 series a fixed number of trials away, and in the period with the pulses they are
+rolled late by a multiple of 8 raw samples. Both series then hold the same statistics and history, so beam 1's
+clusters are beam 0's moved by exactly that much. ``test_rule_edges`` puts a pair exactly on ``COIN_TIME`` and
+``2 * COIN_TRIAL`` this way, and ``test_key_older_than_window`` a pair whose integer times are 2\ :sup:`32` apart.
+
+The trigger stream is always ready in these tests, so a trigger leaves in the clock in which it is offered, except in
+``test_veto_with_stalled_triggers``, which holds it until the trigger FIFO overflows and prints its trigger latency
+without the limit. Every case prints two latencies. The trigger latency runs from the clock in which the last beat of
+the trigger's block set is accepted to the trigger's second beat, and must stay within 4,096 clocks. The list latency
+runs from the close of the block set that completes the list's judgement to the list's last write response. That set is
+the latest of the list's own set and, for every other active beam, that beam's first set at or above the list's index.
+In the flag and drop modes the list latency must stay within the small build's block period (256 raw samples at 64 us,
+6,291,456 clocks). Flush lists and partial lists have no such set and are not timed.
+
+The mode tests run one mixed traffic three times. A second model with coincidence off takes the same beats. The off
+mode must equal it bit for bit, the flag mode must equal it once the coincidence fields are cleared, and every list of
+the drop mode must be its list less the removed records.
+
+The latencies below were printed by ``make test-top_coin`` on the simulator, with every case passing. Set closes in
+these tests follow each other as fast as the stream allows, so the list latency is mostly the pipeline behind the
+last block of the completing set. The one long list latency is beam 1's second list in
+``test_disable_with_waiting_lists``, whose rule held after its own pass but which waited behind a partial list until
+the drain, about 4,000 clocks later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - case
+     - worst trigger latency (limit 4,096)
+     - worst list latency (limit 6,291,456)
+     - partial lists, flush lists left out
+   * - ``test_interference_flagged``
+     - 591 of 6
+     - 630 of 8
+     - 0
+   * - ``test_interference_dropped``
+     - 591 of 6
+     - 627 of 8
+     - 0
+   * - ``test_single_beam_pulse_not_flagged``
+     - 592 of 6
+     - 632 of 10
+     - 0
+   * - ``test_rule_edges``
+     - 586 of 4
+     - 628 of 6
+     - 0
+   * - ``test_carried_partner``
+     - 581 of 2
+     - 610 of 8
+     - 0
+   * - ``test_stopped_beam``, beam 0's sets at least 7,680 clocks apart, the ring stalled for 5,000
+     - 612 of 24
+     - 719 of 9
+     - 2
+   * - ``test_disable_with_waiting_lists``
+     - 588 of 3
+     - 4,406 of 4
+     - 1
+   * - ``test_mode_off``
+     - 583 of 13
+     - 587 of 8
+     - 0
+   * - ``test_mode_flag``
+     - 605 of 13
+     - 650 of 8
+     - 0
+   * - ``test_mode_drop``
+     - 605 of 13
+     - 642 of 8
+     - 0
+   * - ``test_trigger_veto``
+     - 586 of 4
+     - 627 of 8
+     - 0
+   * - ``test_trigger_veto_dropped``
+     - 586 of 4
+     - 623 of 8
+     - 0
+   * - ``test_full_ring``, six of ten lists dropped
+     - 597 of 12
+     - 626 of 4
+     - 0
+   * - ``test_key_older_than_window``
+     - 588 of 4
+     - 623 of 7
+     - 0
+   * - ``test_new_run_after_idle``, first and second run
+     - 574 of 1, 585 of 3
+     - 607 of 4, 623 of 4
+     - 0
+   * - ``test_coincidence_registers``
+     - 581 of 2
+     - 614 of 4
+     - 1
+   * - ``test_reset_with_waiting_lists``, after the reset
+     - 585 of 3
+     - 622 of 4
+     - 0
+   * - ``test_key_store_room``
+     - 625 of 35
+     - 803 of 3
+     - 9
+   * - ``test_veto_with_stalled_triggers``
+     - not timed, the stream was held
+     - 681 of 10
+     - 0
 
 Formal proofs
 -------------
@@ -323,6 +537,9 @@ was:
        flipped-bit case passed once on the Verilator model without coverage, and the storm cases were not run there.
    * - unit tests
      - every small-build unit test, and ``unit_peak_large``, which adds the peak detector's large-build lines
+   * - ``top_coin``
+     - ``test_coincidence_registers``, ``test_rule_edges``, ``test_key_older_than_window``, chosen as its shortest
+       cases and not from coverage data
 
 ``top_swap`` was written after the data was taken, and it runs on the simulator alone until its coverage has been
 measured. In the data, the 52 runs hit 2,252 points, and the kept runs hit every one of them. ``unit_peak_large`` was not on

@@ -17,6 +17,15 @@ top_reset_SRCS   :=
 top_reset_VERILATOR := 1
 top_reset_SPLIT     := 1
 
+TESTS += top_coin_reset
+top_coin_reset_TOP    := mfb_top
+top_coin_reset_MODULE := test_top_coin_reset
+top_coin_reset_DIR    := dv/tb
+top_coin_reset_BUILD  := small
+top_coin_reset_SRCS   :=
+top_coin_reset_VERILATOR := 0
+top_coin_reset_SPLIT     := 1
+
 TESTS += top_traffic
 top_traffic_TOP    := mfb_top
 top_traffic_MODULE := test_top_traffic
@@ -34,6 +43,15 @@ top_random_BUILD  := small
 top_random_SRCS   :=
 top_random_VERILATOR := 0
 top_random_SPLIT     := 1
+
+TESTS += top_coin_random
+top_coin_random_TOP    := mfb_top
+top_coin_random_MODULE := test_top_coin_random
+top_coin_random_DIR    := dv/tb
+top_coin_random_BUILD  := small
+top_coin_random_SRCS   :=
+top_coin_random_VERILATOR := 0
+top_coin_random_SPLIT     := 1
 
 TESTS += top_corner
 top_corner_TOP    := mfb_top
@@ -103,6 +121,15 @@ top_large_VERILATOR := 1
 top_large_VERILATOR_CASES := test_large_short_traffic
 top_large_SPLIT     := 1
 
+TESTS += top_coin_large
+top_coin_large_TOP    := mfb_top
+top_coin_large_MODULE := test_top_coin_large
+top_coin_large_DIR    := dv/tb
+top_coin_large_BUILD  := large
+top_coin_large_SRCS   :=
+top_coin_large_VERILATOR := 0
+top_coin_large_SPLIT     := 1
+
 TESTS += top_storm
 top_storm_TOP    := mfb_top
 top_storm_MODULE := test_top_storm
@@ -111,3 +138,13 @@ top_storm_BUILD  := small
 top_storm_SRCS   :=
 top_storm_VERILATOR := 0
 top_storm_SPLIT     := 1
+
+TESTS += top_coin
+top_coin_TOP    := mfb_top
+top_coin_MODULE := test_top_coin
+top_coin_DIR    := dv/tb
+top_coin_BUILD  := small
+top_coin_SRCS   :=
+top_coin_VERILATOR := 1
+top_coin_VERILATOR_CASES := test_coincidence_registers test_rule_edges test_key_older_than_window
+top_coin_SPLIT     := 1
