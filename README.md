@@ -330,7 +330,7 @@ Matched-filter bank:
   pass their end, and 15 of the unit's 56 register file macros are never written. Their read address drives 40
   macros and is the unit's worst path at the timer (58 ps) until placement buffers it.
 - No coincidence case has run on a netlist. The gate-level runs cover reset and one traffic test with the coincidence
-  mode off. The cases of `top_coin` simulate 55 to 224 us (72 to 84 us for the flag and drop cases), against 18 us for
+  mode off. The cases of `top_coin` simulate 55 to 224 us (72 to 85 us for the flag and drop cases), against 18 us for
   `test_single_series`, which takes 30 to 45 minutes on the small netlist, so one of them would take two hours or
   more there.
 
