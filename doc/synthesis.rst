@@ -94,13 +94,13 @@ includes the RAM macros. The last column counts the logic cells on the unit's wo
 ``mfb_regs`` is the AXI4-Lite slave and register file alone, and its control and counters (``mfb_regs_ctrl``,
 ``mfb_regs_count``) are counted in the whole block. In both builds the port-to-port report finds no path.
 
-Since release 1.0 the clustering unit, the normalizer and the top-K unit have changed (see Timing cuts, Area and
-Top-K below). The table compares them with release 1.0, whose figures are those that this document gave for it. Its
-columns marked now are from the release 1.1 runs, on the tree with all three changes and before the coincidence unit
-(354,256 cells small and 617,432 large). A rerun of ``make synth SYNTH_BUILD=large`` on the release
-1.0 tree gave the same large-build figures (787,032 cells, -49 ps), and the small build's were not run again. The
-timer's slack of the normalizer's slice products, read from the list of endpoints of runs with the new normalizer,
-went from 18 to 290 ps in the large build and from 26 to 327 ps in the small one.
+Since release 1.0 the clustering unit, the normalizer and the top-K unit have changed (see Timing cuts, Area and Top-K
+below). The table compares them with release 1.0, whose figures are those that this document gave for it. Its columns
+marked now are from the release 1.1 runs, on the tree with all three changes and before the coincidence unit (354,256
+cells small and 617,432 large). A rerun of ``make synth SYNTH_BUILD=large`` on the release 1.0 tree gave the same
+large-build figures (787,032 cells, -49 ps), and the small build's were not run again. The timer's slack of the
+normalizer's slice products, read from the list of endpoints of runs with the new normalizer, went from 18 to 290 ps
+in the large build and from 26 to 327 ps in the small one.
 
 ===========  =====  ============  ===========  =================  =================  ==================================
 unit         build  cells in 1.0  cells now    slack in 1.0 (ps)  slack now (ps)     make target
@@ -137,12 +137,11 @@ net, and the unit's own layout (below) meets setup with 618 ps (small) and 646 p
 counters' worst path in the small build starts in ``mfb_coin`` (``u_coin.cnt_drop[0]`` into a counter of
 ``mfb_regs_count``, 464 ps).
 
-Compared with the release 1.1 runs, the small build gained 35,992 cells. The coincidence unit is 30,697 of them,
-and most of the rest (4,362) is in ``mfb_clus``, whose RTL did not change. The worst slack at the
-timer went from 104 to 38 ps (small, ``mfb_topk`` both times) and from 66 to 36 ps (large, ``mfb_norm`` both times).
-Neither unit changed, and the worst paths move by up to about 100 ps from run to run (see Timing cuts), so these
-margins are run-to-run variation. Each build was synthesized once on this tree, and both met the clock, so neither
-was run again.
+Compared with the release 1.1 runs, the small build gained 35,992 cells. The coincidence unit is 30,697 of them, and
+most of the rest (4,362) is in ``mfb_clus``, whose RTL did not change. The worst slack at the timer went from 104 to
+38 ps (small, ``mfb_topk`` both times) and from 66 to 36 ps (large, ``mfb_norm`` both times). Neither unit changed,
+and the worst paths move by up to about 100 ps from run to run (see Timing cuts), so these margins are run-to-run
+variation. Each build was synthesized once on this tree, and both met the clock, so neither was run again.
 
 Timing cuts
 -----------
@@ -230,9 +229,9 @@ mask store               ``mfb_coin``     512 of 9 bits (large)                 
 
 The small build holds 21 macros (five 128x64 and five 256x32 RAMs, five 64x64 and six 32x46 register files) and the
 large build 101 (eight 2048x39 and twenty-six 256x32 RAMs, 61 64x64 and six 32x46 register files). The coincidence
-unit has six of the small build's and 56 of the large build's. The small build's top-K record store (2,048 bits),
-the coincidence key store (4,096 bits) and mask store (288 bits) stay in flops. The carry store, the member log and the trace regions are single-ported because
-each is either written or read at any one time.
+unit has six of the small build's and 56 of the large build's. The small build's top-K record store (2,048 bits), the
+coincidence key store (4,096 bits) and mask store (288 bits) stay in flops. The carry store, the member log and the
+trace regions are single-ported because each is either written or read at any one time.
 
 Every other array over 4,096 bits is read in parallel every clock and stays in flops. The figures are the flop bits
 that synthesis kept, from its register record of the large build.
@@ -254,11 +253,11 @@ Units out of proportion
 
 Two units hold far more logic than their throughput asks for.
 
-* ``mfb_clus`` is 168,172 cells in the small build and 228,860 in the large one (47% and 37% of the block). The
+* ``mfb_clus`` is 172,534 cells in the small build and 225,600 in the large one (44% and 34% of the block). The
   serial fold replaced the merge tree, whose nodes held 27,528 flop bits, so the unit shrank from 376,503 cells in the
   small build, and the relative times took it down from 241,956 (see Area). Most of what is left is the table's
   entries, their 64-way multiplexers and parallel match, and the member log's owner tags with their comparators.
-* ``mfb_norm`` is 72,711 cells and 23,009 flops in the small build (85,111 and 26,801 in the large one). Its 32-input
+* ``mfb_norm`` is 72,532 cells and 23,009 flops in the small build (85,982 and 26,801 in the large one). Its 32-input
   sort network is pipelined at every level, yet it sorts only twice per level and series block, twelve times in
   some 2,000 clocks in the large build. A network that reuses one level of compare-exchange cells over several clocks
   would do.
@@ -316,26 +315,26 @@ from the macro's read data to ``u_fifo.out_head[39]`` with 245 ps of clock skew 
 repairs hold with a margin of 60 ps in that unit alone.
 
 Every unit in the two tables has every net routed, no router DRC violation, no negative setup or hold slack at either
-corner, and a routed netlist that the equivalence checker proved equal to the RTL. The rows marked with a hash are
-the units that the coincidence unit added or changed, and they were laid out on this tree by ``make pnr
+corner, and a routed netlist that the equivalence checker proved equal to the RTL. The rows marked with a hash are the
+units that the coincidence unit added or changed, and they were laid out on this tree by ``make pnr
 PNR_UNITS="mfb_coin mfb_out mfb_regs mfb_regs_ctrl mfb_regs_count"`` and the same with ``PNR_BUILD=large``, one unit
 at a time with four threads, and counted after layout without fill and tap cells. The large build's ``mfb_coin`` is
-past 40,000 cells (44,432 in synthesis) and, like every unit, is laid out alone and at full size. It took about
-eight minutes from synthesis to the equivalence verdict in each build, and the other four units one to three minutes
-each. ``mfb_out``, ``mfb_regs_ctrl`` and ``mfb_regs_count`` read no build parameter, so both builds synthesize them to
-the same netlist and their rows agree. The coincidence unit needed no layout setting of its own, because its
-register file macros are among those that ``config.mk`` already lists. Every other row
-keeps the result of an earlier run, on RTL that has not changed since in its unit. The rows marked with an asterisk
-were laid out after the third round of timing cuts and the context check word, and their cell column is the unit's
-synthesized count. The ``mfb_topk`` rows were laid out again on the folded unit by ``make pnr PNR_UNITS=mfb_topk`` and
-``make pnr PNR_BUILD=large PNR_UNITS=mfb_topk``, one run each. The other rows are from earlier runs, counted after
-layout without fill and tap cells, on RTL that has not changed since in those units. The ``mfb_clus`` and
-``mfb_norm`` rows of both builds, marked with a plus, were laid out again on their RTL after the fourth round of cuts
-and the relative times, by ``make pnr PNR_UNITS="mfb_clus mfb_norm"`` and ``make pnr PNR_BUILD=large
-PNR_UNITS=mfb_clus`` and ``PNR_UNITS=mfb_norm``, one run each, with the cell column the unit's synthesized count.
-All four passed every check, and the equivalence checker found each routed netlist equal to the RTL. Release 1.0's
-layouts of those units had 243,703 and 301,276 cells and 352.14 and 307.15 ps of setup slack at the slow corner
-(``mfb_clus``, small and large), and 72,302 and 85,105 cells and 493.77 and 441.61 ps (``mfb_norm``).
+past 40,000 cells (44,432 in synthesis) and, like every unit, is laid out alone and at full size. It took about eight
+minutes from synthesis to the equivalence verdict in each build, and the other four units one to three minutes each.
+``mfb_out``, ``mfb_regs_ctrl`` and ``mfb_regs_count`` read no build parameter, so both builds synthesize them to the
+same netlist and their rows agree. The coincidence unit needed no layout setting of its own, because its register file
+macros are among those that ``config.mk`` already lists. Every other row keeps the result of an earlier run, on RTL
+that has not changed since in its unit. The rows marked with an asterisk were laid out after the third round of timing
+cuts and the context check word, and their cell column is the unit's synthesized count. The ``mfb_topk`` rows were
+laid out again on the folded unit by ``make pnr PNR_UNITS=mfb_topk`` and ``make pnr PNR_BUILD=large
+PNR_UNITS=mfb_topk``, one run each. The other rows are from earlier runs, counted after layout without fill and tap
+cells, on RTL that has not changed since in those units. The ``mfb_clus`` and ``mfb_norm`` rows of both builds, marked
+with a plus, were laid out again on their RTL after the fourth round of cuts and the relative times, by ``make pnr
+PNR_UNITS="mfb_clus mfb_norm"`` and ``make pnr PNR_BUILD=large PNR_UNITS=mfb_clus`` and ``PNR_UNITS=mfb_norm``, one
+run each, with the cell column the unit's synthesized count. All four passed every check, and the equivalence checker
+found each routed netlist equal to the RTL. Release 1.0's layouts of those units had 243,703 and 301,276 cells and
+352.14 and 307.15 ps of setup slack at the slow corner (``mfb_clus``, small and large), and 72,302 and 85,105 cells
+and 493.77 and 441.61 ps (``mfb_norm``).
 
 ================  =======  ==========  ==========  ========  ==========  ========
 unit              cells    area (um2)  setup WC    hold WC   setup BC    hold BC

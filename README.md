@@ -298,7 +298,7 @@ Matched-filter bank:
   heavily loaded machine it takes three to seven minutes, so each proof has fifteen minutes before it fails.
 - m31 is proved equivalent by a SymbiYosys miter from reset, not by eqy or mcy. eqy matches the two designs register
   by register and cannot prove a changed reset value.
-- The filter's split multiply costs about 30% more cells in `mfb_fir` (51,378 small, 211,376 large).
+- The filter's split multiply costs about 30% more cells in `mfb_fir` (51,373 small, 210,287 large).
 - `mfb_clus` and `mfb_norm` hold far more logic than their rates need (figures in `doc/synthesis.rst`). The
   clustering's member log keeps 1,024 owner tags in flops, and its best member's 68-bit time could become an offset.
 - The clustering unit keeps times as offsets from the set's index and trusts the time unit to keep every candidate
