@@ -632,8 +632,14 @@ that the control outputs are unknown before any reset (all 16 were), holds reset
 every control output (valid, ready and ``irq`` of each port) to be known on every one of the next 200 clocks. It
 passes. ``gls_traffic`` runs the top-level test ``test_single_series`` on the same netlist, with its scoreboard
 against the reference model, and passes: 7 lists and 5 triggers equal to the model's. Both ran on the netlist of the
-``make synth`` run in the tables above. ``gls_traffic`` took 45 minutes on a machine busy with other runs, and 29
-minutes in an earlier run of release 1.0 on a quieter one.
+``make synth`` run in the tables above, which holds the coincidence unit. Its mode is off after reset, and neither test
+turns it on. ``gls_traffic`` took 40 minutes on this netlist, 45 minutes on release 1.1's on a machine busy with other
+runs, and 29 minutes in an earlier run of release 1.0 on a quieter one, so the gate-level tests have a timeout of
+their own (``GLS_TIMEOUT``, 80 minutes).
+
+No case with the coincidence mode on has run at gate level. The cases of ``top_coin`` simulate 55 to 224 us of the
+bank's time, against 18 us for ``test_single_series``, so even the shortest would take about two hours on the
+netlist.
 
 The controller has targets of its own. ``make gls-vrb`` runs its small build's netlist from
 ``make synth SYNTH_TOP=mfb_vrb`` the same way. ``gls_vrb_reset`` runs the same reset check on the controller's 14

@@ -182,7 +182,7 @@ printed by the make target beside it, on the tree as submitted.
 | layout of every unit alone, both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | 15 of 15 small-build units and 15 of 15 large-build units pass, each laid out alone at full size (the large `mfb_coin` is past 40,000 cells); `mfb_coin`, `mfb_out`, `mfb_regs`, `mfb_regs_ctrl` and `mfb_regs_count` laid out on this tree, the other units in earlier runs on RTL that has not changed since | `make pnr`, `make pnr PNR_BUILD=large` (on this tree with `PNR_UNITS="mfb_coin mfb_out mfb_regs mfb_regs_ctrl mfb_regs_count"`) |
 | layout of `mfb_coin` alone, small and large build | every net routed, no DRC violation, no negative setup or hold slack | 36,444 and 58,864 cells, 5,830 and 21,003 um²; setup slack 617.95 and 645.93 ps at the slow corner, hold slack 15.73 and 13.43 ps at the fast corner; equal to the RTL | `make pnr PNR_UNITS=mfb_coin`, the same with `PNR_BUILD=large` |
 | gate level, small build netlist started from unknowns | every control output known after reset | 16 of 16 control outputs unknown before reset and known on every one of the 200 clocks after it | `make gls` (`gls_reset`) |
-| gate level, small build netlist, one top-level test | passes | `test_single_series` passes, 7 lists and 5 triggers equal to the model | `make gls` (`gls_traffic`) |
+| gate level, small build netlist, one top-level test | passes | `test_single_series` passes with the coincidence unit in the netlist and its mode off, 7 lists and 5 triggers equal to the model | `make gls` (`gls_traffic`) |
 | Murphi models of the context ordering | no error, no deadlock | 2 of 2 | `make model` |
 
 ### Voltage ring-buffer controller
@@ -265,7 +265,10 @@ that it adds or changes and the gate-level runs were made again on this tree:
 - `make pnr PNR_UNITS="mfb_coin mfb_out mfb_regs mfb_regs_ctrl mfb_regs_count"` and the same with `PNR_BUILD=large`,
   one unit at a time. All ten layouts pass every check and are equal to their RTL.
 - `make gls` on the small netlist of that `make synth` run. `gls_reset` passes, with all 16 control outputs unknown
-  before reset and known on every one of the 200 clocks after it.
+  before reset and known on every one of the 200 clocks after it. `gls_traffic` passes, with 7 lists and 5 triggers
+  equal to the model's, in 40 minutes.
+  That run used the reference model and testbench from before the model's coincidence stage, and a run with the
+  present ones had not finished.
 
 ## Known issues
 
