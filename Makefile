@@ -365,8 +365,8 @@ synth-%:
 # alone with the block's constraints, laid out at both corners, checked from the flow's
 # reports and proved equal to its RTL.
 PNR_BUILD ?= small
-PNR_UNITS ?= mfb_topk mfb_sel mfb_dec mfb_time mfb_ingest mfb_ctx mfb_out mfb_regs mfb_regs_ctrl mfb_regs_count \
-  mfb_peak mfb_fir mfb_norm mfb_clus $(VRB_PNR_UNITS)
+PNR_UNITS ?= mfb_topk mfb_sel mfb_dec mfb_time mfb_ingest mfb_ctx mfb_coin mfb_out mfb_regs mfb_regs_ctrl \
+  mfb_regs_count mfb_peak mfb_fir mfb_norm mfb_clus $(VRB_PNR_UNITS)
 VRB_PNR_UNITS := mfb_vrb_in mfb_vrb_wr mfb_vrb_trig mfb_vrb_rd mfb_vrb_dump mfb_vrb_regs
 NUM_CORES ?= 4
 # The flow's make always runs serially, even under make -j. Its rule for the floorplan's
@@ -409,6 +409,8 @@ pnr-%:
 # Registers start unknown, and the cells' own models run without timing.
 # GLS_NETLIST, when set, takes the place of the top's netlist from make synth.
 GLS_NETLIST ?=
+# The traffic test takes 30 to 45 minutes on the netlist, far past the timeout of a test on the RTL
+GLS_TIMEOUT ?= 4800
 GLS_CELL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 # $(1) top
 gls_netlist = $(or $(GLS_NETLIST),$(BUILD)/synth/small/$(1)/netlist.v)
@@ -447,7 +449,7 @@ gls_%:
 	@test -s $(call gls_netlist,$($@_TOP)) || { echo "no netlist at $(call gls_netlist,$($@_TOP)):" \
 	    "run make synth first"; exit 1; }; \
 	  $(call cocotb_env,$@,$(CURDIR)/$(BUILD)/gls/$@/results.xml) COCOTB_TEST_FILTER=$($@_FILTER) \
-	  timeout $(TEST_TIMEOUT) $(call gls_command,$($@_TOP),$(call gls_sources,$($@_TOP))) \
+	  timeout $(GLS_TIMEOUT) $(call gls_command,$($@_TOP),$(call gls_sources,$($@_TOP))) \
 	  > $(BUILD)/gls/$@/sim.log 2>&1; result=$$?; \
 	  $(RESULTS) check --name $@ --results $(BUILD)/gls/$@/results.xml --exit $$result \
 	    --log $(BUILD)/gls/$@/sim.log --known $(KNOWN_FAILURES) --out $(SUMMARY)/$@.tsv

@@ -176,12 +176,14 @@ printed by the make target beside it, on the tree as submitted.
 | candidates per series-block in the dense top-level storm, small build | at most 240 (the specification's bound) | 228.5, nothing lost or duplicated | `make test-top_storm` |
 | bank swaps with the stream flowing, first header of a set within three clocks of the swap response | bank by the clock rule, lists equal to the model | 5 of 5 swaps, lists, triggers and counters equal to the model | `make test-top_swap` |
 | bank swaps around a header that ends a block short, and one held while disabled | bank of the block's start, lists equal to the model | both sets on the new bank, lists, triggers and counters equal to the model | `make test-top_swap` |
-| synthesis, small build, slow corner, 2,604 ps | no negative slack | 354,256 cells, 56,923 um², 15 RAM macros; the timer meets the clock with 104 ps to spare (`mfb_topk`), the layout estimate with 72 ps | `make synth` |
-| synthesis, large build, slow corner, 2,604 ps | no negative slack | 617,432 cells, 128,715 um², 45 RAM macros; the timer meets the clock with 66 ps to spare (`mfb_norm`), the layout estimate with 100 ps | `make synth SYNTH_BUILD=large` |
-| `mfb_clus` and `mfb_topk` cells, small and large build | what their rates need | `mfb_clus` 168,172 and 228,860 (241,956 and 300,929 in release 1.0), `mfb_topk` 9,830 and 13,066 (20,657 and 111,207) | `make synth`, `make synth SYNTH_BUILD=large` |
-| layout of every unit alone, both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | 14 of 14 small-build units and 14 of 14 large-build units pass, each laid out alone at full size | `make pnr`, `make pnr PNR_BUILD=large` |
+| synthesis, small build, slow corner, 2,604 ps | no negative slack | 390,248 cells, 62,510 um², 21 RAM macros; the timer meets the clock with 38 ps to spare (`mfb_topk`), the layout estimate with 33 ps (`mfb_clus`) | `make synth` |
+| synthesis, large build, slow corner, 2,604 ps | no negative slack | 659,244 cells, 147,964 um², 101 RAM macros; the timer meets the clock with 36 ps to spare (`mfb_norm`), the layout estimate with 110 ps (`mfb_clus`) | `make synth SYNTH_BUILD=large` |
+| `mfb_clus` and `mfb_topk` cells, small and large build | what their rates need | `mfb_clus` 172,534 and 225,600 (241,956 and 300,929 in release 1.0), `mfb_topk` 9,814 and 12,932 (20,657 and 111,207) | `make synth`, `make synth SYNTH_BUILD=large` |
+| `mfb_coin` in the whole block, small and large build | no negative slack | 30,697 and 44,432 cells, 5,090 and 19,453 um², 6 and 56 RAM macros; worst path at the timer 257 ps (pass window subtract) and 58 ps (record store read address) | `make synth`, `make synth SYNTH_BUILD=large` |
+| layout of every unit alone, both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | 15 of 15 small-build units and 15 of 15 large-build units pass, each laid out alone at full size (the large `mfb_coin` is past 40,000 cells); `mfb_coin`, `mfb_out`, `mfb_regs`, `mfb_regs_ctrl` and `mfb_regs_count` laid out on this tree, the other units in earlier runs on RTL that has not changed since | `make pnr`, `make pnr PNR_BUILD=large` (on this tree with `PNR_UNITS="mfb_coin mfb_out mfb_regs mfb_regs_ctrl mfb_regs_count"`) |
+| layout of `mfb_coin` alone, small and large build | every net routed, no DRC violation, no negative setup or hold slack | 36,444 and 58,864 cells, 5,830 and 21,003 um²; setup slack 617.95 and 645.93 ps at the slow corner, hold slack 15.73 and 13.43 ps at the fast corner; equal to the RTL | `make pnr PNR_UNITS=mfb_coin`, the same with `PNR_BUILD=large` |
 | gate level, small build netlist started from unknowns | every control output known after reset | 16 of 16 control outputs unknown before reset and known on every one of the 200 clocks after it | `make gls` (`gls_reset`) |
-| gate level, small build netlist, one top-level test | passes | `test_single_series` passes, 7 lists and 5 triggers equal to the model | `make gls` (`gls_traffic`) |
+| gate level, small build netlist, one top-level test | passes | `test_single_series` passes with the coincidence unit in the netlist and its mode off, 7 lists and 5 triggers equal to the model | `make gls` (`gls_traffic`) |
 | Murphi models of the context ordering | no error, no deadlock | 2 of 2 | `make model` |
 
 ### Voltage ring-buffer controller
@@ -263,6 +265,17 @@ These were not run:
   sizes).
 - Timing of a path between two units as a whole, since every unit is laid out alone against the port budgets.
 
+With the coincidence unit in place between top-K and the ring writer, the bank's synthesis, the layouts of the units
+that it adds or changes and the gate-level runs were made again on this tree:
+
+- `make synth` and `make synth SYNTH_BUILD=large`, once each. Both meet the clock at the timer and in the estimate.
+- `make pnr PNR_UNITS="mfb_coin mfb_out mfb_regs mfb_regs_ctrl mfb_regs_count"` and the same with `PNR_BUILD=large`,
+  one unit at a time. All ten layouts pass every check and are equal to their RTL.
+- `make gls` on the small netlist of that `make synth` run. `gls_reset` passes, with all 16 control outputs unknown
+  before reset and known on every one of the 200 clocks after it. `gls_traffic` passes, with 7 lists and 5 triggers
+  equal to the model's, in 40 minutes. That run used the reference model and testbench from before the model's
+  coincidence stage, and a run with the present ones had not finished.
+
 ## Known issues
 
 Each line is one issue and its reason. The failing tests among them are listed in `dv/known_failures.txt`, where they
@@ -294,7 +307,7 @@ Matched-filter bank:
   heavily loaded machine it takes three to seven minutes, so each proof has fifteen minutes before it fails.
 - m31 is proved equivalent by a SymbiYosys miter from reset, not by eqy or mcy. eqy matches the two designs register
   by register and cannot prove a changed reset value.
-- The filter's split multiply costs about 30% more cells in `mfb_fir` (51,378 small, 211,376 large).
+- The filter's split multiply costs about 30% more cells in `mfb_fir` (51,373 small, 210,287 large).
 - `mfb_clus` and `mfb_norm` hold far more logic than their rates need (figures in `doc/synthesis.rst`). The
   clustering's member log keeps 1,024 owner tags in flops, and its best member's 68-bit time could become an offset.
 - The clustering unit keeps times as offsets from the set's index and trusts the time unit to keep every candidate
@@ -319,6 +332,17 @@ Matched-filter bank:
   leaves the output of its reset synchronizer high, as it does on their seed. On a start that leaves it low, the
   bank's checkers see random values at the first clock edge. The system test sets the synchronizer high before its
   reset falls, and the bank's own tests do not.
+- With the coincidence unit the bank meets the clock at the timer by 38 ps (small, `mfb_topk`) and 36 ps (large,
+  `mfb_norm`), and the small build's synthesis estimate by 33 ps (`mfb_clus`). None of those units changed, and
+  synthesis moves worst paths by up to about 100 ps from run to run, so a later change anywhere can push one below
+  zero.
+- The large build's coincidence record and mask stores are built 512 slots deep for 272 records, so that no read can
+  pass their end, and 15 of the unit's 56 register file macros are never written. Their read address drives 40
+  macros and is the unit's worst path at the timer (58 ps) until placement buffers it.
+- No coincidence case has run on a netlist. The gate-level runs cover reset and one traffic test with the coincidence
+  mode off. The cases of `top_coin` simulate 55 to 224 us (72 to 85 us for the flag and drop cases), against 18 us for
+  `test_single_series`, which takes 30 to 45 minutes on the small netlist, so one of them would take two hours or
+  more there.
 
 Voltage ring-buffer controller:
 
