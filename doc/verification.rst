@@ -512,8 +512,11 @@ second round of timing cuts had changed its RTL. All of them passed on Verilator
 test (``vrb_system``) is not part of the choice (see ``doc/coverage.rst``), and it passed on Verilator before the
 cuts. Together the 144 runs hit 1,382 line points, 2,597 branch points and 47 of the 48 cover points, and the kept
 unit and reset runs alone hit 1,278, 2,404 and 17 of them. The chosen cases hit the rest. The cover point that no run
-hits is the controller's reset with a write and a read burst outstanding, which the ``vrb_reset`` cases met before the
-cuts and no longer meet. It is listed in ``dv/known_failures.txt`` until a test hits it again.
+hit is the controller's reset with a write and a read burst outstanding, which the ``vrb_reset`` cases met before the
+cuts and then missed, once the cuts had changed when the writer issues its AW.
+``vrb_reset.test_reset_in_mid_traffic`` now watches the AW, B, AR and R handshakes at the ports and resets only at a
+clock where a write burst (AW taken, B not yet) and a read burst (AR taken, last R beat not yet) are both open, so it
+hits that point again. The reset cases are kept whole, so the choice of the other cases is unchanged.
 
 The table gives each chosen case's wall time in its last run and the points that it alone hits among the chosen and
 kept runs.
@@ -999,11 +1002,12 @@ does in silicon.
    * - triggers outside the build, malformed and while disabled, and packets while disabled
      - ``vrb_input.test_trigger_drops``, ``test_packets_while_disabled``
      - none (the tests assert the drop counts)
-   * - reset in mid-traffic, reset in the middle of a packet after one, two and three whole packets, and an access
-       on every port at the first clock after reset
+   * - reset in mid-traffic with a dump under way and a write burst and a read burst open at the memory ports,
+       reset in the middle of a packet after one, two and three whole packets, and an access on every port at the
+       first clock after reset
      - ``vrb_reset.test_reset_in_mid_traffic``, ``test_resets_after_each_packet_count``,
        ``test_access_at_first_clock_after_reset``
-     - reset with a write and a read outstanding (missed since the second round of timing cuts)
+     - reset with a write and a read outstanding
    * - full-rate input with 100 cycles of write-response latency, and the packet FIFO's least free room there
      - ``vrb_rate.test_input_rate``, ``vrb_large.test_large_rates``
      -
@@ -1115,6 +1119,6 @@ Coverage
 
 The controller's cases on the present Verilator list, with its unit tests, hit 356 of the 361 line points (98.6%) and
 825 of the 838 branch points (98.4%) of the ``mfb_vrb_*`` files, both builds together (``make coverage``). They hit
-every cover point of ``mfb_vrb_plan_cover`` except the reset with a write and a read burst outstanding, which no
-controller case has hit since the second round of timing cuts (a known failure). ``rtl/mfb_vrb.v`` only connects the
-units and has no points.
+every cover point of ``mfb_vrb_plan_cover``. The reset with a write and a read burst outstanding is hit by
+``vrb_reset.test_reset_in_mid_traffic``, which waits at the memory ports for both bursts before its reset.
+``rtl/mfb_vrb.v`` only connects the units and has no points.

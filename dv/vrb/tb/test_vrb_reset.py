@@ -1,17 +1,51 @@
 """Reset in mid-traffic, and an access on every port at the first clock after reset."""
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import ClockCycles, Event, First, RisingEdge
 
 from vrb_model import VALID
 
 from vrb_bench import VrbBench, landed_ring
 
 
+def last_cycle(records, after):
+    return max((record[0] for record in records), default=after)
+
+
+async def bursts_open(env, limit):
+    """Wait for an edge after which the ports show a write burst (AW taken, its B not yet) and a read burst (AR
+    taken, its last R beat not yet) both open."""
+    trace = env.trace
+    seen = Event()
+    watching = True
+
+    def step(cycle, in_reset):
+        if not watching or in_reset:
+            return
+        start = trace.resets[-1]
+        write_open = last_cycle(trace.aw, start) > start and \
+            last_cycle(trace.aw, start) >= last_cycle(trace.b, start)
+        read_open = last_cycle(trace.ar, start) > start and \
+            last_cycle(trace.ar, start) >= last_cycle([beat for beat in trace.r if beat[3]], start)
+        if write_open and read_open:
+            seen.set()
+
+    # The check runs on the ticker after the memory has recorded this edge's handshakes, so that a B or a last R
+    # beat at the same edge is never missed. A coroutine of its own could wake before the memory at that edge.
+    env.ticker.add(step)
+    try:
+        await First(seen.wait(), ClockCycles(env.top.clk, limit))
+    finally:
+        watching = False
+    env.check_failed()
+    assert seen.is_set(), f"clock {env.cycle}: no write and read burst open together within {limit} clocks"
+
+
 @cocotb.test()
 async def test_reset_in_mid_traffic(dut):
-    """Reset lands with packets streaming, writes and reads in flight and a dump half sent. The block comes back
-    disabled with every register at its reset value, and a fresh configuration dumps cleanly."""
+    """Reset lands with packets streaming, a dump half sent, and a write burst and a read burst both open at the
+    memory ports. The block comes back disabled with every register at its reset value, and a fresh configuration
+    dumps cleanly."""
     bench = VrbBench(dut, seed=61, dump_ready=0.5)
     build = await bench.start()
     await bench.configure(f=3)
@@ -21,6 +55,7 @@ async def test_reset_in_mid_traffic(dut):
     bench.send_frames(0, range(5, 9))
     env = bench.env
     await env.wait_until(lambda: len(env.trace.dump) > 3 * build.data_beats, 20000, "a dump under way")
+    await bursts_open(env, 20000)
     await env.reset()
     await env.cycles(4)
     assert await bench.read("CTRL") == 0

@@ -226,8 +226,7 @@ its specification and the requirements ask for in both builds, and in the bank i
 shrinks the clustering and top-K units, models and tests the bank rule around short and held headers, decodes
 records by named fields in the testbench and measures the single-series case. The known-issues list below holds no
 data corruption or hang that we know of. Its misses are listed there: the tau target over its full S/N range and in
-the small build, the short CI run of the tau choice, the controller's cover point of a reset with a write and a read
-burst outstanding, and the limits of what was checked.
+the small build, the short CI run of the tau choice, and the limits of what was checked.
 
 These checks ran on the tree as submitted, on a machine of eight cores:
 
@@ -327,9 +326,6 @@ Voltage ring-buffer controller:
   `make coverage-choice` before the controller's timing cuts.
 - No test places the ring base so that a slot address carries into the upper base bits, so `rtl/mfb_vrb_wr_addr.v`
   has 8 of its 10 branch points in both builds together.
-- Since the second round of timing cuts no case resets the controller with a write and a read burst both
-  outstanding, so that cover point of the test plan is missed (`dv/known_failures.txt`). The `vrb_reset` cases met
-  it before the cuts.
 - The writer's "no tag before its data's OKAY" is proved by induction only with 4 packets in flight, and bounded at
   19 clocks from reset with the small build's 64. The reader's proof that no packet is reported valid across a
   write to its slot is bounded at 20 steps on reduced sizes (2 channels, 2 data beats, 2 reads ahead, F = 2), so it
