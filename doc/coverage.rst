@@ -118,8 +118,9 @@ the 74 chosen as above and the ``top_coin``, ``vrb_corner`` and ``unit_coin`` en
 ``coverage-covers``). The controller's reset with a write and a read burst outstanding
 (``mfb_vrb_plan_cover.c_reset_with_bursts_open``) was hit by no case, not even with every controller case run by
 ``make coverage-choice`` after the controller's second round of timing cuts. ``vrb_reset.test_reset_in_mid_traffic``
-now resets only at a clock where a write burst and a read burst are both open at the ports, and it hits that point
-once on the coverage model (its Verilator entry with ``VERILATOR_COVERAGE=1``).
+now resets only at a clock where a write burst and a read burst are both open at the ports. With it, ``make
+coverage-covers VERILATOR_COVERAGE=1`` ran the 81 entries on the coverage models, all of which passed, and all 48
+points were hit, that one once in ``vrb_reset.test_reset_in_mid_traffic``.
 
 Before ``mfb_coin`` was merged, the 74 entries gave 1,382 of 1,397 line points and 2,597 of 2,626 branch points
 (``make coverage``). Before the controller's second round of timing cuts, the previous list gave 1,359 of 1,378 and
