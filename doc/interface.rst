@@ -562,14 +562,14 @@ compare pass against the key store, which holds one key per candidate record of 
 set index, the record's integer time, its trial range and a mask. During the pass every record of the arriving list
 is compared with every key of another beam, and for each coinciding pair the key's beam goes into the new record's
 mask and the new list's beam into the key's mask. Keys of the arriving list's own beam are skipped. When the pass
-ends, the new list's keys are appended to the key store with the masks that the pass gave them. Then the beam's latest
-set index is set to the list's set index. A list that arrives later therefore sees this list's keys, and ORs its own
+ends, the new list's keys are appended to the key store in list order with the masks that the pass gave them. Then
+the beam's latest set index is set to the list's set index, even when it is lower than the one before. A list that arrives later therefore sees this list's keys, and ORs its own
 beam into their masks, up to the moment this list is judged.
 
 The key store holds ``4 * beams * K`` keys (512 in the large build, 32 in the small one) in arrival order. A key of
 beam b and set index P is expired when every other active beam has a latest set index above ``P + MFB_BLOCK`` (unsigned,
-64 bits), because no list that could coincide with it is still to come from those beams. Expiry is decided at the
-start of every compare pass, with the latest indices as they stand then. Expired keys take no part in that pass or
+64 bits, the sum taken modulo 2^64), because no list that could coincide with it is still to come from those beams.
+Expiry is decided at the start of every compare pass, with the latest indices as they stand then. Expired keys take no part in that pass or
 any later one, so their masks no longer change. When the pass ends, the expired keys at the oldest end of the store
 are freed, up to the first key of a list not yet judged. A list whose keys do not fit in the remaining room then frees
 the oldest keys of judged lists, expired or not, until they fit. Keys of a list not yet judged are never freed, and
