@@ -267,7 +267,7 @@ that it adds or changes and the gate-level runs were made again on this tree:
 - `make gls` on the small netlist of that `make synth` run. `gls_reset` passes, with all 16 control outputs unknown
   before reset and known on every one of the 200 clocks after it. `gls_traffic` passes, with 7 lists and 5 triggers
   equal to the model's, in 40 minutes. That run used the reference model and testbench from before the model's
-  coincidence stage, and a run with the present ones had not finished.
+  coincidence stage. A second run with the present ones (`make gls_traffic`) passes too, in 30 minutes.
 
 ## Known issues
 
