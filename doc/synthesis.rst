@@ -633,7 +633,7 @@ every control output (valid, ready and ``irq`` of each port) to be known on ever
 passes. ``gls_traffic`` runs the top-level test ``test_single_series`` on the same netlist, with its scoreboard
 against the reference model, and passes: 7 lists and 5 triggers equal to the model's. Both ran on the netlist of the
 ``make synth`` run in the tables above, which holds the coincidence unit. Its mode is off after reset, and neither test
-turns it on. ``gls_traffic`` took 40 minutes on this netlist, 45 minutes on release 1.1's on a machine busy with other
+turns it on. ``gls_traffic`` took 40 and 30 minutes in two runs on this netlist, 45 minutes on release 1.1's on a machine busy with other
 runs, and 29 minutes in an earlier run of release 1.0 on a quieter one, so the gate-level tests have a timeout of
 their own (``GLS_TIMEOUT``, 80 minutes).
 
