@@ -626,16 +626,16 @@ is the only run that times such paths as a whole.
 Gate level
 ----------
 
-``make gls`` runs the small build's synthesized netlist from ``make synth`` in the simulator, with the platform's
-cell models and the macro models, timing checks off, and every register starting unknown. ``gls_reset`` first checks
-that the control outputs are unknown before any reset (all 16 were), holds reset for eight clocks, and then requires
-every control output (valid, ready and ``irq`` of each port) to be known on every one of the next 200 clocks. It
-passes. ``gls_traffic`` runs the top-level test ``test_single_series`` on the same netlist, with its scoreboard
-against the reference model, and passes: 7 lists and 5 triggers equal to the model's. Both ran on the netlist of the
-``make synth`` run in the tables above, which holds the coincidence unit. Its mode is off after reset, and neither test
-turns it on. ``gls_traffic`` took 40 and 30 minutes in two runs on this netlist, 45 minutes on release 1.1's on a machine busy with other
-runs, and 29 minutes in an earlier run of release 1.0 on a quieter one, so the gate-level tests have a timeout of
-their own (``GLS_TIMEOUT``, 80 minutes).
+``make gls`` runs the small build's synthesized netlist from ``make synth`` in the simulator, with the platform's cell
+models and the macro models, timing checks off, and every register starting unknown. ``gls_reset`` first checks that
+the control outputs are unknown before any reset (all 16 were), holds reset for eight clocks, and then requires every
+control output (valid, ready and ``irq`` of each port) to be known on every one of the next 200 clocks. It passes.
+``gls_traffic`` runs the top-level test ``test_single_series`` on the same netlist, with its scoreboard against the
+reference model, and passes: 7 lists and 5 triggers equal to the model's. Both ran on the netlist of the ``make
+synth`` run in the tables above, which holds the coincidence unit. Its mode is off after reset, and neither test turns
+it on. ``gls_traffic`` took 40 and 30 minutes in two runs on this netlist, 45 minutes on release 1.1's on a machine
+busy with other runs, and 29 minutes in an earlier run of release 1.0 on a quieter one, so the gate-level tests have a
+timeout of their own (``GLS_TIMEOUT``, 80 minutes).
 
 No case with the coincidence mode on has run at gate level. The cases of ``top_coin`` simulate 55 to 224 us of the
 bank's time, against 18 us for ``test_single_series``, so even the shortest would take about two hours on the
