@@ -133,6 +133,11 @@ def command_record(args):
     detail = args.detail or ""
     if status == FAIL and args.log and not detail:
         detail = f"see {args.log}"
+    reason = known_reason(args.name, read_known(args.known)) if args.known else None
+    if status == FAIL and reason is not None:
+        status, detail = KNOWN, f"{detail}; {reason}" if detail else reason
+    elif reason is not None:
+        detail = "listed as known failure, now passes"
     rows = [(status, args.name, detail)]
     write_lines(args.out, rows, args.append)
     show(rows)
@@ -262,6 +267,7 @@ def main():
     record.add_argument("--tail", type=int, default=20)
     record.add_argument("--out", required=True)
     record.add_argument("--append", action="store_true")
+    record.add_argument("--known", default="", help="known failures, for a check that may be listed there")
 
     covers = commands.add_parser("covers", help="hits of the test plan's cover points")
     covers.add_argument("--plan", required=True, help="cover point, then what it stands for")

@@ -122,7 +122,8 @@ def main():
         return 0
     status = "pass" if killed else "fail"
     return subprocess.run(
-        RESULTS + ["record", "--name", name, "--status", status, "--detail", detail, "--out", args.out]
+        RESULTS + ["record", "--name", name, "--status", status, "--detail", detail, "--out", args.out,
+                   "--known", "dv/known_failures.txt"]
     ).returncode
 
 
