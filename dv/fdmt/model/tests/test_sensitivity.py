@@ -1,0 +1,73 @@
+"""Sensitivity of the model's FDMT to dispersed pulses against the float dedispersion with exact delays."""
+
+import numpy as np
+
+from mfb_fdmt_model import FdmtBuild, dedisperse_block, make_plan, path_terms, trial_path
+from mfb_fdmt_model.reference import float_dedisperse, pulse, snr
+
+# We compare expected S/N: the spectra carry the pulse on a flat baseline with no noise, and both sides divide by
+# the noise that SIGMA per sample would give their sums. Noise only moves both figures by the same draw, so
+# leaving it out keeps the comparison to the dedispersion itself. The pulse is large against one count, so
+# rounding to 8 bits costs well under 1%.
+BASELINE = 16
+SIGMA = 4.0
+PEAK = 200.0
+RATIO_TARGET = 0.90
+MIN_PULSES = 200
+# Band tops in channel widths, from the widest supported band (bottom at half the top) to the narrowest (0.99)
+TOP_FACTORS = (2, 3, 5, 10, 30, 100)
+# Intrinsic pulse widths in samples
+WIDTHS = (1.0, 2.0, 4.0)
+
+
+def pulses(build, rng):
+    """Every trial at every band position, widths in turn, arrivals anywhere in the block but its ends."""
+    cases = []
+    while len(cases) < MIN_PULSES:
+        for factor in TOP_FACTORS:
+            for trial in range(build.trials):
+                top = min(factor * build.channels + int(rng.integers(0, build.channels)), build.f_max)
+                arrival = float(rng.uniform(8, build.block - 8))
+                cases.append((top, trial, arrival, WIDTHS[len(cases) % len(WIDTHS)]))
+    return cases
+
+
+def measure(build, top, trial, arrival, width):
+    """Expected S/N of every trial of the model's block and of the float dedispersion at the injected trial."""
+    plan = make_plan(build.channels, build.trials, build.levels, build.block, top)
+    length = build.block + build.trials - 1
+    shape = pulse(top, build.channels, trial, arrival, 1.0, length, width)
+    spectra = np.rint(BASELINE + shape * (PEAK / shape.max())).astype(np.int64)
+
+    samples, _, _, _ = dedisperse_block(plan, spectra, build.trials, build.cache_beats)
+    around = int(np.floor(arrival))
+    found = [snr(samples[d], path_terms(trial_path(plan, d)), BASELINE, SIGMA, around) for d in range(build.trials)]
+
+    reference, terms = float_dedisperse(spectra.astype(np.float64), top, trial)
+    return found, snr(reference, terms, BASELINE, SIGMA, around)
+
+
+def sensitivity(build, cases):
+    misses = []
+    ratios = []
+    for top, trial, arrival, width in cases:
+        found, ideal = measure(build, top, trial, arrival, width)
+        peak = int(np.argmax(found))
+        ratio = found[peak] / ideal
+        ratios.append(ratio)
+        if abs(peak - trial) > 1 or ratio < RATIO_TARGET:
+            misses.append(f"F {top}, trial {trial}, width {width:g}, arrival {arrival:.2f}: peak at trial {peak}, "
+                          f"{ratio:.1%} of the float S/N")
+    return ratios, misses
+
+
+def test_sensitivity_small(capsys):
+    build = FdmtBuild.small()
+    ratios, misses = sensitivity(build, pulses(build, np.random.default_rng(28)))
+    with capsys.disabled():
+        print(f"\n{build.name} build, model: {len(ratios) - len(misses)} of {len(ratios)} pulses peak within one trial "
+              f"of the injected one with S/N at least {RATIO_TARGET:.0%} of the float dedispersion's "
+              f"(ratio min {min(ratios):.1%}, median {np.median(ratios):.1%})")
+        for miss in misses:
+            print("  miss:", miss)
+    assert not misses
