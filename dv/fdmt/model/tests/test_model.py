@@ -1,0 +1,174 @@
+"""The transaction-level model's framing, continuity, mask, drops and registers."""
+
+import numpy as np
+import pytest
+
+from mfb_fdmt_model import (ADDRESS, CUT_OVERTAKE, CUT_READ_ERROR, MASK_WINDOW, OKAY, PLAN_ROWS, SLVERR, FdmtBuild,
+                            FdmtModel, active_word, dedisperse_block, make_plan, spectrum_beats)
+
+BUILD = FdmtBuild.small()
+T = BUILD.block
+SPAN = BUILD.block + BUILD.trials - 1
+
+
+def enabled_model(top=BUILD.f_min, beams=2, fill=0):
+    model = FdmtModel(BUILD)
+    plan = make_plan(BUILD.channels, BUILD.trials, BUILD.levels, BUILD.block, top)
+    for address, data in model.load_plan(plan):
+        assert model.write(address, data) == OKAY
+    model.write(ADDRESS["ACTIVE"], active_word(beams, BUILD.trials))
+    model.write(ADDRESS["FILL"], fill)
+    assert model.write(ADDRESS["CTRL"], 1) == OKAY
+    return model, plan
+
+
+def spectra_of(seed, count):
+    return np.random.default_rng(seed).integers(0, 256, (BUILD.channels, count))
+
+
+def feed(model, beam, first, data, restart_at=()):
+    for column in range(data.shape[1]):
+        index = first + column
+        for beat in spectrum_beats(beam, index, data[:, column], index in restart_at):
+            model.beat(*beat)
+
+
+def feed_beams(model, first, datas):
+    for column in range(datas[0].shape[1]):
+        for beam, data in enumerate(datas):
+            for beat in spectrum_beats(beam, first + column, data[:, column]):
+                model.beat(*beat)
+
+
+def test_blocks_equal_the_fdmt_of_their_spectra():
+    model, plan = enabled_model()
+    datas = [spectra_of(1, 3 * T), spectra_of(2, 3 * T)]
+    feed_beams(model, 0, datas)
+    assert [(item.beam, item.block) for item in model.sets] == [(0, 0), (1, 0), (0, 1), (1, 1)]
+    for item in model.sets:
+        data = datas[item.beam][:, item.index:item.index + SPAN]
+        samples, _, _, _ = dedisperse_block(plan, data, BUILD.trials, BUILD.cache_beats)
+        assert np.array_equal(item.samples, samples)
+        assert item.first == (item.block == 0)
+    assert model.counters["CNT_SPECTRA"] == 6 * T and model.counters["CNT_SETS"] == 4
+    assert model.counters["CNT_RESTART"] == 2
+
+
+def test_first_block_after_a_mid_block_start():
+    model, _ = enabled_model(beams=1)
+    feed(model, 0, 100, spectra_of(3, 3 * T))
+    assert [(item.block, item.first) for item in model.sets] == [(1, True), (2, False)]
+
+
+def test_gap_restarts_and_drops_the_straddling_block():
+    model, _ = enabled_model(beams=1)
+    feed(model, 0, 0, spectra_of(4, T + 40))
+    feed(model, 0, 2 * T + 3, spectra_of(5, 2 * T + 20))
+    assert [(item.block, item.first) for item in model.sets] == [(0, True), (3, True)]
+    assert model.counters["CNT_GAP"] == 1 and model.counters["CNT_RESTART"] == 2
+    assert model.counters["CNT_DROP_RESTART"] == 1
+
+
+def test_restart_flag_without_a_gap():
+    model, _ = enabled_model(beams=1)
+    feed(model, 0, 0, spectra_of(6, 4 * T), restart_at={T + 5})
+    assert model.counters["CNT_GAP"] == 0 and model.counters["CNT_RESTART"] == 2
+    assert [(item.block, item.first) for item in model.sets] == [(2, True)]
+    assert model.counters["CNT_DROP_RESTART"] == 1
+
+
+def test_framing_counts():
+    model, _ = enabled_model(beams=1, fill=0x5A)
+    values = np.arange(BUILD.channels) % 256
+    beats = spectrum_beats(0, 0, values)
+    # short by tlast, then a long one, then stray beats, then a beam out of range
+    for beat in beats[:3]:
+        model.beat(beat[0], beat[1], 1 if beat is beats[2] else beat[2])
+    for beat in spectrum_beats(0, 1, values) + beats[1:3]:
+        model.beat(*beat)
+    for beat in spectrum_beats(1, 2, values):
+        model.beat(*beat)
+    counters = model.counters
+    assert (counters["CNT_SHORT"], counters["CNT_LONG"], counters["CNT_RANGE"]) == (1, 1, 1)
+    assert counters["CNT_SPECTRA"] == 2
+
+
+def test_disabled_input_is_discarded_and_counted():
+    model = FdmtModel(BUILD)
+    feed(model, 0, 0, spectra_of(7, 5))
+    assert model.counters["CNT_DISCARD"] == 5 and model.counters["CNT_SPECTRA"] == 0
+
+
+def test_mask_swap_lands_on_a_block_boundary():
+    model, plan = enabled_model(beams=1, fill=7)
+    data = spectra_of(8, 4 * T)
+    for word in range(BUILD.channels // 32):
+        assert model.write(MASK_WINDOW + 4 * word, 0xF0F0F0F0) == OKAY
+    feed(model, 0, 0, data[:, :T + 10])
+    model.write(ADDRESS["CTRL"], 0x3)
+    assert model.read(ADDRESS["STATUS"]) & 0x4
+    assert model.write(MASK_WINDOW, 0) == SLVERR
+    feed(model, 0, T + 10, data[:, T + 10:])
+    assert [item.block for item in model.sets] == [0, 2]
+    assert model.counters["CNT_DROP_SWAP"] == 1
+    masked = data[:, 2 * T:2 * T + SPAN].copy()
+    bits = [0xF0F0F0F0 >> (c % 32) & 1 for c in range(BUILD.channels)]
+    masked[np.array(bits, dtype=bool)] = 7
+    samples, _, _, _ = dedisperse_block(plan, masked, BUILD.trials, BUILD.cache_beats)
+    assert np.array_equal(model.sets[1].samples, samples)
+    assert not model.read(ADDRESS["STATUS"]) & 0x4 and model.read(ADDRESS["STATUS"]) & 0x2
+
+
+def test_plan_that_does_not_fit_is_refused():
+    model = FdmtModel(BUILD)
+    plan = make_plan(BUILD.channels, BUILD.trials, BUILD.levels, BUILD.block, BUILD.f_min)
+    for address, data in model.load_plan(plan):
+        model.write(address, data)
+    model.write(ADDRESS["PLAN_WINDOW"], BUILD.cache_beats + 1)
+    model.write(ADDRESS["IRQ_ENABLE"], 1)
+    assert model.write(ADDRESS["CTRL"], 1) == SLVERR
+    assert model.read(ADDRESS["STATUS"]) & 0x10 and not model.read(ADDRESS["STATUS"]) & 0x8 and model.irq()
+    model.write(ADDRESS["PLAN_WINDOW"], plan.window)
+    model.write(PLAN_ROWS, 0)
+    assert model.write(ADDRESS["CTRL"], 1) == SLVERR
+    model.write(PLAN_ROWS, plan.totals[0])
+    assert model.write(ADDRESS["CTRL"], 1) == OKAY
+
+
+def test_idle_only_registers_refused_while_enabled():
+    model, _ = enabled_model()
+    for name in ("ACTIVE", "OUT_OFFSET", "OUT_SHIFT", "FILL", "BASE_LO", "BASE_HI", "PLAN_INDEX", "PLAN_DATA",
+                 "PLAN_WINDOW"):
+        assert model.write(ADDRESS[name], 1) == SLVERR, name
+    assert model.write(ADDRESS["IRQ_ENABLE"], 7) == OKAY
+
+
+def test_write_error_drops_the_sets_that_read_the_tile():
+    model, _ = enabled_model(beams=1)
+    model.write_error(0, T + 8, T + 15)
+    feed(model, 0, 0, spectra_of(9, 4 * T))
+    assert [item.block for item in model.sets] == [2]
+    assert model.counters["CNT_DROP_ERROR"] == 2 and model.counters["CNT_AXI_WERR"] == 1
+
+
+def test_cuts_are_counted_by_cause():
+    model, _ = enabled_model(beams=1)
+    feed(model, 0, 0, spectra_of(10, 4 * T))
+    model.cut(0, 0, 5, CUT_OVERTAKE)
+    model.cut(0, 1, 0, CUT_READ_ERROR)
+    assert model.sets[0].trials == 5 and model.sets[1].trials == 0
+    assert model.counters["CNT_DROP_OVERTAKE"] == 1 and model.counters["CNT_DROP_ERROR"] == 1
+    assert model.counters["CNT_AXI_RERR"] == 1
+
+
+def test_output_scaling_saturates_and_counts():
+    model = FdmtModel(BUILD)
+    plan = make_plan(BUILD.channels, BUILD.trials, BUILD.levels, BUILD.block, BUILD.f_min)
+    for address, data in model.load_plan(plan):
+        model.write(address, data)
+    model.write(ADDRESS["ACTIVE"], active_word(1, BUILD.trials))
+    model.write(ADDRESS["OUT_OFFSET"], (-40000) & 0xFFFFFFFF)
+    model.write(ADDRESS["CTRL"], 1)
+    feed(model, 0, 0, np.full((BUILD.channels, 2 * T), 255))
+    assert model.counters["CNT_SATURATE"] == BUILD.trials * T
+    assert (model.sets[0].samples == 32767).all()
