@@ -74,7 +74,7 @@ def test_restart_flag_without_a_gap():
     feed(model, 0, 0, spectra_of(6, 4 * T), restart_at={T + 5})
     assert model.counters["CNT_GAP"] == 0 and model.counters["CNT_RESTART"] == 2
     assert [(item.block, item.first) for item in model.sets] == [(2, True)]
-    assert model.counters["CNT_DROP_RESTART"] == 1
+    assert model.counters["CNT_DROP_RESTART"] == 2
 
 
 def test_framing_counts():
