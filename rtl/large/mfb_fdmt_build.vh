@@ -1,0 +1,18 @@
+// FDMT front end, large build sizes
+
+localparam FDMT_BUILD_LARGE = 1;
+localparam FDMT_BEAMS = 8;
+localparam FDMT_CHANNELS = 1024;
+localparam FDMT_TRIALS = 1024;
+localparam FDMT_BLOCK = 1024;
+localparam FDMT_LEVELS = 4;
+localparam FDMT_SUBBANDS = 64;
+localparam FDMT_RING = 4096;
+localparam FDMT_INIT_MAX = 4;
+localparam FDMT_CACHE_BEATS = 144;
+
+// Most rows per beam at level m (0 to FDMT_LEVELS), one 16-bit field per level, over the supported band range
+localparam [79:0] FDMT_ROWS_CAP = {16'd1104, 16'd1168, 16'd1296, 16'd1552, 16'd2064};
+
+// Delay ring length of merge level m (1 to FDMT_LEVELS), one 16-bit field per level, field 0 unused
+localparam [79:0] FDMT_SHIFT_CAP = {16'd32, 16'd16, 16'd8, 16'd8, 16'd0};
