@@ -4,7 +4,9 @@ Murray-MFB interface specification
 Murray-MFB takes blocks of dedispersed samples on a 64-bit AXI4-Stream, keeps the state of every series in external
 memory, and returns one sorted candidate list per beam and block set on an AXI4 memory ring, with the brightest
 candidates repeated as triggers on a second stream. This document gives everything that can be seen at the ports and
-registers. A model built from it alone must reproduce every list record, trigger and counter bit for bit.
+registers. A model built from it alone must reproduce every list record, trigger and counter bit for bit. The last
+section specifies the FDMT front end in the same way, a companion block that makes the input stream from filterbank
+spectra.
 
 Both builds share one source tree and have the same ports and formats. They differ in the sizes below.
 
@@ -850,3 +852,502 @@ the check uses the head before the advance.
 
 ``IRQ_STATUS`` bits are set by their events and cleared by writing 1. An event in the same clock as the clearing write
 leaves the bit set. ``irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``.
+
+FDMT front end
+--------------
+
+The FDMT front end (``mfb_fdmt``) turns filterbank spectra into the bank's input stream, so its output port connects
+straight to the bank's ``s_axis``. We run the initialization and the first K merge levels of the fast dispersion
+measure transform (FDMT) on chip as the spectra arrive, write the resulting sub-band rows to rings in external memory,
+and then build each trial of an output block as the sum of one row per sub-band, read back at the trial's offset.
+The plan that maps trials to rows is computed by software from the band edges and loaded through registers. Every
+output sample follows exactly from the spectra, the plan and the registers by the rules below.
+
+============================================== ========== ========
+size                                           large      small
+============================================== ========== ========
+beams (``FDMT_BEAMS``)                         8          2
+channels N\ :sub:`f`                           1,024      64
+trials N\ :sub:`d`                             1,024      16
+output block T                                 1,024      256
+merge levels on chip K                         4          3
+sub-bands S = N\ :sub:`f` / 2\ :sup:`K`        64         8
+samples per row ring R                         4,096      1,024
+initialization rows per channel, at most       4          4
+window cache per sub-band (``CACHE_BEATS``)    144        40
+============================================== ========== ========
+
+A trial d is the dispersion sweep of d samples from the top to the bottom of the band. The trial grid is the FDMT's
+own, and the block has no notion of DM units.
+
+Ports
+~~~~~
+
+=================== ========= ==============================================================================
+port group          direction description
+=================== ========= ==============================================================================
+``clk``             in        the single clock (384 MHz target)
+``rst_n``           in        active-low asynchronous reset
+``s_axis_spec_*``   in        spectra: ``tdata[63:0]``, ``tuser[15:0]``, ``tvalid``, ``tlast``, ``tready``
+``m_axis_*``        out       series blocks in the bank's input format: ``tdata[63:0]``, ``tuser[15:0]``,
+                              ``tvalid``, ``tlast``, ``tready``
+``m_axi_*``         out       AXI4 master, 128-bit data, 64-bit address, all five channels, ID width
+                              ``AXI_ID_W`` (parameter, default 4)
+``s_axil_*``        in        AXI4-Lite slave, 12-bit address, 32-bit data
+``irq``             out       level interrupt, high while any enabled status bit is set
+=================== ========= ==============================================================================
+
+The master issues INCR bursts of 16-byte beats (``awsize``/``arsize`` = 4) with ID zero in both directions, and never
+crosses a 4 KB boundary. Every write is a single beat (``awlen`` = 0). Reads are bursts of 1 to 16 beats with every
+beat's data used. The cache, protection, QoS and lock signals are not present.
+
+The reset rule is the bank's. While ``rst_n`` is low and at the first two rising clock edges after it rises, every
+``ready`` and ``valid`` output is low. Reset returns every register to its reset value, clears every counter, both
+mask banks and every beam's state, and abandons any memory transaction in flight, so the memory behind the master
+must be reset with the block. The plan tables are RAM and keep their contents. There is one clock domain and no
+partial reset.
+
+Input spectra
+~~~~~~~~~~~~~
+
+A spectrum is one header beat followed by N\ :sub:`f`/8 data beats. ``tuser[0]`` marks the header beat.
+
+============ ===================================================================================
+beat         content
+============ ===================================================================================
+header       ``tdata`` is the 64-bit spectrum index (the sample time). ``tuser[3:1]`` beam,
+             ``tuser[4]`` restart flag, ``tuser[15:5]`` ignored. ``tlast`` is ignored.
+data         eight 8-bit unsigned channel values, channel 8n in ``tdata[7:0]`` up to channel
+             8n+7 in ``tdata[63:56]``. ``tuser[15:1]`` is ignored. ``tlast`` marks the last beat.
+============ ===================================================================================
+
+Channel 0 is the top of the band (the highest frequency). Spectra are expected in index order, and for every index
+each active beam's spectrum once, beams ascending. ``tready`` is high at every clock outside reset and the two clocks
+after it. The input never applies backpressure, so every rule below ends in accepting the beat.
+
+A header beat is handled by the first of these rules that applies:
+
+1. While the block is disabled the spectrum is discarded with its data beats and counted in ``CNT_DISCARD``.
+2. A beam at or above ``ACTIVE.beams`` discards the spectrum with its data beats, counted in ``CNT_RANGE``.
+3. When the input FIFO has no room for a whole spectrum at that clock, the spectrum is discarded with its data beats
+   and counted in ``CNT_OVERFLOW``. Its beam restarts at its next admitted spectrum.
+4. Otherwise the spectrum is admitted and counted in ``CNT_SPECTRA``.
+
+Framing follows the bank's rules. A header beat always ends the current spectrum and starts a new one.
+
+* A spectrum that ends before N\ :sub:`f`/8 data beats (by ``tlast`` on an earlier beat, by the next header, or by
+  the disable) is short. It is completed with the ``FILL`` value in every missing channel and counted in
+  ``CNT_SHORT``.
+* Data beats after the N\ :sub:`f`/8-th and before the next header are discarded, and the spectrum is counted once
+  in ``CNT_LONG``.
+* Data beats with no admitted spectrum in progress (after reset, after a complete spectrum or after one ended by
+  ``tlast``) are discarded, and each run of them is counted once in ``CNT_LONG``. The data beats of a spectrum
+  discarded by rules 1 to 3 are not counted again.
+
+The FIFO holds ``FDMT_BEAMS`` whole spectra. Room for a spectrum is taken at its header and given back as stage 1
+reads the spectrum. Stage 1 takes at most ``PLAN_ROWS[0] + 64`` clocks per spectrum, as long as the memory accepts a
+write address and a data beat at every clock and returns each write response within 128 clocks. A set of up to
+``FDMT_BEAMS`` spectra sent back to back at one beat a clock is therefore absorbed whole whenever its first header
+comes at least ``ACTIVE.beams * (PLAN_ROWS[0] + 64)`` clocks after the previous set's first header. In the large
+build at the widest band this is 8 * (2,049 + 64) = 16,904 clocks, against 24,576 clocks for one 64 us sample
+interval at 384 MHz, so one index's spectra of all beams every sample interval never overflow.
+
+Continuity and restarts
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A beam restarts at the index r of an admitted spectrum when any of these holds:
+
+* it is the beam's first admitted spectrum since the block was enabled,
+* the header's restart flag is set,
+* r is not one above the beam's previous admitted index (a gap, also counted in ``CNT_GAP``),
+* the beam lost a spectrum to rule 3 since its previous admitted spectrum.
+
+Each restart is counted once in ``CNT_RESTART``, however many of the reasons hold. ``CNT_GAP`` counts every admitted
+spectrum whose index is not one above the previous admitted index of its beam since enable, whether or not another
+reason holds too. An index that goes backwards (r at or below the previous index) is a gap like any other. Its effect
+on block sets is given under Restarts and block sets.
+
+Mask and fill
+~~~~~~~~~~~~~
+
+There are two mask banks of N\ :sub:`f` bits. When bit c of the bank that a spectrum uses is set, channel c's value is
+replaced by ``FILL[7:0]`` before stage 1. ``STATUS[1]`` names the active bank, which new spectra use. Software writes
+the inactive bank at any time through the mask window (word w holds channels 32w to 32w+31, channel 32w in bit 0),
+and reads of the window return the inactive bank. Reset clears both banks and makes bank 0 active.
+
+Writing 1 to ``CTRL[1]`` requests a swap. When the block is idle, or enabled with no spectrum admitted since enable,
+the swap takes effect at once: ``STATUS[1]`` flips and nothing is dropped. Otherwise the request fixes the boundary
+
+  K\ :sub:`eff` = the smallest multiple of T strictly greater than the newest index admitted on any beam,
+
+and the swap is pending (``STATUS[2]``, also read in ``CTRL[1]``). While it is pending, an admitted spectrum with an
+index at or above K\ :sub:`eff` uses the new bank and any other the old one. The swap takes effect, and the pending
+bit clears, when the first spectrum with an index at or above K\ :sub:`eff` is admitted. From then on every spectrum
+uses the new bank whatever its index. A pending swap also takes effect when ``STATUS.idle`` rises. While a swap is
+pending, writes to the mask window return SLVERR and a second request is ignored.
+
+An output block spans more than T spectra, so the block that holds the boundary would mix the two masks along a path
+that moves with trial. Block K\ :sub:`eff`/T - 1 of every beam is therefore not sent, and it is counted in
+``CNT_DROP_SWAP`` when it would have become ready. For example, with T = 256 and 16 trials, a request while the newest
+admitted index is 1,000 gives K\ :sub:`eff` = 1,024. Block 3 (spectra 768 to 1,038) of every beam is dropped, and
+block 4 is the first one made wholly with the new mask.
+
+The request is taken at the clock edge at which the write response of the ``CTRL`` write is first offered. Headers
+accepted at least 8 clocks before that edge count in the newest index, headers accepted at or after it do not, and
+a header in between may fall on either side.
+
+The plan
+~~~~~~~~
+
+The band is described by one integer F, the top frequency in units of the channel width. Channel edge e (e = 0 to
+N\ :sub:`f`) lies at frequency F - e, so channel c spans F - c down to F - c - 1. The supported range is
+2 N\ :sub:`f` <= F <= 100 N\ :sub:`f`, from a band whose bottom is half its top (the widest) to one whose bottom is
+0.99 of its top (the narrowest). The normalized dispersion delay across the span between edges a < b is
+
+  D(a, b) = [(F-a)\ :sup:`2` - (F-b)\ :sup:`2`] F\ :sup:`2` (F-N\ :sub:`f`)\ :sup:`2` /
+  ((F-a)\ :sup:`2` (F-b)\ :sup:`2` [F\ :sup:`2` - (F-N\ :sub:`f`)\ :sup:`2`]),
+
+so that D(0, N\ :sub:`f`) = 1. A fraction x = num/den >= 0 becomes a 17-bit Q16 value by rounding half up,
+
+  q16(x) = floor((65536 num + floor(den/2)) / den),
+
+computed on the exact integers, which fit in 128 bits over the supported range. A Q16 value applied to a row or trial number n rounds
+the same way: n * q = (n q + 32768) >> 16.
+
+Sub-band s of level m (m = 0 is the single channels, up to m = K) covers channels s 2\ :sup:`m` to
+(s+1) 2\ :sup:`m` - 1, between edges a = s 2\ :sup:`m` and b = a + 2\ :sup:`m`. At merge level m (1 to K) sub-band s
+combines the upper sub-band u = 2s (higher frequencies) and the lower sub-band l = 2s+1 of level m-1. Its split
+ratio is the share of the lower half in the sub-band's delay, R\ :sub:`m`\ (s) = q16(D(c, b) / D(a, b)) with
+c = a + 2\ :sup:`m-1`. The common factors cancel in this quotient, which leaves
+
+  D(c, b) / D(a, b) = [(F-c)\ :sup:`2` - (F-b)\ :sup:`2`] (F-a)\ :sup:`2` / ((F-c)\ :sup:`2` [(F-a)\ :sup:`2` -
+  (F-b)\ :sup:`2`]).
+
+The stage-2 ratios of the S sub-bands of level K are J\ :sub:`s` = q16(D(a, b)) and O\ :sub:`s` = q16(D(0, b)). For
+trial d,
+
+  j\ :sub:`s`\ (d) = (d J\ :sub:`s` + 32768) >> 16 is the row of sub-band s that the trial uses,
+
+  o\ :sub:`s`\ (d) = (d O\ :sub:`s` + 32768) >> 16 is the delay from the top of the band to the bottom of sub-band s.
+
+Row counts n\ :sub:`m`\ (s) are computed top down, so that a plan never reads a row outside a count:
+
+1. n\ :sub:`K`\ (s) = j\ :sub:`s`\ (N\ :sub:`d` - 1) + 1, with N\ :sub:`d` the number of trials the plan is made for
+   (``ACTIVE.trials``).
+2. For m = K down to 1 and every sub-band s of level m, with j = n\ :sub:`m`\ (s) - 1 the top row,
+   d\ :sub:`l` = (j R\ :sub:`m`\ (s) + 32768) >> 16 and d\ :sub:`u` = j - d\ :sub:`l`, the lower sub-band gets
+   n\ :sub:`m-1`\ (2s+1) = d\ :sub:`l` + 1 rows and the upper one n\ :sub:`m-1`\ (2s) = d\ :sub:`u` + 1.
+3. n\ :sub:`0`\ (c) is the number of initialization rows of channel c, which must be 1 to 4.
+
+``PLAN_ROWS[m]`` is the sum of n\ :sub:`m` over the level's sub-bands, and ``PLAN_WINDOW`` is the largest window
+(see Stage 2) over every sub-band s and every row j that some trial 0 to N\ :sub:`d` - 1 uses:
+
+  window(s, j) = floor((T - 1 + o\ :sub:`s`\ (d\ :sub:`last`)) / 8) - floor(o\ :sub:`s`\ (d\ :sub:`first`) / 8) + 1,
+
+where d\ :sub:`first` and d\ :sub:`last` are the first and the last trial with j\ :sub:`s`\ (d) = j.
+
+The plan generator ``sw/mfb_fdmt_plan.c`` computes all of this from N\ :sub:`f`, N\ :sub:`d`, K, T and F. As an
+example, the small build at F = 128 with 16 trials has J = 3,010, 3,678, 4,558, 5,745, 7,382, 9,706, 13,118 and
+18,339 from the top sub-band down, O ends at 65,536 for the bottom sub-band, the level-3 row counts are 2, 2, 2, 2, 3,
+3, 4 and 5, and ``PLAN_WINDOW`` is 34.
+
+Plan tables
+^^^^^^^^^^^
+
+The plan is written through ``PLAN_INDEX`` (table in bits 19:16, entry in bits 15:0) and ``PLAN_DATA``. A write to
+``PLAN_DATA`` stores its value in the entry that ``PLAN_INDEX`` names and then adds one to the entry field.
+
+======= ============================== ====================================================================
+table   entries                        ``PLAN_DATA`` fields
+======= ============================== ====================================================================
+0       channel c, 0 to N\ :sub:`f`-1  ``[2:0]`` n\ :sub:`0`\ (c), 1 to 4
+m       sub-band s of merge level m    ``[16:0]`` R\ :sub:`m`\ (s), at most 65,536; ``[27:17]``
+(1..K)  (0 to N\ :sub:`f`/2\ :sup:`m`  n\ :sub:`m`\ (s), 1 to 258 - 2\ :sup:`m`
+        - 1)
+8       sub-band s of level K          ``[16:0]`` J\ :sub:`s`, at most 65,536
+9       sub-band s of level K          ``[16:0]`` O\ :sub:`s`, at most 65,536
+======= ============================== ====================================================================
+
+A ``PLAN_DATA`` write to an entry outside its table, to another table number, or with a field outside the range
+above returns SLVERR, stores nothing and leaves ``PLAN_INDEX`` unchanged. Bits above the fields are ignored.
+
+The block keeps no copy of the band, so the tables, ``PLAN_ROWS`` and ``PLAN_WINDOW`` must come from one run of the
+generator for the ``ACTIVE.trials`` in use. The enable checks only the declared totals: a write that sets
+``CTRL.enable`` is refused when any ``PLAN_ROWS[m]`` (m = 0 to K) is zero or above its capacity below, or
+``PLAN_WINDOW`` is zero or above ``CACHE_BEATS``. The refused write returns SLVERR, the enable stays clear, and
+``STATUS[4]`` and ``IRQ_STATUS.plan`` are set.
+
+The capacities cover every plan that the generator makes in the supported range for up to the build's trials. They
+are the largest ``PLAN_ROWS[m]`` over the range, rounded up to a multiple of 16, and the ring length of merge level m,
+the smallest power of two at least two above the level's largest shift d\ :sub:`l`.
+
+========================== ====================================== ==============================
+capacity                   large (m = 0, 1, 2, 3, 4)              small (m = 0, 1, 2, 3)
+========================== ====================================== ==============================
+largest ``PLAN_ROWS[m]``   2,049, 1,537, 1,281, 1,153, 1,089      80, 48, 32, 24
+row capacity ``ROWS[m]``   2,064, 1,552, 1,296, 1,168, 1,104      80, 48, 32, 32
+largest shift at level m   -, 3, 6, 11, 21                        -, 1, 1, 2
+delay ring length          -, 8, 8, 16, 32                        -, 4, 4, 4
+largest ``PLAN_WINDOW``    137 (at the narrowest band)            34
+========================== ====================================== ==============================
+
+Stage 1 rows
+~~~~~~~~~~~~
+
+Let x\ :sub:`c`\ (t) be channel c of the beam's spectrum with index t, after mask and fill. Every row is an unsigned
+16-bit value, and a row of level m and number j is referenced to time t, the arrival of the bottom of its sub-band.
+
+* Initialization: Row\ :sub:`0`\ [c][j](t) = x\ :sub:`c`\ (t) + ... + x\ :sub:`c`\ (t - j), for j = 0 to
+  n\ :sub:`0`\ (c) - 1.
+* Merge level m: Row\ :sub:`m`\ [s][j](t) = Row\ :sub:`m-1`\ [2s+1][d\ :sub:`l`\ (j)](t) +
+  Row\ :sub:`m-1`\ [2s][d\ :sub:`u`\ (j)](t - d\ :sub:`l`\ (j)), for j = 0 to n\ :sub:`m`\ (s) - 1, with
+  d\ :sub:`l`\ (j) = (j R\ :sub:`m`\ (s) + 32768) >> 16 and d\ :sub:`u`\ (j) = j - d\ :sub:`l`\ (j).
+
+Row j of level m therefore depends only on spectra t - j to t, and it is the sum of at most j + 2\ :sup:`m` channel
+values of at most 255. The row count limit of the plan tables keeps j + 2\ :sup:`m` <= 257, so every row is exact
+in 16 bits. Values of spectra from before the beam's last restart may enter rows, but no sent sample uses such a row
+(see Restarts and block sets).
+
+Plan errors. An operand row at or above its sub-band's row count reads as zero. A row whose running number within its
+level (the rows of the sub-bands before it, plus j) is at or above the level's row capacity is not kept and reads as
+zero wherever it is used, and at level K it is not written to memory. Each row computed with an operand that read as
+zero for either reason counts one in ``CNT_PLAN_ERR``, once per spectrum. A plan from the generator never does this.
+
+Memory layout and tiles
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every level-K row of every beam has a ring of R 16-bit samples in memory. With r the row's running number (the rows of
+sub-bands 0 to s-1 of level K, plus j) and ``ROWS[K]`` the level's row capacity, the ring of row r of beam b starts at
+byte ``BASE + (b * ROWS[K] + r) * 2R``, and sample t of the row sits at byte offset ``(t mod R) * 2`` in it, little
+endian. A 16-byte beat holds samples 8n to 8n+7 of one row, sample 8n+i in bits ``[16i+15:16i]``. ``BASE`` is 4 KB
+aligned, so every ring starts on a 4 KB boundary in the large build and on a 2 KB boundary in the small one. The
+store takes ``ACTIVE.beams * ROWS[K] * 2R`` bytes, about 72 MB in the large build and 128 KB in the small one with
+every beam active.
+
+Rows reach memory through a tile of eight spectra per beam. The slot of a spectrum in its tile is its index mod 8. When
+the spectrum in slot 7 of a tile has passed stage 1, each of its rows is written as one beat. The beat's ``wstrb``
+covers exactly the slots whose spectra the beam admitted since its last restart, two bytes per slot (slot i in
+``wstrb[2i+1:2i]``), so it is all ones except in a beam's first tile after a restart. A restart (of any cause) and a
+disable flush the beam's open tile: each of its rows is written with ``wstrb`` on the received slots only. Rows are
+written in running order, and tiles in the order they close.
+
+The written-through index of a beam is the newest admitted index whose writes, and those of every index the beam
+admitted before it since its last restart, have all had their responses, whether OKAY or an error. A restart resets it
+to none. Because every tile is written only when it closes, the index moves in steps that end at a slot 7, or at the
+last received slot of a flushed tile.
+
+Stage 2 and block sets
+~~~~~~~~~~~~~~~~~~~~~~
+
+Block k of a beam covers the band-top times kT to kT + T - 1. With A = ``ACTIVE.trials``, trial d (0 to A - 1) of
+block k has the samples i = 0 to T - 1, at band-top time t = kT + i:
+
+  sum\ :sub:`d`\ (t) = sum over s of Row\ :sub:`K`\ [s][j\ :sub:`s`\ (d)](t + o\ :sub:`s`\ (d)),
+
+  out = sat16((sum\ :sub:`d`\ (t) - ``OUT_OFFSET``) >>> ``OUT_SHIFT``).
+
+The difference is a signed 25-bit value (the sum is below 2\ :sup:`22`, ``OUT_OFFSET`` is 24 bits), the shift is
+arithmetic and rounds towards minus infinity, and a result outside -32,768 to 32,767 is clamped to the nearer limit
+and counted in ``CNT_SATURATE``. Since o\ :sub:`s`\ (d) >= j\ :sub:`s`\ (d) and o\ :sub:`s`\ (d) <= d, block k
+depends only on spectra kT to kT + T + A - 2, which we call its span. Neighbouring blocks share A - 1 spectra.
+
+Each sub-band keeps a double-buffered cache of ``CACHE_BEATS`` beats. The window of row j of sub-band s in block k
+is fetched when a trial first needs it. The fetch starts at the beat that holds sample kT + o\ :sub:`s`\ (d\ :sub:`first`),
+covers at least the beat that holds kT + T - 1 + o\ :sub:`s`\ (d\ :sub:`last`), and never reads past the beat that
+holds kT + T - 1 + o\ :sub:`s`\ (A - 1) (d\ :sub:`first` and d\ :sub:`last` are the first and last of the trials 0 to
+A - 1 that use row j). It is split into bursts of at most 16 beats that cross neither a 4 KB boundary nor the end of
+the ring. The order of the fetches and their split are free within these rules. A trial sample whose row lies outside
+its cached window reads as zero, and so does a term whose row j\ :sub:`s`\ (d) is at or above n\ :sub:`K`\ (s). An
+output sample with any such term counts one in ``CNT_PLAN_ERR``.
+
+Read after write. Block k of a beam becomes ready when the beam's written-through index is at least kT + T + A - 2,
+the last spectrum of its span. Every fetch of the block reads beats at or below the beat holding that spectrum, and
+that beat has been written because its tile has closed, so no fetch reads a sample before the response of its
+write. A block set, the A blocks (trials 0 to A - 1 in order) of one beam and one k, is handled as a whole. Ready
+block sets go out oldest k first, and in ascending beam order when two have the same k. Nothing of another beam comes
+between the blocks of a set. A trial's block starts only when every sub-band's window for it is in the cache, so a
+block once started is always sent whole.
+
+Ring overtaking. Input never waits, so a ring position can be written again while stage 2 still needs it. A fetch
+whose window starts at beat floor8(w) (w the first sample of the fetch) is valid only if the beam's newest admitted
+index stays below floor8(w) + R from the fetch's issue to its last data beat. Otherwise the rest of the block set
+(every trial not yet started) is dropped and counted once in ``CNT_DROP_OVERTAKE``, and output goes on with the next
+ready block set. No sample is ever sent from a position that was written again. With R = 4T this takes a stall of
+about two block periods.
+
+Output blocks. Each block is sent as one header beat and T/4 data beats in the bank's input format (see Input
+stream). The header carries ``tdata`` = kT, ``tuser[0]`` = 1, ``tuser[3:1]`` the beam, ``tuser[13:4]`` the trial,
+``tuser[14]`` the first-block flag, ``tuser[15]`` = 0, and ``tlast`` = 0. Data beat n holds samples 4n to 4n+3 (sample
+4n in ``tdata[15:0]``), ``tuser`` is 0, and ``tlast`` is set on the last data beat only. ``CNT_SETS`` counts the
+block sets whose every block was sent, at the last beat of the last block.
+
+Restarts and block sets
+~~~~~~~~~~~~~~~~~~~~~~~
+
+After a restart of a beam at index r, the beam's first block is the smallest k with kT >= r, and every header of
+that block set carries the first-block flag. Such a block uses only spectra from r on, so the bank can seed its
+series from it. The beam's blocks from then on are k, k+1 and so on, and a block that has not been sent is open once
+the beam has admitted an index at or above its kT.
+
+At the restart, with p the beam's previous admitted index (if it has one since enable), open block sets that cannot
+be completed are not sent and are counted in ``CNT_DROP_RESTART``:
+
+* When r > p, every open block set whose span ends after p is dropped. The ones whose span ends at or before p are
+  complete and are still sent when ready.
+* When r <= p, the new rows reuse the ring positions of the old ones, so every open block set of the beam is dropped,
+  and a block set of the beam being sent is cut after the block in progress (counted once in ``CNT_DROP_RESTART``
+  when trials remain).
+
+For example, with T = 256 and 16 trials, beam 0 admits indices up to p = 1,000 and then 1,100. Block 3 (span 768 to
+1,038) is open and can never be completed, so it is dropped and counted. Block 2 (span 512 to 782) is complete and is
+still sent. Block 4 never opened and is not counted, and block 5 (from 1,280) is the beam's first new block, sent with
+the first-block flag.
+
+Drops
+~~~~~
+
+A block set that is not dropped at a restart is decided when it becomes ready, in this order: block
+K\ :sub:`eff`/T - 1 of a mask swap is dropped (``CNT_DROP_SWAP``), and a block set whose span meets the beam's lost
+range (see Errors) is dropped (``CNT_DROP_ERROR``). Otherwise it joins the ready block sets. Once sent, a set can
+still be cut by overtaking, a read error, a restart to a lower index or a disable. A cut set has sent a prefix of its
+trials, each block whole and exact, and the bank sees the short set. Every block set that a beam opens ends at
+most once: sent (``CNT_SETS``), or dropped or cut (one drop counter). A set still open at a disable, or whose span
+never completes while the block runs, is not counted. Every drop or cut also raises ``IRQ_STATUS.drop``.
+
+Disable, enable and idle
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Clearing ``CTRL.enable`` takes effect at the clock edge at which the write response is first offered. From then on
+every input beat is discarded, and only headers are counted (in ``CNT_DISCARD``). A spectrum in progress ends short.
+The spectra already admitted go through stage 1, the open tiles are flushed, and every write gets its response. A block set being sent ends at the end of the block
+in progress, and the rest of it is dropped and counted once in ``CNT_DROP_DISABLE``. No other block set starts.
+``STATUS.idle`` rises, and ``IRQ_STATUS.idle`` is set, when the FIFO and stage 1 are empty, no tile is open, no
+block is being sent and no memory transaction is outstanding. Note that a bank that never takes the block in progress
+holds idle low, and only the bank or a reset can end that.
+
+A write that sets ``CTRL.enable`` while idle is checked against the plan (see Plan tables) and, when accepted, clears
+idle, clears ``STATUS[6:4]`` and starts every beam afresh: the next admitted spectrum of each beam restarts it, the
+written-through indices, lost ranges and open block sets of the previous run are forgotten, and the first block of
+each beam carries the first-block flag. A write that sets the enable while the block drains (enable clear, idle
+clear) is refused with SLVERR. Setting it while already set changes nothing.
+
+Errors
+~~~~~~
+
+=================================== ==================================================================================
+event                               outcome
+=================================== ==================================================================================
+write response SLVERR or DECERR     counted in ``CNT_AXI_WERR``, ``STATUS[5]`` and ``IRQ_STATUS.werr`` set. The
+                                    write's tile (indices 8n to 8n+7 of its beam) joins the beam's lost range. The
+                                    response still counts for the written-through index. Nothing is retried.
+read beat SLVERR or DECERR          counted once per burst in ``CNT_AXI_RERR``, ``STATUS[6]`` and
+                                    ``IRQ_STATUS.rerr`` set. The rest of the fetch's block set is dropped and
+                                    counted once in ``CNT_DROP_ERROR``.
+input overflow                      spectrum discarded, ``CNT_OVERFLOW`` and ``IRQ_STATUS.overflow``, beam restarts
+short, long or stray input          completed or discarded, ``CNT_SHORT`` or ``CNT_LONG``
+beam out of range                   spectrum discarded, ``CNT_RANGE``
+plan error                          operand read as zero, ``CNT_PLAN_ERR``
+enable with a plan that does not    SLVERR, enable stays clear, ``STATUS[4]`` and ``IRQ_STATUS.plan`` set
+fit
+=================================== ==================================================================================
+
+The lost range of a beam is the smallest index range that holds every lost tile of the beam. It is empty at enable,
+grows with each failed write, and is emptied when a block set of the beam whose kT lies above it becomes ready, and
+at a restart to a lower index. Write responses come back in order, so a failed tile is known before any block set
+that reads it becomes ready, and a block set whose span meets the range is dropped when it becomes ready. A read
+error never touches a block in progress, because a block starts only when its windows are cached.
+
+Where requests meet
+~~~~~~~~~~~~~~~~~~~
+
+* The master's write and read directions are independent, and the memory may order a read and a write to different
+  addresses freely. The block never reads bytes whose write has not had its response (read after write above), and
+  never has a valid fetch outstanding on bytes that a newer write will cover (ring overtaking above), so the order
+  between the two directions never changes a sent sample.
+* A mask swap request against the spectra of a block boundary: the request's clock decides K\ :sub:`eff` as given
+  under Mask and fill, and the block that holds the boundary is dropped for every beam, so no sent block mixes masks.
+* A register write against a running block: the registers that a running block uses (``ACTIVE``, ``OUT_OFFSET``,
+  ``OUT_SHIFT``, ``FILL``, the bases and the plan) are writable only while idle. The mask window changes only the
+  inactive bank, and a swap request follows its own rule. A counter clear loses the events of its own clock.
+* A header and a disable in the same clock: a header accepted before the edge of the disable is handled as enabled.
+
+Latency
+~~~~~~~
+
+Block k of beam b becomes ready once the tile holding spectrum kT + T + A - 2 has closed, which needs the spectrum
+with index 8 floor((kT + T + A - 2) / 8) + 7. When the bank takes every beat at once, every write response and read
+beat returns within L clocks, and no other block set is being sent or is ready ahead of it, the first header of the
+set is offered within
+
+  2 * ``FDMT_BEAMS`` * (``PLAN_ROWS[0]`` + 64) + S * ``CACHE_BEATS`` + 8 L + 4,096 clocks
+
+of the acceptance of that spectrum's last data beat. With L = 100 this is 47,920 clocks in the large build at the
+widest band and 5,792 in the small one at F = 419 (its largest ``PLAN_ROWS[0]``). Each block set sent ahead of it adds
+its own sending time. A block takes at least T/4 + 1 beats and the sum produces one sample a clock, so a set takes
+about A (T + 4) clocks.
+
+FDMT registers
+~~~~~~~~~~~~~~
+
+The register rules of the bank hold here too: 32-bit registers at 4-byte aligned addresses, address bits 1:0 ignored,
+partial strobes updating only the strobed bytes, SLVERR with no change for an unmapped address, a write to a
+read-only register or a refused write (reads of unmapped addresses return zero), reads without side effects, and a
+free order between a read and a write in the same clock. "Idle" means ``STATUS.idle`` is set.
+
+========= ====================== ====== ============ =======================================================================
+address   name                   access reset        fields
+========= ====================== ====== ============ =======================================================================
+0x000     ``ID``                 RO     build        ``[31:16]`` 0x4644, ``[15:8]`` 1 for the large build, ``[7:0]`` 1
+0x004     ``SIZE0``              RO     build        ``[7:0]`` beams, ``[23:8]`` channels
+0x008     ``SIZE1``              RO     build        ``[15:0]`` trials, ``[31:16]`` block length T
+0x00C     ``SIZE2``              RO     build        ``[7:0]`` K, ``[15:8]`` sub-bands, ``[31:16]`` ``CACHE_BEATS``
+0x010     ``CTRL``               RW     0            ``[0]`` enable; ``[1]`` swap request (write 1, reads the pending bit);
+                                                     ``[4]`` write 1 to clear every counter (reads 0)
+0x014     ``STATUS``             RO     0x1          ``[0]`` idle, ``[1]`` active mask bank, ``[2]`` swap pending, ``[3]``
+                                                     enabled, ``[4]`` plan refused, ``[5]`` write error, ``[6]`` read error
+0x018     ``ACTIVE``             RW     build        ``[3:0]`` active beams (1 to beams), ``[26:16]`` trials per beam (1 to
+                                                     trials); writable only while idle, out-of-range refused
+0x01C     ``OUT_OFFSET``         RW     0            ``[23:0]`` offset subtracted from every sum; writable only while idle
+0x020     ``OUT_SHIFT``          RW     0            ``[4:0]`` right shift of the difference; writable only while idle
+0x024     ``FILL``               RW     0            ``[7:0]`` value of masked and missing channels; writable only while idle
+0x028     ``BASE_LO``            RW     0            ``[31:12]`` bits 31:12 of the row store base; writable only while idle
+0x02C     ``BASE_HI``            RW     0            bits 63:32 of the row store base; writable only while idle
+0x030     ``PLAN_INDEX``         RW     0            ``[19:16]`` table, ``[15:0]`` entry; writable only while idle
+0x034     ``PLAN_DATA``          WO     \-           plan entry (see Plan tables), reads 0; writable only while idle
+0x038     ``PLAN_WINDOW``        RW     0            ``[15:0]`` most window beats of the plan; writable only while idle
+0x040     ``PLAN_ROWS[m]``       RW     0            rows of level m at 0x040 + 4m, m = 0 to K, ``[15:0]``; writable only
+                                                     while idle
+0x060     ``IRQ_ENABLE``         RW     0            one bit per ``IRQ_STATUS`` bit
+0x064     ``IRQ_STATUS``         W1C    0            ``[0]`` plan refused, ``[1]`` werr, ``[2]`` rerr, ``[3]`` drop, ``[4]``
+                                                     overflow, ``[5]`` idle reached
+0x100     ``CNT_SPECTRA``        RO     0            spectra admitted
+0x104     ``CNT_RESTART``        RO     0            beam restarts
+0x108     ``CNT_GAP``            RO     0            admitted spectra not one above their beam's previous index
+0x10C     ``CNT_SHORT``          RO     0            short spectra
+0x110     ``CNT_LONG``           RO     0            long spectra and runs of stray data beats
+0x114     ``CNT_RANGE``          RO     0            spectra discarded for a beam at or above ``ACTIVE.beams``
+0x118     ``CNT_DISCARD``        RO     0            spectra discarded while disabled (headers)
+0x11C     ``CNT_OVERFLOW``       RO     0            spectra discarded for a full input FIFO
+0x120     ``CNT_SETS``           RO     0            block sets sent whole
+0x124     ``CNT_DROP_RESTART``   RO     0            block sets dropped or cut by a restart
+0x128     ``CNT_DROP_SWAP``      RO     0            block sets dropped at a mask swap
+0x12C     ``CNT_DROP_OVERTAKE``  RO     0            block sets dropped or cut by ring overtaking
+0x130     ``CNT_DROP_ERROR``     RO     0            block sets dropped for a lost tile or cut by a read error
+0x134     ``CNT_DROP_DISABLE``   RO     0            block sets cut by a disable
+0x138     ``CNT_SATURATE``       RO     0            output samples clamped
+0x13C     ``CNT_PLAN_ERR``       RO     0            rows and output samples with an operand read as zero by a plan error
+0x140     ``CNT_AXI_WERR``       RO     0            write responses with SLVERR or DECERR
+0x144     ``CNT_AXI_RERR``       RO     0            read bursts with an error on any beat
+0x400     ``MASK[w]``            RW     0            channels 32w to 32w+31 of the inactive mask bank at 0x400 + 4w, w = 0
+                                                     to N\ :sub:`f`/32 - 1; refused while a swap is pending
+========= ====================== ====== ============ =======================================================================
+
+``ACTIVE`` resets to the build's beams and trials (0x04000008 in the large build, 0x00100002 in the small one).
+``PLAN_ROWS`` addresses above level K and ``MASK`` addresses from N\ :sub:`f`/32 on are unmapped. Counters are 32
+bits and saturate, and a counter event in the same clock as a write of ``CTRL[4]`` is lost because the clear wins.
+``STATUS[4]`` to ``STATUS[6]`` stay set until an accepted enable clears them. ``IRQ_STATUS`` bits are set by their
+events and cleared by writing 1, and an event in the same clock as the clearing write leaves the bit set. ``irq`` is
+the OR of ``IRQ_STATUS & IRQ_ENABLE``.
+
+A ``CTRL`` write is handled as a whole: when its enable bit is refused, its swap and clear bits are ignored as well.
+The enable is the only bit that a refusal concerns, so a write with ``[0]`` clear is never refused.
