@@ -1011,8 +1011,8 @@ so that D(0, N\ :sub:`f`) = 1. A fraction x = num/den >= 0 becomes a 17-bit Q16 
 
   q16(x) = floor((65536 num + floor(den/2)) / den),
 
-computed on the exact integers, which fit in 128 bits over the supported range. A Q16 value applied to a row or trial number n rounds
-the same way: n * q = (n q + 32768) >> 16.
+computed on the exact integers, which fit in 128 bits over the supported range. A Q16 value applied to a row or trial
+number n rounds the same way: n * q = (n q + 32768) >> 16.
 
 Sub-band s of level m (m = 0 is the single channels, up to m = K) covers channels s 2\ :sup:`m` to
 (s+1) 2\ :sup:`m` - 1, between edges a = s 2\ :sup:`m` and b = a + 2\ :sup:`m`. At merge level m (1 to K) sub-band s
@@ -1151,14 +1151,14 @@ arithmetic and rounds towards minus infinity, and a result outside -32,768 to 32
 and counted in ``CNT_SATURATE``. Since o\ :sub:`s`\ (d) >= j\ :sub:`s`\ (d) and o\ :sub:`s`\ (d) <= d, block k
 depends only on spectra kT to kT + T + A - 2, which we call its span. Neighbouring blocks share A - 1 spectra.
 
-Each sub-band keeps a double-buffered cache of ``CACHE_BEATS`` beats. The window of row j of sub-band s in block k
-is fetched when a trial first needs it. The fetch starts at the beat that holds sample kT + o\ :sub:`s`\ (d\ :sub:`first`),
-covers at least the beat that holds kT + T - 1 + o\ :sub:`s`\ (d\ :sub:`last`), and never reads past the beat that
-holds kT + T - 1 + o\ :sub:`s`\ (A - 1) (d\ :sub:`first` and d\ :sub:`last` are the first and last of the trials 0 to
-A - 1 that use row j). It is split into bursts of at most 16 beats that cross neither a 4 KB boundary nor the end of
-the ring. The order of the fetches and their split are free within these rules. A trial sample whose row lies outside
-its cached window reads as zero, and so does a term whose row j\ :sub:`s`\ (d) is at or above n\ :sub:`K`\ (s). An
-output sample with any such term counts one in ``CNT_PLAN_ERR``.
+Each sub-band keeps a double-buffered cache of ``CACHE_BEATS`` beats. The window of row j of sub-band s in block k is
+fetched when a trial first needs it. The fetch starts at the beat that holds sample kT + o\ :sub:`s`\ (d\ :sub:`first`),
+covers at least the beat that holds kT + T - 1 + o\ :sub:`s`\ (d\ :sub:`last`), and never reads past the beat that holds
+kT + T - 1 + o\ :sub:`s`\ (A - 1) (d\ :sub:`first` and d\ :sub:`last` are the first and last of the trials 0 to A - 1
+that use row j). It is split into bursts of at most 16 beats that cross neither a 4 KB boundary nor the end of the ring.
+The order of the fetches and their split are free within these rules. A trial sample whose row lies outside its cached
+window reads as zero, and so does a term whose row j\ :sub:`s`\ (d) is at or above n\ :sub:`K`\ (s). An output sample
+with any such term counts one in ``CNT_PLAN_ERR``.
 
 Read after write. Block k of a beam becomes ready when the beam's written-through index is at least kT + T + A - 2,
 the last spectrum of its span. Every fetch of the block reads beats at or below the beat holding that spectrum, and
@@ -1217,13 +1217,13 @@ never completes while the block runs, is not counted. Every drop or cut also rai
 Disable, enable and idle
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Clearing ``CTRL.enable`` takes effect at the clock edge at which the write response is first offered. From then on
-every input beat is discarded, and only headers are counted (in ``CNT_DISCARD``). A spectrum in progress ends short.
-The spectra already admitted go through stage 1, the open tiles are flushed, and every write gets its response. A block set being sent ends at the end of the block
-in progress, and the rest of it is dropped and counted once in ``CNT_DROP_DISABLE``. No other block set starts.
-``STATUS.idle`` rises, and ``IRQ_STATUS.idle`` is set, when the FIFO and stage 1 are empty, no tile is open, no
-block is being sent and no memory transaction is outstanding. Note that a bank that never takes the block in progress
-holds idle low, and only the bank or a reset can end that.
+Clearing ``CTRL.enable`` takes effect at the clock edge at which the write response is first offered. From then on every
+input beat is discarded, and only headers are counted (in ``CNT_DISCARD``). A spectrum in progress ends short. The
+spectra already admitted go through stage 1, the open tiles are flushed, and every write gets its response. A block set
+being sent ends at the end of the block in progress, and the rest of it is dropped and counted once in
+``CNT_DROP_DISABLE``. No other block set starts. ``STATUS.idle`` rises, and ``IRQ_STATUS.idle`` is set, when the FIFO
+and stage 1 are empty, no tile is open, no block is being sent and no memory transaction is outstanding. Note that a
+bank that never takes the block in progress holds idle low, and only the bank or a reset can end that.
 
 A write that sets ``CTRL.enable`` while idle is checked against the plan (see Plan tables) and, when accepted, clears
 idle, clears ``STATUS[6:4]`` and starts every beam afresh: the next admitted spectrum of each beam restarts it, the
