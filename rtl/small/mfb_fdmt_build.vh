@@ -16,3 +16,7 @@ localparam [63:0] FDMT_ROWS_CAP = {16'd32, 16'd32, 16'd48, 16'd80};
 
 // Delay ring length of merge level m (1 to FDMT_LEVELS), one 16-bit field per level, field 0 unused
 localparam [63:0] FDMT_SHIFT_CAP = {16'd4, 16'd4, 16'd4, 16'd0};
+
+// Most upper (delayed) and lower (current) operand rows per beam of merge level m, field 0 unused
+localparam [63:0] FDMT_UPPER_CAP = {16'd16, 16'd32, 16'd32, 16'd0};
+localparam [63:0] FDMT_LOWER_CAP = {16'd32, 16'd32, 16'd48, 16'd0};
