@@ -944,13 +944,13 @@ Framing follows the bank's rules. A header beat always ends the current spectrum
   ``tlast``) are discarded, and each run of them is counted once in ``CNT_LONG``. The data beats of a spectrum
   discarded by rules 1 to 3 are not counted again.
 
-The FIFO holds ``FDMT_BEAMS`` whole spectra. Room for a spectrum is taken at its header and given back as stage 1
-reads the spectrum. Stage 1 takes at most ``PLAN_ROWS[0] + 64`` clocks per spectrum, as long as the memory accepts a
-write address and a data beat at every clock and returns each write response within 128 clocks. A set of up to
-``FDMT_BEAMS`` spectra sent back to back at one beat a clock is therefore absorbed whole whenever its first header
-comes at least ``ACTIVE.beams * (PLAN_ROWS[0] + 64)`` clocks after the previous set's first header. In the large
-build at the widest band this is 8 * (2,049 + 64) = 16,904 clocks, against 24,576 clocks for one 64 us sample
-interval at 384 MHz, so one index's spectra of all beams every sample interval never overflow.
+The FIFO holds ``FDMT_BEAMS`` whole spectra. Room for a spectrum is taken at its header and given back as stage 1 reads
+the spectrum. Stage 1 takes at most ``PLAN_ROWS[0] + 64`` clocks per spectrum, as long as the memory accepts a write
+address and a data beat at every clock and returns each write response within 128 clocks. A set of up to ``FDMT_BEAMS``
+spectra sent back to back at one beat a clock is therefore absorbed whole whenever its first header comes at least
+``ACTIVE.beams * (PLAN_ROWS[0] + 64)`` clocks after the previous set's first header. In the large build near the widest
+band (F = 2,264) this is 8 * (2,051 + 64) = 16,920 clocks, against 24,576 clocks for one 64 us sample interval at 384
+MHz, so one index's spectra of all beams every sample interval never overflow.
 
 Continuity and restarts
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1084,7 +1084,7 @@ the smallest power of two at least two above the level's largest shift d\ :sub:`
 ========================== ====================================== ==============================
 capacity                   large (m = 0, 1, 2, 3, 4)              small (m = 0, 1, 2, 3)
 ========================== ====================================== ==============================
-largest ``PLAN_ROWS[m]``   2,049, 1,537, 1,281, 1,153, 1,089      80, 48, 32, 24
+largest ``PLAN_ROWS[m]``   2,051, 1,539, 1,283, 1,155, 1,091      80, 48, 32, 24
 row capacity ``ROWS[m]``   2,064, 1,552, 1,296, 1,168, 1,104      80, 48, 32, 32
 largest shift at level m   -, 3, 6, 11, 21                        -, 1, 1, 2
 delay ring length          -, 8, 8, 16, 32                        -, 4, 4, 4
@@ -1281,8 +1281,8 @@ set is offered within
 
   2 * ``FDMT_BEAMS`` * (``PLAN_ROWS[0]`` + 64) + S * ``CACHE_BEATS`` + 8 L + 4,096 clocks
 
-of the acceptance of that spectrum's last data beat. With L = 100 this is 47,920 clocks in the large build at the
-widest band and 5,792 in the small one at F = 419 (its largest ``PLAN_ROWS[0]``). Each block set sent ahead of it adds
+of the acceptance of that spectrum's last data beat. With L = 100 this is 47,952 clocks in the large build at
+F = 2,264 and 5,792 in the small one at F = 419 (its largest ``PLAN_ROWS[0]``). Each block set sent ahead of it adds
 its own sending time. A block takes at least T/4 + 1 beats and the sum produces one sample a clock, so a set takes
 about A (T + 4) clocks.
 
