@@ -1,0 +1,193 @@
+FDMT front end design
+=====================
+
+The front end is a pipeline of five units with the registers beside them. ``mfb_fdmt_in`` frames the spectra, keeps
+each beam's continuity, applies the mask and holds whole spectra in its FIFO until stage 1 takes them one channel a
+clock. ``mfb_fdmt_tree`` computes the initialization rows and the K merge levels, one row a clock per engine, and
+hands the level-K rows of each spectrum to ``mfb_fdmt_turn``, which gathers eight spectra per beam into tiles, writes
+them to the row rings in memory and tracks each beam's written-through index. ``mfb_fdmt_sum`` decides which block
+sets are ready, fetches the row windows into its sub-band caches, and sums one output sample a clock, which
+``mfb_fdmt_out`` frames in the bank's input format. ``mfb_fdmt_regs`` holds the registers, the plan and mask windows
+and the counters, and ``mfb_fdmt`` connects the units, shares the AXI master between the turn unit's writes and the
+sum unit's reads, and holds the reset synchronizer. The RAM wrappers (``mfb_ram_sp``, ``mfb_ram_1r1w``) and the
+reset synchronizer (``mfb_rst_sync``) are the bank's.
+
+::
+
+   s_axis_spec ─> in ─ channels ─> tree ─ rows ─> turn ─> m_axi aw/w/b
+                   │                               │
+                   └─ new spectra ─┐   written-through, restarts, lost tiles
+                                   ▼               ▼
+                                  sum <──────────────── m_axi ar/r
+                                   │
+                                   └─ samples ─> out ─> m_axis (the bank's s_axis)
+
+   s_axil <─> regs ── configuration, plan and mask ports, counter events, status, irq
+
+Units
+-----
+
+================= ===========================================================================================
+unit              job
+================= ===========================================================================================
+``mfb_fdmt_in``   framing, admission, per-beam continuity and restarts, mask banks and swap, fill, input FIFO
+``mfb_fdmt_tree`` initialization rows with a per-beam history, K merge engines with current-spectrum buffers and
+                  per-beam delay rings
+``mfb_fdmt_turn`` tile buffer of eight spectra per beam, beat writes and flushes, in-order responses,
+                  written-through index and lost tiles per beam
+``mfb_fdmt_sum``  block-set readiness and drops, scheduling, row map, window fetches with the ring guard,
+                  sub-band caches, adder tree, scaling and saturation
+``mfb_fdmt_out``  header and data beats in the bank's format, first-block flag, backpressure
+``mfb_fdmt_regs`` AXI4-Lite registers, plan and mask windows, enable check, counters, interrupt
+``mfb_fdmt``      top: the units, the master's channel sharing, the reset synchronizer
+================= ===========================================================================================
+
+Interfaces between units
+------------------------
+
+A valid and ready pair moves one item in the clock in which both are high, and a valid never falls before its item
+is taken. Event signals (``_valid`` without a ready) are one-clock pulses that the receiver must take. The
+descriptor signals belong to the channel they are listed with. Indices are 64 bits, beams ``FDMT_BEAM_W`` bits.
+
+Channels from ``mfb_fdmt_in`` to ``mfb_fdmt_tree``, one channel value a clock in channel order:
+
+======================= ========= ===================================================================================
+signal                  width     meaning
+======================= ========= ===================================================================================
+``in_ch_valid``         1         a channel value is offered
+``in_ch_ready``         1         driven by the tree: the value is taken
+``in_ch_value``         8         the channel value after mask and fill
+``in_ch_first``         1         channel 0 of a spectrum
+``in_ch_last``          1         channel N\ :sub:`f` - 1 of a spectrum
+``in_spec_beam``        beam      the spectrum's beam, valid with ``in_ch_first``
+``in_spec_index``       64        the spectrum's index, valid with ``in_ch_first``
+``in_spec_restart``     1         the beam restarts at this spectrum, valid with ``in_ch_first``
+======================= ========= ===================================================================================
+
+Admission events from ``mfb_fdmt_in`` to ``mfb_fdmt_turn`` and ``mfb_fdmt_sum``, one per admitted spectrum in the
+clock of its admission, so that the ring guard and the swap boundary see the newest index before stage 1 has run:
+
+======================= ========= ===================================================================================
+signal                  width     meaning
+======================= ========= ===================================================================================
+``in_new_valid``        1         a spectrum was admitted
+``in_new_beam``         beam      its beam
+``in_new_index``        64        its index, the beam's newest admitted index from now on
+``in_new_restart``      1         the beam restarts at it
+======================= ========= ===================================================================================
+
+Rows from ``mfb_fdmt_tree`` to ``mfb_fdmt_turn``, the level-K rows of one spectrum after the other, sub-band s
+ascending and row j ascending within it, so the n-th row of a spectrum is row n of the beam's store:
+
+======================= ========= ===================================================================================
+signal                  width     meaning
+======================= ========= ===================================================================================
+``tree_row_valid``      1         a row value is offered
+``tree_row_ready``      1         driven by the turn unit: the value is taken
+``tree_row_value``      16        the row value at the spectrum's index
+``tree_row_first``      1         the spectrum's first row
+``tree_row_last``       1         the spectrum's last row
+``tree_spec_beam``      beam      the spectrum's beam, valid with ``tree_row_first``
+``tree_spec_index``     64        the spectrum's index, valid with ``tree_row_first``
+``tree_spec_restart``   1         the beam restarts at this spectrum, valid with ``tree_row_first``
+======================= ========= ===================================================================================
+
+Memory state from ``mfb_fdmt_turn`` to ``mfb_fdmt_sum``, as events:
+
+========================= ========= =================================================================================
+signal                    width     meaning
+========================= ========= =================================================================================
+``turn_wt_valid``         1         a beam's written-through index moved
+``turn_wt_beam``          beam      the beam
+``turn_wt_index``         64        the new written-through index
+``turn_restart_valid``    1         a beam restarted, and its written-through index is none from now on
+``turn_restart_beam``     beam      the beam
+``turn_restart_index``    64        the restart index r
+``turn_restart_lower``    1         r is at or below the beam's previous admitted index
+``turn_lost_valid``       1         a write of the beam failed
+``turn_lost_beam``        beam      the beam
+``turn_lost_first``       64        the failed tile's first index, 8n
+``turn_lost_last``        64        the failed tile's last index, 8n + 7
+========================= ========= =================================================================================
+
+A write response and the restart of the same beam are sent in the order the turn unit sees them, so the sum unit never
+takes a response of the old run for the new one.
+
+Samples from ``mfb_fdmt_sum`` to ``mfb_fdmt_out``, one sample a clock at most:
+
+======================= ========= ===================================================================================
+signal                  width     meaning
+======================= ========= ===================================================================================
+``sum_valid``           1         a sample is offered
+``sum_ready``           1         driven by the output unit: the sample is taken
+``sum_sample``          16        the scaled and saturated sample
+``sum_first``           1         sample 0 of a block
+``sum_last``            1         sample T - 1 of a block
+``sum_beam``            beam      the block's beam, valid with ``sum_first``
+``sum_trial``           10        the block's trial, valid with ``sum_first``
+``sum_index``           64        kT, valid with ``sum_first``
+``sum_restart``         1         the first-block flag, valid with ``sum_first``
+======================= ========= ===================================================================================
+
+The output unit offers the header as soon as it has ``sum_first``, and from that clock on the block counts as being
+sent for the disable and cut rules.
+
+``mfb_fdmt_regs`` drives the configuration (enable and its first clock, ``ACTIVE``, ``OUT_OFFSET``, ``OUT_SHIFT``,
+``FILL``, ``BASE``), the plan write port (``plan_we``, ``plan_table`` of 4 bits, ``plan_entry`` of 16 bits,
+``plan_data`` of 28 bits, to the tree and the sum unit, only while idle), the mask write port and the swap request to
+the input unit, and takes the counter event pulses, the status and error bits, and an idle bit from every unit.
+Registers that need idle never change while a unit uses them.
+
+RAMs
+----
+
+Every RAM over 4,096 bits is behind the RAM wrapper. The table gives the bits that each unit holds with the
+capacities of the build files, where ``UPPER[m]`` and ``LOWER[m]`` are the most upper (delayed) and lower (current)
+operand rows of merge level m over the supported band range and L\ :sub:`m` the ring length of level m.
+
+=============================== ================================================ ============= ==========
+RAM                             size                                             large (bits)  small
+=============================== ================================================ ============= ==========
+in: FIFO                        beams x N\ :sub:`f` x 8                          65,536        1,024
+in: descriptors                 beams x 68                                       544           136
+in: mask banks                  2 x N\ :sub:`f`                                  2,048         128
+tree: initialization history    beams x N\ :sub:`f` x 3 x 8                      196,608       3,072
+tree: delay rings               sum over m of beams x ``UPPER[m]`` x             5,505,024     10,240
+                                L\ :sub:`m` x 16
+tree: current-spectrum buffers  sum over m of 2 x ``LOWER[m]`` x 16              106,496       3,584
+tree: plan tables               N\ :sub:`f` x 3 + sum over m of                  29,952        1,760
+                                N\ :sub:`f`/2\ :sup:`m` x 28
+turn: tile buffer               beams x ``ROWS[K]`` x 8 x 16                     1,130,496     8,192
+sum: sub-band caches            S x 2 x ``CACHE_BEATS`` x 128                    2,359,296     81,920
+sum: plan tables                S x 34                                           2,176         272
+total                                                                            9,398,176     110,328
+=============================== ================================================ ============= ==========
+
+The FDMT dedispersion front end architecture (Units and data flow) puts the large build at about 8 Mbit, with 4 to 5
+Mbit of delay rings, about 2 Mbit of tile buffer and about 2 Mbit of caches. We land at 9.4 Mbit. The delay rings are
+5.5 Mbit because every ring of a level has the length of the level's largest shift rounded up to a power of two, and the
+level-4 rings alone take 2.4 Mbit. The tile buffer holds one tile per beam, 1.1 Mbit, because a row's beat leaves when
+slot 7 arrives, long before the same row's slot 0 of the next tile, so a short queue of beats in front of the master is
+enough. The caches take 2.4 Mbit at 144 beats, the narrowest band's 137 rounded up to a multiple of 16.
+
+Capacities
+----------
+
+The capacities come from the plan generator run over every integer F from 2 N\ :sub:`f` to 100 N\ :sub:`f` with the
+build's trials (100,353 plans in the large build, 6,273 in the small one). Every plan of that range keeps its
+initialization rows within 4 and its rows within the 16-bit bound.
+
+============================ ============================================ ====================================
+figure                       large (m = 0 to 4)                           small (m = 0 to 3)
+============================ ============================================ ====================================
+largest ``PLAN_ROWS[m]``     2,051, 1,539, 1,283, 1,155, 1,091 (F 2,264)  80, 48, 32, 24 (F 419)
+``ROWS[m]``                  2,064, 1,552, 1,296, 1,168, 1,104            80, 48, 32, 32
+largest upper rows, m >= 1   1,024, 768, 640, 576                         32, 19, 16
+``UPPER[m]``                 1,024, 768, 640, 576                         32, 32, 16
+largest lower rows, m >= 1   1,180, 843, 679, 597                         48, 32, 18
+``LOWER[m]``                 1,184, 848, 688, 608                         48, 32, 32
+largest shift, m >= 1        3, 6, 11, 21                                 1, 1, 2
+L\ :sub:`m`                  8, 8, 16, 32                                 4, 4, 4
+largest ``PLAN_WINDOW``      137 (F 16,126)                               34 (F 128)
+largest row of a sub-band    4, 7, 12, 22, 43                             2, 2, 3, 5
+============================ ============================================ ====================================
