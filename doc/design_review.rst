@@ -242,11 +242,11 @@ FDMT front end
 --------------
 
 The plan of the FDMT front end was reviewed against the requirements by one reviewer who had no part in it, across
-ordinary operation, limits and mode changes, and budgets, before the specification's FDMT section was written. The
-plan carried each fix below before that section was written. The reviewer also recomputed and found sound the
-3,072 clocks per beam spectrum, about 2,550 initialization rows per beam spectrum at the widest band, 1,090 to 1,120
-rows after the on-chip levels, about 9% of the memory port, about 8 Mbit of on-chip RAM, a first output about 1.7
-block periods after a block's last spectrum, and 1.4 to 2 block periods of ring slack.
+ordinary operation, limits and mode changes, and budgets, and the plan carried each fix below before the specification's
+FDMT section was written. The reviewer also recomputed and found sound the 3,072 clocks per beam spectrum, about 2,550
+initialization rows per beam spectrum at the widest band, 1,090 to 1,120 rows after the on-chip levels, about 9% of the
+memory port, about 8 Mbit of on-chip RAM, a first output about 1.7 block periods after a block's last spectrum, and 1.4
+to 2 block periods of ring slack.
 
 .. list-table::
    :header-rows: 1
