@@ -17,26 +17,33 @@ def shifted(row, shift):
     return out
 
 
-def init_rows(plan, spectra):
-    """Level-0 rows of every channel: row j at t sums the channel's values t - j .. t."""
+def init_rows(plan, spectra, capacity=None):
+    """Level-0 rows of every channel: row j at t sums the channel's values t - j .. t. A row whose running number
+    is at or above the level's capacity is not kept and reads as zero."""
     length = spectra.shape[1]
     padded = np.concatenate([np.zeros((spectra.shape[0], 1), dtype=np.int64), spectra.astype(np.int64)], axis=1)
     running = np.cumsum(padded, axis=1)
     rows = []
+    number = 0
     for c, count in enumerate(plan.rows[0]):
         block = np.zeros((count, length), dtype=np.int64)
         for j in range(count):
-            # sum over t - j .. t is running[t + 1] - running[t - j], with zero before the start
-            start = np.arange(length) - j
-            block[j] = running[c, 1:] - running[c, np.maximum(start, 0)]
+            if capacity is None or number + j < capacity:
+                # sum over t - j .. t is running[t + 1] - running[t - j], with zero before the start
+                start = np.arange(length) - j
+                block[j] = running[c, 1:] - running[c, np.maximum(start, 0)]
+        number += count
         rows.append(block & ROW_MASK)
     return rows
 
 
-def merge(plan, m, below):
-    """Level-m rows from level m-1. Returns the rows and the operand reads outside a row count."""
+def merge(plan, m, below, kept_below, capacity=None):
+    """Level-m rows from level m-1. kept_below[s] is the number of leading rows of sub-band s kept at level m-1.
+    Returns the rows, the rows kept, and the rows computed with an operand that read as zero."""
     errors = 0
     rows = []
+    kept = []
+    number = 0
     length = below[0].shape[1]
     for s, count in enumerate(plan.rows[m]):
         lower = below[2 * s + 1]
@@ -45,61 +52,75 @@ def merge(plan, m, below):
         for j in range(count):
             row_lower, row_upper = plan.split(m, s, j)
             value = np.zeros(length, dtype=np.int64)
-            if row_lower < lower.shape[0]:
+            zero = False
+            if row_lower < min(lower.shape[0], kept_below[2 * s + 1]):
                 value += lower[row_lower]
             else:
-                errors += 1
-            if row_upper < upper.shape[0]:
+                zero = True
+            if row_upper < min(upper.shape[0], kept_below[2 * s]):
                 value += shifted(upper[row_upper], row_lower)
             else:
-                errors += 1
-            block[j] = value & ROW_MASK
+                zero = True
+            errors += zero
+            if capacity is None or number + j < capacity:
+                block[j] = value & ROW_MASK
+        kept.append(count if capacity is None else max(0, min(count, capacity - number)))
+        number += count
         rows.append(block)
-    return rows, errors
+    return rows, kept, errors
 
 
-def stage1(plan, spectra):
+def kept_rows(counts, capacity):
+    kept = []
+    number = 0
+    for count in counts:
+        kept.append(count if capacity is None else max(0, min(count, capacity - number)))
+        number += count
+    return kept
+
+
+def stage1(plan, spectra, capacities=None):
     """Level-K rows of every sub-band over the spectra given (channels x time, after mask and fill), taking the
-    spectra before the first as zero. Returns the rows and the plan errors of one spectrum."""
-    rows = init_rows(plan, spectra)
+    spectra before the first as zero. capacities gives the row capacity of every level. Returns the rows, the
+    number of rows kept in every level-K sub-band, and the plan errors of one spectrum."""
+    capacity = (lambda m: None) if capacities is None else (lambda m: capacities[m])
+    rows = init_rows(plan, spectra, capacity(0))
+    kept = kept_rows(plan.rows[0], capacity(0))
     errors = 0
     for m in range(1, plan.levels + 1):
-        rows, level_errors = merge(plan, m, rows)
+        rows, kept, level_errors = merge(plan, m, rows, kept, capacity(m))
         errors += level_errors
-    return rows, errors
+    return rows, kept, errors
 
 
-def stage2(plan, rows, active, cache_beats, offset=0, shift=0):
+def stage2(plan, rows, active, cache_beats, offset=0, shift=0, kept=None):
     """Output samples of trials 0..active-1 for one block whose first band-top sample is column 0 of rows.
-    Returns (samples [active x T], raw sums, saturations, plan errors)."""
+    Returns (samples [active x T], raw sums, saturations, output samples with a term read as zero). The last
+    two are arrays with one count per trial."""
     block = plan.block
     sums = np.zeros((active, block), dtype=np.int64)
-    errors = 0
-    starts = {}
+    zeroed = np.zeros((active, block), dtype=bool)
     for s in range(plan.subbands):
         limit = ((block - 1 + plan.trial_offset(s, active - 1)) >> 3) + 1
+        starts = {}
+        for d in range(active):
+            starts.setdefault(plan.trial_row(s, d), plan.trial_offset(s, d) >> 3)
+        usable = len(rows[s]) if kept is None else min(len(rows[s]), kept[s])
         for d in range(active):
             j = plan.trial_row(s, d)
-            if j not in starts.setdefault(s, {}):
-                starts[s][j] = plan.trial_offset(s, d) >> 3
-        for d in range(active):
-            j = plan.trial_row(s, d)
-            o = plan.trial_offset(s, d)
-            if j >= len(rows[s]):
-                errors += block
+            if j >= usable:
+                zeroed[d] = True
                 continue
-            low = 8 * starts[s][j]
-            high = 8 * min(starts[s][j] + cache_beats, limit)
-            positions = o + np.arange(block)
+            low = 8 * starts[j]
+            high = 8 * min(starts[j] + cache_beats, limit)
+            positions = plan.trial_offset(s, d) + np.arange(block)
             inside = (positions >= low) & (positions < high) & (positions < rows[s].shape[1])
-            errors += int(block - np.count_nonzero(inside))
-            values = np.zeros(block, dtype=np.int64)
-            values[inside] = rows[s][j][positions[inside]]
-            sums[d] += values
+            zeroed[d] |= ~inside
+            sums[d, inside] += rows[s][j][positions[inside]]
     scaled = (sums - offset) >> shift
-    saturations = int(np.count_nonzero((scaled < SAMPLE_MIN) | (scaled > SAMPLE_MAX)))
+    saturations = np.count_nonzero((scaled < SAMPLE_MIN) | (scaled > SAMPLE_MAX), axis=1)
     samples = np.clip(scaled, SAMPLE_MIN, SAMPLE_MAX)
-    return samples, sums, saturations, errors
+    return samples, sums, saturations, np.count_nonzero(zeroed, axis=1)
 
 
 def block_span(plan, active):
@@ -109,5 +130,5 @@ def block_span(plan, active):
 
 def dedisperse_block(plan, spectra, active, cache_beats, offset=0, shift=0):
     """One block from spectra kT .. kT + T + A - 2 of one beam (channels x (T + A - 1))."""
-    rows, _ = stage1(plan, spectra)
+    rows, _, _ = stage1(plan, spectra)
     return stage2(plan, rows, active, cache_beats, offset, shift)

@@ -10,20 +10,23 @@ import numpy as np
 
 from .build import FdmtBuild
 from .fdmt import stage1, stage2
-from .paths import operand_misses
 from .plan import TABLE_INIT, TABLE_OFFSET, TABLE_ROW, Plan
-from .registers import (ADDRESS, COUNTER_MAX, COUNTERS, CTRL_CLEAR, CTRL_ENABLE, CTRL_SWAP, IRQ_PLAN, IRQ_RERR,
-                        IRQ_WERR, MASK_WINDOW, NAME, OKAY, PLAN_ROWS, RESET, SLVERR, STATUS_BANK, STATUS_ENABLED,
-                        STATUS_IDLE, STATUS_PLAN, STATUS_RERR, STATUS_SWAP, STATUS_WERR, WRITABLE, build_values)
+from .registers import (ADDRESS, COUNTER_MAX, COUNTERS, CTRL_CLEAR, CTRL_ENABLE, CTRL_SWAP, IDLE_ONLY, IRQ_DROP,
+                        IRQ_IDLE, IRQ_OVERFLOW, IRQ_PLAN, IRQ_RERR, IRQ_WERR, MASK_WINDOW, MASKS, NAME, OKAY,
+                        PLAN_ROWS, READ_ONLY, RESET, SLVERR, STATUS_BANK, STATUS_ENABLED, STATUS_IDLE, STATUS_PLAN,
+                        STATUS_RERR, STATUS_SWAP, STATUS_WERR, build_values, merge_strobes)
 from .stream import HEADER, RESTART, unpack_channels
 
-# Capacities of the builds: most rows per beam at every level, over the supported band
-ROWS_CAP = {"small": (80, 48, 32, 24), "large": (2050, 1538, 1282, 1154, 1090)}
+# Row capacity of every level
+ROWS_CAP = {"small": (80, 48, 32, 32), "large": (2064, 1552, 1296, 1168, 1104)}
+Q16_MAX = 1 << 16
 
 CUT_OVERTAKE = "overtake"
 CUT_READ_ERROR = "read error"
 CUT_DISABLE = "disable"
-CUT_COUNTER = {CUT_OVERTAKE: "CNT_DROP_OVERTAKE", CUT_READ_ERROR: "CNT_DROP_ERROR", CUT_DISABLE: "CNT_DROP_DISABLE"}
+CUT_RESTART = "restart"
+CUT_COUNTER = {CUT_OVERTAKE: "CNT_DROP_OVERTAKE", CUT_READ_ERROR: "CNT_DROP_ERROR", CUT_DISABLE: "CNT_DROP_DISABLE",
+               CUT_RESTART: "CNT_DROP_RESTART"}
 
 
 @dataclass
@@ -34,6 +37,7 @@ class BlockSet:
     first: bool
     samples: np.ndarray  # active trials x T
     saturations: list  # per trial
+    errors: list  # output samples with a term read as zero, per trial
     sent_trials: int = None  # trials sent when the set was cut, None when whole
     cause: str = None
 
@@ -44,11 +48,11 @@ class BlockSet:
 
 @dataclass
 class Segment:
-    """A beam's run of consecutive admitted indices since its last restart."""
+    """A beam's run of admitted indices since its last restart."""
     start: int
+    first_block: int
     newest: int = None
     spectra: dict = field(default_factory=dict)
-    first_block: int = 0
 
 
 @dataclass
@@ -56,27 +60,30 @@ class Beam:
     segment: Segment = None
     previous: int = None
     lost: bool = False
+    lost_range: tuple = None
 
 
 class FdmtModel:
-    """Feed beats with beat() or spectra with spectrum(), registers with write(); expected output is in sets
-    (sent order within a beam), the counters in counters."""
+    """Feed beats with beat() or spectra with spectrum(), registers with write(). The block sets that become
+    ready are in sets, in the order they become ready, and the counters in counters."""
 
     def __init__(self, build):
         self.build = build if isinstance(build, FdmtBuild) else FdmtBuild.named(build)
         self.fixed = build_values(self.build)
+        self.tables = {table: [0] * self.table_size(table) for table in self.table_numbers()}
         self.reset()
 
     # reset and registers
     def reset(self):
+        """Reset of the block. The plan tables are RAM and keep their contents."""
         build = self.build
         self.registers = dict(RESET)
         self.registers["ACTIVE"] = self.fixed["ACTIVE"]
-        self.registers["PLAN_ROWS"] = [0] * (build.levels + 1)
+        self.plan_rows = [0] * (build.levels + 1)
         self.counters = dict.fromkeys(COUNTERS, 0)
-        self.status = 0
+        self.sticky = 0
         self.enabled = False
-        self.tables = {table: [0] * self.table_size(table) for table in self.table_numbers()}
+        self.idle = True
         self.masks = [[0] * build.channels, [0] * build.channels]
         self.bank = 0
         self.swap_at = None
@@ -84,12 +91,11 @@ class FdmtModel:
         self.beams = [Beam() for _ in range(build.beams)]
         self.sets = []
         self.drops = []
-        self.failed = {beam: [] for beam in range(build.beams)}
         self.swap_blocks = set()
         self.plan = None
         self.open = None
         self.stray = False
-        self.spectrum_misses = 0
+        self.admitted_since_enable = 0
 
     def table_numbers(self):
         return [TABLE_INIT] + list(range(1, self.build.levels + 1)) + [TABLE_ROW, TABLE_OFFSET]
@@ -111,93 +117,120 @@ class FdmtModel:
         return self.registers["ACTIVE"] >> 16 & 0x7FF
 
     def count(self, name, amount=1):
-        self.counters[name] = min(COUNTER_MAX, self.counters[name] + amount)
+        self.counters[name] = max(0, min(COUNTER_MAX, self.counters[name] + amount))
 
-    def write(self, address, data):
+    def raise_irq(self, bit):
+        self.registers["IRQ_STATUS"] |= bit
+
+    def mask_words(self):
+        return self.build.channels // 32
+
+    def write(self, address, data, strobe=0xF):
         """Register write. Returns the response (OKAY or SLVERR)."""
+        address &= 0xFFC
         build = self.build
-        if MASK_WINDOW <= address < MASK_WINDOW + build.channels // 8:
+        if MASK_WINDOW <= address < MASK_WINDOW + 4 * self.mask_words():
             if self.swap_at is not None:
                 return SLVERR
             word = (address - MASK_WINDOW) >> 2
+            value = merge_strobes(self.read(address), data, strobe)
             for bit in range(32):
-                self.masks[1 - self.bank][32 * word + bit] = data >> bit & 1
+                self.masks[1 - self.bank][32 * word + bit] = value >> bit & 1
             return OKAY
         if PLAN_ROWS <= address <= PLAN_ROWS + 4 * build.levels:
-            if self.enabled:
+            if not self.idle:
                 return SLVERR
-            self.registers["PLAN_ROWS"][(address - PLAN_ROWS) >> 2] = data & 0xFFFF
+            level = (address - PLAN_ROWS) >> 2
+            self.plan_rows[level] = merge_strobes(self.plan_rows[level], data, strobe) & 0xFFFF
             return OKAY
         name = NAME.get(address)
-        if name not in WRITABLE:
-            return OKAY
-        mask, condition = WRITABLE[name]
-        if condition == "idle" and self.enabled:
+        if name is None or name in READ_ONLY:
+            return SLVERR
+        if name in IDLE_ONLY and not self.idle:
             return SLVERR
         if name == "CTRL":
-            return self.control(data)
+            return self.control(merge_strobes(self.read(address) & ~(CTRL_SWAP | CTRL_CLEAR), data, strobe))
         if name == "PLAN_DATA":
-            table = self.registers["PLAN_INDEX"] >> 16 & 0xF
-            entry = self.registers["PLAN_INDEX"] & 0xFFFF
-            if table in self.tables and entry < len(self.tables[table]):
-                self.tables[table][entry] = data & mask
-            self.registers["PLAN_INDEX"] = (self.registers["PLAN_INDEX"] & 0xF0000) | (entry + 1) & 0xFFFF
-            return OKAY
+            return self.plan_data(merge_strobes(0, data, strobe))
+        value = merge_strobes(self.registers[name], data, strobe)
         if name == "IRQ_STATUS":
-            self.registers["IRQ_STATUS"] &= ~data & mask
+            self.registers[name] &= ~value & MASKS[name]
             return OKAY
-        self.registers[name] = data & mask
+        if name == "ACTIVE":
+            beams, trials = value & 0xF, value >> 16 & 0x7FF
+            if not (1 <= beams <= build.beams and 1 <= trials <= build.trials):
+                return SLVERR
+        self.registers[name] = value & MASKS[name]
+        return OKAY
+
+    def plan_data(self, data):
+        table = self.registers["PLAN_INDEX"] >> 16 & 0xF
+        entry = self.registers["PLAN_INDEX"] & 0xFFFF
+        if table not in self.tables or entry >= len(self.tables[table]):
+            return SLVERR
+        if table == TABLE_INIT:
+            value = data & 0x7
+            valid = 1 <= value <= self.build.init_max
+        elif table in (TABLE_ROW, TABLE_OFFSET):
+            value = data & 0x1FFFF
+            valid = value <= Q16_MAX
+        else:
+            value = data & 0xFFFFFFF
+            rows = value >> 17
+            valid = (value & 0x1FFFF) <= Q16_MAX and 1 <= rows <= 258 - (1 << table)
+        if not valid:
+            return SLVERR
+        self.tables[table][entry] = value
+        self.registers["PLAN_INDEX"] = (self.registers["PLAN_INDEX"] & 0xF0000) | (entry + 1) & 0xFFFF
         return OKAY
 
     def control(self, data):
-        if data & CTRL_CLEAR:
-            self.counters = dict.fromkeys(COUNTERS, 0)
-        if data & CTRL_SWAP:
-            self.request_swap()
         if data & CTRL_ENABLE and not self.enabled:
+            if not self.idle:
+                return SLVERR
             if not self.plan_fits():
-                self.status |= STATUS_PLAN
+                self.sticky |= STATUS_PLAN
                 self.raise_irq(IRQ_PLAN)
                 return SLVERR
             self.start()
         elif not data & CTRL_ENABLE and self.enabled:
             self.stop()
+        if data & CTRL_CLEAR:
+            self.counters = dict.fromkeys(COUNTERS, 0)
+        if data & CTRL_SWAP:
+            self.request_swap()
         return OKAY
-
-    def raise_irq(self, bit):
-        self.registers["IRQ_STATUS"] |= bit
 
     def plan_fits(self):
         caps = ROWS_CAP[self.build.name]
-        totals = self.registers["PLAN_ROWS"]
-        window = self.registers["PLAN_WINDOW"]
-        if any(total == 0 or total > cap for total, cap in zip(totals, caps)):
+        if any(total == 0 or total > cap for total, cap in zip(self.plan_rows, caps)):
             return False
-        return 0 < window <= self.build.cache_beats
+        return 0 < self.registers["PLAN_WINDOW"] <= self.build.cache_beats
 
     def read(self, address):
         """Register value, for registers whose value does not depend on timing."""
-        if address in (ADDRESS[name] for name in ("ID", "SIZE0", "SIZE1", "SIZE2")):
-            return self.fixed[NAME[address]]
-        if MASK_WINDOW <= address < MASK_WINDOW + self.build.channels // 8:
+        address &= 0xFFC
+        if MASK_WINDOW <= address < MASK_WINDOW + 4 * self.mask_words():
             word = (address - MASK_WINDOW) >> 2
             return sum(self.masks[1 - self.bank][32 * word + bit] << bit for bit in range(32))
         if PLAN_ROWS <= address <= PLAN_ROWS + 4 * self.build.levels:
-            return self.registers["PLAN_ROWS"][(address - PLAN_ROWS) >> 2]
+            return self.plan_rows[(address - PLAN_ROWS) >> 2]
         name = NAME.get(address)
+        if name in self.fixed and name != "ACTIVE":
+            return self.fixed[name]
         if name in COUNTERS:
             return self.counters[name]
         if name == "STATUS":
             return self.status_word()
         if name == "CTRL":
-            return CTRL_ENABLE if self.enabled else 0
-        if name == "PLAN_DATA":
-            return 0
-        return self.registers.get(name, 0)
+            return (CTRL_ENABLE if self.enabled else 0) | (CTRL_SWAP if self.swap_at is not None else 0)
+        if name in self.registers:
+            return self.registers[name]
+        return 0
 
-    def status_word(self, idle=None):
-        word = self.status
-        if idle if idle is not None else not self.enabled:
+    def status_word(self):
+        word = self.sticky
+        if self.idle:
             word |= STATUS_IDLE
         if self.bank:
             word |= STATUS_BANK
@@ -207,28 +240,44 @@ class FdmtModel:
             word |= STATUS_ENABLED
         return word
 
-    # enable and disable
+    def irq(self):
+        return bool(self.registers["IRQ_STATUS"] & self.registers["IRQ_ENABLE"])
+
+    # enable, disable and idle
     def start(self):
         self.plan = self.loaded_plan()
-        self.spectrum_misses = operand_misses(self.plan)
         self.enabled = True
-        self.status &= ~STATUS_PLAN
+        self.idle = False
+        self.sticky = 0
         self.newest_any = None
+        self.admitted_since_enable = 0
+        self.swap_blocks = set()
         for beam in self.beams:
             beam.segment = None
             beam.previous = None
             beam.lost = False
+            beam.lost_range = None
 
     def stop(self):
-        self.enabled = False
+        """Enable falls: the spectrum in progress ends short, open block sets are forgotten uncounted."""
         self.close_spectrum()
-        for number in range(self.build.beams):
-            self.end_segment(number, None)
+        self.enabled = False
+        for beam in self.beams:
+            beam.segment = None
+
+    def idle_reached(self):
+        """STATUS.idle rose after a disable, which a test sees at the port."""
+        self.idle = True
+        self.raise_irq(IRQ_IDLE)
+        if self.swap_at is not None:
+            self.bank ^= 1
+            self.swap_at = None
 
     def loaded_plan(self):
         build = self.build
-        return Plan.from_entries(build.channels, build.trials, build.levels, build.block, self.tables,
+        plan = Plan.from_entries(build.channels, build.trials, build.levels, build.block, self.tables,
                                  self.registers["PLAN_WINDOW"])
+        return plan
 
     def load_plan(self, plan):
         """Register writes that load a plan, as software does: (address, data) pairs."""
@@ -244,14 +293,13 @@ class FdmtModel:
     def request_swap(self):
         if self.swap_at is not None:
             return
-        if not self.enabled:
+        if not self.enabled or self.admitted_since_enable == 0:
             self.bank ^= 1
             return
         block = self.build.block
-        self.swap_at = 0 if self.newest_any is None else (self.newest_any // block + 1) * block
-        for beam in range(self.active_beams):
-            if self.swap_at >= block:
-                self.swap_blocks.add((beam, self.swap_at // block - 1))
+        self.swap_at = (self.newest_any // block + 1) * block
+        for beam in range(self.build.beams):
+            self.swap_blocks.add((beam, self.swap_at // block - 1))
 
     # input beats
     def beat(self, tdata, tuser, tlast):
@@ -260,10 +308,9 @@ class FdmtModel:
             self.header(tdata, tuser >> 1 & 0x7, bool(tuser & RESTART))
             return
         if self.open is None:
-            if not self.stray:
-                self.stray = True
-                if self.enabled:
-                    self.count("CNT_LONG")
+            if not self.stray and self.enabled:
+                self.count("CNT_LONG")
+            self.stray = True
             return
         if self.open["discard"]:
             return
@@ -274,7 +321,10 @@ class FdmtModel:
             return
         self.open["values"].append(tdata)
         if tlast or len(self.open["values"]) == self.build.data_beats:
+            ended_early = len(self.open["values"]) < self.build.data_beats
             self.finish_spectrum()
+            if ended_early:
+                self.open = None
 
     def header(self, index, beam, restart, overflow=False):
         self.stray = False
@@ -288,22 +338,23 @@ class FdmtModel:
             return
         if overflow:
             self.count("CNT_OVERFLOW")
+            self.raise_irq(IRQ_OVERFLOW)
             self.beams[beam].lost = True
             self.open = {"discard": True}
             return
+        self.count("CNT_SPECTRA")
         self.open = {"discard": False, "beam": beam, "index": index, "restart": restart, "values": [],
                      "long": False, "done": False}
 
     def finish_spectrum(self):
         spectrum = self.open
-        spectrum["done"] = True
         if len(spectrum["values"]) < self.build.data_beats:
             self.count("CNT_SHORT")
         self.admit(spectrum)
-        self.open = {"discard": False, "long": False, "done": True, "values": [0] * self.build.data_beats}
+        spectrum["done"] = True
 
     def close_spectrum(self):
-        """A header or disable ends the open spectrum, completing a short one."""
+        """A header or a disable ends the open spectrum, completing a short one."""
         if self.open is not None and not self.open["discard"] and not self.open["done"]:
             self.finish_spectrum()
         self.open = None
@@ -326,13 +377,12 @@ class FdmtModel:
     # admitted spectra
     def admit(self, spectrum):
         build = self.build
-        beam_number = spectrum["beam"]
+        number = spectrum["beam"]
         index = spectrum["index"]
-        beam = self.beams[beam_number]
-        self.count("CNT_SPECTRA")
-        self.count("CNT_PLAN_ERR", self.spectrum_misses)
+        beam = self.beams[number]
+        self.admitted_since_enable += 1
 
-        # mask bank, switched by the first spectrum at or past the swap point
+        # mask bank: the first spectrum at or past the swap point makes the swap
         if self.swap_at is not None and index >= self.swap_at:
             self.bank ^= 1
             self.swap_at = None
@@ -346,13 +396,11 @@ class FdmtModel:
 
         # continuity
         gap = beam.previous is not None and index != beam.previous + 1
+        if gap:
+            self.count("CNT_GAP")
         if beam.segment is None or spectrum["restart"] or gap or beam.lost:
-            if gap:
-                self.count("CNT_GAP")
             self.count("CNT_RESTART")
-            self.end_segment(beam_number, index)
-            first_block = -(-index // build.block)
-            beam.segment = Segment(start=index, first_block=first_block)
+            self.restart(number, index)
         beam.previous = index
         beam.lost = False
         self.newest_any = index if self.newest_any is None else max(self.newest_any, index)
@@ -360,107 +408,110 @@ class FdmtModel:
         segment = beam.segment
         segment.spectra[index] = values
         segment.newest = index
+        self.count("CNT_PLAN_ERR", self.spectrum_errors())
         span = build.block + self.active_trials - 1
         if (index - span + 1) % build.block == 0:
             block = (index - span + 1) // build.block
             if block >= segment.first_block:
-                self.block_ready(beam_number, block)
+                self.block_ready(number, block)
 
-    def end_segment(self, beam_number, restart_at):
-        """Block sets of the beam's segment that had begun and not completed are dropped at a restart."""
-        segment = self.beams[beam_number].segment
-        if segment is None or segment.newest is None:
-            return
-        if restart_at is not None:
+    def spectrum_errors(self):
+        if not hasattr(self, "_spectrum_errors") or self._spectrum_errors[0] is not self.plan:
+            probe = np.zeros((self.build.channels, 1), dtype=np.int64)
+            _, _, errors = stage1(self.plan, probe, ROWS_CAP[self.build.name])
+            self._spectrum_errors = (self.plan, errors)
+        return self._spectrum_errors[1]
+
+    def restart(self, number, index):
+        """Restart of a beam at index: drop its open block sets that can no longer complete."""
+        beam = self.beams[number]
+        old = beam.segment
+        previous = beam.previous
+        if old is not None and previous is not None:
             span = self.build.block + self.active_trials - 1
-            block = max(segment.first_block, 0)
-            while block * self.build.block <= segment.newest:
-                if block * self.build.block + span - 1 > segment.newest:
-                    self.count("CNT_DROP_RESTART")
-                    self.drops.append((beam_number, block, "restart"))
+            block = old.first_block
+            while block * self.build.block <= previous:
+                if block * self.build.block + span - 1 > previous:
+                    self.drop(number, block, "CNT_DROP_RESTART", "restart")
                 block += 1
-        self.beams[beam_number].segment = None
+            if index <= previous:
+                beam.lost_range = None
+        beam.segment = Segment(start=index, first_block=-(-index // self.build.block))
 
-    def block_ready(self, beam_number, block):
+    def drop(self, number, block, counter, cause):
+        self.count(counter)
+        self.raise_irq(IRQ_DROP)
+        self.drops.append((number, block, cause))
+
+    def block_ready(self, number, block):
         build = self.build
-        segment = self.beams[beam_number].segment
+        beam = self.beams[number]
+        segment = beam.segment
         start = block * build.block
         span = build.block + self.active_trials - 1
-        if (beam_number, block) in self.swap_blocks:
-            self.swap_blocks.discard((beam_number, block))
-            self.count("CNT_DROP_SWAP")
-            self.drops.append((beam_number, block, "swap"))
+        lost = beam.lost_range
+        if lost is not None and start > lost[1]:
+            beam.lost_range = None
+        if (number, block) in self.swap_blocks:
+            self.swap_blocks.discard((number, block))
+            self.drop(number, block, "CNT_DROP_SWAP", "swap")
             return
-        if any(first <= start + span - 1 and last >= start for first, last in self.failed[beam_number]):
-            self.count("CNT_DROP_ERROR")
-            self.drops.append((beam_number, block, "write error"))
+        if lost is not None and lost[0] <= start + span - 1 and lost[1] >= start:
+            self.drop(number, block, "CNT_DROP_ERROR", "lost tile")
             return
+
         spectra = np.stack([segment.spectra[start + i] for i in range(span)], axis=1)
-        rows, _ = stage1(self.plan, spectra)
-        offset = self.registers["OUT_OFFSET"]
-        offset = offset - (1 << 32) if offset & 1 << 31 else offset
-        samples, _, _, errors = stage2(self.plan, rows, self.active_trials, build.cache_beats, offset,
-                                       self.registers["OUT_SHIFT"])
-        saturations = [int(np.count_nonzero((samples[d] == -32768) | (samples[d] == 32767)))
-                       for d in range(self.active_trials)]
-        self.count("CNT_PLAN_ERR", errors)
-        first = block == segment.first_block
-        self.sets.append(BlockSet(beam_number, block, start, first, samples.astype(np.int64), saturations))
+        rows, kept, _ = stage1(self.plan, spectra, ROWS_CAP[build.name])
+        samples, _, saturations, errors = stage2(self.plan, rows, self.active_trials, build.cache_beats,
+                                                 self.registers["OUT_OFFSET"], self.registers["OUT_SHIFT"], kept)
+        saturations = [int(count) for count in saturations]
+        errors = [int(count) for count in errors]
+        self.sets.append(BlockSet(number, block, start, block == segment.first_block, samples.astype(np.int64),
+                                  saturations, errors))
         self.count("CNT_SETS")
         self.count("CNT_SATURATE", sum(saturations))
+        self.count("CNT_PLAN_ERR", sum(errors))
 
-        # spectra no later block needs
         for index in [index for index in segment.spectra if index < start + build.block]:
             del segment.spectra[index]
 
     # events seen at the ports
-    def write_error(self, beam, first, last):
-        """A write of the beam's spectra first..last (one tile) had an error response."""
+    def write_error(self, beam, tile):
+        """A write of the beam's tile (indices 8 tile to 8 tile + 7) had an error response."""
         self.count("CNT_AXI_WERR")
-        self.status |= STATUS_WERR
+        self.sticky |= STATUS_WERR
         self.raise_irq(IRQ_WERR)
-        self.failed[beam].append((first, last))
+        first, last = 8 * tile, 8 * tile + 7
+        lost = self.beams[beam].lost_range
+        self.beams[beam].lost_range = (first, last) if lost is None else (min(lost[0], first), max(lost[1], last))
 
-    def cut(self, beam, block, sent_trials, cause):
-        """The block set was cut after sent_trials trials (ring overtaken, read error or disable)."""
-        for number in range(len(self.sets) - 1, -1, -1):
-            item = self.sets[number]
+    def find(self, beam, block):
+        for item in reversed(self.sets):
             if item.beam == beam and item.block == block:
-                break
-        else:
-            raise KeyError(f"no block set {block} of beam {beam}")
-        if sent_trials >= item.samples.shape[0]:
-            return
-        item.sent_trials = sent_trials
-        item.cause = cause
-        self.count(CUT_COUNTER[cause])
-        self.count("CNT_SATURATE", -sum(item.saturations[sent_trials:]))
-        if cause == CUT_READ_ERROR:
-            self.count("CNT_AXI_RERR")
-            self.status |= STATUS_RERR
-            self.raise_irq(IRQ_RERR)
-
-    def read_error_only(self):
-        """A read error response that cut no block set (its set was already cut)."""
-        self.count("CNT_AXI_RERR")
-        self.status |= STATUS_RERR
-        self.raise_irq(IRQ_RERR)
-
-    def unsent(self, beam, block, cause):
-        """A set the model expected that never started: the ring was overtaken before its first fetch, or enable
-        fell before it started. Only the overtaken set is counted as dropped."""
-        for number, item in enumerate(self.sets):
-            if item.beam == beam and item.block == block:
-                del self.sets[number]
-                self.counters["CNT_SETS"] -= 1
-                self.count("CNT_SATURATE", -sum(item.saturations))
-                if cause == CUT_OVERTAKE:
-                    self.count("CNT_DROP_OVERTAKE")
                 return item
         raise KeyError(f"no block set {block} of beam {beam}")
 
-    def irq(self):
-        return bool(self.registers["IRQ_STATUS"] & self.registers["IRQ_ENABLE"])
+    def cut(self, beam, block, sent_trials, cause):
+        """The block set was cut after sent_trials trials (ring overtaken, read error, restart or disable)."""
+        item = self.find(beam, block)
+        if item.sent_trials is not None or sent_trials >= item.samples.shape[0]:
+            return
+        item.sent_trials = sent_trials
+        item.cause = cause
+        self.count("CNT_SETS", -1)
+        self.count("CNT_SATURATE", -sum(item.saturations[sent_trials:]))
+        self.count("CNT_PLAN_ERR", -sum(item.errors[sent_trials:]))
+        if cause == CUT_DISABLE and sent_trials == 0:
+            return
+        self.drop(beam, block, CUT_COUNTER[cause], cause)
+        if cause == CUT_READ_ERROR:
+            self.read_error()
+
+    def read_error(self):
+        """A read burst with an error on a beat."""
+        self.count("CNT_AXI_RERR")
+        self.sticky |= STATUS_RERR
+        self.raise_irq(IRQ_RERR)
 
     def sets_of(self, beam):
         return [item for item in self.sets if item.beam == beam]

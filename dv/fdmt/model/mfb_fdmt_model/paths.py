@@ -14,13 +14,13 @@ def row_terms(plan, m, s, j):
 
 
 def operand_misses(plan):
-    """Operand reads outside a row count in one spectrum's pass through the merge levels."""
+    """Rows computed with an operand outside its row count in one spectrum's pass through the merge levels."""
     misses = 0
     for m in range(1, plan.levels + 1):
         for s, count in enumerate(plan.rows[m]):
             for j in range(count):
                 lower, upper = plan.split(m, s, j)
-                misses += (lower >= plan.rows[m - 1][2 * s + 1]) + (upper >= plan.rows[m - 1][2 * s])
+                misses += lower >= plan.rows[m - 1][2 * s + 1] or upper >= plan.rows[m - 1][2 * s]
     return misses
 
 

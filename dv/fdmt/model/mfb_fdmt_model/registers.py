@@ -16,16 +16,17 @@ for _number, _name in enumerate(COUNTERS):
     ADDRESS[_name] = 0x100 + 4 * _number
 NAME = {address: name for name, address in ADDRESS.items()}
 
-# Writable registers: (mask of stored bits, condition)
-WRITABLE = {
-    "CTRL": (0x13, None), "ACTIVE": (0x07FF000F, "idle"), "OUT_OFFSET": (0xFFFFFFFF, "idle"),
-    "OUT_SHIFT": (0x1F, "idle"), "FILL": (0xFF, "idle"), "BASE_LO": (0xFFFFF000, "idle"),
-    "BASE_HI": (0xFFFFFFFF, "idle"), "PLAN_INDEX": (0x000FFFFF, "idle"), "PLAN_DATA": (0x0FFFFFFF, "idle"),
-    "PLAN_WINDOW": (0xFFFF, "idle"), "IRQ_ENABLE": (0x7, None), "IRQ_STATUS": (0x7, None),
+READ_ONLY = {"ID", "SIZE0", "SIZE1", "SIZE2", "STATUS"} | set(COUNTERS)
+IDLE_ONLY = {"ACTIVE", "OUT_OFFSET", "OUT_SHIFT", "FILL", "BASE_LO", "BASE_HI", "PLAN_INDEX", "PLAN_DATA",
+             "PLAN_WINDOW"}
+# Stored bits of the read-write registers
+MASKS = {
+    "ACTIVE": 0x07FF000F, "OUT_OFFSET": 0xFFFFFF, "OUT_SHIFT": 0x1F, "FILL": 0xFF, "BASE_LO": 0xFFFFF000,
+    "BASE_HI": 0xFFFFFFFF, "PLAN_INDEX": 0x000F_FFFF, "PLAN_WINDOW": 0xFFFF, "IRQ_ENABLE": 0x3F, "IRQ_STATUS": 0x3F,
 }
 RESET = {
-    "CTRL": 0, "OUT_OFFSET": 0, "OUT_SHIFT": 0, "FILL": 0, "BASE_LO": 0, "BASE_HI": 0, "PLAN_INDEX": 0,
-    "PLAN_WINDOW": 0, "IRQ_ENABLE": 0, "IRQ_STATUS": 0,
+    "OUT_OFFSET": 0, "OUT_SHIFT": 0, "FILL": 0, "BASE_LO": 0, "BASE_HI": 0, "PLAN_INDEX": 0, "PLAN_WINDOW": 0,
+    "IRQ_ENABLE": 0, "IRQ_STATUS": 0,
 }
 
 CTRL_ENABLE = 1 << 0
@@ -41,6 +42,9 @@ STATUS_RERR = 1 << 6
 IRQ_PLAN = 1 << 0
 IRQ_WERR = 1 << 1
 IRQ_RERR = 1 << 2
+IRQ_DROP = 1 << 3
+IRQ_OVERFLOW = 1 << 4
+IRQ_IDLE = 1 << 5
 OKAY = 0
 SLVERR = 2
 COUNTER_MAX = (1 << 32) - 1
@@ -53,8 +57,16 @@ def active_word(beams, trials):
 def build_values(build):
     return {
         "ID": 0x4644 << 16 | (1 if build.large_build else 0) << 8 | 1,
-        "SIZE0": build.beams | build.channels << 16,
+        "SIZE0": build.beams | build.channels << 8,
         "SIZE1": build.trials | build.block << 16,
         "SIZE2": build.levels | build.subbands << 8 | build.cache_beats << 16,
         "ACTIVE": active_word(build.beams, build.trials),
     }
+
+
+def merge_strobes(old, data, strobe):
+    mask = 0
+    for lane in range(4):
+        if strobe >> lane & 1:
+            mask |= 0xFF << (8 * lane)
+    return (old & ~mask) | (data & mask)

@@ -23,10 +23,9 @@ def generator(tmp_path_factory):
     return binary
 
 
-def c_plan(binary, build, top):
-    """Tables, totals and window printed by the C generator: lines 'entry TABLE INDEX VALUE', 'rows LEVEL TOTAL'
-    and 'window BEATS'."""
-    result = subprocess.run([str(binary), str(build.channels), str(build.trials), str(build.levels),
+def c_plan(binary, build, top, trials=None):
+    """Tables, totals and window that the C generator prints, one item a line."""
+    result = subprocess.run([str(binary), str(build.channels), str(trials or build.trials), str(build.levels),
                              str(build.block), str(top)], check=True, capture_output=True, text=True)
     tables = {}
     totals = {}
@@ -35,13 +34,22 @@ def c_plan(binary, build, top):
         words = line.split()
         if not words:
             continue
-        if words[0] == "entry":
-            table, index, value = (int(word, 0) for word in words[1:4])
-            tables.setdefault(table, {})[index] = value
+        numbers = [int(word) for word in words[1:]]
+        if words[0] == "init":
+            tables.setdefault(0, {})[numbers[0]] = numbers[1]
+        elif words[0] == "merge":
+            m, s, ratio, rows = numbers
+            tables.setdefault(m, {})[s] = ratio | rows << 17
+        elif words[0] == "row":
+            tables.setdefault(8, {})[numbers[0]] = numbers[1]
+        elif words[0] == "offset":
+            tables.setdefault(9, {})[numbers[0]] = numbers[1]
         elif words[0] == "rows":
-            totals[int(words[1], 0)] = int(words[2], 0)
+            totals[numbers[0]] = numbers[1]
         elif words[0] == "window":
-            window = int(words[1], 0)
+            window = numbers[0]
+        else:
+            assert words[0] == "plan", f"unknown line {line!r}"
     return {table: [entries[i] for i in sorted(entries)] for table, entries in tables.items()}, totals, window
 
 
@@ -55,3 +63,14 @@ def test_c_generator_matches_model(generator, name):
         assert tables == plan.entries(), f"F {top}: tables differ"
         assert totals == dict(enumerate(plan.totals)), f"F {top}: row totals differ"
         assert window == plan.window, f"F {top}: window differs"
+
+
+@pytest.mark.parametrize("name", ["small", "large"])
+def test_c_generator_matches_model_for_fewer_trials(generator, name):
+    build = FdmtBuild.named(name)
+    for trials in (1, 5, build.trials // 2 + 3):
+        for top in (build.f_min, 11 * build.channels + 1, build.f_max):
+            plan = make_plan(build.channels, trials, build.levels, build.block, top)
+            tables, totals, window = c_plan(generator, build, top, trials)
+            assert (tables, totals, window) == (plan.entries(), dict(enumerate(plan.totals)), plan.window), \
+                f"{trials} trials, F {top}"

@@ -23,7 +23,7 @@ def check_block(build, top, trials, seed):
     rng = np.random.default_rng(seed)
     spectra = rng.integers(0, 256, (build.channels, build.block + build.trials - 1))
     _, sums, _, errors = dedisperse_block(plan, spectra, build.trials, build.cache_beats)
-    assert errors == 0
+    assert not errors.any()
     for d in trials:
         assert list(sums[d]) == path_sum(spectra, trial_path(plan, d), build.block), f"F {top}, trial {d}"
     return plan
@@ -42,7 +42,7 @@ def test_large_blocks_equal_path_sums(top_factor):
     rng = np.random.default_rng(top_factor)
     spectra = rng.integers(0, 256, (build.channels, build.block + build.trials - 1))
     _, sums, _, errors = dedisperse_block(plan, spectra, build.trials, build.cache_beats)
-    assert errors == 0
+    assert not errors.any()
     for d in (0, 1, 2, 511, 512, 777, 1022, 1023):
         expected = np.zeros(build.block, dtype=np.int64)
         for c, (first, last) in trial_path(plan, d).items():
@@ -74,7 +74,7 @@ def test_plan_errors_read_as_zero():
     assert misses > 0
     rng = np.random.default_rng(3)
     spectra = rng.integers(0, 256, (build.channels, build.block + build.trials - 1))
-    _, errors = stage1(plan, spectra)
+    _, _, errors = stage1(plan, spectra)
     assert errors == misses
     _, sums, _, _ = dedisperse_block(plan, spectra, build.trials, build.cache_beats)
     for d in range(build.trials):
@@ -91,6 +91,6 @@ def test_stage2_row_outside_count_reads_zero():
     spectra = rng.integers(0, 256, (build.channels, build.block + build.trials - 1))
     _, sums, _, errors = dedisperse_block(plan, spectra, build.trials, build.cache_beats)
     short = [d for d in range(build.trials) if plan.trial_row(s, d) >= top_rows[s]]
-    assert short and errors == build.block * len(short)
+    assert short and errors.sum() == build.block * len(short)
     for d in range(build.trials):
         assert list(sums[d]) == path_sum(spectra, trial_path(plan, d), build.block)

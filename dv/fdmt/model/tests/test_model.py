@@ -145,10 +145,11 @@ def test_idle_only_registers_refused_while_enabled():
 
 def test_write_error_drops_the_sets_that_read_the_tile():
     model, _ = enabled_model(beams=1)
-    model.write_error(0, T + 8, T + 15)
+    model.write_error(0, (T + 8) // 8)
     feed(model, 0, 0, spectra_of(9, 4 * T))
     assert [item.block for item in model.sets] == [2]
     assert model.counters["CNT_DROP_ERROR"] == 2 and model.counters["CNT_AXI_WERR"] == 1
+    assert model.beams[0].lost_range is None
 
 
 def test_cuts_are_counted_by_cause():
@@ -167,8 +168,69 @@ def test_output_scaling_saturates_and_counts():
     for address, data in model.load_plan(plan):
         model.write(address, data)
     model.write(ADDRESS["ACTIVE"], active_word(1, BUILD.trials))
-    model.write(ADDRESS["OUT_OFFSET"], (-40000) & 0xFFFFFFFF)
+    model.write(ADDRESS["OUT_OFFSET"], 0xFFFFFF)
     model.write(ADDRESS["CTRL"], 1)
-    feed(model, 0, 0, np.full((BUILD.channels, 2 * T), 255))
+    feed(model, 0, 0, np.zeros((BUILD.channels, 2 * T), dtype=np.int64))
     assert model.counters["CNT_SATURATE"] == BUILD.trials * T
-    assert (model.sets[0].samples == 32767).all()
+    assert (model.sets[0].samples == -32768).all()
+
+
+def test_spec_restart_example():
+    model, _ = enabled_model(beams=1)
+    feed(model, 0, 0, spectra_of(11, 1001))
+    feed(model, 0, 1100, spectra_of(12, 3 * T))
+    assert [(item.block, item.first) for item in model.sets] == [(0, True), (1, False), (2, False), (5, True),
+                                                                     (6, False)]
+    assert model.counters["CNT_DROP_RESTART"] == 1 and model.drops == [(0, 3, "restart")]
+
+
+def test_spec_swap_example():
+    model, _ = enabled_model(beams=2)
+    feed_beams(model, 0, [spectra_of(13, 1001), spectra_of(14, 1001)])
+    model.write(ADDRESS["CTRL"], 0x3)
+    assert model.swap_at == 1024 and model.read(ADDRESS["CTRL"]) == 0x3
+    feed_beams(model, 1001, [spectra_of(15, 2 * T), spectra_of(16, 2 * T)])
+    assert [(item.beam, item.block) for item in model.sets][-4:] == [(0, 2), (1, 2), (0, 4), (1, 4)]
+    assert model.counters["CNT_DROP_SWAP"] == 2 and model.read(ADDRESS["STATUS"]) & 0x6 == 0x2
+
+
+def test_swap_before_any_spectrum_is_immediate():
+    model, _ = enabled_model()
+    model.write(ADDRESS["CTRL"], 0x3)
+    assert model.read(ADDRESS["STATUS"]) & 0x6 == 0x2
+
+
+def test_register_refusals():
+    model = FdmtModel(BUILD)
+    assert model.write(ADDRESS["ID"], 0) == SLVERR
+    assert model.write(ADDRESS["CNT_SETS"], 0) == SLVERR
+    assert model.write(0x0F0, 0) == SLVERR
+    assert model.write(PLAN_ROWS + 4 * (BUILD.levels + 1), 1) == SLVERR
+    assert model.write(MASK_WINDOW + 4 * (BUILD.channels // 32), 1) == SLVERR
+    assert model.write(ADDRESS["ACTIVE"], active_word(3, 16)) == SLVERR
+    assert model.write(ADDRESS["ACTIVE"], active_word(1, 17)) == SLVERR
+    assert model.write(ADDRESS["ACTIVE"], active_word(1, 0)) == SLVERR
+    assert model.read(ADDRESS["ACTIVE"]) == 0x00100002
+    model.write(ADDRESS["PLAN_INDEX"], 0 << 16 | 63)
+    assert model.write(ADDRESS["PLAN_DATA"], 5) == SLVERR
+    assert model.write(ADDRESS["PLAN_DATA"], 0) == SLVERR
+    assert model.read(ADDRESS["PLAN_INDEX"]) == 63
+    assert model.write(ADDRESS["PLAN_DATA"], 4) == OKAY and model.read(ADDRESS["PLAN_INDEX"]) == 64
+    assert model.write(ADDRESS["PLAN_DATA"], 1) == SLVERR
+    model.write(ADDRESS["PLAN_INDEX"], 3 << 16)
+    assert model.write(ADDRESS["PLAN_DATA"], 251 << 17) == SLVERR
+    assert model.write(ADDRESS["PLAN_DATA"], 250 << 17 | 65536) == OKAY
+    model.write(ADDRESS["PLAN_INDEX"], 5 << 16)
+    assert model.write(ADDRESS["PLAN_DATA"], 1) == SLVERR
+    model.write(ADDRESS["PLAN_INDEX"], 9 << 16)
+    assert model.write(ADDRESS["PLAN_DATA"], 65537) == SLVERR
+    assert model.read(ADDRESS["STATUS"]) == 0x1
+
+
+def test_cut_set_is_not_counted_as_sent():
+    model, _ = enabled_model(beams=1)
+    feed(model, 0, 0, spectra_of(17, 2 * T))
+    assert model.counters["CNT_SETS"] == 1
+    model.cut(0, 0, 3, CUT_OVERTAKE)
+    assert model.counters["CNT_SETS"] == 0 and model.counters["CNT_DROP_OVERTAKE"] == 1
+    assert model.registers["IRQ_STATUS"] & 0x8
