@@ -53,6 +53,7 @@ class Segment:
     first_block: int
     newest: int = None
     spectra: dict = field(default_factory=dict)
+    complete: list = field(default_factory=list)  # blocks whose span is in, waiting for their tile to close
 
 
 @dataclass
@@ -413,7 +414,16 @@ class FdmtModel:
         if (index - span + 1) % build.block == 0:
             block = (index - span + 1) // build.block
             if block >= segment.first_block:
-                self.block_ready(number, block)
+                segment.complete.append(block)
+
+        # a block is ready once the tile of its last spectrum has closed
+        while segment.complete and self.closing(segment.complete[0]) <= index:
+            self.block_ready(number, segment.complete.pop(0))
+
+    def closing(self, block):
+        """Index whose arrival closes the tile of the block's last spectrum."""
+        last = block * self.build.block + self.build.block + self.active_trials - 2
+        return (last | 7)
 
     def spectrum_errors(self):
         if not hasattr(self, "_spectrum_errors") or self._spectrum_errors[0] is not self.plan:
@@ -434,6 +444,15 @@ class FdmtModel:
                 if block * self.build.block + span - 1 > previous:
                     self.drop(number, block, "CNT_DROP_RESTART", "restart")
                 block += 1
+
+            # the flush of the open tile makes the complete blocks ready, unless the new rows overwrite them
+            for block in old.complete:
+                if index <= previous:
+                    self.drop(number, block, "CNT_DROP_RESTART", "restart")
+                else:
+                    beam.segment = old
+                    self.block_ready(number, block)
+            old.complete = []
             if index <= previous:
                 beam.lost_range = None
         beam.segment = Segment(start=index, first_block=-(-index // self.build.block))

@@ -45,6 +45,7 @@ def test_blocks_equal_the_fdmt_of_their_spectra():
     datas = [spectra_of(1, 3 * T), spectra_of(2, 3 * T)]
     feed_beams(model, 0, datas)
     assert [(item.beam, item.block) for item in model.sets] == [(0, 0), (1, 0), (0, 1), (1, 1)]
+    assert model.closing(0) == T + BUILD.trials - 2 | 7
     for item in model.sets:
         data = datas[item.beam][:, item.index:item.index + SPAN]
         samples, _, _, _ = dedisperse_block(plan, data, BUILD.trials, BUILD.cache_beats)
@@ -234,3 +235,21 @@ def test_cut_set_is_not_counted_as_sent():
     model.cut(0, 0, 3, CUT_OVERTAKE)
     assert model.counters["CNT_SETS"] == 0 and model.counters["CNT_DROP_OVERTAKE"] == 1
     assert model.registers["IRQ_STATUS"] & 0x8
+
+
+def test_block_waits_for_its_tile_to_close():
+    model, _ = enabled_model(beams=1)
+    last = T + BUILD.trials - 2
+    feed(model, 0, 0, spectra_of(18, last + 1))
+    assert model.sets == []
+    feed(model, 0, last + 1, spectra_of(19, (last | 7) - last))
+    assert [item.block for item in model.sets] == [0]
+
+
+def test_restart_flush_makes_a_complete_block_ready():
+    model, _ = enabled_model(beams=1)
+    last = T + BUILD.trials - 2
+    feed(model, 0, 0, spectra_of(20, last + 1))
+    feed(model, 0, last + 50, spectra_of(21, 10))
+    assert [item.block for item in model.sets] == [0]
+    assert model.counters["CNT_DROP_RESTART"] == 1
