@@ -1,7 +1,7 @@
 // Output framing in the bank's input stream format. A block's first sample from the sum unit
-// adds its header beat, and every fourth sample closes a data beat, as does the block's last
-// sample. Beats wait in a four-entry buffer, and a sample is taken only while two entries are
-// free, so the ready toward the sum unit never depends on the bank's ready in the same clock.
+// adds its header beat, and every fourth sample closes a data beat, so a sample makes at most one
+// beat. Beats wait in a two-entry buffer whose fill alone gives the ready toward the sum unit, so
+// that the bank's ready never reaches it in the same clock.
 module mfb_fdmt_out (
     clk,
     rst_n,
@@ -24,10 +24,9 @@ module mfb_fdmt_out (
 
   `include "mfb_fdmt_defs.vh"
 
-  localparam DEPTH = 4;
-  localparam PTR_W = 2;
-  localparam COUNT_W = 3;
-  localparam [COUNT_W-1:0] COUNT_TAKE_MAX = 3'd2;
+  localparam PTR_W = 1;
+  localparam COUNT_W = 2;
+  localparam [COUNT_W-1:0] DEPTH = 2'd2;
   localparam TUSER_W = 16;
   localparam BEAT_W = 64 + TUSER_W + 1;
   localparam BEAT_TUSER_LSB = 64;
@@ -70,7 +69,7 @@ module mfb_fdmt_out (
   end
 
   // Beat buffer
-  reg [BEAT_W-1:0] beat_q[0:DEPTH-1];
+  reg [BEAT_W-1:0] beat_q[0:1];
   reg [PTR_W-1:0] write_ptr;
   reg [PTR_W-1:0] read_ptr;
   reg [COUNT_W-1:0] count;
@@ -80,7 +79,7 @@ module mfb_fdmt_out (
   reg [47:0] pack;
   reg block_open;
 
-  assign sum_ready = out_live && (count <= COUNT_TAKE_MAX);
+  assign sum_ready = out_live && (count != DEPTH);
   assign m_axis_tvalid = (count != {COUNT_W{1'b0}});
   assign m_axis_tdata = beat_q[read_ptr][63:0];
   assign m_axis_tuser = beat_q[read_ptr][BEAT_TUSER_LSB+:TUSER_W];
@@ -103,11 +102,9 @@ module mfb_fdmt_out (
 
   wire [BEAT_W-1:0] header_beat = {1'b0, header_tuser, sum_index};
 
-  // A block's last sample closes its beat early only if the block is cut short, and the lanes
-  // above it are sent as zero.
   wire [LANE_W-1:0] sample_lane = sum_first ? {LANE_W{1'b0}} : lane;
   wire [47:0] pack_now = sum_first ? 48'd0 : pack;
-  wire beat_closes = (sample_lane == LANE_LAST) || sum_last;
+  wire beat_closes = (sample_lane == LANE_LAST);
   reg [63:0] data_word;
 
   always @* begin
@@ -117,17 +114,11 @@ module mfb_fdmt_out (
 
   wire [BEAT_W-1:0] data_beat = {sum_last, {TUSER_W{1'b0}}, data_word};
 
-  wire push_header = take && sum_first;
-  wire push_data = take && beat_closes;
-  wire [PTR_W-1:0] data_ptr = push_header ? write_ptr + 1'b1 : write_ptr;
-  wire [COUNT_W-1:0] pushes = {2'b00, push_header} + {2'b00, push_data};
+  wire push = take && (sum_first || beat_closes);
 
   always @(posedge clk) begin
-    if (push_header) begin
-      beat_q[write_ptr] <= header_beat;
-    end
-    if (push_data) begin
-      beat_q[data_ptr] <= data_beat;
+    if (push) begin
+      beat_q[write_ptr] <= sum_first ? header_beat : data_beat;
     end
   end
 
@@ -140,11 +131,13 @@ module mfb_fdmt_out (
       pack <= 48'd0;
       block_open <= 1'b0;
     end else begin
-      write_ptr <= write_ptr + pushes[PTR_W-1:0];
+      if (push) begin
+        write_ptr <= write_ptr + 1'b1;
+      end
       if (pop) begin
         read_ptr <= read_ptr + 1'b1;
       end
-      count <= count + pushes - {2'b00, pop};
+      count <= count + {1'b0, push} - {1'b0, pop};
 
       if (take) begin
         lane <= beat_closes ? {LANE_W{1'b0}} : sample_lane + 1'b1;
