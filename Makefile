@@ -8,6 +8,7 @@ BUILD ?= build
 SUMMARY ?= $(BUILD)/summary
 TOP := mfb_top
 VRB_TOP := mfb_vrb
+FDMT_TOP := mfb_fdmt
 BUILDS := small large
 SEED ?= 1
 TEST_TIMEOUT ?= 1200
@@ -20,6 +21,7 @@ RESULTS := $(PYTHON) dv/check_results.py
 KNOWN_FAILURES := dv/known_failures.txt
 SVA_LIST := $(wildcard dv/sva/sva.f)
 VRB_SVA_LIST := dv/sva/vrb_sva.f
+FDMT_SVA_LIST := dv/sva/fdmt_sva.f
 LINT_WAIVERS := rtl/mfb_lint.vlt
 COVERAGE_WAIVERS := dv/coverage.vlt
 
@@ -32,17 +34,17 @@ include tools/tools.mk
 .PHONY: all ci lint test elab mutants coverage synth pnr gls gls-vrb formal model clean
 .DEFAULT_GOAL := ci
 
-# Check lists. The ring-buffer controller is a second top, and its lint and elaboration entries
-# carry vrb- before the build (lint-slang-vrb-small, elab-vrb-large).
-CHECK_BUILDS := $(BUILDS) $(addprefix vrb-,$(BUILDS))
+# Check lists. The ring-buffer controller and the FDMT front end are further tops, and their lint
+# and elaboration entries carry vrb- or fdmt- before the build (lint-slang-vrb-small, elab-fdmt-large).
+CHECK_BUILDS := $(BUILDS) $(addprefix vrb-,$(BUILDS)) $(addprefix fdmt-,$(BUILDS))
 LINT_CHECKS := $(foreach b,$(CHECK_BUILDS),lint-verilator-$(b) lint-slang-$(b)) lint-format
 TEST_CHECKS = $(MODEL_CHECKS) $(SIM_CHECKS) $(VERILATOR_CHECKS)
 ELAB_CHECKS := $(addprefix elab-,$(CHECK_BUILDS))
 MUTANT_CHECKS = $(addprefix mutant-,$(shell $(PYTHON) dv/mutants/run.py --list-enabled))
 
 # Top module and file list of a lint or elaboration entry
-# $(1) build, or vrb- and the build
-check_top = $(if $(filter vrb-%,$(1)),$(VRB_TOP),$(TOP))
+# $(1) build, or vrb- or fdmt- and the build
+check_top = $(if $(filter vrb-%,$(1)),$(VRB_TOP),$(if $(filter fdmt-%,$(1)),$(FDMT_TOP),$(TOP)))
 check_list = rtl/mfb_$(subst -,_,$(1)).f
 
 # Run a set of checks to the end, then print their outcomes and totals.
@@ -63,11 +65,11 @@ endef
 # top first because its model takes longest, and the other entries that take longest start
 # early, so that the cores stay busy to the end (doc/verification.rst gives the times behind
 # this order).
-CI_LONGEST := ci-model-$(TOP)-large ci-model-$(TOP)-small mutant-m49 mutant-m53 sim-top_coin_large.% \
-  sim-top_measure.test_tau_choice \
+CI_LONGEST := ci-model-$(TOP)-large ci-model-$(TOP)-small ci-model-$(FDMT_TOP)-% mutant-m49 mutant-m53 \
+  sim-top_coin_large.% sim-top_measure.test_tau_choice \
   sim-top_measure.% sim-top_large.% formal-mfb_ctx_raw formal-mfb_vrb_rd_items% formal-mfb_vrb_rd_reuse% \
   formal-mfb_vrb_wr_tag formal-mfb_coin_% ci-model-% formal-mfb_oem_sort32 formal-mfb_peak_div sim-unit_fir_large \
-  sim-top_% sim-review_%
+  sim-top_% sim-fdmt_% sim-review_%
 CI_CHECKS = $(LINT_CHECKS) $(SIM_CHECKS) $(VERILATOR_CHECKS) $(ELAB_CHECKS) $(MUTANT_CHECKS) \
   $(FORMAL_CHECKS) $(COVERAGE_CHECKS)
 CI_MODELS = $(patsubst verilate-%,ci-model-%,$(MODEL_CHECKS))
@@ -177,7 +179,8 @@ cocotb_env = PYGPI_PYTHON_BIN=$$($(PYTHON) -m cocotb_tools.config --python-bin) 
   PYTHONPATH=$(CURDIR)/dv/model:$(CURDIR)/$($(call test_of,$(1))_DIR)$${PYTHONPATH:+:$$PYTHONPATH}
 
 # A test compiles the bank's file list of its build and the bank's checkers, unless it names its
-# own (_FILELIST, _SVA). The controller's tests name rtl/mfb_vrb_BUILD.f and dv/sva/vrb_sva.f.
+# own (_FILELIST, _SVA). The controller's tests name rtl/mfb_vrb_BUILD.f and dv/sva/vrb_sva.f, and
+# the FDMT front end's name rtl/mfb_fdmt_BUILD.f and dv/sva/fdmt_sva.f.
 # $(1) test name
 test_list = $(or $($(1)_FILELIST),rtl/mfb_$($(1)_BUILD).f)
 test_sva = $(or $($(1)_SVA),$(SVA_LIST))
@@ -331,12 +334,15 @@ SYNTH_MACRO_LIBS := $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(SYNTH_MACRO
 SYNTH_UNITS := mfb_rst_sync mfb_ingest mfb_ctx mfb_dec mfb_norm mfb_fir mfb_sel mfb_peak mfb_time \
   mfb_clus mfb_topk mfb_coin mfb_out mfb_regs
 VRB_SYNTH_UNITS := mfb_rst_sync mfb_vrb_in mfb_vrb_wr mfb_vrb_trig mfb_vrb_rd mfb_vrb_dump mfb_vrb_regs
+FDMT_SYNTH_UNITS := mfb_rst_sync mfb_fdmt_in mfb_fdmt_tree mfb_fdmt_turn mfb_fdmt_sum mfb_fdmt_out \
+  mfb_fdmt_regs
 comma := ,
 # $(1) top: its file list, the units it keeps whole and their instance=module pairs
-synth_list = rtl/$(if $(filter $(VRB_TOP),$(1)),mfb_vrb,mfb)_$(SYNTH_BUILD).f
-synth_units = $(if $(filter $(TOP),$(1)),$(SYNTH_UNITS),$(if $(filter $(VRB_TOP),$(1)),$(VRB_SYNTH_UNITS)))
+synth_list = rtl/$(if $(filter $(VRB_TOP),$(1)),mfb_vrb,$(if $(filter $(FDMT_TOP),$(1)),mfb_fdmt,mfb))_$(SYNTH_BUILD).f
+synth_units = $(if $(filter $(TOP),$(1)),$(SYNTH_UNITS),$(if $(filter $(VRB_TOP),$(1)),$(VRB_SYNTH_UNITS),$(if \
+  $(filter $(FDMT_TOP),$(1)),$(FDMT_SYNTH_UNITS))))
 synth_instances = $(subst $(eval) ,$(comma),$(foreach unit,$(call synth_units,$(1)),$(patsubst \
-  mfb_%,u_%,$(patsubst mfb_vrb_%,mfb_%,$(unit)))=$(unit)))
+  mfb_%,u_%,$(patsubst mfb_fdmt_%,mfb_%,$(patsubst mfb_vrb_%,mfb_%,$(unit))))=$(unit)))
 
 # The summary's estimate can meet the clock while the timer misses it, so a run passes only when
 # the whole block's worst slack at the timer is not negative as well
@@ -367,8 +373,9 @@ synth-%:
 # reports and proved equal to its RTL.
 PNR_BUILD ?= small
 PNR_UNITS ?= mfb_topk mfb_sel mfb_dec mfb_time mfb_ingest mfb_ctx mfb_coin mfb_out mfb_regs mfb_regs_ctrl \
-  mfb_regs_count mfb_peak mfb_fir mfb_norm mfb_clus $(VRB_PNR_UNITS)
+  mfb_regs_count mfb_peak mfb_fir mfb_norm mfb_clus $(VRB_PNR_UNITS) $(FDMT_PNR_UNITS)
 VRB_PNR_UNITS := mfb_vrb_in mfb_vrb_wr mfb_vrb_trig mfb_vrb_rd mfb_vrb_dump mfb_vrb_regs
+FDMT_PNR_UNITS := mfb_fdmt_in mfb_fdmt_tree mfb_fdmt_turn mfb_fdmt_sum mfb_fdmt_out mfb_fdmt_regs
 NUM_CORES ?= 4
 # The flow's make always runs serially, even under make -j. Its rule for the floorplan's
 # constraints names 2_1_floorplan.sdc, which only the floorplan step writes and no rule makes,
@@ -379,7 +386,7 @@ FLOW_MAKE = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile
 pnr_dir = $(CURDIR)/$(BUILD)/pnr/$(PNR_BUILD)/$(1)
 pnr_results = $(call pnr_dir,$(1))/results/asap7/mfb_$(PNR_BUILD)_$(1)/base
 pnr_reports = $(call pnr_dir,$(1))/reports/asap7/mfb_$(PNR_BUILD)_$(1)/base
-pnr_list = rtl/$(if $(filter mfb_vrb%,$(1)),mfb_vrb,mfb)_$(PNR_BUILD).f
+pnr_list = rtl/$(if $(filter mfb_vrb%,$(1)),mfb_vrb,$(if $(filter mfb_fdmt%,$(1)),mfb_fdmt,mfb))_$(PNR_BUILD).f
 pnr_flow = $(FLOW_MAKE) DESIGN_CONFIG=$(CURDIR)/syn/layout/config.mk DESIGN_NAME=$(1) \
   MFB_LAYOUT_BUILD=$(PNR_BUILD) MFB_SYN_DIR=$(CURDIR)/syn MFB_LAYOUT_MACROS="$(SYNTH_MACROS)" \
   WORK_HOME=$(call pnr_dir,$(1)) FLOW_VARIANT=base NUM_CORES=$(NUM_CORES) OPENROAD_EXE=$(LAYOUT_EXE) \
