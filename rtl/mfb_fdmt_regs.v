@@ -41,12 +41,13 @@ module mfb_fdmt_regs (
     regs_mask_we,
     regs_mask_waddr,
     regs_mask_wdata,
+    regs_mask_wstrb,
     regs_mask_re,
     regs_mask_raddr,
     regs_mask_swap,
     in_mask_rdata,
     in_mask_bank,
-    in_swap_done,
+    in_swap_pending,
     in_idle,
     tree_idle,
     turn_idle,
@@ -61,7 +62,7 @@ module mfb_fdmt_regs (
     in_cnt_discard,
     in_cnt_overflow,
     tree_cnt_plan_err,
-    turn_cnt_axi_werr,
+    turn_cnt_werr,
     sum_cnt_sets,
     sum_cnt_drop_restart,
     sum_cnt_drop_swap,
@@ -70,7 +71,7 @@ module mfb_fdmt_regs (
     sum_cnt_drop_disable,
     sum_cnt_saturate,
     sum_cnt_plan_err,
-    sum_cnt_axi_rerr
+    sum_cnt_rerr
 );
 
   `include "mfb_fdmt_defs.vh"
@@ -78,7 +79,8 @@ module mfb_fdmt_regs (
   localparam DATA_W = FDMT_AXIL_DATA_W;
   localparam WORD_W = FDMT_AXIL_ADDR_W - 2;
   localparam COUNTER_W = 32;
-  localparam STEP_W = 2;
+  localparam STEP_W = 5;
+  localparam TREE_ERR_W = 4;
   localparam SLOTS = 32;
   localparam SLOT_W = 5;
   localparam MASK_WORD_W = (FDMT_MASK_WORDS > 1) ? $clog2(FDMT_MASK_WORDS) : 1;
@@ -115,6 +117,10 @@ module mfb_fdmt_regs (
   localparam [FDMT_ACTIVE_TRIALS_W-1:0] TRIALS_MAX = FDMT_TRIALS;
   localparam [FDMT_WINDOW_W-1:0] WINDOW_MAX = FDMT_CACHE_BEATS;
   localparam [FDMT_ENTRY_W-1:0] ENTRY_STEP = 1;
+  localparam [FDMT_ENTRY_W-1:0] ENTRIES_INIT = FDMT_CHANNELS;
+  localparam [FDMT_ENTRY_W-1:0] ENTRIES_STAGE2 = FDMT_SUBBANDS;
+  localparam [FDMT_PE_INIT_W-1:0] INIT_MAX = FDMT_INIT_MAX;
+  localparam [FDMT_Q16_W-1:0] Q16_ONE = FDMT_Q16_ONE;
 
   input wire clk;
   input wire rst_n;
@@ -161,12 +167,13 @@ module mfb_fdmt_regs (
   output reg regs_mask_we;
   output reg [MASK_WORD_W-1:0] regs_mask_waddr;
   output reg [DATA_W-1:0] regs_mask_wdata;
+  output reg [3:0] regs_mask_wstrb;
   output reg regs_mask_re;
   output reg [MASK_WORD_W-1:0] regs_mask_raddr;
   output reg regs_mask_swap;
   input wire [DATA_W-1:0] in_mask_rdata;
   input wire in_mask_bank;
-  input wire in_swap_done;
+  input wire in_swap_pending;
 
   // Unit state
   input wire in_idle;
@@ -184,8 +191,8 @@ module mfb_fdmt_regs (
   input wire in_cnt_range;
   input wire in_cnt_discard;
   input wire in_cnt_overflow;
-  input wire tree_cnt_plan_err;
-  input wire turn_cnt_axi_werr;
+  input wire [TREE_ERR_W-1:0] tree_cnt_plan_err;
+  input wire turn_cnt_werr;
   input wire sum_cnt_sets;
   input wire sum_cnt_drop_restart;
   input wire sum_cnt_drop_swap;
@@ -194,13 +201,12 @@ module mfb_fdmt_regs (
   input wire sum_cnt_drop_disable;
   input wire sum_cnt_saturate;
   input wire sum_cnt_plan_err;
-  input wire sum_cnt_axi_rerr;
+  input wire sum_cnt_rerr;
 
   reg [FDMT_AXI_ADDR_W-1:BASE_SHIFT] base;
   reg [PLAN_INDEX_W-1:0] plan_index;
   reg [FDMT_WINDOW_W-1:0] plan_window;
   reg [ROWS_W-1:0] plan_rows[0:FDMT_LEVELS];
-  reg swap_pending;
   reg plan_refused;
   reg write_error;
   reg read_error;
@@ -284,13 +290,14 @@ module mfb_fdmt_regs (
   always @* begin
     named_words = {(SLOTS * DATA_W) {1'b0}};
     named_words[slot(FDMT_REG_ID[SLOT_W+1:2])+:32] = {FDMT_ID_MAGIC, SIZE_LARGE, FDMT_ID_VERSION};
-    named_words[slot(FDMT_REG_SIZE0[SLOT_W+1:2])+:32] = {SIZE_CHANNELS, 8'd0, SIZE_BEAMS};
+    named_words[slot(FDMT_REG_SIZE0[SLOT_W+1:2])+:32] = {8'd0, SIZE_CHANNELS, SIZE_BEAMS};
     named_words[slot(FDMT_REG_SIZE1[SLOT_W+1:2])+:32] = {SIZE_BLOCK, SIZE_TRIALS};
     named_words[slot(FDMT_REG_SIZE2[SLOT_W+1:2])+:32] = {SIZE_CACHE, SIZE_SUBBANDS, SIZE_LEVELS};
     named_words[slot(FDMT_REG_CTRL[SLOT_W+1:2])+FDMT_CTRL_ENABLE] = regs_enable;
+    named_words[slot(FDMT_REG_CTRL[SLOT_W+1:2])+FDMT_CTRL_SWAP] = in_swap_pending;
     named_words[slot(FDMT_REG_STATUS[SLOT_W+1:2])+FDMT_STATUS_IDLE] = idle;
     named_words[slot(FDMT_REG_STATUS[SLOT_W+1:2])+FDMT_STATUS_BANK] = in_mask_bank;
-    named_words[slot(FDMT_REG_STATUS[SLOT_W+1:2])+FDMT_STATUS_PENDING] = swap_pending;
+    named_words[slot(FDMT_REG_STATUS[SLOT_W+1:2])+FDMT_STATUS_PENDING] = in_swap_pending;
     named_words[slot(FDMT_REG_STATUS[SLOT_W+1:2])+FDMT_STATUS_ENABLED] = regs_enable;
     named_words[slot(FDMT_REG_STATUS[SLOT_W+1:2])+FDMT_STATUS_PLAN] = plan_refused;
     named_words[slot(FDMT_REG_STATUS[SLOT_W+1:2])+FDMT_STATUS_WERR] = write_error;
@@ -375,6 +382,34 @@ module mfb_fdmt_regs (
   );
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Plan entry checks. The window reads as zero, so bytes without a strobe are taken as zero.
+  wire [FDMT_TABLE_W-1:0] index_table = plan_index[FDMT_PI_TABLE_LSB+:FDMT_TABLE_W];
+  wire [FDMT_ENTRY_W-1:0] index_entry = plan_index[FDMT_PI_ENTRY_LSB+:FDMT_ENTRY_W];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DATA_W-1:0] plan_value = merge({DATA_W{1'b0}}, wr_data, wr_mask);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [FDMT_PE_INIT_W-1:0] value_init = plan_value[FDMT_PE_INIT_LSB+:FDMT_PE_INIT_W];
+  wire [FDMT_Q16_W-1:0] value_ratio = plan_value[FDMT_PE_RATIO_LSB+:FDMT_Q16_W];
+  wire [FDMT_NROWS_W-1:0] value_rows = plan_value[FDMT_PE_ROWS_LSB+:FDMT_NROWS_W];
+  reg plan_entry_ok;
+
+  always @* begin
+    plan_entry_ok = 1'b0;
+    if (index_table == FDMT_TABLE_INIT) begin
+      plan_entry_ok = (index_entry < ENTRIES_INIT) && (value_init != {FDMT_PE_INIT_W{1'b0}}) &&
+          (value_init <= INIT_MAX);
+    end
+    if (index_table == FDMT_TABLE_ROW || index_table == FDMT_TABLE_OFFSET) begin
+      plan_entry_ok = (index_entry < ENTRIES_STAGE2) && (value_ratio <= Q16_ONE);
+    end
+    for (level = 1; level <= FDMT_LEVELS; level = level + 1) begin
+      if (index_table == level[FDMT_TABLE_W-1:0]) begin
+        plan_entry_ok = (index_entry < (FDMT_CHANNELS >> level)) && (value_ratio <= Q16_ONE) &&
+            (value_rows != {FDMT_NROWS_W{1'b0}}) && (value_rows <= 258 - (1 << level));
+      end
+    end
+  end
+
   // Write rules, against the state before the accepting edge
   wire [FDMT_ACTIVE_BEAMS_W-1:0] active_beams_value =
       active_value[FDMT_ACTIVE_BEAMS_LSB+:FDMT_ACTIVE_BEAMS_W];
@@ -391,7 +426,7 @@ module mfb_fdmt_regs (
 
   always @* begin
     if (wr_is_mask) begin
-      wr_allowed = !swap_pending;
+      wr_allowed = !in_swap_pending;
     end else if (wr_is_rows) begin
       wr_allowed = idle;
     end else begin
@@ -401,8 +436,7 @@ module mfb_fdmt_regs (
         FDMT_REG_OUT_OFFSET, FDMT_REG_OUT_SHIFT, FDMT_REG_FILL, FDMT_REG_BASE_LO,
             FDMT_REG_BASE_HI, FDMT_REG_PLAN_INDEX, FDMT_REG_PLAN_WINDOW:
         wr_allowed = idle;
-        // The plan tables have no byte mask, so an entry must be written whole
-        FDMT_REG_PLAN_DATA: wr_allowed = idle && (wr_strb == 4'b1111);
+        FDMT_REG_PLAN_DATA: wr_allowed = idle && plan_entry_ok;
         FDMT_REG_IRQ_ENABLE, FDMT_REG_IRQ_STATUS: wr_allowed = 1'b1;
         default: wr_allowed = 1'b0;
       endcase
@@ -415,7 +449,7 @@ module mfb_fdmt_regs (
   wire [FDMT_AXIL_ADDR_W-1:0] commit_address = byte_address(commit_word);
   wire ctrl_write = (commit_address == FDMT_REG_CTRL) && wr_strb[0];
   wire enable_rise = ctrl_write && wr_data[FDMT_CTRL_ENABLE] && !regs_enable;
-  wire swap_request = ctrl_write && wr_data[FDMT_CTRL_SWAP] && !swap_pending;
+  wire swap_request = ctrl_write && wr_data[FDMT_CTRL_SWAP] && !in_swap_pending;
   wire plan_write = (commit_address == FDMT_REG_PLAN_DATA);
   wire mask_write = wr_commit && wr_is_mask;
   wire rows_write = wr_commit && wr_is_rows;
@@ -534,7 +568,7 @@ module mfb_fdmt_regs (
       if (plan_write) begin
         regs_plan_table <= plan_index[FDMT_PI_TABLE_LSB+:FDMT_TABLE_W];
         regs_plan_entry <= plan_index[FDMT_PI_ENTRY_LSB+:FDMT_ENTRY_W];
-        regs_plan_data <= wr_data[FDMT_PE_W-1:0];
+        regs_plan_data <= plan_value[FDMT_PE_W-1:0];
         plan_index[FDMT_PI_ENTRY_LSB+:FDMT_ENTRY_W] <=
             plan_index[FDMT_PI_ENTRY_LSB+:FDMT_ENTRY_W] + ENTRY_STEP;
       end else if (commit_address == FDMT_REG_PLAN_INDEX) begin
@@ -543,26 +577,22 @@ module mfb_fdmt_regs (
     end
   end
 
-  // Mask writes and the swap request. A swap stays pending from its request until the input
-  // unit reports that it took effect, and mask writes are refused in between.
+  // Mask writes and the swap request. The input unit keeps the pending swap, and sets it at the
+  // edge after the request, which is before the next write can be accepted.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       regs_mask_we <= 1'b0;
       regs_mask_waddr <= {MASK_WORD_W{1'b0}};
       regs_mask_wdata <= {DATA_W{1'b0}};
+      regs_mask_wstrb <= 4'd0;
       regs_mask_swap <= 1'b0;
-      swap_pending <= 1'b0;
     end else begin
       regs_mask_we   <= mask_write;
       regs_mask_swap <= swap_request;
       if (mask_write) begin
         regs_mask_waddr <= wr_word[MASK_WORD_W-1:0];
-        regs_mask_wdata <= merge(32'd0, wr_data, wr_mask);
-      end
-      if (swap_request) begin
-        swap_pending <= 1'b1;
-      end else if (in_swap_done) begin
-        swap_pending <= 1'b0;
+        regs_mask_wdata <= wr_data;
+        regs_mask_wstrb <= wr_strb;
       end
     end
   end
@@ -574,15 +604,15 @@ module mfb_fdmt_regs (
       sum_cnt_drop_error || sum_cnt_drop_disable;
 
   assign irq_set[FDMT_IRQ_PLAN] = plan_refusal;
-  assign irq_set[FDMT_IRQ_WERR] = turn_cnt_axi_werr;
-  assign irq_set[FDMT_IRQ_RERR] = sum_cnt_axi_rerr;
+  assign irq_set[FDMT_IRQ_WERR] = turn_cnt_werr;
+  assign irq_set[FDMT_IRQ_RERR] = sum_cnt_rerr;
   assign irq_set[FDMT_IRQ_DROP] = drop_event;
   assign irq_set[FDMT_IRQ_OVERFLOW] = in_cnt_overflow;
   assign irq_set[FDMT_IRQ_IDLE] = idle && !idle_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      idle_q <= 1'b0;
+      idle_q <= 1'b1;
       plan_refused <= 1'b0;
       write_error <= 1'b0;
       read_error <= 1'b0;
@@ -595,12 +625,12 @@ module mfb_fdmt_regs (
       end else if (enable_rise) begin
         plan_refused <= 1'b0;
       end
-      if (turn_cnt_axi_werr) begin
+      if (turn_cnt_werr) begin
         write_error <= 1'b1;
       end else if (enable_rise) begin
         write_error <= 1'b0;
       end
-      if (sum_cnt_axi_rerr) begin
+      if (sum_cnt_rerr) begin
         read_error <= 1'b1;
       end else if (enable_rise) begin
         read_error <= 1'b0;
@@ -611,29 +641,38 @@ module mfb_fdmt_regs (
   assign irq = |(irq_status & irq_enable);
 
   // Counters
+  function [STEP_W-1:0] single;
+    input event_pulse;
+    begin
+      single = {{(STEP_W - 1) {1'b0}}, event_pulse};
+    end
+  endfunction
+
   wire [FDMT_COUNTERS*STEP_W-1:0] count_step;
   wire [COUNTER_W-1:0] count_value;
   reg [4:0] count_index;
 
-  assign count_step[FDMT_CNT_SPECTRA*STEP_W+:STEP_W] = {1'b0, in_cnt_spectra};
-  assign count_step[FDMT_CNT_RESTART*STEP_W+:STEP_W] = {1'b0, in_cnt_restart};
-  assign count_step[FDMT_CNT_GAP*STEP_W+:STEP_W] = {1'b0, in_cnt_gap};
-  assign count_step[FDMT_CNT_SHORT*STEP_W+:STEP_W] = {1'b0, in_cnt_short};
-  assign count_step[FDMT_CNT_LONG*STEP_W+:STEP_W] = {1'b0, in_cnt_long};
-  assign count_step[FDMT_CNT_RANGE*STEP_W+:STEP_W] = {1'b0, in_cnt_range};
-  assign count_step[FDMT_CNT_DISCARD*STEP_W+:STEP_W] = {1'b0, in_cnt_discard};
-  assign count_step[FDMT_CNT_OVERFLOW*STEP_W+:STEP_W] = {1'b0, in_cnt_overflow};
-  assign count_step[FDMT_CNT_SETS*STEP_W+:STEP_W] = {1'b0, sum_cnt_sets};
-  assign count_step[FDMT_CNT_DROP_RESTART*STEP_W+:STEP_W] = {1'b0, sum_cnt_drop_restart};
-  assign count_step[FDMT_CNT_DROP_SWAP*STEP_W+:STEP_W] = {1'b0, sum_cnt_drop_swap};
-  assign count_step[FDMT_CNT_DROP_OVERTAKE*STEP_W+:STEP_W] = {1'b0, sum_cnt_drop_overtake};
-  assign count_step[FDMT_CNT_DROP_ERROR*STEP_W+:STEP_W] = {1'b0, sum_cnt_drop_error};
-  assign count_step[FDMT_CNT_DROP_DISABLE*STEP_W+:STEP_W] = {1'b0, sum_cnt_drop_disable};
-  assign count_step[FDMT_CNT_SATURATE*STEP_W+:STEP_W] = {1'b0, sum_cnt_saturate};
-  assign count_step[FDMT_CNT_PLAN_ERR*STEP_W+:STEP_W] = {1'b0, tree_cnt_plan_err} +
-      {1'b0, sum_cnt_plan_err};
-  assign count_step[FDMT_CNT_AXI_WERR*STEP_W+:STEP_W] = {1'b0, turn_cnt_axi_werr};
-  assign count_step[FDMT_CNT_AXI_RERR*STEP_W+:STEP_W] = {1'b0, sum_cnt_axi_rerr};
+  assign count_step[FDMT_CNT_SPECTRA*STEP_W+:STEP_W] = single(in_cnt_spectra);
+  assign count_step[FDMT_CNT_RESTART*STEP_W+:STEP_W] = single(in_cnt_restart);
+  assign count_step[FDMT_CNT_GAP*STEP_W+:STEP_W] = single(in_cnt_gap);
+  assign count_step[FDMT_CNT_SHORT*STEP_W+:STEP_W] = single(in_cnt_short);
+  assign count_step[FDMT_CNT_LONG*STEP_W+:STEP_W] = single(in_cnt_long);
+  assign count_step[FDMT_CNT_RANGE*STEP_W+:STEP_W] = single(in_cnt_range);
+  assign count_step[FDMT_CNT_DISCARD*STEP_W+:STEP_W] = single(in_cnt_discard);
+  assign count_step[FDMT_CNT_OVERFLOW*STEP_W+:STEP_W] = single(in_cnt_overflow);
+  assign count_step[FDMT_CNT_SETS*STEP_W+:STEP_W] = single(sum_cnt_sets);
+  assign count_step[FDMT_CNT_DROP_RESTART*STEP_W+:STEP_W] = single(sum_cnt_drop_restart);
+  assign count_step[FDMT_CNT_DROP_SWAP*STEP_W+:STEP_W] = single(sum_cnt_drop_swap);
+  assign count_step[FDMT_CNT_DROP_OVERTAKE*STEP_W+:STEP_W] = single(sum_cnt_drop_overtake);
+  assign count_step[FDMT_CNT_DROP_ERROR*STEP_W+:STEP_W] = single(sum_cnt_drop_error);
+  assign count_step[FDMT_CNT_DROP_DISABLE*STEP_W+:STEP_W] = single(sum_cnt_drop_disable);
+  assign count_step[FDMT_CNT_SATURATE*STEP_W+:STEP_W] = single(sum_cnt_saturate);
+  assign count_step[FDMT_CNT_PLAN_ERR*STEP_W+:STEP_W] =
+      {{(STEP_W - TREE_ERR_W) {1'b0}}, tree_cnt_plan_err} + single(
+      sum_cnt_plan_err
+  );
+  assign count_step[FDMT_CNT_AXI_WERR*STEP_W+:STEP_W] = single(turn_cnt_werr);
+  assign count_step[FDMT_CNT_AXI_RERR*STEP_W+:STEP_W] = single(sum_cnt_rerr);
 
   mfb_fdmt_regs_count #(
       .STEP_W(STEP_W)

@@ -32,10 +32,9 @@ module mfb_fdmt_regs_checker (
     regs_mask_we,
     regs_mask_re,
     regs_mask_swap,
-    in_swap_done,
+    in_swap_pending,
     idle,
     plan_fits,
-    swap_pending,
     irq_status,
     irq_enable,
     irq_set,
@@ -45,7 +44,7 @@ module mfb_fdmt_regs_checker (
 
   `include "mfb_fdmt_defs.vh"
 
-  localparam STEP_W = 2;
+  localparam STEP_W = 5;
 
   input logic clk;
   input logic rst_n;
@@ -79,10 +78,9 @@ module mfb_fdmt_regs_checker (
   input logic regs_mask_we;
   input logic regs_mask_re;
   input logic regs_mask_swap;
-  input logic in_swap_done;
+  input logic in_swap_pending;
   input logic idle;
   input logic plan_fits;
-  input logic swap_pending;
   input logic [FDMT_IRQ_W-1:0] irq_status;
   input logic [FDMT_IRQ_W-1:0] irq_enable;
   input logic [FDMT_IRQ_W-1:0] irq_set;
@@ -203,7 +201,7 @@ module mfb_fdmt_regs_checker (
   else $error("write to 0x%03x accepted while not idle", $past(accept_address));
 
   assert property (write_accepted && accept_class == CLASS_MASK |=>
-                   s_axil_bresp == ($past(swap_pending) ? FDMT_AXI_RESP_SLVERR : FDMT_AXI_RESP_OKAY))
+                   s_axil_bresp == ($past(in_swap_pending) ? FDMT_AXI_RESP_SLVERR : FDMT_AXI_RESP_OKAY))
   else $error("mask write answered against the pending swap");
 
   assert property (accept_enables && (!plan_fits || !idle) |=> s_axil_bresp == FDMT_AXI_RESP_SLVERR &&
@@ -247,14 +245,15 @@ module mfb_fdmt_regs_checker (
   assert property (regs_plan_we |-> $past(idle))
   else $error("plan written while not idle");
 
-  assert property (regs_mask_we |-> !$past(swap_pending))
+  assert property (regs_mask_we |-> !$past(in_swap_pending))
   else $error("mask written while a swap was pending");
 
-  assert property (regs_mask_swap |-> swap_pending && !$past(swap_pending))
+  assert property (regs_mask_swap |-> !$past(in_swap_pending))
   else $error("swap requested while one was pending");
 
-  assert property (swap_pending && !in_swap_done |=> swap_pending)
-  else $error("swap pending dropped before the input unit took it");
+  // No write can be accepted in the clock between a swap request and its pending bit
+  assert property (regs_mask_swap |-> !write_accepted)
+  else $error("write accepted before the requested swap shows as pending");
 
   assert property (regs_mask_re |-> !$past(regs_mask_re))
   else $error("mask read twice for one address");
@@ -285,7 +284,7 @@ module mfb_fdmt_regs_checker (
 
   // Corner cases reached
   cover property (accept_enables && !plan_fits);
-  cover property (write_accepted && accept_class == CLASS_MASK && swap_pending);
+  cover property (write_accepted && accept_class == CLASS_MASK && in_swap_pending);
   cover property (regs_mask_swap && idle);
   cover property (counter_clear);
 
