@@ -1,0 +1,58 @@
+// Small flop FIFO at the output of a tree stage, with its fill count for the stage's credits
+module mfb_fdmt_tree_fifo (
+    clk,
+    rst_n,
+    fifo_push,
+    fifo_wdata,
+    fifo_pop,
+    fifo_valid,
+    fifo_rdata,
+    fifo_count
+);
+
+  parameter WIDTH = 16;
+  parameter DEPTH = 4;
+  parameter ADDR_W = 2;
+
+  localparam COUNT_W = ADDR_W + 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire fifo_push;
+  input wire [WIDTH-1:0] fifo_wdata;
+  input wire fifo_pop;
+  output wire fifo_valid;
+  output wire [WIDTH-1:0] fifo_rdata;
+  output reg [COUNT_W-1:0] fifo_count;
+
+  reg [ WIDTH-1:0] entry[0:DEPTH-1];
+  reg [ADDR_W-1:0] head;
+  reg [ADDR_W-1:0] tail;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head <= {ADDR_W{1'b0}};
+      tail <= {ADDR_W{1'b0}};
+      fifo_count <= {COUNT_W{1'b0}};
+    end else begin
+      if (fifo_push) begin
+        tail <= tail + 1'b1;
+      end
+      if (fifo_pop) begin
+        head <= head + 1'b1;
+      end
+      fifo_count <= fifo_count + {{(COUNT_W - 1) {1'b0}}, fifo_push} -
+          {{(COUNT_W - 1) {1'b0}}, fifo_pop};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fifo_push) begin
+      entry[tail] <= fifo_wdata;
+    end
+  end
+
+  assign fifo_valid = (fifo_count != {COUNT_W{1'b0}});
+  assign fifo_rdata = entry[head];
+
+endmodule
