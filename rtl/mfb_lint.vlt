@@ -12,3 +12,6 @@ lint_off -rule UNUSEDSIGNAL -file "*mfb_ram_*.v" -match "Bits of signal are not 
 
 // The ring-buffer controller's units include its shared definitions whole in the same way
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'VRB_*"
+
+// The FDMT front end's units include its shared definitions whole in the same way
+lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'FDMT_*"
