@@ -1,0 +1,462 @@
+// Block-set scheduler. Every beam keeps its next block, its newest admitted index, the written-
+// through index reported by the turn unit, and what a restart left behind: blocks of the run before
+// that may still be sent, and then a range of blocks to drop before the new run's first block. A
+// scan visits one beam a clock, drops or steps over blocks that cannot be sent, and keeps the
+// oldest ready block (lowest beam on a tie), which starts once the scan has seen every beam and
+// the adder is free.
+module mfb_fdmt_sum_sched (
+    clk,
+    rst_n,
+    regs_enable,
+    regs_beams,
+    regs_trials,
+    in_new_valid,
+    in_new_beam,
+    in_new_index,
+    in_new_restart,
+    turn_wt_valid,
+    turn_wt_beam,
+    turn_wt_index,
+    turn_restart_valid,
+    turn_restart_beam,
+    turn_restart_lower,
+    turn_lost_valid,
+    turn_lost_beam,
+    turn_lost_first,
+    turn_lost_last,
+    set_ready,
+    set_go,
+    set_beam,
+    set_start,
+    set_first,
+    sched_abort,
+    sched_abort_beam,
+    sched_newest,
+    sched_written,
+    sched_cnt_drop_restart,
+    sched_cnt_drop_error
+);
+
+  `include "mfb_fdmt_defs.vh"
+
+  localparam BW = FDMT_BEAM_W;
+  localparam IW = FDMT_INDEX_W;
+  localparam TW = FDMT_BLOCK_W;
+  localparam KW = IW - TW;
+  localparam EW = ((TW > FDMT_ACTIVE_TRIALS_W) ? TW : FDMT_ACTIVE_TRIALS_W) + 2;
+  localparam MW = 3;
+  localparam integer LAST_BEAM_ID = FDMT_BEAMS - 1;
+  localparam [BW-1:0] LAST_BEAM = LAST_BEAM_ID[BW-1:0];
+  localparam [EW-1:0] BLOCK_SIZED = FDMT_BLOCK;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire regs_enable;
+  input wire [FDMT_ACTIVE_BEAMS_W-1:0] regs_beams;
+  input wire [FDMT_ACTIVE_TRIALS_W-1:0] regs_trials;
+
+  input wire in_new_valid;
+  input wire [BW-1:0] in_new_beam;
+  input wire [IW-1:0] in_new_index;
+  input wire in_new_restart;
+
+  input wire turn_wt_valid;
+  input wire [BW-1:0] turn_wt_beam;
+  input wire [IW-1:0] turn_wt_index;
+  input wire turn_restart_valid;
+  input wire [BW-1:0] turn_restart_beam;
+  input wire turn_restart_lower;
+  input wire turn_lost_valid;
+  input wire [BW-1:0] turn_lost_beam;
+  input wire [IW-1:0] turn_lost_first;
+  input wire [IW-1:0] turn_lost_last;
+
+  input wire set_ready;
+  output reg set_go;
+  output reg [BW-1:0] set_beam;
+  output reg [IW-1:0] set_start;
+  output reg set_first;
+
+  output reg sched_abort;
+  output reg [BW-1:0] sched_abort_beam;
+  output wire [FDMT_BEAMS*IW-1:0] sched_newest;
+  output wire [FDMT_BEAMS*(IW+1)-1:0] sched_written;
+  output reg sched_cnt_drop_restart;
+  output reg sched_cnt_drop_error;
+
+  // Span of a block past its start: T + A - 2
+  wire [EW-1:0] span = BLOCK_SIZED + {{(EW - FDMT_ACTIVE_TRIALS_W) {1'b0}}, regs_trials} -
+      {{(EW - 2) {1'b0}}, 2'd2};
+
+  // Enable restarts every beam
+  reg enable_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q <= 1'b0;
+    end else begin
+      enable_q <= regs_enable;
+    end
+  end
+
+  wire enable_rise = regs_enable && !enable_q;
+
+  // ------------------------------------------------------------------
+  // Restart arithmetic, two clocks behind the admitted spectrum
+  // ------------------------------------------------------------------
+
+  wire [IW-1:0] newest_of[0:FDMT_BEAMS-1];
+  wire [FDMT_BEAMS-1:0] live_of;
+
+  reg ev_s1;
+  reg [BW-1:0] ev_beam_s1;
+  reg [IW-1:0] ev_index_s1;
+  reg [IW-1:0] ev_prev_s1;
+  reg ev_live_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_s1 <= 1'b0;
+    end else begin
+      ev_s1 <= in_new_valid && in_new_restart;
+    end
+  end
+
+  always @(posedge clk) begin
+    ev_beam_s1  <= in_new_beam;
+    ev_index_s1 <= in_new_index;
+    ev_prev_s1  <= newest_of[in_new_beam];
+    ev_live_s1  <= live_of[in_new_beam] && !enable_rise;
+  end
+
+  // k0 = ceil(r / T); kr = ceil((r - span) / T), the first block that holds r; the first block
+  // whose span passes p; and one past the last block that starts at or before p
+  wire [IW-1:0] index_less_span = ev_index_s1 - {{(IW - EW) {1'b0}}, span};
+  // Only the block number of p less the span is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [IW-1:0] prev_less_span = ev_prev_s1 - {{(IW - EW) {1'b0}}, span};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire index_below_span = ev_index_s1 < {{(IW - EW) {1'b0}}, span};
+  wire prev_below_span = ev_prev_s1 < {{(IW - EW) {1'b0}}, span};
+
+  reg ev_s2;
+  reg [BW-1:0] ev_beam_s2;
+  reg ev_lower_s2;
+  reg ev_live_s2;
+  reg [KW-1:0] ev_first_k_s2;
+  reg [KW-1:0] ev_straddle_k_s2;
+  reg [KW-1:0] ev_keep_end_s2;
+  reg [KW-1:0] ev_data_end_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_s2 <= 1'b0;
+    end else begin
+      ev_s2 <= ev_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    ev_beam_s2 <= ev_beam_s1;
+    ev_live_s2 <= ev_live_s1;
+    ev_lower_s2 <= ev_live_s1 && (ev_index_s1 <= ev_prev_s1);
+    ev_first_k_s2 <= ev_index_s1[IW-1:TW] + {{(KW - 1) {1'b0}}, (ev_index_s1[TW-1:0] != {TW{1'b0}})};
+    ev_straddle_k_s2 <= index_below_span ? {KW{1'b0}} :
+        index_less_span[IW-1:TW] + {{(KW - 1) {1'b0}}, (index_less_span[TW-1:0] != {TW{1'b0}})};
+    ev_keep_end_s2 <= prev_below_span ? {KW{1'b0}} : prev_less_span[IW-1:TW] + 1'b1;
+    ev_data_end_s2 <= ev_prev_s1[IW-1:TW] + 1'b1;
+  end
+
+  reg apply_q;
+  reg [BW-1:0] apply_beam_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apply_q <= 1'b0;
+      apply_beam_q <= {BW{1'b0}};
+    end else begin
+      apply_q <= ev_s2;
+      apply_beam_q <= ev_beam_s2;
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Scan
+  // ------------------------------------------------------------------
+
+  reg [BW-1:0] scan;
+  wire scan_wrap = scan == LAST_BEAM;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan <= {BW{1'b0}};
+    end else begin
+      scan <= scan_wrap ? {BW{1'b0}} : scan + 1'b1;
+    end
+  end
+
+  wire [KW-1:0] next_k_of[0:FDMT_BEAMS-1];
+  wire [FDMT_BEAMS-1:0] ready_of;
+  wire [FDMT_BEAMS-1:0] drop_phase_of;
+  wire [FDMT_BEAMS-1:0] first_of;
+
+  reg best_valid;
+  reg [BW-1:0] best_beam;
+  reg [KW-1:0] best_k;
+  reg sweep_done;
+  reg [FDMT_BEAMS-1:0] touched;
+
+  wire scan_active = {{(FDMT_ACTIVE_BEAMS_W - BW) {1'b0}}, scan} < regs_beams;
+  wire set_now = sweep_done && best_valid && set_ready && regs_enable && !touched[best_beam] &&
+      !(ev_s2 && ev_beam_s2 == best_beam);
+  wire visit = scan_active && !(ev_s2 && ev_beam_s2 == scan) && !(apply_q && apply_beam_q == scan) &&
+      !(set_now && best_beam == scan);
+  wire candidate = visit && ready_of[scan] && !drop_phase_of[scan];
+  wire candidate_better = !best_valid || sweep_done || (next_k_of[scan] < best_k);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      best_valid <= 1'b0;
+      best_beam <= {BW{1'b0}};
+      best_k <= {KW{1'b0}};
+      sweep_done <= 1'b0;
+      touched <= {FDMT_BEAMS{1'b0}};
+    end else begin
+      sweep_done <= scan_wrap;
+      if (candidate && candidate_better) begin
+        best_valid <= 1'b1;
+        best_beam <= scan;
+        best_k <= next_k_of[scan];
+      end else if (sweep_done) begin
+        best_valid <= 1'b0;
+      end
+      if (sweep_done) begin
+        touched <= ev_s2 ? ({{(FDMT_BEAMS - 1) {1'b0}}, 1'b1} << ev_beam_s2) : {FDMT_BEAMS{1'b0}};
+      end else if (ev_s2) begin
+        touched[ev_beam_s2] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      set_go <= 1'b0;
+      set_beam <= {BW{1'b0}};
+      set_start <= {IW{1'b0}};
+      set_first <= 1'b0;
+    end else begin
+      set_go <= set_now;
+      if (set_now) begin
+        set_beam  <= best_beam;
+        set_start <= {best_k, {TW{1'b0}}};
+        set_first <= first_of[best_beam];
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Beams
+  // ------------------------------------------------------------------
+
+  reg [FDMT_BEAMS-1:0] drop_restart_of;
+  reg [FDMT_BEAMS-1:0] drop_error_of;
+  reg [FDMT_BEAMS-1:0] abort_of;
+
+  genvar beam;
+  generate
+    for (beam = 0; beam < FDMT_BEAMS; beam = beam + 1) begin : g_beam
+      localparam [BW-1:0] BEAM_ID = beam;
+
+      reg live;
+      reg [IW-1:0] newest;
+      reg [MW-1:0] marks;
+      reg written_valid;
+      reg [IW-1:0] written;
+      reg [KW-1:0] next_k;
+      reg first_pending;
+      // A restart's leftovers: blocks below keep_end may still go out, then up to stop_k the
+      // blocks below data_end or from straddle on are dropped and counted, and the scan goes on
+      // at the new run's first block
+      reg left_valid;
+      reg [KW-1:0] keep_end;
+      reg [KW-1:0] data_end;
+      reg [KW-1:0] straddle;
+      reg [KW-1:0] stop_k;
+      reg [KW-1:0] first_k;
+      reg lost_valid;
+      reg [IW-1:0] lost_first;
+      reg [IW-1:0] lost_last;
+
+      // Flags from the state of the clock before
+      reg ready_q;
+      reg stop_q;
+      reg count_q;
+      reg lost_hit_q;
+      reg lost_passed_q;
+
+      wire [IW-1:0] next_start = {next_k, {TW{1'b0}}};
+      wire [IW-1:0] next_end = next_start + {{(IW - EW) {1'b0}}, span};
+      wire written_covers = written_valid && (written >= next_end);
+      wire keep_ready = (marks == {MW{1'b0}}) ||
+          ((marks == {{(MW - 1) {1'b0}}, 1'b1}) && written_covers);
+      wire own_ready = (marks == {MW{1'b0}}) && written_covers;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ready_q <= 1'b0;
+          stop_q <= 1'b0;
+          count_q <= 1'b0;
+          lost_hit_q <= 1'b0;
+          lost_passed_q <= 1'b0;
+        end else begin
+          ready_q <= live && (left_valid ? ((next_k < keep_end) && keep_ready) : own_ready);
+          stop_q <= next_k >= stop_k;
+          count_q <= (next_k < data_end) || (next_k >= straddle);
+          lost_hit_q <= lost_valid && (next_start <= lost_last) && (next_end >= lost_first);
+          lost_passed_q <= lost_valid && (next_start > lost_last);
+        end
+      end
+
+      wire drop_phase = left_valid && (next_k >= keep_end);
+      assign next_k_of[beam] = next_k;
+      assign ready_of[beam] = ready_q;
+      assign drop_phase_of[beam] = drop_phase;
+      assign first_of[beam] = first_pending;
+      assign newest_of[beam] = newest;
+      assign live_of[beam] = live;
+      assign sched_newest[beam*IW+:IW] = newest;
+      assign sched_written[beam*(IW+1)+:IW+1] = {written_valid, written};
+
+      wire new_here = in_new_valid && (in_new_beam == BEAM_ID);
+      wire apply_here = ev_s2 && (ev_beam_s2 == BEAM_ID);
+      wire visit_here = visit && (scan == BEAM_ID);
+      wire sent_here = set_now && (best_beam == BEAM_ID);
+      wire mark_here = turn_restart_valid && (turn_restart_beam == BEAM_ID);
+      wire wt_here = turn_wt_valid && (turn_wt_beam == BEAM_ID);
+      wire lost_here = turn_lost_valid && (turn_lost_beam == BEAM_ID);
+      // A restart while an earlier one still has blocks to go drops those as well
+      wire stacked = left_valid;
+      wire visit_drop = visit_here && drop_phase;
+      wire visit_lost = visit_here && !drop_phase && ready_q && lost_hit_q;
+
+      always @(*) begin
+        drop_restart_of[beam] = visit_drop && !stop_q && count_q;
+        drop_error_of[beam] = visit_lost;
+        abort_of[beam] = apply_here && (ev_lower_s2 || stacked);
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          live <= 1'b0;
+          newest <= {IW{1'b0}};
+          marks <= {MW{1'b0}};
+          written_valid <= 1'b0;
+          written <= {IW{1'b0}};
+          next_k <= {KW{1'b0}};
+          first_pending <= 1'b0;
+          left_valid <= 1'b0;
+          keep_end <= {KW{1'b0}};
+          data_end <= {KW{1'b0}};
+          straddle <= {KW{1'b0}};
+          stop_k <= {KW{1'b0}};
+          first_k <= {KW{1'b0}};
+          lost_valid <= 1'b0;
+          lost_first <= {IW{1'b0}};
+          lost_last <= {IW{1'b0}};
+        end else begin
+          if (new_here) begin
+            newest <= in_new_index;
+          end
+
+          // Markers and written-through updates from the turn unit
+          if (apply_here) begin
+            marks <= marks + 1'b1 - {{(MW - 1) {1'b0}}, mark_here};
+          end else if (mark_here && (marks != {MW{1'b0}})) begin
+            marks <= marks - 1'b1;
+          end
+          if (wt_here) begin
+            written_valid <= 1'b1;
+            written <= turn_wt_index;
+          end else if (mark_here) begin
+            written_valid <= 1'b0;
+          end
+          // A marker of a restart to a lower index comes after every response of the old run,
+          // whose blocks are all dropped, so its failed tiles are forgotten
+          if (lost_here) begin
+            if (lost_valid) begin
+              lost_first <= (turn_lost_first < lost_first) ? turn_lost_first : lost_first;
+              lost_last  <= (turn_lost_last > lost_last) ? turn_lost_last : lost_last;
+            end else begin
+              lost_first <= turn_lost_first;
+              lost_last  <= turn_lost_last;
+            end
+            lost_valid <= 1'b1;
+          end else if ((mark_here && turn_restart_lower) || (visit_here && !ready_q && lost_passed_q)) begin
+            lost_valid <= 1'b0;
+          end
+
+          if (enable_rise) begin
+            live <= 1'b0;
+            left_valid <= 1'b0;
+            first_pending <= 1'b0;
+          end else if (apply_here) begin
+            live <= 1'b1;
+            first_k <= ev_first_k_s2;
+            if (!ev_live_s2) begin
+              // First run: nothing before it
+              left_valid <= 1'b0;
+              next_k <= ev_first_k_s2;
+              first_pending <= 1'b1;
+            end else if (stacked) begin
+              // The earlier leftovers keep their dropped range, and the run between is dropped
+              keep_end <= next_k;
+              stop_k   <= ev_data_end_s2;
+            end else if (ev_lower_s2) begin
+              left_valid <= 1'b1;
+              keep_end <= next_k;
+              data_end <= ev_data_end_s2;
+              straddle <= ev_data_end_s2;
+              stop_k <= ev_data_end_s2;
+            end else begin
+              left_valid <= 1'b1;
+              keep_end <= (ev_keep_end_s2 > next_k) ? ev_keep_end_s2 : next_k;
+              data_end <= ev_data_end_s2;
+              straddle <= (ev_straddle_k_s2 > ev_data_end_s2) ? ev_straddle_k_s2 : ev_data_end_s2;
+              stop_k <= ev_first_k_s2;
+            end
+          end else if (visit_drop) begin
+            if (stop_q) begin
+              left_valid <= 1'b0;
+              next_k <= first_k;
+              first_pending <= 1'b1;
+            end else if (count_q) begin
+              next_k <= next_k + 1'b1;
+              first_pending <= 1'b0;
+            end else begin
+              next_k <= straddle;
+            end
+          end else if (visit_lost || sent_here) begin
+            next_k <= next_k + 1'b1;
+            first_pending <= 1'b0;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_abort <= 1'b0;
+      sched_abort_beam <= {BW{1'b0}};
+      sched_cnt_drop_restart <= 1'b0;
+      sched_cnt_drop_error <= 1'b0;
+    end else begin
+      sched_abort <= |abort_of;
+      sched_abort_beam <= ev_beam_s2;
+      sched_cnt_drop_restart <= |drop_restart_of;
+      sched_cnt_drop_error <= |drop_error_of;
+    end
+  end
+
+endmodule
