@@ -9,8 +9,18 @@ rtl/macros/fakeram7_128x64.v
 rtl/macros/fakeram7_256x32.v
 rtl/macros/fakeram7_2048x39.v
 rtl/mfb_fdmt_in.v
+rtl/mfb_fdmt_tree_fifo.v
+rtl/mfb_fdmt_tree_plan.v
+rtl/mfb_fdmt_tree_init.v
+rtl/mfb_fdmt_tree_merge.v
 rtl/mfb_fdmt_tree.v
 rtl/mfb_fdmt_turn.v
+rtl/mfb_fdmt_sum_plan.v
+rtl/mfb_fdmt_sum_sched.v
+rtl/mfb_fdmt_sum_fetch.v
+rtl/mfb_fdmt_sum_cache.v
+rtl/mfb_fdmt_sum_trial.v
+rtl/mfb_fdmt_sum_add.v
 rtl/mfb_fdmt_sum.v
 rtl/mfb_fdmt_out.v
 rtl/mfb_fdmt_regs_count.v
