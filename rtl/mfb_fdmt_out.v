@@ -44,7 +44,7 @@ module mfb_fdmt_out (
   input wire sum_first;
   input wire sum_last;
   input wire [FDMT_BEAM_W-1:0] sum_beam;
-  input wire [FDMT_TRIAL_W-1:0] sum_trial;
+  input wire [FDMT_OH_TRIAL_W-1:0] sum_trial;
   input wire [63:0] sum_index;
   input wire sum_restart;
 
@@ -96,7 +96,7 @@ module mfb_fdmt_out (
     header_tuser = {TUSER_W{1'b0}};
     header_tuser[FDMT_OH_HEADER_BIT] = 1'b1;
     header_tuser[FDMT_OH_BEAM_LSB+:FDMT_BEAM_W] = sum_beam;
-    header_tuser[FDMT_OH_TRIAL_LSB+:FDMT_TRIAL_W] = sum_trial;
+    header_tuser[FDMT_OH_TRIAL_LSB+:FDMT_OH_TRIAL_W] = sum_trial;
     header_tuser[FDMT_OH_FIRST_BIT] = sum_restart;
   end
 

@@ -27,7 +27,6 @@ module mfb_fdmt_regs (
     s_axil_rready,
     irq,
     regs_enable,
-    regs_start,
     regs_active_beams,
     regs_active_trials,
     regs_out_offset,
@@ -149,7 +148,6 @@ module mfb_fdmt_regs (
 
   // Configuration
   output reg regs_enable;
-  output reg regs_start;
   output reg [FDMT_ACTIVE_BEAMS_W-1:0] regs_active_beams;
   output reg [FDMT_ACTIVE_TRIALS_W-1:0] regs_active_trials;
   output reg [FDMT_OFFSET_W-1:0] regs_out_offset;
@@ -501,7 +499,6 @@ module mfb_fdmt_regs (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       regs_enable <= 1'b0;
-      regs_start <= 1'b0;
       regs_active_beams <= BEAMS_MAX;
       regs_active_trials <= TRIALS_MAX;
       regs_out_offset <= {FDMT_OFFSET_W{1'b0}};
@@ -511,7 +508,6 @@ module mfb_fdmt_regs (
       plan_window <= {FDMT_WINDOW_W{1'b0}};
       irq_enable <= {FDMT_IRQ_W{1'b0}};
     end else begin
-      regs_start <= enable_rise;
       case (commit_address)
         FDMT_REG_CTRL: begin
           if (wr_strb[0]) begin

@@ -21,7 +21,6 @@ bind mfb_fdmt_regs mfb_fdmt_regs_checker u_regs_checker (
     .s_axil_rready     (s_axil_rready),
     .irq               (irq),
     .regs_enable       (regs_enable),
-    .regs_start        (regs_start),
     .regs_active_beams (regs_active_beams),
     .regs_active_trials(regs_active_trials),
     .regs_out_offset   (regs_out_offset),

@@ -32,7 +32,7 @@ module mfb_fdmt_out_checker (
   input logic sum_first;
   input logic sum_last;
   input logic [FDMT_BEAM_W-1:0] sum_beam;
-  input logic [FDMT_TRIAL_W-1:0] sum_trial;
+  input logic [FDMT_OH_TRIAL_W-1:0] sum_trial;
   input logic [63:0] sum_index;
   input logic sum_restart;
   input logic [63:0] m_axis_tdata;

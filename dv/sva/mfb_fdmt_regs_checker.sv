@@ -21,7 +21,6 @@ module mfb_fdmt_regs_checker (
     s_axil_rready,
     irq,
     regs_enable,
-    regs_start,
     regs_active_beams,
     regs_active_trials,
     regs_out_offset,
@@ -67,7 +66,6 @@ module mfb_fdmt_regs_checker (
   input logic s_axil_rready;
   input logic irq;
   input logic regs_enable;
-  input logic regs_start;
   input logic [FDMT_ACTIVE_BEAMS_W-1:0] regs_active_beams;
   input logic [FDMT_ACTIVE_TRIALS_W-1:0] regs_active_trials;
   input logic [FDMT_OFFSET_W-1:0] regs_out_offset;
@@ -237,9 +235,6 @@ module mfb_fdmt_regs_checker (
 
   assert property ($rose(regs_enable) |-> $past(idle && plan_fits))
   else $error("enabled while not idle or with a plan that does not fit");
-
-  assert property (regs_start == $rose(regs_enable))
-  else $error("start pulse out of step with the enable");
 
   // Plan and mask ports
   assert property (regs_plan_we |-> $past(idle))

@@ -13,7 +13,7 @@ BUILDS = {"small": dict(beams=2, trials=16, block=256), "large": dict(beams=8, t
 
 
 def build_of(dut):
-    return BUILDS["large" if len(dut.sum_trial) == 10 else "small"]
+    return BUILDS["large" if len(dut.sum_beam) == 3 else "small"]
 
 
 def header_tuser(beam, trial, restart):

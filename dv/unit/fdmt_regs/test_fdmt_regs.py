@@ -84,7 +84,6 @@ class SpecRegisters:
         self.pending = 0
         self.bank = 0
         self.plan_writes = []
-        self.starts = 0
         self.masks = [[0] * (BUILD["channels"] // 32) for _ in range(2)]
 
     def idle_changed(self, was_idle):
@@ -182,7 +181,6 @@ class SpecRegisters:
                 if not self.idle:
                     return "SLVERR"
                 self.status_sticky = 0
-                self.starts += 1
             self.values["CTRL"] = data & 1
             if data & 0x10:
                 self.counters = {counter: 0 for counter in COUNTERS}
@@ -304,15 +302,11 @@ class RegsBench:
         cocotb.start_soon(self.watch_ports())
 
     async def watch_ports(self):
-        """Start pulses and plan writes, against the model."""
+        """Plan writes against the model."""
         dut = self.dut
-        enabled = 0
         while True:
             await RisingEdge(dut.clk)
             await ReadOnly()
-            now = int(dut.regs_enable.value)
-            assert int(dut.regs_start.value) == (now and not enabled), "start pulse out of step"
-            enabled = now
             if int(dut.regs_plan_we.value):
                 got = (int(dut.regs_plan_table.value), int(dut.regs_plan_entry.value),
                        int(dut.regs_plan_data.value))
@@ -452,7 +446,6 @@ async def test_write_rules(dut):
     await bench.check_write("CTRL", 1)
     await bench.check_write("CTRL", 0)
     await read_everything(bench)
-    assert bench.spec.starts == 2, f"{bench.spec.starts} enables"
 
 
 @cocotb.test()
