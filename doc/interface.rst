@@ -975,16 +975,16 @@ replaced by ``FILL[7:0]`` before stage 1. ``STATUS[1]`` names the active bank, w
 the inactive bank at any time through the mask window (word w holds channels 32w to 32w+31, channel 32w in bit 0),
 and reads of the window return the inactive bank. Reset clears both banks and makes bank 0 active.
 
-Writing 1 to ``CTRL[1]`` requests a swap. When the block is idle, or enabled with no spectrum admitted since enable,
+Writing 1 to ``CTRL[1]`` requests a swap. When the block is disabled, or enabled with no spectrum admitted since enable,
 the swap takes effect at once: ``STATUS[1]`` flips and nothing is dropped. Otherwise the request fixes the boundary
 
   K\ :sub:`eff` = the smallest multiple of T strictly greater than the newest index admitted on any beam,
 
 and the swap is pending (``STATUS[2]``, also read in ``CTRL[1]``). While it is pending, an admitted spectrum with an
-index at or above K\ :sub:`eff` uses the new bank and any other the old one. The swap takes effect, and the pending
-bit clears, when the first spectrum with an index at or above K\ :sub:`eff` is admitted. From then on every spectrum
-uses the new bank whatever its index. A pending swap also takes effect when ``STATUS.idle`` rises. While a swap is
-pending, writes to the mask window return SLVERR and a second request is ignored.
+index at or above K\ :sub:`eff` uses the new bank and any other the old one. The swap takes effect, and the pending bit
+clears, when the first spectrum with an index at or above K\ :sub:`eff` is admitted. From then on every spectrum uses
+the new bank whatever its index. A pending swap also takes effect when the enable is cleared, because no block set
+starts after that. While a swap is pending, writes to the mask window return SLVERR and a second request is ignored.
 
 An output block spans more than T spectra, so the block that holds the boundary would mix the two masks along a path
 that moves with trial. Block K\ :sub:`eff`/T - 1 of every beam is therefore not sent, and it is counted in
@@ -1157,8 +1157,8 @@ covers at least the beat that holds kT + T - 1 + o\ :sub:`s`\ (d\ :sub:`last`), 
 kT + T - 1 + o\ :sub:`s`\ (A - 1) (d\ :sub:`first` and d\ :sub:`last` are the first and last of the trials 0 to A - 1
 that use row j). It is split into bursts of at most 16 beats that cross neither a 4 KB boundary nor the end of the ring.
 The order of the fetches and their split are free within these rules. A trial sample whose row lies outside its cached
-window reads as zero, and so does a term whose row j\ :sub:`s`\ (d) is at or above n\ :sub:`K`\ (s). An output sample
-with any such term counts one in ``CNT_PLAN_ERR``.
+window reads as zero, and so does a term whose row j\ :sub:`s`\ (d) is at or above n\ :sub:`K`\ (s) or was not kept (its
+running number at or above ``ROWS[K]``). An output sample with any such term counts one in ``CNT_PLAN_ERR``.
 
 Read after write. Block k of a beam becomes ready when the beam's written-through index is at least kT + T + A - 2,
 the last spectrum of its span. Every fetch of the block reads beats at or below the beat holding that spectrum, and
