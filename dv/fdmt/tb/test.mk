@@ -1,0 +1,37 @@
+# Top-level tests of the FDMT front end on the small build, each compared sample for sample with the model
+
+TESTS += fdmt_traffic
+fdmt_traffic_TOP      := mfb_fdmt
+fdmt_traffic_MODULE   := test_fdmt_traffic
+fdmt_traffic_DIR      := dv/fdmt/tb
+fdmt_traffic_BUILD    := small
+fdmt_traffic_FILELIST := rtl/mfb_fdmt_small.f
+fdmt_traffic_SVA      := dv/sva/fdmt_sva.f
+fdmt_traffic_SRCS     :=
+fdmt_traffic_VERILATOR := 1
+fdmt_traffic_VERILATOR_CASES := test_pulses_widest_band
+fdmt_traffic_SPLIT    := 1
+
+TESTS += fdmt_restart
+fdmt_restart_TOP      := mfb_fdmt
+fdmt_restart_MODULE   := test_fdmt_restart
+fdmt_restart_DIR      := dv/fdmt/tb
+fdmt_restart_BUILD    := small
+fdmt_restart_FILELIST := rtl/mfb_fdmt_small.f
+fdmt_restart_SVA      := dv/sva/fdmt_sva.f
+fdmt_restart_SRCS     :=
+fdmt_restart_VERILATOR := 1
+fdmt_restart_VERILATOR_CASES := test_gap_leaves_partial_tile
+fdmt_restart_SPLIT    := 1
+
+TESTS += fdmt_memory
+fdmt_memory_TOP      := mfb_fdmt
+fdmt_memory_MODULE   := test_fdmt_memory
+fdmt_memory_DIR      := dv/fdmt/tb
+fdmt_memory_BUILD    := small
+fdmt_memory_FILELIST := rtl/mfb_fdmt_small.f
+fdmt_memory_SVA      := dv/sva/fdmt_sva.f
+fdmt_memory_SRCS     :=
+fdmt_memory_VERILATOR := 1
+fdmt_memory_VERILATOR_CASES := test_ring_overtaken
+fdmt_memory_SPLIT    := 1

@@ -1,0 +1,60 @@
+"""Gaps and restarts: partial tiles at a gap, the restart flag and a restart to a lower index, on the small build."""
+
+import cocotb
+
+from fdmt_env import FdmtBench
+from fdmt_stimulus import Spectra
+
+
+async def two_runs(dut, seed, first_count, second_first, second_count, restart_at=(), drain_between=False,
+                   beams=1):
+    bench = FdmtBench(dut, seed=seed)
+    build = await bench.start()
+    await bench.configure(top=5 * build.channels + 3, beams=beams)
+    spectra = Spectra(build, seed, second_first + second_count + 8)
+    bench.send_indices(0, first_count, spectra)
+    if drain_between:
+        await bench.drain()
+    bench.send_indices(second_first, second_count, spectra, restart_at=restart_at)
+    await bench.drain()
+    bench.compare()
+    await bench.check_counters()
+    counters = bench.model.counters
+    bench.figure(f"block sets sent {len(bench.observed_sets())}, CNT_RESTART {counters['CNT_RESTART']}, "
+                 f"CNT_GAP {counters['CNT_GAP']}, CNT_DROP_RESTART {counters['CNT_DROP_RESTART']}")
+    return bench
+
+
+@cocotb.test()
+async def test_gap_leaves_partial_tile(dut):
+    """Spectrum T + A - 1, the one after block 0's span, is lost and the stream resumes 29 indices on. Block 0's last
+    tile holds 7 of 8 spectra, so only the flush at the restart makes it ready, and the gap is not a multiple of 8,
+    so the next run starts in the middle of a tile."""
+    build_block, trials = 256, 16
+    last = build_block + trials - 2
+    bench = await two_runs(dut, 21, last + 1, last + 30, 3 * build_block)
+    if not any(item.block == 0 for item in bench.model.sets):
+        bench.miss("the model sends no block 0")
+    if bench.model.counters["CNT_GAP"] != 1:
+        bench.miss("the gap was not counted once")
+    bench.report("gap with a partial tile")
+
+
+@cocotb.test()
+async def test_restart_flag(dut):
+    """The restart flag on a spectrum whose index follows on: the straddling blocks are dropped and the first block
+    after it carries the first-block flag."""
+    block = 256
+    bench = await two_runs(dut, 22, block + 100, block + 100, 3 * block, restart_at={(0, block + 100)})
+    if not any(item.first and item.block > 0 for item in bench.model.sets):
+        bench.miss("no first-block flag after the restart")
+    bench.report("restart flag")
+
+
+@cocotb.test()
+async def test_restart_to_lower_index(dut):
+    """After the output has drained, the stream restarts at a lower index, so every open set of the beam is dropped
+    and the new rows reuse the old ring positions."""
+    block = 256
+    bench = await two_runs(dut, 23, 2 * block + 40, 100, 3 * block, drain_between=True)
+    bench.report("restart to a lower index")
