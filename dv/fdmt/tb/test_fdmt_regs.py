@@ -150,11 +150,12 @@ async def test_access_rules(dut):
     await bench.write("ACTIVE", active_word(1, 5))
     for beams, trials in ((0, 5), (build.beams + 1, 5), (1, 0), (1, build.trials + 1), (15, 0x7FF)):
         await bench.write("ACTIVE", active_word(beams, trials), expect=SLVERR)
-    await bench.write("ACTIVE", 0xF800FFF0 | active_word(build.beams, build.trials), expect=None, model=False)
+    if await bench.read("ACTIVE") != active_word(1, 5):
+        bench.error("a refused ACTIVE write changed it")
+    await bench.write("ACTIVE", 0xF800FFF0 | active_word(build.beams, build.trials))
     seen = await bench.read("ACTIVE")
-    if seen not in (active_word(1, 5), active_word(build.beams, build.trials)):
-        bench.error(f"ACTIVE reads {seen:#x}")
-    await bench.write("ACTIVE", active_word(build.beams, build.trials))
+    if seen != active_word(build.beams, build.trials):
+        bench.error(f"ACTIVE reads {seen:#x} after a write with bits outside its fields")
 
     # interrupt: a refused enable sets the plan bit, which stays until cleared by writing 1
     await bench.write("CTRL", CTRL_ENABLE, expect=SLVERR)
