@@ -261,17 +261,17 @@ to 2 block periods of ring slack.
      - Spectrum kT + 2,047 of beam 2 was lost and the stream went on at kT + 2,100. The last tile of block k held 7 of its 8 spectra and was never written, yet once tiles of the new run had their responses the newest written tile passed kT + 2,046, so block k was sent with trials 1,017 to 1,023 reading ring positions four periods old. Counting tile slots by arrival would also have shifted every later sample after a gap that is not a multiple of 8.
      - high
      - The tile slot is the index mod 8. A restart, an overflow restart or a disable flushes the beam's open tile with WSTRB on the received slots only, and the first tile after a restart writes only its received slots too. The written-through index covers every admitted index since the beam's last restart and is reset by it. A restart drops every open block set whose span ends after the previous index, and a restart to a lower index drops all of them.
-     - ``fdmt_restart.test_gap_partial_tile``, ``fdmt_restart.test_gap_not_multiple_of_8``, ``fdmt_restart.test_restart_lower_index`` (each compared sample for sample with the model)
+     - ``fdmt_restart.test_gap_leaves_partial_tile`` (a gap of 29 that leaves block 0's last tile partial), ``fdmt_restart.test_restart_to_lower_index``, each compared sample for sample with the model
    * - F2
      - Eight beams' spectra of one index arrived back to back (1,032 beats) at the widest band, where the tree needs about 2,550 clocks per beam spectrum. About 7,800 channels were left unconsumed while TREADY could not fall, so data was lost in steady state.
      - high
      - An input FIFO behind the RAM wrapper holds a whole spectrum of every beam. The specification states the burst it absorbs, and an overflow is counted and restarts the beams whose spectra it lost.
-     - ``fdmt_rate.test_full_rate_back_to_back`` (TREADY never low, nothing lost, figures printed), ``fdmt_rate.test_input_overflow``
+     - ``fdmt_traffic.test_full_rate`` (TREADY never low, nothing lost, figures printed), ``fdmt_errors.test_input_overflow``
    * - F3
      - At the widest band the bottom sub-band's last row was fetched as T + 64 samples from kT + 1,000, reaching kT + 2,087, past the readiness point kT + 2,046, so samples were read before their writes. At a band ratio of 0.99 the offset moves about 63 samples within one row, and a window needs 137 beats, more than the 136 planned.
      - high
      - A block is ready only when the written-through index reaches the last spectrum of its span, and no fetch reads past the beat that holds it. A window runs from its row's first offset to its last offset plus T. The caches hold 144 beats, sized over every band the specification supports, and the enable refuses a plan whose windows do not fit.
-     - the read-after-write formal job of the turn and sum units; ``fdmt_wait.test_long_write_latency_widest``, ``fdmt_wait.test_long_write_latency_narrowest``
+     - the read-after-write formal job of the turn and sum units; ``fdmt_memory.test_long_write_latency`` (narrowest band), ``fdmt_traffic.test_pulses_widest_band``, ``fdmt_traffic.test_pulses_narrowest_band``, with the testbench's memory flagging any read of a beat whose write has no response
    * - F4
      - A mask swap at spectrum kT. In block k - 1 every trial from 1 on took its bottom sub-bands from spectra with the new mask and its top sub-bands from the old one, a baseline step that moves with trial and looks like a dispersed edge. A pending swap could also take effect on a half-written mask.
      - medium
