@@ -1,10 +1,12 @@
 """Plan generator against its definitions, both builds, over the supported band."""
 
+import re
 from fractions import Fraction
+from pathlib import Path
 
 import pytest
 
-from mfb_fdmt_model import FdmtBuild, make_plan, q16, scaled
+from mfb_fdmt_model import ROWS_CAP, FdmtBuild, make_plan, q16, scaled
 from mfb_fdmt_model.plan import delay, row_sample_bound, stage2_windows
 
 BUILDS = ("small", "large")
@@ -134,3 +136,25 @@ def test_small_plan_figures(capsys):
             plan = plan_of(build, top)
             print(f"\nsmall build, F {top}: rows per level {plan.totals}, window {plan.window} beats, "
                   f"init rows {min(plan.init_rows)} to {max(plan.init_rows)}")
+
+
+def build_file_caps(name):
+    """Row capacities from the build's include file, lowest level first."""
+    text = (Path(__file__).resolve().parents[4] / "rtl" / name / "mfb_fdmt_build.vh").read_text()
+    fields = re.search(r"FDMT_ROWS_CAP\s*=\s*\{([^}]*)\}", text).group(1)
+    return tuple(int(value) for value in reversed(re.findall(r"16'd(\d+)", fields)))
+
+
+@pytest.mark.parametrize("name", BUILDS)
+def test_model_capacities_follow_the_build(name):
+    build = FdmtBuild.named(name)
+    caps = ROWS_CAP[name]
+    assert build_file_caps(name) == caps
+    assert build.cache_beats == (144 if name == "large" else 40)
+
+    # every plan of the supported band fits, at the band edges, a few tops between, and the worst one named
+    worst = 2264 if name == "large" else 419
+    for top in tops(build) + [worst]:
+        totals = plan_of(build, top).totals
+        assert all(total <= cap for total, cap in zip(totals, caps)), f"F {top}"
+    assert caps == tuple(-(-total // 16) * 16 for total in plan_of(build, worst).totals)
