@@ -580,8 +580,9 @@ class FdmtBench:
         build = self.build
         model = self.model
         observed = self.observed_sets()
-        expected = {(item.beam, item.block): item for item in model.sets}
-        seen = set()
+        expected = {}
+        for item in model.sets:
+            expected.setdefault((item.beam, item.block), []).append(item)
         order = {beam: [] for beam in range(build.beams)}
         for item in observed:
             beam, index = item["beam"], item["index"]
@@ -589,12 +590,11 @@ class FdmtBench:
                 self.error(f"block set of beam {beam} at index {index}, not a multiple of T")
                 continue
             key = (beam, index // build.block)
-            model_set = expected.get(key)
-            if model_set is None or key in seen:
-                self.error(f"block set {key[1]} of beam {beam} sent {'twice' if key in seen else 'unexpected'}")
+            if not expected.get(key):
+                self.error(f"block set {key[1]} of beam {beam} sent and not expected, or sent twice")
                 continue
-            seen.add(key)
-            order[beam].append(key[1])
+            model_set = expected[key].pop(0)
+            order[beam].append(next(number for number, other in enumerate(model.sets) if other is model_set))
             for cycle, header, samples in item["blocks"]:
                 if header.first != model_set.first:
                     self.error(f"clock {cycle}: block {key[1]} of beam {beam} trial {header.trial} first-block flag "
@@ -610,17 +610,16 @@ class FdmtBench:
                     self.error(f"block set {key[1]} of beam {beam} ends after {sent} of "
                                f"{model_set.samples.shape[0]} trials")
                 else:
-                    model.cut(beam, key[1], sent, cuts[0])
-        for key, item in sorted(expected.items(), key=lambda pair: (pair[0][1], pair[0][0])):
-            if key in seen:
-                continue
-            if len(unsent) == 1:
-                model.cut(key[0], key[1], 0, unsent[0])
-            else:
-                self.error(f"block set {key[1]} of beam {key[0]} was not sent")
+                    model.cut(beam, key[1], sent, cuts[0], model_set)
+        for key, left in sorted(expected.items(), key=lambda pair: (pair[0][1], pair[0][0])):
+            for model_set in left:
+                if len(unsent) == 1:
+                    model.cut(key[0], key[1], 0, unsent[0], model_set)
+                else:
+                    self.error(f"block set {key[1]} of beam {key[0]} was not sent")
         for beam, blocks in order.items():
             if blocks != sorted(blocks):
-                self.error(f"block sets of beam {beam} out of order: {blocks}")
+                self.error(f"block sets of beam {beam} out of the model's order: {blocks}")
 
     async def check_counters(self, skip=()):
         for name in COUNTERS:

@@ -2,7 +2,8 @@
 
 import numpy as np
 
-from mfb_fdmt_model.reference import pulse
+from mfb_fdmt_model import path_terms, trial_path
+from mfb_fdmt_model.reference import pulse, snr
 
 NOISE_MEAN = 24
 NOISE_SPREAD = 8
@@ -31,12 +32,16 @@ class Spectra:
         return self.values[beam, :, index % self.length]
 
 
-def peak_trial(sets, beam, arrival, block, trials):
-    """Trial of the largest output sample near a pulse's arrival, from the model's block sets."""
+def peak_trial(sets, plan, beam, arrival, trials):
+    """Trial of the highest S/N near a pulse's arrival in the model's block sets, measured as the model's
+    sensitivity check measures it: boxcars over the trial's sum against the noise of its path."""
+    block = plan.block
     k = int(arrival) // block
+    sigma = np.sqrt(((2 * NOISE_SPREAD + 1) ** 2 - 1) / 12)
     for item in sets:
         if item.beam == beam and item.block == k:
             around = int(arrival) - k * block
-            window = item.samples[:trials, max(0, around - 2):around + 4]
-            return int(np.argmax(window.max(axis=1)))
+            scores = [snr(item.samples[d], path_terms(trial_path(plan, d)), NOISE_MEAN, sigma, around)
+                      for d in range(trials)]
+            return int(np.argmax(scores))
     return None

@@ -35,3 +35,14 @@ fdmt_memory_SRCS     :=
 fdmt_memory_VERILATOR := 1
 fdmt_memory_VERILATOR_CASES := test_ring_overtaken
 fdmt_memory_SPLIT    := 1
+
+TESTS += fdmt_large
+fdmt_large_TOP      := mfb_fdmt
+fdmt_large_MODULE   := test_fdmt_large
+fdmt_large_DIR      := dv/fdmt/tb
+fdmt_large_BUILD    := large
+fdmt_large_FILELIST := rtl/mfb_fdmt_large.f
+fdmt_large_SVA      := dv/sva/fdmt_sva.f
+fdmt_large_SRCS     :=
+fdmt_large_VERILATOR := 0
+fdmt_large_SPLIT    := 1

@@ -34,7 +34,7 @@ async def pulses_at(dut, factor, seed):
     bench.figure(f"F {top}: {len(bench.observed_sets())} block sets of {bench.trials} trials sent, "
                  f"{len(bench.sink.blocks)} blocks compared sample for sample")
     for beam, trial, arrival in placed:
-        found = peak_trial(bench.model.sets, beam, arrival, build.block, bench.trials)
+        found = peak_trial(bench.model.sets, bench.plan, beam, arrival, bench.trials)
         bench.figure(f"pulse beam {beam} trial {trial} at {arrival:.1f}: peak at trial {found}")
         if found is None or abs(found - trial) > 1:
             bench.miss(f"F {top}, pulse of trial {trial} on beam {beam} at {arrival:.1f} peaks at trial {found}")

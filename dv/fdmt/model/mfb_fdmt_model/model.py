@@ -510,9 +510,9 @@ class FdmtModel:
                 return item
         raise KeyError(f"no block set {block} of beam {beam}")
 
-    def cut(self, beam, block, sent_trials, cause):
+    def cut(self, beam, block, sent_trials, cause, item=None):
         """The block set was cut after sent_trials trials (ring overtaken, read error, restart or disable)."""
-        item = self.find(beam, block)
+        item = item or self.find(beam, block)
         if item.sent_trials is not None or sent_trials >= item.samples.shape[0]:
             return
         item.sent_trials = sent_trials
