@@ -54,6 +54,19 @@ def unknown_fill(address):
     return (value << 64 | value ^ 0xA5A5A5A5A5A5A5A5) & MASK128
 
 
+class Ports:
+    """The front end's ports on the design under test, whose names carry a prefix in a wrapper."""
+
+    def __init__(self, dut, prefix=""):
+        self._dut = dut
+        self._prefix = prefix
+
+    def __getattr__(self, name):
+        handle = getattr(self._dut, self._prefix + name)
+        setattr(self, name, handle)
+        return handle
+
+
 class SpectrumSource:
     """Input beats at one a clock, None in the queue being an idle clock. Every beat offered outside reset must be
     taken at once, so a beat not taken is an error."""
@@ -102,8 +115,10 @@ class BlockSink:
     """Takes the output stream with ready at a given probability or held low, decodes its blocks and checks their
     framing."""
 
-    def __init__(self, env, ready=1.0):
+    def __init__(self, env, ready=1.0, watch_only=False):
         self.env = env
+        self.watch_only = watch_only
+        self.listeners = []
         dut = env.dut
         self.tdata = dut.m_axis_tdata
         self.tuser = dut.m_axis_tuser
@@ -117,9 +132,15 @@ class BlockSink:
         self.beats = 0
         self.blocks = []  # (first cycle, header, samples)
         self.current = None
-        self.tready.value = 0
+        if not watch_only:
+            self.tready.value = 0
 
     def step(self, cycle, in_reset):
+        if self.watch_only:
+            if not in_reset and int(self.tvalid.value) and int(self.tready.value):
+                self.beats += 1
+                self.take(cycle, int(self.tdata.value), int(self.tuser.value), int(self.tlast.value))
+            return
         if in_reset:
             self.current = None
             self.driven = 0
@@ -134,6 +155,8 @@ class BlockSink:
             self.driven = ready
 
     def take(self, cycle, tdata, tuser, tlast):
+        for listener in self.listeners:
+            listener(tdata, tuser, tlast)
         env = self.env
         beats = env.build.out_beats
         if tuser & 1:
@@ -324,7 +347,8 @@ class QuietCheck:
         self.first_edge = first_edge
         self.ports = [(name, getattr(env.dut, name)) for name in HANDSHAKE_OUTPUTS]
         self.input_ready = env.dut.s_axis_spec_tready
-        self.release = None
+        # Attached to a block already out of reset, there is nothing to check until the next reset
+        self.release = None if not int(env.top.rst_n.value) else -RESET_QUIET_CYCLES
 
     def step(self, cycle, in_reset):
         if cycle < self.first_edge:
@@ -350,8 +374,11 @@ class FdmtBench:
     the output is compared with the model's block sets at the end."""
 
     def __init__(self, dut, seed=1, write_latency=100, read_latency=100, sink_ready=1.0, max_cycles=2_000_000,
-                 quiet_cycles=50_000):
-        self.dut = dut
+                 quiet_cycles=50_000, prefix="", watch_output=False):
+        self.top = dut
+        self.dut = Ports(dut, prefix)
+        self.prefix = prefix
+        self.watch_output = watch_output
         self.seed = seed
         self.rng = random.Random(seed)
         self.log = logging.getLogger("cocotb.tb")
@@ -387,36 +414,42 @@ class FdmtBench:
         self.misses.append(text)
 
     # bring-up
-    async def start(self, reset_cycles=10):
-        dut = self.dut
-        dut.rst_n.value = 0
-        await Timer(1, unit="ns")
-        dut.rst_n.value = 1
-        await Timer(1, unit="ns")
-        dut.rst_n.value = 0
-        await Timer(1, unit="ns")
-        Clock(dut.clk, CLOCK_NS, unit="ns").start()
-        self.ticker = Ticker(dut.clk, dut.rst_n)
-        self.ticker.add(QuietCheck(self, first_edge=2).step)
-        for _ in range(reset_cycles // 2):
-            for name in DATA_INPUTS:
-                port = getattr(dut, name)
-                port.value = self.rng.getrandbits(len(port))
-            await RisingEdge(dut.clk)
+    async def start(self, reset_cycles=10, ticker=None):
+        """Reset and bring up the block, or with a ticker, join a clock and reset that another bench drives."""
+        top = self.top
+        if ticker is None:
+            top.rst_n.value = 0
+            await Timer(1, unit="ns")
+            top.rst_n.value = 1
+            await Timer(1, unit="ns")
+            top.rst_n.value = 0
+            await Timer(1, unit="ns")
+            Clock(top.clk, CLOCK_NS, unit="ns").start()
+            self.ticker = Ticker(top.clk, top.rst_n)
+            self.ticker.add(QuietCheck(self, first_edge=2).step)
+            for _ in range(reset_cycles // 2):
+                for name in DATA_INPUTS:
+                    port = getattr(self.dut, name)
+                    port.value = self.rng.getrandbits(len(port))
+                await RisingEdge(top.clk)
+        else:
+            self.ticker = ticker
+            self.ticker.add(QuietCheck(self).step)
 
         self.source = SpectrumSource(self)
-        self.sink = BlockSink(self, self.sink_ready)
+        self.sink = BlockSink(self, self.sink_ready, self.watch_output)
         self.memory = Memory(self, self.write_latency, self.read_latency)
-        logging.getLogger(f"cocotb.{dut._name}.s_axil").setLevel(logging.WARNING)
-        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n,
+        logging.getLogger(f"cocotb.{top._name}.{self.prefix}s_axil").setLevel(logging.WARNING)
+        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(top, self.prefix + "s_axil"), top.clk, top.rst_n,
                                   reset_active_level=False)
         for step in (self.source.step, self.sink.step, self.memory.step, self.watchdog):
             self.ticker.add(step)
         self.last_progress = (0, None)
-        for _ in range(reset_cycles - reset_cycles // 2):
-            await RisingEdge(dut.clk)
-        await Timer(CLOCK_NS / 4, unit="ns")
-        dut.rst_n.value = 1
+        if ticker is None:
+            for _ in range(reset_cycles - reset_cycles // 2):
+                await RisingEdge(top.clk)
+            await Timer(CLOCK_NS / 4, unit="ns")
+            top.rst_n.value = 1
         await self.cycles(RESET_SETTLE)
 
         ident = await self.read("ID")
@@ -431,7 +464,7 @@ class FdmtBench:
         return self.build
 
     async def cycles(self, count):
-        edge = RisingEdge(self.dut.clk)
+        edge = RisingEdge(self.top.clk)
         for _ in range(count):
             await edge
         self.check_failed()
@@ -441,7 +474,7 @@ class FdmtBench:
             raise TestFailure(self.errors[0])
 
     async def wait_until(self, predicate, limit, what):
-        edge = RisingEdge(self.dut.clk)
+        edge = RisingEdge(self.top.clk)
         for _ in range(limit):
             if predicate():
                 return
@@ -537,7 +570,7 @@ class FdmtBench:
         """Wait for the input to go in, every ready set to come out and the memory to fall quiet."""
         await self.wait_until(self.source.idle, limit, "the input queue emptying")
         quiet = 0
-        edge = RisingEdge(self.dut.clk)
+        edge = RisingEdge(self.top.clk)
         last = None
         for _ in range(limit):
             await edge

@@ -46,3 +46,25 @@ fdmt_large_SVA      := dv/sva/fdmt_sva.f
 fdmt_large_SRCS     :=
 fdmt_large_VERILATOR := 0
 fdmt_large_SPLIT    := 1
+
+# The small front end drives the small bank through a testbench wrapper
+TESTS += fdmt_system
+fdmt_system_TOP      := fdmt_system_tb
+fdmt_system_MODULE   := test_fdmt_system
+fdmt_system_DIR      := dv/fdmt/tb
+fdmt_system_BUILD    := small
+fdmt_system_FILELIST := $(BUILD)/fdmt_system/files.f
+fdmt_system_SVA      := dv/sva/sva.f dv/sva/fdmt_sva.f
+fdmt_system_SRCS     :=
+fdmt_system_VERILATOR := 0
+fdmt_system_SPLIT    := 1
+# The random start goes to the bank, as in its own tests
+fdmt_system_DUT      := mfb_top
+
+# Both tops' file lists, each file once, and the wrapper
+$(BUILD)/fdmt_system/files.f: rtl/mfb_fdmt_small.f rtl/mfb_small.f
+	@mkdir -p $(@D)
+	@awk '!seen[$$0]++' $^ > $@
+	@echo dv/fdmt/tb/fdmt_system_tb.v >> $@
+
+sim-fdmt_system.test_pulses_through_the_bank: $(BUILD)/fdmt_system/files.f
