@@ -515,10 +515,10 @@ class FdmtBench:
     async def configure(self, top=None, beams=None, trials=None, offset=0, shift=0, fill=0, irq_enable=0x3F,
                         plan=None, enable=True):
         build = self.build
-        self.top = build.f_min if top is None else top
+        self.band_top = build.f_min if top is None else top
         self.beams = build.beams if beams is None else beams
         self.trials = build.trials if trials is None else trials
-        self.plan = plan or make_plan(build.channels, self.trials, build.levels, build.block, self.top)
+        self.plan = plan or make_plan(build.channels, self.trials, build.levels, build.block, self.band_top)
         await self.write("ACTIVE", active_word(self.beams, self.trials))
         await self.write("OUT_OFFSET", offset)
         await self.write("OUT_SHIFT", shift)

@@ -35,7 +35,7 @@ def place_pulses(front, spectra, blocks, rng):
             for slot in range(per_block):
                 trial = int(rng.integers(0, front.trials))
                 arrival = block * build.block + slot * spacing + 12 + float(rng.uniform(0, spacing - 40))
-                spectra.add_pulse(beam, front.top, trial, arrival, height=float(rng.uniform(40, 120)))
+                spectra.add_pulse(beam, front.band_top, trial, arrival, height=float(rng.uniform(40, 120)))
                 placed.append((beam, trial, arrival))
     return placed
 
