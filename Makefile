@@ -338,7 +338,7 @@ FDMT_SYNTH_UNITS := mfb_rst_sync mfb_fdmt_in mfb_fdmt_tree mfb_fdmt_turn mfb_fdm
   mfb_fdmt_regs
 comma := ,
 # $(1) top: its file list, the units it keeps whole and their instance=module pairs
-synth_list = rtl/$(if $(filter $(VRB_TOP),$(1)),mfb_vrb,$(if $(filter $(FDMT_TOP),$(1)),mfb_fdmt,mfb))_$(SYNTH_BUILD).f
+synth_list = rtl/$(if $(filter $(VRB_TOP),$(1)),mfb_vrb,$(if $(filter mfb_fdmt%,$(1)),mfb_fdmt,mfb))_$(SYNTH_BUILD).f
 synth_units = $(if $(filter $(TOP),$(1)),$(SYNTH_UNITS),$(if $(filter $(VRB_TOP),$(1)),$(VRB_SYNTH_UNITS),$(if \
   $(filter $(FDMT_TOP),$(1)),$(FDMT_SYNTH_UNITS))))
 synth_instances = $(subst $(eval) ,$(comma),$(foreach unit,$(call synth_units,$(1)),$(patsubst \

@@ -662,10 +662,19 @@ async def test_counters_and_interrupts(dut):
 
 @cocotb.test()
 async def test_random_accesses(dut):
-    """Random reads and writes of every address with random strobes and unit state."""
+    """Random reads and writes of every address with random strobes, unit state and channel delays."""
     bench = RegsBench(dut, seed=int(os.environ.get("COCOTB_RANDOM_SEED", "1")))
     await bench.start()
     rng = bench.rng
+
+    # Address and data of a write reach the slave in different clocks, either one first
+    def pauses(chance):
+        while True:
+            yield int(rng.random() < chance)
+
+    bench.axil.write_if.aw_channel.set_pause_generator(pauses(0.5))
+    bench.axil.write_if.w_channel.set_pause_generator(pauses(0.5))
+    bench.axil.read_if.ar_channel.set_pause_generator(pauses(0.3))
     addresses = list(ADDRESS.values()) + unmapped()
     for _ in range(400):
         if rng.random() < 0.2:
