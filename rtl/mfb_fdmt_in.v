@@ -356,15 +356,21 @@ module mfb_fdmt_in (
     end
   end
 
-  // Mask banks, written and read on the inactive side
-  always @(posedge clk) begin
-    if (regs_mask_we) begin
+  // Mask banks, written and read on the inactive side, and clear after reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mask_zero <= {FDMT_CHANNELS{1'b0}};
+      mask_one  <= {FDMT_CHANNELS{1'b0}};
+    end else if (regs_mask_we) begin
       if (in_mask_bank) begin
         mask_zero[regs_mask_waddr*32+:32] <= regs_mask_wdata;
       end else begin
         mask_one[regs_mask_waddr*32+:32] <= regs_mask_wdata;
       end
     end
+  end
+
+  always @(posedge clk) begin
     if (regs_mask_re) begin
       in_mask_rdata <= in_mask_bank ? mask_zero[regs_mask_raddr*32+:32] :
           mask_one[regs_mask_raddr*32+:32];

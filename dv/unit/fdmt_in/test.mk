@@ -1,0 +1,19 @@
+TESTS += unit_fdmt_in
+unit_fdmt_in_TOP       := mfb_fdmt_in
+unit_fdmt_in_MODULE    := test_fdmt_in
+unit_fdmt_in_DIR       := dv/unit/fdmt_in
+unit_fdmt_in_BUILD     := small
+unit_fdmt_in_FILELIST  := rtl/mfb_fdmt_small.f
+unit_fdmt_in_SVA       := dv/sva/fdmt_sva.f
+unit_fdmt_in_SPLIT     := 1
+unit_fdmt_in_VERILATOR := 1
+
+TESTS += unit_fdmt_in_large
+unit_fdmt_in_large_TOP       := mfb_fdmt_in
+unit_fdmt_in_large_MODULE    := test_fdmt_in
+unit_fdmt_in_large_DIR       := dv/unit/fdmt_in
+unit_fdmt_in_large_BUILD     := large
+unit_fdmt_in_large_FILELIST  := rtl/mfb_fdmt_large.f
+unit_fdmt_in_large_SVA       := dv/sva/fdmt_sva.f
+unit_fdmt_in_large_SPLIT     := 1
+unit_fdmt_in_large_VERILATOR := 0
