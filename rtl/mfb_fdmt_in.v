@@ -15,6 +15,7 @@ module mfb_fdmt_in (
     s_axis_spec_tready,
     s_axis_spec_tlast,
     regs_enable,
+    regs_idle,
     regs_active_beams,
     regs_fill,
     regs_mask_we,
@@ -92,6 +93,7 @@ module mfb_fdmt_in (
 
   // Configuration
   input wire regs_enable;
+  input wire regs_idle;
   input wire [FDMT_ACTIVE_BEAMS_W-1:0] regs_active_beams;
   input wire [VW-1:0] regs_fill;
 
@@ -311,18 +313,22 @@ module mfb_fdmt_in (
   end
 
   // Mask swap
-  // The swap lands at the first block boundary above the newest admitted index, counting a
-  // spectrum admitted in the request's own clock as admitted before it.
+  // A request takes effect at once when the block is idle or nothing has been admitted since the
+  // enable. Otherwise it fixes the first block boundary above the newest admitted index, from the
+  // spectra admitted before its clock, and a spectrum admitted in its own clock already counts as
+  // admitted after it.
   reg any_admitted;
   reg [IW-TW-1:0] boundary_q;
   reg [IW-1:0] swap_at;
 
-  wire [IW-TW-1:0] hdr_boundary = hdr_index_s1[IW-1:TW] + 1'b1;
-  wire [IW-1:0] swap_at_next = admit ? {hdr_boundary, {TW{1'b0}}} :
-      any_admitted ? {boundary_q, {TW{1'b0}}} : {IW{1'b0}};
-  wire swap_lands = admit && in_swap_pending && (hdr_index_s1 >= swap_at);
-  wire swap_at_once = (regs_mask_swap || in_swap_pending) && !regs_enable;
-  wire swap_flip = swap_lands || swap_at_once;
+  wire swap_request = regs_mask_swap && !in_swap_pending;
+  wire swap_at_once = swap_request && (regs_idle || (regs_enable && !any_admitted));
+  wire swap_fixes = swap_request && !swap_at_once;
+  wire [IW-1:0] swap_at_request = any_admitted ? {boundary_q, {TW{1'b0}}} : {IW{1'b0}};
+  wire [IW-1:0] swap_at_now = in_swap_pending ? swap_at : swap_at_request;
+  wire swap_lands = admit && (in_swap_pending || swap_fixes) && (hdr_index_s1 >= swap_at_now);
+  wire swap_new_bank = swap_lands || (admit && swap_at_once);
+  wire swap_flip = swap_at_once || swap_lands || (in_swap_pending && regs_idle);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -335,23 +341,24 @@ module mfb_fdmt_in (
       in_swap_valid <= 1'b0;
       in_swap_index <= {IW{1'b0}};
     end else begin
-      if (!regs_enable) begin
+      if (regs_idle) begin
         any_admitted <= 1'b0;
       end else if (admit) begin
         any_admitted <= 1'b1;
-        boundary_q   <= hdr_boundary;
+        boundary_q   <= hdr_index_s1[IW-1:TW] + 1'b1;
       end
 
       in_swap_done  <= swap_flip;
-      in_swap_valid <= 1'b0;
+      in_swap_valid <= swap_fixes;
+      if (swap_fixes) begin
+        swap_at <= swap_at_request;
+        in_swap_index <= swap_at_request;
+      end
       if (swap_flip) begin
         in_mask_bank <= !in_mask_bank;
         in_swap_pending <= 1'b0;
-      end else if (regs_mask_swap && !in_swap_pending) begin
+      end else if (swap_fixes) begin
         in_swap_pending <= 1'b1;
-        swap_at <= swap_at_next;
-        in_swap_valid <= 1'b1;
-        in_swap_index <= swap_at_next;
       end
     end
   end
@@ -407,7 +414,7 @@ module mfb_fdmt_in (
       end
       if (admit) begin
         rx_open  <= 1'b1;
-        rx_bank  <= swap_lands ? !in_mask_bank : in_mask_bank;
+        rx_bank  <= swap_new_bank ? !in_mask_bank : in_mask_bank;
         rx_slot  <= alloc_slot;
         rx_count <= {COUNT_W{1'b0}};
       end else if (close) begin

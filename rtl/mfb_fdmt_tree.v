@@ -3,7 +3,7 @@
 // The stages form a chain, each passing rows of one spectrum at a time with the spectrum's
 // descriptor, sub-band by sub-band and row by row. Every merge level holds two spectra, one being
 // written and one being read, so the levels work on consecutive spectra side by side. Plan errors
-// of all stages are added up for the counter.
+// of all levels are added up for the counter.
 module mfb_fdmt_tree (
     clk,
     rst_n,
@@ -82,8 +82,7 @@ module mfb_fdmt_tree (
   wire [(K+1)*IW-1:0] stage_index;
   wire [K:0] stage_restart;
   wire [K:0] stage_idle;
-  wire init_plan_err;
-  wire [2*K-1:0] merge_plan_err;
+  wire [K-1:0] merge_plan_err;
 
   mfb_fdmt_tree_init u_init (
       .clk              (clk),
@@ -109,7 +108,6 @@ module mfb_fdmt_tree (
       .init_spec_beam   (stage_beam[0+:BW]),
       .init_spec_index  (stage_index[0+:IW]),
       .init_spec_restart(stage_restart[0]),
-      .init_plan_err    (init_plan_err),
       .init_idle        (stage_idle[0])
   );
 
@@ -143,7 +141,7 @@ module mfb_fdmt_tree (
           .merge_spec_beam   (stage_beam[level*BW+:BW]),
           .merge_spec_index  (stage_index[level*IW+:IW]),
           .merge_spec_restart(stage_restart[level]),
-          .merge_plan_err    (merge_plan_err[(level-1)*2+:2]),
+          .merge_plan_err    (merge_plan_err[level-1]),
           .merge_idle        (stage_idle[level])
       );
     end
@@ -164,9 +162,9 @@ module mfb_fdmt_tree (
 
   integer stage;
   always @(*) begin
-    err_sum = {{(ERR_W - 1) {1'b0}}, init_plan_err};
+    err_sum = {ERR_W{1'b0}};
     for (stage = 0; stage < K; stage = stage + 1) begin
-      err_sum = err_sum + {{(ERR_W - 2) {1'b0}}, merge_plan_err[stage*2+:2]};
+      err_sum = err_sum + {{(ERR_W - 1) {1'b0}}, merge_plan_err[stage]};
     end
   end
 

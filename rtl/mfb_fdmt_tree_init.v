@@ -29,7 +29,6 @@ module mfb_fdmt_tree_init (
     init_spec_beam,
     init_spec_index,
     init_spec_restart,
-    init_plan_err,
     init_idle
 );
 
@@ -81,7 +80,6 @@ module mfb_fdmt_tree_init (
   output wire [BW-1:0] init_spec_beam;
   output wire [IW-1:0] init_spec_index;
   output wire init_spec_restart;
-  output reg init_plan_err;
   output wire init_idle;
 
   // Row counts, one per channel in channel order
@@ -110,9 +108,8 @@ module mfb_fdmt_tree_init (
       .plan_last (plan_last)
   );
 
-  // A count outside 1 to FDMT_INIT_MAX is a plan error and is clamped into that range, so every
-  // channel still gives at least one row
-  wire rows_bad = (plan_rows == {NW{1'b0}}) || (plan_rows > INIT_MAX);
+  // The plan port refuses counts outside 1 to FDMT_INIT_MAX, but a table never written since
+  // power-up can hold any value, so the count is clamped into that range
   wire [NW-1:0] rows_used = (plan_rows == {NW{1'b0}}) ? {{(NW - 1) {1'b0}}, 1'b1} :
       (plan_rows > INIT_MAX) ? INIT_MAX : plan_rows;
   wire rows_history = (rows_used != {{(NW - 1) {1'b0}}, 1'b1});
@@ -148,7 +145,6 @@ module mfb_fdmt_tree_init (
   reg c_valid;
   reg c_fresh;
   reg c_history;
-  reg c_bad;
   reg [NW-1:0] c_rows;
   reg [VW-1:0] c_value;
   reg [CW-1:0] c_channel;
@@ -201,7 +197,6 @@ module mfb_fdmt_tree_init (
   always @(posedge clk) begin
     if (take) begin
       c_history <= rows_history;
-      c_bad <= rows_bad;
       c_rows <= rows_used;
       c_value <= in_ch_value;
       c_channel <= take_channel;
@@ -244,8 +239,7 @@ module mfb_fdmt_tree_init (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       e_valid <= 1'b0;
-      e_row <= {NW{1'b0}};
-      init_plan_err <= 1'b0;
+      e_row   <= {NW{1'b0}};
     end else begin
       if (c_moves) begin
         e_valid <= 1'b1;
@@ -255,7 +249,6 @@ module mfb_fdmt_tree_init (
       end else if (emit) begin
         e_row <= e_row + 1'b1;
       end
-      init_plan_err <= c_moves && c_bad;
     end
   end
 

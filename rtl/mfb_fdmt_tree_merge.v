@@ -2,11 +2,10 @@
 //
 // The write side takes the rows of one spectrum a clock each. Rows of a lower sub-band go to the
 // half of the current-spectrum buffer that this spectrum fills, and rows of an upper sub-band to
-// the beam's delay ring at the spectrum's slot. Once a spectrum is complete, the read side walks the
-// plan's output rows one a clock, with each row's split taken from a running product of its ratio,
-// reads the lower operand from the buffer and the upper one from the ring at the split's shift,
-// and queues their sum. The ring is banked by beam parity, and the write side waits when the read
-// side holds its bank.
+// the beam's delay ring at the spectrum's slot, two rows to a ring word. Once a spectrum is
+// complete, the read side walks the plan's output rows one a clock, with each row's split taken
+// from a running product of its ratio, reads the lower operand from the buffer and the upper one
+// from the ring at the split's shift, and queues their sum.
 module mfb_fdmt_tree_merge (
     clk,
     rst_n,
@@ -48,22 +47,20 @@ module mfb_fdmt_tree_merge (
   localparam BANDS = FDMT_CHANNELS >> LEVEL;
   localparam BAND_W = (BANDS > 1) ? $clog2(BANDS) : 1;
   localparam ROWS_IN = FDMT_ROWS_CAP[16*(LEVEL-1)+:16];
-  localparam LOWER_CAP = ROWS_IN - BANDS;
-  localparam UPPER_CAP = ROWS_IN / 2;
-  localparam LOWER_W = $clog2(LOWER_CAP + 1);
+  localparam LOWER_CAP = FDMT_LOWER_CAP[16*LEVEL+:16];
+  localparam UPPER_CAP = FDMT_UPPER_CAP[16*LEVEL+:16];
+  localparam PAIRS = (UPPER_CAP + 1) / 2;
   localparam LOWER_ADDR_W = $clog2(LOWER_CAP);
-  localparam UPPER_W = $clog2(UPPER_CAP);
+  localparam PAIR_W = $clog2(PAIRS);
   localparam SLOTS = FDMT_SHIFT_CAP[16*LEVEL+:16];
   localparam SLOT_W = $clog2(SLOTS);
   localparam BANK_BEAMS = (FDMT_BEAMS + 1) / 2;
-  localparam BEAM_WORDS = UPPER_CAP * SLOTS;
+  localparam BEAM_WORDS = PAIRS * SLOTS;
   localparam BANK_DEPTH = BANK_BEAMS * BEAM_WORDS;
   localparam RING_ADDR_W = $clog2(BANK_DEPTH);
-  localparam [RING_ADDR_W-1:0] BEAM_STEP = BEAM_WORDS[RING_ADDR_W-1:0];
   localparam ACC_W = NW + QW + 1;
   localparam SPLIT_W = ACC_W - 16;
-  localparam DIFF_W = SPLIT_W + 1;
-  localparam BASE_W = DIFF_W;
+  localparam NUM_W = SPLIT_W + 2;
   // Operand counts of level 1 are channel row counts
   localparam CW = (LEVEL == 1) ? FDMT_PE_INIT_W : NW;
   localparam CLSB = (LEVEL == 1) ? FDMT_PE_INIT_LSB : FDMT_PE_ROWS_LSB;
@@ -72,10 +69,10 @@ module mfb_fdmt_tree_merge (
   localparam [CW-1:0] INIT_MAX = FDMT_INIT_MAX;
   localparam SHIFT_MAX_NUM = SLOTS - 2;
   localparam [SPLIT_W-1:0] SHIFT_MAX = SHIFT_MAX_NUM[SPLIT_W-1:0];
-  localparam [BASE_W-1:0] LOWER_LIMIT = LOWER_CAP[BASE_W-1:0];
-  localparam [BASE_W-1:0] UPPER_LIMIT = UPPER_CAP[BASE_W-1:0];
-  localparam [LOWER_W-1:0] LOWER_ROOM = LOWER_CAP[LOWER_W-1:0];
-  localparam [UPPER_W:0] UPPER_ROOM = UPPER_CAP[UPPER_W:0];
+  localparam [NUM_W-1:0] ROWS_LIMIT = ROWS_IN[NUM_W-1:0];
+  localparam [NUM_W-1:0] LOWER_LIMIT = LOWER_CAP[NUM_W-1:0];
+  localparam [NUM_W-1:0] UPPER_LIMIT = UPPER_CAP[NUM_W-1:0];
+  localparam [RING_ADDR_W-1:0] BEAM_STEP = BEAM_WORDS[RING_ADDR_W-1:0];
   localparam [ACC_W-1:0] HALF = FDMT_Q16_HALF;
   localparam OUT_DEPTH = 8;
   localparam OUT_W = RW + 4;
@@ -114,7 +111,7 @@ module mfb_fdmt_tree_merge (
   output wire [BW-1:0] merge_spec_beam;
   output wire [IW-1:0] merge_spec_index;
   output wire merge_spec_restart;
-  output reg [1:0] merge_plan_err;
+  output reg merge_plan_err;
   output wire merge_idle;
 
   // Plan: ratio and row count of each output sub-band, and row counts of its two operands
@@ -130,7 +127,7 @@ module mfb_fdmt_tree_merge (
   wire [CW-1:0] plan_lower;
   wire upper_valid;
   wire lower_valid;
-  wire [3:0] upper_flags;
+  wire [3:0] operand_flags;
 
   mfb_fdmt_tree_plan #(
       .WIDTH  (FDMT_PE_W),
@@ -164,8 +161,8 @@ module mfb_fdmt_tree_merge (
       .plan_pop  (plan_pop),
       .plan_valid(upper_valid),
       .plan_data (plan_upper),
-      .plan_first(upper_flags[0]),
-      .plan_last (upper_flags[1])
+      .plan_first(operand_flags[0]),
+      .plan_last (operand_flags[1])
   );
 
   mfb_fdmt_tree_plan #(
@@ -182,11 +179,13 @@ module mfb_fdmt_tree_merge (
       .plan_pop  (plan_pop),
       .plan_valid(lower_valid),
       .plan_data (plan_lower),
-      .plan_first(upper_flags[2]),
-      .plan_last (upper_flags[3])
+      .plan_first(operand_flags[2]),
+      .plan_last (operand_flags[3])
   );
 
-  // Counts are clamped as the level above clamped them when it made the rows
+  // The plan port refuses counts out of range, but a table never written since power-up can
+  // hold any value. Such counts are clamped as the level above clamped them when it made the
+  // rows, so that every sub-band still has a row and no spectrum loses its last row.
   function [NW-1:0] operand_rows;
     input [CW-1:0] count;
     reg [NW-1:0] wide;
@@ -206,8 +205,7 @@ module mfb_fdmt_tree_merge (
 
   wire [QW-1:0] plan_ratio = plan_own[FDMT_PE_RATIO_LSB+:QW];
   wire [NW-1:0] plan_rows = plan_own[FDMT_PE_ROWS_LSB+:NW];
-  wire plan_rows_bad = (plan_rows == {NW{1'b0}});
-  wire [NW-1:0] plan_last_row = plan_rows_bad ? {NW{1'b0}} : plan_rows - 1'b1;
+  wire [NW-1:0] plan_last_row = (plan_rows == {NW{1'b0}}) ? {NW{1'b0}} : plan_rows - 1'b1;
 
   // Halves of the current-spectrum buffer
   reg [1:0] half_full;
@@ -224,20 +222,28 @@ module mfb_fdmt_tree_merge (
   reg [NW-1:0] g_last_row;
   reg [NW-1:0] g_row;
   reg [ACC_W-1:0] g_acc;
-  reg [BASE_W-1:0] g_base_lower;
-  reg [BASE_W-1:0] g_base_upper_row;
-  reg [BASE_W-1:0] g_next_lower;
-  reg [BASE_W-1:0] g_next_upper;
+  reg [NUM_W-1:0] g_lower_base;
+  reg [NUM_W-1:0] g_upper_row;
+  reg [NUM_W-1:0] g_lower_number;
+  reg [NUM_W-1:0] g_upper_number;
+  reg [NUM_W-1:0] g_next_lower;
+  reg [NUM_W-1:0] g_next_upper;
+  reg [NUM_W-1:0] g_next_number;
   reg [NW-1:0] g_lower_rows;
   reg [NW-1:0] g_upper_rows;
   reg g_first_band;
   reg g_last_band;
   reg g_odd;
-  reg g_band_err;
   reg [3:0] credit;
 
+  // A ring word is written two clocks after its second row is taken, and the read walk holds off
+  // in the clock of that take when it reads the same bank, so the write finds the bank free.
+  wire w_pair_go;
+  wire w_bank = src_spec_beam[0];
+  wire g_bank = half_beam[g_half][0];
+
   wire out_pop;
-  wire issue = g_valid && (credit != 4'd0);
+  wire issue = g_valid && (credit != 4'd0) && !(w_pair_go && (w_bank == g_bank));
   wire band_end = issue && (g_row == g_last_row);
   wire spec_end = band_end && g_last_band;
   wire start_ready = half_full[g_spec_half] && !half_issued[g_spec_half];
@@ -246,10 +252,13 @@ module mfb_fdmt_tree_merge (
 
   assign plan_pop = band_load;
 
-  wire [BASE_W-1:0] load_lower = plan_first ? {BASE_W{1'b0}} : g_next_lower;
-  wire [BASE_W-1:0] load_upper = plan_first ? {BASE_W{1'b0}} : g_next_upper;
   wire [NW-1:0] load_lower_rows = operand_rows(plan_lower);
   wire [NW-1:0] load_upper_rows = operand_rows(plan_upper);
+  wire [NUM_W-1:0] load_lower = plan_first ? {NUM_W{1'b0}} : g_next_lower;
+  wire [NUM_W-1:0] load_upper = plan_first ? {NUM_W{1'b0}} : g_next_upper;
+  wire [NUM_W-1:0] load_number = plan_first ? {NUM_W{1'b0}} : g_next_number;
+  wire [NUM_W-1:0] load_lower_wide = {{(NUM_W - NW) {1'b0}}, load_lower_rows};
+  wire [NUM_W-1:0] load_upper_wide = {{(NUM_W - NW) {1'b0}}, load_upper_rows};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -273,41 +282,46 @@ module mfb_fdmt_tree_merge (
     end
   end
 
+  // Operand positions: within the buffer, within the ring, and the running numbers of the level
   always @(posedge clk) begin
     if (band_load) begin
       g_ratio <= plan_ratio;
       g_last_row <= plan_last_row;
       g_row <= {NW{1'b0}};
       g_acc <= HALF;
-      g_base_lower <= load_lower;
-      g_base_upper_row <= load_upper;
-      g_next_lower <= load_lower + {{(BASE_W - NW) {1'b0}}, load_lower_rows};
-      g_next_upper <= load_upper + {{(BASE_W - NW) {1'b0}}, load_upper_rows};
+      g_lower_base <= load_lower;
+      g_upper_row <= load_upper;
+      g_lower_number <= load_number + load_upper_wide;
+      g_upper_number <= load_number;
+      g_next_lower <= load_lower + load_lower_wide;
+      g_next_upper <= load_upper + load_upper_wide;
+      g_next_number <= load_number + load_upper_wide + load_lower_wide;
       g_lower_rows <= load_lower_rows;
       g_upper_rows <= load_upper_rows;
       g_first_band <= plan_first;
       g_last_band <= plan_last;
-      g_band_err <= plan_rows_bad;
     end else if (issue) begin
       g_row <= g_row + 1'b1;
       g_acc <= g_acc + {{(ACC_W - QW) {1'b0}}, g_ratio};
-      g_base_upper_row <= g_base_upper_row + 1'b1;
+      g_upper_row <= g_upper_row + 1'b1;
+      g_upper_number <= g_upper_number + 1'b1;
     end
   end
 
-  // Operand positions
+  // Operand checks
   reg c_valid;
   reg c_half;
-  reg [SPLIT_W-1:0] c_lower_row;
+  reg [SPLIT_W-1:0] c_split;
   reg [NW-1:0] c_row;
-  reg [BASE_W-1:0] c_base_lower;
-  reg [BASE_W-1:0] c_base_upper_row;
+  reg [NUM_W-1:0] c_lower_base;
+  reg [NUM_W-1:0] c_upper_row;
+  reg [NUM_W-1:0] c_lower_number;
+  reg [NUM_W-1:0] c_upper_number;
   reg [NW-1:0] c_lower_rows;
   reg [NW-1:0] c_upper_rows;
   reg c_first;
   reg c_last;
   reg c_odd;
-  reg c_band_err;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -320,29 +334,33 @@ module mfb_fdmt_tree_merge (
   always @(posedge clk) begin
     if (issue) begin
       c_half <= g_half;
-      c_lower_row <= g_acc[ACC_W-1:16];
+      c_split <= g_acc[ACC_W-1:16];
       c_row <= g_row;
-      c_base_lower <= g_base_lower;
-      c_base_upper_row <= g_base_upper_row;
+      c_lower_base <= g_lower_base;
+      c_upper_row <= g_upper_row;
+      c_lower_number <= g_lower_number;
+      c_upper_number <= g_upper_number;
       c_lower_rows <= g_lower_rows;
       c_upper_rows <= g_upper_rows;
       c_first <= g_first_band && (g_row == {NW{1'b0}});
       c_last <= g_last_band && (g_row == g_last_row);
       c_odd <= g_odd;
-      c_band_err <= g_band_err && (g_row == {NW{1'b0}});
     end
   end
 
-  // The upper operand sits d_l spectra back, at row j - d_l of its sub-band
-  wire [DIFF_W-1:0] c_upper_row = {{(DIFF_W - NW) {1'b0}}, c_row} - {1'b0, c_lower_row};
-  wire c_upper_neg = c_upper_row[DIFF_W-1];
-  wire [BASE_W-1:0] c_lower_addr = c_base_lower + {1'b0, c_lower_row};
-  wire [BASE_W-1:0] c_upper_addr = c_base_upper_row - {1'b0, c_lower_row};
-  wire [SLOT_W-1:0] c_slot = half_index[c_half][SLOT_W-1:0] - c_lower_row[SLOT_W-1:0];
-  wire c_lower_ok = ({1'b0, c_lower_row} < {{(DIFF_W - NW) {1'b0}}, c_lower_rows}) &&
-      (c_lower_addr < LOWER_LIMIT);
-  wire c_upper_ok = !c_upper_neg && (c_upper_row < {{(DIFF_W - NW) {1'b0}}, c_upper_rows}) &&
-      (c_lower_row <= SHIFT_MAX) && (c_upper_addr < UPPER_LIMIT);
+  // The lower operand is row d_l of this spectrum and the upper one row j - d_l, d_l spectra back
+  wire [NUM_W-1:0] c_split_wide = {2'b00, c_split};
+  wire [NUM_W-1:0] c_upper_split = {{(NUM_W - NW) {1'b0}}, c_row} - c_split_wide;
+  wire c_upper_neg = c_upper_split[NUM_W-1];
+  wire [NUM_W-1:0] c_lower_addr = c_lower_base + c_split_wide;
+  wire [NUM_W-1:0] c_upper_addr = c_upper_row - c_split_wide;
+  wire [NUM_W-1:0] c_lower_at = c_lower_number + c_split_wide;
+  wire [NUM_W-1:0] c_upper_at = c_upper_number - c_split_wide;
+  wire [SLOT_W-1:0] c_slot = half_index[c_half][SLOT_W-1:0] - c_split[SLOT_W-1:0];
+  wire c_lower_ok = (c_split_wide < {{(NUM_W - NW) {1'b0}}, c_lower_rows}) &&
+      (c_lower_addr < LOWER_LIMIT) && (c_lower_at < ROWS_LIMIT);
+  wire c_upper_ok = !c_upper_neg && (c_upper_split < {{(NUM_W - NW) {1'b0}}, c_upper_rows}) &&
+      (c_split <= SHIFT_MAX) && (c_upper_addr < UPPER_LIMIT) && (c_upper_at < ROWS_LIMIT);
 
   // RAM reads
   reg r_valid;
@@ -350,7 +368,8 @@ module mfb_fdmt_tree_merge (
   reg r_lower_ok;
   reg r_upper_ok;
   reg [LOWER_ADDR_W-1:0] r_lower_addr;
-  reg [UPPER_W-1:0] r_upper_addr;
+  reg [PAIR_W-1:0] r_pair;
+  reg r_pair_high;
   reg [SLOT_W-1:0] r_slot;
   reg r_first;
   reg r_last;
@@ -361,13 +380,12 @@ module mfb_fdmt_tree_merge (
       r_valid <= 1'b0;
       r_lower_ok <= 1'b0;
       r_upper_ok <= 1'b0;
-      merge_plan_err <= 2'd0;
+      merge_plan_err <= 1'b0;
     end else begin
       r_valid <= c_valid;
       r_lower_ok <= c_valid && c_lower_ok;
       r_upper_ok <= c_valid && c_upper_ok;
-      merge_plan_err <= {1'b0, c_valid && !c_lower_ok} + {1'b0, c_valid && !c_upper_ok} +
-          {1'b0, c_valid && c_band_err};
+      merge_plan_err <= c_valid && !(c_lower_ok && c_upper_ok);
     end
   end
 
@@ -375,7 +393,8 @@ module mfb_fdmt_tree_merge (
     if (c_valid) begin
       r_half <= c_half;
       r_lower_addr <= c_lower_addr[LOWER_ADDR_W-1:0];
-      r_upper_addr <= c_upper_addr[UPPER_W-1:0];
+      r_pair <= c_upper_addr[PAIR_W:1];
+      r_pair_high <= c_upper_addr[0];
       r_slot <= c_slot;
       r_first <= c_first;
       r_last <= c_last;
@@ -383,7 +402,7 @@ module mfb_fdmt_tree_merge (
     end
   end
 
-  // Base of a beam's rings within its bank, a multiple of a constant by the beam pair
+  // Base of a beam's rings within its bank, a constant times the beam pair
   function [RING_ADDR_W-1:0] ring_base;
     input [BW-1:0] beam;
     reg [RING_ADDR_W-1:0] pair;
@@ -395,7 +414,6 @@ module mfb_fdmt_tree_merge (
   endfunction
 
   wire [RING_ADDR_W-1:0] r_ring_offset;
-  wire [RING_ADDR_W-1:0] w_ring_offset;
   wire [BW-1:0] r_beam = half_beam[r_half];
   wire r_bank = r_beam[0];
   wire [RING_ADDR_W-1:0] r_ring_addr = ring_base(r_beam) + r_ring_offset;
@@ -406,6 +424,7 @@ module mfb_fdmt_tree_merge (
   reg d_lower_ok;
   reg d_upper_ok;
   reg d_bank;
+  reg d_pair_high;
   reg d_first;
   reg d_last;
   reg d_odd;
@@ -424,38 +443,52 @@ module mfb_fdmt_tree_merge (
       d_lower_ok <= r_lower_ok;
       d_upper_ok <= r_upper_ok;
       d_bank <= r_bank;
+      d_pair_high <= r_pair_high;
       d_first <= r_first;
       d_last <= r_last;
       d_odd <= r_odd;
     end
   end
 
-  // Write side
+  // Write side. A row is kept when its running number in the level is within the level's row
+  // capacity and its place within the buffer or the ring.
   reg w_half;
-  reg [LOWER_W-1:0] w_lower_count;
-  reg [UPPER_W:0] w_upper_count;
+  reg [NUM_W-1:0] w_number;
+  reg [NUM_W-1:0] w_lower_count;
+  reg [NUM_W-1:0] w_upper_count;
+  reg w_even_valid;
+  reg [RW-1:0] w_even_value;
 
-  wire w_bank = src_spec_beam[0];
   wire w_upper = !src_row_odd;
-  wire w_blocked = w_upper && r_upper_ok && (r_bank == w_bank);
-  assign src_row_ready = !half_full[w_half] && !w_blocked;
+  assign src_row_ready = !half_full[w_half];
   wire w_take = src_row_valid && src_row_ready;
-  wire [LOWER_W-1:0] w_lower_at = src_row_first ? {LOWER_W{1'b0}} : w_lower_count;
-  wire [UPPER_W:0] w_upper_at = src_row_first ? {(UPPER_W + 1) {1'b0}} : w_upper_count;
-  wire w_lower_room = (w_lower_at < LOWER_ROOM);
-  wire w_upper_room = (w_upper_at < UPPER_ROOM);
-  wire w_lower_we = w_take && !w_upper && w_lower_room;
-  wire w_upper_we = w_take && w_upper && w_upper_room;
-  wire [RING_ADDR_W-1:0] w_ring_addr = ring_base(src_spec_beam) + w_ring_offset;
+  wire [NUM_W-1:0] w_number_at = src_row_first ? {NUM_W{1'b0}} : w_number;
+  wire [NUM_W-1:0] w_lower_at = src_row_first ? {NUM_W{1'b0}} : w_lower_count;
+  wire [NUM_W-1:0] w_upper_at = src_row_first ? {NUM_W{1'b0}} : w_upper_count;
+  wire w_kept = (w_number_at < ROWS_LIMIT);
+  wire w_lower_we = w_take && !w_upper && w_kept && (w_lower_at < LOWER_LIMIT);
+  wire w_upper_keep = w_take && w_upper && w_kept && (w_upper_at < UPPER_LIMIT);
+  wire w_pair_full = w_upper_keep && w_upper_at[0];
+  wire w_pair_flush = w_take && src_row_last && w_even_valid && !src_row_first;
+  assign w_pair_go = w_pair_full || w_pair_flush;
+  wire [RW-1:0] w_pair_high = w_pair_full ? src_row_value : {RW{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       w_half <= 1'b0;
-      w_lower_count <= {LOWER_W{1'b0}};
-      w_upper_count <= {(UPPER_W + 1) {1'b0}};
+      w_number <= {NUM_W{1'b0}};
+      w_lower_count <= {NUM_W{1'b0}};
+      w_upper_count <= {NUM_W{1'b0}};
+      w_even_valid <= 1'b0;
     end else if (w_take) begin
-      w_lower_count <= w_lower_at + {{(LOWER_W - 1) {1'b0}}, w_lower_we};
-      w_upper_count <= w_upper_at + {{UPPER_W{1'b0}}, w_upper_we};
+      w_number <= w_number_at + {{(NUM_W - 1) {1'b0}}, w_kept};
+      w_lower_count <= w_lower_at + {{(NUM_W - 1) {1'b0}}, w_lower_we};
+      w_upper_count <= w_upper_at + {{(NUM_W - 1) {1'b0}}, w_upper_keep};
+      if (w_upper_keep) begin
+        w_even_valid <= !w_upper_at[0];
+      end else if (w_pair_flush || src_row_first) begin
+        w_even_valid <= 1'b0;
+      end
       if (src_row_last) begin
         w_half <= !w_half;
       end
@@ -463,6 +496,9 @@ module mfb_fdmt_tree_merge (
   end
 
   always @(posedge clk) begin
+    if (w_upper_keep && !w_upper_at[0]) begin
+      w_even_value <= src_row_value;
+    end
     if (w_take && src_row_first) begin
       half_beam[w_half] <= src_spec_beam;
       half_index[w_half] <= src_spec_index;
@@ -470,18 +506,50 @@ module mfb_fdmt_tree_merge (
     end
   end
 
-  // Row and slot within a beam's rings
+  // Ring word on its way to the bank
+  reg w_pair_s1;
+  reg w_pair_s2;
+  reg w_bank_s1;
+  reg w_bank_s2;
+  reg [RING_ADDR_W-1:0] w_addr_s1;
+  reg [RING_ADDR_W-1:0] w_addr_s2;
+  reg [2*RW-1:0] w_data_s1;
+  reg [2*RW-1:0] w_data_s2;
+
+  wire [RING_ADDR_W-1:0] w_ring_offset;
+  wire [PAIR_W-1:0] w_pair = w_pair_full ? w_upper_at[PAIR_W:1] : w_upper_count[PAIR_W:1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_pair_s1 <= 1'b0;
+      w_pair_s2 <= 1'b0;
+    end else begin
+      w_pair_s1 <= w_pair_go;
+      w_pair_s2 <= w_pair_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (w_pair_go) begin
+      w_bank_s1 <= w_bank;
+      w_addr_s1 <= ring_base(src_spec_beam) + w_ring_offset;
+      w_data_s1 <= {w_pair_high, w_even_value};
+    end
+    w_bank_s2 <= w_bank_s1;
+    w_addr_s2 <= w_addr_s1;
+    w_data_s2 <= w_data_s1;
+  end
+
+  // Pair and slot within a beam's rings
   generate
-    if (RING_ADDR_W > UPPER_W + SLOT_W) begin : g_ring_pad
-      assign r_ring_offset = {{(RING_ADDR_W - UPPER_W - SLOT_W) {1'b0}}, r_upper_addr, r_slot};
+    if (RING_ADDR_W > PAIR_W + SLOT_W) begin : g_ring_pad
+      assign r_ring_offset = {{(RING_ADDR_W - PAIR_W - SLOT_W) {1'b0}}, r_pair, r_slot};
       assign w_ring_offset = {
-        {(RING_ADDR_W - UPPER_W - SLOT_W) {1'b0}},
-        w_upper_at[UPPER_W-1:0],
-        src_spec_index[SLOT_W-1:0]
+        {(RING_ADDR_W - PAIR_W - SLOT_W) {1'b0}}, w_pair, src_spec_index[SLOT_W-1:0]
       };
     end else begin : g_ring_no_pad
-      assign r_ring_offset = {r_upper_addr, r_slot};
-      assign w_ring_offset = {w_upper_at[UPPER_W-1:0], src_spec_index[SLOT_W-1:0]};
+      assign r_ring_offset = {r_pair, r_slot};
+      assign w_ring_offset = {w_pair, src_spec_index[SLOT_W-1:0]};
     end
   endgenerate
 
@@ -510,8 +578,8 @@ module mfb_fdmt_tree_merge (
   end
 
   // Current-spectrum buffer halves and ring banks
-  wire [RW-1:0] lower_rdata[0:1];
-  wire [RW-1:0] upper_rdata[0:1];
+  wire [  RW-1:0] lower_rdata[0:1];
+  wire [2*RW-1:0] upper_rdata[0:1];
 
   genvar half;
   generate
@@ -532,26 +600,27 @@ module mfb_fdmt_tree_merge (
           .ram_rdata(lower_rdata[half])
       );
 
-      wire ring_write = w_upper_we && (w_bank == half);
+      wire ring_write = w_pair_s2 && (w_bank_s2 == half);
       wire ring_read = r_upper_ok && (r_bank == half);
 
       mfb_ram_sp #(
-          .WIDTH (RW),
+          .WIDTH (2 * RW),
           .DEPTH (BANK_DEPTH),
           .ADDR_W(RING_ADDR_W)
       ) u_ring (
           .clk      (clk),
           .ram_en   (ring_write || ring_read),
           .ram_we   (ring_write),
-          .ram_addr (ring_write ? w_ring_addr : r_ring_addr),
-          .ram_wdata(src_row_value),
+          .ram_addr (ring_write ? w_addr_s2 : r_ring_addr),
+          .ram_wdata(w_data_s2),
           .ram_rdata(upper_rdata[half])
       );
     end
   endgenerate
 
+  wire [2*RW-1:0] d_pair = upper_rdata[d_bank];
   wire [RW-1:0] d_lower = d_lower_ok ? lower_rdata[d_half] : {RW{1'b0}};
-  wire [RW-1:0] d_upper = d_upper_ok ? upper_rdata[d_bank] : {RW{1'b0}};
+  wire [RW-1:0] d_upper = !d_upper_ok ? {RW{1'b0}} : d_pair_high ? d_pair[2*RW-1:RW] : d_pair[RW-1:0];
 
   mfb_fdmt_tree_fifo #(
       .WIDTH (OUT_W),
@@ -575,9 +644,9 @@ module mfb_fdmt_tree_merge (
   assign merge_spec_restart = half_restart[out_half];
 
   assign merge_idle = (half_full == 2'b00) && !g_valid && !c_valid && !r_valid && !d_valid &&
-      !merge_row_valid;
+      !w_pair_s1 && !w_pair_s2 && !merge_row_valid;
 
-  // The operand tables follow the own table entry for entry
-  wire unused_plan = upper_valid ^ lower_valid ^ (^upper_flags) ^ (^out_count);
+  // The operand tables follow the own table entry for entry, and the credits track the queue
+  wire unused_plan = upper_valid ^ lower_valid ^ (^operand_flags) ^ (^out_count);
 
 endmodule

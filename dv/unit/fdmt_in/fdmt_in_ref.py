@@ -47,6 +47,7 @@ class Spectrum:
 class Sample:
     """Inputs of the unit as one clock edge samples them"""
     enable: int
+    idle: int
     beams: int
     fill: int
     take: bool = False
@@ -109,6 +110,13 @@ class InModel:
         enable = bool(s.enable)
         inactive = 1 - self.bank
 
+        # Swap request of this clock, decided against the spectra admitted before it
+        request = bool(s.swap) and not self.pending
+        at_once = request and (bool(s.idle) or (enable and not self.any_admitted))
+        fixes = request and not at_once
+        swap_at_request = (self.boundary << self.block_shift) & MASK64 if self.any_admitted else 0
+        swap_at_now = self.swap_at if self.pending else swap_at_request
+
         # Counted framing events of the beat taken at the last edge
         if enable and ((self.extra and self.admitted) or (self.stray and not self.discarding)):
             self.count["long"] += 1
@@ -148,8 +156,8 @@ class InModel:
                 self.count["spectra"] += 1
                 self.count["restart"] += int(restart)
                 self.count["gap"] += int(self.live[beam] and not follows)
-                lands = self.pending and index >= self.swap_at
-                bank = self.bank ^ int(lands)
+                lands = (self.pending or fixes) and index >= swap_at_now
+                bank = self.bank ^ int(lands or at_once)
                 admitted = Spectrum(beam, index, restart, bank, [None] * build.beats, count=0)
                 self.live[beam] = True
                 self.lost[beam] = False
@@ -168,23 +176,17 @@ class InModel:
             self.lost = [False] * build.beams
 
         # Mask swap
-        lands = admitted is not None and self.pending and admitted.index >= self.swap_at
-        at_once = (s.swap or self.pending) and not enable
-        if lands or at_once:
+        lands = admitted is not None and (self.pending or fixes) and admitted.index >= swap_at_now
+        if fixes:
+            self.swap_at = swap_at_request
+            self.swaps.append(swap_at_request)
+        if at_once or lands or (self.pending and s.idle):
             self.bank ^= 1
             self.pending = False
             self.swaps_done += 1
-        elif s.swap and not self.pending:
+        elif fixes:
             self.pending = True
-            if admitted is not None:
-                self.swap_at = ((admitted.index >> self.block_shift) + 1) << self.block_shift
-            elif self.any_admitted:
-                self.swap_at = self.boundary << self.block_shift
-            else:
-                self.swap_at = 0
-            self.swap_at &= MASK64
-            self.swaps.append(self.swap_at)
-        if not enable:
+        if s.idle:
             self.any_admitted = False
         elif admitted is not None:
             self.any_admitted = True
