@@ -459,8 +459,15 @@ module mfb_fdmt_tree_merge (
   reg w_even_valid;
   reg [RW-1:0] w_even_value;
 
+  // A beam's next spectrum waits for the read side to finish the one before it unless it writes
+  // the ring slot just above, because after a restart its slot can be one that the read side
+  // still needs, and rows of a beam's last spectra before a restart are still sent.
+  wire [SLOT_W-1:0] w_slot_step = src_spec_index[SLOT_W-1:0] - half_index[!w_half][SLOT_W-1:0];
+  wire w_hold = src_row_first && half_full[!w_half] && (half_beam[!w_half] == src_spec_beam) &&
+      (w_slot_step != {{(SLOT_W - 1) {1'b0}}, 1'b1});
+
   wire w_upper = !src_row_odd;
-  assign src_row_ready = !half_full[w_half];
+  assign src_row_ready = !half_full[w_half] && !w_hold;
   wire w_take = src_row_valid && src_row_ready;
   wire [NUM_W-1:0] w_number_at = src_row_first ? {NUM_W{1'b0}} : w_number;
   wire [NUM_W-1:0] w_lower_at = src_row_first ? {NUM_W{1'b0}} : w_lower_count;

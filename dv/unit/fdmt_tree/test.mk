@@ -1,0 +1,19 @@
+TESTS += unit_fdmt_tree
+unit_fdmt_tree_TOP       := mfb_fdmt_tree
+unit_fdmt_tree_MODULE    := test_fdmt_tree
+unit_fdmt_tree_DIR       := dv/unit/fdmt_tree
+unit_fdmt_tree_BUILD     := small
+unit_fdmt_tree_FILELIST  := rtl/mfb_fdmt_small.f
+unit_fdmt_tree_SVA       := dv/sva/fdmt_sva.f
+unit_fdmt_tree_SPLIT     := 1
+unit_fdmt_tree_VERILATOR := 1
+
+TESTS += unit_fdmt_tree_large
+unit_fdmt_tree_large_TOP       := mfb_fdmt_tree
+unit_fdmt_tree_large_MODULE    := test_fdmt_tree
+unit_fdmt_tree_large_DIR       := dv/unit/fdmt_tree
+unit_fdmt_tree_large_BUILD     := large
+unit_fdmt_tree_large_FILELIST  := rtl/mfb_fdmt_large.f
+unit_fdmt_tree_large_SVA       := dv/sva/fdmt_sva.f
+unit_fdmt_tree_large_SPLIT     := 1
+unit_fdmt_tree_large_VERILATOR := 0
