@@ -21,6 +21,8 @@ module mfb_fdmt_sum #(
     in_new_beam,
     in_new_index,
     in_new_restart,
+    in_swap_valid,
+    in_swap_index,
     turn_wt_valid,
     turn_wt_beam,
     turn_wt_index,
@@ -56,6 +58,7 @@ module mfb_fdmt_sum #(
     sum_restart,
     sum_cnt_sets,
     sum_cnt_drop_restart,
+    sum_cnt_drop_swap,
     sum_cnt_drop_overtake,
     sum_cnt_drop_error,
     sum_cnt_drop_disable,
@@ -101,17 +104,19 @@ module mfb_fdmt_sum #(
   input wire [BW-1:0] in_new_beam;
   input wire [IW-1:0] in_new_index;
   input wire in_new_restart;
+  input wire in_swap_valid;
+  input wire [IW-1:0] in_swap_index;
 
   input wire turn_wt_valid;
   input wire [BW-1:0] turn_wt_beam;
   input wire [IW-1:0] turn_wt_index;
   input wire turn_restart_valid;
   input wire [BW-1:0] turn_restart_beam;
-  // The restart index comes from the admitted spectrum, earlier
+  // The restart's index and kind come earlier with the admitted spectrum
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [IW-1:0] turn_restart_index;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire turn_restart_lower;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire turn_lost_valid;
   input wire [BW-1:0] turn_lost_beam;
   input wire [IW-1:0] turn_lost_first;
@@ -143,6 +148,7 @@ module mfb_fdmt_sum #(
 
   output wire sum_cnt_sets;
   output reg sum_cnt_drop_restart;
+  output wire sum_cnt_drop_swap;
   output wire sum_cnt_drop_overtake;
   output reg sum_cnt_drop_error;
   output wire sum_cnt_drop_disable;
@@ -207,12 +213,13 @@ module mfb_fdmt_sum #(
       .in_new_beam           (in_new_beam),
       .in_new_index          (in_new_index),
       .in_new_restart        (in_new_restart),
+      .in_swap_valid         (in_swap_valid),
+      .in_swap_index         (in_swap_index),
       .turn_wt_valid         (turn_wt_valid),
       .turn_wt_beam          (turn_wt_beam),
       .turn_wt_index         (turn_wt_index),
       .turn_restart_valid    (turn_restart_valid),
       .turn_restart_beam     (turn_restart_beam),
-      .turn_restart_lower    (turn_restart_lower),
       .turn_lost_valid       (turn_lost_valid),
       .turn_lost_beam        (turn_lost_beam),
       .turn_lost_first       (turn_lost_first),
@@ -227,6 +234,7 @@ module mfb_fdmt_sum #(
       .sched_newest          (sched_newest),
       .sched_written         (sched_written),
       .sched_cnt_drop_restart(sched_cnt_drop_restart),
+      .sched_cnt_drop_swap   (sum_cnt_drop_swap),
       .sched_cnt_drop_error  (sched_cnt_drop_error)
   );
 
@@ -302,6 +310,8 @@ module mfb_fdmt_sum #(
   wire [DW-1:0] read_trial;
   wire add_room;
   wire add_empty;
+  wire add_cut;
+  wire trial_cut;
   wire [BW-1:0] blk_beam;
   wire [IW-1:0] blk_index;
   wire blk_restart;
@@ -344,6 +354,8 @@ module mfb_fdmt_sum #(
       .read_trial             (read_trial),
       .add_room               (add_room),
       .add_empty              (add_empty),
+      .add_cut                (add_cut),
+      .trial_cut              (trial_cut),
       .blk_beam               (blk_beam),
       .blk_index              (blk_index),
       .blk_restart            (blk_restart),
@@ -388,8 +400,11 @@ module mfb_fdmt_sum #(
       .blk_beam        (blk_beam),
       .blk_index       (blk_index),
       .blk_restart     (blk_restart),
+      .set_go          (set_go),
+      .trial_cut       (trial_cut),
       .add_room        (add_room),
       .add_empty       (add_empty),
+      .add_cut         (add_cut),
       .sum_valid       (sum_valid),
       .sum_ready       (sum_ready),
       .sum_sample      (sum_sample),

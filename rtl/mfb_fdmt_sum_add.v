@@ -17,8 +17,11 @@ module mfb_fdmt_sum_add (
     blk_beam,
     blk_index,
     blk_restart,
+    set_go,
+    trial_cut,
     add_room,
     add_empty,
+    add_cut,
     sum_valid,
     sum_ready,
     sum_sample,
@@ -68,8 +71,12 @@ module mfb_fdmt_sum_add (
   input wire [IW-1:0] blk_index;
   input wire blk_restart;
 
+  input wire set_go;
+  input wire trial_cut;
+
   output wire add_room;
   output wire add_empty;
+  output reg add_cut;
 
   output wire sum_valid;
   input wire sum_ready;
@@ -204,7 +211,11 @@ module mfb_fdmt_sum_add (
   reg [PTR_W:0] fifo_count;
   reg [PTR_W:0] in_flight;
 
-  wire fifo_pop = sum_valid && sum_ready;
+  // A cut set's samples from the first block not yet begun are dropped at the FIFO's head
+  wire [TAG_W-1:1] head_tag = fifo_tag[fifo_rd];
+  wire head_present = fifo_count != {(PTR_W + 1) {1'b0}};
+  wire head_cut = add_cut || (trial_cut && head_tag[1]);
+  wire fifo_pop = head_present && (head_cut || sum_ready);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -214,7 +225,13 @@ module mfb_fdmt_sum_add (
       in_flight <= {(PTR_W + 1) {1'b0}};
       add_cnt_saturate <= 1'b0;
       add_cnt_plan_err <= 1'b0;
+      add_cut <= 1'b0;
     end else begin
+      if (set_go) begin
+        add_cut <= 1'b0;
+      end else if (head_present && head_cut) begin
+        add_cut <= 1'b1;
+      end
       if (out_valid) begin
         fifo_wr <= fifo_wr + 1'b1;
       end
@@ -235,12 +252,10 @@ module mfb_fdmt_sum_add (
     end
   end
 
-  assign add_room  = (fifo_count + in_flight) < FULL;
+  assign add_room = (fifo_count + in_flight) < FULL;
   assign add_empty = (fifo_count == {(PTR_W + 1) {1'b0}}) && (in_flight == {(PTR_W + 1) {1'b0}});
 
-  wire [TAG_W-1:1] head_tag = fifo_tag[fifo_rd];
-
-  assign sum_valid = fifo_count != {(PTR_W + 1) {1'b0}};
+  assign sum_valid = head_present && !head_cut;
   assign sum_sample = fifo_sample[fifo_rd];
   assign sum_first = head_tag[1];
   assign sum_last = head_tag[2];

@@ -473,11 +473,20 @@ module mfb_fdmt_sum_fetch #(
   assign cache_addr  = track_cache[track_rd] + r_offset;
   assign cache_wdata = m_axi_rdata;
 
+  // Read errors count once per burst
+  reg burst_error;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      burst_error <= 1'b0;
       fetch_cnt_rerr <= 1'b0;
     end else begin
-      fetch_cnt_rerr <= r_go && m_axi_rresp[1];
+      if (track_pop) begin
+        burst_error <= 1'b0;
+      end else if (r_go && m_axi_rresp[1]) begin
+        burst_error <= 1'b1;
+      end
+      fetch_cnt_rerr <= track_pop && (burst_error || m_axi_rresp[1]);
     end
   end
 

@@ -14,12 +14,13 @@ module mfb_fdmt_sum_sched (
     in_new_beam,
     in_new_index,
     in_new_restart,
+    in_swap_valid,
+    in_swap_index,
     turn_wt_valid,
     turn_wt_beam,
     turn_wt_index,
     turn_restart_valid,
     turn_restart_beam,
-    turn_restart_lower,
     turn_lost_valid,
     turn_lost_beam,
     turn_lost_first,
@@ -34,6 +35,7 @@ module mfb_fdmt_sum_sched (
     sched_newest,
     sched_written,
     sched_cnt_drop_restart,
+    sched_cnt_drop_swap,
     sched_cnt_drop_error
 );
 
@@ -60,13 +62,17 @@ module mfb_fdmt_sum_sched (
   input wire [BW-1:0] in_new_beam;
   input wire [IW-1:0] in_new_index;
   input wire in_new_restart;
+  input wire in_swap_valid;
+  // The swap boundary is a multiple of T
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [IW-1:0] in_swap_index;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   input wire turn_wt_valid;
   input wire [BW-1:0] turn_wt_beam;
   input wire [IW-1:0] turn_wt_index;
   input wire turn_restart_valid;
   input wire [BW-1:0] turn_restart_beam;
-  input wire turn_restart_lower;
   input wire turn_lost_valid;
   input wire [BW-1:0] turn_lost_beam;
   input wire [IW-1:0] turn_lost_first;
@@ -83,6 +89,7 @@ module mfb_fdmt_sum_sched (
   output wire [FDMT_BEAMS*IW-1:0] sched_newest;
   output wire [FDMT_BEAMS*(IW+1)-1:0] sched_written;
   output reg sched_cnt_drop_restart;
+  output reg sched_cnt_drop_swap;
   output reg sched_cnt_drop_error;
 
   // Span of a block past its start: T + A - 2
@@ -130,14 +137,12 @@ module mfb_fdmt_sum_sched (
     ev_live_s1  <= live_of[in_new_beam] && !enable_rise;
   end
 
-  // k0 = ceil(r / T); kr = ceil((r - span) / T), the first block that holds r; the first block
-  // whose span passes p; and one past the last block that starts at or before p
-  wire [IW-1:0] index_less_span = ev_index_s1 - {{(IW - EW) {1'b0}}, span};
+  // k0 = ceil(r / T); the first block whose span passes p; and one past the last block that
+  // starts at or before p
   // Only the block number of p less the span is used
   /* verilator lint_off UNUSEDSIGNAL */
   wire [IW-1:0] prev_less_span = ev_prev_s1 - {{(IW - EW) {1'b0}}, span};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire index_below_span = ev_index_s1 < {{(IW - EW) {1'b0}}, span};
   wire prev_below_span = ev_prev_s1 < {{(IW - EW) {1'b0}}, span};
 
   reg ev_s2;
@@ -145,7 +150,6 @@ module mfb_fdmt_sum_sched (
   reg ev_lower_s2;
   reg ev_live_s2;
   reg [KW-1:0] ev_first_k_s2;
-  reg [KW-1:0] ev_straddle_k_s2;
   reg [KW-1:0] ev_keep_end_s2;
   reg [KW-1:0] ev_data_end_s2;
 
@@ -162,8 +166,6 @@ module mfb_fdmt_sum_sched (
     ev_live_s2 <= ev_live_s1;
     ev_lower_s2 <= ev_live_s1 && (ev_index_s1 <= ev_prev_s1);
     ev_first_k_s2 <= ev_index_s1[IW-1:TW] + {{(KW - 1) {1'b0}}, (ev_index_s1[TW-1:0] != {TW{1'b0}})};
-    ev_straddle_k_s2 <= index_below_span ? {KW{1'b0}} :
-        index_less_span[IW-1:TW] + {{(KW - 1) {1'b0}}, (index_less_span[TW-1:0] != {TW{1'b0}})};
     ev_keep_end_s2 <= prev_below_span ? {KW{1'b0}} : prev_less_span[IW-1:TW] + 1'b1;
     ev_data_end_s2 <= ev_prev_s1[IW-1:TW] + 1'b1;
   end
@@ -200,6 +202,7 @@ module mfb_fdmt_sum_sched (
   wire [FDMT_BEAMS-1:0] ready_of;
   wire [FDMT_BEAMS-1:0] drop_phase_of;
   wire [FDMT_BEAMS-1:0] first_of;
+  wire [FDMT_BEAMS-1:0] clear_of;
 
   reg best_valid;
   reg [BW-1:0] best_beam;
@@ -212,7 +215,7 @@ module mfb_fdmt_sum_sched (
       !(ev_s2 && ev_beam_s2 == best_beam);
   wire visit = scan_active && !(ev_s2 && ev_beam_s2 == scan) && !(apply_q && apply_beam_q == scan) &&
       !(set_now && best_beam == scan);
-  wire candidate = visit && ready_of[scan] && !drop_phase_of[scan];
+  wire candidate = visit && ready_of[scan] && !drop_phase_of[scan] && clear_of[scan];
   wire candidate_better = !best_valid || sweep_done || (next_k_of[scan] < best_k);
 
   always @(posedge clk or negedge rst_n) begin
@@ -260,7 +263,11 @@ module mfb_fdmt_sum_sched (
   // ------------------------------------------------------------------
 
   reg [FDMT_BEAMS-1:0] drop_restart_of;
+  reg [FDMT_BEAMS-1:0] drop_swap_of;
   reg [FDMT_BEAMS-1:0] drop_error_of;
+
+  // The block before a mask swap's boundary
+  wire [KW-1:0] swap_k = in_swap_index[IW-1:TW] - 1'b1;
   reg [FDMT_BEAMS-1:0] abort_of;
 
   genvar beam;
@@ -287,6 +294,9 @@ module mfb_fdmt_sum_sched (
       reg lost_valid;
       reg [IW-1:0] lost_first;
       reg [IW-1:0] lost_last;
+      // Swap blocks still ahead, two at most since a swap needs the one before it to be done
+      reg [1:0] swap_valid;
+      reg [KW-1:0] swap_block[0:1];
 
       // Flags from the state of the clock before
       reg ready_q;
@@ -294,6 +304,8 @@ module mfb_fdmt_sum_sched (
       reg count_q;
       reg lost_hit_q;
       reg lost_passed_q;
+      reg [1:0] swap_hit_q;
+      reg [1:0] swap_passed_q;
 
       wire [IW-1:0] next_start = {next_k, {TW{1'b0}}};
       wire [IW-1:0] next_end = next_start + {{(IW - EW) {1'b0}}, span};
@@ -309,12 +321,16 @@ module mfb_fdmt_sum_sched (
           count_q <= 1'b0;
           lost_hit_q <= 1'b0;
           lost_passed_q <= 1'b0;
+          swap_hit_q <= 2'b00;
+          swap_passed_q <= 2'b00;
         end else begin
           ready_q <= live && (left_valid ? ((next_k < keep_end) && keep_ready) : own_ready);
           stop_q <= next_k >= stop_k;
           count_q <= (next_k < data_end) || (next_k >= straddle);
           lost_hit_q <= lost_valid && (next_start <= lost_last) && (next_end >= lost_first);
           lost_passed_q <= lost_valid && (next_start > lost_last);
+          swap_hit_q <= swap_valid & {next_k == swap_block[1], next_k == swap_block[0]};
+          swap_passed_q <= swap_valid & {next_k > swap_block[1], next_k > swap_block[0]};
         end
       end
 
@@ -323,6 +339,7 @@ module mfb_fdmt_sum_sched (
       assign ready_of[beam] = ready_q;
       assign drop_phase_of[beam] = drop_phase;
       assign first_of[beam] = first_pending;
+      assign clear_of[beam] = (swap_hit_q == 2'b00) && !lost_hit_q;
       assign newest_of[beam] = newest;
       assign live_of[beam] = live;
       assign sched_newest[beam*IW+:IW] = newest;
@@ -338,10 +355,13 @@ module mfb_fdmt_sum_sched (
       // A restart while an earlier one still has blocks to go drops those as well
       wire stacked = left_valid;
       wire visit_drop = visit_here && drop_phase;
-      wire visit_lost = visit_here && !drop_phase && ready_q && lost_hit_q;
+      wire visit_ready = visit_here && !drop_phase && ready_q;
+      wire visit_swap = visit_ready && (swap_hit_q != 2'b00);
+      wire visit_lost = visit_ready && !visit_swap && lost_hit_q;
 
       always @(*) begin
         drop_restart_of[beam] = visit_drop && !stop_q && count_q;
+        drop_swap_of[beam] = visit_swap;
         drop_error_of[beam] = visit_lost;
         abort_of[beam] = apply_here && (ev_lower_s2 || stacked);
       end
@@ -364,6 +384,9 @@ module mfb_fdmt_sum_sched (
           lost_valid <= 1'b0;
           lost_first <= {IW{1'b0}};
           lost_last <= {IW{1'b0}};
+          swap_valid <= 2'b00;
+          swap_block[0] <= {KW{1'b0}};
+          swap_block[1] <= {KW{1'b0}};
         end else begin
           if (new_here) begin
             newest <= in_new_index;
@@ -378,11 +401,11 @@ module mfb_fdmt_sum_sched (
           if (wt_here) begin
             written_valid <= 1'b1;
             written <= turn_wt_index;
-          end else if (mark_here) begin
+          end else if (mark_here || enable_rise) begin
             written_valid <= 1'b0;
           end
-          // A marker of a restart to a lower index comes after every response of the old run,
-          // whose blocks are all dropped, so its failed tiles are forgotten
+          // The lost range empties at a restart to a lower index, and once a block set above it is
+          // ready
           if (lost_here) begin
             if (lost_valid) begin
               lost_first <= (turn_lost_first < lost_first) ? turn_lost_first : lost_first;
@@ -392,8 +415,23 @@ module mfb_fdmt_sum_sched (
               lost_last  <= turn_lost_last;
             end
             lost_valid <= 1'b1;
-          end else if ((mark_here && turn_restart_lower) || (visit_here && !ready_q && lost_passed_q)) begin
+          end else if (enable_rise || (apply_here && ev_lower_s2) ||
+                       (visit_ready && !visit_swap && lost_passed_q)) begin
             lost_valid <= 1'b0;
+          end
+
+          if (enable_rise) begin
+            swap_valid <= 2'b00;
+          end else if (in_swap_valid) begin
+            if (!swap_valid[0]) begin
+              swap_valid[0] <= 1'b1;
+              swap_block[0] <= swap_k;
+            end else begin
+              swap_valid[1] <= 1'b1;
+              swap_block[1] <= swap_k;
+            end
+          end else if (visit_here && !drop_phase) begin
+            swap_valid <= swap_valid & ~(visit_swap ? swap_hit_q : swap_passed_q);
           end
 
           if (enable_rise) begin
@@ -422,7 +460,7 @@ module mfb_fdmt_sum_sched (
               left_valid <= 1'b1;
               keep_end <= (ev_keep_end_s2 > next_k) ? ev_keep_end_s2 : next_k;
               data_end <= ev_data_end_s2;
-              straddle <= (ev_straddle_k_s2 > ev_data_end_s2) ? ev_straddle_k_s2 : ev_data_end_s2;
+              straddle <= ev_first_k_s2;
               stop_k <= ev_first_k_s2;
             end
           end else if (visit_drop) begin
@@ -436,7 +474,7 @@ module mfb_fdmt_sum_sched (
             end else begin
               next_k <= straddle;
             end
-          end else if (visit_lost || sent_here) begin
+          end else if (visit_swap || visit_lost || sent_here) begin
             next_k <= next_k + 1'b1;
             first_pending <= 1'b0;
           end
@@ -450,11 +488,13 @@ module mfb_fdmt_sum_sched (
       sched_abort <= 1'b0;
       sched_abort_beam <= {BW{1'b0}};
       sched_cnt_drop_restart <= 1'b0;
+      sched_cnt_drop_swap <= 1'b0;
       sched_cnt_drop_error <= 1'b0;
     end else begin
       sched_abort <= |abort_of;
       sched_abort_beam <= ev_beam_s2;
       sched_cnt_drop_restart <= |drop_restart_of;
+      sched_cnt_drop_swap <= |drop_swap_of;
       sched_cnt_drop_error <= |drop_error_of;
     end
   end

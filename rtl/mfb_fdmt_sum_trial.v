@@ -39,6 +39,8 @@ module mfb_fdmt_sum_trial (
     read_trial,
     add_room,
     add_empty,
+    add_cut,
+    trial_cut,
     blk_beam,
     blk_index,
     blk_restart,
@@ -117,6 +119,8 @@ module mfb_fdmt_sum_trial (
   output wire [DW-1:0] read_trial;
   input wire add_room;
   input wire add_empty;
+  input wire add_cut;
+  output wire trial_cut;
 
   output reg [BW-1:0] blk_beam;
   output reg [IW-1:0] blk_index;
@@ -133,10 +137,17 @@ module mfb_fdmt_sum_trial (
   reg [DW-1:0] trial;
   reg [TW-1:0] sample;
   reg abort_pending;
+  reg end_early;
+  reg end_error;
+  reg end_overtaken;
+  reg end_disable;
 
   assign set_ready = (phase == SET_IDLE) && add_empty;
   assign fetch_stop = phase == SET_END;
   assign trial_active = phase != SET_IDLE;
+  // A disable or a restart to a lower index also cuts the set at the next block the output has not
+  // begun, even if its samples are already summed
+  assign trial_cut = trial_active && (!regs_enable || abort_pending);
 
   // ------------------------------------------------------------------
   // Next trial's rows and offsets
@@ -240,6 +251,10 @@ module mfb_fdmt_sum_trial (
       trial <= {DW{1'b0}};
       sample <= {TW{1'b0}};
       abort_pending <= 1'b0;
+      end_early <= 1'b0;
+      end_error <= 1'b0;
+      end_overtaken <= 1'b0;
+      end_disable <= 1'b0;
       buf_now <= {S{1'b1}};
       buf_release <= {BUFS{1'b0}};
       buf_clear <= 1'b0;
@@ -270,20 +285,23 @@ module mfb_fdmt_sum_trial (
       case (phase)
         SET_IDLE: begin
           if (set_go) begin
-            phase   <= SET_WAIT;
-            trial   <= {DW{1'b0}};
-            sample  <= {TW{1'b0}};
+            phase <= SET_WAIT;
+            trial <= {DW{1'b0}};
+            sample <= {TW{1'b0}};
             buf_now <= {S{1'b1}};
+            end_early <= 1'b0;
+            end_error <= 1'b0;
+            end_overtaken <= 1'b0;
+            end_disable <= 1'b0;
           end
         end
         SET_WAIT, SET_RUN: begin
           if (set_end) begin
             phase <= SET_END;
-            trial_cnt_sets <= !trials_left;
-            trial_cnt_drop_disable <= drop_cause && drop_disable;
-            trial_cnt_drop_restart <= drop_cause && !drop_disable;
-            trial_cnt_drop_error <= !drop_cause && window_drop && any_error;
-            trial_cnt_drop_overtake <= !drop_cause && window_drop && !any_error;
+            end_early <= trials_left;
+            end_disable <= drop_cause && drop_disable;
+            end_error <= !drop_cause && window_drop && any_error;
+            end_overtaken <= !drop_cause && window_drop && !any_error;
           end else if (trial_go) begin
             phase   <= SET_RUN;
             trial   <= trial + 1'b1;
@@ -298,9 +316,16 @@ module mfb_fdmt_sum_trial (
           end
         end
         default: begin
-          if (fetch_idle && !buf_clear) begin
+          // The set ends once its reads have landed and the output has taken or cut its samples
+          if (fetch_idle && add_empty && !buf_clear) begin
             phase <= SET_IDLE;
             buf_clear <= 1'b1;
+            trial_cnt_sets <= !end_early && !add_cut;
+            trial_cnt_drop_error <= end_early && end_error;
+            trial_cnt_drop_overtake <= end_early && end_overtaken;
+            trial_cnt_drop_disable <= end_early ? end_disable : (add_cut && !regs_enable);
+            trial_cnt_drop_restart <= end_early ? !end_disable && !end_error && !end_overtaken :
+                (add_cut && regs_enable);
           end
         end
       endcase

@@ -18,9 +18,9 @@ module mfb_fdmt_turn #(
     tree_row_value,
     tree_row_first,
     tree_row_last,
-    tree_row_beam,
-    tree_row_index,
-    tree_row_restart,
+    tree_spec_beam,
+    tree_spec_index,
+    tree_spec_restart,
     m_axi_awid,
     m_axi_awaddr,
     m_axi_awlen,
@@ -96,9 +96,9 @@ module mfb_fdmt_turn #(
   input wire [FDMT_ROW_W-1:0] tree_row_value;
   input wire tree_row_first;
   input wire tree_row_last;
-  input wire [BW-1:0] tree_row_beam;
-  input wire [IW-1:0] tree_row_index;
-  input wire tree_row_restart;
+  input wire [BW-1:0] tree_spec_beam;
+  input wire [IW-1:0] tree_spec_index;
+  input wire tree_spec_restart;
 
   output wire [AXI_ID_W-1:0] m_axi_awid;
   output wire [FDMT_AXI_ADDR_W-1:0] m_axi_awaddr;
@@ -134,20 +134,7 @@ module mfb_fdmt_turn #(
   output reg turn_cnt_werr;
   output wire turn_idle;
 
-  // Lowest and highest set slot of a tile mask
-  function [2:0] low_slot;
-    input [7:0] mask;
-    integer bit_index;
-    begin
-      low_slot = 3'd0;
-      for (bit_index = 7; bit_index >= 0; bit_index = bit_index - 1) begin
-        if (mask[bit_index]) begin
-          low_slot = bit_index[2:0];
-        end
-      end
-    end
-  endfunction
-
+  // Highest received slot of a tile mask
   function [2:0] high_slot;
     input [7:0] mask;
     integer bit_index;
@@ -239,17 +226,17 @@ module mfb_fdmt_turn #(
   reg beat_flush_s1;
 
   // Row offered
-  wire [BW-1:0] row_beam = tree_row_first ? tree_row_beam : spec_beam;
-  wire [FDMT_RING_W-1:0] row_index = tree_row_first ? tree_row_index[FDMT_RING_W-1:0] : spec_index;
+  wire [BW-1:0] row_beam = tree_row_first ? tree_spec_beam : spec_beam;
+  wire [FDMT_RING_W-1:0] row_index = tree_row_first ? tree_spec_index[FDMT_RING_W-1:0] : spec_index;
   wire [2:0] row_slot = row_index[2:0];
-  wire [7:0] head_mask = beam_mask[tree_row_beam];
-  wire head_other_tile = beam_tile[tree_row_beam] != tree_row_index[IW-1:3];
-  wire head_flush = (head_mask != 8'd0) && (tree_row_restart || head_other_tile);
-  wire head_mark = tree_row_restart || !beam_live[tree_row_beam];
-  wire head_lower = beam_live[tree_row_beam] && (tree_row_index <= beam_newest[tree_row_beam]);
+  wire [7:0] head_mask = beam_mask[tree_spec_beam];
+  wire head_other_tile = beam_tile[tree_spec_beam] != tree_spec_index[IW-1:3];
+  wire head_flush = (head_mask != 8'd0) && (tree_spec_restart || head_other_tile);
+  wire head_mark = tree_spec_restart || !beam_live[tree_spec_beam];
+  wire head_lower = beam_live[tree_spec_beam] && (tree_spec_index <= beam_newest[tree_spec_beam]);
   wire row_is_beat = row_slot == 3'd7;
   wire [ROW_COUNT_W-1:0] row_number = tree_row_first ? {ROW_COUNT_W{1'b0}} : spec_row + 1'b1;
-  wire [TILE_ADDR_W-1:0] row_addr = tree_row_first ? beam_base(tree_row_beam) : spec_addr + 1'b1;
+  wire [TILE_ADDR_W-1:0] row_addr = tree_row_first ? beam_base(tree_spec_beam) : spec_addr + 1'b1;
   wire row_inside = row_number < ROW_LIMIT;
 
   // Room for one more beat, counting the one in the read stage
@@ -269,7 +256,7 @@ module mfb_fdmt_turn #(
   wire idle_flush = open_q[1] && !flush_active && !regs_enable && in_idle && tree_idle &&
       !tree_row_valid && !spec_open && (beam_mask[idle_scan] != 8'd0) && entry_room;
   wire flush_start = flush_for_row || idle_flush;
-  wire [BW-1:0] flush_start_beam = flush_for_row ? tree_row_beam : idle_scan;
+  wire [BW-1:0] flush_start_beam = flush_for_row ? tree_spec_beam : idle_scan;
   wire flush_go = flush_active && beat_room;
   wire flush_done = flush_go && (flush_row + 1'b1 == spec_rows);
 
@@ -316,9 +303,9 @@ module mfb_fdmt_turn #(
       spec_row  <= row_number;
       spec_addr <= row_addr;
       if (tree_row_first) begin
-        spec_beam  <= tree_row_beam;
-        spec_index <= tree_row_index[FDMT_RING_W-1:0];
-        spec_strb  <= head_mask | (8'd1 << tree_row_index[2:0]);
+        spec_beam  <= tree_spec_beam;
+        spec_index <= tree_spec_index[FDMT_RING_W-1:0];
+        spec_strb  <= head_mask | (8'd1 << tree_spec_index[2:0]);
       end
       if (tree_row_last) begin
         spec_rows <= row_number + 1'b1;
@@ -342,13 +329,13 @@ module mfb_fdmt_turn #(
         beam_mask[flush_beam] <= 8'd0;
       end
       if (row_go && tree_row_first) begin
-        beam_live[tree_row_beam]   <= 1'b1;
-        beam_newest[tree_row_beam] <= tree_row_index;
-        beam_tile[tree_row_beam]   <= tree_row_index[IW-1:3];
-        if (tree_row_index[2:0] == 3'd7) begin
-          beam_mask[tree_row_beam] <= 8'd0;
+        beam_live[tree_spec_beam]   <= 1'b1;
+        beam_newest[tree_spec_beam] <= tree_spec_index;
+        beam_tile[tree_spec_beam]   <= tree_spec_index[IW-1:3];
+        if (tree_spec_index[2:0] == 3'd7) begin
+          beam_mask[tree_spec_beam] <= 8'd0;
         end else begin
-          beam_mask[tree_row_beam] <= head_mask | (8'd1 << tree_row_index[2:0]);
+          beam_mask[tree_spec_beam] <= head_mask | (8'd1 << tree_spec_index[2:0]);
         end
       end
     end
@@ -488,12 +475,12 @@ module mfb_fdmt_turn #(
   wire mark_go = head_is_mark;
   wire entry_pop = b_tile_done || mark_go;
 
+  // A failed write loses its whole tile, indices 8n to 8n+7
   wire push_flush = flush_start;
   wire push_mark = row_go && tree_row_first && head_mark;
   wire push_tile = row_go && tree_row_first && row_is_beat;
   wire [7:0] flush_mask = beam_mask[flush_start_beam];
   wire [IW-4:0] flush_tile = beam_tile[flush_start_beam];
-  wire [7:0] row_mask = head_mask | 8'h80;
   wire [1:0] push_count = {1'b0, push_flush} + {1'b0, push_mark} + {1'b0, push_tile};
 
   always @(posedge clk or negedge rst_n) begin
@@ -518,22 +505,22 @@ module mfb_fdmt_turn #(
     if (push_flush) begin
       entry_kind[entry_wr]  <= KIND_TILE;
       entry_beam[entry_wr]  <= flush_start_beam;
-      entry_first[entry_wr] <= {flush_tile, low_slot(flush_mask)};
+      entry_first[entry_wr] <= {flush_tile, 3'd0};
       entry_last[entry_wr]  <= {flush_tile, high_slot(flush_mask)};
       entry_lower[entry_wr] <= 1'b0;
     end
     if (push_mark) begin
       entry_kind[entry_wr]  <= KIND_MARK;
-      entry_beam[entry_wr]  <= tree_row_beam;
-      entry_first[entry_wr] <= tree_row_index;
-      entry_last[entry_wr]  <= tree_row_index;
+      entry_beam[entry_wr]  <= tree_spec_beam;
+      entry_first[entry_wr] <= tree_spec_index;
+      entry_last[entry_wr]  <= tree_spec_index;
       entry_lower[entry_wr] <= head_lower;
     end
     if (push_tile) begin
       entry_kind[tile_slot]  <= KIND_TILE;
-      entry_beam[tile_slot]  <= tree_row_beam;
-      entry_first[tile_slot] <= {tree_row_index[IW-1:3], low_slot(row_mask)};
-      entry_last[tile_slot]  <= tree_row_index;
+      entry_beam[tile_slot]  <= tree_spec_beam;
+      entry_first[tile_slot] <= {tree_spec_index[IW-1:3], 3'd0};
+      entry_last[tile_slot]  <= tree_spec_index;
       entry_lower[tile_slot] <= 1'b0;
     end
   end
@@ -589,7 +576,7 @@ module mfb_fdmt_turn #(
     turn_wt_index <= entry_last[entry_rd];
     turn_lost_beam <= entry_beam[entry_rd];
     turn_lost_first <= entry_first[entry_rd];
-    turn_lost_last <= entry_last[entry_rd];
+    turn_lost_last <= {entry_last[entry_rd][IW-1:3], 3'd7};
     turn_restart_beam <= entry_beam[entry_rd];
     turn_restart_index <= entry_first[entry_rd];
     turn_restart_lower <= entry_lower[entry_rd];
