@@ -88,6 +88,7 @@ module mfb_fdmt #(
 
   // configuration from the registers
   wire regs_enable;
+  wire regs_idle;
   wire [FDMT_ACTIVE_BEAMS_W-1:0] regs_active_beams;
   wire [FDMT_ACTIVE_TRIALS_W-1:0] regs_active_trials;
   wire [FDMT_OFFSET_W-1:0] regs_out_offset;
@@ -186,8 +187,6 @@ module mfb_fdmt #(
   wire out_sum_ready;
   wire out_idle;
 
-  assign sum_cnt_drop_swap = 1'b0;
-
   // The second stage takes the plan entry as a whole register word
   wire [SUM_PLAN_W-1:0] sum_plan_data = {{(SUM_PLAN_W - FDMT_PE_W) {1'b0}}, regs_plan_data};
 
@@ -206,6 +205,7 @@ module mfb_fdmt #(
       .s_axis_spec_tready(s_axis_spec_tready),
       .s_axis_spec_tlast (s_axis_spec_tlast),
       .regs_enable       (regs_enable),
+      .regs_idle         (regs_idle),
       .regs_active_beams (regs_active_beams),
       .regs_fill         (regs_fill),
       .regs_mask_we      (regs_mask_we),
@@ -284,9 +284,9 @@ module mfb_fdmt #(
       .tree_row_value    (tree_row_value),
       .tree_row_first    (tree_row_first),
       .tree_row_last     (tree_row_last),
-      .tree_row_beam     (tree_spec_beam),
-      .tree_row_index    (tree_spec_index),
-      .tree_row_restart  (tree_spec_restart),
+      .tree_spec_beam    (tree_spec_beam),
+      .tree_spec_index   (tree_spec_index),
+      .tree_spec_restart (tree_spec_restart),
       .m_axi_awid        (m_axi_awid),
       .m_axi_awaddr      (m_axi_awaddr),
       .m_axi_awlen       (m_axi_awlen),
@@ -337,6 +337,8 @@ module mfb_fdmt #(
       .in_new_beam          (in_new_beam),
       .in_new_index         (in_new_index),
       .in_new_restart       (in_new_restart),
+      .in_swap_valid        (in_swap_valid),
+      .in_swap_index        (in_swap_index),
       .turn_wt_valid        (turn_wt_valid),
       .turn_wt_beam         (turn_wt_beam),
       .turn_wt_index        (turn_wt_index),
@@ -372,6 +374,7 @@ module mfb_fdmt #(
       .sum_restart          (sum_restart),
       .sum_cnt_sets         (sum_cnt_sets),
       .sum_cnt_drop_restart (sum_cnt_drop_restart),
+      .sum_cnt_drop_swap    (sum_cnt_drop_swap),
       .sum_cnt_drop_overtake(sum_cnt_drop_overtake),
       .sum_cnt_drop_error   (sum_cnt_drop_error),
       .sum_cnt_drop_disable (sum_cnt_drop_disable),
@@ -425,6 +428,7 @@ module mfb_fdmt #(
       .s_axil_rready        (s_axil_rready),
       .irq                  (irq),
       .regs_enable          (regs_enable),
+      .regs_idle            (regs_idle),
       .regs_active_beams    (regs_active_beams),
       .regs_active_trials   (regs_active_trials),
       .regs_out_offset      (regs_out_offset),

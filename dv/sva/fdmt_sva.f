@@ -1,8 +1,10 @@
 +incdir+dv/sva
 dv/sva/mfb_fdmt_checker.sv
+dv/sva/mfb_fdmt_turn_checker.sv
 dv/sva/mfb_fdmt_out_checker.sv
 dv/sva/mfb_fdmt_regs_checker.sv
 dv/sva/mfb_fdmt_regs_count_checker.sv
 dv/sva/mfb_fdmt_bind_top.sv
+dv/sva/mfb_fdmt_bind_turn.sv
 dv/sva/mfb_fdmt_bind_out.sv
 dv/sva/mfb_fdmt_bind_regs.sv
