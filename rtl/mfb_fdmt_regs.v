@@ -288,6 +288,7 @@ module mfb_fdmt_regs (
 
   // Readable value of every named register, one word per slot
   reg [SLOTS*DATA_W-1:0] named_words;
+  integer rows_slot;
 
   always @* begin
     named_words = {(SLOTS * DATA_W) {1'b0}};
@@ -315,8 +316,9 @@ module mfb_fdmt_regs (
     named_words[slot(FDMT_REG_BASE_HI[SLOT_W+1:2])+:32] = base[63:32];
     named_words[slot(FDMT_REG_PLAN_INDEX[SLOT_W+1:2])+:PLAN_INDEX_W] = plan_index;
     named_words[slot(FDMT_REG_PLAN_WINDOW[SLOT_W+1:2])+:FDMT_WINDOW_W] = plan_window;
-    for (level = 0; level <= FDMT_LEVELS; level = level + 1) begin
-      named_words[slot(FDMT_REG_PLAN_ROWS[SLOT_W+1:2])+level*DATA_W+:ROWS_W] = plan_rows[level];
+    for (rows_slot = 0; rows_slot <= FDMT_LEVELS; rows_slot = rows_slot + 1) begin
+      named_words[slot(FDMT_REG_PLAN_ROWS[SLOT_W+1:2])+rows_slot*DATA_W+:ROWS_W] =
+          plan_rows[rows_slot];
     end
     named_words[slot(FDMT_REG_IRQ_ENABLE[SLOT_W+1:2])+:FDMT_IRQ_W] = irq_enable;
     named_words[slot(FDMT_REG_IRQ_STATUS[SLOT_W+1:2])+:FDMT_IRQ_W] = irq_status;
@@ -394,6 +396,7 @@ module mfb_fdmt_regs (
   wire [FDMT_Q16_W-1:0] value_ratio = plan_value[FDMT_PE_RATIO_LSB+:FDMT_Q16_W];
   wire [FDMT_NROWS_W-1:0] value_rows = plan_value[FDMT_PE_ROWS_LSB+:FDMT_NROWS_W];
   reg plan_entry_ok;
+  integer merge_level;
 
   always @* begin
     plan_entry_ok = 1'b0;
@@ -404,10 +407,10 @@ module mfb_fdmt_regs (
     if (index_table == FDMT_TABLE_ROW || index_table == FDMT_TABLE_OFFSET) begin
       plan_entry_ok = (index_entry < ENTRIES_STAGE2) && (value_ratio <= Q16_ONE);
     end
-    for (level = 1; level <= FDMT_LEVELS; level = level + 1) begin
-      if (index_table == level[FDMT_TABLE_W-1:0]) begin
-        plan_entry_ok = (index_entry < (FDMT_CHANNELS >> level)) && (value_ratio <= Q16_ONE) &&
-            (value_rows != {FDMT_NROWS_W{1'b0}}) && (value_rows <= 258 - (1 << level));
+    for (merge_level = 1; merge_level <= FDMT_LEVELS; merge_level = merge_level + 1) begin
+      if (index_table == merge_level[FDMT_TABLE_W-1:0]) begin
+        plan_entry_ok = (index_entry < (FDMT_CHANNELS >> merge_level)) && (value_ratio <= Q16_ONE) &&
+            (value_rows != {FDMT_NROWS_W{1'b0}}) && (value_rows <= 258 - (1 << merge_level));
       end
     end
   end
