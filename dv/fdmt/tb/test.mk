@@ -116,3 +116,15 @@ fdmt_errors_SRCS     :=
 fdmt_errors_VERILATOR := 1
 fdmt_errors_VERILATOR_CASES := test_write_error test_read_error
 fdmt_errors_SPLIT    := 1
+
+TESTS += fdmt_reset
+fdmt_reset_TOP      := mfb_fdmt
+fdmt_reset_MODULE   := test_fdmt_reset
+fdmt_reset_DIR      := dv/fdmt/tb
+fdmt_reset_BUILD    := small
+fdmt_reset_FILELIST := rtl/mfb_fdmt_small.f
+fdmt_reset_SVA      := dv/sva/fdmt_sva.f
+fdmt_reset_SRCS     :=
+fdmt_reset_VERILATOR := 1
+fdmt_reset_VERILATOR_CASES := test_reset_under_traffic
+fdmt_reset_SPLIT    := 1
