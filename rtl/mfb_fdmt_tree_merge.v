@@ -594,7 +594,7 @@ module mfb_fdmt_tree_merge (
       wire write_here = w_lower_we && (w_half == half);
       wire read_here = r_lower_ok && (r_half == half);
 
-      mfb_ram_sp #(
+      mfb_fdmt_tree_ram #(
           .WIDTH (RW),
           .DEPTH (LOWER_CAP),
           .ADDR_W(LOWER_ADDR_W)
@@ -610,7 +610,7 @@ module mfb_fdmt_tree_merge (
       wire ring_write = w_pair_s2 && (w_bank_s2 == half);
       wire ring_read = r_upper_ok && (r_bank == half);
 
-      mfb_ram_sp #(
+      mfb_fdmt_tree_ram #(
           .WIDTH (2 * RW),
           .DEPTH (BANK_DEPTH),
           .ADDR_W(RING_ADDR_W)

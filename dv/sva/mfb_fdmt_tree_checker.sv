@@ -53,8 +53,17 @@ module mfb_fdmt_tree_checker (
     wire odd = stage_odd[stage];
     wire restart = stage_restart[stage];
 
-    assert property (valid && !stage_ready[stage] |=> valid && $stable(value) && $stable(first) &&
-                     $stable(last) && $stable(odd) && $stable(beam) && $stable(index) && $stable(restart))
+    // $stable of these wide generate nets gave wrong values in the Verilator model, so the last
+    // value is kept here
+    logic held_last;
+    logic [RW+3+BW+64:0] item_last;
+    wire [RW+3+BW+64:0] item = {value, first, last, odd, beam, index, restart};
+    always_ff @(posedge clk) begin
+      held_last <= valid && !stage_ready[stage];
+      item_last <= item;
+    end
+
+    assert property (held_last |-> valid && item == item_last)
     else $error("level %0d row changed before it was taken", stage);
 
     // Rows come spectrum by spectrum, the first row of a spectrum in an upper sub-band
