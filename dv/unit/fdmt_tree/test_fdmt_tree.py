@@ -270,37 +270,51 @@ async def test_reset_in_traffic(dut):
     assert bench.spectra_out >= 3 * build.beams
 
 
-@cocotb.test()
-async def test_stage1_rate(dut):
-    """Clocks per spectrum at the widest band with every beam's spectra back to back at one channel a
-    clock, against the specification's PLAN_ROWS[0] + 64 and the 3,072-clock share per beam"""
-    bench = TreeBench(dut, 36)
-    await bench.start()
+async def measure_rate(bench, top, beams, sets):
+    """Clocks per spectrum taken and given out in steady state, each active beam's spectra back to
+    back at one channel a clock"""
     build = bench.build
-    plan = make_plan(build, 2 * build.channels + (216 if build.channels > 64 else 0))
+    plan = make_plan(build, top)
     await bench.load_plan(plan)
-    rows0 = sum(plan.init_rows)
-    sets = 5 if build.channels > 64 else 12
+    bench.first_takes = []
+    bench.last_times = []
     for index in range(sets):
-        for beam in range(build.beams):
+        for beam in range(beams):
             bench.spectrum(beam, 300 + index)
     await bench.settle()
     bench.check_errors()
-    takes = bench.first_takes
-    lasts = bench.last_times
-    steady = build.beams
-    take_period = (takes[-1] - takes[steady]) / (len(takes) - 1 - steady)
-    out_period = (lasts[-1] - lasts[steady]) / (len(lasts) - 1 - steady)
-    limit = rows0 + 64
-    share = 3072 if build.channels > 64 else 24576 // build.beams
-    dut._log.info(f"stage 1 at F = {2 * build.channels + (216 if build.channels > 64 else 0)}: "
-                  f"PLAN_ROWS[0] = {rows0}, {take_period:.1f} clocks per spectrum taken, "
-                  f"{out_period:.1f} clocks per spectrum out, limit {limit}, share per beam spectrum {share}")
+    steady = min(beams, 2) + 1
+    takes = bench.first_takes[steady:]
+    lasts = bench.last_times[steady:]
+    take_period = (takes[-1] - takes[0]) / (len(takes) - 1)
+    out_period = (lasts[-1] - lasts[0]) / (len(lasts) - 1)
+    return sum(plan.init_rows), max(take_period, out_period)
+
+
+@cocotb.test()
+async def test_stage1_rate(dut):
+    """Clocks per spectrum at the widest band, at the band with the most initialization rows, and
+    with beam counts that put two spectra of one ring bank next to each other, against the
+    specification's PLAN_ROWS[0] + 64 and the 3,072-clock share of a beam spectrum"""
+    bench = TreeBench(dut, 36)
+    await bench.start()
+    build = bench.build
+    large = build.channels > 64
+    most_rows = 2264 if large else 419
+    share = 24576 // build.beams
+    cases = [(2 * build.channels, build.beams), (most_rows, build.beams), (most_rows, 1)]
+    if large:
+        cases.append((most_rows, 3))
     misses = []
-    if max(take_period, out_period) > limit:
-        misses.append(f"stage 1 takes {max(take_period, out_period):.1f} clocks per spectrum against {limit}")
-    if max(take_period, out_period) > share:
-        misses.append(f"stage 1 takes {max(take_period, out_period):.1f} clocks per spectrum against {share}")
+    for top, beams in cases:
+        rows0, period = await measure_rate(bench, top, beams, 5 if large else 12)
+        limit = rows0 + 64
+        dut._log.info(f"stage 1 at F = {top} with {beams} beams: PLAN_ROWS[0] = {rows0}, {period:.1f} clocks "
+                      f"per spectrum, limit {limit}, share of a beam spectrum {share}")
+        if period > limit:
+            misses.append(f"F = {top}, {beams} beams: {period:.1f} clocks per spectrum against {limit}")
+        if period > share:
+            misses.append(f"F = {top}, {beams} beams: {period:.1f} clocks per spectrum against {share}")
     for miss in misses:
         dut._log.info(f"miss: {miss}")
     assert not misses
