@@ -214,12 +214,13 @@ async def test_odd_beam_order(dut):
 @cocotb.test()
 async def test_plan_errors(dut):
     """Operands outside their counts, shifts past the ring and rows past a capacity read as zero
-    and are counted once per row"""
+    and are counted once per row; a ratio of one half puts every odd row on a rounding tie"""
     bench = TreeBench(dut, 34)
     await bench.start()
     build = bench.build
     plan = make_plan(build, 4 * build.channels)
     plan.ratio[1][0] = 65536
+    plan.ratio[build.levels][2] = 32768
     plan.ratio[2][1] = 30000
     plan.rows[1][2] += 3
     plan.rows[build.levels][0] += 2
