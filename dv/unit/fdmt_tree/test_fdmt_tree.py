@@ -184,16 +184,19 @@ async def test_rows_bands(dut):
 
 @cocotb.test()
 async def test_one_beam(dut):
-    """A single beam, so that consecutive spectra share a delay-ring bank"""
+    """A single beam, so that consecutive spectra share a delay-ring bank, long enough that the
+    highest rows of the last spectra are made only of spectra in the run"""
     bench = TreeBench(dut, 32)
     await bench.start()
     build = bench.build
     await bench.load_plan(make_plan(build, 2 * build.channels))
-    for index in range(16 if build.channels <= 64 else 4):
+    longest = max(build.shift_cap) * 2
+    for index in range(longest + 4):
         bench.spectrum(0, 7 + index)
     await bench.settle()
     bench.check_errors()
     assert bench.plan_errors == 0
+    assert bench.rows_checked > bench.rows_unknown
 
 
 @cocotb.test()
