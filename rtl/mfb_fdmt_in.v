@@ -1,11 +1,10 @@
 // Spectrum framing, per-beam continuity, channel mask and the input FIFO in front of the tree.
 //
-// A header beat is taken at one edge and decided at the next (s1), where its beam's state, the
-// FIFO room and the mask swap are checked and a FIFO slot of one whole spectrum is allocated. Data
-// beats follow one clock behind and are written masked into the slot, and a spectrum that ends
-// short is closed with its beat count, so the missing beats are read out as the fill value. The
-// read side fetches beats of complete slots into a two-beat buffer and hands the tree one channel
-// a clock.
+// A header beat is decided one clock after it is taken, against its beam's state, the FIFO room
+// and the mask swap, and an admitted spectrum gets a FIFO slot of one whole spectrum. Data beats
+// follow one clock behind and are written masked, and a short spectrum is closed with its beat
+// count so that its missing beats read out as the fill value. The read side moves beats of
+// complete slots through a two-beat buffer and hands the tree one channel a clock.
 module mfb_fdmt_in (
     clk,
     rst_n,
