@@ -14,7 +14,6 @@ module mfb_fdmt_in (
     s_axis_spec_tready,
     s_axis_spec_tlast,
     regs_enable,
-    regs_idle,
     regs_active_beams,
     regs_fill,
     regs_mask_we,
@@ -92,7 +91,6 @@ module mfb_fdmt_in (
 
   // Configuration
   input wire regs_enable;
-  input wire regs_idle;
   input wire [FDMT_ACTIVE_BEAMS_W-1:0] regs_active_beams;
   input wire [VW-1:0] regs_fill;
 
@@ -312,22 +310,22 @@ module mfb_fdmt_in (
   end
 
   // Mask swap
-  // A request takes effect at once when the block is idle or nothing has been admitted since the
-  // enable. Otherwise it fixes the first block boundary above the newest admitted index, from the
-  // spectra admitted before its clock, and a spectrum admitted in its own clock already counts as
-  // admitted after it.
+  // A request takes effect at once while the block is disabled or before the first spectrum since
+  // the enable. Otherwise it fixes the first block boundary above the newest admitted index, from
+  // the spectra admitted before its clock, and a spectrum admitted in its own clock already counts
+  // as admitted after it.
   reg any_admitted;
   reg [IW-TW-1:0] boundary_q;
   reg [IW-1:0] swap_at;
 
   wire swap_request = regs_mask_swap && !in_swap_pending;
-  wire swap_at_once = swap_request && (regs_idle || (regs_enable && !any_admitted));
+  wire swap_at_once = swap_request && (!regs_enable || !any_admitted);
   wire swap_fixes = swap_request && !swap_at_once;
   wire [IW-1:0] swap_at_request = any_admitted ? {boundary_q, {TW{1'b0}}} : {IW{1'b0}};
   wire [IW-1:0] swap_at_now = in_swap_pending ? swap_at : swap_at_request;
   wire swap_lands = admit && (in_swap_pending || swap_fixes) && (hdr_index_s1 >= swap_at_now);
   wire swap_new_bank = swap_lands || (admit && swap_at_once);
-  wire swap_flip = swap_at_once || swap_lands || (in_swap_pending && regs_idle);
+  wire swap_flip = swap_at_once || swap_lands || (in_swap_pending && !regs_enable);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -340,7 +338,7 @@ module mfb_fdmt_in (
       in_swap_valid <= 1'b0;
       in_swap_index <= {IW{1'b0}};
     end else begin
-      if (regs_idle) begin
+      if (!regs_enable) begin
         any_admitted <= 1'b0;
       end else if (admit) begin
         any_admitted <= 1'b1;

@@ -47,7 +47,6 @@ class Spectrum:
 class Sample:
     """Inputs of the unit as one clock edge samples them"""
     enable: int
-    idle: int
     beams: int
     fill: int
     take: bool = False
@@ -112,7 +111,7 @@ class InModel:
 
         # Swap request of this clock, decided against the spectra admitted before it
         request = bool(s.swap) and not self.pending
-        at_once = request and (bool(s.idle) or (enable and not self.any_admitted))
+        at_once = request and (not enable or not self.any_admitted)
         fixes = request and not at_once
         swap_at_request = (self.boundary << self.block_shift) & MASK64 if self.any_admitted else 0
         swap_at_now = self.swap_at if self.pending else swap_at_request
@@ -180,13 +179,13 @@ class InModel:
         if fixes:
             self.swap_at = swap_at_request
             self.swaps.append(swap_at_request)
-        if at_once or lands or (self.pending and s.idle):
+        if at_once or lands or (self.pending and not enable):
             self.bank ^= 1
             self.pending = False
             self.swaps_done += 1
         elif fixes:
             self.pending = True
-        if s.idle:
+        if not enable:
             self.any_admitted = False
         elif admitted is not None:
             self.any_admitted = True

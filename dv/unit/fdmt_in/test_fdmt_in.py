@@ -77,7 +77,6 @@ class InBench:
         dut.s_axis_spec_tuser.value = 0
         dut.s_axis_spec_tlast.value = 0
         dut.regs_enable.value = 0
-        dut.regs_idle.value = 1
         dut.regs_active_beams.value = self.build.beams
         dut.regs_fill.value = 0
         dut.regs_mask_we.value = 0
@@ -94,7 +93,7 @@ class InBench:
         tuser = int(dut.s_axis_spec_tuser.value)
         freed = bool(int(dut.in_ch_valid.value) and int(dut.in_ch_ready.value) and int(dut.in_ch_last.value))
         return Sample(
-            enable=int(dut.regs_enable.value), idle=int(dut.regs_idle.value), beams=int(dut.regs_active_beams.value),
+            enable=int(dut.regs_enable.value), beams=int(dut.regs_active_beams.value),
             fill=int(dut.regs_fill.value), take=take, header=bool(tuser & 1),
             tdata=int(dut.s_axis_spec_tdata.value), tuser=tuser, tlast=int(dut.s_axis_spec_tlast.value),
             freed=freed, mask_we=int(dut.regs_mask_we.value), mask_waddr=int(dut.regs_mask_waddr.value),
@@ -181,8 +180,6 @@ class InBench:
         dut.regs_mask_raddr.value = op.get("mask_raddr", 0)
         dut.regs_mask_swap.value = op.get("swap", 0)
         dut.regs_enable.value = self.enable
-        # The block's idle, seen here from this unit alone
-        dut.regs_idle.value = int(not self.enable and bool(int(dut.in_idle.value)))
         dut.regs_active_beams.value = self.beams
         dut.regs_fill.value = self.fill
         ready = not self.hold and self.rng.random() < self.ready_chance
@@ -484,8 +481,8 @@ async def test_reset_in_traffic(dut):
 
 @cocotb.test()
 async def test_swap_rules(dut):
-    """A swap before the first admitted spectrum lands at once; a pending swap lands when the block
-    goes idle; a second request while pending is ignored"""
+    """A swap before the first admitted spectrum lands at once; a pending swap lands when the enable
+    is cleared; a second request while pending is ignored"""
     bench = await new_bench(dut, 20)
     build = bench.build
     bench.swap()
