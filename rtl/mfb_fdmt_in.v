@@ -19,6 +19,7 @@ module mfb_fdmt_in (
     regs_mask_we,
     regs_mask_waddr,
     regs_mask_wdata,
+    regs_mask_wstrb,
     regs_mask_re,
     regs_mask_raddr,
     regs_mask_swap,
@@ -98,6 +99,7 @@ module mfb_fdmt_in (
   input wire regs_mask_we;
   input wire [MASK_WORD_W-1:0] regs_mask_waddr;
   input wire [31:0] regs_mask_wdata;
+  input wire [3:0] regs_mask_wstrb;
   input wire regs_mask_re;
   input wire [MASK_WORD_W-1:0] regs_mask_raddr;
   input wire regs_mask_swap;
@@ -360,16 +362,20 @@ module mfb_fdmt_in (
     end
   end
 
-  // Mask banks, written and read on the inactive side, and clear after reset
+  // Mask banks, written byte by byte and read on the inactive side, and clear after reset
+  integer lane_byte;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mask_zero <= {FDMT_CHANNELS{1'b0}};
       mask_one  <= {FDMT_CHANNELS{1'b0}};
     end else if (regs_mask_we) begin
-      if (in_mask_bank) begin
-        mask_zero[regs_mask_waddr*32+:32] <= regs_mask_wdata;
-      end else begin
-        mask_one[regs_mask_waddr*32+:32] <= regs_mask_wdata;
+      for (lane_byte = 0; lane_byte < 4; lane_byte = lane_byte + 1) begin
+        if (regs_mask_wstrb[lane_byte] && in_mask_bank) begin
+          mask_zero[regs_mask_waddr*32+lane_byte*8+:8] <= regs_mask_wdata[lane_byte*8+:8];
+        end
+        if (regs_mask_wstrb[lane_byte] && !in_mask_bank) begin
+          mask_one[regs_mask_waddr*32+lane_byte*8+:8] <= regs_mask_wdata[lane_byte*8+:8];
+        end
       end
     end
   end

@@ -58,6 +58,7 @@ class Sample:
     mask_we: int = 0
     mask_waddr: int = 0
     mask_wdata: int = 0
+    mask_wstrb: int = 15
     swap: int = 0
 
 
@@ -219,7 +220,8 @@ class InModel:
         # Mask write on the inactive bank
         if s.mask_we:
             for bit in range(32):
-                self.masks[inactive][32 * s.mask_waddr + bit] = (s.mask_wdata >> bit) & 1
+                if (s.mask_wstrb >> (bit // 8)) & 1:
+                    self.masks[inactive][32 * s.mask_waddr + bit] = (s.mask_wdata >> bit) & 1
 
     def inactive_word(self, word):
         bank = 1 - self.bank

@@ -82,6 +82,7 @@ class InBench:
         dut.regs_mask_we.value = 0
         dut.regs_mask_waddr.value = 0
         dut.regs_mask_wdata.value = 0
+        dut.regs_mask_wstrb.value = 0
         dut.regs_mask_re.value = 0
         dut.regs_mask_raddr.value = 0
         dut.regs_mask_swap.value = 0
@@ -97,7 +98,8 @@ class InBench:
             fill=int(dut.regs_fill.value), take=take, header=bool(tuser & 1),
             tdata=int(dut.s_axis_spec_tdata.value), tuser=tuser, tlast=int(dut.s_axis_spec_tlast.value),
             freed=freed, mask_we=int(dut.regs_mask_we.value), mask_waddr=int(dut.regs_mask_waddr.value),
-            mask_wdata=int(dut.regs_mask_wdata.value), swap=int(dut.regs_mask_swap.value))
+            mask_wdata=int(dut.regs_mask_wdata.value),
+            mask_wstrb=int(dut.regs_mask_wstrb.value), swap=int(dut.regs_mask_swap.value))
 
     async def clock_loop(self):
         dut = self.dut
@@ -176,6 +178,7 @@ class InBench:
         dut.regs_mask_we.value = op.get("mask_we", 0)
         dut.regs_mask_waddr.value = op.get("mask_waddr", 0)
         dut.regs_mask_wdata.value = op.get("mask_wdata", 0)
+        dut.regs_mask_wstrb.value = op.get("mask_wstrb", 15)
         dut.regs_mask_re.value = op.get("mask_re", 0)
         dut.regs_mask_raddr.value = op.get("mask_raddr", 0)
         dut.regs_mask_swap.value = op.get("swap", 0)
@@ -203,8 +206,8 @@ class InBench:
         for _ in range(count):
             self.beats.append((0, self.rng.getrandbits(64), self.rng.getrandbits(1)))
 
-    def write_mask(self, word, value):
-        self.ops.append({"mask_we": 1, "mask_waddr": word, "mask_wdata": value})
+    def write_mask(self, word, value, strobes=15):
+        self.ops.append({"mask_we": 1, "mask_waddr": word, "mask_wdata": value, "mask_wstrb": strobes})
 
     def read_mask(self, word):
         self.ops.append({"mask_re": 1, "mask_raddr": word})
@@ -404,6 +407,7 @@ async def test_mask_swap(dut):
     bench.swap()
     for word in range(words):
         bench.write_mask(word, bench.rng.getrandbits(32))
+        bench.write_mask(word, bench.rng.getrandbits(32), strobes=bench.rng.randrange(16))
         bench.read_mask(word)
     await ClockCycles(dut.clk, 8 * words + 8)
     bench.enable = 1
