@@ -26,7 +26,6 @@ module mfb_fdmt_in (
     in_mask_rdata,
     in_mask_bank,
     in_swap_pending,
-    in_swap_done,
     in_swap_valid,
     in_swap_index,
     in_ch_valid,
@@ -106,7 +105,6 @@ module mfb_fdmt_in (
   output reg [31:0] in_mask_rdata;
   output reg in_mask_bank;
   output reg in_swap_pending;
-  output reg in_swap_done;
   output reg in_swap_valid;
   output reg [IW-1:0] in_swap_index;
 
@@ -336,7 +334,6 @@ module mfb_fdmt_in (
       swap_at <= {IW{1'b0}};
       in_mask_bank <= 1'b0;
       in_swap_pending <= 1'b0;
-      in_swap_done <= 1'b0;
       in_swap_valid <= 1'b0;
       in_swap_index <= {IW{1'b0}};
     end else begin
@@ -347,7 +344,6 @@ module mfb_fdmt_in (
         boundary_q   <= hdr_index_s1[IW-1:TW] + 1'b1;
       end
 
-      in_swap_done  <= swap_flip;
       in_swap_valid <= swap_fixes;
       if (swap_fixes) begin
         swap_at <= swap_at_request;

@@ -5,7 +5,6 @@ bind mfb_fdmt_in mfb_fdmt_in_checker u_in_checker (
     .s_axis_spec_tready(s_axis_spec_tready),
     .in_mask_bank      (in_mask_bank),
     .in_swap_pending   (in_swap_pending),
-    .in_swap_done      (in_swap_done),
     .in_swap_valid     (in_swap_valid),
     .in_ch_valid       (in_ch_valid),
     .in_ch_ready       (in_ch_ready),

@@ -5,7 +5,6 @@ module mfb_fdmt_in_checker (
     s_axis_spec_tready,
     in_mask_bank,
     in_swap_pending,
-    in_swap_done,
     in_swap_valid,
     in_ch_valid,
     in_ch_ready,
@@ -48,7 +47,6 @@ module mfb_fdmt_in_checker (
   input logic s_axis_spec_tready;
   input logic in_mask_bank;
   input logic in_swap_pending;
-  input logic in_swap_done;
   input logic in_swap_valid;
   input logic in_ch_valid;
   input logic in_ch_ready;
@@ -176,8 +174,8 @@ module mfb_fdmt_in_checker (
                    (in_mask_bank ? mask_one : mask_zero) == active_last)
   else $error("active mask bank changed without a swap");
 
-  assert property (swap_flip |=> !in_swap_pending && in_swap_done)
-  else $error("swap took effect and left the pending state");
+  assert property (swap_flip |=> !in_swap_pending && in_mask_bank != bank_last)
+  else $error("swap took effect without flipping the bank and leaving the pending state");
 
   assert property (in_swap_valid |-> !$past(in_swap_pending))
   else $error("swap boundary fixed while a swap was pending");

@@ -27,6 +27,7 @@ class InBench:
         self.fill = 0
         self.pulses = {name: 0 for name in COUNTERS}
         self.swaps_done = 0
+        self.bank_seen = 0
         self.swap_events = []
         self.new_events = []
         self.spectra = []
@@ -63,6 +64,7 @@ class InBench:
         self.model = InModel(self.build)
         self.pulses = {name: 0 for name in COUNTERS}
         self.swaps_done = 0
+        self.bank_seen = 0
         self.swap_events = []
         self.new_events = []
         self.spectra = []
@@ -125,7 +127,9 @@ class InBench:
         model = self.model
         for name in COUNTERS:
             self.pulses[name] += int(getattr(dut, f"in_cnt_{name}").value)
-        self.swaps_done += int(dut.in_swap_done.value)
+        bank = int(dut.in_mask_bank.value)
+        self.swaps_done += int(bank != self.bank_seen)
+        self.bank_seen = bank
         if int(dut.in_swap_valid.value):
             self.swap_events.append(int(dut.in_swap_index.value))
         if int(dut.in_new_valid.value):
