@@ -184,16 +184,19 @@ async def test_rows_bands(dut):
 
 @cocotb.test()
 async def test_one_beam(dut):
-    """A single beam, so that consecutive spectra share a delay-ring bank"""
+    """A single beam, so that consecutive spectra share a delay-ring bank, long enough that the
+    highest rows of the last spectra are made only of spectra in the run"""
     bench = TreeBench(dut, 32)
     await bench.start()
     build = bench.build
     await bench.load_plan(make_plan(build, 2 * build.channels))
-    for index in range(16 if build.channels <= 64 else 4):
+    longest = max(build.shift_cap) * 2
+    for index in range(longest + 4):
         bench.spectrum(0, 7 + index)
     await bench.settle()
     bench.check_errors()
     assert bench.plan_errors == 0
+    assert bench.rows_checked > bench.rows_unknown
 
 
 @cocotb.test()
@@ -214,12 +217,13 @@ async def test_odd_beam_order(dut):
 @cocotb.test()
 async def test_plan_errors(dut):
     """Operands outside their counts, shifts past the ring and rows past a capacity read as zero
-    and are counted once per row"""
+    and are counted once per row; a ratio of one half puts every odd row on a rounding tie"""
     bench = TreeBench(dut, 34)
     await bench.start()
     build = bench.build
     plan = make_plan(build, 4 * build.channels)
     plan.ratio[1][0] = 65536
+    plan.ratio[build.levels][2] = 32768
     plan.ratio[2][1] = 30000
     plan.rows[1][2] += 3
     plan.rows[build.levels][0] += 2
@@ -270,37 +274,51 @@ async def test_reset_in_traffic(dut):
     assert bench.spectra_out >= 3 * build.beams
 
 
-@cocotb.test()
-async def test_stage1_rate(dut):
-    """Clocks per spectrum at the widest band with every beam's spectra back to back at one channel a
-    clock, against the specification's PLAN_ROWS[0] + 64 and the 3,072-clock share per beam"""
-    bench = TreeBench(dut, 36)
-    await bench.start()
+async def measure_rate(bench, top, beams, sets):
+    """Clocks per spectrum taken and given out in steady state, each active beam's spectra back to
+    back at one channel a clock"""
     build = bench.build
-    plan = make_plan(build, 2 * build.channels + (216 if build.channels > 64 else 0))
+    plan = make_plan(build, top)
     await bench.load_plan(plan)
-    rows0 = sum(plan.init_rows)
-    sets = 5 if build.channels > 64 else 12
+    bench.first_takes = []
+    bench.last_times = []
     for index in range(sets):
-        for beam in range(build.beams):
+        for beam in range(beams):
             bench.spectrum(beam, 300 + index)
     await bench.settle()
     bench.check_errors()
-    takes = bench.first_takes
-    lasts = bench.last_times
-    steady = build.beams
-    take_period = (takes[-1] - takes[steady]) / (len(takes) - 1 - steady)
-    out_period = (lasts[-1] - lasts[steady]) / (len(lasts) - 1 - steady)
-    limit = rows0 + 64
-    share = 3072 if build.channels > 64 else 24576 // build.beams
-    dut._log.info(f"stage 1 at F = {2 * build.channels + (216 if build.channels > 64 else 0)}: "
-                  f"PLAN_ROWS[0] = {rows0}, {take_period:.1f} clocks per spectrum taken, "
-                  f"{out_period:.1f} clocks per spectrum out, limit {limit}, share per beam spectrum {share}")
+    steady = min(beams, 2) + 1
+    takes = bench.first_takes[steady:]
+    lasts = bench.last_times[steady:]
+    take_period = (takes[-1] - takes[0]) / (len(takes) - 1)
+    out_period = (lasts[-1] - lasts[0]) / (len(lasts) - 1)
+    return sum(plan.init_rows), max(take_period, out_period)
+
+
+@cocotb.test()
+async def test_stage1_rate(dut):
+    """Clocks per spectrum at the widest band, at the band with the most initialization rows, and
+    with beam counts that put two spectra of one ring bank next to each other, against the
+    specification's PLAN_ROWS[0] + 64 and the 3,072-clock share of a beam spectrum"""
+    bench = TreeBench(dut, 36)
+    await bench.start()
+    build = bench.build
+    large = build.channels > 64
+    most_rows = 2264 if large else 419
+    share = 24576 // build.beams
+    cases = [(2 * build.channels, build.beams), (most_rows, build.beams), (most_rows, 1)]
+    if large:
+        cases.append((most_rows, 3))
     misses = []
-    if max(take_period, out_period) > limit:
-        misses.append(f"stage 1 takes {max(take_period, out_period):.1f} clocks per spectrum against {limit}")
-    if max(take_period, out_period) > share:
-        misses.append(f"stage 1 takes {max(take_period, out_period):.1f} clocks per spectrum against {share}")
+    for top, beams in cases:
+        rows0, period = await measure_rate(bench, top, beams, 5 if large else 12)
+        limit = rows0 + 64
+        dut._log.info(f"stage 1 at F = {top} with {beams} beams: PLAN_ROWS[0] = {rows0}, {period:.1f} clocks "
+                      f"per spectrum, limit {limit}, share of a beam spectrum {share}")
+        if period > limit:
+            misses.append(f"F = {top}, {beams} beams: {period:.1f} clocks per spectrum against {limit}")
+        if period > share:
+            misses.append(f"F = {top}, {beams} beams: {period:.1f} clocks per spectrum against {share}")
     for miss in misses:
         dut._log.info(f"miss: {miss}")
     assert not misses
