@@ -506,3 +506,10 @@ class SumBench:
             self.check(starts == sorted(starts) and len(starts) == len(set(starts)),
                        f"beam {beam} sets out of order: {starts[:8]}")
         return sets
+
+    def check_set_order_runs(self):
+        """Set order where a restart to a lower index starts the beam's order afresh."""
+        sets = self.sets()
+        for beam, index, trials, restarts in sets:
+            self.check(trials == list(range(len(trials))), f"beam {beam} set {index} trials {trials[:6]}...")
+        return sets

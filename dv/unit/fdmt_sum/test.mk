@@ -11,7 +11,7 @@ unit_fdmt_sum_SPLIT     := 1
 unit_fdmt_sum_VERILATOR := 1
 
 unit_fdmt_sum_large_TOP       := mfb_fdmt_sum
-unit_fdmt_sum_large_MODULE    := test_fdmt_sum
+unit_fdmt_sum_large_MODULE    := test_fdmt_sum_large
 unit_fdmt_sum_large_DIR       := dv/unit/fdmt_sum
 unit_fdmt_sum_large_BUILD     := large
 unit_fdmt_sum_large_FILELIST  := dv/unit/fdmt_sum/sum_large.f
