@@ -211,10 +211,12 @@ module mfb_fdmt_sum_add (
   reg [PTR_W:0] fifo_count;
   reg [PTR_W:0] in_flight;
 
-  // A cut set's samples from the first block not yet begun are dropped at the FIFO's head
+  // A cut set's samples from the first block not yet begun are dropped at the FIFO's head. A sample
+  // once offered stays offered until it is taken.
+  reg offer_held;
   wire [TAG_W-1:1] head_tag = fifo_tag[fifo_rd];
   wire head_present = fifo_count != {(PTR_W + 1) {1'b0}};
-  wire head_cut = add_cut || (trial_cut && head_tag[1]);
+  wire head_cut = add_cut || (trial_cut && head_tag[1] && !offer_held);
   wire fifo_pop = head_present && (head_cut || sum_ready);
 
   always @(posedge clk or negedge rst_n) begin
@@ -226,7 +228,9 @@ module mfb_fdmt_sum_add (
       add_cnt_saturate <= 1'b0;
       add_cnt_plan_err <= 1'b0;
       add_cut <= 1'b0;
+      offer_held <= 1'b0;
     end else begin
+      offer_held <= sum_valid && !sum_ready;
       if (set_go) begin
         add_cut <= 1'b0;
       end else if (head_present && head_cut) begin
