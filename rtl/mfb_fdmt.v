@@ -88,7 +88,6 @@ module mfb_fdmt #(
 
   // configuration from the registers
   wire regs_enable;
-  wire regs_idle;
   wire [FDMT_ACTIVE_BEAMS_W-1:0] regs_active_beams;
   wire [FDMT_ACTIVE_TRIALS_W-1:0] regs_active_trials;
   wire [FDMT_OFFSET_W-1:0] regs_out_offset;
@@ -111,7 +110,6 @@ module mfb_fdmt #(
   wire [31:0] in_mask_rdata;
   wire in_mask_bank;
   wire in_swap_pending;
-  wire in_swap_done;
   wire in_swap_valid;
   wire [IW-1:0] in_swap_index;
   wire in_ch_valid;
@@ -205,19 +203,18 @@ module mfb_fdmt #(
       .s_axis_spec_tready(s_axis_spec_tready),
       .s_axis_spec_tlast (s_axis_spec_tlast),
       .regs_enable       (regs_enable),
-      .regs_idle         (regs_idle),
       .regs_active_beams (regs_active_beams),
       .regs_fill         (regs_fill),
       .regs_mask_we      (regs_mask_we),
       .regs_mask_waddr   (regs_mask_waddr),
       .regs_mask_wdata   (regs_mask_wdata),
+      .regs_mask_wstrb   (regs_mask_wstrb),
       .regs_mask_re      (regs_mask_re),
       .regs_mask_raddr   (regs_mask_raddr),
       .regs_mask_swap    (regs_mask_swap),
       .in_mask_rdata     (in_mask_rdata),
       .in_mask_bank      (in_mask_bank),
       .in_swap_pending   (in_swap_pending),
-      .in_swap_done      (in_swap_done),
       .in_swap_valid     (in_swap_valid),
       .in_swap_index     (in_swap_index),
       .in_ch_valid       (in_ch_valid),
@@ -428,7 +425,6 @@ module mfb_fdmt #(
       .s_axil_rready        (s_axil_rready),
       .irq                  (irq),
       .regs_enable          (regs_enable),
-      .regs_idle            (regs_idle),
       .regs_active_beams    (regs_active_beams),
       .regs_active_trials   (regs_active_trials),
       .regs_out_offset      (regs_out_offset),

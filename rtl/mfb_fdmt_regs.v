@@ -27,7 +27,6 @@ module mfb_fdmt_regs (
     s_axil_rready,
     irq,
     regs_enable,
-    regs_idle,
     regs_active_beams,
     regs_active_trials,
     regs_out_offset,
@@ -149,7 +148,6 @@ module mfb_fdmt_regs (
 
   // Configuration
   output reg regs_enable;
-  output wire regs_idle;
   output reg [FDMT_ACTIVE_BEAMS_W-1:0] regs_active_beams;
   output reg [FDMT_ACTIVE_TRIALS_W-1:0] regs_active_trials;
   output reg [FDMT_OFFSET_W-1:0] regs_out_offset;
@@ -219,10 +217,8 @@ module mfb_fdmt_regs (
   wire units_idle = in_idle && tree_idle && turn_idle && sum_idle && out_idle;
   wire idle = !regs_enable && units_idle;
 
-  assign regs_idle = idle;
-
   // Ports open one clock after reset, so that nothing is taken in the reset clock
-  reg axil_live;
+  reg  axil_live;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

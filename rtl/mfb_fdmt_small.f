@@ -12,6 +12,7 @@ rtl/mfb_fdmt_in.v
 rtl/mfb_fdmt_tree_fifo.v
 rtl/mfb_fdmt_tree_plan.v
 rtl/mfb_fdmt_tree_init.v
+rtl/mfb_fdmt_tree_ram.v
 rtl/mfb_fdmt_tree_merge.v
 rtl/mfb_fdmt_tree.v
 rtl/mfb_fdmt_turn.v
