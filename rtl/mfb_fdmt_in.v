@@ -1,11 +1,10 @@
 // Spectrum framing, per-beam continuity, channel mask and the input FIFO in front of the tree.
 //
-// A header beat is taken at one edge and decided at the next (s1), where its beam's state, the
-// FIFO room and the mask swap are checked and a FIFO slot of one whole spectrum is allocated. Data
-// beats follow one clock behind and are written masked into the slot, and a spectrum that ends
-// short is closed with its beat count, so the missing beats are read out as the fill value. The
-// read side fetches beats of complete slots into a two-beat buffer and hands the tree one channel
-// a clock.
+// A header beat is decided one clock after it is taken, against its beam's state, the FIFO room
+// and the mask swap, and an admitted spectrum gets a FIFO slot of one whole spectrum. Data beats
+// follow one clock behind and are written masked, and a short spectrum is closed with its beat
+// count so that its missing beats read out as the fill value. The read side moves beats of
+// complete slots through a two-beat buffer and hands the tree one channel a clock.
 module mfb_fdmt_in (
     clk,
     rst_n,
@@ -15,19 +14,18 @@ module mfb_fdmt_in (
     s_axis_spec_tready,
     s_axis_spec_tlast,
     regs_enable,
-    regs_idle,
     regs_active_beams,
     regs_fill,
     regs_mask_we,
     regs_mask_waddr,
     regs_mask_wdata,
+    regs_mask_wstrb,
     regs_mask_re,
     regs_mask_raddr,
     regs_mask_swap,
     in_mask_rdata,
     in_mask_bank,
     in_swap_pending,
-    in_swap_done,
     in_swap_valid,
     in_swap_index,
     in_ch_valid,
@@ -93,7 +91,6 @@ module mfb_fdmt_in (
 
   // Configuration
   input wire regs_enable;
-  input wire regs_idle;
   input wire [FDMT_ACTIVE_BEAMS_W-1:0] regs_active_beams;
   input wire [VW-1:0] regs_fill;
 
@@ -101,13 +98,13 @@ module mfb_fdmt_in (
   input wire regs_mask_we;
   input wire [MASK_WORD_W-1:0] regs_mask_waddr;
   input wire [31:0] regs_mask_wdata;
+  input wire [3:0] regs_mask_wstrb;
   input wire regs_mask_re;
   input wire [MASK_WORD_W-1:0] regs_mask_raddr;
   input wire regs_mask_swap;
   output reg [31:0] in_mask_rdata;
   output reg in_mask_bank;
   output reg in_swap_pending;
-  output reg in_swap_done;
   output reg in_swap_valid;
   output reg [IW-1:0] in_swap_index;
 
@@ -313,22 +310,22 @@ module mfb_fdmt_in (
   end
 
   // Mask swap
-  // A request takes effect at once when the block is idle or nothing has been admitted since the
-  // enable. Otherwise it fixes the first block boundary above the newest admitted index, from the
-  // spectra admitted before its clock, and a spectrum admitted in its own clock already counts as
-  // admitted after it.
+  // A request takes effect at once while the block is disabled or before the first spectrum since
+  // the enable. Otherwise it fixes the first block boundary above the newest admitted index, from
+  // the spectra admitted before its clock, and a spectrum admitted in its own clock already counts
+  // as admitted after it.
   reg any_admitted;
   reg [IW-TW-1:0] boundary_q;
   reg [IW-1:0] swap_at;
 
   wire swap_request = regs_mask_swap && !in_swap_pending;
-  wire swap_at_once = swap_request && (regs_idle || (regs_enable && !any_admitted));
+  wire swap_at_once = swap_request && (!regs_enable || !any_admitted);
   wire swap_fixes = swap_request && !swap_at_once;
   wire [IW-1:0] swap_at_request = any_admitted ? {boundary_q, {TW{1'b0}}} : {IW{1'b0}};
   wire [IW-1:0] swap_at_now = in_swap_pending ? swap_at : swap_at_request;
   wire swap_lands = admit && (in_swap_pending || swap_fixes) && (hdr_index_s1 >= swap_at_now);
   wire swap_new_bank = swap_lands || (admit && swap_at_once);
-  wire swap_flip = swap_at_once || swap_lands || (in_swap_pending && regs_idle);
+  wire swap_flip = swap_at_once || swap_lands || (in_swap_pending && !regs_enable);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -337,18 +334,16 @@ module mfb_fdmt_in (
       swap_at <= {IW{1'b0}};
       in_mask_bank <= 1'b0;
       in_swap_pending <= 1'b0;
-      in_swap_done <= 1'b0;
       in_swap_valid <= 1'b0;
       in_swap_index <= {IW{1'b0}};
     end else begin
-      if (regs_idle) begin
+      if (!regs_enable) begin
         any_admitted <= 1'b0;
       end else if (admit) begin
         any_admitted <= 1'b1;
         boundary_q   <= hdr_index_s1[IW-1:TW] + 1'b1;
       end
 
-      in_swap_done  <= swap_flip;
       in_swap_valid <= swap_fixes;
       if (swap_fixes) begin
         swap_at <= swap_at_request;
@@ -363,16 +358,20 @@ module mfb_fdmt_in (
     end
   end
 
-  // Mask banks, written and read on the inactive side, and clear after reset
+  // Mask banks, written byte by byte and read on the inactive side, and clear after reset
+  integer lane_byte;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mask_zero <= {FDMT_CHANNELS{1'b0}};
       mask_one  <= {FDMT_CHANNELS{1'b0}};
     end else if (regs_mask_we) begin
-      if (in_mask_bank) begin
-        mask_zero[regs_mask_waddr*32+:32] <= regs_mask_wdata;
-      end else begin
-        mask_one[regs_mask_waddr*32+:32] <= regs_mask_wdata;
+      for (lane_byte = 0; lane_byte < 4; lane_byte = lane_byte + 1) begin
+        if (regs_mask_wstrb[lane_byte] && in_mask_bank) begin
+          mask_zero[regs_mask_waddr*32+lane_byte*8+:8] <= regs_mask_wdata[lane_byte*8+:8];
+        end
+        if (regs_mask_wstrb[lane_byte] && !in_mask_bank) begin
+          mask_one[regs_mask_waddr*32+lane_byte*8+:8] <= regs_mask_wdata[lane_byte*8+:8];
+        end
       end
     end
   end

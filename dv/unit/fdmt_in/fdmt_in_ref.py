@@ -47,7 +47,6 @@ class Spectrum:
 class Sample:
     """Inputs of the unit as one clock edge samples them"""
     enable: int
-    idle: int
     beams: int
     fill: int
     take: bool = False
@@ -59,6 +58,7 @@ class Sample:
     mask_we: int = 0
     mask_waddr: int = 0
     mask_wdata: int = 0
+    mask_wstrb: int = 15
     swap: int = 0
 
 
@@ -112,7 +112,7 @@ class InModel:
 
         # Swap request of this clock, decided against the spectra admitted before it
         request = bool(s.swap) and not self.pending
-        at_once = request and (bool(s.idle) or (enable and not self.any_admitted))
+        at_once = request and (not enable or not self.any_admitted)
         fixes = request and not at_once
         swap_at_request = (self.boundary << self.block_shift) & MASK64 if self.any_admitted else 0
         swap_at_now = self.swap_at if self.pending else swap_at_request
@@ -180,13 +180,13 @@ class InModel:
         if fixes:
             self.swap_at = swap_at_request
             self.swaps.append(swap_at_request)
-        if at_once or lands or (self.pending and s.idle):
+        if at_once or lands or (self.pending and not enable):
             self.bank ^= 1
             self.pending = False
             self.swaps_done += 1
         elif fixes:
             self.pending = True
-        if s.idle:
+        if not enable:
             self.any_admitted = False
         elif admitted is not None:
             self.any_admitted = True
@@ -220,7 +220,8 @@ class InModel:
         # Mask write on the inactive bank
         if s.mask_we:
             for bit in range(32):
-                self.masks[inactive][32 * s.mask_waddr + bit] = (s.mask_wdata >> bit) & 1
+                if (s.mask_wstrb >> (bit // 8)) & 1:
+                    self.masks[inactive][32 * s.mask_waddr + bit] = (s.mask_wdata >> bit) & 1
 
     def inactive_word(self, word):
         bank = 1 - self.bank
