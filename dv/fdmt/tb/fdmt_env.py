@@ -48,6 +48,14 @@ class TestFailure(Exception):
     pass
 
 
+def known(value):
+    """Integer of a port value, with unknown bits as zero, and whether every bit was known."""
+    if value.is_resolvable:
+        return int(value), True
+    text = str(value).lower()
+    return int("".join("1" if bit == "1" else "0" for bit in text), 2), False
+
+
 def unknown_fill(address):
     """Contents of a memory word that was never written, fixed by its address."""
     value = (address * 0x9E3779B97F4A7C15 + 0x632BE59BD9B4E019) & ((1 << 64) - 1)
@@ -139,7 +147,7 @@ class BlockSink:
         if self.watch_only:
             if not in_reset and int(self.tvalid.value) and int(self.tready.value):
                 self.beats += 1
-                self.take(cycle, int(self.tdata.value), int(self.tuser.value), int(self.tlast.value))
+                self.take(cycle, self.port_value(cycle, self.tdata), int(self.tuser.value), int(self.tlast.value))
             return
         if in_reset:
             self.current = None
@@ -148,11 +156,17 @@ class BlockSink:
             return
         if self.driven and int(self.tvalid.value):
             self.beats += 1
-            self.take(cycle, int(self.tdata.value), int(self.tuser.value), int(self.tlast.value))
+            self.take(cycle, self.port_value(cycle, self.tdata), int(self.tuser.value), int(self.tlast.value))
         ready = 0 if self.hold else int(self.ready >= 1.0 or self.rng.random() < self.ready)
         if ready != self.driven:
             self.tready.value = ready
             self.driven = ready
+
+    def port_value(self, cycle, port):
+        value, whole = known(port.value)
+        if not whole:
+            self.env.error(f"clock {cycle}: output tdata {port.value} has unknown bits")
+        return value
 
     def take(self, cycle, tdata, tuser, tlast):
         for listener in self.listeners:
@@ -265,7 +279,10 @@ class Memory:
             self.aw_queue.append(address)
             self.unanswered[address] = self.unanswered.get(address, 0) + 1
         if driven["w"] and int(dut.m_axi_wvalid.value):
-            self.w_queue.append((int(dut.m_axi_wdata.value), int(dut.m_axi_wstrb.value), int(dut.m_axi_wlast.value)))
+            # Rows made from RAM contents of before a beam's first spectrum can be unknown in simulation, and no
+            # sent sample may use them, so unknown bits are stored as zeros and left to the output comparison
+            data, _ = known(dut.m_axi_wdata.value)
+            self.w_queue.append((data, int(dut.m_axi_wstrb.value), int(dut.m_axi_wlast.value)))
             self.write_beats += 1
         if driven["b"] and int(dut.m_axi_bready.value):
             _, _, address = self.b_queue.popleft()
