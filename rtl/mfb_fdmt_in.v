@@ -135,20 +135,11 @@ module mfb_fdmt_in (
   output reg in_cnt_overflow;
   output wire in_idle;
 
-  // Ports open two edges after reset
-  reg [1:0] open_q;
+  // The stream is ready whenever the unit is out of reset. The unit's reset is released by the
+  // top's synchronizer two edges after the block's, which keeps the first two edges closed.
+  assign s_axis_spec_tready = rst_n;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open_q <= 2'b00;
-    end else begin
-      open_q <= {open_q[0], 1'b1};
-    end
-  end
-
-  assign s_axis_spec_tready = open_q[1];
-
-  wire take = s_axis_spec_tvalid && open_q[1];
+  wire take = s_axis_spec_tvalid && rst_n;
   wire take_header = take && s_axis_spec_tuser[FDMT_IH_HEADER_BIT];
   wire take_data = take && !s_axis_spec_tuser[FDMT_IH_HEADER_BIT];
 

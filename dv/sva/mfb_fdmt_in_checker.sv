@@ -1,4 +1,4 @@
-// FDMT input checks: stream opening, FIFO slots, the channel handshake and the mask banks
+// FDMT input checks: the always-ready stream, FIFO slots, the channel handshake and the mask banks
 module mfb_fdmt_in_checker (
     clk,
     rst_n,
@@ -85,18 +85,10 @@ module mfb_fdmt_in_checker (
   endclocking
   default disable iff (!rst_n || !reset_seen);
 
-  // Stream opening
-  int edges_out_of_reset;
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) edges_out_of_reset <= 0;
-    else if (edges_out_of_reset < 2) edges_out_of_reset <= edges_out_of_reset + 1;
-  end
-
-  assert property (s_axis_spec_tready == (edges_out_of_reset == 2))
-  else $error("spectrum stream ready is %0b %0d edges after reset", s_axis_spec_tready, edges_out_of_reset);
-
-  assert property (edges_out_of_reset < 2 |-> !in_ch_valid && !in_new_valid)
-  else $error("channel or admission offered within two edges of reset");
+  // The stream never waits out of reset. Both sides are sampled, so a reset released at a clock
+  // edge is seen alike on both.
+  assert property (disable iff (!reset_seen) s_axis_spec_tready == rst_n)
+  else $error("spectrum stream ready is %0b with reset %0b", s_axis_spec_tready, rst_n);
 
   // FIFO slots: allocated in ring order from the free slot, complete only while allocated
   wire [SLOT_W:0] ahead = {1'b0, alloc_slot - free_slot};

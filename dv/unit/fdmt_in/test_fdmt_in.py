@@ -47,17 +47,20 @@ class InBench:
         cocotb.start_soon(self.clock_loop())
 
     async def release_reset(self):
+        """The unit's reset comes from the top's synchronizer, which holds the first two edges, so the
+        stream is ready at the first edge after it"""
         dut = self.dut
         dut.rst_n.value = 1
-        for edge in range(2):
+        for _ in range(2):
             await RisingEdge(dut.clk)
-            assert not int(dut.s_axis_spec_tready.value), f"stream ready {edge} edges after reset"
+            assert int(dut.s_axis_spec_tready.value), "stream not ready out of reset"
             assert not int(dut.in_ch_valid.value) and not int(dut.in_new_valid.value)
 
     async def reset(self):
         """Reset in mid-traffic: everything in flight is dropped and the expectation starts again"""
         dut = self.dut
         dut.rst_n.value = 0
+        dut.s_axis_spec_tvalid.value = 0
         self.beats.clear()
         self.ops.clear()
         await ClockCycles(dut.clk, 3)
