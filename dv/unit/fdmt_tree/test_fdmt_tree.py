@@ -322,3 +322,24 @@ async def test_stage1_rate(dut):
     for miss in misses:
         dut._log.info(f"miss: {miss}")
     assert not misses
+
+
+@cocotb.test()
+async def test_counts_out_of_range(dut):
+    """Row counts that the plan port refuses, as a table never written since power-up can hold, are
+    clamped so that every channel and sub-band still gives a row"""
+    bench = TreeBench(dut, 37)
+    await bench.start()
+    build = bench.build
+    plan = make_plan(build, 3 * build.channels)
+    plan.init_rows[3] = 0
+    plan.init_rows[6] = 6
+    plan.rows[1][1] = 0
+    plan.rows[build.levels][0] = 0
+    await bench.load_plan(plan)
+    for index in range(6 if build.channels <= 64 else 2):
+        for beam in range(build.beams):
+            bench.spectrum(beam, 70 + index)
+    await bench.settle()
+    bench.check_errors()
+    assert bench.spectra_out == len(range(6 if build.channels <= 64 else 2)) * build.beams
