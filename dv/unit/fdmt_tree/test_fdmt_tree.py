@@ -201,7 +201,8 @@ async def test_one_beam(dut):
 
 @cocotb.test()
 async def test_odd_beam_order(dut):
-    """Beams in an order that puts two spectra of one bank next to each other, and index jumps"""
+    """Beams in an order that puts two spectra of one bank next to each other, and index jumps with
+    their restart flags carried to the output"""
     bench = TreeBench(dut, 33)
     await bench.start()
     build = bench.build
@@ -209,7 +210,7 @@ async def test_odd_beam_order(dut):
     bench.ready_chance = 0.9
     plan = [(0, 10), (0, 11), (1 % build.beams, 50), (0, 12), (0, 20), (0, 21), (0, 22), (0, 5), (0, 6), (0, 7)]
     for beam, index in plan:
-        bench.spectrum(beam, index)
+        bench.spectrum(beam, index, restart=index in (10, 50, 20, 5))
     await bench.settle()
     bench.check_errors()
 
