@@ -377,7 +377,7 @@ module mfb_fdmt_sum_fetch #(
   wire [4:0] burst_beats = burst_short ? ar_left[4:0] : line_left;
   wire ar_free = !m_axi_arvalid || m_axi_arready;
   wire track_room = track_count != TRACK_FULL;
-  wire burst_go = ar_active && ar_free && track_room;
+  wire burst_go = ar_active && ar_free && track_room && !fetch_stop;
   wire burst_last = {{(CW > 5 ? CW - 5 : 0) {1'b0}}, burst_beats} == ar_left;
   wire [OFFSET_ADDR_W-1:0] burst_offset = {ar_row, ar_pos, 4'd0};
   wire [FDMT_AXI_ADDR_W-1:0] burst_address = {
@@ -404,6 +404,8 @@ module mfb_fdmt_sum_fetch #(
         ar_left <= window_beats;
         ar_cache <= {AW{1'b0}};
         ar_buf <= walk_buf;
+      end else if (fetch_stop) begin
+        ar_active <= 1'b0;
       end else if (burst_go) begin
         ar_active <= !burst_last;
         ar_pos <= ar_pos + {{(POS_W - 5) {1'b0}}, burst_beats};

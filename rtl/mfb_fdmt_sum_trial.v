@@ -143,7 +143,9 @@ module mfb_fdmt_sum_trial (
   reg end_disable;
 
   assign set_ready = (phase == SET_IDLE) && add_empty;
-  assign fetch_stop = phase == SET_END;
+  // A restart to a lower index stops the fetches at once, because the new run will write the rows
+  // again long before the set would have read them
+  assign fetch_stop = (phase == SET_END) || ((phase != SET_IDLE) && abort_pending);
   assign trial_active = phase != SET_IDLE;
   // A disable or a restart to a lower index also cuts the set at the next block the output has not
   // begun, even if its samples are already summed

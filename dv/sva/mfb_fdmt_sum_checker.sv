@@ -216,15 +216,31 @@ module mfb_fdmt_sum_checker #(
   // Read after write
   // ------------------------------------------------------------------
 
-  // Written-through index of every beam, as the turn unit reports it
+  // Written-through index of every beam as the turn unit reports it, where its current run starts,
+  // and the highest index written through before that
   logic [IW-1:0] written[FDMT_BEAMS];
   logic [FDMT_BEAMS-1:0] written_valid;
+  logic [IW-1:0] earlier[FDMT_BEAMS];
+  logic [FDMT_BEAMS-1:0] earlier_valid;
+  logic [IW-1:0] run_start[FDMT_BEAMS];
+  logic [IW-1:0] restart_index[FDMT_BEAMS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       written_valid <= '0;
+      earlier_valid <= '0;
     end else begin
-      if (turn_restart_valid) written_valid[turn_restart_beam] <= 1'b0;
+      if (in_new_valid && in_new_restart) restart_index[in_new_beam] <= in_new_index;
+      if (turn_restart_valid) begin
+        written_valid[turn_restart_beam] <= 1'b0;
+        run_start[turn_restart_beam] <= restart_index[turn_restart_beam];
+        if (written_valid[turn_restart_beam]) begin
+          earlier_valid[turn_restart_beam] <= 1'b1;
+          if (!earlier_valid[turn_restart_beam] || written[turn_restart_beam] > earlier[turn_restart_beam]) begin
+            earlier[turn_restart_beam] <= written[turn_restart_beam];
+          end
+        end
+      end
       if (turn_wt_valid) begin
         written_valid[turn_wt_beam] <= 1'b1;
         written[turn_wt_beam] <= turn_wt_index;
@@ -247,7 +263,14 @@ module mfb_fdmt_sum_checker #(
   wire [IW-1:0] burst_last = burst_first + IW'(burst_beats) * 8 - 1;
   wire [IW-1:0] span_last = fetch_start + FDMT_BLOCK + IW'(regs_trials) - 2;
 
-  assert property (burst_go |-> written_valid[fetch_beam] && burst_last <= written[fetch_beam])
+  // A sample of the current run must be written through in it, and one below the run's start must
+  // have been written through before it
+  wire raw_own = burst_first >= run_start[fetch_beam] && written_valid[fetch_beam] &&
+      burst_last <= written[fetch_beam];
+  wire raw_earlier = burst_last < run_start[fetch_beam] && earlier_valid[fetch_beam] &&
+      burst_last <= earlier[fetch_beam];
+
+  assert property (burst_go |-> raw_own || raw_earlier)
   else $error("beam %0d: read of samples %0d to %0d past the written-through index %0d", fetch_beam,
               burst_first, burst_last, written[fetch_beam]);
 
