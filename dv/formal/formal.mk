@@ -21,3 +21,10 @@ VRB_PROOFS := mfb_vrb_trig_items mfb_vrb_trig_order mfb_vrb_trig_cover mfb_vrb_r
 .PHONY: formal-vrb
 formal-vrb:
 	$(call run_checks,$(addprefix formal-,$(VRB_PROOFS)))
+
+# FDMT front end: read after write between the turn unit and the second stage, and the ring guard
+FDMT_PROOFS := mfb_fdmt_sum_raw mfb_fdmt_sum_guard
+
+.PHONY: formal-fdmt
+formal-fdmt:
+	$(call run_checks,$(addprefix formal-,$(FDMT_PROOFS)))
