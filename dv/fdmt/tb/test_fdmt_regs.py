@@ -141,10 +141,10 @@ async def test_access_rules(dut):
     if seen != 0xBB2233:
         bench.error(f"OUT_OFFSET reads {seen:#x} after a write of byte 2, expected 0xbb2233")
     await bench.write(MASK_WINDOW, 0x11223344)
-    await bench.write(MASK_WINDOW, 0xAABBCCDD, strobe=0b1001)
+    await bench.write(MASK_WINDOW, 0xAABBCCDD, strobe=0b0110)
     seen = await bench.read(MASK_WINDOW)
-    if seen != 0xAA2233DD:
-        bench.error(f"MASK[0] reads {seen:#x} after a write of bytes 0 and 3, expected 0xaa2233dd")
+    if seen != 0x11BBCC44:
+        bench.error(f"MASK[0] reads {seen:#x} after a write of bytes 1 and 2, expected 0x11bbcc44")
 
     # ACTIVE keeps its value when a field is out of range
     await bench.write("ACTIVE", active_word(1, 5))
