@@ -271,7 +271,7 @@ to 2 block periods of ring slack.
      - At the widest band the bottom sub-band's last row was fetched as T + 64 samples from kT + 1,000, reaching kT + 2,087, past the readiness point kT + 2,046, so samples were read before their writes. At a band ratio of 0.99 the offset moves about 63 samples within one row, and a window needs 137 beats, more than the 136 planned.
      - high
      - A block is ready only when the written-through index reaches the last spectrum of its span, and no fetch reads past the beat that holds it. A window runs from its row's first offset to its last offset plus T. The caches hold 144 beats, sized over every band the specification supports, and the enable refuses a plan whose windows do not fit.
-     - the read-after-write formal job of the turn and sum units; ``fdmt_memory.test_long_write_latency`` (narrowest band), ``fdmt_traffic.test_pulses_widest_band``, ``fdmt_traffic.test_pulses_narrowest_band``, with the testbench's memory flagging any read of a beat whose write has no response
+     - proof ``dv/formal/mfb_fdmt_sum_raw.sby`` (read after write over the window ends); ``fdmt_memory.test_long_write_latency`` (narrowest band), ``fdmt_traffic.test_pulses_widest_band``, ``fdmt_traffic.test_pulses_narrowest_band``, with the testbench's memory flagging any read of a beat whose write has no response
    * - F4
      - A mask swap at spectrum kT. In block k - 1 every trial from 1 on took its bottom sub-bands from spectra with the new mask and its top sub-bands from the old one, a baseline step that moves with trial and looks like a dispersed edge. A pending swap could also take effect on a half-written mask.
      - medium
