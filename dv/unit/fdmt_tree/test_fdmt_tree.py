@@ -201,7 +201,8 @@ async def test_one_beam(dut):
 
 @cocotb.test()
 async def test_odd_beam_order(dut):
-    """Beams in an order that puts two spectra of one bank next to each other, and index jumps"""
+    """Beams in an order that puts two spectra of one bank next to each other, and index jumps with
+    their restart flags carried to the output"""
     bench = TreeBench(dut, 33)
     await bench.start()
     build = bench.build
@@ -209,7 +210,7 @@ async def test_odd_beam_order(dut):
     bench.ready_chance = 0.9
     plan = [(0, 10), (0, 11), (1 % build.beams, 50), (0, 12), (0, 20), (0, 21), (0, 22), (0, 5), (0, 6), (0, 7)]
     for beam, index in plan:
-        bench.spectrum(beam, index)
+        bench.spectrum(beam, index, restart=index in (10, 50, 20, 5))
     await bench.settle()
     bench.check_errors()
 
@@ -322,3 +323,24 @@ async def test_stage1_rate(dut):
     for miss in misses:
         dut._log.info(f"miss: {miss}")
     assert not misses
+
+
+@cocotb.test()
+async def test_counts_out_of_range(dut):
+    """Row counts that the plan port refuses, as a table never written since power-up can hold, are
+    clamped so that every channel and sub-band still gives a row"""
+    bench = TreeBench(dut, 37)
+    await bench.start()
+    build = bench.build
+    plan = make_plan(build, 3 * build.channels)
+    plan.init_rows[3] = 0
+    plan.init_rows[6] = 6
+    plan.rows[1][1] = 0
+    plan.rows[build.levels][0] = 0
+    await bench.load_plan(plan)
+    for index in range(6 if build.channels <= 64 else 2):
+        for beam in range(build.beams):
+            bench.spectrum(beam, 70 + index)
+    await bench.settle()
+    bench.check_errors()
+    assert bench.spectra_out == len(range(6 if build.channels <= 64 else 2)) * build.beams
