@@ -11,7 +11,8 @@
 // index of the run it reports, and its restart marker comes before any update of the new run and at
 // least eight clocks after the restart's admission, since the restart spectrum must first pass stage
 // 1. One restart per beam may wait for its marker at a time. The memory answers with any timing, data and
-// response, and the output takes samples at any clock.
+// response, and the output takes samples at any clock. The proof is bounded at 36 clocks, and the
+// first read burst can be issued at clock 30.
 module mfb_fdmt_sum_formal #(
     parameter int PROPERTY = 0
 ) (

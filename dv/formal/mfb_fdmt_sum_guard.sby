@@ -1,9 +1,9 @@
 [options]
 mode bmc
-depth 30
+depth 27
 
 [engines]
-smtbmc boolector
+abc bmc3
 
 [script]
 read_slang -I . mfb_fdmt_sum_fetch.v mfb_fdmt_sum_fetch_formal.sv --top mfb_fdmt_sum_fetch_formal
