@@ -64,6 +64,7 @@ module mfb_fdmt_in (
   localparam USED_W = SLOT_W + 1;
   localparam ADDR_W = SLOT_W + BEAT_W;
   localparam TW = FDMT_BLOCK_W;
+  localparam BLOCK_LOW_W = (IW - TW) / 2;
   localparam MASK_WORD_W = (FDMT_MASK_WORDS > 1) ? $clog2(FDMT_MASK_WORDS) : 1;
   localparam LAST_BEAT_NUM = BEATS - 1;
   localparam [BEAT_W-1:0] LAST_BEAT = LAST_BEAT_NUM[BEAT_W-1:0];
@@ -183,6 +184,8 @@ module mfb_fdmt_in (
   reg hdr_flag_s1;
   reg [BW-1:0] hdr_beam_s1;
   reg [IW-1:0] hdr_index_s1;
+  reg [BLOCK_LOW_W-1:0] hdr_block_low_s1;
+  reg hdr_block_carry_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -198,6 +201,8 @@ module mfb_fdmt_in (
       hdr_flag_s1 <= s_axis_spec_tuser[FDMT_IH_RESTART_BIT];
       hdr_beam_s1 <= bus_beam[BW-1:0];
       hdr_index_s1 <= s_axis_spec_tdata;
+      hdr_block_low_s1 <= s_axis_spec_tdata[TW+:BLOCK_LOW_W] + 1'b1;
+      hdr_block_carry_s1 <= &s_axis_spec_tdata[TW+:BLOCK_LOW_W];
     end
   end
 
@@ -309,6 +314,13 @@ module mfb_fdmt_in (
   reg [IW-TW-1:0] boundary_q;
   reg [IW-1:0] swap_at;
 
+  // The block number above the header's is formed in halves, the low half as the header arrives,
+  // because a 55-bit increment in the decision clock left little of the clock.
+  wire [IW-TW-1:0] hdr_block_next = {
+    hdr_index_s1[IW-1:TW+BLOCK_LOW_W] + {{(IW - TW - BLOCK_LOW_W - 1) {1'b0}}, hdr_block_carry_s1},
+    hdr_block_low_s1
+  };
+
   wire swap_request = regs_mask_swap && !in_swap_pending;
   wire swap_at_once = swap_request && (!regs_enable || !any_admitted);
   wire swap_fixes = swap_request && !swap_at_once;
@@ -332,7 +344,7 @@ module mfb_fdmt_in (
         any_admitted <= 1'b0;
       end else if (admit) begin
         any_admitted <= 1'b1;
-        boundary_q   <= hdr_index_s1[IW-1:TW] + 1'b1;
+        boundary_q   <= hdr_block_next;
       end
 
       in_swap_valid <= swap_fixes;

@@ -513,3 +513,25 @@ async def test_swap_rules(dut):
     assert not int(dut.in_swap_pending.value) and int(dut.in_mask_bank.value) == 0
     bench.check_totals()
     assert bench.model.swaps == [6 * build.block] and bench.swaps_done == 2
+
+
+@cocotb.test()
+async def test_swap_boundary_carry(dut):
+    """A swap boundary whose block number carries from the low half of the index into the high half,
+    and one at the top of the index range"""
+    bench = await new_bench(dut, 21)
+    block_shift = bench.build.block.bit_length() - 1
+    low = (64 - block_shift) // 2
+    for index in ((1 << (block_shift + low)) - 3, (1 << 63) + (1 << (block_shift + low + 5)) - 1):
+        bench.enable = 1
+        await ClockCycles(dut.clk, 2)
+        bench.spectrum(0, index)
+        await bench.settle()
+        bench.swap()
+        await ClockCycles(dut.clk, 4)
+        expected = ((index >> block_shift) + 1) << block_shift
+        assert int(dut.in_swap_index.value) == expected, \
+            f"swap boundary {int(dut.in_swap_index.value):#x} above index {index:#x}, expected {expected:#x}"
+        bench.enable = 0
+        await bench.settle()
+    bench.check_totals()
