@@ -236,14 +236,17 @@ module mfb_fdmt_tree_merge (
   reg g_odd;
   reg [3:0] credit;
 
-  // A ring word is written two clocks after its second row is taken, and the read walk holds off
-  // in the clock of that take when it reads the same bank, so the write finds the bank free.
+  // A ring word is written three clocks after its second row is taken, and the read walk holds off
+  // in the clock after that take when it reads the same bank, so the write finds the bank free.
+  // The walk looks at the registered take, because the take itself comes late in the clock.
   wire w_pair_go;
   wire w_bank = src_spec_beam[0];
   wire g_bank = half_beam[g_half][0];
+  reg w_pair_s1;
+  reg w_bank_s1;
 
   wire out_pop;
-  wire issue = g_valid && (credit != 4'd0) && !(w_pair_go && (w_bank == g_bank));
+  wire issue = g_valid && (credit != 4'd0) && !(w_pair_s1 && (w_bank_s1 == g_bank));
   wire band_end = issue && (g_row == g_last_row);
   wire spec_end = band_end && g_last_band;
   wire start_ready = half_full[g_spec_half] && !half_issued[g_spec_half];
@@ -514,14 +517,16 @@ module mfb_fdmt_tree_merge (
   end
 
   // Ring word on its way to the bank
-  reg w_pair_s1;
   reg w_pair_s2;
-  reg w_bank_s1;
+  reg w_pair_s3;
   reg w_bank_s2;
+  reg w_bank_s3;
   reg [RING_ADDR_W-1:0] w_addr_s1;
   reg [RING_ADDR_W-1:0] w_addr_s2;
+  reg [RING_ADDR_W-1:0] w_addr_s3;
   reg [2*RW-1:0] w_data_s1;
   reg [2*RW-1:0] w_data_s2;
+  reg [2*RW-1:0] w_data_s3;
 
   wire [RING_ADDR_W-1:0] w_ring_offset;
   wire [PAIR_W-1:0] w_pair = w_pair_full ? w_upper_at[PAIR_W:1] : w_upper_count[PAIR_W:1];
@@ -530,9 +535,11 @@ module mfb_fdmt_tree_merge (
     if (!rst_n) begin
       w_pair_s1 <= 1'b0;
       w_pair_s2 <= 1'b0;
+      w_pair_s3 <= 1'b0;
     end else begin
       w_pair_s1 <= w_pair_go;
       w_pair_s2 <= w_pair_s1;
+      w_pair_s3 <= w_pair_s2;
     end
   end
 
@@ -545,6 +552,9 @@ module mfb_fdmt_tree_merge (
     w_bank_s2 <= w_bank_s1;
     w_addr_s2 <= w_addr_s1;
     w_data_s2 <= w_data_s1;
+    w_bank_s3 <= w_bank_s2;
+    w_addr_s3 <= w_addr_s2;
+    w_data_s3 <= w_data_s2;
   end
 
   // Pair and slot within a beam's rings
@@ -607,7 +617,7 @@ module mfb_fdmt_tree_merge (
           .ram_rdata(lower_rdata[half])
       );
 
-      wire ring_write = w_pair_s2 && (w_bank_s2 == half);
+      wire ring_write = w_pair_s3 && (w_bank_s3 == half);
       wire ring_read = r_upper_ok && (r_bank == half);
 
       mfb_fdmt_tree_ram #(
@@ -618,8 +628,8 @@ module mfb_fdmt_tree_merge (
           .clk      (clk),
           .ram_en   (ring_write || ring_read),
           .ram_we   (ring_write),
-          .ram_addr (ring_write ? w_addr_s2 : r_ring_addr),
-          .ram_wdata(w_data_s2),
+          .ram_addr (ring_write ? w_addr_s3 : r_ring_addr),
+          .ram_wdata(w_data_s3),
           .ram_rdata(upper_rdata[half])
       );
     end
@@ -651,7 +661,7 @@ module mfb_fdmt_tree_merge (
   assign merge_spec_restart = half_restart[out_half];
 
   assign merge_idle = (half_full == 2'b00) && !g_valid && !c_valid && !r_valid && !d_valid &&
-      !w_pair_s1 && !w_pair_s2 && !merge_row_valid;
+      !w_pair_s1 && !w_pair_s2 && !w_pair_s3 && !merge_row_valid;
 
   // The operand tables follow the own table entry for entry, and the credits track the queue
   wire unused_plan = upper_valid ^ lower_valid ^ (^operand_flags) ^ (^out_count);

@@ -13,9 +13,9 @@ module mfb_fdmt_tree_merge_checker (
     w_hold,
     w_lower_we,
     w_upper_keep,
-    w_pair_go,
-    w_pair_s2,
-    w_bank_s2,
+    w_pair_s1,
+    w_pair_s3,
+    w_bank_s3,
     g_valid,
     g_half,
     band_load,
@@ -56,9 +56,9 @@ module mfb_fdmt_tree_merge_checker (
   input logic w_hold;
   input logic w_lower_we;
   input logic w_upper_keep;
-  input logic w_pair_go;
-  input logic w_pair_s2;
-  input logic w_bank_s2;
+  input logic w_pair_s1;
+  input logic w_pair_s3;
+  input logic w_bank_s3;
   input logic g_valid;
   input logic g_half;
   input logic band_load;
@@ -102,7 +102,7 @@ module mfb_fdmt_tree_merge_checker (
   else $error("level %0d buffer half written and read in one clock", LEVEL);
 
   // Ring banks: a word write never meets an operand read of its bank
-  assert property (!(w_pair_s2 && r_upper_ok && w_bank_s2 == r_bank))
+  assert property (!(w_pair_s3 && r_upper_ok && w_bank_s3 == r_bank))
   else $error("level %0d ring bank %0d written and read in one clock", LEVEL, r_bank);
 
   // A beam's ring slot that the read side may still need is never written: while the half being
@@ -124,7 +124,7 @@ module mfb_fdmt_tree_merge_checker (
   else $error("level %0d credits %0d do not match the rows in flight", LEVEL, credit);
 
   cover property (w_hold);
-  cover property (w_pair_go && g_valid && !issue && credit != 0);
+  cover property (w_pair_s1 && g_valid && !issue && credit != 0);
   cover property (merge_plan_err);
 
 endmodule
