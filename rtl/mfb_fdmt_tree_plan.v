@@ -1,8 +1,9 @@
 // One plan table of a tree stage, read in entry order ahead of its use
 //
-// The table is read round and round in entry order, one spectrum per pass, into a queue of two
-// entries, so that a stage can take one entry a clock. A write to any table of the stage flushes
-// the queue and starts the next pass at entry zero. Writes come only while the block is idle.
+// The table is read round and round in entry order, one spectrum per pass, into a queue of four
+// entries, so that a stage can take one entry a clock while the reads look only at registered
+// state. A write to any table of the stage flushes the queue and starts the next pass at entry
+// zero. Writes come only while the block is idle.
 module mfb_fdmt_tree_plan (
     clk,
     rst_n,
@@ -40,16 +41,16 @@ module mfb_fdmt_tree_plan (
   reg read_pending;
   reg read_first;
   reg read_last;
-  reg [1:0] queue_count;
-  reg queue_head;
-  reg queue_tail;
-  reg [WIDTH-1:0] queue_data[0:1];
-  reg queue_first[0:1];
-  reg queue_last[0:1];
+  reg [2:0] queue_count;
+  reg [1:0] queue_head;
+  reg [1:0] queue_tail;
+  reg [WIDTH-1:0] queue_data[0:3];
+  reg queue_first[0:3];
+  reg queue_last[0:3];
 
   wire [WIDTH-1:0] ram_rdata;
-  wire [1:0] claimed = queue_count + {1'b0, read_pending} - {1'b0, plan_pop};
-  wire read_go = !plan_flush && !plan_we && (claimed < 2'd2);
+  wire [2:0] claimed = queue_count + {2'b00, read_pending};
+  wire read_go = !plan_flush && !plan_we && (claimed < 3'd4);
   wire push = read_pending && !plan_flush;
 
   always @(posedge clk or negedge rst_n) begin
@@ -58,15 +59,15 @@ module mfb_fdmt_tree_plan (
       read_pending <= 1'b0;
       read_first <= 1'b0;
       read_last <= 1'b0;
-      queue_count <= 2'd0;
-      queue_head <= 1'b0;
-      queue_tail <= 1'b0;
+      queue_count <= 3'd0;
+      queue_head <= 2'd0;
+      queue_tail <= 2'd0;
     end else if (plan_flush) begin
       read_addr <= {ADDR_W{1'b0}};
       read_pending <= 1'b0;
-      queue_count <= 2'd0;
-      queue_head <= 1'b0;
-      queue_tail <= 1'b0;
+      queue_count <= 3'd0;
+      queue_head <= 2'd0;
+      queue_tail <= 2'd0;
     end else begin
       read_pending <= read_go;
       if (read_go) begin
@@ -75,12 +76,12 @@ module mfb_fdmt_tree_plan (
         read_addr  <= (read_addr == LAST_ENTRY) ? {ADDR_W{1'b0}} : read_addr + 1'b1;
       end
       if (push) begin
-        queue_tail <= !queue_tail;
+        queue_tail <= queue_tail + 1'b1;
       end
       if (plan_pop) begin
-        queue_head <= !queue_head;
+        queue_head <= queue_head + 1'b1;
       end
-      queue_count <= queue_count + {1'b0, push} - {1'b0, plan_pop};
+      queue_count <= queue_count + {2'b00, push} - {2'b00, plan_pop};
     end
   end
 
@@ -105,7 +106,7 @@ module mfb_fdmt_tree_plan (
       .ram_rdata(ram_rdata)
   );
 
-  assign plan_valid = (queue_count != 2'd0);
+  assign plan_valid = (queue_count != 3'd0);
   assign plan_data  = queue_data[queue_head];
   assign plan_first = queue_first[queue_head];
   assign plan_last  = queue_last[queue_head];
