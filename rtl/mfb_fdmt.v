@@ -110,7 +110,6 @@ module mfb_fdmt #(
   wire [31:0] in_mask_rdata;
   wire in_mask_bank;
   wire in_swap_pending;
-  wire in_swap_done;
   wire in_swap_valid;
   wire [IW-1:0] in_swap_index;
   wire in_ch_valid;
@@ -186,8 +185,6 @@ module mfb_fdmt #(
   wire out_sum_ready;
   wire out_idle;
 
-  assign sum_cnt_drop_swap = 1'b0;
-
   // The second stage takes the plan entry as a whole register word
   wire [SUM_PLAN_W-1:0] sum_plan_data = {{(SUM_PLAN_W - FDMT_PE_W) {1'b0}}, regs_plan_data};
 
@@ -211,13 +208,13 @@ module mfb_fdmt #(
       .regs_mask_we      (regs_mask_we),
       .regs_mask_waddr   (regs_mask_waddr),
       .regs_mask_wdata   (regs_mask_wdata),
+      .regs_mask_wstrb   (regs_mask_wstrb),
       .regs_mask_re      (regs_mask_re),
       .regs_mask_raddr   (regs_mask_raddr),
       .regs_mask_swap    (regs_mask_swap),
       .in_mask_rdata     (in_mask_rdata),
       .in_mask_bank      (in_mask_bank),
       .in_swap_pending   (in_swap_pending),
-      .in_swap_done      (in_swap_done),
       .in_swap_valid     (in_swap_valid),
       .in_swap_index     (in_swap_index),
       .in_ch_valid       (in_ch_valid),
@@ -284,9 +281,9 @@ module mfb_fdmt #(
       .tree_row_value    (tree_row_value),
       .tree_row_first    (tree_row_first),
       .tree_row_last     (tree_row_last),
-      .tree_row_beam     (tree_spec_beam),
-      .tree_row_index    (tree_spec_index),
-      .tree_row_restart  (tree_spec_restart),
+      .tree_spec_beam    (tree_spec_beam),
+      .tree_spec_index   (tree_spec_index),
+      .tree_spec_restart (tree_spec_restart),
       .m_axi_awid        (m_axi_awid),
       .m_axi_awaddr      (m_axi_awaddr),
       .m_axi_awlen       (m_axi_awlen),
@@ -337,6 +334,8 @@ module mfb_fdmt #(
       .in_new_beam          (in_new_beam),
       .in_new_index         (in_new_index),
       .in_new_restart       (in_new_restart),
+      .in_swap_valid        (in_swap_valid),
+      .in_swap_index        (in_swap_index),
       .turn_wt_valid        (turn_wt_valid),
       .turn_wt_beam         (turn_wt_beam),
       .turn_wt_index        (turn_wt_index),
@@ -372,6 +371,7 @@ module mfb_fdmt #(
       .sum_restart          (sum_restart),
       .sum_cnt_sets         (sum_cnt_sets),
       .sum_cnt_drop_restart (sum_cnt_drop_restart),
+      .sum_cnt_drop_swap    (sum_cnt_drop_swap),
       .sum_cnt_drop_overtake(sum_cnt_drop_overtake),
       .sum_cnt_drop_error   (sum_cnt_drop_error),
       .sum_cnt_drop_disable (sum_cnt_drop_disable),

@@ -377,7 +377,7 @@ module mfb_fdmt_sum_fetch #(
   wire [4:0] burst_beats = burst_short ? ar_left[4:0] : line_left;
   wire ar_free = !m_axi_arvalid || m_axi_arready;
   wire track_room = track_count != TRACK_FULL;
-  wire burst_go = ar_active && ar_free && track_room;
+  wire burst_go = ar_active && ar_free && track_room && !fetch_stop;
   wire burst_last = {{(CW > 5 ? CW - 5 : 0) {1'b0}}, burst_beats} == ar_left;
   wire [OFFSET_ADDR_W-1:0] burst_offset = {ar_row, ar_pos, 4'd0};
   wire [FDMT_AXI_ADDR_W-1:0] burst_address = {
@@ -404,6 +404,8 @@ module mfb_fdmt_sum_fetch #(
         ar_left <= window_beats;
         ar_cache <= {AW{1'b0}};
         ar_buf <= walk_buf;
+      end else if (fetch_stop) begin
+        ar_active <= 1'b0;
       end else if (burst_go) begin
         ar_active <= !burst_last;
         ar_pos <= ar_pos + {{(POS_W - 5) {1'b0}}, burst_beats};
@@ -473,11 +475,20 @@ module mfb_fdmt_sum_fetch #(
   assign cache_addr  = track_cache[track_rd] + r_offset;
   assign cache_wdata = m_axi_rdata;
 
+  // Read errors count once per burst
+  reg burst_error;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      burst_error <= 1'b0;
       fetch_cnt_rerr <= 1'b0;
     end else begin
-      fetch_cnt_rerr <= r_go && m_axi_rresp[1];
+      if (track_pop) begin
+        burst_error <= 1'b0;
+      end else if (r_go && m_axi_rresp[1]) begin
+        burst_error <= 1'b1;
+      end
+      fetch_cnt_rerr <= track_pop && (burst_error || m_axi_rresp[1]);
     end
   end
 

@@ -68,3 +68,63 @@ $(BUILD)/fdmt_system/files.f: rtl/mfb_fdmt_small.f rtl/mfb_small.f
 	@echo dv/fdmt/tb/fdmt_system_tb.v >> $@
 
 sim-fdmt_system.test_pulses_through_the_bank: $(BUILD)/fdmt_system/files.f
+
+TESTS += fdmt_regs
+fdmt_regs_TOP      := mfb_fdmt
+fdmt_regs_MODULE   := test_fdmt_regs
+fdmt_regs_DIR      := dv/fdmt/tb
+fdmt_regs_BUILD    := small
+fdmt_regs_FILELIST := rtl/mfb_fdmt_small.f
+fdmt_regs_SVA      := dv/sva/fdmt_sva.f
+fdmt_regs_SRCS     :=
+fdmt_regs_VERILATOR := 1
+fdmt_regs_VERILATOR_CASES := test_access_rules test_plan_window
+fdmt_regs_SPLIT    := 1
+
+TESTS += fdmt_swap
+fdmt_swap_TOP      := mfb_fdmt
+fdmt_swap_MODULE   := test_fdmt_swap
+fdmt_swap_DIR      := dv/fdmt/tb
+fdmt_swap_BUILD    := small
+fdmt_swap_FILELIST := rtl/mfb_fdmt_small.f
+fdmt_swap_SVA      := dv/sva/fdmt_sva.f
+fdmt_swap_SRCS     :=
+fdmt_swap_VERILATOR := 1
+fdmt_swap_VERILATOR_CASES := test_mask_write_while_pending
+fdmt_swap_SPLIT    := 1
+
+TESTS += fdmt_disable
+fdmt_disable_TOP      := mfb_fdmt
+fdmt_disable_MODULE   := test_fdmt_disable
+fdmt_disable_DIR      := dv/fdmt/tb
+fdmt_disable_BUILD    := small
+fdmt_disable_FILELIST := rtl/mfb_fdmt_small.f
+fdmt_disable_SVA      := dv/sva/fdmt_sva.f
+fdmt_disable_SRCS     :=
+fdmt_disable_VERILATOR := 1
+fdmt_disable_VERILATOR_CASES := test_disable_bank_stalled
+fdmt_disable_SPLIT    := 1
+
+TESTS += fdmt_errors
+fdmt_errors_TOP      := mfb_fdmt
+fdmt_errors_MODULE   := test_fdmt_errors
+fdmt_errors_DIR      := dv/fdmt/tb
+fdmt_errors_BUILD    := small
+fdmt_errors_FILELIST := rtl/mfb_fdmt_small.f
+fdmt_errors_SVA      := dv/sva/fdmt_sva.f
+fdmt_errors_SRCS     :=
+fdmt_errors_VERILATOR := 1
+fdmt_errors_VERILATOR_CASES := test_write_error test_read_error
+fdmt_errors_SPLIT    := 1
+
+TESTS += fdmt_reset
+fdmt_reset_TOP      := mfb_fdmt
+fdmt_reset_MODULE   := test_fdmt_reset
+fdmt_reset_DIR      := dv/fdmt/tb
+fdmt_reset_BUILD    := small
+fdmt_reset_FILELIST := rtl/mfb_fdmt_small.f
+fdmt_reset_SVA      := dv/sva/fdmt_sva.f
+fdmt_reset_SRCS     :=
+fdmt_reset_VERILATOR := 1
+fdmt_reset_VERILATOR_CASES := test_reset_under_traffic
+fdmt_reset_SPLIT    := 1
