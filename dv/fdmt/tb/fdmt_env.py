@@ -210,6 +210,9 @@ class Memory:
         self.aw_ready = 1.0
         self.w_ready = 1.0
         self.ar_ready = 1.0
+        # A fetch that the ring guard later finds overtaken may read a beat whose newer write is still out, so a test
+        # that overtakes the ring turns this check off and leaves it to the output comparison
+        self.check_reads = True
         self.write_error = None  # (ordinal, address, strobe) -> resp
         self.read_error = None  # (ordinal, address, beats) -> resp
         self.words = {}
@@ -292,7 +295,7 @@ class Memory:
             length = int(dut.m_axi_arlen.value)
             self.check_burst("read", address, length, int(dut.m_axi_arsize.value), int(dut.m_axi_arburst.value),
                              int(dut.m_axi_arid.value))
-            for beat in range(length + 1):
+            for beat in range(length + 1 if self.check_reads else 0):
                 self.check(not self.unanswered.get(address + BEAT_BYTES * beat),
                            f"read of {address + BEAT_BYTES * beat:#x} before the response of its write")
             resp = self.read_error(self.read_ordinal, address, length + 1) if self.read_error else 0

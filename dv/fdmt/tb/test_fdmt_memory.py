@@ -15,6 +15,7 @@ async def test_ring_overtaken(dut):
     await bench.configure(top=2 * build.channels, beams=1)
     count = 7 * build.block
     spectra = Spectra(build, 31, count + 8)
+    bench.memory.check_reads = False
     bench.sink.hold = True
     bench.send_indices(0, 4 * build.block, spectra)
     await bench.wait_until(bench.source.idle, 10_000_000, "the stalled part of the input going in")
