@@ -37,6 +37,17 @@ async def test_large_short_run(dut):
                  f"takes at most {per_spectrum} clocks a spectrum at this plan against a share of {SHARE_CLOCKS}")
     if per_spectrum > SHARE_CLOCKS:
         bench.miss(f"stage 1 needs {per_spectrum} clocks a spectrum, above the {SHARE_CLOCKS}-clock share")
+    if bench.model.counters["CNT_OVERFLOW"] or bench.source.not_ready:
+        bench.miss("input lost at the absorbed interval")
+
+    # the same bound at full size, from the plan with every trial at the widest band
+    full_plan = make_plan(build.channels, build.trials, build.levels, build.block, WORST_TOP)
+    full_spectrum = full_plan.totals[0] + 64
+    bench.figure(f"at full size (F {WORST_TOP}, {build.trials} trials, {build.beams} beams): stage 1 bound "
+                 f"{full_spectrum} clocks a spectrum against a share of {SHARE_CLOCKS}, index sets absorbed every "
+                 f"{build.beams * full_spectrum} clocks against one sample interval of {SAMPLE_CLOCKS}")
+    if full_spectrum > SHARE_CLOCKS:
+        bench.miss(f"stage 1 bound {full_spectrum} clocks above the {SHARE_CLOCKS}-clock share at full size")
 
     # memory port in steady state: a row beat a tile on W, each row's window once a block on R
     measured_writes = bench.memory.write_beats / count
@@ -44,7 +55,6 @@ async def test_large_short_run(dut):
     bench.figure(f"memory port in this run: {bench.memory.write_beats} write and {bench.memory.read_beats} read "
                  f"beats in {clocks} clocks, {measured_writes:.1f} write beats a spectrum against "
                  f"{planned_writes:.1f} planned")
-    full_plan = make_plan(build.channels, build.trials, build.levels, build.block, WORST_TOP)
     writes = full_plan.totals[build.levels] / 8 * build.beams
     reads = sum(full_plan.windows.values()) / build.block * build.beams
     share = (writes + reads) / SAMPLE_CLOCKS
