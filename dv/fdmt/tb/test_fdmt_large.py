@@ -67,4 +67,4 @@ async def test_large_short_run(dut):
         bench.miss(f"{measured_writes:.1f} write beats a spectrum against {planned_writes:.1f} planned")
     if bench.source.not_ready:
         bench.miss(f"tready low on {bench.source.not_ready} beats")
-    bench.report("large build, short run")
+    bench.report("short run")
