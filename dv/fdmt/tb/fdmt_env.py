@@ -560,10 +560,16 @@ class FdmtBench:
         return await self.write("CTRL", value, expect=expect)
 
     # input
-    def send(self, beam, index, values, restart=False):
+    def send(self, beam, index, values, restart=False, overflow=False):
+        """Queue a spectrum. With overflow the test has arranged that the input FIFO has no room for it."""
         beats = spectrum_beats(beam, index, values, restart)
         self.source.queue.extend(beats)
-        for beat in beats:
+        if overflow:
+            self.model.overflow(beam, index)
+            beats_to_model = beats[1:]
+        else:
+            beats_to_model = beats
+        for beat in beats_to_model:
             self.model.beat(*beat)
         self.beats_queued += len(beats)
         self.sent_spectra[(beam, index)] = self.beats_queued

@@ -58,3 +58,30 @@ async def test_restart_to_lower_index(dut):
     block = 256
     bench = await two_runs(dut, 23, 2 * block + 40, 100, 3 * block, drain_between=True)
     bench.report("restart to a lower index")
+
+
+@cocotb.test()
+async def test_input_overflow(dut):
+    """Three spectra of one beam back to back, where the input FIFO holds two, so the third is lost whole and the
+    beam restarts at the next one. Stage 1 reads a channel a clock, so the first spectrum cannot have left the
+    FIFO 18 clocks after its header."""
+    bench = FdmtBench(dut, seed=24)
+    build = await bench.start()
+    await bench.configure(top=5 * build.channels + 3, beams=1)
+    spectra = Spectra(build, 24, 4 * build.block)
+    burst = build.block + 44
+    bench.send_indices(0, burst, spectra)
+    bench.idle_clocks(2 * bench.interval())
+    for index in range(burst, burst + build.beams + 1):
+        bench.send(0, index, spectra(0, index), overflow=index == burst + build.beams)
+    bench.idle_clocks(4 * bench.interval())
+    bench.send_indices(burst + build.beams + 1, 3 * build.block, spectra)
+    await bench.drain()
+    bench.compare()
+    await bench.check_counters()
+    counters = bench.model.counters
+    bench.figure(f"block sets sent {len(bench.observed_sets())}, CNT_OVERFLOW {counters['CNT_OVERFLOW']}, "
+                 f"CNT_RESTART {counters['CNT_RESTART']}, CNT_DROP_RESTART {counters['CNT_DROP_RESTART']}")
+    if counters["CNT_OVERFLOW"] != 1:
+        bench.miss("the model does not count one overflow")
+    bench.report("input overflow")
