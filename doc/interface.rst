@@ -276,8 +276,35 @@ has no class 2. A class-1 estimate sits at an edge of its level's grid, and the 
 the same raw-sample tau appears on the neighbouring level inside the grid.
 
 The candidate carries its level L, its offset (n's position in the confirming block, which is -1 when the peak was
-confirmed by the next block), the fraction, k*, ``S[n]`` as its S/N, ``gd[k*]`` from n's own bank, ``st`` and
-``tau8``. ``CNT_CAND`` counts every candidate.
+confirmed by the next block), the fraction, k*, ``S[n]`` as its S/N, ``gd[k*]`` from n's own bank, ``st``, ``tau8``
+and its saturation flag. ``CNT_CAND`` counts every candidate.
+
+Saturation
+~~~~~~~~~~
+
+The normalized samples are the only values of the datapath that saturate. Level sums and vertex values are exact, and
+a filter output cannot reach its 20-bit limit, because with every input within 128 of zero a unit-energy template of
+32 taps gives at most ``128 * sqrt(32)``, about 724. A normalized sample is saturated when it equals -32,768 or
+32,767, the rails of ``sat_16``. The window of level sample t is the ``taps`` normalized samples ``x[t - taps + 1]``
+to ``x[t]`` of its run, history included, and ``W[t]`` is set when its window holds a saturated sample. A cleared
+history holds none. A peak at n is saturated when ``W[n-1]``, ``W[n]`` or ``W[n+1]`` is set, which covers every
+input of its S/N, time fraction, vertex values and tau estimate.
+
+A bright pulse saturates first on the level above its own, where two of its bins are summed. The table gives, for a
+noise-free pulse matched to template k, the lowest S/N at its own level over the sub-sample arrival phase at which a
+normalized sample reaches a rail, on its own level and on any level. A pulse at the deepest level has no level above
+it, so its own figure applies. Noise moves each edge by a few units of S/N. Below an S/N of 128 no template
+saturates, so the bank is linear there and every target holds below that edge.
+
+====== ======================= ================= =================
+build  template k              own level         any level
+====== ======================= ================= =================
+both   0, 1                    131, 141          128, 129
+large  2, 3 (tau 1)            152, 164          135, 138
+large  4, 5 (tau 2)            178, 189          137, 137
+large  6, 7 (tau 4)            221, 230          142, 141
+small  2, 3 (tau 2)            178, 189          137, 137
+====== ======================= ================= =================
 
 Time of arrival
 ---------------
@@ -338,6 +365,10 @@ entry takes its candidate's. A join or merge keeps the best of the merged entrie
 a higher class wins, then a higher S/N, then a lower ``tau8`` (signed), then a lower tau state, then a lower level.
 Holders equal in all five are identical. A carried entry keeps its holder, and the candidate record reports the
 holder's level, tau state and ``tau8``, while every other field comes from the best member.
+
+Every entry also keeps a saturation flag. A new entry takes its candidate's, a join or merge takes the OR of the
+merged entries' flags and the candidate's, and a carried entry keeps its flag. The record's flag is therefore set
+when any member of the cluster was saturated.
 
 The holder exists because the best member by S/N often sits one level finer than the pulse's own, where a wider
 pulse gains from finer bins, and there the pulse's tau can be twice the largest tau of the bank. The same tau sits
@@ -474,6 +505,7 @@ word   bits    field
 1      57      carried: the cluster was carried from the previous block set
 1      58      forced: the cluster was closed early
 1      61:59   level of the tau holder
+1      62      saturated: some member of the cluster was saturated (see Saturation)
 2      15:0    member count
 2      25:16   lowest member trial
 2      35:26   highest member trial
@@ -669,8 +701,9 @@ its predecessor in the same run and beat the detection threshold of its own bloc
 the latest sample's winning template and that template's group delay from its own bank. The next 20 bits hold the
 S/N of the level's last peak with an unscattered tau template (see Tau) and the next 5 bits the number of level
 samples from that peak to the latest sample, saturating at 31, which stands for no such peak and then comes with an
-S/N of 0. The rest is zero. The look-back therefore takes ``2Y + 39`` bits, and ``pb = ceil((2Y + 39) / 128)``, which
-is 3 beats in the large build and 2 in the small one.
+S/N of 0. The next 2 bits hold ``W`` (see Saturation) of the previous and the latest sample, in that order. The rest
+is zero. The look-back therefore takes ``2Y + 41`` bits, and ``pb = ceil((2Y + 41) / 128)``, which is 3 beats in the
+large build and 2 in the small one.
 
 The check word is the CRC-32/MPEG-2 of the record's first 1,008 bytes (beats 0 to 62) in address order, so byte b
 of beat n is bits ``[8b+7:8b]`` of the beat. It uses the polynomial 0x04C11DB7, starts from 0xFFFFFFFF, feeds every
