@@ -31,6 +31,7 @@ class Member:
     tau8: int
     gap: bool
     tau_class: int = 0
+    saturated: bool = False
 
     @property
     def tau(self):
@@ -77,12 +78,14 @@ class Cluster:
     carried: bool = False
     incomplete: bool = False
     forced: bool = False
+    saturated: bool = False
 
     @classmethod
     def open(cls, member):
         return cls(best=member, tau=member.tau, count=1, trial_lo=member.trial, trial_hi=member.trial,
                    level_lo=member.level, level_hi=member.level, time_lo=member.time,
-                   time_hi=member.time, extents={member.trial: (member.time, member.time)})
+                   time_hi=member.time, extents={member.trial: (member.time, member.time)},
+                   saturated=member.saturated)
 
     @property
     def last_trial(self):
@@ -142,6 +145,7 @@ def combine(clusters, member):
     target.recorded = [entry for cluster in clusters for entry in cluster.recorded]
     target.carried = any(cluster.carried for cluster in clusters)
     target.incomplete = any(cluster.incomplete for cluster in clusters)
+    target.saturated = member.saturated or any(cluster.saturated for cluster in clusters)
     return target
 
 

@@ -135,6 +135,14 @@ def filter_level(normalized, history, coefficients):
     return outputs, extended[len(extended) - len(history):].copy()
 
 
+def saturated_windows(normalized, history):
+    """Per output sample, whether any normalized sample in its filter window sits at a rail of the clamp."""
+    extended = np.concatenate([history, normalized]).astype(np.int64)
+    rails = np.concatenate([[0], np.cumsum((extended == NORM_MIN) | (extended == NORM_MAX))])
+    taps = len(history) + 1
+    return (rails[taps:] - rails[:len(normalized)]) > 0
+
+
 # Peak detector
 
 SHADOW_NONE = 31
@@ -147,6 +155,7 @@ class LevelLookback:
     pending_gd: int = 0
     shadow_snr: int = 0        # S/N of the level's last unscattered peak
     shadow_age: int = SHADOW_NONE   # level samples from that peak to the block's last sample
+    tail_saturated: object = None   # saturated windows of the previous block's last two samples
 
 
 @dataclass
@@ -160,6 +169,7 @@ class Peak:
     tau_state: int
     tau8: int
     slot: int
+    saturated: bool = False
 
 
 def rounded_ratio(numerator, denominator, scale):
@@ -214,13 +224,16 @@ def tau_class(build, level, state):
     return 2 if bounded_below and bounded_above else 1
 
 
-def find_peaks(build, level, outputs, lookback, continues, seed, threshold, gd, slots):
+def find_peaks(build, level, outputs, lookback, continues, seed, threshold, gd, slots, saturated=None):
     """Peaks confirmed in this block at one level, and the look-back left for the next block.
 
     outputs is [templates, n] for the block. continues is true when the previous block's samples
-    belong to the same run. gd is the block's group delay per template.
+    belong to the same run. gd is the block's group delay per template. saturated marks the
+    samples whose filter window holds a clamped normalized sample (none when not given).
     """
     length = outputs.shape[1]
+    if saturated is None:
+        saturated = np.zeros(length, dtype=bool)
     peaks = []
     window = build.taps // 2
 
@@ -232,8 +245,13 @@ def find_peaks(build, level, outputs, lookback, continues, seed, threshold, gd, 
     if not seed:
         if continues and lookback.tail is not None:
             sequence = np.concatenate([lookback.tail, outputs], axis=1)
+            tail_saturated = lookback.tail_saturated
+            if tail_saturated is None:
+                tail_saturated = np.zeros(2, dtype=bool)
+            rails = np.concatenate([tail_saturated, saturated])
         else:
             sequence = outputs
+            rails = saturated
         lead = sequence.shape[1] - length
         selected = sequence.max(axis=0)
         winner = sequence.argmax(axis=0)
@@ -263,7 +281,8 @@ def find_peaks(build, level, outputs, lookback, continues, seed, threshold, gd, 
                 # The scattered templates' second maximum after a brighter unscattered peak
                 state, tau8 = 0, 0
             peaks.append(Peak(level=level, offset=sample, frac=frac, template=template, snr=int(value),
-                              gd=int(delay), tau_state=state, tau8=tau8, slot=slots[(level, sample + 1)]))
+                              gd=int(delay), tau_state=state, tau8=tau8, slot=slots[(level, sample + 1)],
+                              saturated=bool(rails[position - 1:position + 2].any())))
 
     last = outputs[:, length - 1]
     best = int(last.max())
@@ -271,7 +290,8 @@ def find_peaks(build, level, outputs, lookback, continues, seed, threshold, gd, 
     after = LevelLookback(tail=outputs[:, length - 2:].copy(),
                           pending_above=(not seed) and best > threshold,
                           pending_gd=int(gd[int(last.argmax())]),
-                          shadow_snr=shadow_snr if age < SHADOW_NONE else 0, shadow_age=age)
+                          shadow_snr=shadow_snr if age < SHADOW_NONE else 0, shadow_age=age,
+                          tail_saturated=np.asarray(saturated[length - 2:], dtype=bool).copy())
     return peaks, after
 
 

@@ -9,7 +9,7 @@ from . import registers as reg
 from .cluster import ClusterTable, Member, signed32, top_k, MASK32
 from .coincidence import ArrivingList, CoincidenceStage, popcount
 from .datapath import (LevelLookback, Stats, decimate, effective_coefficients, filter_level, find_peaks, tau_class,
-                       scale_level, slot_index, to_signed, toa_of, update_stats)
+                       saturated_windows, scale_level, slot_index, to_signed, toa_of, update_stats)
 from .records import (CANDIDATE_FIELDS, HEADER_FIELDS, decode_candidate, decode_header, encode_candidate,
                       encode_header, replace, trigger_beats)
 
@@ -655,9 +655,11 @@ class MfbModel:
             normalized = scale_level(values[level], pads[level], stats, seed)
             context.stats[level] = update_stats(values[level], stats, seed, short, thresholds["CLIPK"],
                                                 thresholds["SHIFT"], thresholds["FLOOR"])
+            saturated = saturated_windows(normalized, context.history[level])
             outputs, context.history[level] = filter_level(normalized, context.history[level], coefficients)
             found, context.lookback[level] = find_peaks(build, level, outputs, context.lookback[level],
-                                                        continues, seed, detect, group_delays, self.slots)
+                                                        continues, seed, detect, group_delays, self.slots,
+                                                        saturated)
             peaks.extend(found)
             if self.trace is not None:
                 trace["stats"].append(stats)
@@ -672,7 +674,7 @@ class MfbModel:
             member = Member(beam=block.beam, trial=block.trial, level=peak.level, template=peak.template,
                             snr=peak.snr, toa=toa_of(block.index, peak.level, peak.offset, peak.frac, peak.gd),
                             tau_state=peak.tau_state, tau8=peak.tau8, gap=verdict == GAP,
-                            tau_class=tau_class(build, peak.level, peak.tau_state))
+                            tau_class=tau_class(build, peak.level, peak.tau_state), saturated=peak.saturated)
             members.append((peak, member))
             self._count("CNT_CAND")
             self.table.insert(member, link, self._within_reach(member.time))

@@ -40,6 +40,7 @@ CANDIDATE_FIELDS = (
     ("carried", 121, 1, False),
     ("forced", 122, 1, False),
     ("tau_level", 123, 3, False),
+    ("saturated", 126, 1, False),
     ("members", 128, 16, False),
     ("trial_lo", 144, 10, False),
     ("trial_hi", 154, 10, False),
@@ -149,7 +150,7 @@ def encode_candidate(cluster):
     return candidate_record(
         toa=best.toa, snr=best.snr, level=best.level, template=best.template, tau_state=cluster.tau.tau_state,
         tau8=cluster.tau.tau8, trial=best.trial, beam=best.beam, gap=best.gap, carried=cluster.carried,
-        forced=cluster.forced, tau_level=cluster.tau.level, members=cluster.count, trial_lo=cluster.trial_lo,
+        forced=cluster.forced, tau_level=cluster.tau.level, saturated=cluster.saturated, members=cluster.count, trial_lo=cluster.trial_lo,
         trial_hi=cluster.trial_hi, level_lo=cluster.level_lo, level_hi=cluster.level_hi,
         span=(cluster.time_hi - cluster.time_lo) & MASK32)
 
