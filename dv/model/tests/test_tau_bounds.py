@@ -1,0 +1,42 @@
+"""How far any tau estimator built on this bank can go: the ideal filter and a fit to the bank's outputs, per S/N band."""
+
+import os
+
+import numpy as np
+import pytest
+
+from mfb_model import Build, make_templates
+
+from tau_float import BANDS, FloatBank, band_name, stratified, study
+
+TARGET = 0.90
+# Every level, width, tau state and phase once per round and band in CI, more rounds behind the variable
+ROUNDS = int(os.environ.get("MFB_TAU_ROUNDS", "1"))
+
+
+@pytest.mark.parametrize("build", [Build.large(), Build.small()], ids=lambda build: build.name)
+def test_tau_bounds(build, capsys):
+    templates = make_templates(build)
+    bank = FloatBank(build, templates.shapes, templates.gd)
+    rng = np.random.default_rng(17)
+    rounds = ROUNDS * (1 if build.large_build else 3)
+    rows = []
+    for band in BANDS:
+        pulses = stratified(build, rng, band, rounds)
+        results = study(build, bank, pulses, rng)
+        scattered = [result for result, item in zip(results, pulses) if item["state"]]
+        unscattered = [result for result, item in zip(results, pulses) if not item["state"]]
+        rows.append((band, len(scattered), np.sum(scattered, axis=0), len(unscattered), np.sum(unscattered, axis=0)))
+
+    with capsys.disabled():
+        print(f"\n{build.name} build, float bounds on the tau choice (target 90% of scattered pulses)")
+        print(f"  {'S/N':>8} {'scattered':>9} {'ideal':>15} {'bank fit':>15} {'unscattered':>11} {'ideal':>15} "
+              f"{'bank fit':>15}")
+        for band, count, (ideal, fit), plain, (plain_ideal, plain_fit) in rows:
+            print(f"  {band_name(band):>8} {count:9d} {ideal:5d} ({ideal / count:6.1%}) {fit:5d} ({fit / count:6.1%}) "
+                  f"{plain:11d} {plain_ideal:5d} ({plain_ideal / plain:6.1%}) {plain_fit:5d} "
+                  f"({plain_fit / plain:6.1%})")
+
+    for band, count, (ideal, fit), _, _ in rows:
+        assert count >= 64 * ROUNDS, band
+        assert ideal >= TARGET * count, f"the ideal filter chooses the injected tau for {ideal} of {count} at {band}"
