@@ -97,6 +97,18 @@ class FloatBank:
                 values.append(np.convolve(segment, shape)[:len(segment)][-7:])
         return np.concatenate(values)
 
+    def model_features(self, outputs, arrival):
+        """The same outputs taken from the model's fixed-point filter, outputs[level] over the whole run."""
+        build = self.build
+        values = []
+        for level in range(build.levels):
+            scale = 1 << level
+            centre = (arrival - (scale - 1) / 2.0) / scale
+            for template in range(build.templates):
+                low = int(np.floor(centre + self.gd[template])) - 3
+                values.append(outputs[level][template, low:low + 7] / 256.0)
+        return np.concatenate(values)
+
     def _predicted_features(self):
         build = self.build
         predicted = []
@@ -109,9 +121,8 @@ class FloatBank:
         predicted = np.array(predicted)
         return predicted / np.linalg.norm(predicted, axis=1, keepdims=True)
 
-    def fit_choice(self, data, arrival):
-        """Raw tau of the hypothesis whose predicted response vector fits the bank's outputs best."""
-        observed = self.features(data, arrival)
+    def fit_choice(self, observed):
+        """Raw tau of the hypothesis whose predicted response vector fits the observed outputs best."""
         score = self._predicted @ observed
         level, _, state = self.hypotheses[int(np.argmax(score)) // FIT_PHASES]
         return raw_tau(self.build, level, state)
@@ -125,12 +136,16 @@ class FloatBank:
         return clean + rng.normal(0.0, 1.0, self.window), arrival
 
 
-def study(build, bank, pulses, rng):
-    """(ideal right, fit right) per pulse."""
+def ideal_study(build, bank, pulses, rng):
+    """Whether the ideal filter chooses the injected tau, per pulse, on float input of its own."""
     results = []
     for item in pulses:
         data, arrival = bank.sample(item, rng)
-        truth = raw_tau(build, item["level"], item["state"])
-        results.append((bank.ideal_choice(data, arrival, item["level"]) == truth,
-                        bank.fit_choice(data, arrival) == truth))
+        results.append(bank.ideal_choice(data, arrival, item["level"]) == raw_tau(build, item["level"], item["state"]))
     return results
+
+
+def model_fit(build, bank, pulses):
+    """Whether the fit to the model's own filter outputs chooses the injected tau, per traced pulse."""
+    return [bank.fit_choice(bank.model_features(item["outputs"], item["arrival"]))
+            == raw_tau(build, item["level"], item["state"]) for item in pulses]

@@ -1,4 +1,4 @@
-"""How far any tau estimator built on this bank can go: the ideal filter and a fit to the bank's outputs, per S/N band."""
+"""How far any tau estimator on this bank can go: the ideal filter and a fit to the bank's outputs, per S/N band."""
 
 import os
 
@@ -7,7 +7,8 @@ import pytest
 
 from mfb_model import Build, make_templates
 
-from tau_float import BANDS, FloatBank, band_name, stratified, study
+from tau_float import BANDS, FloatBank, band_name, ideal_study, model_fit, stratified
+from test_tau_study import reported
 
 TARGET = 0.90
 # Every level, width, tau state and phase once per round and band in CI, more rounds behind the variable
@@ -23,13 +24,16 @@ def test_tau_bounds(build, capsys):
     rows = []
     for band in BANDS:
         pulses = stratified(build, rng, band, rounds)
-        results = study(build, bank, pulses, rng)
+        ideal = ideal_study(build, bank, pulses, rng)
+        fit = model_fit(build, bank, reported(build, pulses, 31 + len(rows), trace=True))
+        results = list(zip(ideal, fit))
         scattered = [result for result, item in zip(results, pulses) if item["state"]]
         unscattered = [result for result, item in zip(results, pulses) if not item["state"]]
         rows.append((band, len(scattered), np.sum(scattered, axis=0), len(unscattered), np.sum(unscattered, axis=0)))
 
     with capsys.disabled():
-        print(f"\n{build.name} build, float bounds on the tau choice (target 90% of scattered pulses)")
+        print(f"\n{build.name} build, bounds on the tau choice: the ideal float filter, and a float fit to the "
+              "model's filter outputs (target 90% of scattered pulses)")
         print(f"  {'S/N':>8} {'scattered':>9} {'ideal':>15} {'bank fit':>15} {'unscattered':>11} {'ideal':>15} "
               f"{'bank fit':>15}")
         for band, count, (ideal, fit), plain, (plain_ideal, plain_fit) in rows:
