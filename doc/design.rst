@@ -262,6 +262,74 @@ The shadow record of each level (the S/N of its last unscattered peak and the di
 of every peak, so it is kept in a second ``mfb_level_bank`` and updated at the end of that pipeline, in slot order.
 The bank therefore retires as the series' last slot leaves ``mfb_peak``, not one clock after it enters.
 
+Saturation flag
+~~~~~~~~~~~~~~~
+
+The normalizer's clamp at 128 sigma is the only saturation in the datapath, so the flag starts in ``mfb_fir``. For
+every slot it ORs a rail compare (``16'h7FFF`` or ``16'h8000``) over the slot's filter window, which is the delay line
+of its level and bank plus the new sample, and the bit travels with the template outputs through ``mfb_sel``. The
+peak look-back keeps the bit of its two samples beside their outputs, two more bits in the context record, and a peak
+ORs the bits of n - 1, n and n + 1. The clustering ORs the flags of every member into its entry. We compare against
+the rails rather than carry a clamp bit because the delay line is restored from the context record, which holds only
+the 16-bit samples.
+
+Tau estimate and its limits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Before changing the estimator we measured how far any estimator on this bank can go (``test_tau_bounds``), on pulses
+at every level, width, tau state (none included) and sub-sample phase. The ideal choice runs a float matched filter
+for every grid hypothesis (width and raw-sample tau) at raw resolution and four raw phases on float input, searches
+the arrival within one level sample of the truth, and takes the largest output. The bank fit sees only the model's
+own fixed-point filter outputs, seven samples of every template on every level around the lag at which that template
+should peak, and picks the hypothesis (level, width and tau state, at eight phases) whose predicted output vector has
+the largest normalized correlation with them. Both know where the pulse is, so they bound what the bank's outputs
+allow. One round of pulses per band (144 scattered pulses in the large build and 96 in the small one) gave:
+
+========= ============ ============ ============ ============
+S/N       large, ideal large, fit   small, ideal small, fit
+========= ============ ============ ============ ============
+15-20     97.2%        90.3%        100%         89.6%
+20-30     99.3%        95.8%        100%         94.8%
+30-50     100%         96.5%        100%         95.8%
+50-128    100%         97.9%        100%         95.8%
+above 128 100%         94.4%        100%         94.8%
+========= ============ ============ ============ ============
+
+The bank fit also reports every unscattered pulse as unscattered. The information is therefore in the outputs, but in
+a form that the hardware does not keep. It lies in the shape of each template's response over several samples at a
+known lag from the arrival. The unscattered and the scattered templates peak 13 level samples apart in the large build
+(5 in the small one), so a peak sees each group near its maximum only in its own member, and every member holds just
+three samples of each template. Scoring the same fit with one sample per template and level, at each group's own
+peak, dropped it to 54 to 68% in both builds, because S/N compared across levels favours the finer level, whose bins
+lose less of the pulse, and carries each level's own normalization error.
+
+We tried two estimators that fit the hardware. Both were scored offline, in float, on the members that the model's
+clusters collected for one round (the ladder) or two rounds (the fit) of pulses per band, and the scripts are not
+kept in the tree. The holder's row is ``test_tau_study`` with one round per band. Each cell gives the share of
+scattered pulses reported with the injected raw tau in the four bands from S/N 15 to 128, then the share of
+unscattered pulses reported unscattered.
+
+================================= ============================== ==============================
+estimator                         large                          small
+================================= ============================== ==============================
+tau holder (as specified)         89.6 to 94.4%, 10 to 13%       65.6 to 76.0%, 30 to 33%
+raw-tau ladder with gains         70 to 81%, 27 to 35%           50 to 60%, 52 to 63%
+per-member response fit           77 to 91%, 44 to 90%           69 to 96%, 78 to 97%
+================================= ============================== ==============================
+
+The ladder keeps, for every raw-sample tau, the largest vertex value of any member and template with that tau, after
+a per-template gain that removes the template's mean phase loss on its own pulse, and the largest rung wins. A finer
+level sees the pulse wider than both of its widths and credits the extra width to a longer tail, usually with a
+larger vertex value than the pulse's own level, and a per-level gain only moves the errors between scattered and
+unscattered pulses. The per-member fit scores the three samples of every template at each member's peak against the
+same samples of noise-free pulses at the member's own level (from the specification's templates), by normalized
+correlation, and the member that fits best gives the tau. It removes most of the unscattered bias and does well in
+the small build at high S/N, but three samples separate neighbouring taus too weakly at low S/N, and it needs about
+3,000 multiplies per candidate in the large build. It beats the holder in the small build from S/N 20 up but not in
+the large build, and both attempts miss the target at S/N 15 to 20 in both builds, so the holder stays as specified.
+With three rounds per band (``MFB_TAU_ROUNDS=3``) the holder gives 86.1% at S/N 15 to 20 in the large build, so that
+miss is real, and the misses stand in the known-issues list beside the bounds above.
+
 Time of arrival
 ~~~~~~~~~~~~~~~
 

@@ -294,7 +294,7 @@ A bright pulse saturates first on the level above its own, where two of its bins
 noise-free pulse matched to template k, the lowest S/N at its own level over the sub-sample arrival phase at which a
 normalized sample reaches a rail, on its own level and on any level. A pulse at the deepest level has no level above
 it, so its own figure applies. Noise moves each edge by a few units of S/N. Below an S/N of 128 no template
-saturates, so the bank is linear there and every target holds below that edge.
+saturates and the bank is linear, so 128 is the saturation edge below which the tau target applies.
 
 ====== ======================= ================= =================
 build  template k              own level         any level
