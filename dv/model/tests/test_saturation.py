@@ -3,7 +3,7 @@
 import numpy as np
 
 from mfb_model import Build, decode_candidate
-from mfb_model.datapath import NORM_MAX, NORM_MIN, saturated_windows
+from mfb_model.datapath import NORM_MAX, NORM_MIN, LevelLookback, find_peaks, saturated_windows, slot_index
 from mfb_model.records import decode_trigger
 
 from helpers import noise_series, push_block, started_model, to_samples, with_pulse
@@ -18,6 +18,44 @@ def test_saturated_windows():
     # A rail in the history reaches the first taps - 1 windows
     history = np.array([NORM_MIN, 5, 5], dtype=np.int64)
     assert list(saturated_windows(np.zeros(4, dtype=np.int64), history)) == [True, False, False, False]
+
+
+def peak_outputs(build, length, position):
+    """Outputs with one peak of template 0 at position."""
+    outputs = np.zeros((build.templates, length), dtype=np.int64)
+    outputs[0, position - 1:position + 2] = (3000, 5000, 3000)
+    return outputs
+
+
+def test_peak_flag_uses_three_windows_and_the_look_back():
+    build = Build.small()
+    length = build.block
+    slots = slot_index(build)
+    gd = [0] * build.templates
+
+    # Only W[n-1], W[n] and W[n+1] count
+    for marked, expected in ((39, False), (40, True), (41, True), (42, True), (43, False)):
+        saturated = np.zeros(length, dtype=bool)
+        saturated[marked] = True
+        peaks, _ = find_peaks(build, 0, peak_outputs(build, length, 41), LevelLookback(), False, False, 100, gd, slots,
+                              saturated)
+        assert [peak.saturated for peak in peaks] == [expected], marked
+
+    # A peak on the last sample is confirmed by the next block with W of its own samples from the look-back
+    saturated = np.zeros(length, dtype=bool)
+    saturated[length - 2] = True
+    outputs = peak_outputs(build, length + 1, length - 1)[:, :length]
+    peaks, lookback = find_peaks(build, 0, outputs, LevelLookback(), False, False, 100, gd, slots, saturated)
+    assert peaks == [] and list(lookback.tail_saturated) == [True, False]
+    later = np.zeros((build.templates, length), dtype=np.int64)
+    later[0, 0] = 3000
+    peaks, after = find_peaks(build, 0, later, lookback, True, False, 100, gd, slots, np.zeros(length, dtype=bool))
+    assert [(peak.offset, peak.saturated) for peak in peaks] == [(-1, True)]
+    assert list(after.tail_saturated) == [False, False]
+
+    # A restart forgets it
+    peaks, _ = find_peaks(build, 0, later, lookback, False, False, 100, gd, slots, np.zeros(length, dtype=bool))
+    assert peaks == []
 
 
 def run_pulses(build, pulses, seed):
