@@ -291,9 +291,9 @@ history holds none. A peak at n is saturated when ``W[n-1]``, ``W[n]`` or ``W[n+
 input of its S/N, time fraction, vertex values and tau estimate.
 
 A bright pulse saturates first on the level above its own, where two of its bins are summed. The table gives, for a
-noise-free pulse matched to template k, the lowest S/N at its own level over the sub-sample arrival phase at which a
-normalized sample reaches a rail, on its own level and on any level. A pulse at the deepest level has no level above
-it, so its own figure applies. Noise moves each edge by a few units of S/N. Below an S/N of 128 no template
+noise-free pulse matched to template k and its worst sub-sample arrival phase, the S/N at its own level at which a
+normalized sample first reaches a rail, on its own level and on any level. A pulse at the deepest level has no level
+above it, so its own figure applies. Noise moves each edge by a few units of S/N. Below an S/N of 128 no template
 saturates and the bank is linear, so 128 is the saturation edge below which the tau target applies.
 
 ====== ======================= ================= =================
