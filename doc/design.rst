@@ -295,13 +295,17 @@ S/N       large, ideal large, fit   small, ideal small, fit
 above 128 100%         94.4%        100%         94.8%
 ========= ============ ============ ============ ============
 
-The bank fit also reports every unscattered pulse as unscattered. The information is therefore in the outputs, but in
-a form that the hardware does not keep. It lies in the shape of each template's response over several samples at a
-known lag from the arrival. The unscattered and the scattered templates peak 13 level samples apart in the large build
-(5 in the small one), so a peak sees each group near its maximum only in its own member, and every member holds just
-three samples of each template. Scoring the same fit with one sample per template and level, at each group's own
-peak, dropped it to 54 to 68% in both builds, because S/N compared across levels favours the finer level, whose bins
-lose less of the pulse, and carries each level's own normalization error.
+The bank fit also reports every unscattered pulse as unscattered. The information is therefore in the outputs, but
+in a form that the hardware does not keep. It lies in the shape of each template's response over several samples at
+a known lag from the arrival. The unscattered and the scattered templates peak 13 level samples apart in the large
+build (5 in the small one), so a peak sees each group near its maximum only in its own member, and every member
+holds just three samples of each template. Scoring the same fit with one sample per template and level, at each
+group's own peak, dropped it to 54 to 68% in both builds, because S/N compared across levels favours the finer
+level, whose bins lose less of the pulse, and carries each level's own normalization error. Fitting each level on
+its own instead, with the seven samples and the level's own hypotheses, and keeping the level whose normalized
+correlation is highest, gave 95.8 to 100% in the large build and 87.5 to 100% in the small one (scored offline on
+the model's outputs for one round of pulses per band). That per-level form is the one a later design could build if
+the peak unit kept a longer look-back of both template groups.
 
 We tried two estimators that fit the hardware. Both were scored offline, in float, on the members that the model's
 clusters collected for one round (the ladder) or two rounds (the fit) of pulses per band, and the scripts are not
