@@ -309,14 +309,14 @@ the peak unit kept a longer look-back of both template groups.
 
 We tried two estimators that fit the hardware. Both were scored offline, in float, on the members that the model's
 clusters collected for one round (the ladder) or two rounds (the fit) of pulses per band, and the scripts are not
-kept in the tree. The holder's row is ``test_tau_study`` with one round per band. Each cell gives the share of
-scattered pulses reported with the injected raw tau in the four bands from S/N 15 to 128, then the share of
-unscattered pulses reported unscattered.
+kept in the tree. The holder's row is ``test_tau_study``, with three rounds per band (432 scattered pulses in the
+large build). Each cell gives the share of scattered pulses reported with the injected raw tau in the four bands
+from S/N 15 to 128, then the share of unscattered pulses reported unscattered.
 
 ================================= ============================== ==============================
 estimator                         large                          small
 ================================= ============================== ==============================
-tau holder (as specified)         89.6 to 94.4%, 10 to 13%       65.6 to 76.0%, 30 to 33%
+tau holder (as specified)         86.1 to 94.0%, 13 to 14%       65.6 to 76.0%, 30 to 33%
 raw-tau ladder with gains         70 to 81%, 27 to 35%           50 to 60%, 52 to 63%
 per-member response fit           77 to 91%, 44 to 90%           69 to 96%, 78 to 97%
 ================================= ============================== ==============================
@@ -331,8 +331,8 @@ correlation, and the member that fits best gives the tau. It removes most of the
 the small build at high S/N, but three samples separate neighbouring taus too weakly at low S/N, and it needs about
 3,000 multiplies per candidate in the large build. It beats the holder in the small build from S/N 20 up but not in
 the large build, and both attempts miss the target at S/N 15 to 20 in both builds, so the holder stays as specified.
-With three rounds per band (``MFB_TAU_ROUNDS=3``) the holder gives 86.1% at S/N 15 to 20 in the large build, so that
-miss is real, and the misses stand in the known-issues list beside the bounds above.
+The holder's miss at S/N 15 to 20 in the large build (86.1%) lies well outside the sample's noise, and the misses
+stand in the known-issues list beside the bounds above.
 
 Time of arrival
 ~~~~~~~~~~~~~~~

@@ -75,7 +75,8 @@ class FloatBank:
         for row, offset in enumerate(offsets):
             low = int(np.ceil(arrival - reach - offset))
             high = int(np.floor(arrival + reach - offset))
-            value = correlation[row, low:high + 1].max()
+            # The correlation is circular, so a negative lag wraps to the end
+            value = np.take(correlation[row], np.arange(low, high + 1), mode="wrap").max()
             if value > best:
                 best, choice = value, row // len(RAW_PHASES)
         level, _, state = self.hypotheses[choice]

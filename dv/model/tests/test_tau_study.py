@@ -19,7 +19,7 @@ MIN_PULSES = 48
 START = 1 << 20
 BANDS = ((15.0, 20.0), (20.0, 30.0), (30.0, 50.0), (50.0, 128.0), (128.0, 250.0))
 SATURATION_EDGE = 128.0
-# One round of every level, width, tau state and phase per band in CI (three in the small build), more behind this
+# Rounds of every level, width, tau state and phase per band are multiplied by this
 ROUNDS = int(os.environ.get("MFB_TAU_ROUNDS", "1"))
 
 
@@ -129,9 +129,10 @@ SMALL_MISSES = pytest.mark.xfail(reason="one scattered state, so no tau estimate
                                    pytest.param(Build.small(), marks=SMALL_MISSES)], ids=lambda build: build.name)
 def test_tau_study(build, capsys):
     rng = np.random.default_rng(7)
-    rounds = ROUNDS * (1 if build.large_build else 3)
     results = []
     for number, band in enumerate(BANDS):
+        # Three rounds wherever a target applies, so that a band near the line is decided, one above the edge
+        rounds = ROUNDS * (3 if band[1] <= SATURATION_EDGE or not build.large_build else 1)
         pulses = reported(build, stratified(build, rng, range(build.tau_states), band, rounds), 7 + number)
         results.append((band, pulses))
 
