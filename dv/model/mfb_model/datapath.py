@@ -229,7 +229,7 @@ def find_peaks(build, level, outputs, lookback, continues, seed, threshold, gd, 
 
     outputs is [templates, n] for the block. continues is true when the previous block's samples
     belong to the same run. gd is the block's group delay per template. saturated marks the
-    samples whose filter window holds a clamped normalized sample (none when not given).
+    samples whose filter window holds a normalized sample at a rail (none when not given).
     """
     length = outputs.shape[1]
     if saturated is None:

@@ -150,8 +150,8 @@ def encode_candidate(cluster):
     return candidate_record(
         toa=best.toa, snr=best.snr, level=best.level, template=best.template, tau_state=cluster.tau.tau_state,
         tau8=cluster.tau.tau8, trial=best.trial, beam=best.beam, gap=best.gap, carried=cluster.carried,
-        forced=cluster.forced, tau_level=cluster.tau.level, saturated=cluster.saturated, members=cluster.count, trial_lo=cluster.trial_lo,
-        trial_hi=cluster.trial_hi, level_lo=cluster.level_lo, level_hi=cluster.level_hi,
+        forced=cluster.forced, tau_level=cluster.tau.level, saturated=cluster.saturated, members=cluster.count,
+        trial_lo=cluster.trial_lo, trial_hi=cluster.trial_hi, level_lo=cluster.level_lo, level_hi=cluster.level_hi,
         span=(cluster.time_hi - cluster.time_lo) & MASK32)
 
 
