@@ -41,7 +41,7 @@ class FloatBank:
         self.hypotheses = [(level, width, state) for level in range(build.levels) for width in (0, 1)
                            for state in range(build.tau_states)]
         self._ideal_spectra = self._ideal_templates()
-        self._predicted = self._predicted_features()
+        self.predicted = self._predicted_features()
 
     # Ideal filter: every hypothesis at raw resolution and every raw phase
 
@@ -124,7 +124,7 @@ class FloatBank:
 
     def fit_choice(self, observed):
         """Raw tau of the hypothesis whose predicted response vector fits the observed outputs best."""
-        score = self._predicted @ observed
+        score = self.predicted @ observed
         level, _, state = self.hypotheses[int(np.argmax(score)) // FIT_PHASES]
         return raw_tau(self.build, level, state)
 

@@ -44,16 +44,46 @@ def place(build, pulses, rng):
     return 2 + max(cursor.values()) // build.block
 
 
-def reported(build, pulses, seed, trace=False):
+def keep_members(table):
+    """Every cluster that the table updates, each with the members it has collected so far."""
+    clusters = []
+    insert = table.insert
+
+    def inserted(member, link, reach=False):
+        linked = [entry for _, entry in table.occupied() if entry.links(member, link)]
+        members = [item for entry in linked for item in entry.members] + [member]
+        target = insert(member, link, reach)
+        target.members = members
+        clusters.append(target)
+        return target
+
+    table.insert = inserted
+    return clusters
+
+
+def member_windows(model, outputs):
+    """Level and [templates, 3] outputs around the peak of every member, by the member's identity."""
+    windows = {}
+    for entry in model.trace:
+        for peak, member in entry["peaks"]:
+            sample = ((entry["index"] - START) >> peak.level) + peak.offset
+            windows[id(member)] = (peak.level, outputs[entry["trial"]][peak.level][:, sample - 1:sample + 2])
+    return windows
+
+
+def reported(build, pulses, seed, trace=False, members=False):
     """Run the pulses through the model and attach the nearest reported cluster of each pulse's trial.
 
     With trace set, every pulse also gets the filter outputs of its trial (outputs[level] is [templates, samples]
-    over the whole run, sample 0 at the run's first raw sample).
+    over the whole run, sample 0 at the run's first raw sample). With members set, it also gets the level and
+    outputs around the peak of every member of its cluster.
     """
     rng = np.random.default_rng(seed)
     periods = place(build, pulses, rng)
     length = periods * build.block
+    trace = trace or members
     model = MfbModel(build, trace=trace)
+    clusters = keep_members(model.table) if members else None
     load_bank(model, make_templates(build))
     for name, value in (("CTRL", 0x2), ("ACTIVE", 1 | TRIALS << 16), ("RING_SIZE", 1 << 16), ("CTRL", 0x1)):
         assert model.write_reg(ADDRESS[name], value) == "OKAY", name
@@ -81,9 +111,18 @@ def reported(build, pulses, seed, trace=False):
         item["found"] = min(near, key=lambda c: abs(c["toa"] / 16.0 - truth)) if near else None
     if trace:
         outputs = {trial: [np.concatenate([entry["outputs"][level] for entry in model.trace if entry["trial"] == trial],
-                                          axis=1) for level in range(build.levels)] for trial in PULSE_TRIALS}
+                                          axis=1) for level in range(build.levels)] for trial in range(TRIALS)}
         for item in pulses:
             item["outputs"] = outputs[item["trial"]]
+    if members:
+        windows = member_windows(model, outputs)
+        for item in pulses:
+            found = item["found"]
+            # The reported cluster is the updated entry whose best member it names, with the most members
+            same = [cluster for cluster in clusters if found is not None and cluster.best.toa == found["toa"]
+                    and cluster.best.snr == found["snr"] and cluster.best.trial == found["trial"]]
+            owner = max(same, key=lambda cluster: len(cluster.members), default=None)
+            item["members"] = [windows[id(member)] for member in owner.members] if owner else []
     return pulses
 
 
