@@ -12,3 +12,15 @@ sim-model:
 	  > $(BUILD)/tests/model/pytest.log 2>&1; result=$$?; \
 	  $(RESULTS) check --name model --results $(BUILD)/tests/model/results.xml --exit $$result \
 	    --log $(BUILD)/tests/model/pytest.log --known $(KNOWN_FAILURES) --out $(SUMMARY)/$@.tsv
+
+# The tau estimators on the pulses of the tau study, and the bank fit's bound at S/N 15 to 20, outside CI
+TAU_STUDY_DIR ?= $(BUILD)/tau-study
+
+.PHONY: tau-study
+
+tau-study:
+	@mkdir -p $(TAU_STUDY_DIR)
+	@echo "tau study (pytest, about 15 minutes)"
+	@MFB_TAU_STUDY=full $(PYTHON) -m pytest -q -s -p no:cacheprovider --junitxml=$(TAU_STUDY_DIR)/results.xml \
+	  dv/model/tests/test_tau_estimators.py dv/model/tests/test_tau_bounds.py::test_fit_bound \
+	  > $(TAU_STUDY_DIR)/pytest.log 2>&1; result=$$?; cat $(TAU_STUDY_DIR)/pytest.log; exit $$result

@@ -7,12 +7,14 @@ import pytest
 
 from mfb_model import Build, make_templates
 
-from tau_float import BANDS, FloatBank, band_name, ideal_study, model_fit, stratified
+from tau_float import BANDS, PHASES, FloatBank, band_name, ideal_study, model_fit, stratified
 from test_tau_study import reported
 
 TARGET = 0.90
 # Every level, width, tau state and phase once per round and band in CI, more rounds behind the variable
 ROUNDS = int(os.environ.get("MFB_TAU_ROUNDS", "1"))
+# Rounds at S/N 15 to 20 that decide the bank fit's bound, one in CI
+FIT_ROUNDS = {"large": 30, "small": 120} if os.environ.get("MFB_TAU_STUDY", "") == "full" else None
 
 
 @pytest.mark.parametrize("build", [Build.large(), Build.small()], ids=lambda build: build.name)
@@ -44,3 +46,28 @@ def test_tau_bounds(build, capsys):
     for band, count, (ideal, fit), _, _ in rows:
         assert count >= 64 * ROUNDS, band
         assert ideal >= TARGET * count, f"the ideal filter chooses the injected tau for {ideal} of {count} at {band}"
+
+
+@pytest.mark.parametrize("build", [Build.large(), Build.small()], ids=lambda build: build.name)
+def test_fit_bound(build, capsys):
+    templates = make_templates(build)
+    bank = FloatBank(build, templates.shapes, templates.gd)
+    rng = np.random.default_rng(23)
+    rounds = FIT_ROUNDS[build.name] if FIT_ROUNDS else 1
+    band = BANDS[0]
+    good = count = 0
+    for number in range(rounds):
+        pulses = stratified(build, rng, band, 1)
+        fit = model_fit(build, bank, reported(build, pulses, 101 + number, trace=True))
+        scattered = [right for right, item in zip(fit, pulses) if item["state"]]
+        good += sum(scattered)
+        count += len(scattered)
+    share = good / count
+    error = np.sqrt(share * (1.0 - share) / count)
+
+    with capsys.disabled():
+        print(f"\n{build.name} build, bank fit at S/N {band_name(band)}: {good} of {count} scattered pulses "
+              f"({share:.1%}, standard error {error:.2%}), {(share - TARGET) / error:+.1f} standard errors from the "
+              f"{TARGET:.0%} line")
+
+    assert count == rounds * build.levels * 2 * (build.tau_states - 1) * len(PHASES)
