@@ -283,7 +283,8 @@ the arrival within one level sample of the truth, and takes the largest output. 
 own fixed-point filter outputs, seven samples of every template on every level around the lag at which that template
 should peak, and picks the hypothesis (level, width and tau state, at eight phases) whose predicted output vector has
 the largest normalized correlation with them. Both know where the pulse is, so they bound what the bank's outputs
-allow. One round of pulses per band (144 scattered pulses in the large build and 96 in the small one) gave:
+allow. In CI the test runs one round of pulses per band in the large build (144 scattered pulses) and three in the
+small one (96), and gives:
 
 ========= ============ ============ ============ ============
 S/N       large, ideal large, fit   small, ideal small, fit
@@ -295,44 +296,80 @@ S/N       large, ideal large, fit   small, ideal small, fit
 above 128 100%         94.4%        100%         94.8%
 ========= ============ ============ ============ ============
 
-The bank fit also reports every unscattered pulse as unscattered. The information is therefore in the outputs, but
-in a form that the hardware does not keep. It lies in the shape of each template's response over several samples at
-a known lag from the arrival. The unscattered and the scattered templates peak 13 level samples apart in the large
-build (5 in the small one), so a peak sees each group near its maximum only in its own member, and every member
-holds just three samples of each template. Scoring the same fit with one sample per template and level, at each
-group's own peak, dropped it to 54 to 68% in both builds, because S/N compared across levels favours the finer
-level, whose bins lose less of the pulse, and carries each level's own normalization error. Fitting each level on
-its own instead, with the seven samples and the level's own hypotheses, and keeping the level whose normalized
-correlation is highest, gave 95.8 to 100% in the large build and 87.5 to 100% in the small one (scored offline on
-the model's outputs for one round of pulses per band). That per-level form is the one a later design could build if
-the peak unit kept a longer look-back of both template groups.
+At S/N 15 to 20 both fits lie within their own noise of the 90% line, so ``test_fit_bound`` repeats the bank fit in
+that band on its own pulses, one round in CI and 30 rounds (large) or 120 rounds (small) under ``make tau-study``:
 
-We tried two estimators that fit the hardware. Both were scored offline, in float, on the members that the model's
-clusters collected for one round (the ladder) or two rounds (the fit) of pulses per band, and the scripts are not
-kept in the tree. The holder's row is ``test_tau_study``, with three rounds per band (432 scattered pulses in the
-large build). Each cell gives the share of scattered pulses reported with the injected raw tau in the four bands
-from S/N 15 to 128, then the share of unscattered pulses reported unscattered.
+===== ================ ============== ===== ============== ======================
+build scattered pulses injected tau   share standard error distance from 90%
+===== ================ ============== ===== ============== ======================
+large 4,320            4,014          92.9% 0.39%          7.5 standard errors
+small 3,840            3,565          92.8% 0.42%          6.8 standard errors
+===== ================ ============== ===== ============== ======================
 
-================================= ============================== ==============================
-estimator                         large                          small
-================================= ============================== ==============================
-tau holder (as specified)         86.1 to 94.0%, 13 to 14%       65.6 to 76.0%, 30 to 33%
-raw-tau ladder with gains         70 to 81%, 27 to 35%           50 to 60%, 52 to 63%
-per-member response fit           77 to 91%, 44 to 90%           69 to 96%, 78 to 97%
-================================= ============================== ==============================
+So the bank's outputs hold enough to meet the target at S/N 15 to 20 in both builds, and a miss there is the
+estimator's, not the bank's. The bank fit also reports every unscattered pulse as unscattered.
 
-The ladder keeps, for every raw-sample tau, the largest vertex value of any member and template with that tau, after
-a per-template gain that removes the template's mean phase loss on its own pulse, and the largest rung wins. A finer
-level sees the pulse wider than both of its widths and credits the extra width to a longer tail, usually with a
-larger vertex value than the pulse's own level, and a per-level gain only moves the errors between scattered and
-unscattered pulses. The per-member fit scores the three samples of every template at each member's peak against the
-same samples of noise-free pulses at the member's own level (from the specification's templates), by normalized
-correlation, and the member that fits best gives the tau. It removes most of the unscattered bias and does well in
-the small build at high S/N, but three samples separate neighbouring taus too weakly at low S/N, and it needs about
-3,000 multiplies per candidate in the large build. It beats the holder in the small build from S/N 20 up but not in
-the large build, and both attempts miss the target at S/N 15 to 20 in both builds, so the holder stays as specified.
-The holder's miss at S/N 15 to 20 in the large build (86.1%) lies well outside the sample's noise, and the misses
-stand in the known-issues list beside the bounds above.
+The information is in the outputs, but in a form that the hardware does not keep. It lies in the shape of each
+template's response over several samples at a known lag from the arrival.
+The unscattered and the scattered templates peak 13 level samples apart in the large build (5 in the small one), so a
+peak sees each group near its maximum only in its own member, and every member holds just three samples of each
+template. The study ``test_tau_estimators`` scores, on the pulses of ``test_tau_study`` and beside the holder, the
+two attempts that fit the hardware and two more fits at the known arrival:
+
+Ladder
+  For every raw-sample tau it keeps the largest vertex value of any member and template with that tau, divided by a
+  gain per level and template (the template's mean vertex value on its own noise-free pulse of unit S/N over eight
+  phases), and the largest rung wins.
+
+Member fit
+  Every member's three samples of every template around its peak are correlated (normalized) against the same
+  samples of noise-free pulses of every width, tau state and eighth-sample phase at the member's own level, from the
+  specification's templates. The member and hypothesis that fit best give the tau. Its 64 patterns of 24 samples take
+  1,536 multiply-accumulates per candidate in the large build.
+
+Level fit
+  The bank fit above, but each level is fitted on its own with its own hypotheses, and the level whose normalized
+  correlation is highest gives the tau.
+
+Peak fit
+  The bank fit with one sample per template and level, at each template's expected peak.
+
+``make tau-study`` runs the full study (about 16 minutes) and prints the tables below. In CI the study runs one round
+at S/N 15 to 20, checks the pulse counts and checks that the ladder and the member fit stay below the target there.
+Each cell gives the share of scattered pulses reported with the injected raw tau, then the share of unscattered
+pulses reported unscattered. A band has 432 scattered and 144 unscattered pulses in the large build (144 and 48 above
+S/N 128), and 96 of each in the small build.
+
+========= ============= ============= ============= ============= =============
+S/N       holder        ladder        member fit    level fit     peak fit
+========= ============= ============= ============= ============= =============
+**large**
+15-20     86.1%, 13.9%  69.7%, 34.0%  84.5%, 24.3%  95.8%, 100%   67.6%, 100%
+20-30     91.0%, 13.2%  80.1%, 34.0%  94.0%, 29.9%  99.1%, 99.3%  68.1%, 98.6%
+30-50     94.0%, 13.9%  77.8%, 34.7%  95.6%, 40.3%  99.5%, 100%   74.8%, 98.6%
+50-128    91.0%, 13.2%  79.9%, 31.9%  95.1%, 63.2%  100%, 100%    77.1%, 97.9%
+above 128 90.3%, 10.4%  79.2%, 12.5%  87.5%, 60.4%  98.6%, 100%   68.1%, 97.9%
+**small**
+15-20     75.0%, 32.3%  62.5%, 60.4%  81.2%, 67.7%  95.8%, 99.0%  43.8%, 99.0%
+20-30     65.6%, 33.3%  61.5%, 52.1%  87.5%, 71.9%  96.9%, 100%   53.1%, 100%
+30-50     76.0%, 30.2%  66.7%, 61.5%  92.7%, 93.8%  95.8%, 97.9%  46.9%, 97.9%
+50-128    66.7%, 30.2%  58.3%, 53.1%  94.8%, 91.7%  97.9%, 96.9%  50.0%, 96.9%
+above 128 57.3%, 29.2%  55.2%, 38.5%  96.9%, 88.5%  96.9%, 99.0%  58.3%, 99.0%
+========= ============= ============= ============= ============= =============
+
+The ladder is worse than the holder everywhere. A finer level sees the pulse wider than both of its widths and
+credits the extra width to a longer tail, usually with a larger vertex value than the pulse's own level, and the
+gains do not undo that. The member fit removes part of the unscattered bias and meets the target in the large build
+from S/N 20 to 128 and in the small build from S/N 30 up, but three samples separate neighbouring taus too weakly at
+S/N 15 to 20, where it misses in both builds (84.5% and 81.2%). The peak fit shows that a single value per template
+does not do. We put that down to S/N compared across levels, which favours the finer level, whose bins lose less of
+the pulse, and carries each level's own normalization error. The level fit meets the target in every band of both builds, so it is the form a
+later design could build if the peak unit kept a longer look-back of both template groups. It is scored at the known
+arrival, not on the members of a cluster.
+
+Neither attempt that fits the hardware meets the target at S/N 15 to 20, so the holder stays as specified. Its miss
+there in the large build (86.1%) lies well outside the sample's noise, and the misses stand in the known-issues list
+beside the bounds above.
 
 Time of arrival
 ~~~~~~~~~~~~~~~
