@@ -357,19 +357,20 @@ above 128 90.3%, 10.4%  79.2%, 12.5%  87.5%, 60.4%  98.6%, 100%   68.1%, 97.9%
 above 128 57.3%, 29.2%  55.2%, 38.5%  96.9%, 88.5%  96.9%, 99.0%  58.3%, 99.0%
 ========= ============= ============= ============= ============= =============
 
-The ladder is worse than the holder everywhere. A finer level sees the pulse wider than both of its widths and
-credits the extra width to a longer tail, usually with a larger vertex value than the pulse's own level, and the
-gains do not undo that. The member fit removes part of the unscattered bias and meets the target in the large build
-from S/N 20 to 128 and in the small build from S/N 30 up, but three samples separate neighbouring taus too weakly at
-S/N 15 to 20, where it misses in both builds (84.5% and 81.2%). The peak fit shows that a single value per template
-does not do. We put that down to S/N compared across levels, which favours the finer level, whose bins lose less of
-the pulse, and carries each level's own normalization error. The level fit meets the target in every band of both builds, so it is the form a
-later design could build if the peak unit kept a longer look-back of both template groups. It is scored at the known
-arrival, not on the members of a cluster.
+The ladder reports the injected tau less often than the holder in every band of both builds. A finer level sees the
+pulse wider than both of its widths and credits the extra width to a longer tail, usually with a larger vertex value
+than the pulse's own level, and the gains do not undo that. The member fit removes part of the unscattered bias and
+meets the target in the large build from S/N 20 to 128 and in the small build from S/N 30 up, but three samples
+separate neighbouring taus too weakly at S/N 15 to 20, where it misses in both builds (84.5% and 81.2%). The peak fit
+shows that a single value per template does not do. We put that down to S/N compared across levels, which favours
+the finer level, whose bins lose less of the pulse, and carries each level's own normalization error. The level fit
+meets the target in every band of both builds, so it is the form a later design could build if the peak unit kept a
+longer look-back of both template groups. It is scored at the known arrival, not on the members of a cluster.
 
-Neither attempt that fits the hardware meets the target at S/N 15 to 20, so the holder stays as specified. Its miss
-there in the large build (86.1%) lies well outside the sample's noise, and the misses stand in the known-issues list
-beside the bounds above.
+Neither attempt that fits the hardware meets the target at S/N 15 to 20, so the holder stays as specified, although
+the member fit beats it in every band of the small build and from S/N 20 to 128 in the large one. The holder's miss
+at S/N 15 to 20 in the large build (86.1%) lies well outside the sample's noise, and the misses stand in the
+known-issues list beside the bounds above.
 
 Time of arrival
 ~~~~~~~~~~~~~~~
