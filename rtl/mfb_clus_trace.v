@@ -1,9 +1,11 @@
 // Member log and carried member trace
 //
 // Entries that are not carried keep one member log word per trial with the extent of their
-// members within reach of the next block, in trial order, and one owner tag per word in flops is
-// renamed in parallel when its entry folds into another or leaves the table. At the close of a block set the words of carried entries are copied,
-// still in trial order, into the beam's trace region. In the beam's next block set they are read
+// members within reach of the next block, in trial order. Every word names its owner by the
+// address of the first word of its cluster, and a fold points the later of two such first words at
+// the earlier, so the owners form a forest in RAM whose links only point to lower addresses. At the
+// close of a block set one pass in address order resolves every word to its root's carry slot and
+// copies the carried words into the beam's trace region. In the beam's next block set they are read
 // back one at a time after each start event, moved from the old set's time base to the new one
 // with the new set's link length added, and handed to the table's extent window.
 module mfb_clus_trace (
@@ -55,6 +57,7 @@ module mfb_clus_trace (
   localparam REGION_ADDR_W = BEAM_ADDR_W + MFB_RECORD_W;
   localparam CW = MFB_RECORD_COUNT_W;
   localparam N = MFB_OPEN;
+  localparam FATE_W = MFB_OPEN_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -96,10 +99,16 @@ module mfb_clus_trace (
   reg [BEAM_ADDR_W-1:0] beam_slot;
   reg carried_any;
 
-  // Owner tags of the member log: valid, carried, and a table index or carry slot
-  reg [MFB_RECORD-1:0] log_valid;
-  reg [MFB_RECORD-1:0] log_carried;
-  reg [MFB_RECORD*MFB_OPEN_W-1:0] log_owner;
+  // First word of each table index's cluster, which names the owner of the entry's words
+  reg [N-1:0] life_valid;
+  reg [N*MFB_RECORD_W-1:0] life_first;
+
+  // First word of the cluster that each carry slot of the open set took
+  reg [N-1:0] root_valid;
+  reg [N*MFB_RECORD_W-1:0] root_first;
+
+  // Words whose extent went into another word of the same entry and trial
+  reg [MFB_RECORD-1:0] word_dropped;
 
   // Carry slot tags: the table index that holds each carried entry of the open set
   reg [N-1:0] slot_valid;
@@ -107,30 +116,74 @@ module mfb_clus_trace (
 
   integer word;
 
+  // An entry without a first word has no word at all, so its first write takes a fresh address,
+  // which becomes its name. A word written by the entry that it names stays a root.
+  wire record_life_valid = life_valid[trace_record_index];
+  wire [MFB_RECORD_W-1:0] record_life = record_life_valid ?
+      life_first[trace_record_index*MFB_RECORD_W+:MFB_RECORD_W] : trace_record_addr;
+
+  // A fold of two named entries keeps the lower name and points the higher one at it
+  wire fold_from_valid = life_valid[trace_fold_from];
+  wire fold_to_valid = life_valid[trace_fold_to];
+  wire [MFB_RECORD_W-1:0] fold_from_first = life_first[trace_fold_from*MFB_RECORD_W+:MFB_RECORD_W];
+  wire [MFB_RECORD_W-1:0] fold_to_first = life_first[trace_fold_to*MFB_RECORD_W+:MFB_RECORD_W];
+  wire fold_from_lower = !fold_to_valid || (fold_from_first < fold_to_first);
+  wire fold_alias = trace_fold_valid && fold_from_valid && fold_to_valid;
+  wire [MFB_RECORD_W-1:0] fold_keep = fold_from_lower ? fold_from_first : fold_to_first;
+  wire [MFB_RECORD_W-1:0] fold_lose = fold_from_lower ? fold_to_first : fold_from_first;
+
+  wire fate_life_valid = life_valid[trace_fate_index];
+  wire [MFB_RECORD_W-1:0] fate_life = life_first[trace_fate_index*MFB_RECORD_W+:MFB_RECORD_W];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      log_valid   <= {MFB_RECORD{1'b0}};
-      log_carried <= {MFB_RECORD{1'b0}};
-      log_owner   <= {(MFB_RECORD * MFB_OPEN_W) {1'b0}};
+      life_valid <= {N{1'b0}};
+      root_valid <= {N{1'b0}};
+    end else if (trace_open_valid) begin
+      life_valid <= {N{1'b0}};
+      root_valid <= {N{1'b0}};
+    end else begin
+      if (trace_record_valid && !record_life_valid) begin
+        life_valid[trace_record_index] <= 1'b1;
+      end
+      if (trace_fold_valid) begin
+        life_valid[trace_fold_from] <= 1'b0;
+        if (fold_from_valid) begin
+          life_valid[trace_fold_to] <= 1'b1;
+        end
+      end
+      if (trace_fate_valid) begin
+        life_valid[trace_fate_index] <= 1'b0;
+        if (trace_fate_carry && fate_life_valid) begin
+          root_valid[trace_fate_slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (trace_record_valid && !record_life_valid) begin
+      life_first[trace_record_index*MFB_RECORD_W+:MFB_RECORD_W] <= trace_record_addr;
+    end
+    if (trace_fold_valid && fold_from_valid) begin
+      life_first[trace_fold_to*MFB_RECORD_W+:MFB_RECORD_W] <= fold_keep;
+    end
+    if (trace_fate_valid && trace_fate_carry) begin
+      root_first[trace_fate_slot*MFB_RECORD_W+:MFB_RECORD_W] <= fate_life;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_dropped <= {MFB_RECORD{1'b0}};
     end else begin
       for (word = 0; word < MFB_RECORD; word = word + 1) begin
         if (trace_open_valid) begin
-          log_valid[word] <= 1'b0;
+          word_dropped[word] <= 1'b0;
         end else if (trace_record_valid && (trace_record_addr == word[MFB_RECORD_W-1:0])) begin
-          log_valid[word] <= 1'b1;
-          log_carried[word] <= 1'b0;
-          log_owner[word*MFB_OPEN_W+:MFB_OPEN_W] <= trace_record_index;
+          word_dropped[word] <= 1'b0;
         end else if (trace_drop_valid && (trace_drop_addr == word[MFB_RECORD_W-1:0])) begin
-          log_valid[word] <= 1'b0;
-        end else if (log_valid[word] && !log_carried[word]) begin
-          if (trace_fold_valid && (log_owner[word*MFB_OPEN_W+:MFB_OPEN_W] == trace_fold_from)) begin
-            log_owner[word*MFB_OPEN_W+:MFB_OPEN_W] <= trace_fold_to;
-          end
-          if (trace_fate_valid && (log_owner[word*MFB_OPEN_W+:MFB_OPEN_W] == trace_fate_index)) begin
-            log_valid[word] <= trace_fate_carry;
-            log_carried[word] <= 1'b1;
-            log_owner[word*MFB_OPEN_W+:MFB_OPEN_W] <= trace_fate_slot;
-          end
+          word_dropped[word] <= 1'b1;
         end
       end
     end
@@ -159,17 +212,30 @@ module mfb_clus_trace (
     end
   end
 
-  // Member log
+  // Member log and owner forest
   reg [CW-1:0] copy_read;
+  reg [MFB_RECORD_W-1:0] copy_addr_q;
   reg copy_pending;
-  reg copy_keep;
-  reg [MFB_OPEN_W-1:0] copy_slot;
+  reg copy_resolve;
+  reg [MFB_RECORD_W-1:0] resolve_addr;
+  reg resolve_root;
+  reg resolve_hit;
+  reg [MFB_OPEN_W-1:0] resolve_slot;
+  reg resolve_dropped;
+  reg [MFB_LOG_W-1:0] resolve_word;
   reg [CW-1:0] copy_write;
   wire [MFB_LOG_W-1:0] log_rdata;
-  wire copy_issue = trace_copy && carried_any && (copy_read != trace_record_count);
+  wire [MFB_RECORD_W-1:0] owner_rdata;
+  wire [FATE_W-1:0] fate_rdata;
+
+  // A word is resolved over two clocks after its read: its owner's fate is read in the first and
+  // its own fate written in the second, so words are issued every other clock and the next word
+  // always reads a fate that is already written.
+  wire copy_issue = trace_copy && carried_any && !copy_pending && (copy_read != trace_record_count);
   wire [MFB_RECORD_W-1:0] copy_addr = copy_read[MFB_RECORD_W-1:0];
 
-  assign trace_copy_done = trace_copy && (!carried_any || (!copy_issue && !copy_pending));
+  assign trace_copy_done = trace_copy && (!carried_any ||
+      (!copy_issue && !copy_pending && !copy_resolve));
 
   mfb_ram_sp #(
       .WIDTH (MFB_LOG_W),
@@ -184,6 +250,55 @@ module mfb_clus_trace (
       .ram_rdata(log_rdata)
   );
 
+  // Owner of each word: its own address for a root, else a lower first address. Log writes and
+  // folds never come in the same clock.
+  wire owner_write = trace_record_valid || fold_alias;
+
+  mfb_ram_sp #(
+      .WIDTH (MFB_RECORD_W),
+      .DEPTH (MFB_RECORD),
+      .ADDR_W(MFB_RECORD_W)
+  ) u_owner (
+      .clk      (clk),
+      .ram_en   (owner_write || copy_issue),
+      .ram_we   (owner_write),
+      .ram_addr (trace_record_valid ? trace_record_addr : (fold_alias ? fold_lose : copy_addr)),
+      .ram_wdata(trace_record_valid ? record_life : fold_keep),
+      .ram_rdata(owner_rdata)
+  );
+
+  // carried root lookup
+  reg [N-1:0] root_match;
+  reg [MFB_OPEN_W-1:0] root_slot;
+  integer slot;
+
+  always @(*) begin
+    root_slot = {MFB_OPEN_W{1'b0}};
+    for (slot = 0; slot < N; slot = slot + 1) begin
+      root_match[slot] = root_valid[slot] &&
+          (root_first[slot*MFB_RECORD_W+:MFB_RECORD_W] == copy_addr_q);
+      root_slot = root_slot | ({MFB_OPEN_W{root_match[slot]}} & slot[MFB_OPEN_W-1:0]);
+    end
+  end
+
+  // Fate of every word of the pass: carried flag and carry slot
+  wire [FATE_W-1:0] resolve_fate = resolve_root ? {resolve_slot, resolve_hit} : fate_rdata;
+  wire copy_keep = resolve_fate[0] && !resolve_dropped;
+  wire [MFB_OPEN_W-1:0] copy_slot = resolve_fate[1+:MFB_OPEN_W];
+
+  mfb_ram_sp #(
+      .WIDTH (FATE_W),
+      .DEPTH (MFB_RECORD),
+      .ADDR_W(MFB_RECORD_W)
+  ) u_fate (
+      .clk      (clk),
+      .ram_en   (copy_pending || copy_resolve),
+      .ram_we   (copy_resolve),
+      .ram_addr (copy_resolve ? resolve_addr : owner_rdata),
+      .ram_wdata(resolve_fate),
+      .ram_rdata(fate_rdata)
+  );
+
   // Trace regions, one per beam
   reg [CW-1:0] region_count[0:MFB_BEAMS-1];
   reg [CW-1:0] read_next;
@@ -192,7 +307,7 @@ module mfb_clus_trace (
   reg look_valid;
   reg [MFB_TRACE_W-1:0] look;
   wire [MFB_TRACE_W-1:0] region_rdata;
-  wire region_write = copy_pending && copy_keep;
+  wire region_write = copy_resolve && copy_keep;
 
   wire [MFB_TRIAL_W-1:0] look_trial = look[MFB_LOG_TRIAL_LSB+:MFB_TRIAL_W];
   wire [MFB_OPEN_W-1:0] look_slot = look[MFB_TRACE_SLOT_LSB+:MFB_OPEN_W];
@@ -256,7 +371,7 @@ module mfb_clus_trace (
       .ram_addr({
         beam_slot, region_write ? copy_write[MFB_RECORD_W-1:0] : read_next[MFB_RECORD_W-1:0]
       }),
-      .ram_wdata({copy_slot, log_rdata}),
+      .ram_wdata({copy_slot, resolve_word}),
       .ram_rdata(region_rdata)
   );
 
@@ -268,6 +383,7 @@ module mfb_clus_trace (
       carried_any <= 1'b0;
       copy_read <= {CW{1'b0}};
       copy_pending <= 1'b0;
+      copy_resolve <= 1'b0;
       copy_write <= {CW{1'b0}};
       read_next <= {CW{1'b0}};
       read_count <= {CW{1'b0}};
@@ -294,6 +410,7 @@ module mfb_clus_trace (
 
       // copy of the carried words at the close
       copy_pending <= copy_issue;
+      copy_resolve <= copy_pending;
       if (copy_issue) begin
         copy_read <= copy_read + 1'b1;
       end
@@ -320,8 +437,15 @@ module mfb_clus_trace (
 
   always @(posedge clk) begin
     if (copy_issue) begin
-      copy_keep <= log_valid[copy_addr] && log_carried[copy_addr];
-      copy_slot <= log_owner[copy_addr*MFB_OPEN_W+:MFB_OPEN_W];
+      copy_addr_q <= copy_addr;
+    end
+    if (copy_pending) begin
+      resolve_addr <= copy_addr_q;
+      resolve_root <= owner_rdata == copy_addr_q;
+      resolve_hit <= |root_match;
+      resolve_slot <= root_slot;
+      resolve_dropped <= word_dropped[copy_addr_q];
+      resolve_word <= log_rdata;
     end
     if (read_pending) begin
       look <= region_rdata;

@@ -48,5 +48,16 @@ bind mfb_clus mfb_clus_checker u_clus_checker (
     .table_set_base     (set_index[MFB_CLUS_TIME_W-1:0]),
     .table_cand_load    (u_table.s1_load),
     .carry_stored       (carry_count[set_slot]),
-    .carry_reloading    (state == ST_OPEN)
+    .carry_reloading    (state == ST_OPEN),
+    .trace_record_valid (u_trace.trace_record_valid),
+    .trace_record_fresh (!u_trace.record_life_valid),
+    .trace_record_addr  (u_trace.trace_record_addr),
+    .trace_record_count (u_trace.trace_record_count),
+    .trace_fold_valid   (u_trace.trace_fold_valid),
+    .trace_owner_write  (u_trace.owner_write),
+    .trace_owner_addr   (u_trace.u_owner.ram_addr),
+    .trace_owner_data   (u_trace.u_owner.ram_wdata),
+    .trace_copy_resolve (u_trace.copy_resolve),
+    .trace_resolve_root (u_trace.resolve_root),
+    .trace_copy_keep    (u_trace.copy_keep)
 );

@@ -48,7 +48,18 @@ module mfb_clus_checker (
     table_set_base,
     table_cand_load,
     carry_stored,
-    carry_reloading
+    carry_reloading,
+    trace_record_valid,
+    trace_record_fresh,
+    trace_record_addr,
+    trace_record_count,
+    trace_fold_valid,
+    trace_owner_write,
+    trace_owner_addr,
+    trace_owner_data,
+    trace_copy_resolve,
+    trace_resolve_root,
+    trace_copy_keep
 );
 
 `include "mfb_defs.vh"
@@ -106,6 +117,17 @@ module mfb_clus_checker (
   input logic table_cand_load;
   input logic [6:0] carry_stored;
   input logic carry_reloading;
+  input logic trace_record_valid;
+  input logic trace_record_fresh;
+  input logic [MFB_RECORD_W-1:0] trace_record_addr;
+  input logic [MFB_RECORD_COUNT_W-1:0] trace_record_count;
+  input logic trace_fold_valid;
+  input logic trace_owner_write;
+  input logic [MFB_RECORD_W-1:0] trace_owner_addr;
+  input logic [MFB_RECORD_W-1:0] trace_owner_data;
+  input logic trace_copy_resolve;
+  input logic trace_resolve_root;
+  input logic trace_copy_keep;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -276,6 +298,20 @@ module mfb_clus_checker (
   assert property (table_drop_valid |-> table_drop_addr < table_record_count)
   else $error("a dropped log word was never taken");
 
+  // owner forest of the member log
+  owner_port_shared :
+  assert property (trace_record_valid |-> !trace_fold_valid)
+  else $error("a log word and a fold both wrote the owner RAM");
+
+  owner_points_down :
+  assert property (trace_owner_write |-> trace_owner_data <= trace_owner_addr)
+  else $error("word %0d was given owner %0d above it", trace_owner_addr, trace_owner_data);
+
+  life_starts_fresh :
+  assert property (trace_record_valid && trace_record_fresh |->
+                   trace_record_addr == trace_record_count - 1'b1)
+  else $error("a life started at word %0d, which is not the newest", trace_record_addr);
+
   // carry store
   carry_bounded :
   assert property (carry_count <= 64)
@@ -317,5 +353,7 @@ module mfb_clus_checker (
   cover_record_full : cover property (table_record_count == MFB_RECORD);
   cover_word_drop : cover property (table_drop_valid);
   cover_trace_write : cover property (table_trace_valid);
+  cover_life_folded : cover property (trace_owner_write && !trace_record_valid);
+  cover_kept_through_owner : cover property (trace_copy_resolve && !trace_resolve_root && trace_copy_keep);
 
 endmodule
