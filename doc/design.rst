@@ -346,19 +346,31 @@ Recorded members
   which it has members within reach of the next block. The entry holds the extent of those members and the word's
   address for the current trial, and each update that extends them rewrites the word. The first such member of a
   trial takes the next free address. When two entries that both hold a word of the current trial merge, the lower one's
-  word is kept and the other is dropped. The log's owners are kept beside it in flops, one tag per word (valid,
-  carried, and a table index or carry slot). Tags are updated in parallel, so no loop ever searches the RAM.
+  word is kept and the other is dropped, which sets the dropped word's bit in a flop vector of one bit per word.
 
-  * When entry j is folded into entry i, every valid tag that names table index j is renamed to i.
-  * When the drain decides the fate of entry k, every tag naming k either becomes carry slot c (the entry went into
-    the carry store at c) or is cleared (it closed).
+  The owners of the words are kept in RAM as a forest whose links point to lower addresses. An entry is named by the
+  address of the first log word it ever took, which a small table of 64 names in flops keeps per table index. Every
+  log write also writes the word's owner into a second RAM (``u_owner``), and that owner is the writing entry's name,
+  so the word that starts a name points at itself and is a root. When a fold joins two named entries, the merged entry
+  keeps the lower name, and the higher name's word is pointed at it, in the same RAM. A log write and a fold never come
+  in the same clock, so one port serves both. When the drain decides the fate of an entry that has a name, the name is
+  cleared from its index, and if the entry went into the carry store at slot c the name is written into a register of
+  slot c. A drained index is held (marked parked) until its fate has been applied, so a new entry at the same index
+  never meets an old entry's name.
 
-  A drained index is held (marked parked) until its fate has been applied, so a new entry at the same index never
-  meets an old entry's tags. At the close of a block set that carried anything, the log is copied in address order
-  into the beam's region of the trace RAM (carry slot, trial and extent per word, behind ``mfb_ram_sp``), keeping only
-  the words whose tag names a carry slot, and the number of words copied is kept per beam in flops. A new word is
-  only ever taken for the current trial, so each region is in trial order. When the log is full, the entry is marked
-  incomplete instead, and the sweep closes it forced if it would have been carried.
+  For example, entry 5 takes word 3 (name 3) and entry 9 later takes word 7 (name 7). A candidate links both, so 9
+  folds into 5, word 7 is pointed at 3, and entry 5 writes word 8 with owner 3. If entry 5 then goes to carry slot 2,
+  words 3, 7 and 8 all resolve to slot 2.
+
+  At the close of a block set that carried anything, one pass over the log in address order finds each word's fate
+  and copies the carried words into the beam's region of the trace RAM (carry slot, trial and extent per word, behind
+  ``mfb_ram_sp``), and the number of words copied is kept per beam in flops. A root takes its fate from the 64 slot
+  registers, compared in parallel. Any other word points to a lower address, whose fate the pass has already written
+  into a third RAM (``u_fate``), so it reads that and writes its own. Each word needs that read and write on top of its
+  own read, so words are issued every other clock, and a copy of n words takes 2n clocks. At the close of a
+  large-build set that carried something, that is at most 2,048 clocks, and the set's list and triggers wait for it. A new word is only ever taken for the current trial, so each region is in trial order. When
+  the log is full, the entry is marked incomplete instead, and the sweep closes it forced if it would have been
+  carried.
 
   Members are recorded with the reach of the deepest level rather than their own, because a candidate links through
   the entry's whole level range. A member at level l can be linked by a next-block candidate two levels deeper when the
@@ -366,8 +378,8 @@ Recorded members
 
 Trace delivery
   When a block set opens, its carried entries are loaded into indices 0 upwards and a second set of 64 tags, one per
-  carry slot, maps each slot to the table index that now holds it. These tags are renamed by folds and cleared when
-  the entry closes, like the log's. After each start event the sequencer reads the beam's trace region in order,
+  carry slot, maps each slot to the table index that now holds it. These tags are renamed in parallel by folds and
+  cleared when the entry closes. After each start event the sequencer reads the beam's trace region in order,
   up to the beam's word count, until it meets a word beyond the new trial plus one. Each word is unioned into the
   window slot of its trial in the entry that its slot maps to, and words behind the window are dropped. A word costs
   two clocks, and each word is read once per block set. The table reads the slot in the clock the word arrives and
@@ -376,8 +388,9 @@ Trace delivery
 
 Sizes
   The log holds one word per trial of a beam (1,024 in the large build, 256 in the small one), so a single cluster
-  across every trial still fits. Its words are 34 bits wide (30 in the small build), a trial and two offsets. Its
-  tags are one byte of flops and a comparator pair per word. Each beam's trace region has as many words of 40 bits
+  across every trial still fits. Its words are 34 bits wide (30 in the small build), a trial and two offsets. The
+  owner and fate RAMs add 10 and 7 bits per word (8 and 7 in the small build), and the dropped bit stays in flops.
+  Each beam's trace region has as many words of 40 bits
   (36 in the small build), about 328 kbit of RAM in the large build, which is the largest cost of this scheme.
 
 Beside its best member every entry keeps a tau holder (tau class, S/N, level, tau state and ``tau8``, 35 bits), and
