@@ -232,6 +232,7 @@ module mfb_clus (
     table_cand_best[MFB_BEST_TAUS_LSB+:MFB_TAUS_W] = head[MFB_EV_TAUS_LSB+:MFB_TAUS_W];
     table_cand_best[MFB_BEST_TAU8_LSB+:MFB_TAU8_W] = head[MFB_EV_TAU8_LSB+:MFB_TAU8_W];
     table_cand_best[MFB_BEST_GAP_BIT] = head[MFB_EV_GAP_BIT];
+    table_cand_best[MFB_BEST_SAT_BIT] = head[MFB_EV_SAT_BIT];
   end
 
   // Drain pipeline
@@ -342,6 +343,7 @@ module mfb_clus (
     d2_record[MFB_CR_TAUS_LSB+:MFB_TAUS_W] = d2_hold_taus;
     d2_record[MFB_CR_TAU8_LSB+:MFB_TAU8_W] = d2_hold_tau8;
     d2_record[MFB_CR_TAU_LEVEL_LSB+:MFB_LEVEL_W] = d2_hold_level;
+    d2_record[MFB_CR_SAT_BIT] = d2_entry[MFB_ENTRY_SAT_BIT];
     d2_record[MFB_CR_TRIAL_LSB+:MFB_TRIAL_W] = d2_best[MFB_BEST_TRIAL_LSB+:MFB_TRIAL_W];
     d2_record[MFB_CR_BEAM_LSB+:MFB_BEAM_W] = set_beam;
     d2_record[MFB_CR_GAP_BIT] = d2_best[MFB_BEST_GAP_BIT];

@@ -321,6 +321,7 @@ module mfb_clus_table (
     cand_entry[MFB_ENTRY_HOLD_LSB+MFB_HOLD_TAU8_LSB+:MFB_TAU8_W] =
         cand_best_s2[MFB_BEST_TAU8_LSB+:MFB_TAU8_W];
     cand_entry[MFB_ENTRY_BEST_LSB+:MFB_BEST_W] = cand_best_s2;
+    cand_entry[MFB_ENTRY_SAT_BIT] = cand_best_s2[MFB_BEST_SAT_BIT];
     cand_entry[MFB_ENTRY_COUNT_LSB+:MFB_CLUS_COUNT_W] = 1;
     cand_entry[MFB_ENTRY_TRIAL_LO_LSB+:MFB_TRIAL_W] = trial_s2;
     cand_entry[MFB_ENTRY_TRIAL_HI_LSB+:MFB_TRIAL_W] = trial_s2;

@@ -165,6 +165,8 @@ module mfb_clus_union (
       union_y_entry[MFB_ENTRY_RECORDED_BIT] = a_recorded | b_recorded;
       union_y_entry[MFB_ENTRY_INCOMPLETE_BIT] = union_a_entry[MFB_ENTRY_INCOMPLETE_BIT] |
           union_b_entry[MFB_ENTRY_INCOMPLETE_BIT];
+      union_y_entry[MFB_ENTRY_SAT_BIT] = union_a_entry[MFB_ENTRY_SAT_BIT] |
+          union_b_entry[MFB_ENTRY_SAT_BIT];
 
       // members of the current trial in the log
       union_y_entry[MFB_ENTRY_NEAR_LSB+:EW] = extent_union(union_a_entry[MFB_ENTRY_NEAR_LSB+:EW],

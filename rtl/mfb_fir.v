@@ -45,7 +45,8 @@ module mfb_fir (
     fir_slot_desc,
     fir_slot_short,
     fir_slot_y,
-    fir_slot_gd
+    fir_slot_gd,
+    fir_slot_sat
 );
 
   `include "mfb_defs.vh"
@@ -97,6 +98,7 @@ module mfb_fir (
   output wire fir_slot_short;
   output reg [MFB_Y_W-1:0] fir_slot_y;
   output reg [MFB_GDV_W-1:0] fir_slot_gd;
+  output wire fir_slot_sat;
 
   // Sizes
   localparam ENTRIES = 2 * MFB_LEVELS;
@@ -310,6 +312,25 @@ module mfb_fir (
     window_s1 <= slot_window;
   end
 
+  // Rail flag: some sample of the window sits at a rail of the normalizer's clamp
+  localparam [MFB_NORM_W-1:0] RAIL_HIGH = {1'b0, {(MFB_NORM_W - 1) {1'b1}}};
+  localparam [MFB_NORM_W-1:0] RAIL_LOW = {1'b1, {(MFB_NORM_W - 1) {1'b0}}};
+  reg window_rail;
+  reg [LATENCY-2:0] rail_pipe;
+  integer rail_index;
+
+  always @* begin
+    window_rail = 1'b0;
+    for (rail_index = 0; rail_index < MFB_TAPS; rail_index = rail_index + 1) begin
+      window_rail = window_rail || (window_s1[rail_index*MFB_NORM_W+:MFB_NORM_W] == RAIL_HIGH) ||
+          (window_s1[rail_index*MFB_NORM_W+:MFB_NORM_W] == RAIL_LOW);
+    end
+  end
+
+  always @(posedge clk) begin
+    rail_pipe <= {rail_pipe[LATENCY-3:0], window_rail};
+  end
+
   // Pre-adders of the folded templates
   reg [  WINDOW_W-1:0] window_s2;
   reg [HALF*PRE_W-1:0] folded_s2;
@@ -436,5 +457,6 @@ module mfb_fir (
   assign fir_slot_level = side_out[MFB_POS_W+:MFB_LEVEL_W];
   assign fir_slot_pos   = side_out[MFB_POS_W-1:0];
   assign fir_slot_desc  = fir_desc_q;
+  assign fir_slot_sat   = rail_pipe[LATENCY-2];
 
 endmodule

@@ -22,6 +22,7 @@ module mfb_peak (
     sel_slot_gd,
     sel_slot_best,
     sel_slot_best_k,
+    sel_slot_sat,
     ctx_ld_valid,
     ctx_ld_bank,
     ctx_ld_beat,
@@ -49,6 +50,7 @@ module mfb_peak (
     peak_cand_gd,
     peak_cand_taus,
     peak_cand_tau8,
+    peak_cand_sat,
     peak_cnt_cand
 );
 
@@ -76,6 +78,7 @@ module mfb_peak (
   input wire [MFB_GDV_W-1:0] sel_slot_gd;
   input wire [MFB_SNR_W-1:0] sel_slot_best;
   input wire [MFB_TMPL_W-1:0] sel_slot_best_k;
+  input wire sel_slot_sat;
 
   // context load and writeback
   input wire ctx_ld_valid;
@@ -109,12 +112,14 @@ module mfb_peak (
   output reg [MFB_GD_W-1:0] peak_cand_gd;
   output reg [MFB_TAUS_W-1:0] peak_cand_taus;
   output reg [MFB_TAU8_W-1:0] peak_cand_tau8;
+  output reg peak_cand_sat;
   output wire peak_cnt_cand;
 
   // Sizes
   localparam ENTRIES = 2 * MFB_LEVELS;
-  localparam STATE_W = MFB_CTX_PEAK_STATE_W - MFB_PEAK_SHADOW_W;
+  localparam STATE_W = MFB_CTX_PEAK_STATE_W - MFB_PEAK_SHADOW_W - MFB_PEAK_RAIL_W;
   localparam SHADOW_W = MFB_PEAK_SHADOW_W;
+  localparam RAIL_W = MFB_PEAK_RAIL_W;
   localparam COUNT_W = SHADOW_W - MFB_SNR_W;
   localparam [COUNT_W-1:0] SHADOW_NONE = {COUNT_W{1'b1}};
   localparam integer SHADOW_WINDOW_INT = MFB_TAPS / 2;
@@ -234,12 +239,13 @@ module mfb_peak (
   // The look-back retires with the shadow records, which are written at the end of the pipeline
   wire [MFB_CTX_DATA_W-1:0] look_wb_data;
   wire [MFB_CTX_DATA_W-1:0] shadow_wb_data;
+  wire [MFB_CTX_DATA_W-1:0] rail_wb_data;
   /* verilator lint_off UNUSEDSIGNAL */
   wire look_retire_valid;
   wire look_retire_bank;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign peak_wb_data = look_wb_data | shadow_wb_data;
+  assign peak_wb_data = look_wb_data | shadow_wb_data | rail_wb_data;
 
   wire [STATE_W-1:0] look_next;
   assign look_next[ST_PREV_LSB+:MFB_Y_W] = look_last;
@@ -273,6 +279,54 @@ module mfb_peak (
       .bank_wb_data     (look_wb_data),
       .bank_retire_valid(look_retire_valid),
       .bank_retire_bank (look_retire_bank)
+  );
+
+  // Rail flags of the previous and the latest sample of each level, after the shadow record. A peak
+  // is saturated when the window of the sample before it, its own or the one after it held a rail.
+  wire [ENTRIES*RAIL_W-1:0] rail_all;
+  reg [RAIL_W-1:0] look_rail;
+
+  always @* begin
+    look_rail = {RAIL_W{1'b0}};
+    for (entry_index = 0; entry_index < ENTRIES; entry_index = entry_index + 1) begin
+      if (!slot_restart && (slot_entry == entry_index[MFB_LEVEL_W:0])) begin
+        look_rail = rail_all[entry_index*RAIL_W+:RAIL_W];
+      end
+    end
+  end
+
+  wire slot_sat = look_rail[0] || look_rail[1] || sel_slot_sat;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire rail_retire_valid;
+  wire rail_retire_bank;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mfb_level_bank #(
+      .STATE_W    (RAIL_W),
+      .LEVEL_BEATS(MFB_CTX_PEAK_LEVEL_BEATS),
+      .FIRST_BEAT (MFB_CTX_PEAK_BEAT),
+      .FIRST_BIT  (STATE_W + SHADOW_W)
+  ) u_rail (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .bank_slot_valid  (sel_slot_valid),
+      .bank_slot_bank   (sel_slot_bank),
+      .bank_slot_level  (sel_slot_level),
+      .bank_slot_last   (sel_slot_last),
+      .bank_slot_clear  (slot_restart),
+      .bank_slot_next   ({sel_slot_sat, look_rail[1]}),
+      .ctx_ld_valid     (ctx_ld_valid),
+      .ctx_ld_bank      (ctx_ld_bank),
+      .ctx_ld_beat      (ctx_ld_beat),
+      .ctx_ld_data      (ctx_ld_data),
+      .ctx_wb_valid     (ctx_wb_valid),
+      .ctx_wb_bank      (ctx_wb_bank),
+      .ctx_wb_beat      (ctx_wb_beat),
+      .bank_state_all   (rail_all),
+      .bank_wb_data     (rail_wb_data),
+      .bank_retire_valid(rail_retire_valid),
+      .bank_retire_bank (rail_retire_bank)
   );
 
   // Side band pipeline
@@ -497,10 +551,12 @@ module mfb_peak (
   // level's record at the end of the pipeline, in slot order, once its peak's tau template is known.
   reg [(TAU_STAGE-1)*3-1:0] peak_flag_pipe;
   reg [2:0] flags_s1;
+  reg [TAU_STAGE-1:0] peak_sat_pipe;
 
   always @(posedge clk) begin
     flags_s1 <= {slot_restart, slot_seed, look_run};
     peak_flag_pipe <= {peak_flag_pipe[(TAU_STAGE-2)*3-1:0], flags_s1};
+    peak_sat_pipe <= {peak_sat_pipe[TAU_STAGE-2:0], slot_sat};
   end
 
   wire [SIDE_W-1:0] side_s20 = peak_side_pipe[(TAU_STAGE-1)*SIDE_W+:SIDE_W];
@@ -595,6 +651,7 @@ module mfb_peak (
     peak_cand_tmpl <= fields_tmpl;
     peak_cand_snr <= fields_snr;
     peak_cand_gd <= fields_gd;
+    peak_cand_sat <= peak_sat_pipe[TAU_STAGE-1];
     peak_cand_taus <= peak_shadowed ? {MFB_TAUS_W{1'b0}} : tau_state_s20;
     peak_cand_tau8   <= (peak_shadowed || peak_unscattered) ? {MFB_TAU8_W{1'b0}} : tau_base + tau_refine_wide;
   end

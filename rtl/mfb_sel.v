@@ -12,6 +12,7 @@ module mfb_sel (
     fir_slot_short,
     fir_slot_y,
     fir_slot_gd,
+    fir_slot_sat,
     sel_slot_valid,
     sel_slot_level,
     sel_slot_pos,
@@ -22,6 +23,7 @@ module mfb_sel (
     sel_slot_short,
     sel_slot_y,
     sel_slot_gd,
+    sel_slot_sat,
     sel_slot_best,
     sel_slot_best_k
 );
@@ -42,6 +44,7 @@ module mfb_sel (
   input wire fir_slot_short;
   input wire [MFB_Y_W-1:0] fir_slot_y;
   input wire [MFB_GDV_W-1:0] fir_slot_gd;
+  input wire fir_slot_sat;
 
   // slots out
   output wire sel_slot_valid;
@@ -54,6 +57,7 @@ module mfb_sel (
   output wire sel_slot_short;
   output wire [MFB_Y_W-1:0] sel_slot_y;
   output wire [MFB_GDV_W-1:0] sel_slot_gd;
+  output wire sel_slot_sat;
   output wire [MFB_SNR_W-1:0] sel_slot_best;
   output wire [MFB_TMPL_W-1:0] sel_slot_best_k;
 
@@ -84,6 +88,7 @@ module mfb_sel (
   reg [DEPTH*SIDE_W-1:0] sel_side_pipe;
   reg [DEPTH*MFB_Y_W-1:0] sel_y_pipe;
   reg [DEPTH*MFB_GDV_W-1:0] sel_gd_pipe;
+  reg [DEPTH-1:0] sel_sat_pipe;
   wire [SIDE_W-1:0] slot_side = {
     fir_slot_valid,
     fir_slot_first,
@@ -103,8 +108,9 @@ module mfb_sel (
   end
 
   always @(posedge clk) begin
-    sel_y_pipe  <= {sel_y_pipe[(DEPTH-1)*MFB_Y_W-1:0], fir_slot_y};
-    sel_gd_pipe <= {sel_gd_pipe[(DEPTH-1)*MFB_GDV_W-1:0], fir_slot_gd};
+    sel_y_pipe   <= {sel_y_pipe[(DEPTH-1)*MFB_Y_W-1:0], fir_slot_y};
+    sel_gd_pipe  <= {sel_gd_pipe[(DEPTH-1)*MFB_GDV_W-1:0], fir_slot_gd};
+    sel_sat_pipe <= {sel_sat_pipe[DEPTH-2:0], fir_slot_sat};
   end
 
   // Compare tree, node n of level l at 2 * T - 2 * (T >> l) + n, each holding {value, index}
@@ -153,6 +159,7 @@ module mfb_sel (
   assign sel_slot_desc = sel_desc_q;
   assign sel_slot_y = sel_y_pipe[(DEPTH-1)*MFB_Y_W+:MFB_Y_W];
   assign sel_slot_gd = sel_gd_pipe[(DEPTH-1)*MFB_GDV_W+:MFB_GDV_W];
+  assign sel_slot_sat = sel_sat_pipe[DEPTH-1];
   assign sel_slot_best = winner[MFB_TMPL_W+:MFB_SNR_W];
   assign sel_slot_best_k = winner[MFB_TMPL_W-1:0];
 

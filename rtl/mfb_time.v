@@ -43,6 +43,7 @@ module mfb_time (
     peak_cand_gd,
     peak_cand_taus,
     peak_cand_tau8,
+    peak_cand_sat,
     time_ev_valid,
     time_ev_data,
     time_slot_done,
@@ -104,6 +105,7 @@ module mfb_time (
   input wire [MFB_GD_W-1:0] peak_cand_gd;
   input wire [MFB_TAUS_W-1:0] peak_cand_taus;
   input wire [MFB_TAU8_W-1:0] peak_cand_tau8;
+  input wire peak_cand_sat;
 
   output reg time_ev_valid;
   output reg [MFB_EV_W-1:0] time_ev_data;
@@ -199,6 +201,7 @@ module mfb_time (
   reg [MFB_SNR_W-1:0] snr_pipe[0:2];
   reg [MFB_TAUS_W-1:0] taus_pipe[0:2];
   reg [MFB_TAU8_W-1:0] tau8_pipe[0:2];
+  reg [2:0] sat_pipe;
 
   integer stage;
   always @(posedge clk) begin
@@ -207,6 +210,7 @@ module mfb_time (
     snr_pipe[0]   <= peak_cand_snr;
     taus_pipe[0]  <= peak_cand_taus;
     tau8_pipe[0]  <= peak_cand_tau8;
+    sat_pipe      <= {sat_pipe[1:0], peak_cand_sat};
     for (stage = 1; stage < 3; stage = stage + 1) begin
       level_pipe[stage] <= level_pipe[stage-1];
       tmpl_pipe[stage]  <= tmpl_pipe[stage-1];
@@ -311,6 +315,7 @@ module mfb_time (
     bundle[MFB_EV_TAUS_LSB+:MFB_TAUS_W] = taus_pipe[2];
     bundle[MFB_EV_TAU8_LSB+:MFB_TAU8_W] = tau8_pipe[2];
     bundle[MFB_EV_GAP_BIT] = gap_s3;
+    bundle[MFB_EV_SAT_BIT] = sat_pipe[2];
   end
 
   always @(posedge clk or negedge rst_n) begin

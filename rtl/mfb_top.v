@@ -252,6 +252,9 @@ module mfb_top #(
   wire [        MFB_GD_W-1:0] peak_cand_gd;
   wire [      MFB_TAUS_W-1:0] peak_cand_taus;
   wire [      MFB_TAU8_W-1:0] peak_cand_tau8;
+  wire                        peak_cand_sat;
+  wire                        fir_slot_sat;
+  wire                        sel_slot_sat;
   wire [  MFB_CTX_DATA_W-1:0] peak_wb_data;
   wire                        peak_retire_valid;
   wire                        peak_retire_bank;
@@ -538,7 +541,8 @@ module mfb_top #(
       .fir_slot_desc     (fir_slot_desc),
       .fir_slot_short    (fir_slot_short),
       .fir_slot_y        (fir_slot_y),
-      .fir_slot_gd       (fir_slot_gd)
+      .fir_slot_gd       (fir_slot_gd),
+      .fir_slot_sat      (fir_slot_sat)
   );
 
   mfb_sel u_sel (
@@ -554,6 +558,7 @@ module mfb_top #(
       .fir_slot_short (fir_slot_short),
       .fir_slot_y     (fir_slot_y),
       .fir_slot_gd    (fir_slot_gd),
+      .fir_slot_sat   (fir_slot_sat),
       .sel_slot_valid (sel_slot_valid),
       .sel_slot_level (sel_slot_level),
       .sel_slot_pos   (sel_slot_pos),
@@ -565,7 +570,8 @@ module mfb_top #(
       .sel_slot_y     (sel_slot_y),
       .sel_slot_gd    (sel_slot_gd),
       .sel_slot_best  (sel_slot_best),
-      .sel_slot_best_k(sel_slot_best_k)
+      .sel_slot_best_k(sel_slot_best_k),
+      .sel_slot_sat   (sel_slot_sat)
   );
 
   mfb_peak u_peak (
@@ -585,6 +591,7 @@ module mfb_top #(
       .sel_slot_gd      (sel_slot_gd),
       .sel_slot_best    (sel_slot_best),
       .sel_slot_best_k  (sel_slot_best_k),
+      .sel_slot_sat     (sel_slot_sat),
       .ctx_ld_valid     (ctx_ld_valid),
       .ctx_ld_bank      (ctx_ld_bank),
       .ctx_ld_beat      (ctx_ld_beat),
@@ -612,6 +619,7 @@ module mfb_top #(
       .peak_cand_gd     (peak_cand_gd),
       .peak_cand_taus   (peak_cand_taus),
       .peak_cand_tau8   (peak_cand_tau8),
+      .peak_cand_sat    (peak_cand_sat),
       .peak_cnt_cand    (peak_cnt_cand)
   );
 
@@ -652,6 +660,7 @@ module mfb_top #(
       .peak_cand_gd      (peak_cand_gd),
       .peak_cand_taus    (peak_cand_taus),
       .peak_cand_tau8    (peak_cand_tau8),
+      .peak_cand_sat     (peak_cand_sat),
       .time_ev_valid     (time_ev_valid),
       .time_ev_data      (time_ev_data),
       .time_slot_done    (time_slot_done),

@@ -9,7 +9,8 @@ localparam MFB_BEST_TMPL_LSB = MFB_BEST_LEVEL_LSB + MFB_LEVEL_W;
 localparam MFB_BEST_TAUS_LSB = MFB_BEST_TMPL_LSB + MFB_TMPL_W;
 localparam MFB_BEST_TAU8_LSB = MFB_BEST_TAUS_LSB + MFB_TAUS_W;
 localparam MFB_BEST_GAP_BIT = MFB_BEST_TAU8_LSB + MFB_TAU8_W;
-localparam MFB_BEST_W = MFB_BEST_GAP_BIT + 1;
+localparam MFB_BEST_SAT_BIT = MFB_BEST_GAP_BIT + 1;
+localparam MFB_BEST_W = MFB_BEST_SAT_BIT + 1;
 localparam MFB_BEST_KEY_W = MFB_SNR_W + MFB_TOA_W + MFB_TRIAL_W + MFB_LEVEL_W + MFB_TMPL_W;
 
 // Integer member time, toa[35:4]
@@ -29,7 +30,8 @@ localparam MFB_REL_W = $clog2(
 localparam MFB_REACH_WIDE_W = ((MFB_REL_W > MFB_LINK_W + 1) ? MFB_REL_W : MFB_LINK_W + 1) + 2;
 localparam MFB_REACH_SPAN = MFB_REL_EARLIEST + MFB_REL_LATEST + 2;
 
-// Carry word: best member, count, ranges, the highest recorded trial and the tau holder
+// Carry word: best member, count, ranges, the highest recorded trial, the tau holder and the
+// saturation flag of all members
 localparam MFB_ENTRY_BEST_LSB = 0;
 localparam MFB_ENTRY_COUNT_LSB = MFB_ENTRY_BEST_LSB + MFB_BEST_W;
 localparam MFB_ENTRY_TRIAL_LO_LSB = MFB_ENTRY_COUNT_LSB + MFB_CLUS_COUNT_W;
@@ -48,7 +50,8 @@ localparam MFB_HOLD_LEVEL_LSB = MFB_HOLD_SNR_LSB + MFB_SNR_W;
 localparam MFB_HOLD_TAUS_LSB = MFB_HOLD_LEVEL_LSB + MFB_LEVEL_W;
 localparam MFB_HOLD_TAU8_LSB = MFB_HOLD_TAUS_LSB + MFB_TAUS_W;
 localparam MFB_HOLD_W = MFB_HOLD_TAU8_LSB + MFB_TAU8_W;
-localparam MFB_CARRY_W = MFB_ENTRY_HOLD_LSB + MFB_HOLD_W;
+localparam MFB_ENTRY_SAT_BIT = MFB_ENTRY_HOLD_LSB + MFB_HOLD_W;
+localparam MFB_CARRY_W = MFB_ENTRY_SAT_BIT + 1;
 
 // Table only: last trial and member flags
 localparam MFB_ENTRY_LAST_LSB = MFB_CARRY_W;

@@ -83,7 +83,8 @@ localparam MFB_EV_TOA_LSB = MFB_EV_SNR_LSB + MFB_SNR_W;
 localparam MFB_EV_TAUS_LSB = MFB_EV_TOA_LSB + MFB_TOA_W;
 localparam MFB_EV_TAU8_LSB = MFB_EV_TAUS_LSB + MFB_TAUS_W;
 localparam MFB_EV_GAP_BIT = MFB_EV_TAU8_LSB + MFB_TAU8_W;
-localparam MFB_EV_W = MFB_EV_GAP_BIT + 1;
+localparam MFB_EV_SAT_BIT = MFB_EV_GAP_BIT + 1;
+localparam MFB_EV_W = MFB_EV_SAT_BIT + 1;
 
 // Ring records: 256 bits, word 0 in bits 63:0
 localparam MFB_REC_W = 256;
@@ -105,6 +106,7 @@ localparam MFB_CR_GAP_BIT = 120;
 localparam MFB_CR_CARRIED_BIT = 121;
 localparam MFB_CR_FORCED_BIT = 122;
 localparam MFB_CR_TAU_LEVEL_LSB = 123;
+localparam MFB_CR_SAT_BIT = 126;
 localparam MFB_CR_MEMBERS_LSB = 128;
 localparam MFB_CR_TRIAL_LO_LSB = 144;
 localparam MFB_CR_TRIAL_HI_LSB = 154;
@@ -155,7 +157,9 @@ localparam MFB_CTX_FIR_BEAT = 8;
 localparam MFB_CTX_FIR_LEVEL_BEATS = (MFB_HIST * MFB_NORM_W + 127) / 128;
 localparam MFB_CTX_PEAK_BEAT = 32;
 localparam MFB_PEAK_SHADOW_W = MFB_SNR_W + 5;
-localparam MFB_CTX_PEAK_STATE_W = 2 * MFB_Y_W + 2 + MFB_TMPL_W + MFB_GD_W + MFB_PEAK_SHADOW_W;
+localparam MFB_PEAK_RAIL_W = 2;
+localparam MFB_CTX_PEAK_STATE_W = 2 * MFB_Y_W + 2 + MFB_TMPL_W + MFB_GD_W + MFB_PEAK_SHADOW_W +
+    MFB_PEAK_RAIL_W;
 localparam MFB_CTX_PEAK_LEVEL_BEATS = (MFB_CTX_PEAK_STATE_W + 127) / 128;
 localparam MFB_CTX_TRAILER_BEAT = 63;
 localparam [15:0] MFB_CTX_MAGIC = 16'h4D46;
