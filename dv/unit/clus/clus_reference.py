@@ -56,7 +56,7 @@ def higher_time(first, second):
 
 
 class Candidate:
-    def __init__(self, trial, level, toa, snr, tmpl=0, taus=0, tau8=0, gap=0):
+    def __init__(self, trial, level, toa, snr, tmpl=0, taus=0, tau8=0, gap=0, sat=0):
         self.trial = trial
         self.level = level
         self.toa = toa & ((1 << P["MFB_TOA_W"]) - 1)
@@ -65,6 +65,7 @@ class Candidate:
         self.taus = taus
         self.tau8 = tau8
         self.gap = gap
+        self.sat = sat
 
     @property
     def time(self):
@@ -126,6 +127,7 @@ class Cluster:
         self.worded = set()    # trials for which the entry holds a log word
         self.incomplete = False
         self.carried = False
+        self.saturated = False
 
     @classmethod
     def of(cls, candidate):
@@ -137,6 +139,7 @@ class Cluster:
         cluster.level_lo = cluster.level_hi = candidate.level
         cluster.time_lo = cluster.time_hi = candidate.time
         cluster.extents = {candidate.trial: (candidate.time, candidate.time)}
+        cluster.saturated = bool(candidate.sat)
         return cluster
 
     def last_trial(self):
@@ -175,6 +178,7 @@ class Cluster:
         self.worded |= other.worded
         self.incomplete |= other.incomplete
         self.carried |= other.carried
+        self.saturated |= other.saturated
 
     def carried_copy(self):
         cluster = Cluster()
@@ -185,6 +189,7 @@ class Cluster:
         cluster.level_lo, cluster.level_hi = self.level_lo, self.level_hi
         cluster.time_lo, cluster.time_hi = self.time_lo, self.time_hi
         cluster.carried = True
+        cluster.saturated = self.saturated
         for trial, time in self.recorded:
             cluster.brought[trial] = hull(cluster.brought.get(trial), (time, time))
         return cluster
@@ -195,8 +200,8 @@ def candidate_record(cluster, beam, forced):
     return layout.candidate_record(
         toa=best.toa, snr=best.snr, level=best.level, template=best.tmpl, tau_state=cluster.tau.taus,
         tau8=cluster.tau.tau8, tau_level=cluster.tau.level, trial=best.trial, beam=beam, gap=best.gap,
-        carried=int(cluster.carried), forced=int(forced), members=cluster.count, trial_lo=cluster.trial_lo,
-        trial_hi=cluster.trial_hi, level_lo=cluster.level_lo, level_hi=cluster.level_hi,
+        carried=int(cluster.carried), forced=int(forced), saturated=int(cluster.saturated), members=cluster.count,
+        trial_lo=cluster.trial_lo, trial_hi=cluster.trial_hi, level_lo=cluster.level_lo, level_hi=cluster.level_hi,
         span=(cluster.time_hi - cluster.time_lo) & MASK32)
 
 
@@ -241,12 +246,14 @@ class ClusterModel:
         self.candidates = 0
         self.chained = 0
         self.tau_moved = 0
+        self.sat_joined = 0
         self.recorded_count = 0
         self.last_slot = None
 
     # output
     def _close(self, cluster, forced):
         self.tau_moved += cluster.tau is not cluster.best
+        self.sat_joined += cluster.saturated and not cluster.best.sat
         self.out.append((False, candidate_record(cluster, self.block_set.beam, forced)))
         self.block_set.closed += 1
         if forced:

@@ -65,6 +65,7 @@ def pack_bundle(start=None, candidate=None, end=False):
         bundle |= candidate.taus << P["MFB_EV_TAUS_LSB"]
         bundle |= candidate.tau8 << P["MFB_EV_TAU8_LSB"]
         bundle |= candidate.gap << P["MFB_EV_GAP_BIT"]
+        bundle |= candidate.sat << P["MFB_EV_SAT_BIT"]
     if end:
         bundle |= 1 << P["MFB_EV_END_BIT"]
     return bundle
@@ -420,7 +421,7 @@ async def test_flush(dut):
     assert len(flush_lists) == 2, f"{len(flush_lists)} flush lists, expected one for each beam"
 
 
-def random_stream(rng, sets):
+def random_stream(rng, sets, sat_chance=0.0):
     stream = Stream(rng)
     index = {beam: INDEX + rng.randrange(1 << 20) * BLOCK for beam in range(P["MFB_BEAMS"])}
     for _ in range(sets):
@@ -446,6 +447,8 @@ def random_stream(rng, sets):
                             int(rng.random() < 0.1),
                         )
                     )
+                    if sat_chance:
+                        candidates[-1] += (int(rng.random() < sat_chance),)
             trials.append(candidates)
         gaps = {trial for trial in range(trial_count) if rng.random() < 0.1}
         stream.block_set(beam, index[beam], trials, bank=bank, gap_trials=gaps, broken=rng.random() < 0.1)
@@ -465,6 +468,23 @@ async def test_random(dut):
     check(bench, stream.model)
     assert bench.counts["flush_done"] == 1
     assert stream.model.tau_moved > 20, f"only {stream.model.tau_moved} records take their tau from another member"
+
+
+@cocotb.test()
+async def test_saturation_flag(dut):
+    """A few saturated members: each record flags a cluster with any, carried or merged, and no other."""
+    bench = Bench(dut)
+    await bench.reset()
+    rng = random.Random(12)
+    stream = random_stream(rng, 24, sat_chance=0.05)
+    stream.model.flush()
+    await bench.run(stream.bundles, ready_chance=0.8, rng=rng, flush=True)
+    check(bench, stream.model)
+    flags = [layout.decode_candidate(record)["saturated"] for record in cluster_records(bench.records)]
+    carried = [layout.decode_candidate(record)["carried"] for record in cluster_records(bench.records)]
+    assert 0 < sum(flags) < len(flags), f"{sum(flags)} of {len(flags)} records saturated"
+    assert any(flag and hold for flag, hold in zip(flags, carried)), "no carried cluster kept its flag"
+    assert stream.model.sat_joined > 0, "no cluster took its flag from a member other than its best"
 
 
 @cocotb.test()

@@ -81,13 +81,15 @@ class Reference:
         self.seen = [0] * build.levels
         self.unscattered = [None] * build.levels
         self.shadowed = 0
+        self.blocks = 0
+        self.lookback_rails = 0
 
     def block(self, slots, verdict, det, gd_bank):
         restart = verdict != VERDICT_CONT or self.previous_seed
         seed = verdict == VERDICT_SEED
         started = set()
         candidates = []
-        for number, (level, pos, y) in enumerate(slots):
+        for number, (level, pos, y, rail) in enumerate(slots):
             if restart and level not in started:
                 self.runs[level] = []
                 self.seen[level] = 0
@@ -96,7 +98,7 @@ class Reference:
             self.seen[level] += 1
             best = max(y)
             sample = {"y": y, "S": best, "k": y.index(best), "above": best > det, "seed": seed,
-                      "gd": gd_bank[number][y.index(best)]}
+                      "gd": gd_bank[number][y.index(best)], "rail": rail, "block": self.blocks}
             run = self.runs[level]
             run.append(sample)
             if len(run) >= 3:
@@ -107,6 +109,7 @@ class Reference:
                     candidates.append((number, found))
             del run[:-3]
         self.previous_seed = seed
+        self.blocks += 1
         return candidates
 
     def shadow(self, level, found):
@@ -137,8 +140,12 @@ class Reference:
                 lower, middle, upper = values[tau_template - 2], values[tau_template], values[tau_template + 2]
                 refine = rounded_ratio(upper - lower, 2 * (2 * middle - lower - upper), 16)
             tau8 = 8 * (level + self.build.tau_log2[state]) + refine
+        # saturated when the window of any of the three samples held a rail
+        sat = int(before["rail"] or peak["rail"] or after["rail"])
+        if sat and not any(sample["rail"] for sample in (before, peak, after) if sample["block"] == self.blocks):
+            self.lookback_rails += 1
         return {"level": level, "offset": pos - 1, "frac": frac, "tmpl": k, "snr": b, "gd": peak["gd"],
-                "taus": state, "tau8": tau8}
+                "taus": state, "tau8": tau8, "sat": sat}
 
 
 class PeakBench:
@@ -151,14 +158,16 @@ class PeakBench:
         self.clock = 0
         self.last_slot_clock = None
         self.latencies = []
+        # Rail flags come from a generator of their own, so the other stimulus stays as it was
+        self.rails = random.Random(31)
 
     async def start(self, det0, det1):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         for name in ("sel_slot_valid", "sel_slot_level", "sel_slot_pos", "sel_slot_first", "sel_slot_last",
                      "sel_slot_bank", "sel_slot_desc", "sel_slot_short", "sel_slot_y", "sel_slot_gd",
-                     "sel_slot_best", "sel_slot_best_k", "ctx_ld_valid", "ctx_ld_bank", "ctx_ld_beat",
-                     "ctx_ld_data", "ctx_wb_valid", "ctx_wb_bank", "ctx_wb_beat"):
+                     "sel_slot_best", "sel_slot_best_k", "sel_slot_sat", "ctx_ld_valid", "ctx_ld_bank",
+                     "ctx_ld_beat", "ctx_ld_data", "ctx_wb_valid", "ctx_wb_bank", "ctx_wb_beat"):
             getattr(dut, name).value = 0
         # Only the detection threshold belongs to the peak detector, the rest is noise
         dut.regs_thr_bank0.value = (random.getrandbits(THR_W) & ~0xFFFFF) | (det0 & 0xFFFFF)
@@ -194,6 +203,7 @@ class PeakBench:
                     "gd": int(dut.peak_cand_gd.value),
                     "taus": int(dut.peak_cand_taus.value),
                     "tau8": signed(int(dut.peak_cand_tau8.value), 8),
+                    "sat": int(dut.peak_cand_sat.value),
                 }))
                 slot = (int(dut.peak_slot_level.value), int(dut.peak_slot_pos.value))
                 assert slot == (self.candidates[-1][1]["level"], self.candidates[-1][1]["offset"] + 1), \
@@ -221,12 +231,14 @@ class PeakBench:
             k = random.randrange(self.build.templates)
             y = [random.randint(max(-limit - 1, best - span), best) for _ in range(self.build.templates)]
             y[k] = best
-            slots.append((level, pos, y))
+            # rails are likelier on a level's last two samples, whose flags the next block reads back
+            tail = pos >= (self.build.block >> level) - 2
+            slots.append((level, pos, y, int(self.rails.random() < (0.5 if tail else 0.1))))
         return slots
 
     async def run_block(self, ctx_bank, slots, gd_bank, verdict, cbank, idle=0.0):
         dut = self.dut
-        for number, (level, pos, y) in enumerate(slots):
+        for number, (level, pos, y, rail) in enumerate(slots):
             while random.random() < idle:
                 dut.sel_slot_valid.value = 0
                 await RisingEdge(dut.clk)
@@ -246,6 +258,7 @@ class PeakBench:
             dut.sel_slot_gd.value = sum(g << (GD_W * k) for k, g in enumerate(gd_bank[number]))
             dut.sel_slot_best.value = best & 0xFFFFF
             dut.sel_slot_best_k.value = y.index(best)
+            dut.sel_slot_sat.value = rail
             await RisingEdge(dut.clk)
         dut.sel_slot_valid.value = 0
 
@@ -332,6 +345,8 @@ async def test_fraction_rounding(dut):
     moved = sum(1 for _, cand in expected if cand["taus"] != cand["tmpl"] >> 1)
     assert moved > 10, f"only {moved} peaks have a tau template other than the winner"
     assert bench.reference.shadowed > 10, f"only {bench.reference.shadowed} scattered peaks were shadowed"
+    saturated = sum(cand["sat"] for _, cand in expected)
+    assert 0 < saturated < len(expected), f"{saturated} of {len(expected)} peaks saturated"
     compare(dut, bench, expected)
     dut._log.info(f"{len(expected)} candidates, fractions {sorted(fractions)}, {moved} with another tau template, "
                   f"{bench.reference.shadowed} shadowed")
@@ -358,6 +373,8 @@ async def test_restarts_and_banks(dut):
     compare(dut, bench, expected)
     confirmed_late = sum(1 for _, cand in expected if cand["offset"] == -1)
     assert confirmed_late > 0, "no peak on a block's last sample was confirmed by the next block"
+    # Rail flags of the previous block's last two samples come back through the context record
+    assert bench.reference.lookback_rails > 0, "no saturated peak took its rail flag from the previous block"
     assert bench.retires == [0, 1, 0, 1, 0, 1, 0, 1]
 
 
