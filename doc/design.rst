@@ -31,8 +31,8 @@ bank           1                       context bank of the series (which of each
 desc           ``MFB_DESC_W``          series descriptor, valid only while ``first`` is asserted
 short          1                       the block was cut short by a framing error, valid only with ``last``
 data / y / ... unit specific           ``dec``: level sample with ``pad``; ``norm``: Q8.8 sample; ``fir``: all
-                                       template outputs ``y`` and their group delays ``gd``; ``sel``: ``y``,
-                                       ``gd``, ``best`` and ``best_k``
+                                       template outputs ``y``, their group delays ``gd`` and the window's rail
+                                       flag ``sat``; ``sel``: ``y``, ``gd``, ``sat``, ``best`` and ``best_k``
 ============== ======================= ========================================================================
 
 A unit must register the descriptor when ``first`` passes and present it downstream with its own ``first``. The
@@ -258,6 +258,15 @@ products (the offset times the magnitude of c - a, and the square of the offset 
 each formed as two partial products, of the lower and upper bits of their wide operand, and the final sum takes
 all four. The candidate and its confirming slot leave ``mfb_peak`` 21 clocks after the slot enters, in both builds,
 although the small build has no refinement to wait for.
+The saturation flag starts in ``mfb_fir``, which compares every sample of the registered window with the two rails
+of the normalizer's clamp and ORs the 32 results (16 in the small build). The flag (``W`` in the specification)
+follows the slot through ``mfb_sel``. ``mfb_peak`` keeps ``W`` of the previous and the latest sample of each level
+in a third ``mfb_level_bank`` placed after the shadow record in the look-back, so a peak confirmed by the next block
+still sees the flags of its two samples. A peak's flag is the OR of the look-back's two flags and the confirming
+slot's own, and it travels to the candidate output with the other pipeline flags. ``mfb_time`` puts it into the event
+bundle, and the clustering table ORs it into the entry (``MFB_ENTRY_SAT_BIT``, in the carry word so that a carried
+entry keeps it) on every join and fold.
+
 The shadow record of each level (the S/N of its last unscattered peak and the distance to it) needs the tau template
 of every peak, so it is kept in a second ``mfb_level_bank`` and updated at the end of that pipeline, in slot order.
 The bank therefore retires as the series' last slot leaves ``mfb_peak``, not one clock after it enters.
