@@ -258,15 +258,6 @@ products (the offset times the magnitude of c - a, and the square of the offset 
 each formed as two partial products, of the lower and upper bits of their wide operand, and the final sum takes
 all four. The candidate and its confirming slot leave ``mfb_peak`` 21 clocks after the slot enters, in both builds,
 although the small build has no refinement to wait for.
-The saturation flag starts in ``mfb_fir``, which compares every sample of the registered window with the two rails
-of the normalizer's clamp and ORs the 32 results (16 in the small build). The flag (``W`` in the specification)
-follows the slot through ``mfb_sel``. ``mfb_peak`` keeps ``W`` of the previous and the latest sample of each level
-in a third ``mfb_level_bank`` placed after the shadow record in the look-back, so a peak confirmed by the next block
-still sees the flags of its two samples. A peak's flag is the OR of the look-back's two flags and the confirming
-slot's own, and it travels to the candidate output with the other pipeline flags. ``mfb_time`` puts it into the event
-bundle, and the clustering table ORs it into the entry (``MFB_ENTRY_SAT_BIT``, in the carry word so that a carried
-entry keeps it) on every join and fold.
-
 The shadow record of each level (the S/N of its last unscattered peak and the distance to it) needs the tau template
 of every peak, so it is kept in a second ``mfb_level_bank`` and updated at the end of that pipeline, in slot order.
 The bank therefore retires as the series' last slot leaves ``mfb_peak``, not one clock after it enters.
@@ -281,6 +272,11 @@ peak look-back keeps the bit of its two samples beside their outputs, two more b
 ORs the bits of n - 1, n and n + 1. The clustering ORs the flags of every member into its entry. We compare against
 the rails rather than carry a clamp bit because the delay line is restored from the context record, which holds only
 the 16-bit samples.
+
+In the RTL, ``mfb_peak`` keeps the two bits of every level in a third ``mfb_level_bank``, placed after the shadow
+record and updated in the slot's own clock like the look-back, and the peak's bit travels to the candidate output
+beside the pipeline's other flags. ``mfb_time`` carries it in the event bundle (``MFB_EV_SAT_BIT``). The table keeps
+it in the carry word (``MFB_ENTRY_SAT_BIT``), so a carried entry keeps it, and ORs it on every join and fold.
 
 Tau estimate and its limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
