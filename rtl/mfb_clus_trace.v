@@ -251,8 +251,24 @@ module mfb_clus_trace (
   );
 
   // Owner of each word: its own address for a root, else a lower first address. Log writes and
-  // folds never come in the same clock.
-  wire owner_write = trace_record_valid || fold_alias;
+  // folds never come in the same clock, so one port takes both. The write is registered first,
+  // because the fold's name lookup and compare in front of the RAM's address missed the clock.
+  reg owner_write;
+  reg [MFB_RECORD_W-1:0] owner_addr;
+  reg [MFB_RECORD_W-1:0] owner_data;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owner_write <= 1'b0;
+    end else begin
+      owner_write <= trace_record_valid || fold_alias;
+    end
+  end
+
+  always @(posedge clk) begin
+    owner_addr <= trace_record_valid ? trace_record_addr : fold_lose;
+    owner_data <= trace_record_valid ? record_life : fold_keep;
+  end
 
   mfb_ram_sp #(
       .WIDTH (MFB_RECORD_W),
@@ -262,8 +278,8 @@ module mfb_clus_trace (
       .clk      (clk),
       .ram_en   (owner_write || copy_issue),
       .ram_we   (owner_write),
-      .ram_addr (trace_record_valid ? trace_record_addr : (fold_alias ? fold_lose : copy_addr)),
-      .ram_wdata(trace_record_valid ? record_life : fold_keep),
+      .ram_addr (owner_write ? owner_addr : copy_addr),
+      .ram_wdata(owner_data),
       .ram_rdata(owner_rdata)
   );
 

@@ -55,6 +55,7 @@ bind mfb_clus mfb_clus_checker u_clus_checker (
     .trace_record_count (u_trace.trace_record_count),
     .trace_fold_valid   (u_trace.trace_fold_valid),
     .trace_owner_write  (u_trace.owner_write),
+    .trace_copy_issue   (u_trace.copy_issue),
     .trace_owner_addr   (u_trace.u_owner.ram_addr),
     .trace_owner_data   (u_trace.u_owner.ram_wdata),
     .trace_copy_resolve (u_trace.copy_resolve),

@@ -55,6 +55,7 @@ module mfb_clus_checker (
     trace_record_count,
     trace_fold_valid,
     trace_owner_write,
+    trace_copy_issue,
     trace_owner_addr,
     trace_owner_data,
     trace_copy_resolve,
@@ -123,6 +124,7 @@ module mfb_clus_checker (
   input logic [MFB_RECORD_COUNT_W-1:0] trace_record_count;
   input logic trace_fold_valid;
   input logic trace_owner_write;
+  input logic trace_copy_issue;
   input logic [MFB_RECORD_W-1:0] trace_owner_addr;
   input logic [MFB_RECORD_W-1:0] trace_owner_data;
   input logic trace_copy_resolve;
@@ -302,6 +304,10 @@ module mfb_clus_checker (
   owner_port_shared :
   assert property (trace_record_valid |-> !trace_fold_valid)
   else $error("a log word and a fold both wrote the owner RAM");
+
+  owner_write_before_copy :
+  assert property (trace_owner_write |-> !trace_copy_issue)
+  else $error("an owner write met a read of the closing pass");
 
   owner_points_down :
   assert property (trace_owner_write |-> trace_owner_data <= trace_owner_addr)
