@@ -26,6 +26,7 @@ module mfb_clus_fifo (
   localparam DEPTH = 64;
   localparam ADDR_W = 6;
   localparam COUNT_W = ADDR_W + 1;
+  localparam MAIN_W = MFB_EV_SAT_BIT;
 
   // RAM part
   reg [ADDR_W-1:0] write_addr;
@@ -51,17 +52,33 @@ module mfb_clus_fifo (
   assign fifo_empty = (held == 0);
 
   mfb_ram_1r1w #(
-      .WIDTH (MFB_EV_W),
+      .WIDTH (MAIN_W),
       .DEPTH (DEPTH),
       .ADDR_W(ADDR_W)
   ) u_ram (
       .clk      (clk),
       .ram_we   (fifo_in_valid),
       .ram_waddr(write_addr),
-      .ram_wdata(fifo_in_data),
+      .ram_wdata(fifo_in_data[MAIN_W-1:0]),
       .ram_re   (read_issue),
       .ram_raddr(read_addr),
-      .ram_rdata(ram_rdata)
+      .ram_rdata(ram_rdata[MAIN_W-1:0])
+  );
+
+  // The saturation flag, the bundle's top bit, is kept in flops of its own, because the other
+  // 192 bits fill exactly three register file macros
+  mfb_ram_1r1w #(
+      .WIDTH (MFB_EV_W - MAIN_W),
+      .DEPTH (DEPTH),
+      .ADDR_W(ADDR_W)
+  ) u_ram_sat (
+      .clk      (clk),
+      .ram_we   (fifo_in_valid),
+      .ram_waddr(write_addr),
+      .ram_wdata(fifo_in_data[MFB_EV_W-1:MAIN_W]),
+      .ram_re   (read_issue),
+      .ram_raddr(read_addr),
+      .ram_rdata(ram_rdata[MFB_EV_W-1:MAIN_W])
   );
 
   // Pointers
