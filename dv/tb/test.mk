@@ -151,3 +151,12 @@ top_coin_SRCS   :=
 top_coin_VERILATOR := 1
 top_coin_VERILATOR_CASES := test_coincidence_registers test_rule_edges test_key_older_than_window
 top_coin_SPLIT     := 1
+
+TESTS += top_tau
+top_tau_TOP    := mfb_top
+top_tau_MODULE := test_top_tau
+top_tau_DIR    := dv/tb
+top_tau_BUILD  := small
+top_tau_SRCS   :=
+top_tau_VERILATOR := 0
+top_tau_SPLIT     := 1

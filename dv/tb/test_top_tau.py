@@ -1,0 +1,57 @@
+"""Tau choice and the saturation flag at the top level of the default build."""
+
+import os
+
+import cocotb
+from mfb_model import Build
+
+from mfb_tau import TauPlan, candidates, check_tau_choice, match, run_plan
+
+# The long run (make measure) asks for this many scattered pulses below the saturation edge
+LONG_PULSES = int(os.environ.get("MFB_MEASURE_PULSES", "0"))
+
+# The short run must decide the 90% line. At the rate we expect of the estimator (95%), 240 scattered pulses give a
+# standard error of 1.4 points, which puts the line 3.6 errors away.
+CI_PULSES = 240
+EXPECTED_RATE = 0.95
+
+
+@cocotb.test()
+async def test_tau_choice(dut):
+    """Scattered pulses on the tau grid at S/N 15 to 128: the chosen tau is the injected one."""
+    count = max(CI_PULSES, LONG_PULSES)
+    await check_tau_choice(dut, Build.small(), 711, count, LONG_PULSES > 0, EXPECTED_RATE, beams=2, trials=2)
+
+
+async def bright_and_plain(dut, seed, snrs):
+    """Pulses of every level and tau state at the given S/N, one to a trial slot."""
+    build = Build.small()
+    plan = TauPlan(build, seed, [(2 * build.levels * build.tau_states, range(build.tau_states), [snrs])])
+    bench, _ = await run_plan(dut, seed, plan)
+    return bench, plan
+
+
+@cocotb.test()
+async def test_bright_pulse_sets_saturation(dut):
+    """Pulses far above the saturation edge: the model and the block flag the cluster of each."""
+    bench, plan = await bright_and_plain(dut, 721, (400.0, 600.0))
+    found = candidates(bench.driver.lists)
+    assert found, "no cluster was reported"
+    clear = [item for item in plan.pulses if not (match(bench.build, item, found) or {}).get("saturated")]
+    for item in clear:
+        bench.env.log.info("not flagged: trial %d arrival %.2f level %d tau state %d S/N %.1f", item.trial,
+                           item.arrival, item.level, item.tau_state, item.snr)
+    assert not clear, f"{len(clear)} of {len(plan.pulses)} bright pulses were not flagged as saturated"
+
+
+@cocotb.test()
+async def test_ordinary_pulse_leaves_saturation_clear(dut):
+    """Pulses at S/N 20 to 50: no record carries the saturation flag."""
+    bench, plan = await bright_and_plain(dut, 731, (20.0, 50.0))
+    found = candidates(bench.driver.lists)
+    assert found, "no cluster was reported"
+    flagged = [candidate for candidate in found if candidate["saturated"]]
+    lost = [item for item in plan.pulses if match(bench.build, item, found) is None]
+    assert not lost, f"{len(lost)} of {len(plan.pulses)} pulses were not reported"
+    assert not flagged, f"{len(flagged)} of {len(found)} records are flagged as saturated"
+
