@@ -4,18 +4,20 @@ import os
 
 import cocotb
 import numpy as np
-from mfb_model import decode_candidate, decode_header, reference
+from mfb_model import Build, decode_candidate, decode_header, reference
 from mfb_model.records import trigger_beats
 from mfb_model.templates import level_sums
 
 from mfb_bench import Bench
 from mfb_stimulus import Pulse, Traffic
+from mfb_tau import check_tau_choice
 
 TOA_TARGET_FRACTION = 0.95
 TOA_TOLERANCE_LEVEL_SAMPLES = 0.25
 SNR_TOLERANCE = 0.02
-TAU_TARGET_FRACTION = 0.90
-TAU_MIN_SNR = 15.0
+# Sized to decide the 90% line, as on the small build (test_top_tau)
+TAU_PULSES = 240
+TAU_EXPECTED_RATE = 0.95
 TRIGGER_LATENCY_LIMIT = 4096
 MEASURE_TRIALS = 8
 
@@ -105,8 +107,6 @@ async def run_pulses(dut, seed, tau_states, snr_range):
     await bench.start(beams=1, trials=MEASURE_TRIALS)
     build = bench.build
     periods, per_set = (7, 8) if build.name == "large" else (16, 3)
-    if tau_states == "scattered":
-        tau_states = list(range(1, len(build.taus)))
     traffic = Traffic(build, seed, beams=1, trials=MEASURE_TRIALS)
     await bench.enable()
     blocks = []
@@ -179,34 +179,9 @@ async def test_time_and_snr_accuracy(dut):
 
 @cocotb.test()
 async def test_tau_choice(dut):
-    """Scattered pulses on the tau grid at S/N 15 or more: the chosen tau is the injected one."""
-    bench, traffic = await run_pulses(dut, 511, "scattered", (TAU_MIN_SNR, 50.0))
-    build = bench.build
-    candidates = candidates_of(bench)
-    misses = []
-    good = 0
-    total = 0
-    for pulse in traffic.pulses:
-        if pulse.tau_state == 0:
-            continue
-        total += 1
-        found = match(pulse, candidates, build)
-        label = (f"beam {pulse.beam} trial {pulse.trial} arrival {pulse.arrival:.3f} level {pulse.level} "
-                 f"width {pulse.width} tau state {pulse.tau_state} S/N {pulse.snr:.1f}")
-        # The chosen tau is the tau holder's grid point, in raw samples, whatever level the best member is on
-        injected = pulse.level + build.tau_log2(pulse.tau_state)
-        if found is None:
-            misses.append(f"not reported: {label}")
-        elif found["tau_state"] and found["tau_level"] + build.tau_log2(found["tau_state"]) == injected:
-            good += 1
-        else:
-            misses.append(f"tau state {found['tau_state']} at level {found['tau_level']} (tau8 {found['tau8']}), "
-                          f"best member at level {found['level']} template {found['template']}: {label}")
-    rows = [("tau chosen right, >= 90% of scattered pulses", f"{good}/{total}",
-             total > 0 and good >= TAU_TARGET_FRACTION * total)]
-    report(bench.env.log, rows, misses)
-    assert total >= max(20, LONG_PULSES), f"only {total} scattered pulses were injected"
-    assert rows[0][2], f"tau target missed: {good} of {total}"
+    """Scattered pulses on the tau grid at S/N 15 to 128: the chosen tau is the injected one."""
+    count = max(TAU_PULSES, LONG_PULSES)
+    await check_tau_choice(dut, Build.large(), 511, count, LONG_PULSES > 0, TAU_EXPECTED_RATE)
 
 
 @cocotb.test()
