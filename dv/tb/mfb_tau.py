@@ -14,13 +14,11 @@ from mfb_stimulus import INT16_MAX, Block, Pulse, quantize
 SIGMA = 24.0
 PHASES = (0.0, 0.25, 0.5, 0.75)
 TARGET = 0.90
-MIN_SNR = 15.0
 START = 1 << 20
 LINK = 16
-SEPARATION = 1
 
-# S/N bands of the tables. The normalized sample saturates at 128 sigma, so the last band is printed without a
-# target unless every pulse in it stays below its template's saturation edge.
+# S/N bands of the tables. No template saturates below S/N 128 and some do above it, so the last band is printed
+# without a target.
 BANDS = ((15.0, 20.0), (20.0, 30.0), (30.0, 50.0), (50.0, 128.0), (128.0, 256.0))
 SATURATION_SNR = 128.0
 
@@ -88,7 +86,7 @@ class TauPlan:
         per_set = {}
         for level, width, state, phase, band in combos:
             scale = 1 << level
-            clear = int(SEPARATION * build.taps * scale)
+            clear = build.taps * scale
             reach = build.taps * scale // 2 + 2 * LINK
             beam, trial = min(series, key=lambda key: (cursor[key], key))
             start = -(-(cursor[beam, trial] + clear) // scale) * scale
@@ -256,7 +254,7 @@ class TauTally:
             lines.append(f"{band_name(band):>10} {good:>6} {total:>6} {good / total:>7.1%} {target:>7}  {result}")
         good, total = self.share()
         if total:
-            lines.append(f"{'15-128':>10} {good:>6} {total:>6} {good / total:>7.1%} {TARGET:>7.0%}  "
+            lines.append(f"{band_name((BANDS[0][0], SATURATION_SNR)):>10} {good:>6} {total:>6} {good / total:>7.1%} {TARGET:>7.0%}  "
                          + ("met" if good >= TARGET * total else "MISSED"))
         plain = [(candidate, reported) for item, candidate, reported in self.rows
                  if item.tau_state == 0 and candidate is not None]
