@@ -5,7 +5,8 @@ import math
 import time
 
 import numpy as np
-from mfb_model import decode_candidate, decode_header
+from mfb_model import ADDRESS, MfbModel, decode_candidate, decode_header, load_bank, make_templates
+from mfb_model.stream import block_beats
 from mfb_model.templates import pulse as pulse_shape
 
 from mfb_bench import Bench
@@ -287,20 +288,55 @@ async def run_plan(dut, seed, plan):
     return bench, tally
 
 
-async def check_tau_choice(dut, build, seed, count, measure, expected_rate, **placement):
-    """Scattered pulses below the saturation edge, or the long run's groups: the chosen tau against the target."""
+def model_tally(build, plan):
+    """The plan's pulses through the reference model alone, programmed as the bench programs the block."""
+    model = MfbModel(build)
+    bank = make_templates(build)
+    load_bank(model, bank)
+    assert model.write_reg(ADDRESS["CTRL"], 0x2) == "OKAY", "swap"
+    load_bank(model, bank)
+    for name, value in (("ACTIVE", plan.beams | plan.trials << 16), ("RING_SIZE", 1 << 16), ("CTRL", 0x1)):
+        assert model.write_reg(ADDRESS[name], value) == "OKAY", name
+    for block in plan.blocks():
+        for beat in block_beats(block.beam, block.trial, block.index, block.samples, first=block.first):
+            model.push_beat(*beat)
+    assert model.write_reg(ADDRESS["CTRL"], 0x0) == "OKAY", "disable"
+    model.flush()
+    return TauTally(build, plan, model.lists)
+
+
+async def check_tau_choice(dut, build, seed, count, measure, expected_rate, model_count=0, **placement):
+    """Scattered pulses below the saturation edge, or the long run's groups: the chosen tau against the target.
+
+    With model_count, the block runs count pulses and must give every list of the model, and the decision is taken
+    on model_count more pulses of the same kind through the model alone.
+    """
     if measure:
         plan = TauPlan(build, seed, measure_groups(build, count), **placement)
     else:
         plan = TauPlan(build, seed, [(count, range(1, build.tau_states), BANDS[:-1])], **placement)
     bench, tally = await run_plan(dut, seed, plan)
     assert bench.build == build, f"the test is written for the {build.name} build"
+    log = bench.env.log
+    report(log, tally.lines(f"tau, {build.name} build, top level"), tally.misses())
+    wanted = count
+    if model_count and not measure:
+        wanted = model_count
+        began = time.monotonic()
+        plan = TauPlan(build, seed + 1, [(model_count, range(1, build.tau_states), BANDS[:-1])], **placement)
+        tally = model_tally(build, plan)
+        log.info("%d pulses through the model alone in %.0f s of wall time", model_count, time.monotonic() - began)
+        report(log, tally.lines(f"tau, {build.name} build, reference model"), [])
     good, total = tally.share()
     error = standard_error(expected_rate, total)
-    report(bench.env.log, tally.lines(f"tau, {build.name} build, top level"), tally.misses())
-    bench.env.log.info("MEASURE binomial standard error at %.0f%%: %.1f points, so the line is %.1f errors away",
-                       100 * expected_rate, 100 * error, (expected_rate - TARGET) / error)
-    assert total >= count, f"only {total} scattered pulses below the saturation edge were injected"
+    log.info("MEASURE decided on %d pulses: binomial standard error at %.0f%% %.1f points, so the line is %.1f "
+             "errors away", total, 100 * expected_rate, 100 * error, (expected_rate - TARGET) / error)
+    if 0 < good < total:
+        share = good / total
+        error = standard_error(share, total)
+        log.info("MEASURE at the share seen, %.1f%%, the standard error is %.1f points and the line %.1f errors away",
+                 100 * share, 100 * error, abs(share - TARGET) / error)
+    assert total >= wanted, f"only {total} scattered pulses below the saturation edge were injected"
     assert good >= TARGET * total, f"tau target missed: {good} of {total}"
 
 
