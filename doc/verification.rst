@@ -181,6 +181,15 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
    * - every active beam closing its set back to back with a full list, a trigger on every record
      - ``top_measure.test_trigger_latency_worst``
      - trigger FIFO full while lists of other beams are still coming
+   * - scattered pulses on the tau grid at S/N 15 to 128, every level, width, tau state and quarter-sample phase,
+       some straddling a block boundary
+     - ``top_tau.test_tau_choice``, ``top_measure.test_tau_choice``
+     - none (each test asserts the share of right tau choices against 90%)
+   * - pulses of every level and tau state at S/N 400 to 600, far above the saturation edge, and the same at S/N 20
+       to 50
+     - ``top_tau.test_bright_pulse_sets_saturation``, ``test_ordinary_pulse_leaves_saturation_clear``
+     - none (the tests assert that the cluster of every bright pulse is flagged as saturated and that no record of
+       the ordinary pulses is)
    * - interference in both beams at one time over overlapping trials, beam 0's list first in one period and beam
        1's in the other, beside a pulse in beam 0 alone 40 raw samples later, in the flag and the drop mode
      - ``top_coin.test_interference_flagged``, ``test_interference_dropped``
@@ -245,17 +254,60 @@ Measurements
 ------------
 
 ``top_measure`` measures the requirements' targets on the large build and prints a table of every target with its
-misses. In CI it runs short: about 40 injected pulses for the time and S/N targets, about 40 scattered pulses for the
-tau target, and three periods of back-to-back block sets for the trigger latency. ``make measure`` runs the same test
-outside CI on the simulator alone, with at least ``MEASURE_PULSES`` (240) pulses per target and ``MEASURE_PERIODS``
-(8) periods of back-to-back sets, and prints the table from the log. A scattered pulse counts as right when the
-cluster's tau holder chose the injected tau in raw samples (its level plus the log2 of its state's tau), whatever
-level the best member is on.
+misses. In CI it runs short: about 40 injected pulses for the time and S/N targets, 40 scattered pulses for the tau
+target, and three periods of back-to-back block sets for the trigger latency. ``top_tau`` measures the tau target on
+the small build, which is the default test build, and checks the saturation flag. ``make measure`` runs both outside
+CI on the simulator alone, with at least ``MEASURE_PULSES`` (240) pulses per target and ``MEASURE_PERIODS`` (8)
+periods of back-to-back sets, and prints the tables from the logs.
 
-The tau target is measured on the large build. The small build has a single scattered state, so none of its estimates
-is bounded on both sides by the grid, and the tau holder cannot correct a finer level's estimate there.
+The tau pulses are made over whole series rather than block by block, so that a pulse may straddle a block boundary
+and every level of the build is used. They take every level, width and tau state in turn, a sub-sample phase of a
+quarter level sample drawn at random, and the S/N bands below the saturation edge in turn (15 to 20, 20 to 30, 30 to
+50 and 50 to 128), with the S/N uniform within its band. Pulses on one trial sit two filter lengths of their levels
+apart. Pulses on adjacent trials are only kept clear of each other's clusters, which are far shorter than a filter
+(at most 244 raw samples at level 5 of the large build in the model), and a beam gets at most K - 2 pulses in a block
+set, so that top-K keeps every one of them. In the model, distances from three quarters to twice these moved the
+share of right choices by no more than its own noise (600 pulses a build at each distance). The long run adds a
+quarter as many scattered pulses above S/N 128, printed without a target, and half as many unscattered pulses for
+the row that has no target.
+
+A scattered pulse counts as right when the cluster nearest to it in time, among those whose trials include its own,
+reports the injected tau in raw samples (the tau holder's level plus the log2 of its state's tau). The printed table
+gives the injected tau state and level against the reported tau, then the share of each S/N band beside the 90%
+target, the share of all bands below the edge, and the unscattered pulses reported with no tau. A test fails when the
+share below the edge misses the target.
+
+The short runs are sized so that their result decides the target. A sample whose expected share lies within about
+one standard error of the 90% line passes or fails by chance. We size for the share that we expect of the
+estimator, 95%, and want the line at least three standard errors away, which takes about 170 pulses. The small
+build runs 240 on the block. The large build takes about 8 seconds of wall time per series-block on the simulator
+on a loaded machine, and a run of 240 pulses was stopped by the 20-minute test limit. Its block therefore runs 40
+pulses, every list of which must equal the model's, and the decision is taken on 960 further pulses of the same kind
+that the model alone runs in 13 to 21 seconds. ``make measure`` gives the large build's figure from the block. Each
+case prints the standard error at the expected share and at the share it saw.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 16 16 16
+
+   * - case
+     - pulses deciding
+     - standard error at 95%
+     - line away from 95%
+     - wall time, loaded machine
+   * - ``top_tau.test_tau_choice`` (small build)
+     - 240 on the block
+     - 1.4 points
+     - 3.6 errors
+     - 3 min 43 s
+   * - ``top_measure.test_tau_choice`` (large build)
+     - 960 on the model, after 40 on the block
+     - 0.7 points
+     - 7.1 errors
+     - 8 min 31 s (460 s for the block's pulses, 21 s for the model's)
+
 ``model.test_tau_study`` measures the tau choice of both builds in the reference model alone, over pulses at every
-level, width, tau state and sub-sample phase, and the small build's figure is listed among the known issues.
+level, width, tau state and sub-sample phase.
 
 ``make test-top_coin_large`` prints the trigger and list latencies with coincidence on, on the large build. The
 list latency is counted from the close of the set whose pass let the list be judged to the list's last ring write
