@@ -255,8 +255,9 @@ class TauTally:
             lines.append(f"{band_name(band):>10} {good:>6} {total:>6} {good / total:>7.1%} {target:>7}  {result}")
         good, total = self.share()
         if total:
-            lines.append(f"{band_name((BANDS[0][0], SATURATION_SNR)):>10} {good:>6} {total:>6} {good / total:>7.1%} {TARGET:>7.0%}  "
-                         + ("met" if good >= TARGET * total else "MISSED"))
+            below = band_name((BANDS[0][0], SATURATION_SNR))
+            result = "met" if good >= TARGET * total else "MISSED"
+            lines.append(f"{below:>10} {good:>6} {total:>6} {good / total:>7.1%} {TARGET:>7.0%}  {result}")
         plain = [(candidate, reported) for item, candidate, reported in self.rows
                  if item.tau_state == 0 and candidate is not None]
         if plain:
