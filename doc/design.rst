@@ -31,8 +31,8 @@ bank           1                       context bank of the series (which of each
 desc           ``MFB_DESC_W``          series descriptor, valid only while ``first`` is asserted
 short          1                       the block was cut short by a framing error, valid only with ``last``
 data / y / ... unit specific           ``dec``: level sample with ``pad``; ``norm``: Q8.8 sample; ``fir``: all
-                                       template outputs ``y`` and their group delays ``gd``; ``sel``: ``y``,
-                                       ``gd``, ``best`` and ``best_k``
+                                       template outputs ``y``, their group delays ``gd`` and the window's rail
+                                       flag ``sat``; ``sel``: ``y``, ``gd``, ``sat``, ``best`` and ``best_k``
 ============== ======================= ========================================================================
 
 A unit must register the descriptor when ``first`` passes and present it downstream with its own ``first``. The
@@ -272,6 +272,11 @@ peak look-back keeps the bit of its two samples beside their outputs, two more b
 ORs the bits of n - 1, n and n + 1. The clustering ORs the flags of every member into its entry. We compare against
 the rails rather than carry a clamp bit because the delay line is restored from the context record, which holds only
 the 16-bit samples.
+
+In the RTL, ``mfb_peak`` keeps the two bits of every level in a third ``mfb_level_bank``, placed after the shadow
+record and updated in the slot's own clock like the look-back, and the peak's bit travels to the candidate output
+beside the pipeline's other flags. ``mfb_time`` carries it in the event bundle (``MFB_EV_SAT_BIT``). The table keeps
+it in the carry word (``MFB_ENTRY_SAT_BIT``), so a carried entry keeps it, and ORs it on every join and fold.
 
 Tau estimate and its limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
