@@ -241,23 +241,25 @@ class TauTally:
                 lines.append(f"{state:>5} {level:>5} {tau_text(injected):>5} {len(rows):>6} "
                              + " ".join(f"{count:>5}" for count in counts) + f" {lost:>5}")
 
-        lines.append("scattered pulses with the injected tau, by S/N band")
-        lines.append(f"{'band':>10} {'right':>6} {'pulses':>6} {'share':>7} {'target':>7}  result")
-        for band in BANDS:
-            good, total = self.share(band)
+        lines.append("scattered pulses with the injected tau by S/N band, the share's binomial standard error, and the "
+                     "number of errors between the share and the target")
+        lines.append(f"{'band':>10} {'right':>6} {'pulses':>6} {'share':>7} {'error':>6} {'away':>5} {'target':>7}  "
+                     "result")
+        below = (BANDS[0][0], SATURATION_SNR)
+        for band in list(BANDS) + [below]:
+            good, total = self.share(None if band == below else band)
             if not total:
                 continue
+            share = good / total
+            error = standard_error(share, total)
+            away = f"{abs(share - TARGET) / error:5.1f}" if error else "    -"
             if band[1] <= SATURATION_SNR:
                 result = "met" if good >= TARGET * total else "MISSED"
                 target = f"{TARGET:.0%}"
             else:
                 result, target = "above the saturation edge, no target", "-"
-            lines.append(f"{band_name(band):>10} {good:>6} {total:>6} {good / total:>7.1%} {target:>7}  {result}")
-        good, total = self.share()
-        if total:
-            below = band_name((BANDS[0][0], SATURATION_SNR))
-            result = "met" if good >= TARGET * total else "MISSED"
-            lines.append(f"{below:>10} {good:>6} {total:>6} {good / total:>7.1%} {TARGET:>7.0%}  {result}")
+            lines.append(f"{band_name(band):>10} {good:>6} {total:>6} {share:>7.1%} {error:>6.1%} {away} {target:>7}  "
+                         f"{result}")
         plain = [(candidate, reported) for item, candidate, reported in self.rows
                  if item.tau_state == 0 and candidate is not None]
         if plain:
@@ -306,8 +308,9 @@ def model_tally(build, plan):
     return TauTally(build, plan, model.lists)
 
 
-async def check_tau_choice(dut, build, seed, count, measure, expected_rate, model_count=0, **placement):
-    """Scattered pulses below the saturation edge, or the long run's groups: the chosen tau against the target.
+async def check_tau_choice(dut, build, seed, count, measure, model_count=0, **placement):
+    """Scattered pulses below the saturation edge, or the long run's groups: the chosen tau against the target in
+    every S/N band below the edge.
 
     With model_count, the block runs count pulses and must give every list of the model, and the decision is taken
     on model_count more pulses of the same kind through the model alone.
@@ -328,17 +331,15 @@ async def check_tau_choice(dut, build, seed, count, measure, expected_rate, mode
         tally = model_tally(build, plan)
         log.info("%d pulses through the model alone in %.0f s of wall time", model_count, time.monotonic() - began)
         report(log, tally.lines(f"tau, {build.name} build, reference model"), [])
+
     good, total = tally.share()
-    error = standard_error(expected_rate, total)
-    log.info("MEASURE decided on %d pulses: binomial standard error at %.0f%% %.1f points, so the line is %.1f "
-             "errors away", total, 100 * expected_rate, 100 * error, (expected_rate - TARGET) / error)
-    if 0 < good < total:
-        share = good / total
-        error = standard_error(share, total)
-        log.info("MEASURE at the share seen, %.1f%%, the standard error is %.1f points and the line %.1f errors away",
-                 100 * share, 100 * error, abs(share - TARGET) / error)
     assert total >= wanted, f"only {total} scattered pulses below the saturation edge were injected"
-    assert good >= TARGET * total, f"tau target missed: {good} of {total}"
+    missed = []
+    for band in BANDS[:-1]:
+        right, pulses = tally.share(band)
+        if right < TARGET * pulses:
+            missed.append(f"{right} of {pulses} at S/N {band_name(band)}")
+    assert good >= TARGET * total and not missed, f"tau target missed: {good} of {total}; " + ", ".join(missed)
 
 
 def report(log, lines, misses):

@@ -15,13 +15,12 @@ from mfb_tau import check_tau_choice
 TOA_TARGET_FRACTION = 0.95
 TOA_TOLERANCE_LEVEL_SAMPLES = 0.25
 SNR_TOLERANCE = 0.02
-# The short run must decide the 90% line, which at the rate we expect of the estimator (95%) takes about 170
-# pulses for three standard errors. That is about 20 minutes of the large build on the simulator, so the block runs
-# 40 pulses and must give every list of the model, and the model alone decides on 960 more (0.7 points of standard
-# error, the line 7 errors away).
+# The short run must decide the 90% line in every S/N band. The tau holder is expected at 86% a band at S/N 15 to 20
+# and 91 to 94% above, so deciding the lowest band takes about 1,100 pulses for three standard errors. The large
+# build runs about 8 s a series-block on the simulator, so the block runs 40 pulses and must give every list of the
+# model, and the model alone decides on 1,200 pulses a band (0.97 points of error at 87%, the line 3.1 errors away).
 TAU_PULSES = 40
-TAU_MODEL_PULSES = 960
-TAU_EXPECTED_RATE = 0.95
+TAU_MODEL_PULSES = 4800
 TRIGGER_LATENCY_LIMIT = 4096
 MEASURE_TRIALS = 8
 
@@ -185,8 +184,7 @@ async def test_time_and_snr_accuracy(dut):
 async def test_tau_choice(dut):
     """Scattered pulses on the tau grid at S/N 15 to 128: the chosen tau is the injected one."""
     count = max(TAU_PULSES, LONG_PULSES)
-    await check_tau_choice(dut, Build.large(), 511, count, LONG_PULSES > 0, TAU_EXPECTED_RATE, TAU_MODEL_PULSES,
-                           trials=4)
+    await check_tau_choice(dut, Build.large(), 511, count, LONG_PULSES > 0, TAU_MODEL_PULSES, trials=4)
 
 
 @cocotb.test()

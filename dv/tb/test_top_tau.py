@@ -10,17 +10,15 @@ from mfb_tau import TauPlan, candidates, check_tau_choice, match, run_plan
 # The long run (make measure) asks for this many scattered pulses below the saturation edge
 LONG_PULSES = int(os.environ.get("MFB_MEASURE_PULSES", "0"))
 
-# The short run must decide the 90% line. At the rate we expect of the estimator (95%), 240 scattered pulses give a
-# standard error of 1.4 points, which puts the line 3.6 errors away.
+# The short run must decide the 90% line in every S/N band. The tau holder is expected at 65 to 76% a band on this
+# build, so 60 pulses a band give a standard error of about 6 points and put the line more than 2.5 errors away.
 CI_PULSES = 240
-EXPECTED_RATE = 0.95
-
 
 @cocotb.test()
 async def test_tau_choice(dut):
     """Scattered pulses on the tau grid at S/N 15 to 128: the chosen tau is the injected one."""
     count = max(CI_PULSES, LONG_PULSES)
-    await check_tau_choice(dut, Build.small(), 711, count, LONG_PULSES > 0, EXPECTED_RATE, beams=2, trials=2)
+    await check_tau_choice(dut, Build.small(), 711, count, LONG_PULSES > 0, beams=2, trials=2)
 
 
 async def bright_and_plain(dut, seed, snrs):
