@@ -15,10 +15,10 @@ from mfb_tau import check_tau_choice
 TOA_TARGET_FRACTION = 0.95
 TOA_TOLERANCE_LEVEL_SAMPLES = 0.25
 SNR_TOLERANCE = 0.02
-# The short run must decide the 90% line in every S/N band. The tau holder is expected at 86% a band at S/N 15 to 20
-# and 91 to 94% above, so deciding the lowest band takes about 1,100 pulses for three standard errors. The large
-# build runs about 8 s a series-block on the simulator, so the block runs 40 pulses and must give every list of the
-# model, and the model alone decides on 1,200 pulses a band (0.97 points of error at 87%, the line 3.1 errors away).
+# The short run must decide the 90% line in every S/N band, but the tau holder sits within a point or two of it on
+# this build, so no sample that CI can run decides it (doc/verification.rst). The large build runs about 8 s a
+# series-block on the simulator, so the block runs 40 pulses and must give every list of the model, and the model
+# alone takes the verdict on 1,200 pulses a band, which decides a band at 87% or below, or at 92.5% or above.
 TAU_PULSES = 40
 TAU_MODEL_PULSES = 4800
 TRIGGER_LATENCY_LIMIT = 4096
