@@ -273,38 +273,42 @@ the row that has no target.
 
 A scattered pulse counts as right when the cluster nearest to it in time, among those whose trials include its own,
 reports the injected tau in raw samples (the tau holder's level plus the log2 of its state's tau). The printed table
-gives the injected tau state and level against the reported tau, then the share of each S/N band beside the 90%
-target, the share of all bands below the edge, and the unscattered pulses reported with no tau. A test fails when the
-share below the edge misses the target.
+gives the injected tau state and level against the reported tau, then for each S/N band and for all bands below the
+edge the share of right choices, its binomial standard error and the number of standard errors between the share and
+the 90% target, and last the unscattered pulses reported with no tau. A test fails when any band below the edge, or
+all of them together, misses the target.
 
-The short runs are sized so that their result decides the target. A sample whose expected share lies within about
-one standard error of the 90% line passes or fails by chance. We size for the share that we expect of the
-estimator, 95%, and want the line at least three standard errors away, which takes about 170 pulses. The small
-build runs 240 on the block. The large build takes about 8 seconds of wall time per series-block on the simulator
-on a loaded machine, and a run of 240 pulses was stopped by the 20-minute test limit. Its block therefore runs 40
-pulses, every list of which must equal the model's, and the decision is taken on 960 further pulses of the same kind
-that the model alone runs in 13 to 21 seconds. ``make measure`` gives the large build's figure from the block. Each
-case prints the standard error at the expected share and at the share it saw.
+The short runs are sized so that their result decides the target in every band. A sample whose share lies within
+about one standard error of the 90% line passes or fails by chance, so we want the line at least two and a half
+standard errors away in the band that decides. The small build's holder gives 65 to 77% a band, so 60 pulses a band
+on the block are enough. The large build's holder sits at the line. On eight samples of 960 pulses through the model
+(two placements, four seeds) it gave 89.6% at S/N 15 to 20, 90.7% at 20 to 30, 94.2% at 30 to 50 and 91.6% at 50 to
+128, 1,920 pulses a band, and deciding a band 0.4 points from the line would take about 50,000 pulses. No sample
+that CI can run decides it, and the case is listed among the known issues with its figures. The case runs 40 pulses
+on the block, every list of which must equal the model's, because the large build takes about 8 seconds of wall
+time per series-block on the simulator on a loaded machine (a run of 240 pulses was stopped by the 20-minute test
+limit). It then takes its verdict on 1,200 further pulses a band through the model alone, which puts the line at
+least 3 standard errors away from a band at 87% or below, or at 92.5% or above. ``make measure`` gives the large build's figure from the block.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 18 16 16 16
+   :widths: 30 22 16 14 18
 
    * - case
      - pulses deciding
-     - standard error at 95%
-     - line away from 95%
+     - share expected a band
+     - standard error a band
      - wall time, loaded machine
    * - ``top_tau.test_tau_choice`` (small build)
-     - 240 on the block
-     - 1.4 points
-     - 3.6 errors
-     - 3 min 43 s
+     - 240 on the block, 60 a band
+     - 65 to 77%
+     - 5.5 to 6.2 points
+     - 4 min 37 s (249 s in the test)
    * - ``top_measure.test_tau_choice`` (large build)
-     - 960 on the model, after 40 on the block
-     - 0.7 points
-     - 7.1 errors
-     - 8 min 31 s (460 s for the block's pulses, 21 s for the model's)
+     - 4,800 on the model, 1,200 a band, after 40 on the block
+     - 89.6 to 94.2%
+     - 0.7 to 0.9 points
+     - 12 min 14 s (564 s for the block's pulses, 141 s for the model's)
 
 ``model.test_tau_study`` measures the tau choice of both builds in the reference model alone, over pulses at every
 level, width, tau state and sub-sample phase.
