@@ -284,11 +284,12 @@ standard errors away in the band that decides. The small build's holder gives 65
 on the block are enough. The large build's holder sits at the line. On eight samples of 960 pulses through the model
 (two placements, four seeds) it gave 89.6% at S/N 15 to 20, 90.7% at 20 to 30, 94.2% at 30 to 50 and 91.6% at 50 to
 128, 1,920 pulses a band, and deciding a band 0.4 points from the line would take about 50,000 pulses. No sample
-that CI can run decides it, and the case is listed among the known issues with its figures. The case runs 40 pulses
-on the block, every list of which must equal the model's, because the large build takes about 8 seconds of wall
-time per series-block on the simulator on a loaded machine (a run of 240 pulses was stopped by the 20-minute test
-limit). It then takes its verdict on 1,200 further pulses a band through the model alone, which puts the line at
-least 3 standard errors away from a band at 87% or below, or at 92.5% or above. ``make measure`` gives the large build's figure from the block.
+that CI can run decides it, and the case is listed among the known issues with its figures. Because the large build
+takes about 8 seconds of wall time per series-block on the simulator on a loaded machine (a run of 240 pulses was
+stopped by the 20-minute test limit), the case runs 40 pulses on the block, every list of which must equal the
+model's. It then takes its verdict on 1,200 further pulses a band through the model alone, which puts the line at
+least 3 standard errors away from a band at 87% or below, or at 92.5% or above. ``make measure`` gives the large
+build's figure from the block.
 
 .. list-table::
    :header-rows: 1
