@@ -181,6 +181,15 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
    * - every active beam closing its set back to back with a full list, a trigger on every record
      - ``top_measure.test_trigger_latency_worst``
      - trigger FIFO full while lists of other beams are still coming
+   * - scattered pulses on the tau grid at S/N 15 to 128, every level, width, tau state and quarter-sample phase,
+       some straddling a block boundary
+     - ``top_tau.test_tau_choice``, ``top_measure.test_tau_choice``
+     - none (each test asserts the share of right tau choices against 90%)
+   * - pulses of every level and tau state at S/N 400 to 600, far above the saturation edge, and the same at S/N 20
+       to 50
+     - ``top_tau.test_bright_pulse_sets_saturation``, ``test_ordinary_pulse_leaves_saturation_clear``
+     - none (the tests assert that the cluster of every bright pulse is flagged as saturated and that no record of
+       the ordinary pulses is)
    * - interference in both beams at one time over overlapping trials, beam 0's list first in one period and beam
        1's in the other, beside a pulse in beam 0 alone 40 raw samples later, in the flag and the drop mode
      - ``top_coin.test_interference_flagged``, ``test_interference_dropped``
@@ -245,17 +254,65 @@ Measurements
 ------------
 
 ``top_measure`` measures the requirements' targets on the large build and prints a table of every target with its
-misses. In CI it runs short: about 40 injected pulses for the time and S/N targets, about 40 scattered pulses for the
-tau target, and three periods of back-to-back block sets for the trigger latency. ``make measure`` runs the same test
-outside CI on the simulator alone, with at least ``MEASURE_PULSES`` (240) pulses per target and ``MEASURE_PERIODS``
-(8) periods of back-to-back sets, and prints the table from the log. A scattered pulse counts as right when the
-cluster's tau holder chose the injected tau in raw samples (its level plus the log2 of its state's tau), whatever
-level the best member is on.
+misses. In CI it runs short: about 40 injected pulses for the time and S/N targets, 40 scattered pulses for the tau
+target, and three periods of back-to-back block sets for the trigger latency. ``top_tau`` measures the tau target on
+the small build, which is the default test build, and checks the saturation flag. ``make measure`` runs both outside
+CI on the simulator alone, with at least ``MEASURE_PULSES`` (240) pulses per target and ``MEASURE_PERIODS`` (8)
+periods of back-to-back sets, and prints the tables from the logs.
 
-The tau target is measured on the large build. The small build has a single scattered state, so none of its estimates
-is bounded on both sides by the grid, and the tau holder cannot correct a finer level's estimate there.
+The tau pulses are made over whole series rather than block by block, so that a pulse may straddle a block boundary
+and every level of the build is used. They take every level, width and tau state in turn, a sub-sample phase of a
+quarter level sample drawn at random, and the S/N bands below the saturation edge in turn (15 to 20, 20 to 30, 30 to
+50 and 50 to 128), with the S/N uniform within its band. Pulses on one trial sit two filter lengths of their levels
+apart. Pulses on adjacent trials are only kept clear of each other's clusters, which are far shorter than a filter
+(at most 244 raw samples at level 5 of the large build in the model), and a beam gets at most K - 2 pulses in a block
+set, so that top-K keeps every one of them. In the model, distances from three quarters to twice these moved the
+share of right choices by no more than its own noise (600 pulses a build at each distance). The long run adds a
+quarter as many scattered pulses above S/N 128, printed without a target, and half as many unscattered pulses for
+the row that has no target.
+
+A scattered pulse counts as right when the cluster nearest to it in time, among those whose trials include its own,
+reports the injected tau in raw samples (the tau holder's level plus the log2 of its state's tau). The printed table
+gives the injected tau state and level against the reported tau, then for each S/N band and for all bands below the
+edge the share of right choices, its binomial standard error and the number of standard errors between the share and
+the 90% target, and last the unscattered pulses reported with no tau. A test fails when any band below the edge, or
+all of them together, misses the target.
+
+The short runs are sized so that their result decides the target in every band. A sample whose share lies within
+about one standard error of the 90% line passes or fails by chance, so we want the line at least two and a half
+standard errors away in the band that decides. The small build's holder gives 65 to 77% a band, so 60 pulses a band
+on the block are enough. The large build's holder sits at the line. On eight samples of 960 pulses through the model
+(two placements, four seeds) it gave 89.6% at S/N 15 to 20, 90.7% at 20 to 30, 94.2% at 30 to 50 and 91.6% at 50 to
+128, 1,920 pulses a band, and deciding a band 0.4 points from the line would take about 50,000 pulses. No sample
+that CI can run decides it, and the case is listed among the known issues with its figures. Because the large build
+takes about 8 seconds of wall time per series-block on the simulator on a loaded machine (a run of 240 pulses was
+stopped by the 20-minute test limit), the case runs 40 pulses on the block, every list of which must equal the
+model's. It then takes its verdict on 1,200 further pulses a band through the model alone, which puts the line at
+least 3 standard errors away from a band at 87% or below, or at 92.5% or above. ``make measure`` gives the large
+build's figure from the block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 16 14 18
+
+   * - case
+     - pulses deciding
+     - share expected a band
+     - standard error a band
+     - wall time, loaded machine
+   * - ``top_tau.test_tau_choice`` (small build)
+     - 240 on the block, 60 a band
+     - 65 to 77%
+     - 5.5 to 6.2 points
+     - 4 min 37 s (249 s in the test)
+   * - ``top_measure.test_tau_choice`` (large build)
+     - 4,800 on the model, 1,200 a band, after 40 on the block
+     - 89.6 to 94.2%
+     - 0.7 to 0.9 points
+     - 12 min 14 s (564 s for the block's pulses, 141 s for the model's)
+
 ``model.test_tau_study`` measures the tau choice of both builds in the reference model alone, over pulses at every
-level, width, tau state and sub-sample phase, and the small build's figure is listed among the known issues.
+level, width, tau state and sub-sample phase.
 
 ``make test-top_coin_large`` prints the trigger and list latencies with coincidence on, on the large build. The
 list latency is counted from the close of the set whose pass let the list be judged to the list's last ring write
