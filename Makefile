@@ -63,7 +63,7 @@ endef
 # top first because its model takes longest, and the other entries that take longest start
 # early, so that the cores stay busy to the end (doc/verification.rst gives the times behind
 # this order).
-CI_LONGEST := ci-model-$(TOP)-large ci-model-$(TOP)-small mutant-m49 mutant-m53 sim-top_coin_large.% \
+CI_LONGEST := ci-model-$(TOP)-large ci-model-$(TOP)-small sim-top_coin_large.% \
   sim-top_measure.test_tau_choice \
   sim-top_measure.% sim-top_large.% formal-mfb_ctx_raw formal-mfb_vrb_rd_items% formal-mfb_vrb_rd_reuse% \
   formal-mfb_vrb_wr_tag formal-mfb_coin_% ci-model-% formal-mfb_oem_sort32 formal-mfb_peak_div sim-unit_fir_large \
