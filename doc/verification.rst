@@ -13,7 +13,9 @@ that software saw, and each dropped trigger must have met sixteen earlier trigge
 independent Python code in the test, written from the specification.
 
 Every test runs from a random initial state with the bound SystemVerilog checkers compiled in, on fixed seeds, and
-under a cycle watchdog that fails a test which stops making progress.
+under a cycle watchdog that fails a test which stops making progress. A reset synchronizer that the random start leaves
+low would not fall with the first reset in simulation, so the bank's bench sets its two flops high before that reset
+falls. The reset then clears every flop of the bank before the first clock edge on any seed, as it does in silicon.
 
 In the flag and drop modes of the coincidence stage the model judges every list from the sequence of lists alone
 (its rule, the record store's count of waiting lists, and the drain, which the model takes at its flush), so the

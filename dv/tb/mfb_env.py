@@ -264,6 +264,8 @@ class MfbEnv:
     async def start(self, reset_cycles=10):
         dut = self.dut
 
+        self._raise_reset_sync()
+
         # A falling reset before the first clock edge, so that no flop is sampled with its random start value
         dut.rst_n.value = 1
         await Timer(1, unit="ns")
@@ -289,6 +291,18 @@ class MfbEnv:
         self._watch_quiet = 0
         self.ticker.add(self._watchdog)
         self.started = True
+
+    def _raise_reset_sync(self):
+        """Set the reset synchronizer high, so that the first falling reset reaches the bank's flops.
+
+        A synchronizer that the random start leaves low never falls in simulation, and the bank's flops would keep
+        their random values up to the first clock edge, where a real flop is held clear. A netlist has no sync_q
+        and starts unknown, and the step from unknown to low is a falling edge there."""
+        bank = self.dut.u_bank if hasattr(self.dut, "u_bank") else self.dut
+        if not hasattr(bank, "u_rst_sync"):
+            raise TestFailure(f"no reset synchronizer u_rst_sync under {bank._name}")
+        if hasattr(bank.u_rst_sync, "sync_q"):
+            bank.u_rst_sync.sync_q.value = 0b11
 
     def randomize_inputs(self):
         for name in DATA_INPUTS:
