@@ -3,10 +3,12 @@
 Murray-MFB is a streaming matched-filter bank for real-time fast-transient search. It sits after the dedisperser in a
 survey telescope's search chip, takes blocks of dedispersed samples for every beam and DM trial, and returns a sorted
 candidate list per beam and block period to a memory ring, with the brightest candidates repeated as voltage-capture
-triggers on a stream. Beside the bank, this repository holds its companion block, the voltage ring-buffer controller
-(`mfb_vrb`), which keeps the last frames of every beam's channelized voltages in external memory and dumps the
-stretch around a dispersed pulse when the bank's trigger arrives. The two blocks share the clock, the reset, the RAM
-wrappers, the builds and the house style, and each has its own top, file lists and interface specification.
+triggers on a stream. Beside the bank, this repository holds two companion blocks. The FDMT front end (`mfb_fdmt`)
+dedisperses each beam's filterbank spectra and sends the bank's input stream, so its output port connects straight to
+the bank's input. The voltage ring-buffer controller (`mfb_vrb`) keeps the last frames of every beam's channelized
+voltages in external memory and dumps the stretch around a dispersed pulse when the bank's trigger arrives. The three
+blocks share the clock, the reset, the RAM wrappers, the builds and the house style, and each has its own top, file
+lists and interface specification.
 
 ## Matched-filter bank
 
@@ -66,6 +68,58 @@ fetched and written back around every series block.
 | kept clusters per list | 16 | 4 |
 
 The build is chosen by the file list: `rtl/mfb_large.f` or `rtl/mfb_small.f`.
+
+## FDMT front end
+
+```
+ s_axis_spec ─> in ─ channels ─> tree ─ rows ─> turn ─> m_axi aw/w/b
+                 │     (init, K merge levels)    │
+                 └─ new spectra ─┐      written-through, restarts, lost tiles
+                                 ▼               ▼
+                                sum <─────────────── m_axi ar/r
+                                 │
+                                 └─ samples ─> out ─> m_axis (to the bank's s_axis)
+
+ s_axil <──> regs ── configuration, plan and mask windows, counters ──> irq
+```
+
+Spectra of 8-bit channels arrive on a 64-bit stream that never stalls, one spectrum per beam and sample index. The
+input unit frames them, keeps each beam's index continuity, replaces masked channels by a fill value and holds whole
+spectra in a FIFO. Stage 1 runs the initialization and the first K merge levels of the fast dispersion measure
+transform as the spectra arrive, one row a clock per level, and the corner turn writes the resulting sub-band rows in
+tiles of eight spectra to rings in external memory. Once every write that a block needs has had its response, stage 2
+reads one row window per sub-band into its caches and sums the sub-bands for every trial, one output sample a clock,
+which leaves in the bank's input format with the bank's first-block flag after a restart. The plan that maps trials
+to rows follows from the band edges. Software computes it (`sw/mfb_fdmt_plan.c`) and loads it through a register
+window. The specification is the FDMT section of `doc/interface.rst`, and the design notes are `doc/fdmt_design.rst`.
+
+### Features
+
+- 64-bit spectrum stream that never stalls, with the bank's framing rules, per-beam continuity and restarts (gap,
+  restart flag, enable, input overflow), and a FIFO that absorbs one index's spectra of every beam back to back.
+- Two channel-mask banks with a fill value, swapped at the next block boundary, where the straddling block is
+  dropped and counted.
+- Stage 1 on chip with exact 16-bit rows, one row a clock per merge level, with plan errors counted and read as
+  zero.
+- Row rings of 4T samples per beam in external memory over one AXI4 master, written in beats of eight spectra with
+  partial strobes after a restart, a written-through index per beam, and reads that never pass it.
+- Stage 2 with a double-buffered window cache per sub-band, block sets oldest first, a ring guard that drops an
+  overtaken block set instead of sending overwritten data, and output scaling with saturation.
+- AXI4-Lite registers with idle-only configuration, a plan window with range checks, an enable refused for a plan that
+  does not fit, counters for every drop cause, an interrupt and a register header (`sw/mfb_fdmt_regs.h`).
+
+### Builds
+
+| size | large | small |
+| --- | --- | --- |
+| beams, channels | 8, 1,024 | 2, 64 |
+| trials, block length | 1,024, 1,024 | 16, 256 |
+| merge levels on chip, sub-bands | 4, 64 of 16 channels | 3, 8 of 8 channels |
+| samples per row ring | 4,096 | 1,024 |
+| window cache per sub-band | 144 beats | 40 beats |
+
+The build is chosen by the file list: `rtl/mfb_fdmt_large.f` or `rtl/mfb_fdmt_small.f`. The supported bands run from
+a bottom at half the top frequency to one at 0.99 of it.
 
 ## Voltage ring-buffer controller
 
