@@ -5,7 +5,7 @@ import numpy as np
 from mfb_model.datapath import vertex_value
 from mfb_model.templates import level_sums, parabola_vertex, pulse
 
-from tau_float import FIT_PHASES, raw_tau
+from tau_float import FIT_PHASES, best_over_arrivals, raw_tau
 
 
 class MemberEstimators:
@@ -72,8 +72,18 @@ class MemberEstimators:
         return choice
 
 
-def level_fit_choice(bank, outputs, arrival):
-    """Raw tau from the seven-sample fit of each level on its own, keeping the level that correlates best."""
+def level_fit_choice(bank, item):
+    """Raw tau from the level fit at the searched arrival that correlates best."""
+    return best_over_arrivals(bank.build, item, lambda arrival: level_fit(bank, item["outputs"], arrival))
+
+
+def peak_fit_choice(bank, item):
+    """Raw tau from the peak fit at the searched arrival that correlates best."""
+    return best_over_arrivals(bank.build, item, lambda arrival: peak_fit(bank, item["outputs"], arrival))
+
+
+def level_fit(bank, outputs, arrival):
+    """Score and raw tau of the seven-sample fit of each level on its own, keeping the level that correlates best."""
     build = bank.build
     observed = bank.model_features(outputs, arrival)
     size = build.templates * 7
@@ -91,13 +101,17 @@ def level_fit_choice(bank, outputs, arrival):
             if scores.max() > best:
                 _, _, state = bank.hypotheses[number]
                 best, choice = scores.max(), raw_tau(build, level, state)
-    return choice
+    return best, choice
 
 
-def peak_fit_choice(bank, outputs, arrival):
-    """Raw tau from the fit of one sample per template and level, each at that template's expected peak."""
+def peak_fit(bank, outputs, arrival):
+    """Score and raw tau of the fit of one sample per template and level, each at that template's expected peak."""
     observed = bank.model_features(outputs, arrival)[3::7]
+    norm = np.linalg.norm(observed)
+    if norm == 0:
+        return -np.inf, None
     predicted = bank.predicted[:, 3::7]
-    scores = predicted @ observed / np.linalg.norm(predicted, axis=1)
-    level, _, state = bank.hypotheses[int(np.argmax(scores)) // FIT_PHASES]
-    return raw_tau(bank.build, level, state)
+    scores = predicted @ observed / (np.linalg.norm(predicted, axis=1) * norm)
+    row = int(np.argmax(scores))
+    level, _, state = bank.hypotheses[row // FIT_PHASES]
+    return scores[row], raw_tau(bank.build, level, state)

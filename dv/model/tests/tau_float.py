@@ -123,10 +123,14 @@ class FloatBank:
         return predicted / np.linalg.norm(predicted, axis=1, keepdims=True)
 
     def fit_choice(self, observed):
-        """Raw tau of the hypothesis whose predicted response vector fits the observed outputs best."""
-        score = self.predicted @ observed
-        level, _, state = self.hypotheses[int(np.argmax(score)) // FIT_PHASES]
-        return raw_tau(self.build, level, state)
+        """Best normalized correlation and the raw tau of the hypothesis whose predicted outputs fit best."""
+        norm = np.linalg.norm(observed)
+        if norm == 0:
+            return -np.inf, None
+        score = self.predicted @ observed / norm
+        row = int(np.argmax(score))
+        level, _, state = self.hypotheses[row // FIT_PHASES]
+        return score[row], raw_tau(self.build, level, state)
 
     def sample(self, item, rng):
         """Noisy raw data of unit sigma with the pulse, and its arrival in raw samples."""
@@ -146,7 +150,19 @@ def ideal_study(build, bank, pulses, rng):
     return results
 
 
+def searched(build, item):
+    """Arrivals within one level sample of the truth in eighths, the search the ideal filter makes too."""
+    scale = 1 << item["level"]
+    return item["arrival"] + np.arange(-FIT_PHASES, FIT_PHASES + 1) * scale / FIT_PHASES
+
+
+def best_over_arrivals(build, item, choice):
+    """Raw tau of the arrival whose fit scores best, choice giving (score, tau) for an arrival."""
+    return max((choice(arrival) for arrival in searched(build, item)), key=lambda result: result[0])[1]
+
+
 def model_fit(build, bank, pulses):
     """Whether the fit to the model's own filter outputs chooses the injected tau, per traced pulse."""
-    return [bank.fit_choice(bank.model_features(item["outputs"], item["arrival"]))
+    return [best_over_arrivals(build, item, lambda arrival: bank.fit_choice(bank.model_features(item["outputs"],
+                                                                                                  arrival)))
             == raw_tau(build, item["level"], item["state"]) for item in pulses]

@@ -1,4 +1,4 @@
-"""The tau holder beside the ladder, the member fit and two fits at the known arrival, on test_tau_study's pulses."""
+"""The tau holder beside the ladder, the member fit and two fits that search the arrival, on test_tau_study's pulses."""
 
 import os
 
@@ -26,8 +26,8 @@ def choices(build, estimators, bank, item):
     if item["found"] is None:
         return [None] * len(ESTIMATORS)
     return [reported_tau(build, item), estimators.ladder_choice(item["members"]),
-            estimators.member_fit_choice(item["members"]), level_fit_choice(bank, item["outputs"], item["arrival"]),
-            peak_fit_choice(bank, item["outputs"], item["arrival"])]
+            estimators.member_fit_choice(item["members"]), level_fit_choice(bank, item),
+            peak_fit_choice(bank, item)]
 
 
 @pytest.mark.parametrize("build", [Build.large(), Build.small()], ids=lambda build: build.name)
