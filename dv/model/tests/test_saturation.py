@@ -1,12 +1,15 @@
 """Saturation flag of the candidate record: set by a bright pulse, clear in ordinary traffic."""
 
 import numpy as np
+import pytest
 
-from mfb_model import Build, decode_candidate
+from mfb_model import Build, decode_candidate, make_templates
 from mfb_model.datapath import NORM_MAX, NORM_MIN, LevelLookback, find_peaks, saturated_windows, slot_index
 from mfb_model.records import decode_trigger
+from mfb_model.templates import level_sums, pulse
 
 from helpers import noise_series, push_block, started_model, to_samples, with_pulse
+from test_tau_study import SATURATION_EDGE
 
 
 def test_saturated_windows():
@@ -103,3 +106,47 @@ def test_ordinary_traffic_is_not_flagged():
     model = run_pulses(build, pulses, 6)
     assert model.candidates()
     assert not any(decode_candidate(record)["saturated"] for record in model.candidates())
+
+
+def rail_edges(build, shapes, template, level, phases=32):
+    """Lowest injected and reported S/N over the phases at which a noise-free pulse reaches a rail, and where.
+
+    The reported S/N is the largest float output of any template on any level, as the cluster's best member gives it.
+    """
+    width, state = template & 1, template >> 1
+    scale = 1 << level
+    rail = NORM_MAX / 256.0
+    injected_edge, reported_edge, reached = np.inf, np.inf, None
+    for phase in np.arange(phases) / phases:
+        arrival = 4096 + (scale - 1) / 2.0 + phase * scale
+        clean = pulse(16384, arrival, 1.0, width, build.taus[state], level, 1.0)
+        normalized = [level_sums(clean, other) / np.sqrt(1 << other) for other in range(build.levels)]
+        peaks = [np.abs(values).max() for values in normalized]
+        best = max(np.convolve(values, shape).max() for values in normalized for shape in shapes)
+        edge = rail / max(peaks)
+        if edge < injected_edge:
+            injected_edge, reached = edge, int(np.argmax(peaks))
+        reported_edge = min(reported_edge, edge * best)
+    return injected_edge, reported_edge, reached
+
+
+@pytest.mark.parametrize("build", [Build.large(), Build.small()], ids=lambda build: build.name)
+def test_saturation_edges(build, capsys):
+    shapes = make_templates(build).shapes
+    rows = [[rail_edges(build, shapes, template, level) for level in range(build.levels)]
+            for template in range(build.templates)]
+
+    with capsys.disabled():
+        print(f"\n{build.name} build, noise-free S/N at which a pulse first reaches a rail on any level, injected "
+              "(reported, the largest output of any template and level),\n  and the level that reaches the rail, "
+              "worst of 32 phases")
+        print("  template" + "".join(f" {'level ' + str(level):>22}" for level in range(build.levels)))
+        for template, edges in enumerate(rows):
+            print(f"  {template:>8}" + "".join(f" {injected:7.1f} ({reported:6.1f}) at {other}"
+                                              for injected, reported, other in edges))
+
+    # The edges that the specification gives, 128 injected and 125 reported for template 0 one level above its own
+    lowest = min(injected for edges in rows for injected, _, _ in edges)
+    assert round(lowest, 1) == 128.0, f"a noise-free pulse reaches a rail at injected S/N {lowest:.1f}"
+    lowest = min(reported for edges in rows for _, reported, _ in edges)
+    assert lowest >= 125.0, f"a noise-free pulse reaches a rail at reported S/N {lowest:.1f}"
