@@ -282,29 +282,54 @@ and its saturation flag. ``CNT_CAND`` counts every candidate.
 Saturation
 ~~~~~~~~~~
 
-The normalized samples are the only values of the datapath that saturate. Level sums and vertex values are exact, and
-a filter output cannot reach its 20-bit limit, because with every input within 128 of zero a unit-energy template of
-32 taps gives at most ``128 * sqrt(32)``, about 724. A normalized sample is saturated when it equals -32,768 or
-32,767, the rails of ``sat_16``. The window of level sample t is the ``taps`` normalized samples ``x[t - taps + 1]``
-to ``x[t]`` of its run, history included, and ``W[t]`` is set when its window holds a saturated sample. A cleared
-history holds none. A peak at n is saturated when ``W[n-1]``, ``W[n]`` or ``W[n+1]`` is set, which covers every
-input of its S/N, time fraction, vertex values and tau estimate.
+The normalized samples are the only values of the datapath that saturate in ordinary use. Level sums and vertex
+values are exact. A normalized sample is saturated when it equals -32,768 or 32,767, the rails of ``sat_16``. The
+window of level sample t is the ``taps`` normalized samples ``x[t - taps + 1]`` to ``x[t]`` of its run, history
+included, and ``W[t]`` is set when its window holds a saturated sample. A cleared history holds none. A peak at n is
+saturated when ``W[n-1]``, ``W[n]`` or ``W[n+1]`` is set, which covers every input of its S/N, time fraction, vertex
+values and tau estimate.
 
-A bright pulse saturates first on the level above its own, where two of its bins are summed. The table gives, for a
-noise-free pulse matched to template k and its worst sub-sample arrival phase, the S/N at its own level at which a
-normalized sample first reaches a rail, on its own level and on any level. A pulse at the deepest level has no level
-above it, so its own figure applies. Noise moves each edge by a few units of S/N. Below an S/N of 128 no template
-saturates and the bank is linear, so 128 is the saturation edge below which the tau target applies.
+A filter output is clamped to 20 bits without a flag, so the flag is complete only while no output of an unsaturated
+window can reach that limit. For every template of a loaded bank the sum of the squared coefficients ``c[j]`` must be
+at most ``2^30 / taps``, which is ``2^25`` in the large build and ``2^26`` in the small one (8 and 16 times the
+``2^22`` of a unit-energy template). A bank of unit-energy templates gives at most ``128 * sqrt(taps)`` sigma, about
+724 in the large build. Software that loads a brighter bank must expect clamped outputs with the flag clear (for
+example every coefficient ``0x7FF`` and a plateau of 100 sigma gives 524,287 instead of 818,800).
 
-====== ======================= ================= =================
-build  template k              own level         any level
-====== ======================= ================= =================
-both   0, 1                    131, 141          128, 129
-large  2, 3 (tau 1)            152, 164          135, 138
-large  4, 5 (tau 2)            178, 189          137, 137
-large  6, 7 (tau 4)            221, 230          142, 141
-small  2, 3 (tau 2)            178, 189          137, 137
-====== ======================= ================= =================
+A bright pulse reaches a rail first on a level above its own, where its bins are summed. An unscattered pulse does so
+one level up, and a pulse of tau state s (tau = ``taus[s]`` level samples) ``1 + log2(tau)`` levels up, or on the
+deepest level when there are fewer levels above it. The tables give, for a noise-free pulse matched to template k at
+level L and its worst of 32 sub-sample arrival phases, the injected S/N (the ideal matched-filter S/N at level L) at
+which a normalized sample first reaches a rail on any level. The last column gives the lowest reported S/N over the
+levels at that edge, the largest float output of any template on any level, which is what the candidate carries.
+The tests in ``test_saturation.py`` compute both and print them.
+
+====== ===== ===== ===== ===== ===== ===== ========
+large  L = 0 1     2     3     4     5     reported
+====== ===== ===== ===== ===== ===== ===== ========
+k = 0  128.0 128.0 128.0 128.0 128.0 131.1 125.3
+k = 1  128.7 128.7 128.7 128.7 128.7 141.1 127.0
+k = 2  134.7 134.7 134.7 134.7 134.7 152.2 134.7
+k = 3  137.6 137.6 137.6 137.6 137.6 163.9 137.6
+k = 4  137.4 137.4 137.4 137.4 155.9 177.6 137.4
+k = 5  136.9 136.9 136.9 136.9 160.0 188.8 136.3
+k = 6  141.8 141.8 141.8 146.5 174.7 220.6 140.9
+k = 7  141.1 141.1 141.1 147.1 176.4 230.4 139.3
+====== ===== ===== ===== ===== ===== ===== ========
+
+====== ===== ===== ===== ===== ========
+small  L = 0 1     2     3     reported
+====== ===== ===== ===== ===== ========
+k = 0  128.0 128.0 128.0 131.1 125.3
+k = 1  128.7 128.7 128.7 141.1 127.0
+k = 2  137.4 137.4 155.9 177.6 137.4
+k = 3  136.9 136.9 160.0 188.8 136.2
+====== ===== ===== ===== ===== ========
+
+So a noise-free pulse of injected S/N below 128 never saturates, and a flagged cluster can report as little as 125.
+With noise the edge moves further, because the normalizer estimates sigma over one block, and ``test_tau_study``
+finds flagged clusters in the band S/N 50 to 128 of both builds. The tau target is therefore scored on unflagged
+clusters only, in the bands up to S/N 128.
 
 Time of arrival
 ---------------
