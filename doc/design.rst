@@ -276,45 +276,46 @@ the 16-bit samples.
 Tau estimate and its limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Before changing the estimator we measured how far any estimator on this bank can go (``test_tau_bounds``), on pulses
-at every level, width, tau state (none included) and sub-sample phase. The ideal choice runs a float matched filter
-for every grid hypothesis (width and raw-sample tau) at raw resolution and four raw phases on float input, searches
-the arrival within one level sample of the truth, and takes the largest output. The bank fit sees only the model's
-own fixed-point filter outputs, seven samples of every template on every level around the lag at which that template
-should peak, and picks the hypothesis (level, width and tau state, at eight phases) whose predicted output vector has
-the largest normalized correlation with them. Both know where the pulse is, so they bound what the bank's outputs
-allow. In CI the test runs one round of pulses per band in the large build (144 scattered pulses) and three in the
-small one (96), and gives:
+Before changing the estimator we measured how far an estimator can go (``test_tau_bounds``), on pulses at every
+level, width, tau state (none included) and sub-sample phase. Two choices are scored, and both are told the true
+arrival to within one level sample, which the bank never is.
 
-========= ============ ============ ============ ============
-S/N       large, ideal large, fit   small, ideal small, fit
-========= ============ ============ ============ ============
-15-20     97.2%        90.3%        100%         89.6%
-20-30     99.3%        95.8%        100%         94.8%
-30-50     100%         96.5%        100%         95.8%
-50-128    100%         97.9%        100%         95.8%
-above 128 100%         94.4%        100%         94.8%
-========= ============ ============ ============ ============
+Ideal
+  A float matched filter for every grid hypothesis (width and raw-sample tau) runs at raw resolution and four raw
+  phases on float input of its own. It searches the arrival within one level sample of the truth and takes the
+  largest output. It sees the raw data, and we take it as the limit of any estimator.
 
-At S/N 15 to 20 both fits lie within their own noise of the 90% line, so ``test_fit_bound`` repeats the bank fit in
-that band on its own pulses, one round in CI and 30 rounds (large) or 120 rounds (small) under ``make tau-study``:
+Bank fit
+  It sees only the model's own fixed-point filter outputs, seven samples of every template on every level around the
+  lag at which that template should peak for a given arrival. For every arrival in eighths of a level sample within
+  one level sample of the truth, it correlates them (normalized) with the outputs that every hypothesis (level, width
+  and tau state, at eight phases) predicts, and the best arrival and hypothesis give the tau.
 
-===== ================ ============== ===== ============== ======================
-build scattered pulses injected tau   share standard error distance from 90%
-===== ================ ============== ===== ============== ======================
-large 4,320            4,014          92.9% 0.39%          7.5 standard errors
-small 3,840            3,565          92.8% 0.42%          6.8 standard errors
-===== ================ ============== ===== ============== ======================
+In CI the test runs one round of pulses per band in the large build (144 scattered and 48 unscattered pulses) and
+three in the small one (96 of each). Each cell gives the share of scattered pulses with the injected raw tau, then the
+share of unscattered pulses called unscattered:
 
-So the bank's outputs hold enough to meet the target at S/N 15 to 20 in both builds, and a miss there is the
-estimator's, not the bank's. The bank fit also reports every unscattered pulse as unscattered.
+========= ============= ============= ============= =============
+S/N       large, ideal  large, fit    small, ideal  small, fit
+========= ============= ============= ============= =============
+15-20     97.2%, 83.3%  67.4%, 75.0%  100%, 99.0%   79.2%, 96.9%
+20-30     99.3%, 95.8%  68.8%, 79.2%  100%, 100%    90.6%, 96.9%
+30-50     100%, 100%    72.2%, 79.2%  100%, 100%    88.5%, 91.7%
+50-128    100%, 100%    77.1%, 83.3%  100%, 100%    92.7%, 94.8%
+above 128 100%, 100%    75.0%, 91.7%  100%, 100%    91.7%, 96.9%
+========= ============= ============= ============= =============
 
-The information is in the outputs, but in a form that the hardware does not keep. It lies in the shape of each
-template's response over several samples at a known lag from the arrival.
+The ideal filter meets the target in every band, so the grid itself is not the limit. The bank fit falls well short
+of it in the large build and lies below the tau holder at S/N 15 to 20 in both, so it is no bound on what the bank's
+outputs hold. Placed at the exact arrival it did far better, but that is no estimator, because the bank never has the
+arrival. ``test_fit_bound`` repeats the bank fit at
+S/N 15 to 20 on pulses of its own, one round in CI and 30 rounds (large) or 120 rounds (small) under
+``make tau-study``.
+
 The unscattered and the scattered templates peak 13 level samples apart in the large build (5 in the small one), so a
 peak sees each group near its maximum only in its own member, and every member holds just three samples of each
-template. The study ``test_tau_estimators`` scores, on the pulses of ``test_tau_study`` and beside the holder, the
-two attempts that fit the hardware and two more fits at the known arrival:
+template. The study ``test_tau_estimators`` scores, on the pulses of ``test_tau_study`` and beside the holder, two
+attempts that fit the hardware and two more fits that are told the arrival as the bank fit is:
 
 Ladder
   For every raw-sample tau it keeps the largest vertex value of any member and template with that tau, divided by a
@@ -328,49 +329,40 @@ Member fit
   1,536 multiply-accumulates per candidate in the large build.
 
 Level fit
-  The bank fit above, but each level is fitted on its own with its own hypotheses, and the level whose normalized
-  correlation is highest gives the tau.
+  The bank fit with the same arrival search, but each level is fitted on its own with its own hypotheses, and the
+  level and arrival whose normalized correlation is highest give the tau.
 
 Peak fit
-  The bank fit with one sample per template and level, at each template's expected peak.
+  The bank fit with the same arrival search and one sample per template and level, at each template's expected peak.
 
-``make tau-study`` runs the full study (about 16 minutes) and prints the tables below. In CI the study runs one round
-at S/N 15 to 20, checks the pulse counts and checks that the ladder and the member fit stay below the target there.
-Each cell gives the share of scattered pulses reported with the injected raw tau, then the share of unscattered
-pulses reported unscattered. A band has 432 scattered and 144 unscattered pulses in the large build (144 and 48 above
-S/N 128), and 96 of each in the small build.
+In CI the study runs one round at S/N 15 to 20 (144 scattered and 48 unscattered pulses in the large build, 32 of
+each in the small one), checks the pulse counts and checks that the ladder and the member fit stay below the target
+there. Each cell gives the share of scattered pulses reported with the injected raw tau, then the share of
+unscattered pulses reported unscattered:
 
-========= ============= ============= ============= ============= =============
-S/N       holder        ladder        member fit    level fit     peak fit
-========= ============= ============= ============= ============= =============
-**large**
-15-20     86.1%, 13.9%  69.7%, 34.0%  84.5%, 24.3%  95.8%, 100%   67.6%, 100%
-20-30     91.0%, 13.2%  80.1%, 34.0%  94.0%, 29.9%  99.1%, 99.3%  68.1%, 98.6%
-30-50     94.0%, 13.9%  77.8%, 34.7%  95.6%, 40.3%  99.5%, 100%   74.8%, 98.6%
-50-128    91.0%, 13.2%  79.9%, 31.9%  95.1%, 63.2%  100%, 100%    77.1%, 97.9%
-above 128 90.3%, 10.4%  79.2%, 12.5%  87.5%, 60.4%  98.6%, 100%   68.1%, 97.9%
-**small**
-15-20     75.0%, 32.3%  62.5%, 60.4%  81.2%, 67.7%  95.8%, 99.0%  43.8%, 99.0%
-20-30     65.6%, 33.3%  61.5%, 52.1%  87.5%, 71.9%  96.9%, 100%   53.1%, 100%
-30-50     76.0%, 30.2%  66.7%, 61.5%  92.7%, 93.8%  95.8%, 97.9%  46.9%, 97.9%
-50-128    66.7%, 30.2%  58.3%, 53.1%  94.8%, 91.7%  97.9%, 96.9%  50.0%, 96.9%
-above 128 57.3%, 29.2%  55.2%, 38.5%  96.9%, 88.5%  96.9%, 99.0%  58.3%, 99.0%
-========= ============= ============= ============= ============= =============
+===== ============= ============= ============= ============= =============
+build holder        ladder        member fit    level fit     peak fit
+===== ============= ============= ============= ============= =============
+large 89.6%, 12.5%  80.6%, 33.3%  81.9%, 22.9%  90.3%, 66.7%  21.5%, 87.5%
+small 81.2%, 25.0%  71.9%, 59.4%  78.1%, 65.6%  100%, 84.4%   28.1%, 100%
+===== ============= ============= ============= ============= =============
 
-The ladder reports the injected tau less often than the holder in every band of both builds. A finer level sees the
-pulse wider than both of its widths and credits the extra width to a longer tail, usually with a larger vertex value
-than the pulse's own level, and the gains do not undo that. The member fit removes part of the unscattered bias and
-meets the target in the large build from S/N 20 to 128 and in the small build from S/N 30 up, but three samples
-separate neighbouring taus too weakly at S/N 15 to 20, where it misses in both builds (84.5% and 81.2%). The peak fit
-shows that a single value per template does not do. We put that down to S/N compared across levels, which favours
-the finer level, whose bins lose less of the pulse, and carries each level's own normalization error. The level fit
-meets the target in every band of both builds, so it is the form a later design could build if the peak unit kept a
-longer look-back of both template groups. It is scored at the known arrival, not on the members of a cluster.
+``make tau-study`` runs the same study in every band, with three rounds below S/N 128 in the large build and in
+every band of the small one.
 
-Neither attempt that fits the hardware meets the target at S/N 15 to 20, so the holder stays as specified, although
-the member fit beats it in every band of the small build and from S/N 20 to 128 in the large one. The holder's miss
-at S/N 15 to 20 in the large build (86.1%) lies well outside the sample's noise, and the misses stand in the
-known-issues list beside the bounds above.
+The ladder reports the injected tau less often than the holder. A finer level sees the pulse wider than both of its
+widths and credits the extra width to a longer tail, usually with a larger vertex value than the pulse's own level,
+and the gains do not undo that. The member fit removes part of the unscattered bias, but three samples separate
+neighbouring taus too weakly at S/N 15 to 20, where it misses in both builds. The peak fit shows that a single value
+per template does not do once the arrival is searched. On this one round the level fit does about as well as the
+holder in the large build and better in the small one, but it needs a longer look-back of both template groups on
+every level and the arrival search, which the peak unit does not keep.
+
+Neither attempt that fits the hardware meets the target at S/N 15 to 20, so the holder stays as specified, and so
+does its class-first order. A scattered member therefore replaces an unscattered best member at any S/N and level
+distance, and a record can give an unscattered template beside a scattered tau from a finer member. Changing that
+order changes the RTL and its tests, so it is not done in this release. The holder's misses stand in the known-issues
+list.
 
 Time of arrival
 ~~~~~~~~~~~~~~~
