@@ -141,6 +141,10 @@ def reported_tau(build, item):
     return build.taus[found["tau_state"]] << found["tau_level"]
 
 
+def flagged(item):
+    return item["found"] is not None and bool(item["found"]["saturated"])
+
+
 def chosen_right(build, item):
     return item["found"] is not None and reported_tau(build, item) == injected_tau(build, item)
 
@@ -175,21 +179,22 @@ def test_tau_study(build, capsys):
         pulses = reported(build, stratified(build, rng, range(build.tau_states), band, rounds), 7 + number)
         results.append((band, pulses))
 
-    below = [item for band, pulses in results if band[1] <= SATURATION_EDGE for item in pulses]
+    below = [item for band, pulses in results if band[1] <= SATURATION_EDGE for item in pulses if not flagged(item)]
     shares = []
     with capsys.disabled():
         print(f"\n{build.name} build, model: tau chosen right per S/N band (target 90% of scattered pulses below S/N "
               f"{SATURATION_EDGE:g})")
         for band, pulses in results:
-            scattered = [item for item in pulses if item["state"]]
-            unscattered = [item for item in pulses if not item["state"]]
+            # A flagged cluster is outside the tau target, so it leaves the count
+            scattered = [item for item in pulses if item["state"] and not flagged(item)]
+            unscattered = [item for item in pulses if not item["state"] and not flagged(item)]
             good = sum(chosen_right(build, item) for item in scattered)
             plain = sum(chosen_right(build, item) for item in unscattered)
-            saturated = sum(1 for item in pulses if item["found"] is not None and item["found"]["saturated"])
+            saturated = sum(1 for item in pulses if flagged(item))
             target = "90%" if band[1] <= SATURATION_EDGE else "none"
             print(f"  S/N {band[0]:g} to {band[1]:g}: scattered {good} of {len(scattered)} "
-                  f"({good / len(scattered):.1%}, target {target}), unscattered reported with tau 0 {plain} of "
-                  f"{len(unscattered)} (no target), saturated clusters {saturated}")
+                  f"({good / max(len(scattered), 1):.1%}, target {target}), unscattered reported with tau 0 {plain} of "
+                  f"{len(unscattered)} (no target), saturated clusters {saturated} (not counted)")
             if band[1] <= SATURATION_EDGE:
                 shares.append((band, good, len(scattered)))
         print_table(build, below)
