@@ -328,7 +328,7 @@ k = 3  136.9 136.9 160.0 188.8 136.2
 
 So a noise-free pulse of injected S/N below 128 never saturates, and a flagged cluster can report as little as 125.
 With noise the edge moves further, because the normalizer estimates sigma over one block, and ``test_tau_study``
-finds flagged clusters in the band S/N 50 to 128 of both builds. The tau target is therefore scored on unflagged
+finds two flagged clusters in the band S/N 50 to 128 of the small build. The tau target is therefore scored on unflagged
 clusters only, in the bands up to S/N 128.
 
 Time of arrival
