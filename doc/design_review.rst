@@ -237,3 +237,44 @@ and the idle-only registers with the mode off as a pass-through.
      - high
      - The arriving list is taken into the compare registers whatever the store's room, and its triggers leave from there. Only its move into the store waits.
      - ``top_coin.test_stopped_beam`` (ring write channel stalled for 5,000 clocks, trigger latency printed against 4,096)
+
+Saturation flag and tau study
+-----------------------------
+
+The saturation flag and the tau study in the reference model were reviewed by one reviewer who had no part in them,
+who reran the study's stimulus with the arrival moved and the bank's coefficients changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - case
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - S1
+     - The bank fit, the level fit and the peak fit placed their windows at the true arrival, which the bank never has. Moved by a quarter of a level sample, the bank fit's share at S/N 15 to 20 in the large build fell from 130 to 88 of 144 scattered pulses, so its columns were no bound and the sentences that the information is in the outputs did not follow.
+     - medium
+     - Every fit searches the arrival within one level sample of the truth, as the ideal filter does. The design notes give the figures that the tests now print, and the bank fit is no longer called a bound.
+     - ``model.test_tau_bounds``, ``model.test_fit_bound``, ``model.test_tau_estimators``; ``make tau-study``
+   * - S2
+     - The saturation edge table said a bright pulse saturates first one level above its own. A scattered pulse reaches a rail 1 + log2(tau) levels above it, so a noise-free tau-2 pulse at level 2 of the small build at S/N 140 was expected to be flagged and was not (edge 155.9).
+     - low
+     - The specification gives the edge per template and level, and the rule for the level that reaches the rail.
+     - ``model.test_saturation_edges``
+   * - S3
+     - The specification said no template saturates below S/N 128, but the tau study scored flagged clusters in the band S/N 50 to 128 (injected S/N 118 to 128) in both builds. A noise-free template-0 pulse reports 125.3 at its edge, and the normalizer's sigma error moves the edge further.
+     - low
+     - The edge is given in reported S/N too. Flagged clusters are left out of the tau study's counts, and the study prints how many there were.
+     - ``model.test_saturation_edges``, ``model.test_tau_study``
+   * - S4
+     - A bank with every coefficient ``0x7FF`` and a plateau of 100 sigma clamps the filter output at 524,287 (818,800 unclamped) with no sample at a rail, so the candidate's S/N is wrong and it is not flagged.
+     - low
+     - Not fixed in the RTL. The specification requires the sum of squared coefficients of every template to be at most ``2^30 / taps`` for the flag to be complete.
+     - reasoned from the filter's arithmetic (``filter_level`` in the model)
+   * - S5
+     - The tau holder's class-first order lets a scattered member override an unscattered best member at any S/N and level distance. An unscattered level-4 pulse at S/N 38.8 was reported with template 0 at level 5 but tau 8 raw samples from a member three levels finer.
+     - medium
+     - Not fixed in this release, because changing the order changes the RTL and its tests. The design notes say so, and the holder's misses stay in the known failures.
+     - ``model.test_tau_study`` (a known failure, the share reported unscattered is printed)
