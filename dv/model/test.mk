@@ -13,7 +13,7 @@ sim-model:
 	  $(RESULTS) check --name model --results $(BUILD)/tests/model/results.xml --exit $$result \
 	    --log $(BUILD)/tests/model/pytest.log --known $(KNOWN_FAILURES) --out $(SUMMARY)/$@.tsv
 
-# The tau estimators on the pulses of the tau study, and the bank fit's bound at S/N 15 to 20, outside CI
+# The tau estimators on the pulses of the tau study, and the bank fit at S/N 15 to 20 on many rounds, outside CI
 TAU_STUDY_DIR ?= $(BUILD)/tau-study
 
 .PHONY: tau-study

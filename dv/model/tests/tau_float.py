@@ -1,4 +1,4 @@
-"""Float bounds on the tau choice: the ideal matched filter at raw resolution and a fit to the bank's outputs."""
+"""Float choices of tau: the ideal matched filter at raw resolution and a fit to the bank's outputs."""
 
 import itertools
 

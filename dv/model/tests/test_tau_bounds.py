@@ -13,7 +13,7 @@ from test_tau_study import reported
 TARGET = 0.90
 # Every level, width, tau state and phase once per round and band in CI, more rounds behind the variable
 ROUNDS = int(os.environ.get("MFB_TAU_ROUNDS", "1"))
-# Rounds at S/N 15 to 20 that decide the bank fit's bound, one in CI
+# Rounds of the bank fit at S/N 15 to 20, one in CI
 FIT_ROUNDS = {"large": 30, "small": 120} if os.environ.get("MFB_TAU_STUDY", "") == "full" else None
 
 
@@ -34,8 +34,8 @@ def test_tau_bounds(build, capsys):
         rows.append((band, len(scattered), np.sum(scattered, axis=0), len(unscattered), np.sum(unscattered, axis=0)))
 
     with capsys.disabled():
-        print(f"\n{build.name} build, bounds on the tau choice: the ideal float filter, and a float fit to the "
-              "model's filter outputs (target 90% of scattered pulses)")
+        print(f"\n{build.name} build, tau choice of the ideal float filter and of a float fit to the model's filter "
+              "outputs, both searching the arrival (target 90% of scattered pulses)")
         print(f"  {'S/N':>8} {'scattered':>9} {'ideal':>15} {'bank fit':>15} {'unscattered':>11} {'ideal':>15} "
               f"{'bank fit':>15}")
         for band, count, (ideal, fit), plain, (plain_ideal, plain_fit) in rows:
