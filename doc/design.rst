@@ -306,10 +306,16 @@ above 128 100%, 100%    75.0%, 91.7%  100%, 100%    91.7%, 96.9%
 ========= ============= ============= ============= =============
 
 The ideal filter meets the target in every band, so the grid itself is not the limit. The bank fit falls well short
-of it in the large build and lies below the tau holder at S/N 15 to 20 in both, so it is no bound on what the bank's
-outputs hold. Placed at the exact arrival it did far better, but that is no estimator, because the bank never has the
+of it in the large build and at S/N 15 to 20 in both builds, so it is no bound on what the bank's outputs hold. Placed at the exact arrival it did far better, but that is no estimator, because the bank never has the
 arrival. ``test_fit_bound`` repeats the bank fit at S/N 15 to 20 on pulses of its own, one round in CI and 30 rounds
-(large) or 120 rounds (small) under ``make tau-study``.
+(large) or 120 rounds (small) under ``make tau-study``, which gave:
+
+===== ================ ============== ===== ============== ======================
+build scattered pulses injected tau   share standard error distance from 90%
+===== ================ ============== ===== ============== ======================
+large 4,320            2,804          64.9% 0.73%          -34.6 standard errors
+small 3,840            3,139          81.7% 0.62%          -13.2 standard errors
+===== ================ ============== ===== ============== ======================
 
 The unscattered and the scattered templates peak 13 level samples apart in the large build (5 in the small one), so a
 peak sees each group near its maximum only in its own member, and every member holds just three samples of each
@@ -347,15 +353,36 @@ small 81.2%, 25.0%  71.9%, 59.4%  78.1%, 65.6%  100%, 84.4%   28.1%, 100%
 ===== ============= ============= ============= ============= =============
 
 ``make tau-study`` runs the same study in every band, with three rounds below S/N 128 in the large build and in
-every band of the small one.
+every band of the small one. A band then has 432 scattered and 144 unscattered pulses in the large build (144 and 48
+above S/N 128), and 96 of each in the small build:
+
+========= ============= ============= ============= ============= =============
+S/N       holder        ladder        member fit    level fit     peak fit
+========= ============= ============= ============= ============= =============
+**large**
+15-20     86.1%, 13.9%  69.7%, 34.0%  84.5%, 24.3%  83.3%, 63.2%  22.9%, 86.8%
+20-30     91.0%, 13.2%  80.1%, 34.0%  94.0%, 29.9%  93.3%, 69.4%  26.9%, 90.3%
+30-50     94.0%, 13.9%  77.8%, 34.7%  95.6%, 40.3%  97.0%, 87.5%  34.0%, 90.3%
+50-128    91.0%, 13.2%  79.9%, 31.9%  95.1%, 63.2%  99.3%, 95.1%  32.2%, 86.8%
+above 128 90.3%, 10.4%  79.2%, 12.5%  87.5%, 60.4%  96.5%, 95.8%  31.9%, 93.8%
+**small**
+15-20     75.0%, 32.3%  62.5%, 60.4%  81.2%, 67.7%  92.7%, 78.1%  38.5%, 89.6%
+20-30     65.6%, 33.3%  61.5%, 52.1%  87.5%, 71.9%  97.9%, 91.7%  33.3%, 96.9%
+30-50     76.0%, 30.2%  66.7%, 61.5%  92.7%, 93.8%  93.8%, 94.8%  42.7%, 92.7%
+50-128    66.7%, 30.2%  58.3%, 53.1%  94.8%, 91.7%  97.9%, 96.9%  41.7%, 92.7%
+above 128 57.3%, 29.2%  55.2%, 38.5%  96.9%, 88.5%  96.9%, 99.0%  47.9%, 94.8%
+========= ============= ============= ============= ============= =============
+
+This study counts every pulse, flagged or not.
 
 The ladder reports the injected tau less often than the holder. A finer level sees the pulse wider than both of its
 widths and credits the extra width to a longer tail, usually with a larger vertex value than the pulse's own level,
 and the gains do not undo that. The member fit removes part of the unscattered bias, but three samples separate
 neighbouring taus too weakly at S/N 15 to 20, where it misses in both builds. The peak fit shows that a single value
-per template does not do once the arrival is searched. On this one round the level fit does about as well as the
-holder in the large build and better in the small one, but it needs a longer look-back of both template groups on
-every level and the arrival search, which the peak unit does not keep.
+per template does not do once the arrival is searched. The level fit meets the target from S/N 20 up in the large
+build and in every band of the small one, but not at S/N 15 to 20 in the large build (83.3%, below the holder). It
+also needs a longer look-back of both template groups on every level and the arrival search, which the peak unit
+does not keep.
 
 Neither attempt that fits the hardware meets the target at S/N 15 to 20, so the holder stays as specified, and so
 does its class-first order. A scattered member therefore replaces an unscattered best member at any S/N and level
