@@ -306,9 +306,9 @@ above 128 100%, 100%    75.0%, 91.7%  100%, 100%    91.7%, 96.9%
 ========= ============= ============= ============= =============
 
 The ideal filter meets the target in every band, so the grid itself is not the limit. The bank fit falls well short
-of it in the large build and at S/N 15 to 20 in both builds, so it is no bound on what the bank's outputs hold. Placed at the exact arrival it did far better, but that is no estimator, because the bank never has the
-arrival. ``test_fit_bound`` repeats the bank fit at S/N 15 to 20 on pulses of its own, one round in CI and 30 rounds
-(large) or 120 rounds (small) under ``make tau-study``, which gave:
+of it in the large build and at S/N 15 to 20 in both builds, so it is no bound on what the bank's outputs hold.
+``test_fit_bound`` repeats the bank fit at S/N 15 to 20 on pulses of its own, one round in CI and 30 rounds (large)
+or 120 rounds (small) under ``make tau-study``, which gave:
 
 ===== ================ ============== ===== ============== ======================
 build scattered pulses injected tau   share standard error distance from 90%
