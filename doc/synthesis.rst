@@ -199,11 +199,71 @@ and four of the trace regions' macros in the large build and two and two in the 
 35,200 to 24,960 flop bits in the large build. Every list, record, trigger and counter is the same as before, as the
 unit and top-level tests check against the reference models.
 
-The member log's 1,024 owner tags (6,144 flop bits in the large build, with a pair of 6-bit comparators each) were
-left as they are. A fold can rename any subset of the log's words, so the tags must be renamed in parallel, or the
-owners found at the close of a set by following links through a RAM, which costs up to a clock for each word and
-is a search of a RAM, or by a linked list per entry, which adds a pass over the carried entries' words at the close
-of every set that carries anything.
+Member log owners
+~~~~~~~~~~~~~~~~~
+
+The member log kept one owner tag per word in flops (valid, carried and a 6-bit table index or carry slot, 8,192 bits
+in the large build), and every fold and every drained entry compared and rewrote all 1,024 of them in parallel. The
+owners now form a forest in RAM (``doc/design.rst``, Recorded members), whose links only point to lower addresses, so
+one pass in address order at the close of a set resolves them with one lookup a word and no search. A word costs
+17 bits of RAM (a 10-bit owner and a 7-bit fate, 8 and 7 bits in the small build) and one flop bit for its dropped
+flag, and 64 names and 64 carried roots of 11 bits (9 small) stay in flops. The pass needs a read and a write of the
+fate RAM besides the word's own reads, so the copy at the close of a set takes two clocks a word instead of one.
+
+=========  =====  =========  =========  =========  =========  ======  ======  ======  ======  ==========  ==========
+unit       build  cells      cells      area       area       flops   flops   macros  macros  slack (ps)  slack (ps)
+                  before     after      before     after      before  after   before  after   before      after
+=========  =====  =========  =========  =========  =========  ======  ======  ======  ======  ==========  ==========
+mfb_clus   small  172,534    177,293    28,222     29,023     29,957  33,221  13      13      118         114
+mfb_clus   large  225,600    167,727    68,443     63,313     37,825  32,126  37      45      138         202
+=========  =====  =========  =========  =========  =========  ======  ======  ======  ======  ==========  ==========
+
+The before columns are the release 1.2 runs, which ``make synth SYNTH_BUILD=large`` repeated on that tree with the
+same figures. The after columns are one run of each build on the tree with the forest and nothing else changed. In
+the large build the owner and fate RAMs are four 256x32 macros each, and the unit lost 57,873 cells and 5,130 square
+microns, most of it the tags' 2,048 comparators and their write logic. In the small build both arrays hold under
+4,096 bits and stay in flops inside the wrapper, so the unit grew by 4,759 cells and 801 square microns there. That
+large run missed the clock at the timer in ``mfb_topk`` (-227 ps, ``topk_state[1]`` into ``u_sort.sort_work[412]``),
+whose RTL did not change and which had 138 ps in the release run. A later small run found the owner RAM's write
+address, which came from the fold's name lookup and compare, 239 ps short in front of the flop array's read
+multiplexer, so that write is now registered (one clock later for logs and folds alike, which keeps them apart).
+
+Saturation flag
+~~~~~~~~~~~~~~~
+
+The saturation flag adds a rail compare per window tap in ``mfb_fir``, one bit through ``mfb_sel``, two look-back bits
+per level and bank in ``mfb_peak``, a bit in the event bundle and one in every clustering entry and carry word. The
+event bundle grew to 193 bits, so the candidate FIFO keeps the flag in a one-bit array of flops beside its three
+register file macros. The table gives the units it touched, from the release 1.2 run and from one run of each build on
+the final tree (forest, registered owner write and flag).
+
+=========  =====  =========  =========  ======  ======  ======  ======  ==========  ==========
+unit       build  cells      cells      flops   flops   macros  macros  slack (ps)  slack (ps)
+                  release    final      release final   release final   release     final
+=========  =====  =========  =========  ======  ======  ======  ======  ==========  ==========
+mfb_fir    small  51,373     51,722     9,919   9,927   0       0       236         235
+mfb_sel    small  1,078      1,089      415     417     0       0       1405        1404
+mfb_peak   small  21,306     21,384     6,474   6,513   0       0       405         538
+mfb_time   small  3,526      3,554      1,056   1,060   0       0       626         629
+mfb_clus   small  172,534    178,667    29,957  33,442  13      13      118         54
+mfb_fir    large  210,287    210,870    38,952  38,961  0       0       125         125
+mfb_sel    large  2,415      2,421      984     987     0       0       1384        1384
+mfb_peak   large  46,424     46,500     13,727  13,774  0       0       241         200
+mfb_time   large  3,552      3,551      1,072   1,076   0       0       586         586
+mfb_clus   large  225,600    180,227    37,825  32,351  37      45      138         167
+=========  =====  =========  =========  ======  ======  ======  ======  ==========  ==========
+
+The small build's final run meets the clock (whole block 396,620 cells, 63,366 square microns, 92,287 flops and 54 ps
+at the timer). The large build's final run (614,662 cells, 144,168 square microns, 134,097 flops and 109 macros) meets
+it in the synthesis summary with 61 ps to spare but misses it at the timer by 24 ps in ``mfb_topk`` (``topk_state[1]``
+into ``u_sort.sort_work[443]``), the unit that missed in the forest's run above. Its RTL did not change, a run on the
+tree before the candidate FIFO's one-bit array gave it 112 ps, and it had 138 ps in the release run, so the path
+sits at the edge of the run-to-run spread and needs a cut of its own. The large clustering unit's cells in the final
+run are 12,500 above the forest's run. The flag itself adds two flop bits to each of the 64 entries, and most of the
+rest is the spread between runs, since the run before the FIFO change gave 179,347. The clustering unit's worst path there is the table's fold pick from the match stage
+(``u_table.cand_best_s1[98]`` into ``u_table.fold_pick_s2[29]``), the same path as in the release run, which neither
+change touched. Its slack went from 118 to 54 ps, within the run-to-run spread, and the new logic's own paths keep
+more than 190 ps (the trace's open delta, 194 ps, is the nearest).
 
 Flops and RAM macros
 --------------------
@@ -220,6 +280,7 @@ sample FIFO              ``mfb_ingest``   64                                    
 candidate FIFO           ``mfb_clus``     64                                      one word a clock
 carry store              ``mfb_clus``     64 a beam                               one entry a clock, at a set's ends
 member log               ``mfb_clus``     one a trial (256 small, 1,024 large)    one word a clock
+log owners and fates     ``mfb_clus``     one a log word                          one word every other clock, at a close
 trace regions            ``mfb_clus``     one a trial and beam                    one word a clock, in trial order
 record store             ``mfb_topk``     32 of 256 bits (large)                  one record a clock
 key store                ``mfb_coin``     512 of 128 bits (large)                 one key a clock, in a compare pass
@@ -228,10 +289,13 @@ mask store               ``mfb_coin``     512 of 9 bits (large)                 
 =======================  ===============  ======================================  ==================================
 
 The small build holds 21 macros (five 128x64 and five 256x32 RAMs, five 64x64 and six 32x46 register files) and the
-large build 101 (eight 2048x39 and twenty-six 256x32 RAMs, 61 64x64 and six 32x46 register files). The coincidence
+large build 109 (eight 2048x39 and thirty-four 256x32 RAMs, 61 64x64 and six 32x46 register files), eight of them the
+member log's owner and fate RAMs. The coincidence
 unit has six of the small build's and 56 of the large build's. The small build's top-K record store (2,048 bits), the
 coincidence key store (4,096 bits) and mask store (288 bits) stay in flops. The carry store, the member log and the
-trace regions are single-ported because each is either written or read at any one time.
+trace regions are single-ported because each is either written or read at any one time. The owner and fate RAMs are
+single-ported too, because the owners are written during a set and both are only read in the pass at its close,
+which spaces its words two clocks apart.
 
 Every other array over 4,096 bits is read in parallel every clock and stays in flops. The figures are the flop bits
 that synthesis kept, from its register record of the large build.
@@ -239,12 +303,11 @@ that synthesis kept, from its register record of the large build.
 =============================================  ==========  =============================================
 flop array                                     large bits  why flops
 =============================================  ==========  =============================================
-clustering table entries                       24,960      every entry is matched against each candidate
+clustering table entries                       25,088      every entry is matched against each candidate
 normalizer sort network levels                 12,442      pipeline registers of the 32-input network
 filter adder tree sums                         6,614       pipeline registers of the adder trees
 filter products                                6,496       pipeline registers after the multipliers
 filter coefficient banks                       6,144       every tap of both banks is read every clock
-member log owner tags                          6,144       every tag is renamed in parallel by a fold
 filter delay lines                             5,952       every tap is read every clock
 =============================================  ==========  =============================================
 
@@ -253,10 +316,10 @@ Units out of proportion
 
 Two units hold far more logic than their throughput asks for.
 
-* ``mfb_clus`` is 172,534 cells in the small build and 225,600 in the large one (44% and 34% of the block). The
+* ``mfb_clus`` is 178,667 cells in the small build and 180,227 in the large one (45% and 29% of the block). The
   serial fold replaced the merge tree, whose nodes held 27,528 flop bits, so the unit shrank from 376,503 cells in the
-  small build, and the relative times took it down from 241,956 (see Area). Most of what is left is the table's
-  entries, their 64-way multiplexers and parallel match, and the member log's owner tags with their comparators.
+  small build, the relative times took it down from 241,956, and the owner forest took the large build's down from
+  225,600 (see Area). Most of what is left is the table's entries, their 64-way multiplexers and parallel match.
 * ``mfb_norm`` is 72,532 cells and 23,009 flops in the small build (85,982 and 26,801 in the large one). Its 32-input
   sort network is pipelined at every level, yet it sorts only twice per level and series block, twelve times in
   some 2,000 clocks in the large build. A network that reuses one level of compare-exchange cells over several clocks
