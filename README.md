@@ -47,6 +47,8 @@ fetched and written back around every series block.
   coefficient and threshold banks that swap only at a block-set boundary.
 - Argmax over templates, local maxima above threshold, parabolic interpolation of S/N and time to a sixteenth of a
   raw sample, and a tau estimate refined to an eighth of an octave.
+- A saturation flag in every candidate record and trigger whose peak's filter windows held a normalized sample at the
+  normalizer's 128-sigma rail, which first happens at a reported S/N of about 125.
 - Exact time of arrival from the block headers, never from counting clocks.
 - Friends-of-friends clustering across trial, time and level, with clusters near a block end carried into the next
   block set, and a bitonic top-K per beam and block set that counts the rest.
@@ -186,8 +188,9 @@ The build is chosen by the file list: `rtl/mfb_vrb_large.f` or `rtl/mfb_vrb_smal
 
 ## Build and test
 
-The test command is `make ci`. For both blocks it runs lint, every unit and top-level test on the simulator and the
-cases chosen for Verilator, the elaboration check, the 48 mutants (30 in the bank, 8 in its coincidence stage and 10 in the controller), the
+The test command is `make ci`. For all three blocks it runs lint, every unit and top-level test on the simulator and
+the cases chosen for Verilator, the elaboration check, the 58 mutants (30 in the bank, 8 in its coincidence stage, 10
+in the FDMT front end and 10 in the controller), the
 formal proofs, and line, branch and cover-point coverage, and it ends with a line `N passed, N failed` after a table
 of each entry's wall time. Each Verilator model is built beside
 the other entries and its cases run as soon as it is ready. `.ci/run` installs the packages the checks use and then
@@ -196,17 +199,19 @@ described in `tools/README.rst`.
 
 | target | what it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on both builds of the bank and of the ring-buffer controller, Verible format check |
+| `make lint` | Verilator `-Wall` and slang on both builds of the bank, the FDMT front end and the ring-buffer controller, Verible format check |
 | `make test` | unit and top-level cocotb tests, one entry per case, on the simulator and on Verilator where listed |
-| `make elab` | synthesis lint of both builds of the bank and of the controller for latches, loops, undriven and multiply driven nets |
+| `make elab` | synthesis lint of both builds of the bank, the front end and the controller for latches, loops, undriven and multiply driven nets |
 | `make mutants` | the mutant table's faults, each against its test |
 | `make formal` | SymbiYosys proofs |
 | `make coverage` | line, branch and test-plan cover-point coverage from the Verilator runs |
 | `make coverage-choice` | every top-level case of both blocks on the coverage models, then the Verilator case list chosen from their data, outside CI (about an hour with `-j3`) |
-| `make measure` | the long measurement of every target on the large build, outside CI (about 20 minutes with `-j3`) |
+| `make measure` | the long measurement of every target of the bank, with the tau tables of both builds, outside CI |
+| `make tau-study` | the reference model's study of the tau estimators and of a fit to the bank's outputs, both builds, outside CI (about 16 minutes) |
 | `make model` | Murphi models of the bank's context ordering and of the controller's read rules, outside CI (needs the `rumur` package) |
 | `make synth`, `make synth SYNTH_BUILD=large` | synthesis of the whole bank at the slow corner, outside CI |
 | `make synth SYNTH_TOP=mfb_vrb`, the same with `SYNTH_BUILD=large` | synthesis of the whole controller at the slow corner, outside CI |
+| `make synth SYNTH_TOP=mfb_fdmt`, the same with `SYNTH_BUILD=large` | synthesis of the whole FDMT front end at the slow corner, outside CI |
 | `make pnr`, `make pnr PNR_BUILD=large` | layout of every unit of both blocks alone at both corners and the equivalence check of each routed netlist, outside CI; `PNR_UNITS` picks units and `-j` lays them out side by side |
 | `make gls`, `make gls-vrb` | gate-level tests of the small build's synthesized netlist of the bank (from `make synth`) and of the controller (from `make synth SYNTH_TOP=mfb_vrb`), outside CI |
 
