@@ -26,12 +26,16 @@ BLOCKS = {
         "units": ["coin"],
         "changed": {"since": "121af7e", "units": ["out", "regs"]},
     },
+    "fdmt": {
+        "size": 10,
+        "units": ["fdmt_in", "fdmt_tree", "fdmt_turn", "fdmt_sum", "fdmt_out", "fdmt_regs"],
+    },
 }
 UNITS = [unit for block in BLOCKS.values() for unit in block["units"]]
 
 # Units without a test folder of their own, and the test that exercises them
 SHARED_TESTS = {"vrb_in": "unit_vrb_wr", "vrb_dump": "unit_vrb_dump"}
-NOT_UNITS = re.compile(r"mfb_(top|vrb|ram_\w+|rst_sync)\.v$")
+NOT_UNITS = re.compile(r"mfb_(top|vrb|fdmt|ram_\w+|rst_sync)\.v$")
 
 
 def block_of(unit):
