@@ -9,7 +9,7 @@ fdmt_traffic_FILELIST := rtl/mfb_fdmt_small.f
 fdmt_traffic_SVA      := dv/sva/fdmt_sva.f
 fdmt_traffic_SRCS     :=
 fdmt_traffic_VERILATOR := 1
-fdmt_traffic_VERILATOR_CASES := test_pulses_widest_band
+fdmt_traffic_VERILATOR_CASES := test_pulses_widest_band test_full_rate
 fdmt_traffic_SPLIT    := 1
 
 TESTS += fdmt_restart
@@ -21,7 +21,7 @@ fdmt_restart_FILELIST := rtl/mfb_fdmt_small.f
 fdmt_restart_SVA      := dv/sva/fdmt_sva.f
 fdmt_restart_SRCS     :=
 fdmt_restart_VERILATOR := 1
-fdmt_restart_VERILATOR_CASES := test_gap_leaves_partial_tile
+fdmt_restart_VERILATOR_CASES := test_gap_leaves_partial_tile test_restart_flag
 fdmt_restart_SPLIT    := 1
 
 TESTS += fdmt_memory
@@ -78,7 +78,7 @@ fdmt_regs_FILELIST := rtl/mfb_fdmt_small.f
 fdmt_regs_SVA      := dv/sva/fdmt_sva.f
 fdmt_regs_SRCS     :=
 fdmt_regs_VERILATOR := 1
-fdmt_regs_VERILATOR_CASES := test_access_rules test_plan_window
+fdmt_regs_VERILATOR_CASES := test_access_rules test_plan_window test_plan_does_not_fit
 fdmt_regs_SPLIT    := 1
 
 TESTS += fdmt_swap
@@ -90,7 +90,7 @@ fdmt_swap_FILELIST := rtl/mfb_fdmt_small.f
 fdmt_swap_SVA      := dv/sva/fdmt_sva.f
 fdmt_swap_SRCS     :=
 fdmt_swap_VERILATOR := 1
-fdmt_swap_VERILATOR_CASES := test_mask_write_while_pending
+fdmt_swap_VERILATOR_CASES := test_mask_write_while_pending test_mask_swap_under_traffic
 fdmt_swap_SPLIT    := 1
 
 TESTS += fdmt_disable
@@ -102,7 +102,7 @@ fdmt_disable_FILELIST := rtl/mfb_fdmt_small.f
 fdmt_disable_SVA      := dv/sva/fdmt_sva.f
 fdmt_disable_SRCS     :=
 fdmt_disable_VERILATOR := 1
-fdmt_disable_VERILATOR_CASES := test_disable_bank_stalled
+fdmt_disable_VERILATOR_CASES := test_disable_bank_stalled test_disable_reenable
 fdmt_disable_SPLIT    := 1
 
 TESTS += fdmt_errors
@@ -128,3 +128,15 @@ fdmt_reset_SRCS     :=
 fdmt_reset_VERILATOR := 1
 fdmt_reset_VERILATOR_CASES := test_reset_under_traffic
 fdmt_reset_SPLIT    := 1
+
+# Kills mutants that stall the front end, within a short cycle limit
+TESTS += fdmt_mutants
+fdmt_mutants_TOP      := mfb_fdmt
+fdmt_mutants_MODULE   := test_fdmt_mutants
+fdmt_mutants_DIR      := dv/fdmt/tb
+fdmt_mutants_BUILD    := small
+fdmt_mutants_FILELIST := rtl/mfb_fdmt_small.f
+fdmt_mutants_SVA      := dv/sva/fdmt_sva.f
+fdmt_mutants_SRCS     :=
+fdmt_mutants_VERILATOR := 0
+fdmt_mutants_SPLIT    := 1
