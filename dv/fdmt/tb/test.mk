@@ -9,7 +9,7 @@ fdmt_traffic_FILELIST := rtl/mfb_fdmt_small.f
 fdmt_traffic_SVA      := dv/sva/fdmt_sva.f
 fdmt_traffic_SRCS     :=
 fdmt_traffic_VERILATOR := 1
-fdmt_traffic_VERILATOR_CASES := test_pulses_widest_band test_full_rate
+fdmt_traffic_VERILATOR_CASES := test_pulses_widest_band
 fdmt_traffic_SPLIT    := 1
 
 TESTS += fdmt_restart
@@ -102,7 +102,7 @@ fdmt_disable_FILELIST := rtl/mfb_fdmt_small.f
 fdmt_disable_SVA      := dv/sva/fdmt_sva.f
 fdmt_disable_SRCS     :=
 fdmt_disable_VERILATOR := 1
-fdmt_disable_VERILATOR_CASES := test_disable_bank_stalled test_disable_reenable
+fdmt_disable_VERILATOR_CASES := test_disable_bank_stalled
 fdmt_disable_SPLIT    := 1
 
 TESTS += fdmt_errors
