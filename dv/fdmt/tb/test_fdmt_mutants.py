@@ -4,6 +4,7 @@ import cocotb
 
 from fdmt_env import FdmtBench
 from fdmt_stimulus import Spectra
+from test_fdmt_errors import send_overflowed
 
 
 @cocotb.test()
@@ -24,3 +25,32 @@ async def test_two_sets_in_time(dut):
     if len(sent) != 2 * build.beams:
         bench.error(f"{len(sent)} block sets sent, expected {2 * build.beams}")
     bench.report("two sets in time")
+
+
+@cocotb.test()
+async def test_overflow_then_same_index(dut):
+    """Index 101 of both beams is dropped by an overflow and then sent again, so the indices stay consecutive and
+    only the lost spectrum makes each beam restart at 101. Block 0 is dropped and block 1 carries the first-block
+    flag, as the model gives."""
+    bench = FdmtBench(dut, seed=57)
+    build = await bench.start()
+    await bench.configure(top=3 * build.channels + 7, beams=2)
+    count = 2 * build.block + build.trials + 8
+    spectra = Spectra(build, 57, count)
+    burst = 100
+    bench.send_indices(0, burst, spectra)
+    for beam in range(bench.beams):
+        bench.send(beam, burst, spectra(beam, burst))
+    for beam in range(bench.beams):
+        send_overflowed(bench, beam, burst + 1, spectra(beam, burst + 1))
+    bench.idle_clocks(3 * bench.interval())
+    bench.send_indices(burst + 1, count - burst - 1, spectra)
+    await bench.drain()
+    bench.compare()
+    await bench.check_counters()
+    counters = bench.model.counters
+    bench.figure(f"CNT_OVERFLOW {counters['CNT_OVERFLOW']}, CNT_RESTART {counters['CNT_RESTART']}, "
+                 f"CNT_GAP {counters['CNT_GAP']}, block sets sent {len(bench.observed_sets())}")
+    if counters["CNT_OVERFLOW"] == 0 or counters["CNT_GAP"] != 0:
+        bench.miss("the overflow case did not drop a spectrum without a gap")
+    bench.report("overflow then the same index")
