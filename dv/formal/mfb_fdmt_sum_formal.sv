@@ -40,7 +40,7 @@ module mfb_fdmt_sum_formal #(
   localparam int S = FDMT_SUBBANDS;
   localparam int BUFS = 2 * S;
   localparam int PLAN_CLOCKS = 3 * S;
-  localparam int SETTLE_CLOCKS = PLAN_CLOCKS + 4 * S + 4;
+  localparam int SETTLE_CLOCKS = PLAN_CLOCKS + 2 * S + 2;
   localparam int BURSTS = 16;
   localparam logic [10:0] TRIALS = 11'(FDMT_TRIALS);
 

@@ -147,6 +147,9 @@ class SumBench:
         self.cycle = 0
         self.errors = []
         self.hooks = []
+        self.in_reset = False
+        # the first reset ends before the plan load, long before the clock count starts
+        self.released = -10
 
     def check(self, condition, message):
         if not condition:
@@ -250,6 +253,35 @@ class SumBench:
         await self.load_plan()
         cocotb.start_soon(self._run())
 
+    async def reset(self, cycles=4):
+        """Reset in mid-traffic. The memory's bursts, the turn unit's reports and every beam's run are
+        forgotten with the block; the plan tables keep their contents."""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        self.in_reset = True
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            self._check_closed("during reset")
+            await FallingEdge(dut.clk)
+        self._drive_idle()
+        self.new_queue = []
+        self.turn_queue = []
+        self.pending_writes = []
+        self.bursts = []
+        self.r_beat = None
+        self.current = None
+        self.written = {}
+        self.newest = [None] * self.beams
+        dut.rst_n.value = 1
+        self.in_reset = False
+        self.released = self.cycle
+
+    def _check_closed(self, when):
+        for name in ("m_axi_arvalid", "m_axi_rready", "sum_valid"):
+            self.check(int(getattr(self.dut, name).value) == 0, f"{name} high {when}")
+
     async def load_plan(self):
         dut = self.dut
         entries = []
@@ -328,12 +360,16 @@ class SumBench:
         while True:
             await FallingEdge(dut.clk)
             self.cycle += 1
+            if self.in_reset:
+                continue
             self.hooks = [hook for hook in self.hooks if not hook(self)]
             self._drive_regs()
             self._drive_events()
             self._drive_memory()
             dut.sum_ready.value = int(self.random.random() < self.ready)
             await ReadOnly()
+            if self.cycle - self.released <= 1:
+                self._check_closed("in the two clocks after reset")
             self._watch()
 
     def _drive_events(self):

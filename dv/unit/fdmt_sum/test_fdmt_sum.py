@@ -292,3 +292,27 @@ async def test_lost_tile_and_swap(dut):
     bench.check(bench.counts.get("drop_error", 0) == 1, "lost tile drops")
     bench.check(bench.counts.get("drop_swap", 0) == 2, "swap drops")
     bench.finish()
+
+
+@cocotb.test()
+async def test_reset_mid_set(dut):
+    """A reset while a set is summed and read closes every port, and after it the unit starts
+    afresh from the plan it keeps, including spectra from the first clock after the reset."""
+    bench = SumBench(dut, seed=32)
+    await bench.start()
+    await bench.admit_blocks([0], 0, bench.block + bench.trials + 8, spacing=spacing_for(bench, [0]))
+    for _ in range(600):
+        await RisingEdge(dut.clk)
+    await bench.reset()
+    bench.blocks = []
+    bench.counts = {}
+    bench.ring_index = {}
+    # the derived plan values settle again before the first set can be ready
+    last = 2 * bench.block + bench.trials + 8
+    await bench.admit_blocks([0, 1], 5000, last + 1, spacing=spacing_for(bench, [0, 1]))
+    await bench.run_until_quiet()
+    sets = bench.check_set_order()
+    want = expected_sets(bench, [0, 1], 5000 + last, first=5000)
+    dut._log.info(f"sets after the reset {set_keys(sets)}")
+    bench.check(set_keys(sets) == want, f"sets {set_keys(sets)} differ from {want}")
+    bench.finish()
