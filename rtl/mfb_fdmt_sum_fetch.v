@@ -78,6 +78,8 @@ module mfb_fdmt_sum_fetch #(
   localparam [ROW_SUM_W-1:0] ROWS_CAP = FDMT_ROWS_K;
   localparam [PRODUCT_W-1:0] HALF = FDMT_Q16_HALF;
   localparam [CW-1:0] CACHE_BEATS = FDMT_CACHE_BEATS;
+  localparam [WBW:0] CACHE_LIMIT = FDMT_CACHE_BEATS;
+  localparam LW = (CW > 5) ? CW : 5;
   localparam [IW-1:0] RING = FDMT_RING;
   localparam [POSW-1:0] BLOCK_LAST = FDMT_BLOCK - 1;
   localparam [ROW_ADDR_W-1:0] BEAM_ROWS = FDMT_ROWS_K[ROW_ADDR_W-1:0];
@@ -272,7 +274,7 @@ module mfb_fdmt_sum_fetch #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [WBW-1:0] window_cut = window_end[POSW-1:3];
   wire [WBW-1:0] window_span = window_cut - window_first + 1'b1;
-  wire window_short = window_span < {{(WBW - CW) {1'b0}}, CACHE_BEATS};
+  wire window_short = {1'b0, window_span} < CACHE_LIMIT;
   wire [CW-1:0] window_beats = window_short ? window_span[CW-1:0] : CACHE_BEATS;
   wire [SW:0] walk_buf = {subband, next_buf[subband]};
 
@@ -373,12 +375,36 @@ module mfb_fdmt_sum_fetch #(
 
   // A burst ends at the next 16-beat line, which the ring end and every 4 KB page also end on
   wire [4:0] line_left = 5'd16 - {1'b0, ar_pos[3:0]};
-  wire burst_short = {{(CW > 5 ? CW - 5 : 0) {1'b0}}, line_left} > ar_left;
-  wire [4:0] burst_beats = burst_short ? ar_left[4:0] : line_left;
+  wire [LW-1:0] left_wide;
+  wire [LW-1:0] line_wide;
+  wire [LW-1:0] burst_wide;
+  wire [POS_W-1:0] burst_step;
+  wire burst_short = line_wide > left_wide;
+  wire [4:0] burst_beats = burst_short ? left_wide[4:0] : line_left;
+
+  generate
+    if (LW > CW) begin : g_left_pad
+      assign left_wide = {{(LW - CW) {1'b0}}, ar_left};
+    end else begin : g_left
+      assign left_wide = ar_left;
+    end
+    if (LW > 5) begin : g_line_pad
+      assign line_wide  = {{(LW - 5) {1'b0}}, line_left};
+      assign burst_wide = {{(LW - 5) {1'b0}}, burst_beats};
+    end else begin : g_line
+      assign line_wide  = line_left;
+      assign burst_wide = burst_beats;
+    end
+    if (POS_W > 5) begin : g_step_pad
+      assign burst_step = {{(POS_W - 5) {1'b0}}, burst_beats};
+    end else begin : g_step
+      assign burst_step = burst_beats[POS_W-1:0];
+    end
+  endgenerate
   wire ar_free = !m_axi_arvalid || m_axi_arready;
   wire track_room = track_count != TRACK_FULL;
   wire burst_go = ar_active && ar_free && track_room && !fetch_stop;
-  wire burst_last = {{(CW > 5 ? CW - 5 : 0) {1'b0}}, burst_beats} == ar_left;
+  wire burst_last = burst_wide == left_wide;
   wire [OFFSET_ADDR_W-1:0] burst_offset = {ar_row, ar_pos, 4'd0};
   wire [FDMT_AXI_ADDR_W-1:0] burst_address = {
     regs_base[63:12] + {{(64 - OFFSET_ADDR_W) {1'b0}}, burst_offset[OFFSET_ADDR_W-1:12]},
@@ -408,9 +434,9 @@ module mfb_fdmt_sum_fetch #(
         ar_active <= 1'b0;
       end else if (burst_go) begin
         ar_active <= !burst_last;
-        ar_pos <= ar_pos + {{(POS_W - 5) {1'b0}}, burst_beats};
-        ar_left <= ar_left - {{(CW > 5 ? CW - 5 : 0) {1'b0}}, burst_beats};
-        ar_cache <= ar_cache + {{(AW > 5 ? AW - 5 : 0) {1'b0}}, burst_beats};
+        ar_pos <= ar_pos + burst_step;
+        ar_left <= ar_left - burst_wide[CW-1:0];
+        ar_cache <= ar_cache + burst_wide[AW-1:0];
       end
       if (burst_go) begin
         m_axi_arvalid <= 1'b1;

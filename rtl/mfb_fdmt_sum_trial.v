@@ -374,7 +374,7 @@ module mfb_fdmt_sum_trial (
       wire [WBW-1:0] beat = position[POSW-1:3];
       wire [WBW-1:0] beat_in_window = beat - start_now[lane];
       wire in_window = (beat >= start_now[lane]) &&
-          (beat_in_window < {{(WBW > CW ? WBW - CW : 0) {1'b0}}, beats_now[lane]});
+          ({1'b0, beat_in_window} < {{(WBW + 1 - CW) {1'b0}}, beats_now[lane]});
 
       assign read_addr[lane*AW+:AW] = beat_in_window[AW-1:0];
       assign read_lane[lane*3+:3] = position[2:0];

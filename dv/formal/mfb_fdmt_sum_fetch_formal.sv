@@ -1,5 +1,5 @@
 // Ring guard of the second stage's fetch engine on the proof build (two beams, two sub-bands,
-// T = 128, eight trials, R = 512): a window whose beam admits an index at or above the window's
+// T = 32, eight trials, R = 128): a window whose beam admits an index at or above the window's
 // first sample plus R before its last beat is in is marked overtaken when it is done, so no trial
 // starts on it (a trial starts only on windows that are done and not marked, which the bound
 // checker also tests in simulation). The plan is any fixed plan the registers accept. One block set

@@ -1,4 +1,4 @@
-// Second-stage proofs on the proof build (two beams, two sub-bands, T = 128, eight trials, R = 512).
+// Second-stage proofs on the proof build (two beams, two sub-bands, T = 32, eight trials, R = 128).
 // PROPERTY 0, read after write: no read burst covers a sample whose write has not had its response,
 // that is one above the beam's written-through index, or, for a sample of a run before the beam's
 // last restart, above the highest index written through before it. PROPERTY 1, ring guard: no trial
