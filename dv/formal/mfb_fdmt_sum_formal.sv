@@ -9,8 +9,9 @@
 // Spectra and written-through updates come as the input and turn units may send them: indices
 // rise within a run, a restart may go to any index, the turn unit's updates never pass the newest
 // index of the run it reports, and its restart marker comes before any update of the new run and at
-// least eight clocks after the restart's admission, since the restart spectrum must first pass stage
-// 1. One restart per beam may wait for its marker at a time. The memory answers with any timing, data and
+// least five clocks after the restart's admission, since the restart spectrum must first pass stage
+// 1. One restart per beam may wait for its marker at a time. Indices stay below 4,096, which keeps
+// the solver quick; the index arithmetic is the same in every bit. The memory answers with any timing, data and
 // response, and the output takes samples at any clock. The proof is bounded at 36 clocks, and the
 // first read burst can be issued at clock 30.
 module mfb_fdmt_sum_formal #(
@@ -43,6 +44,7 @@ module mfb_fdmt_sum_formal #(
   localparam int SETTLE_CLOCKS = PLAN_CLOCKS + 2 * S + 2;
   localparam int BURSTS = 16;
   localparam logic [10:0] TRIALS = 11'(FDMT_TRIALS);
+  localparam logic [63:0] INDEX_LIMIT = 64'd4096;
 
   input logic clk;
   input logic [31:0] plan_data_free;
@@ -227,6 +229,7 @@ module mfb_fdmt_sum_formal #(
       assume (!new_valid && !wt_valid && !mark_valid);
     end
     if (new_valid) begin
+      assume (new_index < INDEX_LIMIT);
       assume (new_restart || (live[new_beam] && new_index > newest[new_beam]));
       assume (!new_restart || !pending[new_beam]);
       assume (!new_restart || !(mark_valid && mark_beam == new_beam));
@@ -235,7 +238,7 @@ module mfb_fdmt_sum_formal #(
       assume (pending[mark_beam] && !wt_valid);
     end
     if (mark_valid) begin
-      assume (pending_age[mark_beam] >= 4'd8);
+      assume (pending_age[mark_beam] >= 4'd5);
     end
     if (wt_valid) begin
       assume (live[wt_beam]);
