@@ -11,9 +11,9 @@
 // index of the run it reports, and its restart marker comes before any update of the new run and at
 // least five clocks after the restart's admission, since the restart spectrum must first pass stage
 // 1. One restart per beam may wait for its marker at a time. Indices stay below 4,096, which keeps
-// the solver quick; the index arithmetic is the same in every bit. The memory answers with any timing, data and
-// response, and the output takes samples at any clock. The proof is bounded at 36 clocks, and the
-// first read burst can be issued at clock 30.
+// the solver quick, and the index arithmetic is the same in every bit. The memory answers with any
+// timing, data and response, and the output takes samples at any clock. The proof is bounded at 32
+// clocks, and the first read burst can be issued at clock 28.
 module mfb_fdmt_sum_formal #(
     parameter int PROPERTY = 0
 ) (
