@@ -32,7 +32,7 @@ async def test_overflow_then_same_index(dut):
     """Index 101 of both beams is dropped by an overflow and then sent again, so the indices stay consecutive and
     only the lost spectrum makes each beam restart at 101. Block 0 is dropped and block 1 carries the first-block
     flag, as the model gives."""
-    bench = FdmtBench(dut, seed=57)
+    bench = FdmtBench(dut, seed=57, max_cycles=400_000)
     build = await bench.start()
     await bench.configure(top=3 * build.channels + 7, beams=2)
     count = 2 * build.block + build.trials + 8
