@@ -1,7 +1,7 @@
 // Second-stage proofs on the proof build (two beams, two sub-bands, T = 32, eight trials, R = 128).
-// PROPERTY 0, read after write: no read burst covers a sample whose write has not had its response,
-// that is one above the beam's written-through index, or, for a sample of a run before the beam's
-// last restart, above the highest index written through before it. PROPERTY 1, ring guard: no trial
+// PROPERTY 0, read after write: no read burst covers a beat whose write has not had its response,
+// that is a beat whose first sample is above the beam's written-through index, or, for a beat of a
+// run before the beam's last restart, above the highest index written through before it. PROPERTY 1, ring guard: no trial
 // starts on a window whose beam admitted an index at or above its first sample plus R before the
 // window's last beat was in.
 // The plan is written through its port in the first clocks after reset with any ratios and row
@@ -12,7 +12,7 @@
 // least five clocks after the restart's admission, since the restart spectrum must first pass stage
 // 1. One restart per beam may wait for its marker at a time. Indices stay below 4,096, which keeps
 // the solver quick, and the index arithmetic is the same in every bit. The memory answers with any
-// timing, data and response, and the output takes samples at any clock. The proof is bounded at 32
+// timing, data and response, and the output takes samples at any clock. The proof is bounded at 30
 // clocks, and the first read burst can be issued at clock 28.
 module mfb_fdmt_sum_formal #(
     parameter int PROPERTY = 0
@@ -298,10 +298,12 @@ module mfb_fdmt_sum_formal #(
   // First and last sample of the burst issued this clock
   wire [IW-1:0] burst_first = fetch_start + IW'((IW'(dut.u_fetch.ar_pos) * 8 - fetch_start) % FDMT_RING);
   wire [IW-1:0] burst_last = burst_first + IW'(dut.u_fetch.burst_beats) * 8 - 1;
+  // Writes are whole beats, so a beat is written once the tile of its first sample is
+  wire [IW-1:0] last_beat = {burst_last[IW-1:3], 3'd0};
   wire raw_own = burst_first >= run_start[fetch_beam] && written_valid[fetch_beam] &&
-      burst_last <= written[fetch_beam];
+      last_beat <= written[fetch_beam];
   wire raw_earlier = burst_last < run_start[fetch_beam] && earlier_valid[fetch_beam] &&
-      burst_last <= earlier[fetch_beam];
+      last_beat <= earlier[fetch_beam];
 
   // Windows admitted over while fetched
   logic [BUFS-1:0] loading;

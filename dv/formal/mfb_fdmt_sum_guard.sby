@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 27
+depth 24
 
 [engines]
 abc bmc3

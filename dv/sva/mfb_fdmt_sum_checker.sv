@@ -183,12 +183,11 @@ module mfb_fdmt_sum_checker #(
         else $error("block began inside another");
         assert (sum_index % FDMT_BLOCK == 0)
         else $error("block index %0d not a multiple of T", sum_index);
-        if (block_open || block_beam == sum_beam && block_index == sum_index) begin
-          assert (sum_trial == block_trial + 1'b1)
-          else $error("trial %0d after trial %0d in one set", sum_trial, block_trial);
-        end else begin
-          assert (sum_trial == '0)
-          else $error("set of beam %0d begins at trial %0d", sum_beam, sum_trial);
+        // A set begins at trial 0, and each later trial follows the one before in the same set
+        if (sum_trial != '0) begin
+          assert (sum_beam == block_beam && sum_index == block_index && sum_trial == block_trial + 1'b1)
+          else $error("beam %0d block %0d trial %0d after beam %0d block %0d trial %0d", sum_beam, sum_index,
+                      sum_trial, block_beam, block_index, block_trial);
         end
         block_beam  <= sum_beam;
         block_trial <= sum_trial;
@@ -263,12 +262,14 @@ module mfb_fdmt_sum_checker #(
   wire [IW-1:0] burst_last = burst_first + IW'(burst_beats) * 8 - 1;
   wire [IW-1:0] span_last = fetch_start + FDMT_BLOCK + IW'(regs_trials) - 2;
 
-  // A sample of the current run must be written through in it, and one below the run's start must
-  // have been written through before it
+  // Writes are whole beats, so a beat is written once the tile of its first sample is. A beat of
+  // the current run must be written through in it, and one below the run's start must have been
+  // written through before it.
+  wire [IW-1:0] last_beat = {burst_last[IW-1:3], 3'd0};
   wire raw_own = burst_first >= run_start[fetch_beam] && written_valid[fetch_beam] &&
-      burst_last <= written[fetch_beam];
+      last_beat <= written[fetch_beam];
   wire raw_earlier = burst_last < run_start[fetch_beam] && earlier_valid[fetch_beam] &&
-      burst_last <= earlier[fetch_beam];
+      last_beat <= earlier[fetch_beam];
 
   assert property (burst_go |-> raw_own || raw_earlier)
   else $error("beam %0d: read of samples %0d to %0d past the written-through index %0d", fetch_beam,

@@ -477,7 +477,8 @@ class SumBench:
 
     def _check_read_span(self, address, length):
         """Read after write: every sample of every beat read lies within the block set's span, rounded
-        out to whole beats, and at or below the beam's written-through index."""
+        out to whole beats, and every beat read starts at or below the beam's written-through index,
+        since a tile is written whole."""
         dut = self.dut
         beam = int(dut.u_trial.blk_beam.value)
         start = int(dut.u_trial.blk_index.value)
@@ -492,7 +493,7 @@ class SumBench:
             index = start + (position - start) % self.ring
             self.check(index + 7 <= last, f"beam {beam} set {start}: read of samples {index} to {index + 7} "
                        f"past the span's last beat")
-            self.check(written is not None and index + 7 <= written,
+            self.check(written is not None and index <= written,
                        f"beam {beam} set {start}: read of samples {index} to {index + 7} with the "
                        f"written-through index at {written}")
 
