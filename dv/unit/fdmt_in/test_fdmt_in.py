@@ -27,6 +27,7 @@ class InBench:
         self.fill = 0
         self.pulses = {name: 0 for name in COUNTERS}
         self.swaps_done = 0
+        self.bank_seen = 0
         self.swap_events = []
         self.new_events = []
         self.spectra = []
@@ -46,23 +47,27 @@ class InBench:
         cocotb.start_soon(self.clock_loop())
 
     async def release_reset(self):
+        """The unit's reset comes from the top's synchronizer, which holds the first two edges, so the
+        stream is ready at the first edge after it"""
         dut = self.dut
         dut.rst_n.value = 1
-        for edge in range(2):
+        for _ in range(2):
             await RisingEdge(dut.clk)
-            assert not int(dut.s_axis_spec_tready.value), f"stream ready {edge} edges after reset"
+            assert int(dut.s_axis_spec_tready.value), "stream not ready out of reset"
             assert not int(dut.in_ch_valid.value) and not int(dut.in_new_valid.value)
 
     async def reset(self):
         """Reset in mid-traffic: everything in flight is dropped and the expectation starts again"""
         dut = self.dut
         dut.rst_n.value = 0
+        dut.s_axis_spec_tvalid.value = 0
         self.beats.clear()
         self.ops.clear()
         await ClockCycles(dut.clk, 3)
         self.model = InModel(self.build)
         self.pulses = {name: 0 for name in COUNTERS}
         self.swaps_done = 0
+        self.bank_seen = 0
         self.swap_events = []
         self.new_events = []
         self.spectra = []
@@ -77,12 +82,12 @@ class InBench:
         dut.s_axis_spec_tuser.value = 0
         dut.s_axis_spec_tlast.value = 0
         dut.regs_enable.value = 0
-        dut.regs_idle.value = 1
         dut.regs_active_beams.value = self.build.beams
         dut.regs_fill.value = 0
         dut.regs_mask_we.value = 0
         dut.regs_mask_waddr.value = 0
         dut.regs_mask_wdata.value = 0
+        dut.regs_mask_wstrb.value = 0
         dut.regs_mask_re.value = 0
         dut.regs_mask_raddr.value = 0
         dut.regs_mask_swap.value = 0
@@ -94,11 +99,12 @@ class InBench:
         tuser = int(dut.s_axis_spec_tuser.value)
         freed = bool(int(dut.in_ch_valid.value) and int(dut.in_ch_ready.value) and int(dut.in_ch_last.value))
         return Sample(
-            enable=int(dut.regs_enable.value), idle=int(dut.regs_idle.value), beams=int(dut.regs_active_beams.value),
+            enable=int(dut.regs_enable.value), beams=int(dut.regs_active_beams.value),
             fill=int(dut.regs_fill.value), take=take, header=bool(tuser & 1),
             tdata=int(dut.s_axis_spec_tdata.value), tuser=tuser, tlast=int(dut.s_axis_spec_tlast.value),
             freed=freed, mask_we=int(dut.regs_mask_we.value), mask_waddr=int(dut.regs_mask_waddr.value),
-            mask_wdata=int(dut.regs_mask_wdata.value), swap=int(dut.regs_mask_swap.value))
+            mask_wdata=int(dut.regs_mask_wdata.value),
+            mask_wstrb=int(dut.regs_mask_wstrb.value), swap=int(dut.regs_mask_swap.value))
 
     async def clock_loop(self):
         dut = self.dut
@@ -124,7 +130,9 @@ class InBench:
         model = self.model
         for name in COUNTERS:
             self.pulses[name] += int(getattr(dut, f"in_cnt_{name}").value)
-        self.swaps_done += int(dut.in_swap_done.value)
+        bank = int(dut.in_mask_bank.value)
+        self.swaps_done += int(bank != self.bank_seen)
+        self.bank_seen = bank
         if int(dut.in_swap_valid.value):
             self.swap_events.append(int(dut.in_swap_index.value))
         if int(dut.in_new_valid.value):
@@ -177,12 +185,11 @@ class InBench:
         dut.regs_mask_we.value = op.get("mask_we", 0)
         dut.regs_mask_waddr.value = op.get("mask_waddr", 0)
         dut.regs_mask_wdata.value = op.get("mask_wdata", 0)
+        dut.regs_mask_wstrb.value = op.get("mask_wstrb", 15)
         dut.regs_mask_re.value = op.get("mask_re", 0)
         dut.regs_mask_raddr.value = op.get("mask_raddr", 0)
         dut.regs_mask_swap.value = op.get("swap", 0)
         dut.regs_enable.value = self.enable
-        # The block's idle, seen here from this unit alone
-        dut.regs_idle.value = int(not self.enable and bool(int(dut.in_idle.value)))
         dut.regs_active_beams.value = self.beams
         dut.regs_fill.value = self.fill
         ready = not self.hold and self.rng.random() < self.ready_chance
@@ -206,8 +213,8 @@ class InBench:
         for _ in range(count):
             self.beats.append((0, self.rng.getrandbits(64), self.rng.getrandbits(1)))
 
-    def write_mask(self, word, value):
-        self.ops.append({"mask_we": 1, "mask_waddr": word, "mask_wdata": value})
+    def write_mask(self, word, value, strobes=15):
+        self.ops.append({"mask_we": 1, "mask_waddr": word, "mask_wdata": value, "mask_wstrb": strobes})
 
     def read_mask(self, word):
         self.ops.append({"mask_re": 1, "mask_raddr": word})
@@ -407,6 +414,7 @@ async def test_mask_swap(dut):
     bench.swap()
     for word in range(words):
         bench.write_mask(word, bench.rng.getrandbits(32))
+        bench.write_mask(word, bench.rng.getrandbits(32), strobes=bench.rng.randrange(16))
         bench.read_mask(word)
     await ClockCycles(dut.clk, 8 * words + 8)
     bench.enable = 1
@@ -484,8 +492,8 @@ async def test_reset_in_traffic(dut):
 
 @cocotb.test()
 async def test_swap_rules(dut):
-    """A swap before the first admitted spectrum lands at once; a pending swap lands when the block
-    goes idle; a second request while pending is ignored"""
+    """A swap before the first admitted spectrum lands at once; a pending swap lands when the enable
+    is cleared; a second request while pending is ignored"""
     bench = await new_bench(dut, 20)
     build = bench.build
     bench.swap()
