@@ -57,8 +57,9 @@ module mfb_fdmt_turn #(
   localparam BW = FDMT_BEAM_W;
   localparam IW = FDMT_INDEX_W;
   localparam ROWS = FDMT_ROWS_K;
-  localparam TILE_DEPTH = FDMT_BEAMS * ROWS;
-  localparam TILE_ADDR_W = $clog2(TILE_DEPTH);
+  // The tile RAMs span a power of two, so that no read of the wrapper's macro rows passes the end
+  localparam TILE_ADDR_W = $clog2(FDMT_BEAMS * ROWS);
+  localparam TILE_DEPTH = 1 << TILE_ADDR_W;
   localparam ROW_COUNT_W = FDMT_ROWS_K_W + 1;
   localparam OFFSET_W = TILE_ADDR_W + FDMT_ROW_SHIFT;
   localparam SLOTS = FDMT_TILE - 1;
