@@ -92,9 +92,12 @@ module mfb_fdmt_sum_sched (
   output reg sched_cnt_drop_swap;
   output reg sched_cnt_drop_error;
 
-  // Span of a block past its start: T + A - 2
-  wire [EW-1:0] span = BLOCK_SIZED + {{(EW - FDMT_ACTIVE_TRIALS_W) {1'b0}}, regs_trials} -
-      {{(EW - 2) {1'b0}}, 2'd2};
+  // Span of a block past its start, T + A - 2, registered because ACTIVE changes only while idle
+  reg [EW-1:0] span;
+
+  always @(posedge clk) begin
+    span <= BLOCK_SIZED + {{(EW - FDMT_ACTIVE_TRIALS_W) {1'b0}}, regs_trials} - {{(EW - 2) {1'b0}}, 2'd2};
+  end
 
   // Enable restarts every beam
   reg enable_q;
