@@ -177,6 +177,9 @@ module mfb_fdmt_sum_checker #(
     if (!rst_n) begin
       in_block <= 0;
       block_open <= 1'b0;
+      block_beam <= '0;
+      block_trial <= '0;
+      block_index <= '0;
     end else if (reset_seen && sample_taken) begin
       if (sum_first) begin
         assert (!block_open)
