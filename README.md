@@ -217,8 +217,8 @@ described in `tools/README.rst`.
 
 ## Measured results
 
-The targets are the requirements' figures and the controller's budgets from its specification. Each figure was
-printed by the make target beside it, on the tree as submitted.
+The targets are the requirements' figures and the budgets of the companion blocks' specifications. Each figure was
+printed by the make target beside it, on the tree as submitted, except where a row names release 1.2.
 
 ### Matched-filter bank
 
@@ -229,12 +229,15 @@ printed by the make target beside it, on the tree as submitted.
 | ToA within a quarter level sample, unscattered Gaussian pulses at S/N 12 to 50 | at least 95% | 238 of 245 (97.1%) | `make measure` |
 | | | 41 of 43 (95.3%) | `make test-top_measure` |
 | reported S/N within 2% of the float reference | every candidate | 245 of 245 | `make measure` |
-| chosen tau equal to the injected one, scattered pulses on the tau grid at S/N 15 to 50, large build | at least 90% (the target reads S/N 15 or more) | 221 of 244 (90.6%) | `make measure` |
-| | | 35 of 39 (89.7%), one pulse short, missed | `make test-top_measure` |
-| the same, small build, reference model only | at least 90% | 138 of 224 (62%), missed | `make test-model` |
+| chosen tau equal to the injected one, scattered pulses on the tau grid, large build, per S/N band below the saturation edge | at least 90% in every band from S/N 15 | reference model, 1,200 pulses a band: 88.4% (S/N 15 to 20), 89.8% (20 to 30), 94.2% (30 to 50), 92.4% (50 to 128), missed in the two lowest bands; the RTL's lists equal the model's for its 40 pulses | `make test-top_measure` (`test_tau_choice`) |
+| the same, reference model, three rounds a band | at least 90% in every band | 86.1%, 91.0%, 94.0% and 91.0%, missed at S/N 15 to 20 | `make test-model` (`test_tau_study`) |
+| the same, small build, RTL at the top level | at least 90% in every band | 163 of 240 (67.9%), 60.0 to 75.0% a band, missed | `make measure` |
+| | | 166 of 240 (69.2%), 66.7 to 71.7% a band, missed | `make test-top_tau` |
+| the ideal float filter on the same pulses, told the arrival within one level sample | none (the limit of any estimator) | 97.2% or more in every band of both builds | `make test-model` (`test_tau_bounds`) |
+| candidates of a bright pulse flagged as saturated, small build | every candidate whose filter windows held a sample at the rail | every cluster flagged, lists equal to the model; an ordinary pulse leaves every flag clear | `make test-top_tau` |
 | unscattered pulses reported with tau state 0 | none stated | 86 of 245 | `make measure` |
-| trigger latency from the block set's close, ordinary traffic | at most 4,096 clocks | 652 clocks worst of 196 | `make measure` |
-| trigger latency, every beam closing its set back to back, full lists, a trigger on every record | at most 4,096 clocks | 756 clocks worst of 866, 937 sent, none dropped | `make measure` |
+| trigger latency from the block set's close, ordinary traffic | at most 4,096 clocks | 662 clocks worst of 196 | `make measure` |
+| trigger latency, every beam closing its set back to back, full lists, a trigger on every record | at most 4,096 clocks | 794 clocks worst of 866, 937 sent, none dropped | `make measure` |
 | candidates per series-block in the dense top-level storm, small build | at most 240 (the specification's bound) | 228.5, nothing lost or duplicated | `make test-top_storm` |
 | bank swaps with the stream flowing, first header of a set within three clocks of the swap response | bank by the clock rule, lists equal to the model | 5 of 5 swaps, lists, triggers and counters equal to the model | `make test-top_swap` |
 | bank swaps around a header that ends a block short, and one held while disabled | bank of the block's start, lists equal to the model | both sets on the new bank, lists, triggers and counters equal to the model | `make test-top_swap` |
@@ -242,14 +245,14 @@ printed by the make target beside it, on the tree as submitted.
 | trigger latency with coincidence in the flag and drop modes, small build, with the ring's write channel stalled for 5,000 clocks in one case | at most 4,096 clocks | 625 clocks worst, 612 in the stalled case | `make test-top_coin` |
 | list latency with coincidence, from the close of the set that completes the judgement to the list's last ring write, small build | within one block period (6,291,456 clocks) | 803 clocks worst for lists judged by their rule, 4,406 for a list judged at the drain | `make test-top_coin` |
 | cross-beam coincidence, large build, eight beams, interference in several, `COIN_BEAMS` 3, flag with the veto, drop, and a stopped beam | lists, triggers and counters equal to the model | 3 of 3 cases equal to the model; trigger latency 645 clocks worst, list latency 786 clocks worst (one block period is 25,165,824) | `make test-top_coin_large` |
-| synthesis, small build, slow corner, 2,604 ps | no negative slack | 390,248 cells, 62,510 um², 21 RAM macros; the timer meets the clock with 38 ps to spare (`mfb_topk`), the layout estimate with 33 ps (`mfb_clus`) | `make synth` |
-| synthesis, large build, slow corner, 2,604 ps | no negative slack | 659,244 cells, 147,964 um², 101 RAM macros; the timer meets the clock with 36 ps to spare (`mfb_norm`), the layout estimate with 110 ps (`mfb_clus`) | `make synth SYNTH_BUILD=large` |
-| `mfb_clus` and `mfb_topk` cells, small and large build | what their rates need | `mfb_clus` 172,534 and 225,600 (241,956 and 300,929 in release 1.0), `mfb_topk` 9,814 and 12,932 (20,657 and 111,207) | `make synth`, `make synth SYNTH_BUILD=large` |
-| `mfb_coin` in the whole block, small and large build | no negative slack | 30,697 and 44,432 cells, 5,090 and 19,453 um², 6 and 56 RAM macros; worst path at the timer 257 ps (pass window subtract) and 58 ps (record store read address) | `make synth`, `make synth SYNTH_BUILD=large` |
-| layout of every unit alone, both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | 15 of 15 small-build units and 15 of 15 large-build units pass, each laid out alone at full size (the large `mfb_coin` is past 40,000 cells); `mfb_coin`, `mfb_out`, `mfb_regs`, `mfb_regs_ctrl` and `mfb_regs_count` laid out on this tree, the other units in earlier runs on RTL that has not changed since | `make pnr`, `make pnr PNR_BUILD=large` (on this tree with `PNR_UNITS="mfb_coin mfb_out mfb_regs mfb_regs_ctrl mfb_regs_count"`) |
+| synthesis, small build, slow corner, 2,604 ps | no negative slack | 396,620 cells, 63,366 um², 92,287 flops; the timer meets the clock with 54 ps to spare (`mfb_clus`, the table's fold pick) | `make synth` |
+| synthesis, large build, slow corner, 2,604 ps | no negative slack | 614,662 cells, 144,168 um², 109 RAM macros; the layout estimate meets the clock with 61 ps, the timer misses it by 24 ps in `mfb_topk`, missed | `make synth SYNTH_BUILD=large` |
+| `mfb_clus` and `mfb_topk` cells, small and large build | what their rates need | `mfb_clus` 178,667 and 180,227 (172,534 and 225,600 in release 1.2, before the owner forest and the saturation flag), `mfb_topk` 9,814 and 12,932 in release 1.2 | `make synth`, `make synth SYNTH_BUILD=large` |
+| `mfb_coin` in the whole block, small and large build | no negative slack | 30,697 and 44,432 cells, 5,090 and 19,453 um², 6 and 56 RAM macros; worst path at the timer 257 ps (pass window subtract) and 58 ps (record store read address), in release 1.2 | `make synth`, `make synth SYNTH_BUILD=large` (release 1.2) |
+| layout of every unit alone, both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | 15 of 15 small-build units and 15 of 15 large-build units pass, each laid out alone at full size (the large `mfb_coin` is past 40,000 cells); all on release 1.2's RTL; `mfb_fir`, `mfb_sel`, `mfb_peak`, `mfb_time` and `mfb_clus` changed since and were not laid out again | `make pnr`, `make pnr PNR_BUILD=large` (release 1.2) |
 | layout of `mfb_coin` alone, small and large build | every net routed, no DRC violation, no negative setup or hold slack | 36,444 and 58,864 cells, 5,830 and 21,003 um²; setup slack 617.95 and 645.93 ps at the slow corner, hold slack 15.73 and 13.43 ps at the fast corner; equal to the RTL | `make pnr PNR_UNITS=mfb_coin`, the same with `PNR_BUILD=large` |
-| gate level, small build netlist started from unknowns | every control output known after reset | 16 of 16 control outputs unknown before reset and known on every one of the 200 clocks after it | `make gls` (`gls_reset`) |
-| gate level, small build netlist, one top-level test | passes | `test_single_series` passes with the coincidence unit in the netlist and its mode off, 7 lists and 5 triggers equal to the model | `make gls` (`gls_traffic`) |
+| gate level, small build netlist started from unknowns | every control output known after reset | 16 of 16 control outputs unknown before reset and known on every one of the 200 clocks after it, on release 1.2's netlist | `make gls` (`gls_reset`, release 1.2) |
+| gate level, small build netlist, one top-level test | passes | `test_single_series` passes with the coincidence unit in the netlist and its mode off, 7 lists and 5 triggers equal to the model, on release 1.2's netlist | `make gls` (`gls_traffic`, release 1.2) |
 | Murphi models of the context ordering | no error, no deadlock | 2 of 2 | `make model` |
 
 ### Voltage ring-buffer controller
@@ -287,57 +290,34 @@ reference models or an independent implementation in the top-level tests. Synthe
 tables, are in `doc/synthesis.rst`. Gate-level runs use the small builds, because one short top-level test on the
 bank's netlist already takes about half an hour, and the large netlists are nearly twice their size.
 
-## Release 1.2
+## Since release 1.2
 
-This tree is release 1.2. It adds cross-beam coincidence to the bank, with its specification (`doc/interface.rst`,
-Cross-beam coincidence), its review (`doc/design_review.rst`, C1 to C5), the unit `mfb_coin` between top-K and the ring
-writer in both builds, the reference model's coincidence stage, unit and top-level tests in both builds, a bound
-checker, formal jobs, cover points and mutant rows, and synthesis, layout and gate-level runs of the bank with it. For
-the ring-buffer controller it mends the system test's start, cuts the worst paths so that both builds keep at least
-100 ps at the timer and in the synthesis estimate, proves the reader's share of one dump per trigger to a bound and the
-writer's tag order by induction at reduced size, specifies and tests the exact clocks of a wait at its limit, a write
-as idle rises and a drop for room, and measures the packet FIFO's least free room. The cases that run on Verilator
-were chosen again from coverage data of every case. The known-issues list below holds no data corruption or hang that
-we know of. Its misses are listed there: the tau target over its full S/N range and in the small build, the short CI
-run of the tau choice, two coincidence mutants whose equivalence proofs did not finish, and the limits of what was
-checked.
+Release 1.2 added cross-beam coincidence to the bank and closed the ring-buffer controller's open items. This tree
+adds the FDMT front end as the third block, with its specification (`doc/interface.rst`, FDMT front end), design notes
+(`doc/fdmt_design.rst`), the plan's review findings F1 to F5 with their tests (`doc/design_review.rst`), its six
+units and top in both builds, a plan generator in C beside its register header, a transaction-level model with its
+own plan generator and a float dedispersion, unit, top-level and system tests, bound checkers, two bounded proofs,
+cover points and ten mutant rows. In the bank it adds a saturation flag to the candidate record and the trigger,
+moves the clustering member log's owner tags from flops into RAM, measures the tau choice per S/N band in both builds
+(the small build at the top level), studies four further tau estimators against the ideal filter in the model, and
+keeps the tau holder, which misses the target as listed below. The study and the flag were reviewed by a reviewer
+who had no part in them (`doc/design_review.rst`, S1 to S5). Coincidence mutants m49 and m53 are waived on reasoning,
+and every top-level test of the bank now sets its reset synchronizer before its first reset. This tree is not a
+release: the front end's synthesis, layout and gate-level runs, and the bank's layout with the new flag, are not done.
 
 These checks ran on this tree, on a machine of eight cores:
 
-- `.ci/run` in a fresh clone with an empty HOME: 1,267 passed and 2 failed in about 44 minutes, with `make measure`
-  running beside it. The two failures were the coincidence mutants m49 and m53, which are listed in
-  `dv/known_failures.txt`, but the mutant runner did not read that list. The runner now reads it, the two entries
-  were run again on their own (`make mutant-m49 mutant-m53`) and are reported as known failures, and the two
-  15-minute proofs now start first in a CI run. It runs lint and elaboration of both blocks in both builds, every unit
-  and top-level test, the 48 mutants, the 28 formal jobs, and line, branch and cover-point coverage. Since that run
-  only the mutant runner's reading of the known-failures list, the order of CI's entries and documents have
-  changed.
-- `make synth` and `make synth SYNTH_BUILD=large` on the bank with the coincidence unit, and `make synth
-  SYNTH_TOP=mfb_vrb` and `make synth SYNTH_TOP=mfb_vrb SYNTH_BUILD=large` on the controller after its timing cuts.
-- `make pnr PNR_UNITS="mfb_coin mfb_out mfb_regs mfb_regs_ctrl mfb_regs_count"` and the same with `PNR_BUILD=large`
-  (the bank's units that this release adds or changes), and `make pnr` of the controller's four changed units
-  (`mfb_vrb_in`, `mfb_vrb_wr`, `mfb_vrb_trig`, `mfb_vrb_regs`) in both builds, each unit laid out alone, every routed
-  netlist proved equal to its RTL. The other units keep the results of earlier runs on RTL that has not changed since,
-  and `doc/synthesis.rst` marks which is which.
-- `make gls` on the bank's small netlist with the coincidence unit (its mode off), once with the testbench from before
-  the model's coincidence stage and once with the present one, and `make gls-vrb` on the controller's new small
-  netlist.
-- `make coverage-choice`, which ran every top-level case of both blocks and the unit entries on the coverage models
-  before the coincidence unit was merged, and `make coverage` on the tree with the coincidence entries.
-- `make measure` once on this tree, with the coincidence mode off. Every figure of the bank's table above that names
-  it came out as in release 1.1 (238 of 245, 245 of 245, 221 of 244, 86 of 245, and 652 and 756 clocks).
+CHECKS_RUN
 
 These were not run:
 
-- A gate-level test of a large build's netlist, for the bank or the controller, and any coincidence case on a
-  netlist (see Known issues).
-- `make model`, since neither Murphi model's subject changed in this release.
-- An unbounded proof of the context read-after-write order (runs did not finish), of the writer's tag order with the
-  small build's 64 packets in flight (bounded at 19 clocks, and proved by induction with 4), of the reader's slot
-  reuse (bounded at 20 steps on reduced sizes), of the reader's items (bounded at 22 steps on reduced sizes), or of
-  the coincidence stage's list order and judgement (bounded at 36 steps, 24 with the mode off, with one kept cluster a
-  list).
-- Timing of a path between two units as a whole, since every unit is laid out alone against the port budgets.
+- Layout of any unit of the front end or of the bank's changed units (`mfb_fir`, `mfb_sel`, `mfb_peak`, `mfb_time`,
+  `mfb_clus`), synthesis of the large front end, and any gate-level run on this tree.
+- `make tau-study` on the final tree (it ran on the model that this tree holds, before the last documents), and
+  `make model`, since neither Murphi model's subject changed.
+- An unbounded proof of the front end's read-after-write rule (bounded at 30 clocks, with indices below 4,096) or of
+  its ring guard (bounded at 18 clocks), and unbounded proofs of the bounded jobs of the other blocks (their depths are
+  in the table of all blocks above).
 
 ## Known issues
 
