@@ -191,3 +191,49 @@ L\ :sub:`m`                  8, 8, 16, 32                                 4, 4, 
 largest ``PLAN_WINDOW``      137 (F 16,126)                               34 (F 128)
 largest row of a sub-band    4, 7, 12, 22, 43                             2, 2, 3, 5
 ============================ ============================================ ====================================
+
+Verification
+------------
+
+The front end's transaction-level model (``dv/fdmt/model``) is written from the specification, with a plan generator
+of its own in exact integer arithmetic and a float dedispersion with exact f^-2 delays. Its self-checks (``make
+test-fdmt_model``) compare the plan tables with their definitions, the integer FDMT with a direct sum along every
+trial's path, the C generator's plans with the model's, and the S/N of dispersed pulses with the float dedispersion.
+The top-level tests drive ``mfb_fdmt`` on the small build with the spectrum driver and the memory model of
+``dv/fdmt/tb/fdmt_env.py``, and compare every output block with the model sample for sample, together with the
+counters, status and interrupt at the end of each case. The memory model flags any read of a beat whose write has no
+response yet, any burst across 4 KB or the ring's end, and any beat with unknown data.
+
+=================================================== ==========================================================
+case                                                test
+=================================================== ==========================================================
+dispersed pulses at several trials, widest and      ``fdmt_traffic.test_pulses_widest_band``,
+narrowest supported band                            ``fdmt_traffic.test_pulses_narrowest_band``
+full-rate input, sets back to back, 100-cycle       ``fdmt_traffic.test_full_rate``
+latency, ``tready`` never low
+gap leaving a partial tile, restart flag, restart   ``fdmt_restart`` (four cases)
+to a lower index, overflow
+ring overtaken by a stalled bank, long write        ``fdmt_memory.test_ring_overtaken``,
+responses that hold stage 2 on the written-through  ``fdmt_memory.test_long_write_latency``
+index
+write error, read error, input overflow             ``fdmt_errors`` (three cases)
+mask swap under traffic, mask write while pending   ``fdmt_swap`` (two cases)
+disable and re-enable, disable with the bank        ``fdmt_disable`` (two cases)
+stalled mid-set
+every register's reset value and access rule, the   ``fdmt_regs`` (five cases)
+plan window, a plan that does not fit
+reset under traffic and an access after it          ``fdmt_reset.test_reset_under_traffic``
+short large-build run, input-rate and memory-port   ``fdmt_large.test_large_short_run``
+figures
+two block sets in time, a lost spectrum sent again  ``fdmt_mutants`` (two cases, with a cycle watchdog)
+front end chained into the bank, sensitivity        ``fdmt_system.test_pulses_through_the_bank``
+=================================================== ==========================================================
+
+Each unit has a testbench of its own (``dv/unit/fdmt_in``, ``fdmt_tree``, ``fdmt_turn``, ``fdmt_sum``, ``fdmt_out``
+and ``fdmt_regs``) with a reference written from the specification's rules, and a bound checker with concurrent
+assertions on its handshakes, FIFOs and invariants (``dv/sva/fdmt_sva.f``). The checker of stage 2 asserts the
+read-after-write rule per beat and the ring guard in every simulation. Two SymbiYosys jobs prove them at reduced size
+(``dv/formal/mfb_fdmt_sum_raw.sby``, read after write, bounded at 30 clocks with indices below 4,096, and
+``mfb_fdmt_sum_guard.sby``, the ring guard, bounded at 18 clocks). The cover points of the corner cases above are in
+``dv/coverage/mfb_fdmt_plan_cover.sv``, and the block's ten mutant rows (draw 7) are described in
+``dv/mutants/README.rst``.
