@@ -231,6 +231,7 @@ printed by the make target beside it, on the tree as submitted, except where a r
 | reported S/N within 2% of the float reference | every candidate | 245 of 245 | `make measure` |
 | chosen tau equal to the injected one, scattered pulses on the tau grid, large build, per S/N band below the saturation edge | at least 90% in every band from S/N 15 | reference model, 1,200 pulses a band: 88.4% (S/N 15 to 20), 89.8% (20 to 30), 94.2% (30 to 50), 92.4% (50 to 128), missed in the two lowest bands; the RTL's lists equal the model's for its 40 pulses | `make test-top_measure` (`test_tau_choice`) |
 | the same, reference model, three rounds a band | at least 90% in every band | 86.1%, 91.0%, 94.0% and 91.0%, missed at S/N 15 to 20 | `make test-model` (`test_tau_study`) |
+| the same, RTL at the top level, 60 pulses a band | at least 90% in every band | 223 of 240 (92.9%): 93.3%, 96.7%, 93.3% and 88.3% (53 of 60 at S/N 50 to 128, 0.4 standard errors below the line), missed; 15 of 120 unscattered pulses reported unscattered | `make measure` |
 | the same, small build, RTL at the top level | at least 90% in every band | 163 of 240 (67.9%), 60.0 to 75.0% a band, missed | `make measure` |
 | | | 166 of 240 (69.2%), 66.7 to 71.7% a band, missed | `make test-top_tau` |
 | the ideal float filter on the same pulses, told the arrival within one level sample | none (the limit of any estimator) | 97.2% or more in every band of both builds | `make test-model` (`test_tau_bounds`) |
