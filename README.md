@@ -418,6 +418,39 @@ Matched-filter bank:
   to each list and trigger. `make measure` on this tree gave the same worst trigger
   latencies as release 1.1 (652 and 756 clocks).
 
+FDMT front end:
+
+- Synthesis of the small front end (`make synth SYNTH_TOP=mfb_fdmt`) meets the clock only in its layout estimate (9 ps
+  to spare) and misses it at the timer by 155 ps in the second stage's scheduler (a beam's next block into its ready
+  flag). The large build was not synthesized, and no unit of the front end was laid out or run at gate level.
+- Some pulses of the small build do not meet the sensitivity figure in the model (`fdmt_model.test_sensitivity_small`,
+  283 of 288 peak within one trial at 90% or more of the float dedispersion's S/N, the worst at 88.6%). Parts of some
+  trials' paths sit a sample off the exact f^-2 curve.
+- In the system test the bank reports one of the four single pulses (trial 14 at F = 453) at trial 12, two trials
+  from the injected one (`fdmt_system`). The bank's own model does the same when fed with the front end's model
+  output, and the front end's own S/N peaks at trial 14, so this is the bank's trial choice. The system test uses one
+  band only.
+- Mutant m54 (the initialization's fresh-history flag keeps its value in reset) survives `unit_fdmt_tree` and is not
+  proved equivalent (`dv/known_failures.txt`). The flag is read only with the channel's valid bit and is loaded in the
+  first clock after reset, but the unit's history RAM and plan table start from contents that differ between two
+  copies, so no miter was written.
+- The proofs are bounded: read after write at 30 clocks with indices below 4,096 (the first read burst comes at step
+  28, so only the first bursts are checked), the ring guard at 18 clocks. Both properties run as assertions in every
+  simulation.
+- Where the RTL does more than the specification says: a merge operand beyond a level's buffer or ring capacity, or a
+  split past the ring's length, reads as zero and counts a plan error; row counts that the plan port would refuse,
+  which an unwritten table can hold after power-up, are clamped without a count; and level-K rows beyond the memory's
+  row capacity reach the corner turn, which does not write them. No plan from the generator does any of these.
+- Two places where the RTL and the specification differ. A second restart of a beam before the first one's
+  leftovers have drained drops the in-between run's complete block sets too, where the specification sends them.
+  A disable or a restart to a lower index cuts a block set at the first block that the output unit has not begun,
+  and `CNT_SETS` counts when the output takes a set's last sample rather than at its last beat.
+- On-chip RAM comes to 9.4 Mbit in the large build against the plan's estimate of about 8, most of it the delay
+  rings (5.5 Mbit), and the second stage's caches take 512 macros there (64 sub-bands, two buffers each).
+- The AXI4-Lite front of `mfb_fdmt_regs` repeats that of the controller's register file, line for line in places.
+- The large build runs one short top-level case (`fdmt_large`, about 12 minutes) and its unit tests. Its input-rate
+  and memory-port figures at full size are computed from the plan, not measured.
+
 Voltage ring-buffer controller:
 
 - The system test (`vrb_system`) is left out of the Verilator list, because its wrapper holds second instances of
