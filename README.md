@@ -256,6 +256,23 @@ printed by the make target beside it, on the tree as submitted, except where a r
 | gate level, small build netlist, one top-level test | passes | `test_single_series` passes with the coincidence unit in the netlist and its mode off, 7 lists and 5 triggers equal to the model, on release 1.2's netlist | `make gls` (`gls_traffic`, release 1.2) |
 | Murphi models of the context ordering | no error, no deadlock | 2 of 2 | `make model` |
 
+### FDMT front end
+
+| quantity | budget or target | measured | make target |
+| --- | --- | --- | --- |
+| every output sample equal to the model's integer FDMT with the loaded plan, small build | every sample | every block of every top-level case equal to the model, 128 blocks in each pulse case | `make test-fdmt_traffic` and the other `fdmt_*` tests |
+| input at full rate, small build: each index's spectra back to back at one beat a clock, sets `ACTIVE.beams * (PLAN_ROWS[0] + 64)` clocks apart, 100-cycle memory latency | `tready` never low, nothing dropped | 792 indices of 2 beams, sets 286 clocks apart, 14,256 beats, `tready` low on none, no overflow | `make test-fdmt_traffic` (`test_full_rate`) |
+| memory port share in that run | under 15% in the large build | 3.8% (4,554 write and 4,602 read beats in 238,304 clocks) | `make test-fdmt_traffic` (`test_full_rate`) |
+| latency from a block's last spectrum to its first output header, bank ready | the specification's bound, 5,788 clocks in that run | 697 to 5,172 clocks | `make test-fdmt_traffic` (`test_full_rate`) |
+| stage 1, large build, 8 beams at the widest band (F = 2,048) and at the most rows (F = 2,264) | each beam spectrum within its 3,072-clock share | 2,049 and 2,051 clocks a spectrum (the specification's bound `PLAN_ROWS[0] + 64` is 2,113 and 2,115) | `make test-unit_fdmt_tree_large` |
+| large build, short run at F = 2,264 with 4 trials, spectra one every 1,088 clocks | nothing dropped, output equal to the model | 1,036 spectra, `tready` low on none, no overflow, 4 blocks equal to the model | `make test-fdmt_large` |
+| input and memory port of the large build at full size, 8 beams, 1,024 trials, F = 2,264 | sets absorbed within 24,576 clocks, port under 15% | computed from the plan, not measured: sets absorbed every 16,920 clocks, 1,091 write and 1,121 read beats an index (9.0% of the port) | `make test-fdmt_large` |
+| dispersed pulses at four trials, widest (F = 128) and narrowest (F = 6,400) band, small build | peak at the injected trial or a neighbour | 16 of 16 (4 of 8 at the widest band peak one trial off) | `make test-fdmt_traffic` |
+| sensitivity in the model, small build, 288 pulses across trials, widths and bands | every pulse within one trial and at least 90% of the float dedispersion's S/N | 283 of 288, the worst at 88.6% (median 98.8%), missed | `make test-fdmt_model` |
+| the bank's ring overtaken while the bank holds its input | overtaken block sets dropped and counted, none corrupted | 6 block sets, 5 whole and equal to the model, 1 cut and counted | `make test-fdmt_memory` (`test_ring_overtaken`) |
+| stage 2 held on the written-through index by 3,000-clock write responses | no read before its write's response | 6 block sets equal to the model, first header 3,542 to 7,957 clocks after the closing spectrum, no early read flagged by the memory model | `make test-fdmt_memory` (`test_long_write_latency`) |
+| synthesis of the small front end, slow corner, 2,604 ps | no negative slack | 134,859 cells, 31,252 um², 35,629 flops, 32 RAM macros; the layout estimate meets the clock with 9 ps, the timer misses it by 155 ps in the second stage's scheduler, missed | `make synth SYNTH_TOP=mfb_fdmt` |
+
 ### Voltage ring-buffer controller
 
 | quantity | budget or target | measured | make target |
