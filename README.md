@@ -335,8 +335,7 @@ These checks ran on this tree, on a machine of eight cores:
   added afterwards, and the coverage script passed on that run's data with them. Since that run only those two lists
   and documents changed.
 - `make measure` on this tree's RTL: the figures of the bank's table above that name it.
-- `make tau-study` on the reference model, before the study was changed to search the arrival, and its CI versions
-  after.
+- `make tau-study` on this tree's reference model (its tables are those of the design notes).
 - `make synth SYNTH_TOP=mfb_fdmt` (small build), and `make synth` and `make synth SYNTH_BUILD=large` on the bank with
   the saturation flag and the owner forest.
 
@@ -344,8 +343,7 @@ These were not run:
 
 - Layout of any unit of the front end or of the bank's changed units (`mfb_fir`, `mfb_sel`, `mfb_peak`, `mfb_time`,
   `mfb_clus`), synthesis of the large front end, and any gate-level run on this tree.
-- `make tau-study` on the final tree (it ran on the model that this tree holds, before the last documents), and
-  `make model`, since neither Murphi model's subject changed.
+- `make model`, since neither Murphi model's subject changed.
 - An unbounded proof of the front end's read-after-write rule (bounded at 30 clocks, with indices below 4,096) or of
   its ring guard (bounded at 18 clocks), and unbounded proofs of the bounded jobs of the other blocks (their depths are
   in the table of all blocks above).
