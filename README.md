@@ -182,7 +182,7 @@ The build is chosen by the file list: `rtl/mfb_vrb_large.f` or `rtl/mfb_vrb_smal
 | `rtl/` | Verilog-2005 RTL, include files, file lists, simulation models of the RAM macros (`rtl/macros`) |
 | `dv/` | reference model, testbenches, bound checkers, cover points, formal jobs, Murphi models, mutants |
 | `doc/` | interface specification, design notes, design review, verification plan, coverage, synthesis and layout |
-| `sw/` | register header |
+| `sw/` | register headers, and the FDMT front end's plan generator (`sw/mfb_fdmt_plan.c`) |
 | `syn/` | constraints, and the layout settings and report checks (`syn/layout`) |
 | `tools/` | everything that names the simulator, synthesis, layout and equivalence tools (see `tools/README.rst`) |
 
@@ -212,7 +212,7 @@ described in `tools/README.rst`.
 | `make synth`, `make synth SYNTH_BUILD=large` | synthesis of the whole bank at the slow corner, outside CI |
 | `make synth SYNTH_TOP=mfb_vrb`, the same with `SYNTH_BUILD=large` | synthesis of the whole controller at the slow corner, outside CI |
 | `make synth SYNTH_TOP=mfb_fdmt`, the same with `SYNTH_BUILD=large` | synthesis of the whole FDMT front end at the slow corner, outside CI |
-| `make pnr`, `make pnr PNR_BUILD=large` | layout of every unit of both blocks alone at both corners and the equivalence check of each routed netlist, outside CI; `PNR_UNITS` picks units and `-j` lays them out side by side |
+| `make pnr`, `make pnr PNR_BUILD=large` | layout of every unit of the bank and the controller alone (the front end's units are listed but not yet laid out) at both corners and the equivalence check of each routed netlist, outside CI; `PNR_UNITS` picks units and `-j` lays them out side by side |
 | `make gls`, `make gls-vrb` | gate-level tests of the small build's synthesized netlist of the bank (from `make synth`) and of the controller (from `make synth SYNTH_TOP=mfb_vrb`), outside CI |
 
 ## Measured results
