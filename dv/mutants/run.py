@@ -70,7 +70,7 @@ def prove_equivalent(row, root, detail):
     shutil.copy(row["file"], stage / "gold.v")
     mutant = (root / row["file"]).read_text().replace(f"module {module} (", f"module {module}_mutant (", 1)
     (stage / "mutant.v").write_text(mutant)
-    for header in list(Path("rtl/include").glob("*.vh")) + [Path("rtl/small/mfb_build.vh")]:
+    for header in list(Path("rtl/include").glob("*.vh")) + list(Path("rtl/small").glob("*.vh")):
         shutil.copy(header, stage / "include" / header.name)
     # A miter may serve several rows, so every one is staged beside the row's job
     shutil.copy(EQUIV / f"{row['id']}.sby", stage)
