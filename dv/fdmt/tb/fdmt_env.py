@@ -210,6 +210,8 @@ class Memory:
         self.aw_ready = 1.0
         self.w_ready = 1.0
         self.ar_ready = 1.0
+        # While held, no new write response is offered
+        self.hold_b = False
         # A fetch that the ring guard later finds overtaken may read a beat whose newer write is still out, so a test
         # that overtakes the ring turns this check off and leaves it to the output comparison
         self.check_reads = True
@@ -287,7 +289,8 @@ class Memory:
             data, _ = known(dut.m_axi_wdata.value)
             self.w_queue.append((data, int(dut.m_axi_wstrb.value), int(dut.m_axi_wlast.value)))
             self.write_beats += 1
-        if driven["b"] and int(dut.m_axi_bready.value):
+        took_b = driven["b"] and int(dut.m_axi_bready.value)
+        if took_b:
             _, _, address = self.b_queue.popleft()
             self.unanswered[address] -= 1
         if driven["ar"] and int(dut.m_axi_arvalid.value):
@@ -317,7 +320,9 @@ class Memory:
         self.drive("aw", dut.m_axi_awready, self.aw_ready)
         self.drive("w", dut.m_axi_wready, self.w_ready)
         self.drive("ar", dut.m_axi_arready, self.ar_ready)
-        b_valid = int(bool(self.b_queue) and self.b_queue[0][0] <= cycle)
+        # A hold never takes back a response already offered
+        b_valid = int(bool(self.b_queue) and self.b_queue[0][0] <= cycle
+                      and (not self.hold_b or (driven["b"] and not took_b)))
         if b_valid:
             dut.m_axi_bresp.value = self.b_queue[0][1]
         if b_valid != driven["b"]:

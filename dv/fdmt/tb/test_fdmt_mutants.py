@@ -54,3 +54,79 @@ async def test_overflow_then_same_index(dut):
     if counters["CNT_OVERFLOW"] == 0 or counters["CNT_GAP"] != 0:
         bench.miss("the overflow case did not drop a spectrum without a gap")
     bench.report("overflow then the same index")
+
+
+class RestartCount:
+    """Restarts admitted less restart markers returned from the corner turn, watched on the wires between the
+    units, with the most seen at once."""
+
+    def __init__(self, dut):
+        self.admitted = dut.in_new_valid
+        self.flagged = dut.in_new_restart
+        self.returned = dut.turn_restart_valid
+        self.pending = 0
+        self.most = 0
+
+    def step(self, cycle, in_reset):
+        if in_reset:
+            self.pending = 0
+            return
+        if int(self.admitted.value) and int(self.flagged.value):
+            self.pending += 1
+        if int(self.returned.value):
+            self.pending -= 1
+        self.most = max(self.most, self.pending)
+
+
+async def restarts_behind_a_write(dut, seed, restarts):
+    """Write responses are held while beam 0 restarts at several indices in a row, so every restart marker waits
+    behind the flushed tile of the first one. Once the responses return, the markers come back one by one, and the
+    block set after the last restart must still be sent as the model gives."""
+    bench = FdmtBench(dut, seed=seed, max_cycles=400_000)
+    build = await bench.start()
+    await bench.configure(top=3 * build.channels + 5, beams=1)
+    count = RestartCount(dut)
+    bench.ticker.add(count.step)
+    first = 200
+    last = first + restarts - 1
+    end = 2 * build.block + build.trials + 16
+    spectra = Spectra(build, seed, end)
+
+    # Index 20 leaves tile 2 open, so the first restart flushes it and its marker queues behind the flush
+    bench.send_indices(0, 21, spectra)
+    await bench.drain()
+    bench.memory.hold_b = True
+    for index in range(first, last + 1):
+        bench.send(0, index, spectra(0, index), restart=True)
+        bench.idle_clocks(bench.interval())
+    await bench.wait_until(bench.source.idle, 100_000, "the input queue emptying")
+    await bench.cycles(4 * bench.interval())
+    held = count.pending
+    bench.memory.hold_b = False
+
+    bench.send_indices(last + 1, end - last - 1, spectra)
+    await bench.drain(limit=300_000)
+    bench.compare()
+    await bench.check_counters()
+    sent = sorted((item["beam"], item["index"] // build.block) for item in bench.observed_sets())
+    bench.figure(f"restarts pending while the responses were held {held}, most {count.most}, "
+                 f"pending at the end {count.pending}, block sets sent {sent} by clock {bench.cycle}")
+    if held != restarts or count.most != restarts:
+        bench.miss(f"{held} restarts pending under the hold, expected {restarts}")
+    if not any(item.block >= 1 and item.first for item in bench.model.sets):
+        bench.miss("the model sends no block after the restarts")
+    return bench
+
+
+@cocotb.test()
+async def test_seven_restarts_behind_a_write(dut):
+    """Seven restarts pending, the most that the second stage's count of restart markers holds."""
+    bench = await restarts_behind_a_write(dut, 61, 7)
+    bench.report("seven restarts behind a write")
+
+
+@cocotb.test()
+async def test_nine_restarts_behind_a_write(dut):
+    """Nine restarts pending, past what the second stage's count of restart markers holds."""
+    bench = await restarts_behind_a_write(dut, 62, 9)
+    bench.report("nine restarts behind a write")
