@@ -211,8 +211,9 @@ dispersed pulses at several trials, widest and      ``fdmt_traffic.test_pulses_w
 narrowest supported band                            ``fdmt_traffic.test_pulses_narrowest_band``
 full-rate input, sets back to back, 100-cycle       ``fdmt_traffic.test_full_rate``
 latency, ``tready`` never low
-gap leaving a partial tile, restart flag, restart   ``fdmt_restart`` (four cases)
-to a lower index, overflow
+gap leaving a partial tile, restart flag, restart   ``fdmt_restart`` (five cases)
+to a lower index, overflow, eight restarts to lower
+indices behind held write responses
 ring overtaken by a stalled bank, long write        ``fdmt_memory.test_ring_overtaken``,
 responses that hold stage 2 on the written-through  ``fdmt_memory.test_long_write_latency``
 index
@@ -225,7 +226,8 @@ plan window, a plan that does not fit
 reset under traffic and an access after it          ``fdmt_reset.test_reset_under_traffic``
 short large-build run, input-rate and memory-port   ``fdmt_large.test_large_short_run``
 figures
-two block sets in time, a lost spectrum sent again  ``fdmt_mutants`` (two cases, with a cycle watchdog)
+two block sets in time, a lost spectrum sent again, ``fdmt_mutants`` (four cases, with a cycle watchdog)
+seven and nine restarts behind held write responses
 front end chained into the bank, sensitivity        ``fdmt_system.test_pulses_through_the_bank``
 =================================================== ==========================================================
 

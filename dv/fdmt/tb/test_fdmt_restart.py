@@ -4,6 +4,7 @@ import cocotb
 
 from fdmt_env import FdmtBench
 from fdmt_stimulus import Spectra
+from test_fdmt_mutants import RestartCount
 
 
 async def two_runs(dut, seed, first_count, second_first, second_count, restart_at=(), drain_between=False,
@@ -85,3 +86,44 @@ async def test_input_overflow(dut):
     if counters["CNT_OVERFLOW"] != 1:
         bench.miss("the model does not count one overflow")
     bench.report("input overflow")
+
+
+@cocotb.test()
+async def test_restarts_to_lower_indices_behind_a_write(dut):
+    """After block sets 0 and 1 of beam 0 have gone out, the write responses are held and the beam restarts at
+    indices 0 to 7, each with the restart flag, so eight restart markers wait behind the flushed tile. The new run's
+    first block is block 1, which may only go out once its own spectra are written, as the model gives."""
+    bench = FdmtBench(dut, seed=25, max_cycles=1_000_000)
+    build = await bench.start()
+    await bench.configure(top=5 * build.channels + 3, beams=1)
+    count = RestartCount(dut)
+    bench.ticker.add(count.step)
+    restarts = 8
+    old_end = 2 * build.block + 2 * build.trials + 57
+    new_end = 3 * build.block + build.trials + 16
+    spectra = Spectra(build, 25, old_end + 8)
+    # The new run's spectra differ from the old run's at every index, so a block made from old rows shows
+    fresh = Spectra(build, 26, new_end + 8)
+
+    bench.send_indices(0, old_end, spectra)
+    await bench.drain()
+    bench.memory.hold_b = True
+    for index in range(restarts):
+        bench.send(0, index, fresh(0, index), restart=True)
+        bench.idle_clocks(bench.interval())
+    await bench.wait_until(bench.source.idle, 100_000, "the input queue emptying")
+    await bench.cycles(4 * bench.interval())
+    held = count.pending
+    released = bench.cycle
+    bench.memory.hold_b = False
+
+    bench.send_indices(restarts, new_end - restarts, fresh)
+    await bench.drain()
+    bench.compare()
+    await bench.check_counters()
+    sent = [(item["beam"], item["index"] // build.block, item["blocks"][0][0]) for item in bench.observed_sets()]
+    bench.figure(f"restarts pending while the responses were held {held}, released at clock {released}, block "
+                 f"sets sent (beam, block, clock) {sent}")
+    if held != restarts:
+        bench.miss(f"{held} restarts pending under the hold, expected {restarts}")
+    bench.report("restarts to lower indices behind a write")

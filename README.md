@@ -299,7 +299,7 @@ printed by the make target beside it, on the tree as submitted, except where a r
 | line and branch coverage of the RTL | 90% each | 98.6% of lines (2,336 of 2,369) and 98.2% of branches (4,629 of 4,714) over the three blocks; the front end alone at least 90% in every file but `mfb_fdmt_regs_count.v` (12 of 14 lines) and `mfb_fdmt_sum_sched.v` (95 of 108 branches) | `.ci/run` (`coverage-rtl`, checked again on the run's data with the front end's top excluded like the other tops) |
 | test-plan cover points hit | every one | 68 of 68 (29 of the bank, 7 of its coincidence stage, 13 of the FDMT front end and 19 of the controller) | `.ci/run` (`coverage-covers`) |
 | formal proofs and cover jobs | all pass | 30 of 30; the front end's read-after-write rule bounded at 30 clocks and its ring guard at 18, the context read-after-write proof at depth 30, the coincidence stage's list order and judgement at 36 steps (24 with the mode off) on a build with one kept cluster a list, the controller's reader items at 22 steps and slot reuse at 20 on reduced sizes, and the writer's tag order bounded at 19 clocks with 64 packets in flight and proved by induction with 4 | `.ci/run` (`make formal`) |
-| mutants | every one killed or proved equivalent, at most two waived (four for m49 and m53 only) | 52 of 58 killed or proved (m31 by a miter); m19, m22, m49 and m53 waived as equivalent; m54 and m55 of the front end survive and are not proved, missed | `.ci/run` (`make mutants`) |
+| mutants | every one killed or proved equivalent, at most two waived (four for m49 and m53 only) | 52 of 58 killed or proved (m31 by a miter) and m19, m22, m49 and m53 waived as equivalent in `.ci/run`; since that run m54 of the front end is proved equivalent by a miter and m55 is killed by `fdmt_mutants`, so 54 of 58 | `.ci/run` (`make mutants`), `make mutant-m54`, `make mutant-m55` |
 | whole CI run on eight cores | about half an hour | 1,679 passed and 2 failed in 46 minutes, with 11 known failures and waived mutants counted in neither; the two failures (coverage for want of the front end's top in the exclusions, m55) were mended in the lists afterwards | `.ci/run` |
 | FDMT front end chained into the bank, small build, 44 dispersed pulses at F = 453 | front end: peak within one trial and at least 90% of the float S/N; bank: a candidate at the injected trial or a neighbour | front end 44 of 44; the bank's lists equal its model fed with the front end's model output, and it reports 3 of 4 single pulses within one trial, one two trials off, missed | `make test-fdmt_system` |
 
@@ -459,10 +459,12 @@ FDMT front end:
   from the injected one (`fdmt_system`). The bank's own model does the same when fed with the front end's model
   output, and the front end's own S/N peaks at trial 14, so this is the bank's trial choice. The system test uses one
   band only.
-- Mutant m54 (the initialization's fresh-history flag keeps its value in reset) survives `unit_fdmt_tree` and is not
-  proved equivalent (`dv/known_failures.txt`). The flag is read only with the channel's valid bit and is loaded in the
-  first clock after reset, but the unit's history RAM and plan table start from contents that differ between two
-  copies, so no miter was written.
+- Eight restarts of one beam pending at once wrap the second stage's three-bit count of restart markers to zero. This
+  takes restart flags on eight spectra in a row while a write response is held, because the markers wait behind the
+  tile that the first restart flushed. After a restart to a lower index the new run's first block set is then sent
+  from the old run's rows before its own spectra arrive (`fdmt_restart.test_restarts_to_lower_indices_behind_a_write`,
+  listed in `dv/known_failures.txt`). The same wrap with forward restarts does no harm in
+  `fdmt_mutants.test_nine_restarts_behind_a_write`.
 - The proofs are bounded: read after write at 30 clocks with indices below 4,096 (the first read burst comes at step
   28, so only the first bursts are checked), the ring guard at 18 clocks. Both properties run as assertions in every
   simulation.
