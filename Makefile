@@ -48,12 +48,12 @@ check_top = $(if $(filter vrb-%,$(1)),$(VRB_TOP),$(if $(filter fdmt-%,$(1)),$(FD
 check_list = rtl/mfb_$(subst -,_,$(1)).f
 
 # Run a set of checks to the end, then print their outcomes and totals.
-# $(1) checks
+# $(1) checks, $(2) make arguments, $(3) report options
 define run_checks
 	@mkdir -p $(SUMMARY)
 	@rm -f $(patsubst %,$(SUMMARY)/%.*,$(1))
 	-@$(MAKE) --no-print-directory -k $(1) $(2)
-	@$(RESULTS) report $(patsubst %,$(SUMMARY)/%.tsv,$(1))
+	@$(RESULTS) report $(3) $(patsubst %,$(SUMMARY)/%.tsv,$(1))
 endef
 
 # Every unit runs at the top level, so CI also proves the formal jobs and measures coverage.
@@ -81,7 +81,7 @@ ci:
 	@mkdir -p $(SUMMARY)
 	@rm -f $(patsubst %,$(SUMMARY)/%.*,$(MODEL_CHECKS) $(CI_CHECKS))
 	-@$(MAKE) --no-print-directory -k $(CI_ORDER) VERILATOR_COVERAGE=1 CI_RUN=1
-	@$(RESULTS) report $(patsubst %,$(SUMMARY)/%.tsv,$(MODEL_CHECKS) $(CI_CHECKS))
+	@$(RESULTS) report --mutants $(patsubst %,$(SUMMARY)/%.tsv,$(MODEL_CHECKS) $(CI_CHECKS))
 
 lint:
 	$(call run_checks,$(LINT_CHECKS))
@@ -93,7 +93,7 @@ elab:
 	$(call run_checks,$(ELAB_CHECKS))
 
 mutants:
-	$(call run_checks,$(MUTANT_CHECKS))
+	$(call run_checks,$(MUTANT_CHECKS),,--mutants)
 
 # Lint
 lint-verilator-%:

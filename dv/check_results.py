@@ -137,7 +137,7 @@ def command_record(args):
     if status == FAIL and reason is not None:
         status, detail = KNOWN, f"{detail}; {reason}" if detail else reason
     elif reason is not None:
-        detail = "listed as known failure, now passes"
+        detail = f"{detail}; listed as known failure, now passes" if detail else "listed as known failure, now passes"
     rows = [(status, args.name, detail)]
     write_lines(args.out, rows, args.append)
     show(rows)
@@ -213,6 +213,72 @@ def show_times(times):
     print(f"  {total // 60:4d}:{total % 60:02d}  all entries together (minutes:seconds)")
 
 
+MUTANT_ROW = re.compile(r"^mutant\.(m\d+)\.\w+$")
+
+
+def mutant_outcome(status, detail):
+    """Outcome of one mutant entry from its summary line, or None if the line says none."""
+    if status == PASS and detail.startswith("killed by"):
+        return "killed"
+    if status == PASS and detail.startswith("proved equivalent"):
+        return "proved"
+    if status == KNOWN and detail.startswith("waived:"):
+        return "waived"
+    if status == KNOWN:
+        return "known survivors"
+    if status == FAIL:
+        return "failed"
+    return None
+
+
+def mutant_counts(rows):
+    """Count lines over the whole mutant table and per design, and FAIL rows for what is missing."""
+    sys.path.insert(0, str(Path(__file__).resolve().parent / "mutants"))
+    import mutants
+
+    table = mutants.read_table()
+    enabled = mutants.read_list(mutants.ENABLED)
+    seen = {}
+    for status, check, detail in rows:
+        match = MUTANT_ROW.match(check)
+        if match:
+            seen[match.group(1)] = (status, detail)
+
+    kinds = ["killed", "proved", "waived", "known survivors", "failed"]
+    designs = list(dict.fromkeys(mutants.DESIGNS.values()))
+    counts = {design: dict.fromkeys(kinds + ["rows", "not enabled"], 0) for design in [None] + designs}
+    problems = []
+    for row in table:
+        design = mutants.design_of(row["unit"])
+        if row["unit"] not in enabled:
+            outcome = "not enabled"
+        elif row["id"] not in seen:
+            outcome = "failed"
+            problems.append((FAIL, f"mutant.{row['id']}.{row['unit']}", "no outcome in this run"))
+        else:
+            outcome = mutant_outcome(*seen[row["id"]])
+            if outcome is None:
+                outcome = "failed"
+                problems.append((FAIL, f"mutant.{row['id']}.{row['unit']}",
+                                 f"outcome not understood: {seen[row['id']][1]}"))
+        for key in (None, design):
+            counts[key]["rows"] += 1
+            counts[key][outcome] += 1
+
+    for design, ids in mutants.waived_by_design(table).items():
+        if len(ids) > mutants.WAIVER_LIMIT:
+            problems.append((FAIL, "mutants.waivers", f"the {design} has {len(ids)} waived rows ({', '.join(ids)}) "
+                             f"against the limit of {mutants.WAIVER_LIMIT}"))
+
+    def line(count):
+        text = f"{count['rows']} rows, " + ", ".join(f"{count[kind]} {kind}" for kind in kinds)
+        return text + (f", {count['not enabled']} not enabled" if count["not enabled"] else "")
+
+    lines = [f"mutants: {line(counts[None])}"]
+    lines += [f"mutants of the {design}: {line(counts[design])}" for design in designs]
+    return lines, problems
+
+
 def command_report(args):
     rows = []
     times = {}
@@ -230,9 +296,16 @@ def command_report(args):
             elif line.strip():
                 rows.append((FAIL, path.stem, f"unreadable summary line: {line}"))
 
+    counts = []
+    if args.mutants:
+        counts, problems = mutant_counts(rows)
+        rows += problems
+
     show_times(times)
     print("Summary")
     show(rows)
+    for line in counts:
+        print(line)
     passed = sum(1 for row in rows if row[0] == PASS)
     failed = sum(1 for row in rows if row[0] == FAIL)
     known = sum(1 for row in rows if row[0] == KNOWN)
@@ -276,6 +349,7 @@ def main():
     covers.add_argument("data", nargs="*", help="coverage data of every Verilator run")
 
     report = commands.add_parser("report", help="print summary files and the totals")
+    report.add_argument("--mutants", action="store_true", help="count the mutant table's outcomes")
     report.add_argument("files", nargs="*")
 
     args = parser.parse_args()

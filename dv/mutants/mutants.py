@@ -33,6 +33,11 @@ BLOCKS = {
 }
 UNITS = [unit for block in BLOCKS.values() for unit in block["units"]]
 
+# Designs whose rows share one table and one limit of two waived rows. The coincidence stage is
+# part of the bank, so its rows count with the bank's.
+DESIGNS = {"bank": "bank", "coin": "bank", "vrb": "ring-buffer controller", "fdmt": "FDMT front end"}
+WAIVER_LIMIT = 2
+
 # Units without a test folder of their own, and the test that exercises them
 SHARED_TESTS = {"vrb_in": "unit_vrb_wr", "vrb_dump": "unit_vrb_dump"}
 NOT_UNITS = re.compile(r"mfb_(top|vrb|fdmt|ram_\w+|rst_sync)\.v$")
@@ -40,6 +45,20 @@ NOT_UNITS = re.compile(r"mfb_(top|vrb|fdmt|ram_\w+|rst_sync)\.v$")
 
 def block_of(unit):
     return next(name for name, block in BLOCKS.items() if unit in block["units"])
+
+
+def design_of(unit):
+    return DESIGNS[block_of(unit)]
+
+
+def waived_by_design(table):
+    """Design -> ids of its rows that waived.txt lists."""
+    waived = read_list(WAIVED)
+    rows = {}
+    for row in table:
+        if row["id"] in waived:
+            rows.setdefault(design_of(row["unit"]), []).append(row["id"])
+    return rows
 
 
 def read_table():

@@ -80,7 +80,7 @@ def prove_equivalent(row, root, detail):
         result = subprocess.run(["timeout", "900", "sby", "-f", f"{row['id']}.sby"], cwd=stage,
                                 stdout=handle, stderr=subprocess.STDOUT)
     if result.returncode == 0:
-        return True, f"{detail}, proved equivalent by {EQUIV / row['id']}.sby"
+        return True, f"proved equivalent by {EQUIV / row['id']}.sby, after it {detail}"
     return False, f"{detail}, and its equivalence proof did not pass (exit {result.returncode})"
 
 
@@ -116,10 +116,16 @@ def main():
         killed, detail = prove_equivalent(row, Path(args.work) / row["id"], detail)
     waived = mutants.read_list(mutants.WAIVED)
     if not killed and row["id"] in waived:
-        with open(args.out, "w") as handle:
-            handle.write(f"KNOWN\t{name}\t{detail}, waived: {waived[row['id']]}\n")
-        print(f"  KNOWN {name}  ({detail}, waived)")
-        return 0
+        design = mutants.design_of(row["unit"])
+        rows = mutants.waived_by_design(table)[design]
+        if len(rows) > mutants.WAIVER_LIMIT:
+            detail = (f"{detail}, and the waiver is refused, because the {design} has {len(rows)} waived rows "
+                      f"({', '.join(rows)}) against the limit of {mutants.WAIVER_LIMIT}")
+        else:
+            with open(args.out, "w") as handle:
+                handle.write(f"KNOWN\t{name}\twaived: {waived[row['id']]} ({detail})\n")
+            print(f"  KNOWN {name}  (waived, {detail})")
+            return 0
     status = "pass" if killed else "fail"
     return subprocess.run(
         RESULTS + ["record", "--name", name, "--status", status, "--detail", detail, "--out", args.out,
