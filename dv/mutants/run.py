@@ -6,6 +6,7 @@ import os
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
@@ -59,28 +60,52 @@ def judge(row, root, timeout):
 
 EQUIV = Path("dv/mutants/equiv")
 
+# A miter's unbounded proof needs longer than a script of the equivalence passes
+PROOFS = (
+    (".sby", ["sby", "-f"], 900),
+    (".ys", ["yosys", "-q", "-l", "proof.log", "-s"], 300),
+)
+
+
+def proof_job(row):
+    """The row's proof (a SymbiYosys job or a script of the equivalence passes), its command and time limit."""
+    for suffix, command, limit in PROOFS:
+        job = EQUIV / f"{row['id']}{suffix}"
+        if job.is_file():
+            return job, command + [job.name], limit
+    return None, None, None
+
 
 def prove_equivalent(row, root, detail):
-    """Prove a survivor equal to the unit with a miter from reset, for a fault no test can see."""
+    """Prove a survivor equal to the unit, for a fault that no test can see."""
+    job, command, limit = proof_job(row)
     stage = root / "equiv"
     if stage.exists():
         shutil.rmtree(stage)
     (stage / "include").mkdir(parents=True)
+    (stage / "rtl").mkdir()
     module = Path(row["file"]).stem
     shutil.copy(row["file"], stage / "gold.v")
     mutant = (root / row["file"]).read_text().replace(f"module {module} (", f"module {module}_mutant (", 1)
     (stage / "mutant.v").write_text(mutant)
     for header in list(Path("rtl/include").glob("*.vh")) + [Path("rtl/small/mfb_build.vh")]:
         shutil.copy(header, stage / "include" / header.name)
+    # The unit's own submodules, unchanged in both copies
+    for source in Path("rtl").glob("mfb_*.v"):
+        shutil.copy(source, stage / "rtl" / source.name)
     # A miter may serve several rows, so every one is staged beside the row's job
-    shutil.copy(EQUIV / f"{row['id']}.sby", stage)
-    for miter in EQUIV.glob("*.sv"):
+    shutil.copy(job, stage)
+    for miter in list(EQUIV.glob("*.sv")) + list(EQUIV.glob("*.txt")):
         shutil.copy(miter, stage / miter.name)
-    with open(stage / "sby.log", "w") as handle:
-        result = subprocess.run(["timeout", "900", "sby", "-f", f"{row['id']}.sby"], cwd=stage,
+    start = time.time()
+    with open(stage / "proof.out", "w") as handle:
+        result = subprocess.run(["timeout", str(limit)] + command, cwd=stage,
                                 stdout=handle, stderr=subprocess.STDOUT)
+    seconds = time.time() - start
     if result.returncode == 0:
-        return True, f"proved equivalent by {EQUIV / row['id']}.sby, after it {detail}"
+        return True, f"proved equivalent by {job} in {seconds:.0f} s, after it {detail}"
+    if result.returncode == 124:
+        return False, f"{detail}, and its equivalence proof ran past {limit} s"
     return False, f"{detail}, and its equivalence proof did not pass (exit {result.returncode})"
 
 
@@ -112,7 +137,7 @@ def main():
         killed, detail = judge(row, Path(args.work) / row["id"], args.timeout)
 
     name = f"mutant.{row['id']}.{row['unit']}"
-    if not killed and not problem and (EQUIV / f"{row['id']}.sby").is_file():
+    if not killed and not problem and proof_job(row)[0]:
         killed, detail = prove_equivalent(row, Path(args.work) / row["id"], detail)
     waived = mutants.read_list(mutants.WAIVED)
     if not killed and row["id"] in waived:
