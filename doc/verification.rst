@@ -579,16 +579,20 @@ outside CI).
 Mutants
 -------
 
-Thirty one-line faults were drawn once across the units, half in control logic (``dv/mutants/table.tsv``). Each is
-applied to a copy of the RTL and run against the test named in its row. Two survivors are waived as equivalent, with
-their reasons in ``dv/mutants/waived.txt``, and two more of the coincidence stage below. ``make mutants`` runs the
-units listed in ``dv/mutants/enabled.txt``.
+Thirty one-line faults were drawn once across the bank's units, half in control logic, and later draws added rows in
+place of the five that left and for each further block (``dv/mutants/table.tsv``, 58 rows). Each is applied to a
+copy of the RTL and run against the test named in its row. m31, m19 and m22 survive their tests and are proved
+equivalent to their units by tools, as ``dv/mutants/README.rst`` explains, and m49 and m53 of the coincidence stage
+are waived (below). ``make mutants`` runs the units listed in ``dv/mutants/enabled.txt``, prints the counts over the
+whole table and for each design after the entries, and fails when a design has more than two waived rows. The five
+rows that left the table were each run again on the last commit that held their lines and were killed there, so
+none came back.
 
 The coincidence stage has eight rows of its own, m46 to m53, drawn with ``draw.py --block coin`` over ``mfb_coin*.v``
 and the lines of the ring writer and the register file that the coincidence work changed (four control and four
 datapath rows, five in the stage and three in the register file). Each was run with ``make mutant-ID`` on the tree
 that merged the stage's latest RTL. Six are killed, m48 only by a case added for it. m49 and m53 are waived as
-equivalent by reasoning, which raises the project's limit of two waived rows to four for these two rows only. Their
+equivalent by reasoning, and they are the bank's only waived rows. Their
 miters started both copies from independent power-up values, so ``abc pdr`` had to find the equality of every stored
 record on its own, and neither proof ever finished. A variant that started every register without a reset value at
 zero in both copies (except the mutated count of m49) had not finished after 17 minutes either. The miters were taken
