@@ -239,10 +239,13 @@ def mutant_counts(rows):
     table = mutants.read_table()
     enabled = mutants.read_list(mutants.ENABLED)
     seen = {}
+    reported = set()
     for status, check, detail in rows:
         match = MUTANT_ROW.match(check)
         if match:
             seen[match.group(1)] = (status, detail)
+        if status == FAIL and check.startswith("mutant-"):
+            reported.add(check[len("mutant-"):])
 
     kinds = ["killed", "proved", "waived", "known survivors", "failed"]
     designs = list(dict.fromkeys(mutants.DESIGNS.values()))
@@ -253,8 +256,10 @@ def mutant_counts(rows):
         if row["unit"] not in enabled:
             outcome = "not enabled"
         elif row["id"] not in seen:
+            # An entry whose summary file is missing has already failed in the report
             outcome = "failed"
-            problems.append((FAIL, f"mutant.{row['id']}.{row['unit']}", "no outcome in this run"))
+            if row["id"] not in reported:
+                problems.append((FAIL, f"mutant.{row['id']}.{row['unit']}", "no outcome in this run"))
         else:
             outcome = mutant_outcome(*seen[row["id"]])
             if outcome is None:
