@@ -96,7 +96,7 @@ module `SHELL (
   output wire peak_cand_sat;
   output wire peak_cnt_cand;
 
-  // mfb_sel_checker asserts this rule on the selector's own output
+  // The formal job mfb_sel_index proves this rule on the selector
   always @* if (sel_slot_valid) assume (sel_slot_best_k < MFB_TEMPLATES);
 
   `UNIT unit (.*);
