@@ -498,6 +498,10 @@ with a fifteen-minute limit (``FORMAL_TIMEOUT``), and an undecided proof fails.
    * - ``mfb_peak_div``
      - the restoring divider's quotient is exact (8-bit divider)
      - unbounded
+   * - ``mfb_sel_index``
+     - the selector's winning index on a valid slot names one of the build's templates, the rule that the proof of
+       mutant m19 assumes
+     - PDR, unbounded
    * - ``mfb_out_ring``
      - the ring fill never exceeds the ring size (sizes 2 to 8, the tail moving forward by at most the fill)
      - k-induction, unbounded

@@ -389,8 +389,8 @@ Matched-filter bank:
   by register and cannot prove a changed reset value.
 - m19 and m22 are proved by scripts of Yosys's equivalence passes (the engine under eqy), which share every register
   between the two copies. That proof holds for two copies that start from the same state, and m19's holds only under
-  the selector's rule that its winning index names a template. That rule is asserted by a bound checker in every
-  simulation of the bank but is not proved formally.
+  the selector's rule that its winning index names a template, which the formal job `mfb_sel_index` proves on the
+  selector.
 - The filter's split multiply costs about 30% more cells in `mfb_fir` (51,373 small, 210,287 large).
 - `mfb_clus` and `mfb_norm` hold far more logic than their rates need (figures in `doc/synthesis.rst`). The
   clustering's best member's 68-bit time could become an offset.
