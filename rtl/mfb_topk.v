@@ -62,6 +62,7 @@ module mfb_topk (
   integer elem;
 
   reg [2:0] topk_state;
+  reg topk_launch;
   reg topk_final;
   // The count and discard fields of the template are replaced
   /* verilator lint_off UNUSEDSIGNAL */
@@ -159,7 +160,7 @@ module mfb_topk (
   ) u_sort (
       .clk           (clk),
       .rst_n         (rst_n),
-      .sort_in_valid (topk_state == ST_LAUNCH),
+      .sort_in_valid (topk_launch),
       .sort_in_data  (launch_set),
       .sort_out_valid(sort_out_valid),
       .sort_out_data (sort_out_data)
@@ -235,6 +236,16 @@ module mfb_topk (
       topk_header[MFB_REC_W-1:MFB_LH_DISCARD_LSB+DISCARD_W];
 
   wire out_free = !topk_lst_valid || topk_lst_ready;
+
+  // The launch state is decoded into a flop of its own, because its decode drove the select of
+  // every element of the sorter's input and missed the clock in the large build.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      topk_launch <= 1'b0;
+    end else begin
+      topk_launch <= (take_record && (group_count == K - 1)) || take_end;
+    end
+  end
 
   // Control
   always @(posedge clk or negedge rst_n) begin
