@@ -12,6 +12,7 @@ CELL_LINE = re.compile(r"^\s+(\d+)\s+([\d.]+)\s+(\S+)$")
 ENDPOINT = re.compile(r"^Endpoint (\S+), slack (\S+)")
 STARTPOINT = re.compile(r"^Startpoint (\S+),")
 STAGE = re.compile(r"^\s+[\d.]+\s+[\d.]+ [v^]\s.*\s(\S+) -> \S+ \((\S+)\)")
+ESTIMATE_PATH = re.compile(r"^Path from (\S+) to (\S+): starts at \S+, arrives at \S+, is needed at \S+, slack (\S+)$")
 
 
 def fail(message):
@@ -75,6 +76,24 @@ def read_paths(path):
     return paths
 
 
+def read_estimate(path):
+    """Latest register-to-register paths of the layout estimate, which lists a few of each kind."""
+    paths = []
+    for line in path.read_text().splitlines():
+        if not line.startswith("Path from"):
+            continue
+        match = ESTIMATE_PATH.match(line)
+        if not match:
+            fail(f"unparsed estimate line: {line}")
+        start, end, slack = match.groups()
+        if "/" not in start or "/" not in end:
+            continue
+        paths.append({"unit": end.split("/")[0], "start": start, "end": end, "slack": float(slack)})
+    if not paths:
+        fail("no register-to-register path in the estimate")
+    return paths
+
+
 def read_registers(path):
     arrays = defaultdict(int)
     for line in path.read_text().splitlines():
@@ -111,6 +130,7 @@ def main():
     units = read_cells(args.folder / "cells.txt")
     paths = read_paths(args.folder / "unit_paths.txt")
     arrays = read_registers(args.folder / "registers.txt")
+    estimate = read_estimate(args.folder / "estimate.txt")
 
     rows = []
     for pair in args.instances.split(","):
@@ -137,6 +157,9 @@ def main():
         path = paths[instance]
         rows.append([instance, path["start"], path["end"]])
     print(table(["unit", "startpoint", "endpoint"], rows))
+    print()
+    rows = [[path["unit"], path["start"], path["end"], f"{path['slack']:.0f}"] for path in estimate]
+    print(table(["unit", "startpoint (estimate)", "endpoint (estimate)", "slack (ps)"], rows))
     print()
     big = sorted(((bits, name) for name, bits in arrays.items() if bits > args.array_bits), reverse=True)
     print(table(["flop array", "bits"], [[name, f"{bits:,}"] for bits, name in big]))
