@@ -126,37 +126,26 @@ module mfb_clus_table (
     end
   endfunction
 
-  // Both picks OR the bits below or above each one in a log-depth tree. Written as
-  // bits & (~bits + 1), synthesis built the fold's next pick as a ripple of 64 gates.
   function [N-1:0] lowest_bit;
     input [N-1:0] bits;
-    reg [N-1:0] below;
-    integer step;
-    integer bit_index;
     begin
-      below = {bits[N-2:0], 1'b0};
-      for (step = 1; step < N; step = step * 2) begin
-        for (bit_index = N - 1; bit_index >= step; bit_index = bit_index - 1) begin
-          below[bit_index] = below[bit_index] | below[bit_index-step];
-        end
-      end
-      lowest_bit = bits & ~below;
+      lowest_bit = bits & (~bits + 1'b1);
     end
   endfunction
 
   function [N-1:0] highest_bit;
     input [N-1:0] bits;
-    reg [N-1:0] above;
-    integer step;
+    reg [N-1:0] reversed;
+    reg [N-1:0] picked;
     integer bit_index;
     begin
-      above = {1'b0, bits[N-1:1]};
-      for (step = 1; step < N; step = step * 2) begin
-        for (bit_index = 0; bit_index + step < N; bit_index = bit_index + 1) begin
-          above[bit_index] = above[bit_index] | above[bit_index+step];
-        end
+      for (bit_index = 0; bit_index < N; bit_index = bit_index + 1) begin
+        reversed[bit_index] = bits[N-1-bit_index];
       end
-      highest_bit = bits & ~above;
+      picked = lowest_bit(reversed);
+      for (bit_index = 0; bit_index < N; bit_index = bit_index + 1) begin
+        highest_bit[bit_index] = picked[N-1-bit_index];
+      end
     end
   endfunction
 

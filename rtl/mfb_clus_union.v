@@ -54,28 +54,6 @@ module mfb_clus_union (
     end
   endfunction
 
-  // first >= second, from greater and equal terms merged pairwise in a log-depth tree. A plain
-  // >= of the 104-bit best key came out as a ripple of some 40 gates on the fold's path.
-  function key_at_least;
-    input [MFB_BEST_KEY_W-1:0] first;
-    input [MFB_BEST_KEY_W-1:0] second;
-    reg [MFB_BEST_KEY_W-1:0] greater;
-    reg [MFB_BEST_KEY_W-1:0] equal;
-    integer step;
-    integer node;
-    begin
-      greater = first & ~second;
-      equal   = ~(first ^ second);
-      for (step = 1; step < MFB_BEST_KEY_W; step = step * 2) begin
-        for (node = 0; node + step < MFB_BEST_KEY_W; node = node + 2 * step) begin
-          greater[node] = greater[node+step] | (equal[node+step] & greater[node]);
-          equal[node]   = equal[node+step] & equal[node];
-        end
-      end
-      key_at_least = greater[0] | equal[0];
-    end
-  endfunction
-
   // Times wrap, so order them by their signed difference
   function earlier;
     input [TW-1:0] first;
@@ -139,11 +117,6 @@ module mfb_clus_union (
   wire b_recorded = union_b_entry[MFB_ENTRY_RECORDED_BIT];
 
   // combined fields
-  localparam HOLD_PAD = MFB_BEST_KEY_W - MFB_HOLD_W;
-  wire best_a_wins = key_at_least(best_key(a_best), best_key(b_best));
-  wire hold_a_wins = key_at_least(
-      {{HOLD_PAD{1'b0}}, hold_key(a_hold)}, {{HOLD_PAD{1'b0}}, hold_key(b_hold)}
-  );
   wire both_valid = union_a_valid & union_b_valid;
   wire [MFB_CLUS_COUNT_W:0] count_sum = {1'b0, a_count} + {1'b0, b_count};
 
@@ -163,8 +136,10 @@ module mfb_clus_union (
       union_y_entry = union_a_entry;
 
       // members
-      union_y_entry[MFB_ENTRY_BEST_LSB+:MFB_BEST_W] = best_a_wins ? a_best : b_best;
-      union_y_entry[MFB_ENTRY_HOLD_LSB+:MFB_HOLD_W] = hold_a_wins ? a_hold : b_hold;
+      union_y_entry[MFB_ENTRY_BEST_LSB+:MFB_BEST_W] = (best_key(a_best) >= best_key(b_best)) ?
+          a_best : b_best;
+      union_y_entry[MFB_ENTRY_HOLD_LSB+:MFB_HOLD_W] = (hold_key(a_hold) >= hold_key(b_hold)) ?
+          a_hold : b_hold;
       union_y_entry[MFB_ENTRY_COUNT_LSB+:MFB_CLUS_COUNT_W] =
           count_sum[MFB_CLUS_COUNT_W] ? {MFB_CLUS_COUNT_W{1'b1}} : count_sum[MFB_CLUS_COUNT_W-1:0];
       union_y_entry[MFB_ENTRY_TRIAL_LO_LSB+:MFB_TRIAL_W] =
