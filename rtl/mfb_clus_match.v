@@ -3,8 +3,11 @@
 // Tests the candidate in the match stage against every entry in parallel: level range and the
 // link bounds of each window slot, all relative to the set's index. The update pending in the
 // next stage is forwarded by gathering the same tests over the entries that it links. The result
-// is the link vector and the first entry to fold, its highest bit.
-module mfb_clus_match (
+// is the link vector and the first entry to fold, its highest bit. The candidate's level and time
+// come in one copy for each group of entries, from registers of their own.
+module mfb_clus_match #(
+    parameter GROUPS = 8
+) (
     match_table,
     match_valid,
     match_level,
@@ -29,8 +32,8 @@ module mfb_clus_match (
 
   input wire [N*W-1:0] match_table;
   input wire [N-1:0] match_valid;
-  input wire [MFB_LEVEL_W-1:0] match_level;
-  input wire [RW-1:0] match_time;
+  input wire [GROUPS*MFB_LEVEL_W-1:0] match_level;
+  input wire [GROUPS*RW-1:0] match_time;
   input wire match_pending_valid;
   input wire [N-1:0] match_pending_set;
   input wire [MFB_LEVEL_W-1:0] match_pending_level;
@@ -103,7 +106,10 @@ module mfb_clus_match (
   genvar slot;
   generate
     for (entry = 0; entry < N; entry = entry + 1) begin : g_match
+      localparam GROUP = entry * GROUPS / N;
       wire [W-1:0] e = match_table[entry*W+:W];
+      wire [MFB_LEVEL_W-1:0] level = match_level[GROUP*MFB_LEVEL_W+:MFB_LEVEL_W];
+      wire [RW-1:0] time_x = match_time[GROUP*RW+:RW];
       wire [MFB_LEVEL_W-1:0] entry_level_lo = e[MFB_ENTRY_LEVEL_LO_LSB+:MFB_LEVEL_W];
       wire [MFB_LEVEL_W-1:0] entry_level_hi = e[MFB_ENTRY_LEVEL_HI_LSB+:MFB_LEVEL_W];
       wire [MFB_WINDOW_SLOTS-1:0] extent_link;
@@ -113,13 +119,13 @@ module mfb_clus_match (
         localparam FLAT = entry * MFB_WINDOW_SLOTS + slot;
 
         assign slot_valid[FLAT]   = e[BASE+MFB_EXTENT_VALID_BIT];
-        assign slot_low_ok[FLAT]  = reach_low(match_time, e[BASE+MFB_EXTENT_LO_LSB+:RW]);
-        assign slot_high_ok[FLAT] = reach_high(match_time, e[BASE+MFB_EXTENT_HI_LSB+:RW]);
+        assign slot_low_ok[FLAT]  = reach_low(time_x, e[BASE+MFB_EXTENT_LO_LSB+:RW]);
+        assign slot_high_ok[FLAT] = reach_high(time_x, e[BASE+MFB_EXTENT_HI_LSB+:RW]);
         assign extent_link[slot]  = slot_valid[FLAT] && slot_low_ok[FLAT] && slot_high_ok[FLAT];
       end
 
-      assign level_low_ok[entry] = {1'b0, match_level} + 1'b1 >= {1'b0, entry_level_lo};
-      assign level_high_ok[entry] = {1'b0, match_level} <= {1'b0, entry_level_hi} + 1'b1;
+      assign level_low_ok[entry] = {1'b0, level} + 1'b1 >= {1'b0, entry_level_lo};
+      assign level_high_ok[entry] = {1'b0, level} <= {1'b0, entry_level_hi} + 1'b1;
       assign plain_link[entry] = match_valid[entry] && level_low_ok[entry] &&
           level_high_ok[entry] && |extent_link;
     end
@@ -132,9 +138,11 @@ module mfb_clus_match (
   // tests against its parts, so the terms above are gathered over the linked set instead of
   // waiting for the union. Both candidates are of the same trial, so the slots line up.
   wire [N-1:0] pending_set = match_pending_set;
-  wire pend_level_low = ({1'b0, match_level} + 1'b1 >= {1'b0, match_pending_level}) ||
+  wire [MFB_LEVEL_W-1:0] first_level = match_level[MFB_LEVEL_W-1:0];
+  wire [RW-1:0] first_time = match_time[RW-1:0];
+  wire pend_level_low = ({1'b0, first_level} + 1'b1 >= {1'b0, match_pending_level}) ||
       |(pending_set & level_low_ok);
-  wire pend_level_high = ({1'b0, match_level} <= {1'b0, match_pending_level} + 1'b1) ||
+  wire pend_level_high = ({1'b0, first_level} <= {1'b0, match_pending_level} + 1'b1) ||
       |(pending_set & level_high_ok);
   wire [MFB_WINDOW_SLOTS-1:0] pend_extent_link;
 
@@ -155,8 +163,8 @@ module mfb_clus_match (
 
       // the pending candidate itself sits in the middle slot
       if (slot == 1) begin : g_own
-        assign own_low  = reach_low(match_time, match_pending_lo);
-        assign own_high = reach_high(match_time, match_pending_hi);
+        assign own_low  = reach_low(first_time, match_pending_lo);
+        assign own_high = reach_high(first_time, match_pending_hi);
       end else begin : g_none
         assign own_low  = 1'b0;
         assign own_high = 1'b0;

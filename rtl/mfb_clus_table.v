@@ -105,6 +105,8 @@ module mfb_clus_table (
   localparam ARGMIN_LAT = 3;
   localparam HOLD_W = 3;
   localparam ARG_W = MFB_TRIAL_W + MFB_OPEN_W;
+  localparam MATCH_GROUPS = 8;
+  localparam PICK_COPIES = 4;
 
   // at least two bits set, as a tree so that it stays shallow
   function at_least_two;
@@ -183,13 +185,15 @@ module mfb_clus_table (
   reg link_any_s2;
   reg [N-1:0] fold_left_s2;
   reg [N-1:0] fold_pick_s2;
+  reg [MATCH_GROUPS*MFB_LEVEL_W-1:0] level_copies_s1;
+  reg [MATCH_GROUPS*RW-1:0] rel_copies_s1;
+  reg [PICK_COPIES*N-1:0] pick_copies_s2;
   reg [HOLD_W-1:0] hold_s2;
   reg acc_valid_s2;
   reg [W-1:0] acc_s2;
   reg [MFB_RECORD_COUNT_W-1:0] record_count;
   reg trace_valid_q;
 
-  wire [MFB_LEVEL_W-1:0] level_s1 = cand_best_s1[MFB_BEST_LEVEL_LSB+:MFB_LEVEL_W];
   wire [MFB_LEVEL_W-1:0] level_s2 = cand_best_s2[MFB_BEST_LEVEL_LSB+:MFB_LEVEL_W];
   wire [MFB_TRIAL_W-1:0] trial_s2 = cand_best_s2[MFB_BEST_TRIAL_LSB+:MFB_TRIAL_W];
   wire [TW-1:0] time_s2 = cand_best_s2[MFB_BEST_TOA_LSB+MFB_TOA_FRAC+:TW];
@@ -224,6 +228,7 @@ module mfb_clus_table (
   wire fold_many = at_least_two(fold_left_s2);
   wire fold_step = cand_valid_s2 && fold_many;
   wire [N-1:0] fold_pick = fold_pick_s2;
+  wire [N-1:0] next_pick = highest_bit(fold_left_s2 & ~fold_pick);
   wire [N-1:0] target_s2 = link_any_s2 ? fold_left_s2 : alloc_onehot;
   wire commit_s2 = cand_valid_s2 && !fold_many && (link_any_s2 || (alloc_any && !alloc_waits));
   wire s1_advance = cand_valid_s1 && (!cand_valid_s2 || commit_s2);
@@ -259,11 +264,13 @@ module mfb_clus_table (
   assign table_record_count = record_count;
 
   // Match stage
-  mfb_clus_match u_match (
+  mfb_clus_match #(
+      .GROUPS(MATCH_GROUPS)
+  ) u_match (
       .match_table        (table_flat),
       .match_valid        (valid_q),
-      .match_level        (level_s1),
-      .match_time         (rel_s1),
+      .match_level        (level_copies_s1),
+      .match_time         (rel_copies_s1),
       .match_pending_valid(cand_valid_s2),
       .match_pending_set  (link_s2),
       .match_pending_level(level_s2),
@@ -294,10 +301,26 @@ module mfb_clus_table (
   wire new_valid;
   integer index;
 
+  // bits of the entry that copy number copy of the pick selects
+  function [W-1:0] copy_columns;
+    input integer copy;
+    integer column;
+    begin
+      for (column = 0; column < W; column = column + 1) begin
+        copy_columns[column] = (column * PICK_COPIES / W) == copy;
+      end
+    end
+  endfunction
+
+  integer copy;
+
   always @(*) begin
     picked_entry = {W{1'b0}};
     for (index = 0; index < N; index = index + 1) begin
-      picked_entry = picked_entry | ({W{fold_pick[index]}} & table_flat[index*W+:W]);
+      for (copy = 0; copy < PICK_COPIES; copy = copy + 1) begin
+        picked_entry = picked_entry |
+            ({W{pick_copies_s2[copy*N+index]}} & copy_columns(copy) & table_flat[index*W+:W]);
+      end
     end
   end
 
@@ -596,7 +619,7 @@ module mfb_clus_table (
     if (s1_advance) begin
       fold_pick_s2 <= pick_s1;
     end else if (fold_step) begin
-      fold_pick_s2 <= highest_bit(fold_left_s2 & ~fold_pick);
+      fold_pick_s2 <= next_pick;
     end
 
     if (fold_step) begin
@@ -612,6 +635,23 @@ module mfb_clus_table (
     table_drop_addr <= second_entry[MFB_ENTRY_WORD_ADDR_LSB+:MFB_RECORD_W];
     table_fold_from <= encode(fold_pick);
     table_fold_to <= encode(lowest_bit(link_s2));
+  end
+
+  // Each bit of the candidate's level and time feeds a compare in every entry, and each pick bit
+  // selects a whole entry, so every group of entries and every slice of the entry multiplexer
+  // reads its own copy. Synthesis would join equal registers and give each bit all its loads
+  // again, so the copies are kept by attribute.
+  (* keep *)
+  always @(posedge clk) begin
+    if (s1_load) begin
+      level_copies_s1 <= {MATCH_GROUPS{load_best[MFB_BEST_LEVEL_LSB+:MFB_LEVEL_W]}};
+      rel_copies_s1   <= {MATCH_GROUPS{cand_rel}};
+    end
+    if (s1_advance) begin
+      pick_copies_s2 <= {PICK_COPIES{pick_s1}};
+    end else if (fold_step) begin
+      pick_copies_s2 <= {PICK_COPIES{next_pick}};
+    end
   end
 
   // Lowest last trial, lowest index on a tie, in three registered steps

@@ -60,5 +60,11 @@ bind mfb_clus mfb_clus_checker u_clus_checker (
     .trace_owner_data   (u_trace.u_owner.ram_wdata),
     .trace_copy_resolve (u_trace.copy_resolve),
     .trace_resolve_root (u_trace.resolve_root),
-    .trace_copy_keep    (u_trace.copy_keep)
+    .trace_copy_keep    (u_trace.copy_keep),
+    .table_cand_valid_s1(u_table.cand_valid_s1),
+    .table_level_s1     (u_table.cand_best_s1[MFB_BEST_LEVEL_LSB+:MFB_LEVEL_W]),
+    .table_rel_s1       (u_table.rel_s1),
+    .table_level_copies (u_table.level_copies_s1),
+    .table_rel_copies   (u_table.rel_copies_s1),
+    .table_pick_copies  (u_table.pick_copies_s2)
 );

@@ -60,7 +60,13 @@ module mfb_clus_checker (
     trace_owner_data,
     trace_copy_resolve,
     trace_resolve_root,
-    trace_copy_keep
+    trace_copy_keep,
+    table_cand_valid_s1,
+    table_level_s1,
+    table_rel_s1,
+    table_level_copies,
+    table_rel_copies,
+    table_pick_copies
 );
 
 `include "mfb_defs.vh"
@@ -128,6 +134,12 @@ module mfb_clus_checker (
   input logic [MFB_RECORD_W-1:0] trace_owner_addr;
   input logic [MFB_RECORD_W-1:0] trace_owner_data;
   input logic trace_copy_resolve;
+  input logic table_cand_valid_s1;
+  input logic [MFB_LEVEL_W-1:0] table_level_s1;
+  input logic [MFB_REL_W-1:0] table_rel_s1;
+  input logic [8*MFB_LEVEL_W-1:0] table_level_copies;
+  input logic [8*MFB_REL_W-1:0] table_rel_copies;
+  input logic [4*OPEN-1:0] table_pick_copies;
   input logic trace_resolve_root;
   input logic trace_copy_keep;
 
@@ -225,6 +237,16 @@ module mfb_clus_checker (
                    ($onehot(table_fold_pick) && (table_fold_pick & table_fold_left) != '0 &&
                     (table_fold_left & ~(table_fold_pick | (table_fold_pick - 1'b1))) == '0))
   else $error("the registered pick is not the highest entry left to fold");
+
+  // The table's fan-out copies hold the values of the registers they stand in for
+  candidate_copies :
+  assert property (table_cand_valid_s1 |-> table_level_copies == {8{table_level_s1}} &&
+                   table_rel_copies == {8{table_rel_s1}})
+  else $error("a copy of the candidate's level or time differs from the candidate");
+
+  pick_copies :
+  assert property (table_cand_valid_s2 |-> table_pick_copies == {4{table_fold_pick}})
+  else $error("a copy of the fold pick differs from the pick");
 
   fold_removes_one :
   assert property (table_fold_step |=> table_cand_valid_s2 &&
