@@ -39,60 +39,102 @@ every output          868 ps     20 ps
 Results
 -------
 
-The small build (``make synth``) has 390,248 cells, 62,510 square microns and 88,749 flops. The synthesis summary
-meets the clock with 33 ps to spare (in ``mfb_clus``, from the candidate FIFO's head into the trace's open delta), and
-the timer meets it with 38 ps to spare on its worst path (in ``mfb_topk``, from the unit's state into the folded
-network's work register).
+The figures below are from one run of each build on the tree with the fifth round of cuts (see Timing cuts), and
+both runs meet the clock in the synthesis summary and at the timer.
+
+The small build (``make synth``) has 384,396 cells, 62,578 square microns and 92,648 flops. The synthesis summary
+meets the clock with 55 ps to spare (in ``mfb_clus``, from a copy of the fold pick through the union's best-member
+compare into a table entry), and the timer meets it with 102 ps to spare on its worst path (in ``mfb_norm``, from a
+strided pair into the collector's spread).
 
 ============  =======  ==========  ======  ==========  ================  =============
 unit          cells    area (um2)  flops   RAM macros  worst slack (ps)  cells on path
 ============  =======  ==========  ======  ==========  ================  =============
 mfb_rst_sync  4        1           2       0           2413              1
-mfb_ingest    2,950    894         756     2           759               13
-mfb_ctx       6,854    989         1,416   0           723               27
-mfb_dec       974      157         267     0           630               24
-mfb_norm      72,532   11,364      23,009  0           88                65
-mfb_fir       51,373   7,699       9,919   0           236               60
-mfb_sel       1,078    177         415     0           1405              14
-mfb_peak      21,306   3,385       6,474   0           405               26
-mfb_time      3,526    546         1,056   0           626               35
-mfb_clus      172,534  28,222      29,957  13          118               25
-mfb_topk      9,814    1,465       2,679   0           38                23
-mfb_coin      30,697   5,090       8,765   6           257               36
-mfb_out       9,484    1,441       2,597   0           468               44
-mfb_regs      3,003    468         633     0           516               29
-whole block   390,248  62,510      88,749  21          38
+mfb_ingest    2,906    889         756     2           682               15
+mfb_ctx       6,870    991         1,416   0           534               17
+mfb_dec       974      157         267     0           513               24
+mfb_norm      72,542   11,368      23,009  0           102               64
+mfb_fir       51,765   7,723       9,927   0           236               60
+mfb_sel       1,088    178         417     0           1410              14
+mfb_peak      21,422   3,404       6,513   0           561               28
+mfb_time      3,552    551         1,060   0           729               35
+mfb_clus      166,302  28,244      33,802  13          129               59
+mfb_topk      9,762    1,460       2,680   0           239               21
+mfb_coin      30,651   5,087       8,765   6           276               35
+mfb_out       9,455    1,443       2,597   0           503               44
+mfb_regs      3,008    468         633     0           572               27
+whole block   384,396  62,578      92,648  21          102
 ============  =======  ==========  ======  ==========  ================  =============
 
-The large build (``make synth SYNTH_BUILD=large``) has 659,244 cells, 147,964 square microns and 139,508 flops. The
-summary meets the clock with 110 ps to spare (in ``mfb_clus``, from the fold's pick into a table entry), and the timer
-meets it with 36 ps to spare on its worst path (in ``mfb_norm``, from the reciprocal divider's first-step flag into
-its remainder).
+The large build (``make synth SYNTH_BUILD=large``) has 609,649 cells, 143,857 square microns, 134,474 flops and 109
+RAM macros. The summary meets the clock with 67 ps to spare (in ``mfb_clus``, on the same fold path as in the small
+build), and the timer meets it with 37 ps to spare on its worst path (in ``mfb_coin``, from the compared list's header
+into the pass's set-index window, ``u_coin.u_pass.ahead_lo_s2``).
 
 ============  =======  ==========  =======  ==========  ================  =============
 unit          cells    area (um2)  flops    RAM macros  worst slack (ps)  cells on path
 ============  =======  ==========  =======  ==========  ================  =============
 mfb_rst_sync  4        1           2        0           2412              1
-mfb_ingest    2,909    888         758      2           639               15
-mfb_ctx       6,895    994         1,413    0           608               29
-mfb_dec       1,193    186         317      0           363               28
-mfb_norm      85,982   13,354      26,801   0           36                39
-mfb_fir       210,287  31,447      38,952   0           125               62
-mfb_sel       2,415    393         984      0           1384              14
-mfb_peak      46,424   7,393       13,727   0           241               37
-mfb_time      3,552    554         1,072    0           586               35
-mfb_clus      225,600  68,443      37,825   37          138               40
-mfb_topk      12,932   2,338       2,352    6           138               30
-mfb_coin      44,432   19,453      11,271   56          58                11
-mfb_out       9,467    1,438       2,597    0           467               44
-mfb_regs      3,000    469         633      0           526               29
-whole block   659,244  147,964     139,508  101         36
+mfb_ingest    2,872    886         758      2           369               24
+mfb_ctx       6,871    993         1,413    0           593               27
+mfb_dec       1,185    186         317      0           386               27
+mfb_norm      86,085   13,359      26,801   0           93                62
+mfb_fir       210,476  31,480      38,961   0           125               62
+mfb_sel       2,423    392         987      0           1384              14
+mfb_peak      46,402   7,394       13,774   0           247               38
+mfb_time      3,558    555         1,076    0           446               35
+mfb_clus      176,021  64,291      32,727   45          101               49
+mfb_topk      12,898   2,333       2,353    6           165               36
+mfb_coin      44,256   19,460      11,271   56          37                39
+mfb_out       9,482    1,446       2,597    0           466               44
+mfb_regs      3,003    468         633      0           526               29
+whole block   609,649  143,857     134,474  109         37
 ============  =======  ==========  =======  ==========  ================  =============
 
 Cell counts hold every cell of the unit, flops and macros included. The area is the cell area before layout and
-includes the RAM macros. The last column counts the logic cells on the unit's worst path, without its launch flop.
-``mfb_regs`` is the AXI4-Lite slave and register file alone, and its control and counters (``mfb_regs_ctrl``,
-``mfb_regs_count``) are counted in the whole block. In both builds the port-to-port report finds no path.
+includes the RAM macros. The worst slack is the timer's, and the last column counts the logic cells on the unit's
+worst path, without its launch flop. ``mfb_regs`` is the AXI4-Lite slave and register file alone, and its control and
+counters (``mfb_regs_ctrl``, ``mfb_regs_count``) are counted in the whole block. In both builds the port-to-port
+report finds no path.
+
+Slack in the layout estimate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+This release asks every unit whose RTL changed since release 1.2 (``mfb_fir``, ``mfb_sel``, ``mfb_peak``,
+``mfb_time``, ``mfb_clus``, and ``mfb_topk`` for its launch flop) to keep at least 100 ps in the layout estimate. The
+summary of a whole-block run names only its four latest register-to-register paths, which ``tables.rst`` lists with
+their units, so a unit outside that list is known only to keep at least the fourth path's slack. In both final runs all
+four paths are in ``mfb_clus``. In the small build they run from a copy of the fold pick into table entries (55 to
+63 ps), and in the large build three of them do (67 to 79 ps) and one runs from the table's closing flags into the
+candidate FIFO's count (77 ps). The clustering unit misses the target, and the runs give the other units' margins only
+as at least 55 ps (small) and 67 ps (large).
+
+Each changed unit was therefore also synthesized alone (``make synth-mfb_fir`` and so on, with ``SYNTH_BUILD=large``
+for the large build) on the same RTL. Such a run times the unit's ports against the delays of ``syn/mfb.sdc``, and its
+wires are those of a die of the unit's own size, so its register-to-register slack is close to, but not the same as,
+that inside the block.
+
+========  =====  ====================  ==================================================================
+unit      build  register to register  worst path from an input port
+========  =====  ====================  ==================================================================
+mfb_fir   small  140 ps                397 ps
+mfb_sel   small  1,648 ps              925 ps
+mfb_peak  small  631 ps                122 ps (``sel_slot_bank`` into the look-back)
+mfb_time  small  750 ps                793 ps
+mfb_topk  small  646 ps                675 ps
+mfb_fir   large  98 ps                 170 ps
+mfb_sel   large  1,565 ps              955 ps
+mfb_peak  large  424 ps                7 ps (``sel_slot_level`` into the look-back)
+mfb_time  large  760 ps                752 ps
+mfb_topk  large  13 ps                 937 ps
+========  =====  ====================  ==================================================================
+
+Alone, the large build's ``mfb_topk`` keeps only 13 ps from the launch flop through the sorter's input multiplexer
+and its first compare, and the large ``mfb_fir`` keeps 98 ps from the coefficient bank bit into the products. Inside
+the whole block neither is among the four latest paths, so each keeps at least 67 ps there, and the timer gives them
+165 and 125 ps. The large ``mfb_peak`` input path is an input port with a third of the period of delay, which a flop of
+``mfb_sel`` drives inside the block. It matters only for the unit's own layout, which uses the same port delays.
 
 Since release 1.0 the clustering unit, the normalizer and the top-K unit have changed (see Timing cuts, Area and Top-K
 below). The table compares them with release 1.0, whose figures are those that this document gave for it. Its columns
@@ -183,6 +225,37 @@ The fourth round closed the two paths that release 1.0 left.
   the reciprocal are now registered once for each row of partial products that reads them, in a block with the
   ``keep`` attribute so that synthesis does not join the copies again. The products are the same.
 
+The fifth round came after the saturation flag and the owner forest, when the large build missed the clock at the
+timer by 24 ps in ``mfb_topk`` and the layout estimate kept 10 ps (small) and 61 ps (large) in ``mfb_clus``. Both cuts
+only add registers that hold a decode or a copy of existing ones, so every unit behaves as before, clock for clock.
+
+* ``mfb_topk`` decoded its launch state (``topk_state == ST_LAUNCH``) straight into the select of all 496 input bits
+  of the large build's sorter. The launch now has a flop of its own (``topk_launch``), set on the clock that enters
+  that state. The unit's worst path at the timer went from -24 to 165 ps (large) and from 61 to 239 ps (small).
+* In ``mfb_clus`` the candidate's level and time each fed a compare in all 64 entries, and every bit of the fold pick
+  selected a whole entry for the union, so the timer saw long unbuffered nets at the head of the match and of the
+  entry multiplexer. Each group of eight entries now reads its own copy of the level and time (``level_copies_s1``,
+  ``rel_copies_s1``), and each quarter of the entry multiplexer its own copy of the pick (``pick_copies_s2``). The
+  copies are kept by attribute like the normalizer's, and the unit's checker asserts that each one holds the value of
+  the register it stands in for. The unit's worst path at the timer went from 54 to 129 ps (small) and from 167 to
+  101 ps (large), and the estimate's worst from 10 to 55 ps (small) and from 61 to 67 ps (large).
+
+Two other attempts were taken back. Writing the table's picks of the lowest and highest set bit and the union's
+104-bit key compares as log-depth trees, in place of ``bits & (~bits + 1)`` and ``>=``, let synthesis rebuild them as
+chains of OR gates behind unbuffered fan-out, and the timer then missed the clock in ``mfb_clus`` by 200 ps (small) and
+118 ps (large), from the update stage's link flag into the fold pick. Copies of the filter's coefficient bank bit, one
+for each template and group of eight taps, were meant for the 98 ps that the large filter keeps when synthesized alone
+(see Results). In the small run with them the fold's next pick (``u_table.fold_left_s2`` into ``pick_copies_s2``, a
+ripple of 64 cells that synthesis chose for ``bits & (~bits + 1)``) came out 0.3 ps short at the timer, where the run
+before had 129 ps, so the copies were taken back and the large build was not run with them.
+
+The clustering table therefore still has less than the 100 ps that this release asks for in the estimate, on the
+fold's path from a copy of the pick through the entry multiplexer and the union's best-member compare (S/N, the 68-bit
+ToA, trial, level and template) into the target entry. Cutting it needs the picked entry a clock earlier, with the
+table's pending write forwarded into it, or a shorter best key, with the ToA kept as an offset from the set's index
+like the table's other times. Both change the fold and were not done. The fold's next pick is also a single ripple,
+so a change anywhere in the block can take it below zero at the timer again.
+
 The worst paths move between runs, because any change of the text draws the cells anew, and slacks of the same path
 differ by up to about 100 ps from run to run.
 
@@ -257,13 +330,14 @@ The small build's final run meets the clock (whole block 396,620 cells, 63,366 s
 at the timer). The large build's final run (614,662 cells, 144,168 square microns, 134,097 flops and 109 macros) meets
 it in the synthesis summary with 61 ps to spare but misses it at the timer by 24 ps in ``mfb_topk`` (``topk_state[1]``
 into ``u_sort.sort_work[443]``), the unit that missed in the forest's run above. Its RTL did not change, a run on the
-tree before the candidate FIFO's one-bit array gave it 112 ps, and it had 138 ps in the release run, so the path
-sits at the edge of the run-to-run spread and needs a cut of its own. The large clustering unit's cells in the final
-run are 12,500 above the forest's run. The flag itself adds two flop bits to each of the 64 entries, and most of the
-rest is the spread between runs, since the run before the FIFO change gave 179,347. The clustering unit's worst path there is the table's fold pick from the match stage
-(``u_table.cand_best_s1[98]`` into ``u_table.fold_pick_s2[29]``), the same path as in the release run, which neither
-change touched. Its slack went from 118 to 54 ps, within the run-to-run spread, and the new logic's own paths keep
-more than 190 ps (the trace's open delta, 194 ps, is the nearest).
+tree before the candidate FIFO's one-bit array gave it 112 ps, and it had 138 ps in the release run, so the path sits
+at the edge of the run-to-run spread and needed a cut of its own, which the fifth round of Timing cuts made. The large
+clustering unit's cells in the final run are 12,500 above the forest's run. The flag itself adds two flop bits to each
+of the 64 entries, and most of the rest is the spread between runs, since the run before the FIFO change gave 179,347.
+The clustering unit's worst path there is the table's fold pick from the match stage (``u_table.cand_best_s1[98]``
+into ``u_table.fold_pick_s2[29]``), the same path as in the release run, which neither change touched. Its slack went
+from 118 to 54 ps, within the run-to-run spread, and the new logic's own paths keep more than 190 ps (the trace's open
+delta, 194 ps, is the nearest).
 
 Flops and RAM macros
 --------------------
@@ -316,7 +390,7 @@ Units out of proportion
 
 Two units hold far more logic than their throughput asks for.
 
-* ``mfb_clus`` is 178,667 cells in the small build and 180,227 in the large one (45% and 29% of the block). The
+* ``mfb_clus`` is 166,302 cells in the small build and 176,021 in the large one (43% and 29% of the block). The
   serial fold replaced the merge tree, whose nodes held 27,528 flop bits, so the unit shrank from 376,503 cells in the
   small build, the relative times took it down from 241,956, and the owner forest took the large build's down from
   225,600 (see Area). Most of what is left is the table's entries, their 64-way multiplexers and parallel match.

@@ -246,9 +246,10 @@ printed by the make target beside it, on the tree as submitted, except where a r
 | trigger latency with coincidence in the flag and drop modes, small build, with the ring's write channel stalled for 5,000 clocks in one case | at most 4,096 clocks | 625 clocks worst, 612 in the stalled case | `make test-top_coin` |
 | list latency with coincidence, from the close of the set that completes the judgement to the list's last ring write, small build | within one block period (6,291,456 clocks) | 803 clocks worst for lists judged by their rule, 4,406 for a list judged at the drain | `make test-top_coin` |
 | cross-beam coincidence, large build, eight beams, interference in several, `COIN_BEAMS` 3, flag with the veto, drop, and a stopped beam | lists, triggers and counters equal to the model | 3 of 3 cases equal to the model; trigger latency 645 clocks worst, list latency 786 clocks worst (one block period is 25,165,824) | `make test-top_coin_large` |
-| synthesis, small build, slow corner, 2,604 ps | no negative slack | 396,620 cells, 63,366 um², 92,287 flops; the timer meets the clock with 54 ps to spare (`mfb_clus`, the table's fold pick) | `make synth` |
-| synthesis, large build, slow corner, 2,604 ps | no negative slack | 614,662 cells, 144,168 um², 109 RAM macros; the layout estimate meets the clock with 61 ps, the timer misses it by 24 ps in `mfb_topk`, missed | `make synth SYNTH_BUILD=large` |
-| `mfb_clus` and `mfb_topk` cells, small and large build | what their rates need | `mfb_clus` 178,667 and 180,227 (172,534 and 225,600 in release 1.2, before the owner forest and the saturation flag), `mfb_topk` 9,814 and 12,932 in release 1.2 | `make synth`, `make synth SYNTH_BUILD=large` |
+| synthesis, small build, slow corner, 2,604 ps | no negative slack | 384,396 cells, 62,578 um², 92,648 flops; the layout estimate meets the clock with 55 ps to spare (`mfb_clus`, the fold's entry write) and the timer with 102 ps (`mfb_norm`, the collector's spread) | `make synth` |
+| synthesis, large build, slow corner, 2,604 ps | no negative slack | 609,649 cells, 143,857 um², 109 RAM macros; the layout estimate meets the clock with 67 ps to spare (`mfb_clus`, the fold's entry write) and the timer with 37 ps (`mfb_coin`, the pass's set-index window) | `make synth SYNTH_BUILD=large` |
+| layout estimate of the units changed since release 1.2 (`mfb_fir`, `mfb_sel`, `mfb_peak`, `mfb_time`, `mfb_clus`) and of `mfb_topk`, both builds | at least 100 ps (this release's target) | `mfb_clus` 55 ps (small) and 67 ps (large), missed; the others at least as much in the block. Alone, 13 ps in the large `mfb_topk` and 98 ps in the large `mfb_fir` between registers, missed, 7 ps in the large `mfb_peak` from an input port that a flop of `mfb_sel` drives in the block, and 122 ps or more in every other case | `make synth`, `make synth SYNTH_BUILD=large`, `make synth-mfb_fir` and the like for each unit alone |
+| `mfb_clus` and `mfb_topk` cells, small and large build | what their rates need | `mfb_clus` 166,302 and 176,021 (172,534 and 225,600 in release 1.2, before the owner forest and the saturation flag), `mfb_topk` 9,762 and 12,898 (9,814 and 12,932 in release 1.2) | `make synth`, `make synth SYNTH_BUILD=large` |
 | `mfb_coin` in the whole block, small and large build | no negative slack | 30,697 and 44,432 cells, 5,090 and 19,453 um², 6 and 56 RAM macros; worst path at the timer 257 ps (pass window subtract) and 58 ps (record store read address), in release 1.2 | `make synth`, `make synth SYNTH_BUILD=large` (release 1.2) |
 | layout of every unit alone, both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | 15 of 15 small-build units and 15 of 15 large-build units pass, each laid out alone at full size (the large `mfb_coin` is past 40,000 cells); all on release 1.2's RTL; `mfb_fir`, `mfb_sel`, `mfb_peak`, `mfb_time` and `mfb_clus` changed since and were not laid out again | `make pnr`, `make pnr PNR_BUILD=large` (release 1.2) |
 | layout of `mfb_coin` alone, small and large build | every net routed, no DRC violation, no negative setup or hold slack | 36,444 and 58,864 cells, 5,830 and 21,003 um²; setup slack 617.95 and 645.93 ps at the slow corner, hold slack 15.73 and 13.43 ps at the fast corner; equal to the RTL | `make pnr PNR_UNITS=mfb_coin`, the same with `PNR_BUILD=large` |
@@ -314,16 +315,18 @@ bank's netlist already takes about half an hour, and the large netlists are near
 
 Release 1.2 added cross-beam coincidence to the bank and closed the ring-buffer controller's open items. This tree
 adds the FDMT front end as the third block, with its specification (`doc/interface.rst`, FDMT front end), design notes
-(`doc/fdmt_design.rst`), the plan's review findings F1 to F5 with their tests (`doc/design_review.rst`), its six
-units and top in both builds, a plan generator in C beside its register header, a transaction-level model with its
-own plan generator and a float dedispersion, unit, top-level and system tests, bound checkers, two bounded proofs,
-cover points and ten mutant rows. In the bank it adds a saturation flag to the candidate record and the trigger,
-moves the clustering member log's owner tags from flops into RAM, measures the tau choice per S/N band in both builds
-(the small build at the top level), studies four further tau estimators against the ideal filter in the model, and
-keeps the tau holder, which misses the target as listed below. The study and the flag were reviewed by a reviewer
-who had no part in them (`doc/design_review.rst`, S1 to S5). Coincidence mutants m49 and m53 are waived on reasoning,
-and every top-level test of the bank now sets its reset synchronizer before its first reset. This tree is not a
-release: the front end's synthesis, layout and gate-level runs, and the bank's layout with the new flag, are not done.
+(`doc/fdmt_design.rst`), the plan's review findings F1 to F5 with their tests (`doc/design_review.rst`), its six units
+and top in both builds, a plan generator in C beside its register header, a transaction-level model with its own plan
+generator and a float dedispersion, unit, top-level and system tests, bound checkers, two bounded proofs, cover points
+and ten mutant rows. In the bank it adds a saturation flag to the candidate record and the trigger, moves the
+clustering member log's owner tags from flops into RAM, measures the tau choice per S/N band in both builds (the small
+build at the top level), studies four further tau estimators against the ideal filter in the model, and keeps the tau
+holder, which misses the target as listed below. A fifth round of timing cuts gives `mfb_topk`'s launch a flop of its
+own and the clustering table's most loaded registers kept copies (`doc/synthesis.rst`, Timing cuts), so that both
+builds meet the clock again. The study and the flag were reviewed by a reviewer who had no part in them
+(`doc/design_review.rst`, S1 to S5). Coincidence mutants m49 and m53 are waived on reasoning, and every top-level test
+of the bank now sets its reset synchronizer before its first reset. This tree is not a release: the front end's
+synthesis, layout and gate-level runs, and the bank's layout with the new flag, are not done.
 
 These checks ran on this tree, on a machine of eight cores:
 
@@ -339,11 +342,23 @@ These checks ran on this tree, on a machine of eight cores:
 - `make synth SYNTH_TOP=mfb_fdmt` (small build), and `make synth` and `make synth SYNTH_BUILD=large` on the bank with
   the saturation flag and the owner forest.
 
+After the fifth round of timing cuts only these ran, on the changed units and their neighbours:
+
+- Lint of both builds of the bank (Verilator and slang) and the format check.
+- `make test-unit_topk`, `test-unit_topk_large`, `test-unit_clus` and `test-unit_clus_large`, on the simulator and on
+  Verilator, and `make mutant-m16` (killed).
+- `make test-top_storm`, `test-top_traffic`, `test-top_corner` and `test-top_large` on the simulator only
+  (`RUN_VERILATOR=0`).
+- `make synth` and `make synth SYNTH_BUILD=large`, and each changed unit alone in both builds (`make synth-mfb_fir` and
+  the like), whose figures are in `doc/synthesis.rst`.
+
 These were not run:
 
 - Layout of any unit of the front end or of the bank's changed units (`mfb_fir`, `mfb_sel`, `mfb_peak`, `mfb_time`,
   `mfb_clus`), synthesis of the large front end, and any gate-level run on this tree.
 - `make model`, since neither Murphi model's subject changed.
+- After the timing cuts, the formal jobs (the top-K networks' modules did not change), coverage, the other mutants
+  and the Verilator runs of the top-level cases.
 - An unbounded proof of the front end's read-after-write rule (bounded at 30 clocks, with indices below 4,096) or of
   its ring guard (bounded at 18 clocks), and unbounded proofs of the bounded jobs of the other blocks (their depths are
   in the table of all blocks above).
@@ -413,11 +428,16 @@ Matched-filter bank:
   m32, m33, m43, m44, m45) set handshake or control flops, so control lines are more than half of the table.
 - The clustering unit testbench keeps a small clustering model of its own (`dv/unit/clus/clus_reference.py`) beside
   the block's reference model, and some unit testbenches read internal signals of their unit.
-- With the saturation flag and the owner forest, `make synth SYNTH_BUILD=large` misses the clock at the timer by
-  24 ps in `mfb_topk` (`topk_state` into the sort's work registers), a unit whose RTL did not change and which had
-  138 ps in release 1.2, while the synthesis estimate meets it with 61 ps. The small build meets it with 54 ps at the
-  timer (`mfb_clus`, the table's fold pick, unchanged). Synthesis moves worst paths by up to about 100 ps from run to
-  run, and the `mfb_topk` path needs a cut of its own. No unit of the bank was laid out again on this tree.
+- `mfb_clus` keeps 55 ps (small) and 67 ps (large) in the layout estimate, against the 100 ps that this release asks
+  of every changed unit, on the fold's path from the pick through the entry multiplexer and the union's best-member
+  compare into a table entry. Register copies and log-depth trees were tried (`doc/synthesis.rst`, Timing cuts), and a
+  real cut needs the picked entry a clock earlier or a shorter best key, which changes the fold. Synthesized alone,
+  the large `mfb_topk` keeps 13 ps in the estimate (its launch flop into the sorter's input) and the large `mfb_fir`
+  98 ps, although inside the block both keep at least 67 ps in the estimate and 125 ps or more at the timer.
+- The fold's next pick is a ripple of 64 cells that synthesis chose for `bits & (~bits + 1)`. It has 129 ps at the
+  timer in the final small run, but it came out 0.3 ps short in a run where only the filter had changed, so any change
+  of the bank can take the timer below zero there again. Synthesis moves worst paths by up to about 100 ps from run to
+  run. No unit of the bank was laid out again on this tree.
 - The large build's coincidence record and mask stores are built 512 slots deep for 272 records, so that no read can
   pass their end, and 15 of the unit's 56 register file macros are never written. Their read address drives 40
   macros and is the unit's worst path at the timer (58 ps) until placement buffers it.
