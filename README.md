@@ -344,7 +344,7 @@ These checks ran on this tree, on a machine of eight cores:
 
 After the fifth round of timing cuts only these ran, on the changed units and their neighbours:
 
-- Lint of both builds of the bank (Verilator and slang) and the format check.
+- Lint of both builds of the bank (Verilator and slang), the format check, and `make elab-small` and `elab-large`.
 - `make test-unit_topk`, `test-unit_topk_large`, `test-unit_clus` and `test-unit_clus_large`, on the simulator and on
   Verilator, and `make mutant-m16` (killed).
 - `make test-top_storm`, `test-top_traffic`, `test-top_corner` and `test-top_large` on the simulator only
