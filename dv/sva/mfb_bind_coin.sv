@@ -4,6 +4,7 @@ bind mfb_coin mfb_coin_checker u_coin_checker (
     .rst_n            (rst_n),
     .regs_coin_mode   (regs_coin_mode),
     .regs_active_beams(regs_active_beams),
+    .regs_idle        (regs_idle),
     .topk_lst_valid   (topk_lst_valid),
     .topk_lst_ready   (topk_lst_ready),
     .topk_lst_rec     (topk_lst_rec),

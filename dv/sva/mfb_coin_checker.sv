@@ -5,6 +5,7 @@ module mfb_coin_checker (
     rst_n,
     regs_coin_mode,
     regs_active_beams,
+    regs_idle,
     topk_lst_valid,
     topk_lst_ready,
     topk_lst_rec,
@@ -34,6 +35,7 @@ module mfb_coin_checker (
   input logic rst_n;
   input logic [1:0] regs_coin_mode;
   input logic [3:0] regs_active_beams;
+  input logic regs_idle;
   input logic topk_lst_valid;
   input logic topk_lst_ready;
   input logic [MFB_REC_W-1:0] topk_lst_rec;
@@ -97,6 +99,7 @@ module mfb_coin_checker (
   logic [MFB_REC_W+1:0] in_beat_q;
   logic out_stall_q;
   logic [MFB_REC_W+1:0] out_beat_q;
+  logic [1:0] mode_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -111,6 +114,7 @@ module mfb_coin_checker (
   always_ff @(posedge clk) begin
     in_beat_q  <= {topk_lst_first, topk_lst_last, topk_lst_rec};
     out_beat_q <= {coin_lst_first, coin_lst_last, coin_lst_rec};
+    mode_q     <= regs_coin_mode;
   end
 
   // ------------------------------------------------------------------
@@ -181,6 +185,29 @@ module mfb_coin_checker (
   assert property (out_take |-> coin_lst_first == !out_inside)
   else $error("list beat out with first=%0b inside=%0b", coin_lst_first, out_inside);
 `endif
+
+  // The registers change only while idle, and idle means that no list is offered or half taken.
+  // The equivalence proof of mutant m49 assumes both rules.
+`ifndef FORMAL
+  a_mode_at_idle :
+  assert property (regs_coin_mode != $past(regs_coin_mode) |-> regs_idle)
+  else $error("coincidence mode changed from %0d to %0d while not idle", $past(regs_coin_mode), regs_coin_mode);
+`endif
+
+`ifndef FORMAL
+  a_idle_no_list :
+  assert property (regs_idle |-> !topk_lst_valid && !in_inside)
+  else $error("list beat offered or half taken while idle");
+`endif
+
+  always @(posedge clk) begin
+    if (checking) begin
+      f_mode_at_idle :
+      assert (regs_coin_mode == mode_q || regs_idle);
+      f_idle_no_list :
+      assert (!regs_idle || (!topk_lst_valid && !in_inside));
+    end
+  end
 
   // With the coincidence on, the header's count gives the records that follow it
 `ifndef FORMAL
