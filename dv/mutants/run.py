@@ -72,9 +72,13 @@ def prove_equivalent(row, root, detail):
     (stage / "mutant.v").write_text(mutant)
     for header in list(Path("rtl/include").glob("*.vh")) + [Path("rtl/small/mfb_build.vh")]:
         shutil.copy(header, stage / "include" / header.name)
+    # The unit's submodules and macro models, and the proofs' reduced builds
+    shutil.copytree("rtl", stage / "rtl")
+    for header in Path("dv/formal").glob("*_build.vh"):
+        shutil.copy(header, stage / header.name)
     # A miter may serve several rows, so every one is staged beside the row's job
     shutil.copy(EQUIV / f"{row['id']}.sby", stage)
-    for miter in EQUIV.glob("*.sv"):
+    for miter in list(EQUIV.glob("*.sv")) + list(EQUIV.glob("*.v")):
         shutil.copy(miter, stage / miter.name)
     with open(stage / "sby.log", "w") as handle:
         result = subprocess.run(["timeout", "900", "sby", "-f", f"{row['id']}.sby"], cwd=stage,
