@@ -581,19 +581,57 @@ Mutants
 
 Thirty one-line faults were drawn once across the units, half in control logic (``dv/mutants/table.tsv``). Each is
 applied to a copy of the RTL and run against the test named in its row. Two survivors are waived as equivalent, with
-their reasons in ``dv/mutants/waived.txt``, and two more of the coincidence stage below. ``make mutants`` runs the
-units listed in ``dv/mutants/enabled.txt``.
+their reasons in ``dv/mutants/waived.txt``. ``make mutants`` runs the units listed in ``dv/mutants/enabled.txt``.
 
 The coincidence stage has eight rows of its own, m46 to m53, drawn with ``draw.py --block coin`` over ``mfb_coin*.v``
 and the lines of the ring writer and the register file that the coincidence work changed (four control and four
 datapath rows, five in the stage and three in the register file). Each was run with ``make mutant-ID`` on the tree
-that merged the stage's latest RTL. Six are killed, m48 only by a case added for it. m49 and m53 are waived as
-equivalent by reasoning, which raises the project's limit of two waived rows to four for these two rows only. Their
-miters started both copies from independent power-up values, so ``abc pdr`` had to find the equality of every stored
-record on its own, and neither proof ever finished. A variant that started every register without a reset value at
-zero in both copies (except the mutated count of m49) had not finished after 17 minutes either. The miters were taken
-out of the tree, so the two waivers rest on the reasoning alone, and ``make mutant-m49 mutant-m53`` runs each row's
-test and then reports it as waived.
+that merged the stage's latest RTL. Six are killed, m48 only by a case added for it. m49 and m53 survive
+``unit_coin`` and are proved equivalent to the stage by k-induction, in jobs that ``make mutant-m49 mutant-m53`` runs
+after the test (``dv/mutants/equiv/m49.sby`` and ``m53.sby``, with the shared miter ``coin.sv``).
+
+Their first miters started both copies from independent power-up values, so ``abc pdr`` had to find the equality of
+every stored record on its own, and neither proof finished (15 and 22 minutes). A variant that started every register
+without a reset value at zero in both copies (except the mutated count of m49) had not finished after 17 minutes
+either. The miter now starts both copies from the same power-up values and states the invariants itself. Every
+register and store word of the two copies agree, except m49's record count until a header has been taken since reset
+and m53's record-store words in slots not written since reset. Further invariants of the stage show why those
+differences never reach a port: before the first header the stage is idle with no pass in flight, the emitter reads
+only slots written since reset, and the slot written last holds its record. The solver (bitwuzla) then closes the
+induction at depth 2.
+
+m53 holds with any inputs. m49 holds under three rules of the bank, which the miter assumes and the stage's checker
+asserts in every simulation (``a_in_framing``, ``a_mode_at_idle`` and ``a_idle_no_list``): a list starts with its
+header, the mode changes only while idle or in reset, and while idle no list is offered or half taken. The proof
+allows more than the bank does, because the mode may also change while the stage still holds lists, and takes any
+mode value, 3 included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - run
+     - result
+   * - ``m49.sby``, build with one kept cluster a list
+     - proved, k-induction at depth 2, unbounded, in 50 s (26 s of processor time) on a loaded machine, and
+       ``make mutant-m49`` with its test in 80 s
+   * - ``m53.sby``, same build
+     - proved, k-induction at depth 2, unbounded, in 1 min 50 s (46 s of processor time), and ``make mutant-m53``
+       with its test in 149 s
+   * - the same miter on the small build (four records a list), run by hand
+     - both proved, m49 in 2 min 24 s (1 min 40 s of processor time) and m53 in 4 min 12 s (3 min 37 s), and in
+       about twice that under a heavier load, too long for CI
+   * - ``sby -f m49.sby cover`` (the cover task, run by hand), depth 30
+     - under m49's rules a list with a record is judged by its rule at step 23, a pass finds a coinciding key at step
+       25, and a judged list with a record leaves the record store at step 26, all three within 17 minutes
+   * - m48 planted in m49's job and m46 in m53's job, run by hand
+     - neither proof passes (the induction step breaks the asserted equality of the flag counter event and of the
+       record step), so the miter does not pass a mutant that a test kills
+
+The jobs use the build with one kept cluster a list (``dv/formal/mfb_coin_build.vh``), as the stage's other proofs
+do. The mutated reset branch of m49 keeps the count, which the formal front end reads as an asynchronous load of the
+register's own value, a loop that the solver refuses. ``equiv/hold.v`` maps such a register to one that holds while
+reset is asserted, as the simulator runs it.
 
 .. list-table::
    :header-rows: 1
@@ -615,8 +653,8 @@ test and then reports it as waived.
        trigger from power-up through reset
    * - m49
      - the compare registers' record count loses its reset value
-     - survived, and is equivalent by reading (every header sets the count to zero before any other use), but its
-       miter (``abc pdr``) had not finished after 15 minutes, so the row is waived on the reasoning alone
+     - survived ``unit_coin``, proved equivalent by ``m49.sby`` (every header sets the count to zero before any other
+       use)
    * - m50, m52
      - ``COIN_TRIAL`` and ``COIN_BEAMS`` read back with an upper bit set
      - killed by ``unit_regs`` (three cases each)
@@ -625,9 +663,8 @@ test and then reports it as waived.
      - killed by ``unit_coin`` (three cases)
    * - m53
      - the record store is written on every clock
-     - survived, and is equivalent by reading (the extra writes put the last record back at its own slot, or at
-       power-up write a slot that every list writes before it is read), but its miter had not finished after 22
-       minutes either, so the row is waived on the reasoning alone
+     - survived ``unit_coin``, proved equivalent by ``m53.sby`` (the extra writes put the last record back at its own
+       slot, or after a reset write a slot that the next lists write before they read it)
 
 Continuous integration
 ----------------------

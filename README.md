@@ -299,7 +299,7 @@ printed by the make target beside it, on the tree as submitted, except where a r
 | line and branch coverage of the RTL | 90% each | 98.6% of lines (2,336 of 2,369) and 98.2% of branches (4,629 of 4,714) over the three blocks; the front end alone at least 90% in every file but `mfb_fdmt_regs_count.v` (12 of 14 lines) and `mfb_fdmt_sum_sched.v` (95 of 108 branches) | `.ci/run` (`coverage-rtl`, checked again on the run's data with the front end's top excluded like the other tops) |
 | test-plan cover points hit | every one | 68 of 68 (29 of the bank, 7 of its coincidence stage, 13 of the FDMT front end and 19 of the controller) | `.ci/run` (`coverage-covers`) |
 | formal proofs and cover jobs | all pass | 30 of 30; the front end's read-after-write rule bounded at 30 clocks and its ring guard at 18, the context read-after-write proof at depth 30, the coincidence stage's list order and judgement at 36 steps (24 with the mode off) on a build with one kept cluster a list, the controller's reader items at 22 steps and slot reuse at 20 on reduced sizes, and the writer's tag order bounded at 19 clocks with 64 packets in flight and proved by induction with 4 | `.ci/run` (`make formal`) |
-| mutants | every one killed or proved equivalent, at most two waived (four for m49 and m53 only) | 52 of 58 killed or proved (m31 by a miter); m19, m22, m49 and m53 waived as equivalent; m54 and m55 of the front end survive and are not proved, missed | `.ci/run` (`make mutants`) |
+| mutants | every one killed or proved equivalent, at most two waived | 52 of 58 killed or proved (m31 by a miter); m19, m22, m49 and m53 waived as equivalent; m54 and m55 of the front end survive and are not proved, missed. Since that run m49 and m53 are proved equivalent by k-induction, so two rows are waived | `.ci/run` (`make mutants`); `make mutant-m49 mutant-m53` |
 | whole CI run on eight cores | about half an hour | 1,679 passed and 2 failed in 46 minutes, with 11 known failures and waived mutants counted in neither; the two failures (coverage for want of the front end's top in the exclusions, m55) were mended in the lists afterwards | `.ci/run` |
 | FDMT front end chained into the bank, small build, 44 dispersed pulses at F = 453 | front end: peak within one trial and at least 90% of the float S/N; bank: a candidate at the injected trial or a neighbour | front end 44 of 44; the bank's lists equal its model fed with the front end's model output, and it reports 3 of 4 single pulses within one trial, one two trials off, missed | `make test-fdmt_system` |
 
@@ -321,9 +321,10 @@ cover points and ten mutant rows. In the bank it adds a saturation flag to the c
 moves the clustering member log's owner tags from flops into RAM, measures the tau choice per S/N band in both builds
 (the small build at the top level), studies four further tau estimators against the ideal filter in the model, and
 keeps the tau holder, which misses the target as listed below. The study and the flag were reviewed by a reviewer
-who had no part in them (`doc/design_review.rst`, S1 to S5). Coincidence mutants m49 and m53 are waived on reasoning,
-and every top-level test of the bank now sets its reset synchronizer before its first reset. This tree is not a
-release: the front end's synthesis, layout and gate-level runs, and the bank's layout with the new flag, are not done.
+who had no part in them (`doc/design_review.rst`, S1 to S5). Coincidence mutants m49 and m53 are proved equivalent
+by k-induction, and every top-level test of the bank now sets its reset synchronizer before its first reset. This
+tree is not a release: the front end's synthesis, layout and gate-level runs, and the bank's layout with the new flag,
+are not done.
 
 These checks ran on this tree, on a machine of eight cores:
 
@@ -426,9 +427,6 @@ Matched-filter bank:
   `test_single_series`, which takes 30 to 45 minutes on the small netlist, so one of them would take two hours or
   more there.
 
-- Two coincidence mutants (m49 and m53) survive their test and are waived as equivalent on reasoning alone, as
-  `dv/mutants/README.rst` explains. Their miters never finished (15 and 22 minutes) and no longer run, and the
-  project's limit of two waivers rises to four for these two rows only.
 - The coincidence stage works on the lists that top-K keeps (K per beam and set), so an interference storm that fills
   a beam's list hides that beam's weaker clusters from the comparison, as the specification says.
 - The coincidence stage holds one arriving list at a time. With the record store full of judged lists and the ring's
