@@ -90,12 +90,13 @@ def prove_equivalent(row, root, detail):
     (stage / "mutant.v").write_text(mutant)
     for header in list(Path("rtl/include").glob("*.vh")) + list(Path("rtl/small").glob("*.vh")):
         shutil.copy(header, stage / "include" / header.name)
-    # The unit's own submodules, unchanged in both copies
-    for source in Path("rtl").glob("mfb_*.v"):
-        shutil.copy(source, stage / "rtl" / source.name)
+    # The unit's submodules and macro models, and the proofs' reduced builds
+    shutil.copytree("rtl", stage / "rtl", dirs_exist_ok=True)
+    for header in Path("dv/formal").glob("*_build.vh"):
+        shutil.copy(header, stage / header.name)
     # A miter may serve several rows, so every one is staged beside the row's job
     shutil.copy(job, stage)
-    for miter in list(EQUIV.glob("*.sv")) + list(EQUIV.glob("*.txt")):
+    for miter in list(EQUIV.glob("*.sv")) + list(EQUIV.glob("*.v")) + list(EQUIV.glob("*.txt")):
         shutil.copy(miter, stage / miter.name)
     start = time.time()
     with open(stage / "proof.out", "w") as handle:
