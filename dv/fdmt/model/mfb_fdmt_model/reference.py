@@ -17,13 +17,18 @@ def pulse(top, channels, trial, arrival, fluence, length, width=1.0, oversample=
     across the band, as channels x length floats. Each channel receives fluence in all."""
     signal = np.zeros((channels, length))
     offsets = (np.arange(oversample) + 0.5) / oversample
-    samples = np.arange(length)
     for c in range(channels):
         starts = arrival + trial * edge_delay(top, channels, c + offsets)
-        # overlap of [start, start + width) with every sample [t, t + 1)
+
+        # overlap of [start, start + width) with every sample [t, t + 1) that the pulse reaches
+        first = max(int(np.floor(starts.min())), 0)
+        last = min(int(np.ceil(starts.max() + width)), length)
+        if last <= first:
+            continue
+        samples = np.arange(first, last)
         low = np.maximum(starts[:, None], samples[None, :])
         high = np.minimum(starts[:, None] + width, samples[None, :] + 1)
-        signal[c] = np.clip(high - low, 0.0, None).sum(axis=0) * fluence / (width * oversample)
+        signal[c, first:last] = np.clip(high - low, 0.0, None).sum(axis=0) * fluence / (width * oversample)
     return signal
 
 
@@ -58,4 +63,20 @@ def snr(series, terms, mean, sigma, around, reach=3):
             continue
         boxes = np.array([excess[t:t + width].sum() for t in range(low, high)])
         best = max(best, boxes.max() / (sigma * np.sqrt(terms * width)))
+    return best
+
+
+def trial_snrs(samples, terms, mean, sigma, around, reach=3):
+    """snr() of every row of samples (trials x time) at once, terms holding each trial's number of summed samples."""
+    samples = np.asarray(samples, dtype=np.float64)
+    terms = np.asarray(terms, dtype=np.float64)
+    best = np.full(samples.shape[0], -np.inf)
+    low = max(around - reach, 0)
+    for width in WIDTHS:
+        high = min(around + reach + 1, samples.shape[1] - width + 1)
+        if high <= low:
+            continue
+        excess = samples[:, low:high + width - 1] - terms[:, None] * mean
+        boxes = sum(excess[:, shift:shift + high - low] for shift in range(width))
+        best = np.maximum(best, boxes.max(axis=1) / (sigma * np.sqrt(terms * width)))
     return best

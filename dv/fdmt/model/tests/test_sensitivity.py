@@ -5,6 +5,7 @@ import pytest
 
 from mfb_fdmt_model import FdmtBuild, dedisperse_block, make_plan, path_terms, trial_path
 from mfb_fdmt_model.reference import float_dedisperse, pulse, snr
+from mfb_fdmt_model.sensitivity import judge, place_pulses, pulse_spectra, summary, trial_terms, unscaled
 
 # We compare expected S/N: the spectra carry the pulse on a flat baseline with no noise, and both sides divide by
 # the noise that SIGMA per sample would give their sums. Noise only moves both figures by the same draw, so
@@ -73,4 +74,37 @@ def test_sensitivity_small(capsys):
               f"(ratio min {min(ratios):.1%}, median {np.median(ratios):.1%})")
         for miss in misses:
             print("  miss:", miss)
+    assert not misses
+
+
+# Band tops of the large build's blocks, from the widest band to the narrowest, with the plan of the most rows
+LARGE_TOPS = (2048, 2264, 5120, 30720, 102400)
+LARGE_PULSES_PER_BLOCK = 40
+LARGE_SHIFT = 5
+
+
+# Like the small build, a few pulses miss (listed in the known failures)
+@pytest.mark.xfail(reason="some trials' paths sit a sample off the exact curve", strict=False)
+def test_sensitivity_large(capsys):
+    """Forty pulses in one block at each of five bands, every trial of the block judged, so that a block's
+    dedispersion serves all of them. The sums run past 16 bits, so the block's output is shifted as on chip."""
+    build = FdmtBuild.large()
+    rng = np.random.default_rng(29)
+    verdicts = []
+    for top in LARGE_TOPS:
+        plan = make_plan(build.channels, build.trials, build.levels, build.block, top)
+        placed = place_pulses(build.block, build.trials, 1, LARGE_PULSES_PER_BLOCK, rng)
+        spectra = pulse_spectra(top, build.channels, build.block + build.trials - 1, placed)
+        samples, _, saturations, _ = dedisperse_block(plan, spectra, build.trials, build.cache_beats,
+                                                      shift=LARGE_SHIFT)
+        assert not saturations.any()
+        sums = unscaled(samples, 0, LARGE_SHIFT)
+        verdicts += judge(plan, trial_terms(plan, build.trials), sums, spectra, placed, build.block)
+    misses = [verdict.describe(verdict_top) for verdict, verdict_top in
+              zip(verdicts, np.repeat(LARGE_TOPS, LARGE_PULSES_PER_BLOCK)) if not verdict.met]
+    with capsys.disabled():
+        print(f"\n{build.name} build, model: {summary(verdicts)}")
+        for miss in misses:
+            print("  miss:", miss)
+    assert len(verdicts) >= MIN_PULSES
     assert not misses
