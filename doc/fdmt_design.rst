@@ -223,8 +223,14 @@ stalled mid-set
 every register's reset value and access rule, the   ``fdmt_regs`` (five cases)
 plan window, a plan that does not fit
 reset under traffic and an access after it          ``fdmt_reset.test_reset_under_traffic``
-short large-build run, input-rate and memory-port   ``fdmt_large.test_large_short_run``
-figures
+short large-build run with one beam and four        ``fdmt_large.test_large_short_run``
+trials
+full-rate input with every trial, 8 beams in the    ``fdmt_measure_large.test_full_rate_input``,
+large build, rows in memory against the model,      ``fdmt_measure.test_full_rate_input``
+memory port, stage-2 pace and latency               (``make measure-fdmt``)
+one block set of 40 pulses with every trial (large  ``fdmt_measure_large.test_pulse_block_sets``,
+build), 48 pulses in 8 sets (small): stage-2 pace,  ``fdmt_measure.test_pulse_block_sets``
+latency, reads, sensitivity of the sent samples     (``make measure-fdmt``)
 two block sets in time, a lost spectrum sent again  ``fdmt_mutants`` (two cases, with a cycle watchdog)
 front end chained into the bank, sensitivity        ``fdmt_system.test_pulses_through_the_bank``
 =================================================== ==========================================================

@@ -140,3 +140,54 @@ fdmt_mutants_SVA      := dv/sva/fdmt_sva.f
 fdmt_mutants_SRCS     :=
 fdmt_mutants_VERILATOR := 0
 fdmt_mutants_SPLIT    := 1
+
+# Measured figures at full input rate on both builds. The large build's runs take hours on the simulator, so these
+# are registered only for make measure-fdmt and stay out of CI.
+FDMT_MEASURE_TIMEOUT ?= 21600
+FDMT_MEASURE_DIR ?= $(BUILD)/measure-fdmt
+FDMT_MEASURE_TESTS := fdmt_measure fdmt_measure_large
+
+ifeq ($(FDMT_MEASURE),1)
+TESTS += fdmt_measure
+fdmt_measure_TOP      := mfb_fdmt
+fdmt_measure_MODULE   := test_fdmt_measure
+fdmt_measure_DIR      := dv/fdmt/tb
+fdmt_measure_BUILD    := small
+fdmt_measure_FILELIST := rtl/mfb_fdmt_small.f
+fdmt_measure_SVA      := dv/sva/fdmt_sva.f
+fdmt_measure_SRCS     :=
+fdmt_measure_VERILATOR := 0
+fdmt_measure_SPLIT    := 1
+
+TESTS += fdmt_measure_large
+fdmt_measure_large_TOP      := mfb_fdmt
+fdmt_measure_large_MODULE   := test_fdmt_measure
+fdmt_measure_large_DIR      := dv/fdmt/tb
+fdmt_measure_large_BUILD    := large
+fdmt_measure_large_FILELIST := rtl/mfb_fdmt_large.f
+fdmt_measure_large_SVA      := dv/sva/fdmt_sva.f
+fdmt_measure_large_SRCS     :=
+fdmt_measure_large_VERILATOR := 0
+fdmt_measure_large_SPLIT    := 1
+endif
+
+.PHONY: measure-fdmt
+
+# Each case prints its figures on lines marked MEASURE, and the model's sensitivity checks print theirs too
+measure-fdmt:
+	-@$(MAKE) --no-print-directory -k $(addprefix test-,$(FDMT_MEASURE_TESTS)) FDMT_MEASURE=1 \
+	  BUILD=$(FDMT_MEASURE_DIR) RUN_VERILATOR=0 TEST_TIMEOUT=$(FDMT_MEASURE_TIMEOUT)
+	@mkdir -p $(FDMT_MEASURE_DIR)/model
+	-@$(PYTHON) -m pytest -q -p no:cacheprovider -s dv/fdmt/model/tests/test_sensitivity.py \
+	  > $(FDMT_MEASURE_DIR)/model/sensitivity.log 2>&1
+	@status=0; for test in $(FDMT_MEASURE_TESTS); do \
+	  logs="$$(ls $(FDMT_MEASURE_DIR)/tests/$$test.*/sim/sim.log 2> /dev/null)"; \
+	  if [ -n "$$logs" ] && grep -q '^MEASURE ' $$logs; then \
+	    sed -n 's/^.*\(MEASURE .*\)$$/\1/p' $$logs; \
+	  else echo "no measured figures of $$test under $(FDMT_MEASURE_DIR)/tests"; status=1; fi; \
+	done; \
+	if grep -q ' build, model: ' $(FDMT_MEASURE_DIR)/model/sensitivity.log; then \
+	  grep -E ' build, model: |  miss: ' $(FDMT_MEASURE_DIR)/model/sensitivity.log | sed 's/^/MEASURE fdmt model: /'; \
+	else echo "no sensitivity figure of the model in $(FDMT_MEASURE_DIR)/model/sensitivity.log"; status=1; fi; \
+	exit $$status
+	@$(RESULTS) report $(foreach test,$(FDMT_MEASURE_TESTS),$(FDMT_MEASURE_DIR)/summary/sim-$(test).*.tsv)
