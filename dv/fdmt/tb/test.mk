@@ -161,7 +161,7 @@ fdmt_measure_SPLIT    := 1
 
 TESTS += fdmt_measure_large
 fdmt_measure_large_TOP      := mfb_fdmt
-fdmt_measure_large_MODULE   := test_fdmt_measure
+fdmt_measure_large_MODULE   := test_fdmt_measure,test_fdmt_measure_large
 fdmt_measure_large_DIR      := dv/fdmt/tb
 fdmt_measure_large_BUILD    := large
 fdmt_measure_large_FILELIST := rtl/mfb_fdmt_large.f

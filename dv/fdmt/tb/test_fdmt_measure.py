@@ -174,18 +174,16 @@ def set_figures(bench, times, closing_of):
     return sets
 
 
-@cocotb.test()
-async def test_full_rate_input(dut):
-    """Every active beam's spectrum of each index back to back at one beat a clock, at the build's full rate: one
-    index set every 64 us sample interval with 8 beams and every trial in the large build, and the absorbed
-    interval of the specification in the small one. 100-cycle memory latency, the bank's ready never low."""
+async def input_run(dut, absorbed=False):
+    """Every active beam's spectrum of each index back to back at one beat a clock, with 100-cycle memory latency
+    and the bank's ready never low, at the specification's absorbed interval or at one index set every sample."""
     bench = FdmtBench(dut, seed=61, write_latency=MEMORY_LATENCY, read_latency=MEMORY_LATENCY,
                       max_cycles=4_000_000)
     build = await bench.start()
     top = WORST_TOP[build.name]
     await bench.configure(top=top)
     if build.large_build:
-        interval = SAMPLE_CLOCKS
+        interval = bench.interval() if absorbed else SAMPLE_CLOCKS
         count = INPUT_INDICES // TILE * TILE
     else:
         interval = bench.interval()
@@ -227,7 +225,8 @@ async def test_full_rate_input(dut):
     else:
         start = header_clock(bench, 0, TILE)
         indices = (count - TILE) // TILE * TILE
-        end = start + indices * interval
+        # the last tile's writes can run a little past the next set's header at the absorbed interval
+        end = max(start + indices * interval, bench.memory.writes[-1][0] + 1)
         span = f"{indices // TILE} whole tiles"
     writes, reads = beats_between(bench, start, end)
     share = (writes + reads) / (end - start)
@@ -242,7 +241,14 @@ async def test_full_rate_input(dut):
     if blocks:
         set_figures(bench, times, lambda item: (item["index"] + build.block + bench.trials - 2) | TILE - 1)
     bench.figure(f"{clocks} clocks simulated in {time.time() - started:.0f} s")
-    report(bench, "full-rate input")
+    report(bench, "input at the absorbed interval" if absorbed else "full-rate input")
+
+
+@cocotb.test()
+async def test_full_rate_input(dut):
+    """The build's full rate: one index set every 64 us sample interval with 8 beams and every trial in the large
+    build, and the absorbed interval of the specification in the small one."""
+    await input_run(dut)
 
 
 @cocotb.test()
