@@ -235,6 +235,17 @@ two block sets in time, a lost spectrum sent again  ``fdmt_mutants`` (two cases,
 front end chained into the bank, sensitivity        ``fdmt_system.test_pulses_through_the_bank``
 =================================================== ==========================================================
 
+``make measure-fdmt`` runs the measurement cases on both builds outside CI, with the model's sensitivity checks, and
+prints every figure on a line marked ``MEASURE``. The absorbed interval, the latency bound and a set's sending time of
+about A (T + 4) clocks are the specification's. The memory port's budget (under 15% of the port in steady state) and
+the sensitivity rule (a pulse injected at trial d0 peaks at d0 or a neighbour, with at least 90% of the S/N of a float
+dedispersion with exact delays) come from the FDMT dedispersion front end architecture (Budgets). The pulse cases put
+many pulses in one block so that they share its dedispersion. Their arrivals keep at least 0.7 of their spacing apart
+and their trials rise with arrival, because a pulse of a later trial sitting just before another runs almost parallel
+to its path for hundreds of channels and lifts its S/N. The large build's pulse case runs one beam for one block set,
+about 5.4 million clocks, since a block needs T + A - 1 = 2,047 spectra and stage 1 takes about 2,115 clocks each.
+Eight beams would take eight times as long, so its port share is the one beam's measured beats scaled to eight.
+
 Each unit has a testbench of its own (``dv/unit/fdmt_in``, ``fdmt_tree``, ``fdmt_turn``, ``fdmt_sum``, ``fdmt_out``
 and ``fdmt_regs``) with a reference written from the specification's rules, and a bound checker with concurrent
 assertions on its handshakes, FIFOs and invariants (``dv/sva/fdmt_sva.f``). The checker of stage 2 asserts the

@@ -207,6 +207,7 @@ described in `tools/README.rst`.
 | `make coverage` | line, branch and test-plan cover-point coverage from the Verilator runs |
 | `make coverage-choice` | every top-level case of both blocks on the coverage models, then the Verilator case list chosen from their data, outside CI (about an hour with `-j3`) |
 | `make measure` | the long measurement of every target of the bank, with the tau tables of both builds, outside CI |
+| `make measure-fdmt` | the FDMT front end's input, memory port, stage-2 pace, latency and sensitivity on both builds at full input rate, with the model's sensitivity checks, outside CI (the large build's pulse case alone takes about two hours) |
 | `make tau-study` | the reference model's study of the tau estimators and of a fit to the bank's outputs, both builds, outside CI (about 16 minutes) |
 | `make model` | Murphi models of the bank's context ordering and of the controller's read rules, outside CI (needs the `rumur` package) |
 | `make synth`, `make synth SYNTH_BUILD=large` | synthesis of the whole bank at the slow corner, outside CI |
@@ -266,7 +267,14 @@ printed by the make target beside it, on the tree as submitted, except where a r
 | latency from a block's last spectrum to its first output header, bank ready | the specification's bound, 5,788 clocks in that run | 697 to 5,172 clocks | `make test-fdmt_traffic` (`test_full_rate`) |
 | stage 1, large build, 8 beams at the widest band (F = 2,048) and at the most rows (F = 2,264) | each beam spectrum within its 3,072-clock share | 2,049 and 2,051 clocks a spectrum (the specification's bound `PLAN_ROWS[0] + 64` is 2,113 and 2,115) | `make test-unit_fdmt_tree_large` |
 | large build, short run at F = 2,264 with 4 trials, spectra one every 1,088 clocks | nothing dropped, output equal to the model | 1,036 spectra, `tready` low on none, no overflow, 4 blocks equal to the model | `make test-fdmt_large` |
-| input and memory port of the large build at full size, 8 beams, 1,024 trials, F = 2,264 | sets absorbed within 24,576 clocks, port under 15% | computed from the plan, not measured: sets absorbed every 16,920 clocks, 1,091 write and 1,121 read beats an index (9.0% of the port) | `make test-fdmt_large` |
+| input at full rate, large build: 8 beams of 1,024 channels with every trial at the band of the most rows (F = 2,264), one index set every 24,576 clocks (64 us), 24 indices, 100-cycle memory latency | `tready` never low, nothing dropped, rows in memory equal to the model | 24,768 beats, `tready` low on none, 192 of 192 spectra admitted, no overflow, 123,880 level-4 row samples in memory equal to the model (955 s) | `make measure-fdmt` (`fdmt_measure_large.test_full_rate_input`) |
+| memory port share of that run in steady state, writes only (no block completes in 24 indices) | under 15% | 4.44% (17,456 write beats over two whole tiles of 393,216 clocks, 1,091.0 an index as the plan gives) | `make measure-fdmt` (`fdmt_measure_large.test_full_rate_input`) |
+| input at full rate, small build: the specification's absorbed interval at the band of the most rows (F = 419), 288 clocks a set, 1,040 indices, 100-cycle memory latency | `tready` never low, nothing dropped, output and rows equal to the model | 18,720 beats, `tready` low on none, 2,080 of 2,080 spectra admitted, no overflow, 128 blocks and 49,152 level-3 row samples equal to the model (185 s) | `make measure-fdmt` (`fdmt_measure.test_full_rate_input`) |
+| memory port share of that run over three block periods | under 15% in the large build | 4.25% (4,608 write and 4,788 read beats in 221,184 clocks) | `make measure-fdmt` (`fdmt_measure.test_full_rate_input`) |
+| stage 2 clocks per output trial, small build, 8 block sets of 16 trials | T + 4 = 260 (a set takes about A (T + 4) clocks) | 256.0, every step from header to header 256 clocks | `make measure-fdmt` (both `fdmt_measure` cases) |
+| latency from the closing spectrum's last beat to the first header and the first output sample, small build, bank ready | the specification's bound, 5,792 clocks at F = 419, plus the sending time of any set ahead | header 701 to 5,176 clocks, first sample 704 to 5,179, least margin 4,711 clocks (beam 1's set behind beam 0's) | `make measure-fdmt` (both `fdmt_measure` cases) |
+| sensitivity of the RTL's output, small build, 48 pulses at F = 419 (6 in each of 8 block sets) | every pulse within one trial and at least 90% of the float dedispersion's S/N | 48 of 48, the worst at 90.5% (median 99.8%), output equal to the model | `make measure-fdmt` (`fdmt_measure.test_pulse_block_sets`) |
+| sensitivity in the model, large build, 200 pulses (40 in one block at each of five bands from F = 2,048 to 102,400) | every pulse within one trial and at least 90% of the float dedispersion's S/N | 192 of 200, the worst at 88.7% (median 96.9%), missed | `make test-fdmt_model`, `make measure-fdmt` |
 | dispersed pulses at four trials, widest (F = 128) and narrowest (F = 6,400) band, small build | peak at the injected trial or a neighbour | 16 of 16 (4 of 8 at the widest band peak one trial off) | `make test-fdmt_traffic` |
 | sensitivity in the model, small build, 288 pulses across trials, widths and bands | every pulse within one trial and at least 90% of the float dedispersion's S/N | 283 of 288, the worst at 88.6% (median 98.8%), missed | `make test-fdmt_model` |
 | the bank's ring overtaken while the bank holds its input | overtaken block sets dropped and counted, none corrupted | 6 block sets, 5 whole and equal to the model, 1 cut and counted | `make test-fdmt_memory` (`test_ring_overtaken`) |
