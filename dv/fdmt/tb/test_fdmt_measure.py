@@ -169,8 +169,17 @@ def set_figures(bench, times, closing_of):
                      f"clocks, first output sample {min(samples)} to {max(samples)} clocks; the specification's bound "
                      f"{bound} (L = {MEMORY_LATENCY}) plus the sending time of sets ahead, least margin {margin} "
                      f"(set {item['index'] // build.block} of beam {item['beam']}, {header} clocks, {ahead} for sets "
-                     f"ahead); {max(samples) / (build.block * SAMPLE_CLOCKS):.4f} block periods of 64 us samples "
-                     f"against the plan's 2")
+                     f"ahead)")
+
+        # The plan counts from the block's last band-top spectrum, and the spectra up to the closing one arrive
+        # one every sample interval on the sky, whatever this run's interval
+        waits = [(entry["item"]["index"] // build.block, entry["clocks"][0][1] - entry["accepted"]) for entry in sets]
+        periods = max((closing_of(entry["item"]) - (k + 1) * build.block + 1) * SAMPLE_CLOCKS + wait
+                      for entry, (k, wait) in zip(sets, waits)) / (build.block * SAMPLE_CLOCKS)
+        bench.figure(f"first output sample at most {periods:.3f} block periods after the block's last band-top "
+                     f"spectrum with one index every {SAMPLE_CLOCKS} clocks, against the plan's 2")
+        if periods > 2:
+            bench.miss(f"first output sample {periods:.3f} block periods after the block's last band-top spectrum")
     return sets
 
 
