@@ -460,9 +460,10 @@ FDMT front end:
 - Synthesis of the small front end (`make synth SYNTH_TOP=mfb_fdmt`) meets the clock only in its layout estimate (9 ps
   to spare) and misses it at the timer by 155 ps in the second stage's scheduler (a beam's next block into its ready
   flag). The large build was not synthesized, and no unit of the front end was laid out or run at gate level.
-- Some pulses of the small build do not meet the sensitivity figure in the model (`fdmt_model.test_sensitivity_small`,
-  283 of 288 peak within one trial at 90% or more of the float dedispersion's S/N, the worst at 88.6%). Parts of some
-  trials' paths sit a sample off the exact f^-2 curve.
+- Some pulses of either build do not meet the sensitivity figure in the model (`fdmt_model.test_sensitivity_small`,
+  283 of 288 peak within one trial at 90% or more of the float dedispersion's S/N, the worst at 88.6%, and
+  `fdmt_model.test_sensitivity_large`, 192 of 200, the worst at 88.7%). Parts of some trials' paths sit a sample off
+  the exact f^-2 curve. The small build's RTL pulse case met the figure for all 48 of its pulses.
 - In the system test the bank reports one of the four single pulses (trial 14 at F = 453) at trial 12, two trials
   from the injected one (`fdmt_system`). The bank's own model does the same when fed with the front end's model
   output, and the front end's own S/N peaks at trial 14, so this is the bank's trial choice. The system test uses one
@@ -485,8 +486,16 @@ FDMT front end:
 - On-chip RAM comes to 9.4 Mbit in the large build against the plan's estimate of about 8, most of it the delay
   rings (5.5 Mbit), and the second stage's caches take 512 macros there (64 sub-bands, two buffers each).
 - The AXI4-Lite front of `mfb_fdmt_regs` repeats that of the controller's register file, line for line in places.
-- The large build runs one short top-level case (`fdmt_large`, about 12 minutes) and its unit tests. Its input-rate
-  and memory-port figures at full size are computed from the plan, not measured.
+- In CI the large build runs one short top-level case (`fdmt_large`) and its unit tests. The short case takes about
+  12 minutes on a quiet machine, and it ran past its 20-minute limit after 10.8 CPU minutes on a machine with a load
+  of about 35. The full-size figures come from `make measure-fdmt`, which runs 8 beams with every trial for 24 indices
+  and one beam's block set with every trial. No run has eight beams' block sets at full size. That takes about
+  43 million clocks (2,048 indices at the absorbed interval, then eight sets of 1,024 trials), 13 to 17 hours at
+  the 700 to 950 clocks a second that the large build ran at here, so the memory port's steady-state share is one
+  beam's measured beats scaled to eight beams.
+- The pulse cases share a block's dedispersion among many pulses, which the model's small-build check does not. The
+  pulses are spaced so that none reaches another's S/N window, but a pulse can still cross another's path in a few
+  channels at trials far from its own.
 
 Voltage ring-buffer controller:
 
