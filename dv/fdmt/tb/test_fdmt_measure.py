@@ -231,13 +231,18 @@ async def input_run(dut, absorbed=False):
         start, end = last_beat_clock(bench, 0, blocks[0]), last_beat_clock(bench, 0, blocks[-1])
         span = f"{len(blocks) - 1} block periods"
         indices = blocks[-1] - blocks[0]
+        writes, reads = beats_between(bench, start, end)
     else:
-        start = header_clock(bench, 0, TILE)
+        # Stage 1 lags the input by up to a set at the absorbed interval, so a tile's writes are told by their
+        # address and the clocks are those of the indices that the tiles hold
         indices = (count - TILE) // TILE * TILE
-        # the last tile's writes can run a little past the next set's header at the absorbed interval
-        end = max(start + indices * interval, bench.memory.writes[-1][0] + 1)
+        start = header_clock(bench, 0, TILE)
+        end = start + indices * interval
         span = f"{indices // TILE} whole tiles"
-    writes, reads = beats_between(bench, start, end)
+        ring_bytes = 2 * build.ring
+        writes = sum(1 for _, address, _, _ in bench.memory.writes
+                     if TILE <= (address - BASE) % ring_bytes // 16 * TILE < TILE + indices)
+        reads = 0
     share = (writes + reads) / (end - start)
     planned = bench.beams * bench.plan.totals[build.levels] / TILE
     bench.figure(f"memory port in steady state ({span}, {end - start} clocks): {writes} write and {reads} read "
