@@ -269,6 +269,7 @@ printed by the make target beside it, on the tree as submitted, except where a r
 | large build, short run at F = 2,264 with 4 trials, spectra one every 1,088 clocks | nothing dropped, output equal to the model | 1,036 spectra, `tready` low on none, no overflow, 4 blocks equal to the model | `make test-fdmt_large` |
 | input at full rate, large build: 8 beams of 1,024 channels with every trial at the band of the most rows (F = 2,264), one index set every 24,576 clocks (64 us), 24 indices, 100-cycle memory latency | `tready` never low, nothing dropped, rows in memory equal to the model | 24,768 beats, `tready` low on none, 192 of 192 spectra admitted, no overflow, 123,880 level-4 row samples in memory equal to the model (955 s) | `make measure-fdmt` (`fdmt_measure_large.test_full_rate_input`) |
 | memory port share of that run in steady state, writes only (no block completes in 24 indices) | under 15% | 4.44% (17,456 write beats over two whole tiles of 393,216 clocks, 1,091.0 an index as the plan gives) | `make measure-fdmt` (`fdmt_measure_large.test_full_rate_input`) |
+| input at the specification's absorbed interval, large build: the same 8 beams and plan, one index set every 8 * (`PLAN_ROWS[0]` + 64) = 16,920 clocks, 24 indices | `tready` never low, nothing dropped, rows in memory equal to the model | 24,768 beats, `tready` low on none, 192 of 192 spectra admitted, no overflow, 123,880 row samples equal to the model, 1,091.0 write beats an index (6.45% of the port at this rate); 666 s | `make measure-fdmt` (`fdmt_measure_large.test_absorbed_interval_input`) |
 | input at full rate, small build: the specification's absorbed interval at the band of the most rows (F = 419), 288 clocks a set, 1,040 indices, 100-cycle memory latency | `tready` never low, nothing dropped, output and rows equal to the model | 18,720 beats, `tready` low on none, 2,080 of 2,080 spectra admitted, no overflow, 128 blocks and 49,152 level-3 row samples equal to the model (185 s) | `make measure-fdmt` (`fdmt_measure.test_full_rate_input`) |
 | memory port share of that run over three block periods | under 15% in the large build | 4.25% (4,608 write and 4,788 read beats in 221,184 clocks) | `make measure-fdmt` (`fdmt_measure.test_full_rate_input`) |
 | stage 2 clocks per output trial, small build, 8 block sets of 16 trials | T + 4 = 260 (a set takes about A (T + 4) clocks) | 256.0, every step from header to header 256 clocks | `make measure-fdmt` (both `fdmt_measure` cases) |
