@@ -207,7 +207,7 @@ described in `tools/README.rst`.
 | `make coverage` | line, branch and test-plan cover-point coverage from the Verilator runs |
 | `make coverage-choice` | every top-level case of both blocks on the coverage models, then the Verilator case list chosen from their data, outside CI (about an hour with `-j3`) |
 | `make measure` | the long measurement of every target of the bank, with the tau tables of both builds, outside CI |
-| `make measure-fdmt` | the FDMT front end's input, memory port, stage-2 pace, latency and sensitivity on both builds at full input rate, with the model's sensitivity checks, outside CI (the large build's pulse case alone takes about two hours) |
+| `make measure-fdmt` | the FDMT front end's input, memory port, stage-2 pace, latency and sensitivity on both builds at full input rate, with the model's sensitivity checks, outside CI (about two and a half hours, most of it the large build's block set) |
 | `make tau-study` | the reference model's study of the tau estimators and of a fit to the bank's outputs, both builds, outside CI (about 16 minutes) |
 | `make model` | Murphi models of the bank's context ordering and of the controller's read rules, outside CI (needs the `rumur` package) |
 | `make synth`, `make synth SYNTH_BUILD=large` | synthesis of the whole bank at the slow corner, outside CI |
@@ -276,6 +276,11 @@ printed by the make target beside it, on the tree as submitted, except where a r
 | latency from the closing spectrum's last beat to the first header and the first output sample, small build, bank ready | the specification's bound, 5,792 clocks at F = 419, plus the sending time of any set ahead | header 701 to 5,176 clocks, first sample 704 to 5,179, least margin 4,711 clocks (beam 1's set behind beam 0's) | `make measure-fdmt` (both `fdmt_measure` cases) |
 | first output sample after a block's last band-top spectrum, small build, the spectra after it counted at one index every 24,576 clocks (64 us) and the measured clocks added | within 2 block periods | 0.063 block periods at most | `make measure-fdmt` (both `fdmt_measure` cases) |
 | sensitivity of the RTL's output, small build, 48 pulses at F = 419 (6 in each of 8 block sets) | every pulse within one trial and at least 90% of the float dedispersion's S/N | 48 of 48, the worst at 90.5% (median 99.8%), output equal to the model (167 s) | `make measure-fdmt` (`fdmt_measure.test_pulse_block_sets`) |
+| one block set of the large build: one beam of 1,024 channels with every trial, F = 2,264, one spectrum every 2,115 clocks (the absorbed interval of one beam), 2,048 indices with 40 pulses on a flat baseline, 100-cycle memory latency | `tready` never low, nothing dropped, every block equal to the model | 1,024 blocks equal to the model, `tready` low on none, no overflow (5,399,871 clocks in 6,071 s) | `make measure-fdmt` (`fdmt_measure_large.test_pulse_block_sets`) |
+| stage 2 clocks per output trial, large build, 1,024 trials | T + 4 = 1,028 | 1,024.0, every step from header to header 1,024 clocks | `make measure-fdmt` (`fdmt_measure_large.test_pulse_block_sets`) |
+| latency from the closing spectrum's last beat to the first header and the first output sample, large build, bank ready | the specification's bound, 47,952 clocks at F = 2,264 | header 16,761 clocks, first sample 16,764; with the 1,024 spectra from the block's last band-top spectrum to the closing one at 64 us, 1.001 block periods against the plan's 2 (worked from the printed clocks, since this run printed the figure without those spectra) | `make measure-fdmt` (`fdmt_measure_large.test_pulse_block_sets`) |
+| memory port share in steady state, large build, 8 beams at one index every 24,576 clocks | under 15% | 9.32%, from one beam's measured 153,632 read beats a block set (the plan's windows hold 143,474) and 136.4 write beats a spectrum, scaled to eight beams | `make measure-fdmt` (`fdmt_measure_large.test_pulse_block_sets`) |
+| sensitivity of the RTL's output, large build, 40 pulses in the block set | every pulse within one trial and at least 90% of the float dedispersion's S/N | 38 of 40, the worst at 88.5% (median 95.6%), missed | `make measure-fdmt` (`fdmt_measure_large.test_pulse_block_sets`) |
 | sensitivity in the model, large build, 200 pulses (40 in one block at each of five bands from F = 2,048 to 102,400) | every pulse within one trial and at least 90% of the float dedispersion's S/N | 192 of 200, the worst at 88.7% (median 96.9%), missed | `make test-fdmt_model`, `make measure-fdmt` |
 | dispersed pulses at four trials, widest (F = 128) and narrowest (F = 6,400) band, small build | peak at the injected trial or a neighbour | 16 of 16 (4 of 8 at the widest band peak one trial off) | `make test-fdmt_traffic` |
 | sensitivity in the model, small build, 288 pulses across trials, widths and bands | every pulse within one trial and at least 90% of the float dedispersion's S/N | 283 of 288, the worst at 88.6% (median 98.8%), missed | `make test-fdmt_model` |
@@ -465,7 +470,8 @@ FDMT front end:
 - Some pulses of either build do not meet the sensitivity figure in the model (`fdmt_model.test_sensitivity_small`,
   283 of 288 peak within one trial at 90% or more of the float dedispersion's S/N, the worst at 88.6%, and
   `fdmt_model.test_sensitivity_large`, 192 of 200, the worst at 88.7%). Parts of some trials' paths sit a sample off
-  the exact f^-2 curve. The small build's RTL pulse case met the figure for all 48 of its pulses.
+  the exact f^-2 curve. The RTL's pulse cases give the model's output, and 48 of 48 pulses meet the figure in the
+  small build and 38 of 40 in the large one (`fdmt_measure_large.test_pulse_block_sets`, the worst at 88.5%).
 - In the system test the bank reports one of the four single pulses (trial 14 at F = 453) at trial 12, two trials
   from the injected one (`fdmt_system`). The bank's own model does the same when fed with the front end's model
   output, and the front end's own S/N peaks at trial 14, so this is the bank's trial choice. The system test uses one
@@ -495,6 +501,10 @@ FDMT front end:
   43 million clocks (2,048 indices at the absorbed interval, then eight sets of 1,024 trials), 13 to 17 hours at
   the 700 to 950 clocks a second that the large build ran at here, so the memory port's steady-state share is one
   beam's measured beats scaled to eight beams.
+- Stage 2 read 153,632 beats for the large build's block set, 7.1% above the plan's window sum of 143,474, and 798
+  against 792 for a small set. The specification lets a fetch cover more than its window, up to the beat of the
+  block's furthest sample, but the memory model does not check that upper limit, so no test shows the extra reads
+  stay within it. The port share with them is 9.32%.
 - The pulse cases share a block's dedispersion among many pulses, which the model's small-build check does not. The
   pulses are spaced so that none reaches another's S/N window, but a pulse can still cross another's path in a few
   channels at trials far from its own.
