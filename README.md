@@ -207,6 +207,7 @@ described in `tools/README.rst`.
 | `make coverage` | line, branch and test-plan cover-point coverage from the Verilator runs |
 | `make coverage-choice` | every top-level case of both blocks on the coverage models, then the Verilator case list chosen from their data, outside CI (about an hour with `-j3`) |
 | `make measure` | the long measurement of every target of the bank, with the tau tables of both builds, outside CI |
+| `make measure-fdmt` | the FDMT front end's input, memory port, stage-2 pace, latency and sensitivity on both builds at full input rate, with the model's sensitivity checks, outside CI (about two and a half hours, most of it the large build's block set) |
 | `make tau-study` | the reference model's study of the tau estimators and of a fit to the bank's outputs, both builds, outside CI (about 16 minutes) |
 | `make model` | Murphi models of the bank's context ordering and of the controller's read rules, outside CI (needs the `rumur` package) |
 | `make synth`, `make synth SYNTH_BUILD=large` | synthesis of the whole bank at the slow corner, outside CI |
@@ -267,7 +268,21 @@ printed by the make target beside it, on the tree as submitted, except where a r
 | latency from a block's last spectrum to its first output header, bank ready | the specification's bound, 5,788 clocks in that run | 697 to 5,172 clocks | `make test-fdmt_traffic` (`test_full_rate`) |
 | stage 1, large build, 8 beams at the widest band (F = 2,048) and at the most rows (F = 2,264) | each beam spectrum within its 3,072-clock share | 2,049 and 2,051 clocks a spectrum (the specification's bound `PLAN_ROWS[0] + 64` is 2,113 and 2,115) | `make test-unit_fdmt_tree_large` |
 | large build, short run at F = 2,264 with 4 trials, spectra one every 1,088 clocks | nothing dropped, output equal to the model | 1,036 spectra, `tready` low on none, no overflow, 4 blocks equal to the model | `make test-fdmt_large` |
-| input and memory port of the large build at full size, 8 beams, 1,024 trials, F = 2,264 | sets absorbed within 24,576 clocks, port under 15% | computed from the plan, not measured: sets absorbed every 16,920 clocks, 1,091 write and 1,121 read beats an index (9.0% of the port) | `make test-fdmt_large` |
+| input at full rate, large build: 8 beams of 1,024 channels with every trial at the band of the most rows (F = 2,264), one index set every 24,576 clocks (64 us), 24 indices, 100-cycle memory latency | `tready` never low, nothing dropped, rows in memory equal to the model | 24,768 beats, `tready` low on none, 192 of 192 spectra admitted, no overflow, 123,880 level-4 row samples in memory equal to the model (955 s) | `make measure-fdmt` (`fdmt_measure_large.test_full_rate_input`) |
+| memory port share of that run in steady state, writes only (no block completes in 24 indices) | under 15% | 4.44% (17,456 write beats over two whole tiles of 393,216 clocks, 1,091.0 an index as the plan gives) | `make measure-fdmt` (`fdmt_measure_large.test_full_rate_input`) |
+| input at the specification's absorbed interval, large build: the same 8 beams and plan, one index set every 8 * (`PLAN_ROWS[0]` + 64) = 16,920 clocks, 24 indices | `tready` never low, nothing dropped, rows in memory equal to the model | 24,768 beats, `tready` low on none, 192 of 192 spectra admitted, no overflow, 123,880 row samples equal to the model, 1,091.0 write beats an index (6.45% of the port at this rate); 666 s | `make measure-fdmt` (`fdmt_measure_large.test_absorbed_interval_input`) |
+| input at full rate, small build: the specification's absorbed interval at the band of the most rows (F = 419), 288 clocks a set, 1,040 indices, 100-cycle memory latency | `tready` never low, nothing dropped, output and rows equal to the model | 18,720 beats, `tready` low on none, 2,080 of 2,080 spectra admitted, no overflow, 128 blocks and 49,152 level-3 row samples equal to the model (172 s) | `make measure-fdmt` (`fdmt_measure.test_full_rate_input`) |
+| memory port share of that run over three block periods | under 15% in the large build | 4.25% (4,608 write and 4,788 read beats in 221,184 clocks) | `make measure-fdmt` (`fdmt_measure.test_full_rate_input`) |
+| stage 2 clocks per output trial, small build, 8 block sets of 16 trials | T + 4 = 260 (a set takes about A (T + 4) clocks) | 256.0, every step from header to header 256 clocks | `make measure-fdmt` (both `fdmt_measure` cases) |
+| latency from the closing spectrum's last beat to the first header and the first output sample, small build, bank ready | the specification's bound, 5,792 clocks at F = 419, plus the sending time of any set ahead | header 701 to 5,176 clocks, first sample 704 to 5,179, least margin 4,711 clocks (beam 1's set behind beam 0's) | `make measure-fdmt` (both `fdmt_measure` cases) |
+| first output sample after a block's last band-top spectrum, small build, the spectra after it counted at one index every 24,576 clocks (64 us) and the measured clocks added | within 2 block periods | 0.063 block periods at most | `make measure-fdmt` (both `fdmt_measure` cases) |
+| sensitivity of the RTL's output, small build, 48 pulses at F = 419 (6 in each of 8 block sets) | every pulse within one trial and at least 90% of the float dedispersion's S/N | 48 of 48, the worst at 90.5% (median 99.8%), output equal to the model (167 s) | `make measure-fdmt` (`fdmt_measure.test_pulse_block_sets`) |
+| one block set of the large build: one beam of 1,024 channels with every trial, F = 2,264, one spectrum every 2,115 clocks (the absorbed interval of one beam), 2,048 indices with 40 pulses on a flat baseline, 100-cycle memory latency | `tready` never low, nothing dropped, every block equal to the model | 1,024 blocks equal to the model, `tready` low on none, no overflow (5,399,871 clocks in 6,071 s) | `make measure-fdmt` (`fdmt_measure_large.test_pulse_block_sets`) |
+| stage 2 clocks per output trial, large build, 1,024 trials | T + 4 = 1,028 | 1,024.0, every step from header to header 1,024 clocks | `make measure-fdmt` (`fdmt_measure_large.test_pulse_block_sets`) |
+| latency from the closing spectrum's last beat to the first header and the first output sample, large build, bank ready | the specification's bound, 47,952 clocks at F = 2,264 | header 16,761 clocks, first sample 16,764; with the 1,024 spectra from the block's last band-top spectrum to the closing one at 64 us, 1.001 block periods against the plan's 2 (worked from the printed clocks, since this run printed the figure without those spectra) | `make measure-fdmt` (`fdmt_measure_large.test_pulse_block_sets`) |
+| memory port share in steady state, large build, 8 beams at one index every 24,576 clocks | under 15% | 9.32%, from one beam's measured 153,632 read beats a block set (the plan's windows hold 143,474) and 136.4 write beats a spectrum, scaled to eight beams | `make measure-fdmt` (`fdmt_measure_large.test_pulse_block_sets`) |
+| sensitivity of the RTL's output, large build, 40 pulses in the block set | every pulse within one trial and at least 90% of the float dedispersion's S/N | 38 of 40, the worst at 88.5% (median 95.6%), missed | `make measure-fdmt` (`fdmt_measure_large.test_pulse_block_sets`) |
+| sensitivity in the model, large build, 200 pulses (40 in one block at each of five bands from F = 2,048 to 102,400) | every pulse within one trial and at least 90% of the float dedispersion's S/N | 192 of 200, the worst at 88.7% (median 96.9%), missed | `make test-fdmt_model`, `make measure-fdmt` |
 | dispersed pulses at four trials, widest (F = 128) and narrowest (F = 6,400) band, small build | peak at the injected trial or a neighbour | 16 of 16 (4 of 8 at the widest band peak one trial off) | `make test-fdmt_traffic` |
 | sensitivity in the model, small build, 288 pulses across trials, widths and bands | every pulse within one trial and at least 90% of the float dedispersion's S/N | 283 of 288, the worst at 88.6% (median 98.8%), missed | `make test-fdmt_model` |
 | the bank's ring overtaken while the bank holds its input | overtaken block sets dropped and counted, none corrupted | 6 block sets, 5 whole and equal to the model, 1 cut and counted | `make test-fdmt_memory` (`test_ring_overtaken`) |
@@ -473,9 +488,11 @@ FDMT front end:
 - Synthesis of the small front end (`make synth SYNTH_TOP=mfb_fdmt`) meets the clock only in its layout estimate (9 ps
   to spare) and misses it at the timer by 155 ps in the second stage's scheduler (a beam's next block into its ready
   flag). The large build was not synthesized, and no unit of the front end was laid out or run at gate level.
-- Some pulses of the small build do not meet the sensitivity figure in the model (`fdmt_model.test_sensitivity_small`,
-  283 of 288 peak within one trial at 90% or more of the float dedispersion's S/N, the worst at 88.6%). Parts of some
-  trials' paths sit a sample off the exact f^-2 curve.
+- Some pulses of either build do not meet the sensitivity figure in the model (`fdmt_model.test_sensitivity_small`,
+  283 of 288 peak within one trial at 90% or more of the float dedispersion's S/N, the worst at 88.6%, and
+  `fdmt_model.test_sensitivity_large`, 192 of 200, the worst at 88.7%). Parts of some trials' paths sit a sample off
+  the exact f^-2 curve. The RTL's pulse cases give the model's output, and 48 of 48 pulses meet the figure in the
+  small build and 38 of 40 in the large one (`fdmt_measure_large.test_pulse_block_sets`, the worst at 88.5%).
 - In the system test the bank reports one of the four single pulses (trial 14 at F = 453) at trial 12, two trials
   from the injected one (`fdmt_system`). The bank's own model does the same when fed with the front end's model
   output, and the front end's own S/N peaks at trial 14, so this is the bank's trial choice. The system test uses one
@@ -500,8 +517,20 @@ FDMT front end:
 - On-chip RAM comes to 9.4 Mbit in the large build against the plan's estimate of about 8, most of it the delay
   rings (5.5 Mbit), and the second stage's caches take 512 macros there (64 sub-bands, two buffers each).
 - The AXI4-Lite front of `mfb_fdmt_regs` repeats that of the controller's register file, line for line in places.
-- The large build runs one short top-level case (`fdmt_large`, about 12 minutes) and its unit tests. Its input-rate
-  and memory-port figures at full size are computed from the plan, not measured.
+- In CI the large build runs one short top-level case (`fdmt_large`) and its unit tests. The short case takes about
+  12 minutes on a quiet machine, and it ran past its 20-minute limit after 10.8 CPU minutes on a machine with a load
+  of about 35. The full-size figures come from `make measure-fdmt`, which runs 8 beams with every trial for 24 indices
+  and one beam's block set with every trial. No run has eight beams' block sets at full size. That takes about
+  43 million clocks (2,048 indices at the absorbed interval, then eight sets of 1,024 trials), 13 to 17 hours at
+  the 700 to 950 clocks a second that the large build ran at here, so the memory port's steady-state share is one
+  beam's measured beats scaled to eight beams.
+- Stage 2 read 153,632 beats for the large build's block set, 7.1% above the plan's window sum of 143,474, and 798
+  against 792 for a small set. The specification lets a fetch cover more than its window, up to the beat of the
+  block's furthest sample, but the memory model does not check that upper limit, so no test shows the extra reads
+  stay within it. The port share with them is 9.32%.
+- The pulse cases share a block's dedispersion among many pulses, which the model's small-build check does not. The
+  pulses are spaced so that none reaches another's S/N window, but a pulse can still cross another's path in a few
+  channels at trials far from its own.
 
 Voltage ring-buffer controller:
 
