@@ -3,6 +3,8 @@
 import random
 from collections import deque
 
+from mfb_handles import reader
+
 BEAT_BYTES = 16
 RESP_OKAY = 0
 RESP_SLVERR = 2
@@ -48,6 +50,10 @@ class ContextMemory:
         self._reset_state()
         for name in ("arready", "awready", "wready", "rvalid", "bvalid"):
             self.signal(name).value = 0
+        self._readers = {name: reader(self.signal(name))
+                     for name in ("arvalid", "arready", "araddr", "arlen", "arsize", "arburst", "arid",
+                                  "awvalid", "awready", "awaddr", "awlen", "awsize", "awburst", "awid",
+                                  "wvalid", "wready", "wstrb", "wdata", "wlast", "rready", "bready")}
         ticker.add(self.step)
 
     def signal(self, name):
@@ -136,32 +142,30 @@ class ContextMemory:
             self._driven[name] = 0
 
     def _sample_ar(self):
-        sig = self.signal
-        if int(sig("arvalid").value) and int(sig("arready").value):
-            address = int(sig("araddr").value)
-            length = int(sig("arlen").value)
-            self._check_burst("read", address, length, int(sig("arsize").value),
-                              int(sig("arburst").value), int(sig("arid").value))
+        read = self._readers
+        if read["arvalid"]() and read["arready"]():
+            address = read["araddr"]()
+            length = read["arlen"]()
+            self._check_burst("read", address, length, read["arsize"](), read["arburst"](), read["arid"]())
             self.ar_queue.append((self.cycle + self.read_latency, address, length))
             self.read_bursts.append((self.cycle, address, length))
             self.outstanding_reads += 1
 
     def _sample_aw(self):
-        sig = self.signal
-        if int(sig("awvalid").value) and int(sig("awready").value):
-            address = int(sig("awaddr").value)
-            length = int(sig("awlen").value)
-            self._check_burst("write", address, length, int(sig("awsize").value),
-                              int(sig("awburst").value), int(sig("awid").value))
+        read = self._readers
+        if read["awvalid"]() and read["awready"]():
+            address = read["awaddr"]()
+            length = read["awlen"]()
+            self._check_burst("write", address, length, read["awsize"](), read["awburst"](), read["awid"]())
             self.aw_queue.append((address, length))
             self.write_bursts.append((self.cycle, address, length))
             self.outstanding_writes += 1
 
     def _sample_w(self):
-        sig = self.signal
-        if int(sig("wvalid").value) and int(sig("wready").value):
-            self._check(int(sig("wstrb").value) == 0xFFFF, "write strobes not all set")
-            self.w_queue.append((int(sig("wdata").value), int(sig("wlast").value)))
+        read = self._readers
+        if read["wvalid"]() and read["wready"]():
+            self._check(read["wstrb"]() == 0xFFFF, "write strobes not all set")
+            self.w_queue.append((read["wdata"](), read["wlast"]()))
 
         # Write data lands as soon as its address is known, before the response
         while self.w_queue and (self.w_current is not None or self.aw_queue):
@@ -196,8 +200,7 @@ class ContextMemory:
                 self.errors.append(f"cycle {self.cycle}: write burst at {address:#x}: {fault}")
 
     def _sample_r(self):
-        sig = self.signal
-        if self.r_valid_out and int(sig("rready").value):
+        if self.r_valid_out and self._readers["rready"]():
             self.r_valid_out = False
             address, length, beat = self.r_current
             beat += 1
@@ -231,8 +234,7 @@ class ContextMemory:
         self.r_valid_out = True
 
     def _sample_b(self):
-        sig = self.signal
-        if self.b_valid_out and int(sig("bready").value):
+        if self.b_valid_out and self._readers["bready"]():
             self.b_valid_out = False
             _, address, _ = self.b_queue.popleft()
             self.outstanding_writes -= 1

@@ -11,6 +11,7 @@ from cocotbext.axi import (AxiLiteBus, AxiLiteMaster, AxiRamWrite, AxiStreamBus,
                            AxiStreamSource, AxiWriteBus)
 
 from mfb_ctx_mem import ContextMemory
+from mfb_handles import reader
 
 # The bus models still pass data through cocotb's deprecated event field
 warnings.filterwarnings("ignore", category=DeprecationWarning, module="cocotbext")
@@ -53,6 +54,7 @@ class Ticker:
         self.reset_n = reset_n
         self.cycle = 0
         self.steps = []
+        self._reset_n = reader(reset_n)
         cocotb.start_soon(self._run())
 
     def add(self, step):
@@ -63,7 +65,7 @@ class Ticker:
         while True:
             await edge
             self.cycle += 1
-            in_reset = not int(self.reset_n.value)
+            in_reset = not self._reset_n()
             for step in self.steps:
                 step(self.cycle, in_reset)
 
@@ -100,6 +102,9 @@ class TriggerSink:
         self.cycle = 0
         self._pending = None
         self._ready = 0
+        self._tvalid = reader(dut.m_axis_trig_tvalid)
+        self._tdata = reader(dut.m_axis_trig_tdata)
+        self._tlast = reader(dut.m_axis_trig_tlast)
         dut.m_axis_trig_tready.value = 0
         ticker.add(self.step)
 
@@ -112,9 +117,9 @@ class TriggerSink:
                 dut.m_axis_trig_tready.value = 0
                 self._ready = 0
             return
-        if self._ready and int(dut.m_axis_trig_tvalid.value):
-            data = int(dut.m_axis_trig_tdata.value)
-            last = int(dut.m_axis_trig_tlast.value)
+        if self._ready and self._tvalid():
+            data = self._tdata()
+            last = self._tlast()
             self.beats.append((cycle, data, last))
             if self._pending is None:
                 if last:
@@ -135,13 +140,13 @@ class StreamMonitor:
     """Counts the input beats the block accepts and stamps each with its cycle."""
 
     def __init__(self, dut, ticker):
-        self.valid = dut.s_axis_tvalid
-        self.ready = dut.s_axis_tready
+        self.valid = reader(dut.s_axis_tvalid)
+        self.ready = reader(dut.s_axis_tready)
         self.accepted = []
         ticker.add(self.step)
 
     def step(self, cycle, in_reset):
-        if not in_reset and int(self.valid.value) and int(self.ready.value):
+        if not in_reset and self.valid() and self.ready():
             self.accepted.append(cycle)
 
 
@@ -199,6 +204,9 @@ class RingMonitor:
         self.responses = 0
         self.landed_records = 0
         self.error_responses = []
+        self.port = {name: reader(getattr(dut, f"m_axi_ring_{name}"))
+                     for name in ("awvalid", "awready", "awaddr", "awlen", "awsize", "awburst", "awid",
+                                  "wvalid", "wready", "wstrb", "bvalid", "bready", "bresp")}
         ticker.add(self.step)
 
     def _check(self, condition, message):
@@ -206,19 +214,19 @@ class RingMonitor:
             self.errors.append(f"cycle {self.cycle}: {message}")
 
     def step(self, cycle, in_reset):
-        dut = self.dut
+        port = self.port
         self.cycle = cycle
         if in_reset:
             self.bursts = []
             self.addresses = []
             self.responses = 0
             return
-        if int(dut.m_axi_ring_awvalid.value) and int(dut.m_axi_ring_awready.value):
-            address = int(dut.m_axi_ring_awaddr.value)
-            length = int(dut.m_axi_ring_awlen.value) + 1
-            self._check(int(dut.m_axi_ring_awsize.value) == 4, "ring write size is not 16-byte beats")
-            self._check(int(dut.m_axi_ring_awburst.value) == 1, "ring write burst is not INCR")
-            self._check(int(dut.m_axi_ring_awid.value) == 0, "ring write id is not 0")
+        if port["awvalid"]() and port["awready"]():
+            address = port["awaddr"]()
+            length = port["awlen"]() + 1
+            self._check(port["awsize"]() == 4, "ring write size is not 16-byte beats")
+            self._check(port["awburst"]() == 1, "ring write burst is not INCR")
+            self._check(port["awid"]() == 0, "ring write id is not 0")
             self._check(length % 2 == 0, f"ring burst of {length} beats splits a record")
             end = self.base + 32 * self.size
             self._check(self.base <= address and address + 16 * length <= end,
@@ -227,12 +235,12 @@ class RingMonitor:
                         f"ring burst at {address:#x} crosses 4 KB")
             self.bursts.append(length // 2)
             self.addresses.append(address)
-        if int(dut.m_axi_ring_wvalid.value) and int(dut.m_axi_ring_wready.value):
-            self._check(int(dut.m_axi_ring_wstrb.value) == 0xFFFF, "ring write strobes not all set")
-        if int(dut.m_axi_ring_bvalid.value) and int(dut.m_axi_ring_bready.value):
+        if port["wvalid"]() and port["wready"]():
+            self._check(port["wstrb"]() == 0xFFFF, "ring write strobes not all set")
+        if port["bvalid"]() and port["bready"]():
             if self.responses < len(self.bursts):
                 self.landed_records += self.bursts[self.responses]
-                resp = int(dut.m_axi_ring_bresp.value)
+                resp = port["bresp"]()
                 if resp:
                     self.error_responses.append((cycle, self.addresses[self.responses], resp))
             else:
@@ -271,7 +279,8 @@ class MfbEnv:
         await Timer(1, unit="ns")
         dut.rst_n.value = 0
         await Timer(1, unit="ns")
-        Clock(dut.clk, CLOCK_NS, unit="ns").start()
+        # The simulator's own clock saves two Python wake-ups a cycle
+        Clock(dut.clk, CLOCK_NS, unit="ns", impl="gpi").start()
         self.ticker = Ticker(dut.clk, dut.rst_n)
         self.ticker.add(self._count_cycle)
 
@@ -373,10 +382,13 @@ class MfbEnv:
         return self.reset_rise_cycle is not None and self.cycle - self.reset_rise_cycle <= RESET_QUIET_CYCLES
 
     def _check_reset_quiet(self, cycle, in_reset):
-        if not self.in_reset_window():
+        # The ticker read the reset at this edge, so the window is in_reset_window() without a second read
+        if not in_reset and not (self.reset_rise_cycle is not None
+                                 and self.cycle - self.reset_rise_cycle <= RESET_QUIET_CYCLES):
             return
         for name, port in zip(HANDSHAKE_OUTPUTS, self._quiet_ports):
-            if not port.value.is_resolvable or int(port.value):
+            # Any bit other than 0 is a one or unknown
+            if port._handle.get_signal_val_binstr().strip("0"):
                 self.error(f"{name} is {port.value} in reset or at the two edges after it")
 
     def progress_signature(self):

@@ -4,6 +4,7 @@ from collections import deque
 from dataclasses import dataclass
 
 from mfb_driver import RECORD_BYTES, RECORD_TYPE_HEADER, record_count, record_type
+from mfb_handles import reader
 
 # A swap stops pending at most this many clocks after the last write response of the old bank's list. A bank
 # write accepted within them may go either way, and there the model follows the block's answer.
@@ -42,10 +43,14 @@ class AxilMonitor:
         self._ar = deque()
         self._b_offered = None
         self._r_offered = None
+        self.port = {name: reader(getattr(dut, f"s_axil_{name}"))
+                     for name in ("awvalid", "awready", "awaddr", "wvalid", "wready", "wdata", "wstrb", "arvalid",
+                                  "arready", "araddr", "bvalid", "bready", "bresp", "rvalid", "rready", "rresp",
+                                  "rdata")}
         ticker.add(self.step)
 
     def step(self, cycle, in_reset):
-        dut = self.dut
+        port = self.port
         if in_reset:
             self._aw.clear()
             self._w.clear()
@@ -53,29 +58,29 @@ class AxilMonitor:
             self._b_offered = None
             self._r_offered = None
             return
-        if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
-            self._aw.append((cycle, int(dut.s_axil_awaddr.value)))
-        if int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value):
-            self._w.append((cycle, int(dut.s_axil_wdata.value), int(dut.s_axil_wstrb.value)))
-        if int(dut.s_axil_arvalid.value) and int(dut.s_axil_arready.value):
-            self._ar.append((cycle, int(dut.s_axil_araddr.value)))
+        if port["awvalid"]() and port["awready"]():
+            self._aw.append((cycle, port["awaddr"]()))
+        if port["wvalid"]() and port["wready"]():
+            self._w.append((cycle, port["wdata"](), port["wstrb"]()))
+        if port["arvalid"]() and port["arready"]():
+            self._ar.append((cycle, port["araddr"]()))
 
-        if int(dut.s_axil_bvalid.value):
+        if port["bvalid"]():
             if self._b_offered is None:
                 self._b_offered = cycle
-            if int(dut.s_axil_bready.value) and self._aw and self._w:
+            if port["bready"]() and self._aw and self._w:
                 aw_cycle, address = self._aw.popleft()
                 w_cycle, data, strb = self._w.popleft()
                 self.writes.append(AxilTransfer(address, max(aw_cycle, w_cycle), self._b_offered, cycle,
-                                                int(dut.s_axil_bresp.value), data, strb))
+                                                port["bresp"](), data, strb))
                 self._b_offered = None
-        if int(dut.s_axil_rvalid.value):
+        if port["rvalid"]():
             if self._r_offered is None:
                 self._r_offered = cycle
-            if int(dut.s_axil_rready.value) and self._ar:
+            if port["rready"]() and self._ar:
                 ar_cycle, address = self._ar.popleft()
                 self.reads.append(AxilTransfer(address, ar_cycle, self._r_offered, cycle,
-                                               int(dut.s_axil_rresp.value), int(dut.s_axil_rdata.value)))
+                                               port["rresp"](), port["rdata"]()))
                 self._r_offered = None
 
     @staticmethod
@@ -119,18 +124,20 @@ class RingListMonitor:
         self._addresses = deque()
         self._header = None
         self._remaining = 0
+        self.port = {name: reader(getattr(dut, f"m_axi_ring_{name}"))
+                     for name in ("awvalid", "awready", "awaddr", "bvalid", "bready")}
         ticker.add(self.step)
 
     def step(self, cycle, in_reset):
-        dut = self.dut
+        port = self.port
         if in_reset:
             self._addresses.clear()
             self._header = None
             self._remaining = 0
             return
-        if int(dut.m_axi_ring_awvalid.value) and int(dut.m_axi_ring_awready.value):
-            self._addresses.append(int(dut.m_axi_ring_awaddr.value))
-        if not (int(dut.m_axi_ring_bvalid.value) and int(dut.m_axi_ring_bready.value)) or not self._addresses:
+        if port["awvalid"]() and port["awready"]():
+            self._addresses.append(port["awaddr"]())
+        if not (port["bvalid"]() and port["bready"]()) or not self._addresses:
             return
         address = self._addresses.popleft()
         if self._header is None:
