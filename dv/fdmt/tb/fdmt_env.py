@@ -15,6 +15,7 @@ from cocotb.triggers import RisingEdge, Timer  # noqa: E402
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster  # noqa: E402
 
 from mfb_env import Ticker  # noqa: E402
+from mfb_handles import known_bits, reader  # noqa: E402
 from mfb_fdmt_model import (ADDRESS, COUNTERS, CUT_DISABLE, CUT_OVERTAKE, CUT_READ_ERROR, OKAY, ROWS_CAP,  # noqa: E402
                             FdmtBuild, FdmtModel, OutputHeader, active_word, make_plan, spectrum_beats,
                             unpack_samples)
@@ -48,14 +49,6 @@ class TestFailure(Exception):
     pass
 
 
-def known(value):
-    """Integer of a port value, with unknown bits as zero, and whether every bit was known."""
-    if value.is_resolvable:
-        return int(value), True
-    text = str(value).lower()
-    return int("".join("1" if bit == "1" else "0" for bit in text), 2), False
-
-
 def unknown_fill(address):
     """Contents of a memory word that was never written, fixed by its address."""
     value = (address * 0x9E3779B97F4A7C15 + 0x632BE59BD9B4E019) & ((1 << 64) - 1)
@@ -86,7 +79,7 @@ class SpectrumSource:
         self.user = dut.s_axis_spec_tuser
         self.last = dut.s_axis_spec_tlast
         self.valid = dut.s_axis_spec_tvalid
-        self.ready = dut.s_axis_spec_tready
+        self.ready = reader(dut.s_axis_spec_tready)
         self.queue = deque()
         self.offered = None
         self.accepted = []  # (cycle, tdata, tuser, tlast)
@@ -102,7 +95,7 @@ class SpectrumSource:
             self.valid.value = 0
             return
         if self.offered is not None:
-            if int(self.ready.value):
+            if self.ready():
                 self.accepted.append((cycle,) + self.offered)
             else:
                 self.not_ready += 1
@@ -129,10 +122,12 @@ class BlockSink:
         self.listeners = []
         dut = env.dut
         self.tdata = dut.m_axis_tdata
-        self.tuser = dut.m_axis_tuser
-        self.tlast = dut.m_axis_tlast
-        self.tvalid = dut.m_axis_tvalid
+        self.tdata_bits = dut.m_axis_tdata._handle.get_signal_val_binstr
+        self.tuser = reader(dut.m_axis_tuser)
+        self.tlast = reader(dut.m_axis_tlast)
+        self.tvalid = reader(dut.m_axis_tvalid)
         self.tready = dut.m_axis_tready
+        self.tready_now = reader(dut.m_axis_tready)
         self.rng = random.Random(env.rng.random())
         self.ready = ready
         self.hold = False
@@ -145,27 +140,27 @@ class BlockSink:
 
     def step(self, cycle, in_reset):
         if self.watch_only:
-            if not in_reset and int(self.tvalid.value) and int(self.tready.value):
+            if not in_reset and self.tvalid() and self.tready_now():
                 self.beats += 1
-                self.take(cycle, self.port_value(cycle, self.tdata), int(self.tuser.value), int(self.tlast.value))
+                self.take(cycle, self.port_value(cycle), self.tuser(), self.tlast())
             return
         if in_reset:
             self.current = None
             self.driven = 0
             self.tready.value = 0
             return
-        if self.driven and int(self.tvalid.value):
+        if self.driven and self.tvalid():
             self.beats += 1
-            self.take(cycle, self.port_value(cycle, self.tdata), int(self.tuser.value), int(self.tlast.value))
+            self.take(cycle, self.port_value(cycle), self.tuser(), self.tlast())
         ready = 0 if self.hold else int(self.ready >= 1.0 or self.rng.random() < self.ready)
         if ready != self.driven:
             self.tready.value = ready
             self.driven = ready
 
-    def port_value(self, cycle, port):
-        value, whole = known(port.value)
+    def port_value(self, cycle):
+        value, whole = known_bits(self.tdata_bits())
         if not whole:
-            self.env.error(f"clock {cycle}: output tdata {port.value} has unknown bits")
+            self.env.error(f"clock {cycle}: output tdata {self.tdata.value} has unknown bits")
         return value
 
     def take(self, cycle, tdata, tuser, tlast):
@@ -222,6 +217,10 @@ class Memory:
         self.read_beats = 0
         self.writes = []  # (cycle, address, strobe, resp)
         self.reads = []  # (cycle, address, beats, resp)
+        self.port = {name: reader(getattr(self.dut, f"m_axi_{name}"))
+                     for name in ("awvalid", "awaddr", "awlen", "awsize", "awburst", "awid", "wvalid", "wstrb", "wlast",
+                                  "bready", "arvalid", "araddr", "arlen", "arsize", "arburst", "arid", "rready")}
+        self.wdata_bits = self.dut.m_axi_wdata._handle.get_signal_val_binstr
         self._clear()
         for name in ("m_axi_awready", "m_axi_wready", "m_axi_bvalid", "m_axi_arready", "m_axi_rvalid",
                      "m_axi_bresp", "m_axi_rresp", "m_axi_rlast", "m_axi_bid", "m_axi_rid"):
@@ -271,30 +270,29 @@ class Memory:
                 getattr(dut, name).value = 0
             return
         driven = self.driven
+        port = self.port
 
         # handshakes at this edge
-        if driven["aw"] and int(dut.m_axi_awvalid.value):
-            address = int(dut.m_axi_awaddr.value)
-            length = int(dut.m_axi_awlen.value)
-            self.check_burst("write", address, length, int(dut.m_axi_awsize.value), int(dut.m_axi_awburst.value),
-                             int(dut.m_axi_awid.value))
+        if driven["aw"] and port["awvalid"]():
+            address = port["awaddr"]()
+            length = port["awlen"]()
+            self.check_burst("write", address, length, port["awsize"](), port["awburst"](), port["awid"]())
             self.check(length == 0, f"write burst of {length + 1} beats, expected single beats")
             self.aw_queue.append(address)
             self.unanswered[address] = self.unanswered.get(address, 0) + 1
-        if driven["w"] and int(dut.m_axi_wvalid.value):
+        if driven["w"] and port["wvalid"]():
             # Rows made from RAM contents of before a beam's first spectrum can be unknown in simulation, and no
             # sent sample may use them, so unknown bits are stored as zeros and left to the output comparison
-            data, _ = known(dut.m_axi_wdata.value)
-            self.w_queue.append((data, int(dut.m_axi_wstrb.value), int(dut.m_axi_wlast.value)))
+            data, _ = known_bits(self.wdata_bits())
+            self.w_queue.append((data, port["wstrb"](), port["wlast"]()))
             self.write_beats += 1
-        if driven["b"] and int(dut.m_axi_bready.value):
+        if driven["b"] and port["bready"]():
             _, _, address = self.b_queue.popleft()
             self.unanswered[address] -= 1
-        if driven["ar"] and int(dut.m_axi_arvalid.value):
-            address = int(dut.m_axi_araddr.value)
-            length = int(dut.m_axi_arlen.value)
-            self.check_burst("read", address, length, int(dut.m_axi_arsize.value), int(dut.m_axi_arburst.value),
-                             int(dut.m_axi_arid.value))
+        if driven["ar"] and port["arvalid"]():
+            address = port["araddr"]()
+            length = port["arlen"]()
+            self.check_burst("read", address, length, port["arsize"](), port["arburst"](), port["arid"]())
             for beat in range(length + 1 if self.check_reads else 0):
                 self.check(not self.unanswered.get(address + BEAT_BYTES * beat),
                            f"read of {address + BEAT_BYTES * beat:#x} before the response of its write")
@@ -304,7 +302,7 @@ class Memory:
             time = max(cycle + self.read_latency, self.last_r_time + 1)
             self.last_r_time = time + length
             self.r_queue.append([time, address, resp, length + 1])
-        if driven["r"] and int(dut.m_axi_rready.value):
+        if driven["r"] and port["rready"]():
             burst = self.r_queue[0]
             self.read_beats += 1
             burst[3] -= 1
@@ -367,6 +365,7 @@ class QuietCheck:
         self.first_edge = first_edge
         self.ports = [(name, getattr(env.dut, name)) for name in HANDSHAKE_OUTPUTS]
         self.input_ready = env.dut.s_axis_spec_tready
+        self.input_ready_bits = env.dut.s_axis_spec_tready._handle.get_signal_val_binstr
         # Attached to a block already out of reset, there is nothing to check until the next reset
         self.release = None if not int(env.top.rst_n.value) else -RESET_QUIET_CYCLES
 
@@ -378,15 +377,13 @@ class QuietCheck:
         elif self.release is None:
             self.release = cycle
         if not in_reset and cycle - self.release >= RESET_QUIET_CYCLES:
-            value = self.input_ready.value
-            if not value.is_resolvable or not int(value):
-                self.env.error(f"clock {cycle}: s_axis_spec_tready is {value} at edge "
+            if self.input_ready_bits() != "1":
+                self.env.error(f"clock {cycle}: s_axis_spec_tready is {self.input_ready.value} at edge "
                                f"{cycle - self.release + 1} after reset")
             return
         for name, port in self.ports:
-            value = port.value
-            if not value.is_resolvable or int(value):
-                self.env.error(f"clock {cycle}: {name} is {value} in reset or at the two edges after it")
+            if port._handle.get_signal_val_binstr().strip("0"):
+                self.env.error(f"clock {cycle}: {name} is {port.value} in reset or at the two edges after it")
 
 
 class FdmtBench:
@@ -444,7 +441,8 @@ class FdmtBench:
             await Timer(1, unit="ns")
             top.rst_n.value = 0
             await Timer(1, unit="ns")
-            Clock(top.clk, CLOCK_NS, unit="ns").start()
+            # The simulator's own clock saves two Python wake-ups a cycle
+            Clock(top.clk, CLOCK_NS, unit="ns", impl="gpi").start()
             self.ticker = Ticker(top.clk, top.rst_n)
             self.ticker.add(QuietCheck(self, first_edge=2).step)
             for _ in range(reset_cycles // 2):
