@@ -13,6 +13,7 @@ from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 from vrb_model import Trace
 
 from mfb_env import Ticker
+from mfb_handles import reader
 
 # The bus models still pass data through cocotb's deprecated event field
 warnings.filterwarnings("ignore", category=DeprecationWarning, module="cocotbext")
@@ -74,7 +75,7 @@ class StreamSource:
         self.data = getattr(dut, f"{stream}_tdata")
         self.field = getattr(dut, f"{stream}_{field}")
         self.valid = getattr(dut, f"{stream}_tvalid")
-        self.ready = getattr(dut, f"{stream}_tready")
+        self.ready = reader(getattr(dut, f"{stream}_tready"))
         self.record = record
         self.rng = rng
         self.gap = gap
@@ -104,7 +105,7 @@ class StreamSource:
             self.valid.value = 0
             return
         if self.offered is not None:
-            if int(self.ready.value):
+            if self.ready():
                 self.record.append((cycle, self.offered[0], self.offered[1]))
                 self.offered = None
             else:
@@ -125,16 +126,18 @@ class TrigMonitor:
         self.trace = trace
         self.queue = ()
         self.not_ready = 0
+        self.port = {name: reader(getattr(dut, f"s_axis_trig_{name}"))
+                     for name in ("tvalid", "tready", "tdata", "tlast")}
 
     def idle(self):
         return True
 
     def step(self, cycle, in_reset):
-        dut = self.dut
-        if in_reset or not int(dut.s_axis_trig_tvalid.value):
+        port = self.port
+        if in_reset or not port["tvalid"]():
             return
-        if int(dut.s_axis_trig_tready.value):
-            self.trace.trig.append((cycle, int(dut.s_axis_trig_tdata.value), int(dut.s_axis_trig_tlast.value)))
+        if port["tready"]():
+            self.trace.trig.append((cycle, port["tdata"](), port["tlast"]()))
         else:
             self.not_ready += 1
 
@@ -150,6 +153,8 @@ class DumpSink:
         self.drive_in_reset = False
         # ready stays low once this many beats have been taken, until it is set back to None
         self.hold_from = None
+        self.port = {name: reader(getattr(dut, f"m_axis_dump_{name}"))
+                     for name in ("tvalid", "tuser", "tlast", "tdata")}
         dut.m_axis_dump_tready.value = 0
 
     def step(self, cycle, in_reset):
@@ -158,10 +163,11 @@ class DumpSink:
             self.driven = int(self.drive_in_reset)
             dut.m_axis_dump_tready.value = self.driven
             return
-        if self.driven and int(dut.m_axis_dump_tvalid.value):
-            user = int(dut.m_axis_dump_tuser.value)
-            last = int(dut.m_axis_dump_tlast.value)
-            self.trace.dump.append((cycle, int(dut.m_axis_dump_tdata.value), user, last))
+        port = self.port
+        if self.driven and port["tvalid"]():
+            user = port["tuser"]()
+            last = port["tlast"]()
+            self.trace.dump.append((cycle, port["tdata"](), user, last))
             if last:
                 self.trailers += 1
         ready = int(self.ready >= 1.0 or (self.ready > 0 and self.rng.random() < self.ready))
@@ -192,6 +198,10 @@ class Memory:
         self.drive_in_reset = False
         self.words = {}
         self.has_id = dut.has("m_axi_bid")
+        self.port = {name: reader(getattr(dut, f"m_axi_{name}"))
+                     for name in ("awvalid", "awaddr", "awlen", "awsize", "awburst", "wvalid", "wdata", "wstrb",
+                                  "wlast", "bready", "arvalid", "araddr", "arlen", "arsize", "arburst", "rready")
+                     + (("awid", "arid") if self.has_id else ())}
         self._clear()
         for name in ("m_axi_awready", "m_axi_wready", "m_axi_bvalid", "m_axi_arready", "m_axi_rvalid",
                      "m_axi_bresp", "m_axi_rresp", "m_axi_rlast"):
@@ -230,28 +240,28 @@ class Memory:
                 getattr(dut, name).value = self.driven[channel]
             return
         driven = self.driven
+        port = self.port
 
         # handshakes at this edge
-        if driven["aw"] and int(dut.m_axi_awvalid.value):
-            record = (cycle, int(dut.m_axi_awaddr.value), int(dut.m_axi_awlen.value), int(dut.m_axi_awsize.value),
-                      int(dut.m_axi_awburst.value), int(dut.m_axi_awid.value) if self.has_id else 0)
+        if driven["aw"] and port["awvalid"]():
+            record = (cycle, port["awaddr"](), port["awlen"](), port["awsize"](), port["awburst"](),
+                      port["awid"]() if self.has_id else 0)
             self.trace.aw.append(record)
             self.aw_queue.append(record)
-        if driven["w"] and int(dut.m_axi_wvalid.value):
-            record = (cycle, int(dut.m_axi_wdata.value), int(dut.m_axi_wstrb.value), int(dut.m_axi_wlast.value))
+        if driven["w"] and port["wvalid"]():
+            record = (cycle, port["wdata"](), port["wstrb"](), port["wlast"]())
             self.trace.w.append(record)
             self.w_beats.append(record)
-        if driven["b"] and int(dut.m_axi_bready.value):
+        if driven["b"] and port["bready"]():
             self.trace.b.append((cycle, self.b_queue[0][1]))
             _, _, address, beats = self.b_queue.popleft()
             if self.after_response is not None:
                 self.after_response(address, beats)
-        if driven["ar"] and int(dut.m_axi_arvalid.value):
-            self._accept_read(cycle, int(dut.m_axi_araddr.value), int(dut.m_axi_arlen.value))
-            self.trace.ar.append((cycle, int(dut.m_axi_araddr.value), int(dut.m_axi_arlen.value),
-                                  int(dut.m_axi_arsize.value), int(dut.m_axi_arburst.value),
-                                  int(dut.m_axi_arid.value) if self.has_id else 0))
-        if driven["r"] and int(dut.m_axi_rready.value):
+        if driven["ar"] and port["arvalid"]():
+            self._accept_read(cycle, port["araddr"](), port["arlen"]())
+            self.trace.ar.append((cycle, port["araddr"](), port["arlen"](), port["arsize"](), port["arburst"](),
+                                  port["arid"]() if self.has_id else 0))
+        if driven["r"] and port["rready"]():
             burst = self.r_queue[0]
             address, resp, left = burst[1], burst[2], burst[3]
             self.trace.r.append((cycle, self.read_word(address), resp, int(left == 1)))
@@ -318,6 +328,9 @@ class RegisterMonitor:
     def __init__(self, dut, trace):
         self.dut = dut
         self.trace = trace
+        self.port = {name: reader(getattr(dut, f"s_axil_{name}"))
+                     for name in ("awvalid", "awready", "awaddr", "wvalid", "wready", "wdata", "wstrb", "bvalid",
+                                  "bready", "bresp")}
         self._clear()
 
     def _clear(self):
@@ -327,28 +340,27 @@ class RegisterMonitor:
         self.offered = None
 
     def step(self, cycle, in_reset):
-        dut = self.dut
+        port = self.port
         if in_reset:
             self._clear()
             return
-        if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
-            self.addresses.append((cycle, int(dut.s_axil_awaddr.value)))
-        if int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value):
-            self.data.append((cycle, int(dut.s_axil_wdata.value), int(dut.s_axil_wstrb.value)))
+        if port["awvalid"]() and port["awready"]():
+            self.addresses.append((cycle, port["awaddr"]()))
+        if port["wvalid"]() and port["wready"]():
+            self.data.append((cycle, port["wdata"](), port["wstrb"]()))
         while self.addresses and self.data:
             address_cycle, address = self.addresses.popleft()
             data_cycle, data, strb = self.data.popleft()
             self.accepted.append((max(address_cycle, data_cycle), address, data, strb))
-        if int(dut.s_axil_bvalid.value):
+        if port["bvalid"]():
             if self.offered is None:
                 # The write took effect at the edge that raised bvalid, one before this one
                 self.offered = cycle - 1
-            if int(dut.s_axil_bready.value):
+            if port["bready"]():
                 if not self.accepted:
                     raise TestFailure(f"clock {cycle}: register write response with no write accepted")
                 accept, address, data, strb = self.accepted.popleft()
-                self.trace.reg_writes.append((accept, self.offered, address, data, strb,
-                                              int(dut.s_axil_bresp.value)))
+                self.trace.reg_writes.append((accept, self.offered, address, data, strb, port["bresp"]()))
                 self.offered = None
 
 
@@ -377,16 +389,15 @@ class QuietCheck:
             self.release = cycle
         if not in_reset and cycle - self.release >= NEVER_WAIT_EDGE - 1:
             for name, port in self.never_wait:
-                value = port.value
-                if not value.is_resolvable or not int(value):
-                    self.env.error(f"clock {cycle}: {name} is {value} at edge {cycle - self.release + 1} after reset")
+                if port._handle.get_signal_val_binstr() != "1":
+                    self.env.error(f"clock {cycle}: {name} is {port.value} at edge {cycle - self.release + 1} "
+                                   f"after reset")
             return
         if not in_reset and cycle - self.release >= RESET_QUIET_CYCLES:
             return
         for name, port in self.ports:
-            value = port.value
-            if not value.is_resolvable or int(value):
-                self.env.error(f"clock {cycle}: {name} is {value} in reset or at the two edges after it")
+            if port._handle.get_signal_val_binstr().strip("0"):
+                self.env.error(f"clock {cycle}: {name} is {port.value} in reset or at the two edges after it")
 
 
 class VrbEnv:
@@ -426,7 +437,8 @@ class VrbEnv:
         await Timer(1, unit="ns")
         top.rst_n.value = 0
         await Timer(1, unit="ns")
-        Clock(top.clk, CLOCK_NS, unit="ns").start()
+        # The simulator's own clock saves two Python wake-ups a cycle
+        Clock(top.clk, CLOCK_NS, unit="ns", impl="gpi").start()
         self.ticker = Ticker(top.clk, top.rst_n)
         self.trace.resets.append(0)
         self.ticker.add(QuietCheck(self, first_edge=2).step)
