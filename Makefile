@@ -155,6 +155,7 @@ COCOTB_LIBPYTHON = $(call cocotb_config,COCOTB_LIBPYTHON,--libpython)
 COCOTB_ENTRY = $(call cocotb_config,COCOTB_ENTRY,--pygpi-entry-point)
 COCOTB_LIB_DIR = $(call cocotb_config,COCOTB_LIB_DIR,--lib-dir)
 COCOTB_SHARE = $(call cocotb_config,COCOTB_SHARE,--share)
+COCOTB_PYTHON_BIN = $(call cocotb_config,COCOTB_PYTHON_BIN,--python-bin)
 
 # Entry names, and the test and case of an entry. A test with _SPLIT := 1 gets one entry for
 # every cocotb test in its modules, read from the modules themselves so that a new one is never
@@ -170,9 +171,12 @@ verilator_stems = $(if $(filter 1,$($(1)_VERILATOR)),$(if \
 test_of = $(firstword $(subst ., ,$(1)))
 case_of = $(word 2,$(subst ., ,$(1)))
 
+# cocotb rewrites the assertions of every module it imports after the test's, numpy's and scipy's
+# included, for the messages of failed asserts. That cost about six CPU seconds a test, so only the
+# project's own modules are rewritten.
 # $(1) entry stem, $(2) results file
-cocotb_env = PYGPI_PYTHON_BIN=$$($(PYTHON) -m cocotb_tools.config --python-bin) \
-  GPI_USERS="$(COCOTB_LIBPYTHON);$(COCOTB_ENTRY)" \
+cocotb_env = PYGPI_PYTHON_BIN=$(COCOTB_PYTHON_BIN) \
+  GPI_USERS="$(COCOTB_LIBPYTHON);$(COCOTB_ENTRY)" COCOTB_REWRITE_ASSERTION_FILES='dv/*.py' \
   COCOTB_TEST_MODULES=$($(call test_of,$(1))_MODULE) COCOTB_TOPLEVEL=$($(call test_of,$(1))_TOP) \
   $(if $(call case_of,$(1)),COCOTB_TEST_FILTER='\.$(call case_of,$(1))$$') \
   COCOTB_RESULTS_FILE=$(2) COCOTB_RANDOM_SEED=$(SEED) \
