@@ -668,6 +668,101 @@ starts again, and a split test no longer runs its cases one after another on one
 update. On Verilator, a split test runs only the cases named in its ``_VERILATOR_CASES`` (below), so a new case runs
 on the simulator alone until its coverage has been looked at.
 
+Testbench cost
+~~~~~~~~~~~~~~
+
+A top-level case spends its CPU time in two places, the simulator evaluating the design and the testbench's Python,
+which wakes at every clock edge. A sampling profile of ``top_framing.test_short_block_by_tlast`` on the simulator put
+about 60% of the case's CPU time in the simulator and its compiled design and about 35% in Python. Verilator
+evaluates the design far faster, so there the Python share is larger. We cut the Python side in three ways, none of which changes what a
+testbench drives or checks:
+
+- Monitors read a port through a reader from ``dv/tb/mfb_handles.py``, resolved once, that parses the simulator's
+  bit string instead of building a ``LogicArray``. An unknown bit still raises, as ``int()`` of the value did. The
+  front end's output check still reports unknown bits, and its memory still stores them as zeros.
+- The three top-level environments run their clock in the simulator (``impl="gpi"``) rather than in a coroutine
+  that woke Python twice a cycle.
+- cocotb rewrites the assertions of every module that a test imports, numpy's and scipy's included, and it parses
+  each of them again in every run. The ``Makefile`` limits this to the modules under ``dv/``
+  (``COCOTB_REWRITE_ASSERTION_FILES``), which saves about six CPU seconds in every test that imports the bank's
+  model.
+
+To show that nothing changed, every record that the monitors keep was written out at the end of a run with the old
+and with the new testbench, each with its clock (accepted input beats, context and ring bursts, trigger beats,
+register transfers, ring lists, the front end's output blocks and memory transfers, the controller's whole trace).
+The two held the same records for every case in the table below. Mutant m62 is still killed by
+``fdmt_mutants.test_overflow_then_same_index``, and mutant m02 applied by hand to a copy made
+``top_framing.test_short_block_by_tlast`` fail with the same 17 errors under both testbenches.
+
+The figures are CPU seconds (user and system) of ``make sim-CASE`` or ``make verilator-CASE`` under
+``/usr/bin/time``, with the old and the new testbench run side by side on the machine while it carried three to
+four times its cores in load. Such figures move by up to a quarter from one run to the next, so only the two runs
+of a pair are compared.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 12 14 14 14
+
+   * - case
+     - run on
+     - old testbench
+     - new testbench
+     - changes in the new
+   * - ``top_framing.test_short_block_by_tlast``
+     - simulator
+     - 65.5
+     - 48.0
+     - all three
+   * - ``top_swap.test_swap_settles_when_the_old_list_is_dropped``
+     - simulator
+     - 42.6
+     - 37.0
+     - reads, clock
+   * - ``top_reset.test_reset_during_trigger``
+     - Verilator
+     - 35.5
+     - 34.8
+     - reads, clock
+   * - ``fdmt_restart.test_restart_flag``
+     - simulator
+     - 50.1
+     - 36.8
+     - reads, clock
+   * - ``fdmt_restart.test_restart_flag``
+     - Verilator
+     - 36.5
+     - 18.5
+     - all three
+   * - ``fdmt_system.test_pulses_through_the_bank``
+     - simulator
+     - 501.7
+     - 410.0
+     - all three
+   * - ``vrb_system.test_bank_triggers_give_dumps``
+     - simulator
+     - 98.3
+     - 85.1
+     - reads, clock
+   * - ``vrb_reset.test_reset_in_mid_traffic``
+     - simulator
+     - 4.6
+     - 4.4
+     - reads, clock
+
+The rewrite setting alone, with the new testbench on both sides, took ``top_framing.test_short_block_by_tlast`` from
+45.2 to 39.1 CPU seconds. ``fdmt_system.test_pulses_through_the_bank`` is a listed known failure, and it failed in
+both runs with the same message.
+
+The bank's case on Verilator gains least, because much of its Python time goes to the bus models of
+cocotbext-axi, to cocotb's scheduler and to port writes, which these changes leave as they are.
+
+The order of the entries was also looked at. The front end's large case (``sim-fdmt_large``, 11 minutes in the last
+complete run), the model's self-check (``sim-model``), the front end's system case, the proof
+``mfb_fdmt_sum_raw`` and mutants m58 and m56, each six to eleven minutes long, were 137th to 434th of the 446
+entries, so the last of them started when most of the run was over. ``CI_LONGEST`` now starts them right after
+the three top-level models.
+
+
 
 Second simulator
 ~~~~~~~~~~~~~~~~
