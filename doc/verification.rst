@@ -713,6 +713,11 @@ of a pair are compared.
      - 65.5
      - 48.0
      - all three
+   * - ``top_coin_large.test_large_coincidence_drop``
+     - simulator
+     - 333.7
+     - 302.8
+     - all three
    * - ``top_swap.test_swap_settles_when_the_old_list_is_dropped``
      - simulator
      - 42.6
