@@ -723,6 +723,11 @@ of a pair are compared.
      - 42.6
      - 37.0
      - reads, clock
+   * - ``top_reset.test_reset_during_context_read``
+     - simulator
+     - 40.8
+     - 29.7
+     - all three
    * - ``top_reset.test_reset_during_trigger``
      - Verilator
      - 35.5
@@ -737,6 +742,11 @@ of a pair are compared.
      - Verilator
      - 36.5
      - 18.5
+     - all three
+   * - ``fdmt_errors.test_read_error``
+     - simulator
+     - 75.8
+     - 56.0
      - all three
    * - ``fdmt_system.test_pulses_through_the_bank``
      - simulator
