@@ -452,26 +452,41 @@ from the macro's read data to ``u_fifo.out_head[39]`` with 245 ps of clock skew 
 repairs hold with a margin of 60 ps in that unit alone.
 
 Every unit in the two tables has every net routed, no router DRC violation, no negative setup or hold slack at either
-corner, and a routed netlist that the equivalence checker proved equal to the RTL. The rows marked with a hash are the
-units that the coincidence unit added or changed, and they were laid out on this tree by ``make pnr
-PNR_UNITS="mfb_coin mfb_out mfb_regs mfb_regs_ctrl mfb_regs_count"`` and the same with ``PNR_BUILD=large``, one unit
-at a time with four threads, and counted after layout without fill and tap cells. The large build's ``mfb_coin`` is
-past 40,000 cells (44,432 in synthesis) and, like every unit, is laid out alone and at full size. It took about eight
-minutes from synthesis to the equivalence verdict in each build, and the other four units one to three minutes each.
-``mfb_out``, ``mfb_regs_ctrl`` and ``mfb_regs_count`` read no build parameter, so both builds synthesize them to the
-same netlist and their rows agree. The coincidence unit needed no layout setting of its own, because its register file
-macros are among those that ``config.mk`` already lists. Every other row keeps the result of an earlier run, on RTL
-that has not changed since in its unit. The rows marked with an asterisk were laid out after the third round of timing
-cuts and the context check word, and their cell column is the unit's synthesized count. The ``mfb_topk`` rows were
-laid out again on the folded unit by ``make pnr PNR_UNITS=mfb_topk`` and ``make pnr PNR_BUILD=large
-PNR_UNITS=mfb_topk``, one run each. The other rows are from earlier runs, counted after layout without fill and tap
-cells, on RTL that has not changed since in those units. The ``mfb_clus`` and ``mfb_norm`` rows of both builds, marked
-with a plus, were laid out again on their RTL after the fourth round of cuts and the relative times, by ``make pnr
-PNR_UNITS="mfb_clus mfb_norm"`` and ``make pnr PNR_BUILD=large PNR_UNITS=mfb_clus`` and ``PNR_UNITS=mfb_norm``, one
-run each, with the cell column the unit's synthesized count. All four passed every check, and the equivalence checker
-found each routed netlist equal to the RTL. Release 1.0's layouts of those units had 243,703 and 301,276 cells and
-352.14 and 307.15 ps of setup slack at the slow corner (``mfb_clus``, small and large), and 72,302 and 85,105 cells
-and 493.77 and 441.61 ps (``mfb_norm``).
+corner, and a routed netlist that the equivalence checker proved equal to the RTL.
+
+The rows marked with a dagger are units whose RTL changed since release 1.2, laid out again on this tree. The
+saturation flag passes through ``mfb_fir``, ``mfb_sel``, ``mfb_peak`` and ``mfb_time``, and ``mfb_topk`` now launches
+its sort from a flop of its own. We ran ``make pnr PNR_UNITS="mfb_fir mfb_sel mfb_peak mfb_time mfb_topk"`` and the
+same with ``PNR_BUILD=large`` as separate runs of one unit each, two or three at a time with four threads each, on a
+machine that other runs kept loaded at about 30 threads on eight cores. No unit needed a layout setting of its own. The
+cells of these rows are counted after layout without fill and tap cells, so they include the buffers and tie cells
+that the router's flow adds. That is why ``mfb_time`` has 4,809 cells here against 3,656 in its own synthesis, and
+the small ``mfb_peak`` 27,404 against 21,828. From synthesis to the equivalence verdict
+the large ``mfb_fir`` took 66 minutes, of which the equivalence checker took 18, and the other units 2 to 27 minutes
+each.
+
+``mfb_clus`` also changed since release 1.2 (the owner forest, the flag and kept copies of its high-fan-out
+registers). Its runs on this tree, ``make pnr PNR_UNITS=mfb_clus`` in each build, had not reached the equivalence
+verdict when these tables were written, so they have no result, and its rows still hold the layout of its earlier RTL.
+
+The rows marked with a hash are the units that the coincidence unit added or changed, and they were laid out for
+release 1.2 by ``make pnr PNR_UNITS="mfb_coin mfb_out mfb_regs mfb_regs_ctrl mfb_regs_count"`` and the same with
+``PNR_BUILD=large``, one unit at a time with four threads, and counted after layout without fill and tap cells. The
+large build's ``mfb_coin`` is past 40,000 cells (44,432 in synthesis) and, like every unit, is laid out alone and at
+full size. It took about eight minutes from synthesis to the equivalence verdict in each build, and the other four
+units one to three minutes each. ``mfb_out``, ``mfb_regs_ctrl`` and ``mfb_regs_count`` read no build parameter, so
+both builds synthesize them to the same netlist and their rows agree. The coincidence unit needed no layout setting of
+its own, because its register file macros are among those that ``config.mk`` already lists.
+
+Every other row keeps the result of an earlier run, on RTL that has not changed since in its unit, except
+``mfb_clus`` as said above. The ``mfb_ctx`` rows, marked with an asterisk, were laid out after the third round of
+timing cuts and the context check word, and their cell column is the unit's synthesized count. The ``mfb_clus`` and
+``mfb_norm`` rows of both builds, marked with a plus, were laid out after the fourth round of cuts and the relative
+times, by ``make pnr PNR_UNITS="mfb_clus mfb_norm"`` and ``make pnr PNR_BUILD=large PNR_UNITS=mfb_clus`` and
+``PNR_UNITS=mfb_norm``, one run each, with the cell column the unit's synthesized count. Release 1.0's layouts of those
+units had 243,703 and 301,276 cells and 352.14 and 307.15 ps of setup slack at the slow corner (``mfb_clus``, small
+and large), and 72,302 and 85,105 cells and 493.77 and 441.61 ps (``mfb_norm``). The rows without a mark are from
+earlier runs, counted after layout without fill and tap cells.
 
 ================  =======  ==========  ==========  ========  ==========  ========
 unit              cells    area (um2)  setup WC    hold WC   setup BC    hold BC
@@ -480,12 +495,12 @@ mfb_ingest        2,885    970         718.15 ps   34.27 ps  769.27 ps   17.56 p
 mfb_ctx *         6,952    1,176       847.43 ps   36.63 ps  1283.40 ps  23.94 ps
 mfb_dec           1,299    182         342.06 ps   37.77 ps  582.15 ps   25.80 ps
 mfb_norm +        72,857   12,296      482.46 ps   46.50 ps  669.48 ps   17.01 ps
-mfb_fir *         49,554   8,168       565.88 ps   36.77 ps  1221.22 ps  18.63 ps
-mfb_sel           1,835    239         1107.66 ps  32.67 ps  1398.59 ps  19.34 ps
-mfb_peak *        21,699   3,914       559.17 ps   41.93 ps  1153.00 ps  17.43 ps
-mfb_time *        3,657    657         1007.02 ps  28.57 ps  1364.91 ps  19.75 ps
+mfb_fir †         55,888   8,205       573.80 ps   53.14 ps  1244.91 ps  17.99 ps
+mfb_sel †         1,841    240         1072.70 ps  29.68 ps  1381.80 ps  19.13 ps
+mfb_peak †        27,404   3,978       463.40 ps   35.74 ps  1102.25 ps  16.94 ps
+mfb_time †        4,809    661         1039.49 ps  29.02 ps  1370.93 ps  19.90 ps
 mfb_clus +        167,268  29,961      252.12 ps   39.85 ps  1000.17 ps  16.95 ps
-mfb_topk *        11,675   1,900       1232.43 ps  35.58 ps  1453.24 ps  26.14 ps
+mfb_topk †        13,388   1,905       1257.54 ps  31.83 ps  1464.52 ps  26.86 ps
 mfb_coin #        36,444   5,830       617.95 ps   40.89 ps  1267.61 ps  15.73 ps
 mfb_out #         11,531   1,634       260.98 ps   45.03 ps  1044.78 ps  19.76 ps
 mfb_regs #        3,850    541         274.26 ps   29.25 ps  774.37 ps   30.22 ps
@@ -500,12 +515,12 @@ mfb_ingest        2,887    960         720.23 ps   28.19 ps  770.26 ps   20.94 p
 mfb_ctx *         6,979    1,177       757.24 ps   41.44 ps  1231.88 ps  23.32 ps
 mfb_dec           1,540    216         408.94 ps   37.58 ps  613.69 ps   30.81 ps
 mfb_norm +        85,389   14,386      452.32 ps   41.57 ps  647.76 ps   14.60 ps
-mfb_fir *         208,786  34,034      466.34 ps   43.41 ps  1119.15 ps  18.38 ps
-mfb_sel           3,927    518         1071.52 ps  26.38 ps  1392.22 ps  19.18 ps
-mfb_peak *        46,377   8,374       451.94 ps   43.45 ps  1105.17 ps  17.55 ps
-mfb_time *        3,649    650         1021.83 ps  29.09 ps  1375.24 ps  19.58 ps
+mfb_fir †         237,508  34,080      364.36 ps   43.44 ps  1065.14 ps  16.32 ps
+mfb_sel †         3,973    522         1096.12 ps  28.05 ps  1400.66 ps  19.27 ps
+mfb_peak †        57,227   8,425       487.20 ps   47.98 ps  1119.27 ps  17.55 ps
+mfb_time †        4,780    657         986.32 ps   26.07 ps  1345.16 ps  19.73 ps
 mfb_clus +        215,664  74,739      330.75 ps   79.90 ps  1036.81 ps  27.42 ps
-mfb_topk *        13,019   2,841       1026.23 ps  34.01 ps  1376.51 ps  25.84 ps
+mfb_topk †        16,454   2,796       1054.26 ps  33.57 ps  1399.67 ps  27.08 ps
 mfb_coin #        58,864   21,003      645.93 ps   45.56 ps  1220.57 ps  13.43 ps
 mfb_out #         11,531   1,634       260.98 ps   45.03 ps  1044.78 ps  19.76 ps
 mfb_regs #        3,875    542         299.83 ps   29.82 ps  762.18 ps   28.00 ps
@@ -515,9 +530,7 @@ mfb_regs_count #  4,198    615         284.13 ps   49.82 ps  563.44 ps   32.55 p
 
 The area includes the RAM macros. A unit laid out alone meets its neighbours only through the port delays of
 ``syn/mfb.sdc``, so a path that crosses units is checked against that budget and not as a whole. The reset
-synchronizer (four cells) was not laid out alone. On a loaded machine with two cores a run, the large
-``mfb_fir`` took 57 minutes from synthesis to the equivalence verdict, the small ``mfb_clus`` about an hour, the
-large ``mfb_clus`` about 28 minutes on four cores, and the units below 10,000 cells a few minutes each.
+synchronizer (four cells) was not laid out alone.
 
 The fast corner's library has a third timing arc, a non-unate one, from pin A of the XOR2 and XNOR2 cells that the slow
 corner's cells lack. The timer drops that arc with a warning (STA-1122) and times those cells at the fast corner by
@@ -768,11 +781,24 @@ models and the macro models, timing checks off, and every register starting unkn
 the control outputs are unknown before any reset (all 16 were), holds reset for eight clocks, and then requires every
 control output (valid, ready and ``irq`` of each port) to be known on every one of the next 200 clocks. It passes.
 ``gls_traffic`` runs the top-level test ``test_single_series`` on the same netlist, with its scoreboard against the
-reference model, and passes: 7 lists and 5 triggers equal to the model's. Both ran on the netlist of the ``make
-synth`` run in the tables above, which holds the coincidence unit. Its mode is off after reset, and neither test turns
-it on. ``gls_traffic`` took 40 and 30 minutes in two runs on this netlist, 45 minutes on release 1.1's on a machine
+reference model. ``gls_tau`` runs ``top_tau.test_scattered_pulses_short``, which injects six scattered pulses on the
+tau grid at S/N 20 to 50 into one beam of two trials over eight block periods. Besides the scoreboard's comparison of
+every list and trigger, it matches each pulse to its reported cluster and requires the cluster's time of arrival,
+trials, template, level, tau state, tau level and refined tau to equal those of the model's cluster for the same
+pulse, and at least one cluster to carry a scattered tau. On the RTL it takes under a minute and simulates 24 us,
+against 18 us for ``test_single_series``.
+
+All three ran with ``make -j3 gls`` on the netlist of ``make synth`` after the fifth round of timing cuts (384,396
+cells), which holds the coincidence unit. Its mode is off after reset, and no test turns it on.
+``gls_reset`` passes. All 16 control outputs were unknown before reset and every one was known on each of the 200
+clocks after it, in 14 minutes of wall time. ``gls_traffic`` and ``gls_tau`` had no result when this was written,
+after 44 minutes on a machine that other runs kept loaded at about 35 threads on eight cores, so neither counts
+as passed on this netlist. An earlier run of ``gls_tau`` on the netlist from before the fifth round of cuts was
+stopped after 52 minutes without a result, to free memory for the final runs.
+
+``gls_traffic`` took 40 and 30 minutes in two runs on release 1.2's netlist, 45 minutes on release 1.1's on a machine
 busy with other runs, and 29 minutes in an earlier run of release 1.0 on a quieter one, so the gate-level tests have a
-timeout of their own (``GLS_TIMEOUT``, 80 minutes).
+timeout of their own (``GLS_TIMEOUT``, 80 minutes). Each of them needs about 3.5 GB of memory.
 
 No case with the coincidence mode on has run at gate level. The cases of ``top_coin`` simulate 55 to 224 us of the
 bank's time, against 18 us for ``test_single_series``, so even the shortest would take about two hours on the

@@ -192,6 +192,11 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
      - ``top_tau.test_bright_pulse_sets_saturation``, ``test_ordinary_pulse_leaves_saturation_clear``
      - none (the tests assert that the cluster of every bright pulse is flagged as saturated and that no record of
        the ordinary pulses is)
+   * - six scattered pulses on the tau grid at S/N 20 to 50 on two trials, short enough to run on the synthesized
+       netlist (``make gls``, ``gls_tau``)
+     - ``top_tau.test_scattered_pulses_short``
+     - none (the test asserts that every pulse is reported with the model's time, trials, template and tau fields,
+       and that at least one cluster carries a scattered tau)
    * - interference in both beams at one time over overlapping trials, beam 0's list first in one period and beam
        1's in the other, beside a pulse in beam 0 alone 40 raw samples later, in the flag and the drop mode
      - ``top_coin.test_interference_flagged``, ``test_interference_dropped``

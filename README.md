@@ -251,10 +251,12 @@ printed by the make target beside it, on the tree as submitted, except where a r
 | layout estimate of the units changed since release 1.2 (`mfb_fir`, `mfb_sel`, `mfb_peak`, `mfb_time`, `mfb_clus`) and of `mfb_topk`, both builds | at least 100 ps (this release's target) | `mfb_clus` 55 ps (small) and 67 ps (large), missed; the others at least as much in the block. Alone, 13 ps in the large `mfb_topk` and 98 ps in the large `mfb_fir` between registers, missed, 7 ps in the large `mfb_peak` from an input port that a flop of `mfb_sel` drives in the block, and 122 ps or more in every other case | `make synth`, `make synth SYNTH_BUILD=large`, `make synth-mfb_fir` and the like for each unit alone |
 | `mfb_clus` and `mfb_topk` cells, small and large build | what their rates need | `mfb_clus` 166,302 and 176,021 (172,534 and 225,600 in release 1.2, before the owner forest and the saturation flag), `mfb_topk` 9,762 and 12,898 (9,814 and 12,932 in release 1.2) | `make synth`, `make synth SYNTH_BUILD=large` |
 | `mfb_coin` in the whole block, small and large build | no negative slack | 30,697 and 44,432 cells, 5,090 and 19,453 um², 6 and 56 RAM macros; worst path at the timer 257 ps (pass window subtract) and 58 ps (record store read address), in release 1.2 | `make synth`, `make synth SYNTH_BUILD=large` (release 1.2) |
-| layout of every unit alone, both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | 15 of 15 small-build units and 15 of 15 large-build units pass, each laid out alone at full size (the large `mfb_coin` is past 40,000 cells); all on release 1.2's RTL; `mfb_fir`, `mfb_sel`, `mfb_peak`, `mfb_time` and `mfb_clus` changed since and were not laid out again | `make pnr`, `make pnr PNR_BUILD=large` (release 1.2) |
+| layout of every unit alone, both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | 14 of 15 units of each build pass on RTL that has not changed since, each laid out alone at full size: `mfb_fir`, `mfb_sel`, `mfb_peak`, `mfb_time` and `mfb_topk` on this tree's RTL (next row), the other nine on release 1.2's or earlier; `mfb_clus` changed since and its runs on this tree gave no result, missed | `make pnr`, `make pnr PNR_BUILD=large` (release 1.2 for the other nine units) |
+| layout of the units changed since release 1.2 and of `mfb_topk`, alone, both builds | every net routed, no DRC violation, no negative setup or hold slack | 10 of 12 pass: every net routed, no router DRC violation, worst setup slack 364.36 ps (slow corner) and worst hold slack 16.32 ps (fast corner), both in the large `mfb_fir`, and every routed netlist equal to the RTL; `mfb_clus` in both builds gave no result, missed; each unit's figures in `doc/synthesis.rst` | `make pnr PNR_UNITS="mfb_fir mfb_sel mfb_peak mfb_time mfb_clus mfb_topk"`, the same with `PNR_BUILD=large` |
 | layout of `mfb_coin` alone, small and large build | every net routed, no DRC violation, no negative setup or hold slack | 36,444 and 58,864 cells, 5,830 and 21,003 um²; setup slack 617.95 and 645.93 ps at the slow corner, hold slack 15.73 and 13.43 ps at the fast corner; equal to the RTL | `make pnr PNR_UNITS=mfb_coin`, the same with `PNR_BUILD=large` |
-| gate level, small build netlist started from unknowns | every control output known after reset | 16 of 16 control outputs unknown before reset and known on every one of the 200 clocks after it, on release 1.2's netlist | `make gls` (`gls_reset`, release 1.2) |
-| gate level, small build netlist, one top-level test | passes | `test_single_series` passes with the coincidence unit in the netlist and its mode off, 7 lists and 5 triggers equal to the model, on release 1.2's netlist | `make gls` (`gls_traffic`, release 1.2) |
+| gate level, small build netlist started from unknowns | every control output known after reset | 16 of 16 control outputs unknown before reset and known on every one of the 200 clocks after it, on this tree's netlist | `make gls` (`gls_reset`) |
+| gate level, small build netlist, one top-level test | passes | no result on this tree's netlist, missed (release 1.2's netlist passed with 7 lists and 5 triggers equal to the model) | `make gls` (`gls_traffic`) |
+| gate level, small build netlist, six scattered pulses on the tau grid | every pulse reported, lists, triggers and tau fields equal to the model | no result on this tree's netlist, missed (the case passes on the RTL, every pulse reported with the model's tau fields) | `make gls` (`gls_tau`) |
 | Murphi models of the context ordering | no error, no deadlock | 2 of 2 | `make model` |
 
 ### FDMT front end
@@ -326,7 +328,7 @@ own and the clustering table's most loaded registers kept copies (`doc/synthesis
 builds meet the clock again. The study and the flag were reviewed by a reviewer who had no part in them
 (`doc/design_review.rst`, S1 to S5). Coincidence mutants m49 and m53 are waived on reasoning, and every top-level test
 of the bank now sets its reset synchronizer before its first reset. This tree is not a release: the front end's
-synthesis, layout and gate-level runs, and the bank's layout with the new flag, are not done.
+synthesis, layout and gate-level runs are not done.
 
 These checks ran on this tree, on a machine of eight cores:
 
@@ -351,11 +353,15 @@ After the fifth round of timing cuts only these ran, on the changed units and th
   (`RUN_VERILATOR=0`).
 - `make synth` and `make synth SYNTH_BUILD=large`, and each changed unit alone in both builds (`make synth-mfb_fir` and
   the like), whose figures are in `doc/synthesis.rst`.
+- The new short case `top_tau.test_scattered_pulses_short` on the simulator (`make test-top_tau` runs it among the
+  others), `make pnr PNR_UNITS="mfb_fir mfb_sel mfb_peak mfb_time mfb_clus mfb_topk"` and the same with
+  `PNR_BUILD=large`, and `make gls` on the small build's netlist of that `make synth` run. The `mfb_clus` layouts and
+  `gls_traffic` and `gls_tau` had not finished when this was written, and they count as not passed.
 
 These were not run:
 
-- Layout of any unit of the front end or of the bank's changed units (`mfb_fir`, `mfb_sel`, `mfb_peak`, `mfb_time`,
-  `mfb_clus`), synthesis of the large front end, and any gate-level run on this tree.
+- Layout of any unit of the front end, synthesis of the large front end, and a gate-level run of the front end or of
+  the controller.
 - `make model`, since neither Murphi model's subject changed.
 - After the timing cuts, the formal jobs (the top-K networks' modules did not change), coverage, the other mutants
   and the Verilator runs of the top-level cases.
@@ -437,7 +443,7 @@ Matched-filter bank:
 - The fold's next pick is a ripple of 64 cells that synthesis chose for `bits & (~bits + 1)`. It has 129 ps at the
   timer in the final small run, but it came out 0.3 ps short in a run where only the filter had changed, so any change
   of the bank can take the timer below zero there again. Synthesis moves worst paths by up to about 100 ps from run to
-  run. No unit of the bank was laid out again on this tree.
+  run.
 - The large build's coincidence record and mask stores are built 512 slots deep for 272 records, so that no read can
   pass their end, and 15 of the unit's 56 register file macros are never written. Their read address drives 40
   macros and is the unit's worst path at the timer (58 ps) until placement buffers it.
