@@ -310,21 +310,21 @@ event bundle grew to 193 bits, so the candidate FIFO keeps the flag in a one-bit
 register file macros. The table gives the units it touched, from the release 1.2 run and from one run of each build on
 the final tree (forest, registered owner write and flag).
 
-=========  =====  =========  =========  ======  ======  ======  ======  ==========  ==========
-unit       build  cells      cells      flops   flops   macros  macros  slack (ps)  slack (ps)
-                  release    final      release final   release final   release     final
-=========  =====  =========  =========  ======  ======  ======  ======  ==========  ==========
-mfb_fir    small  51,373     51,722     9,919   9,927   0       0       236         235
-mfb_sel    small  1,078      1,089      415     417     0       0       1405        1404
-mfb_peak   small  21,306     21,384     6,474   6,513   0       0       405         538
-mfb_time   small  3,526      3,554      1,056   1,060   0       0       626         629
-mfb_clus   small  172,534    178,667    29,957  33,442  13      13      118         54
-mfb_fir    large  210,287    210,870    38,952  38,961  0       0       125         125
-mfb_sel    large  2,415      2,421      984     987     0       0       1384        1384
-mfb_peak   large  46,424     46,500     13,727  13,774  0       0       241         200
-mfb_time   large  3,552      3,551      1,072   1,076   0       0       586         586
-mfb_clus   large  225,600    180,227    37,825  32,351  37      45      138         167
-=========  =====  =========  =========  ======  ======  ======  ======  ==========  ==========
+=========  =====  =========  =========  =======  =======  =======  =======  ==========  ==========
+unit       build  cells      cells      flops    flops    macros   macros   slack (ps)  slack (ps)
+                  release    final      release  final    release  final    release     final
+=========  =====  =========  =========  =======  =======  =======  =======  ==========  ==========
+mfb_fir    small  51,373     51,722     9,919    9,927    0        0        236         235
+mfb_sel    small  1,078      1,089      415      417      0        0        1405        1404
+mfb_peak   small  21,306     21,384     6,474    6,513    0        0        405         538
+mfb_time   small  3,526      3,554      1,056    1,060    0        0        626         629
+mfb_clus   small  172,534    178,667    29,957   33,442   13       13       118         54
+mfb_fir    large  210,287    210,870    38,952   38,961   0        0        125         125
+mfb_sel    large  2,415      2,421      984      987      0        0        1384        1384
+mfb_peak   large  46,424     46,500     13,727   13,774   0        0        241         200
+mfb_time   large  3,552      3,551      1,072    1,076    0        0        586         586
+mfb_clus   large  225,600    180,227    37,825   32,351   37       45       138         167
+=========  =====  =========  =========  =======  =======  =======  =======  ==========  ==========
 
 The small build's final run meets the clock (whole block 396,620 cells, 63,366 square microns, 92,287 flops and 54 ps
 at the timer). The large build's final run (614,662 cells, 144,168 square microns, 134,097 flops and 109 macros) meets
