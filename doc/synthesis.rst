@@ -466,8 +466,12 @@ the large ``mfb_fir`` took 66 minutes, of which the equivalence checker took 18,
 each.
 
 ``mfb_clus`` also changed since release 1.2 (the owner forest, the flag and kept copies of its high-fan-out
-registers). Its runs on this tree, ``make pnr PNR_UNITS=mfb_clus`` in each build, had not reached the equivalence
-verdict when these tables were written, so they have no result, and its rows still hold the layout of its earlier RTL.
+registers). Its runs on this tree, ``make pnr PNR_UNITS=mfb_clus`` in each build, passed the layout checks but had not
+reached the equivalence verdict when these tables were written, so they do not count as passed, and its rows still
+hold the layout of its earlier RTL. After routing, the small build had 187,460 cells and 30,234 square microns, setup
+slack of 507.63 ps (WC) and 1141.62 ps (BC), and hold slack of 53.00 ps (WC) and 15.83 ps (BC). The large build had
+239,073 cells and 70,242 square microns, setup slack of 384.28 ps and 1078.18 ps, and hold slack of 98.56 ps and
+31.63 ps. Both had every net routed and no router DRC violation.
 
 The rows marked with a hash are the units that the coincidence unit added or changed, and they were laid out for
 release 1.2 by ``make pnr PNR_UNITS="mfb_coin mfb_out mfb_regs mfb_regs_ctrl mfb_regs_count"`` and the same with
@@ -792,7 +796,7 @@ All three ran with ``make -j3 gls`` on the netlist of ``make synth`` after the f
 cells), which holds the coincidence unit. Its mode is off after reset, and no test turns it on.
 ``gls_reset`` passes. All 16 control outputs were unknown before reset and every one was known on each of the 200
 clocks after it, in 14 minutes of wall time. ``gls_traffic`` and ``gls_tau`` had no result when this was written,
-after 44 minutes on a machine that other runs kept loaded at about 35 threads on eight cores, so neither counts
+after 70 minutes on a machine that other runs kept loaded at about 35 threads on eight cores, so neither counts
 as passed on this netlist. An earlier run of ``gls_tau`` on the netlist from before the fifth round of cuts was
 stopped after 52 minutes without a result, to free memory for the final runs.
 

@@ -251,8 +251,8 @@ printed by the make target beside it, on the tree as submitted, except where a r
 | layout estimate of the units changed since release 1.2 (`mfb_fir`, `mfb_sel`, `mfb_peak`, `mfb_time`, `mfb_clus`) and of `mfb_topk`, both builds | at least 100 ps (this release's target) | `mfb_clus` 55 ps (small) and 67 ps (large), missed; the others at least as much in the block. Alone, 13 ps in the large `mfb_topk` and 98 ps in the large `mfb_fir` between registers, missed, 7 ps in the large `mfb_peak` from an input port that a flop of `mfb_sel` drives in the block, and 122 ps or more in every other case | `make synth`, `make synth SYNTH_BUILD=large`, `make synth-mfb_fir` and the like for each unit alone |
 | `mfb_clus` and `mfb_topk` cells, small and large build | what their rates need | `mfb_clus` 166,302 and 176,021 (172,534 and 225,600 in release 1.2, before the owner forest and the saturation flag), `mfb_topk` 9,762 and 12,898 (9,814 and 12,932 in release 1.2) | `make synth`, `make synth SYNTH_BUILD=large` |
 | `mfb_coin` in the whole block, small and large build | no negative slack | 30,697 and 44,432 cells, 5,090 and 19,453 um², 6 and 56 RAM macros; worst path at the timer 257 ps (pass window subtract) and 58 ps (record store read address), in release 1.2 | `make synth`, `make synth SYNTH_BUILD=large` (release 1.2) |
-| layout of every unit alone, both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | 14 of 15 units of each build pass on RTL that has not changed since, each laid out alone at full size: `mfb_fir`, `mfb_sel`, `mfb_peak`, `mfb_time` and `mfb_topk` on this tree's RTL (next row), the other nine on release 1.2's or earlier; `mfb_clus` changed since and its runs on this tree gave no result, missed | `make pnr`, `make pnr PNR_BUILD=large` (release 1.2 for the other nine units) |
-| layout of the units changed since release 1.2 and of `mfb_topk`, alone, both builds | every net routed, no DRC violation, no negative setup or hold slack | 10 of 12 pass: every net routed, no router DRC violation, worst setup slack 364.36 ps (slow corner) and worst hold slack 16.32 ps (fast corner), both in the large `mfb_fir`, and every routed netlist equal to the RTL; `mfb_clus` in both builds gave no result, missed; each unit's figures in `doc/synthesis.rst` | `make pnr PNR_UNITS="mfb_fir mfb_sel mfb_peak mfb_time mfb_clus mfb_topk"`, the same with `PNR_BUILD=large` |
+| layout of every unit alone, both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | 14 of 15 units of each build pass on RTL that has not changed since, each laid out alone at full size: `mfb_fir`, `mfb_sel`, `mfb_peak`, `mfb_time` and `mfb_topk` on this tree's RTL (next row), the other nine on release 1.2's or earlier; `mfb_clus` changed since and its runs on this tree have no equivalence verdict, missed | `make pnr`, `make pnr PNR_BUILD=large` (release 1.2 for the other nine units) |
+| layout of the units changed since release 1.2 and of `mfb_topk`, alone, both builds | every net routed, no DRC violation, no negative setup or hold slack | 10 of 12 pass: every net routed, no router DRC violation, worst setup slack 364.36 ps (slow corner) and worst hold slack 16.32 ps (fast corner), both in the large `mfb_fir`, and every routed netlist equal to the RTL; `mfb_clus` in both builds passed the layout checks (setup slack 384.28 ps and hold slack 15.83 ps at worst) but had no equivalence verdict, missed; each unit's figures in `doc/synthesis.rst` | `make pnr PNR_UNITS="mfb_fir mfb_sel mfb_peak mfb_time mfb_clus mfb_topk"`, the same with `PNR_BUILD=large` |
 | layout of `mfb_coin` alone, small and large build | every net routed, no DRC violation, no negative setup or hold slack | 36,444 and 58,864 cells, 5,830 and 21,003 um²; setup slack 617.95 and 645.93 ps at the slow corner, hold slack 15.73 and 13.43 ps at the fast corner; equal to the RTL | `make pnr PNR_UNITS=mfb_coin`, the same with `PNR_BUILD=large` |
 | gate level, small build netlist started from unknowns | every control output known after reset | 16 of 16 control outputs unknown before reset and known on every one of the 200 clocks after it, on this tree's netlist | `make gls` (`gls_reset`) |
 | gate level, small build netlist, one top-level test | passes | no result on this tree's netlist, missed (release 1.2's netlist passed with 7 lists and 5 triggers equal to the model) | `make gls` (`gls_traffic`) |
@@ -355,8 +355,8 @@ After the fifth round of timing cuts only these ran, on the changed units and th
   the like), whose figures are in `doc/synthesis.rst`.
 - The new short case `top_tau.test_scattered_pulses_short` on the simulator (`make test-top_tau` runs it among the
   others), `make pnr PNR_UNITS="mfb_fir mfb_sel mfb_peak mfb_time mfb_clus mfb_topk"` and the same with
-  `PNR_BUILD=large`, and `make gls` on the small build's netlist of that `make synth` run. The `mfb_clus` layouts and
-  `gls_traffic` and `gls_tau` had not finished when this was written, and they count as not passed.
+  `PNR_BUILD=large`, and `make gls` on the small build's netlist of that `make synth` run. The equivalence checks of the `mfb_clus` layouts
+  and `gls_traffic` and `gls_tau` had not finished when this was written, and they count as not passed.
 
 These were not run:
 
