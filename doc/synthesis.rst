@@ -796,7 +796,7 @@ All three ran with ``make -j3 gls`` on the netlist of ``make synth`` after the f
 cells), which holds the coincidence unit. Its mode is off after reset, and no test turns it on.
 ``gls_reset`` passes. All 16 control outputs were unknown before reset and every one was known on each of the 200
 clocks after it, in 14 minutes of wall time. ``gls_traffic`` and ``gls_tau`` had no result when this was written,
-after 70 minutes on a machine that other runs kept loaded at about 35 threads on eight cores, so neither counts
+after 65 minutes on a machine that other runs kept loaded at about 35 threads on eight cores, so neither counts
 as passed on this netlist. An earlier run of ``gls_tau`` on the netlist from before the fifth round of cuts was
 stopped after 52 minutes without a result, to free memory for the final runs.
 
