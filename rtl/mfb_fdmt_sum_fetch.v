@@ -90,10 +90,11 @@ module mfb_fdmt_sum_fetch #(
   localparam [1:0] BUF_LOAD = 2'd1;
   localparam [1:0] BUF_DONE = 2'd2;
 
-  localparam [1:0] WALK_IDLE = 2'd0;
-  localparam [1:0] WALK_CALC = 2'd1;
-  localparam [1:0] WALK_DECIDE = 2'd2;
-  localparam [1:0] WALK_END = 2'd3;
+  localparam [2:0] WALK_IDLE = 3'd0;
+  localparam [2:0] WALK_LOAD = 3'd1;
+  localparam [2:0] WALK_CALC = 3'd2;
+  localparam [2:0] WALK_DECIDE = 3'd3;
+  localparam [2:0] WALK_END = 3'd4;
 
   input wire clk;
   input wire rst_n;
@@ -246,7 +247,7 @@ module mfb_fdmt_sum_fetch #(
   // Walker
   // ------------------------------------------------------------------
 
-  reg [1:0] walk;
+  reg [2:0] walk;
   reg [FDMT_ACTIVE_TRIALS_W-1:0] trial;
   reg [SW-1:0] subband;
   reg [NW-1:0] last_row[0:S-1];
@@ -259,6 +260,8 @@ module mfb_fdmt_sum_fetch #(
   reg [NW-1:0] rows;
   reg [BASE_W-1:0] row_base;
   reg [OFFSET_W-1:0] last_offset;
+  reg [QW-1:0] row_ratio;
+  reg [QW-1:0] offset_ratio;
 
   assign ahead_subband = subband;
 
@@ -307,7 +310,7 @@ module mfb_fdmt_sum_fetch #(
       subband <= {SW{1'b0}};
       next_buf <= {S{1'b0}};
     end else if (set_go) begin
-      walk <= WALK_CALC;
+      walk <= WALK_LOAD;
       trial <= {FDMT_ACTIVE_TRIALS_W{1'b0}};
       subband <= {SW{1'b0}};
       next_buf <= {S{1'b0}};
@@ -315,10 +318,11 @@ module mfb_fdmt_sum_fetch #(
       walk <= WALK_END;
     end else begin
       case (walk)
+        WALK_LOAD: walk <= WALK_CALC;
         WALK_CALC: walk <= WALK_DECIDE;
         WALK_DECIDE: begin
           if (walk_step) begin
-            walk <= walk_last ? WALK_END : WALK_CALC;
+            walk <= walk_last ? WALK_END : WALK_LOAD;
             if (subband == LAST_SUBBAND) begin
               subband <= {SW{1'b0}};
               trial   <= trial + 1'b1;
@@ -340,13 +344,19 @@ module mfb_fdmt_sum_fetch #(
     end
   end
 
+  // The sub-band's plan entries are registered a clock before the products, to keep the plan
+  // table's read out of the multiply's clock
   always @(posedge clk) begin
-    if (walk == WALK_CALC) begin
-      row_product <= trial * ahead_row_ratio + HALF;
-      offset_product <= trial * ahead_offset_ratio + HALF;
+    if (walk == WALK_LOAD) begin
+      row_ratio <= ahead_row_ratio;
+      offset_ratio <= ahead_offset_ratio;
       rows <= ahead_rows;
       row_base <= ahead_base;
       last_offset <= ahead_last_offset;
+    end
+    if (walk == WALK_CALC) begin
+      row_product <= trial * row_ratio + HALF;
+      offset_product <= trial * offset_ratio + HALF;
     end
     if (alloc_go) begin
       last_row[subband] <= row;
@@ -406,8 +416,24 @@ module mfb_fdmt_sum_fetch #(
   wire burst_go = ar_active && ar_free && track_room && !fetch_stop;
   wire burst_last = burst_wide == left_wide;
   wire [OFFSET_ADDR_W-1:0] burst_offset = {ar_row, ar_pos, 4'd0};
+
+  // The base is 4 KB aligned, so only the bits above 12 carry. Its bits above the offset are
+  // kept with and without that carry, registered because the base changes only while idle, so
+  // that the address needs no carry across all 52 bits.
+  localparam CARRY_W = OFFSET_ADDR_W - 12;
+  reg [63-12-CARRY_W:0] base_upper;
+  reg [63-12-CARRY_W:0] base_upper_plus;
+
+  always @(posedge clk) begin
+    base_upper <= regs_base[63:12+CARRY_W];
+    base_upper_plus <= regs_base[63:12+CARRY_W] + 1'b1;
+  end
+
+  wire [CARRY_W:0] burst_lower = {1'b0, regs_base[12+CARRY_W-1:12]} +
+      {1'b0, burst_offset[OFFSET_ADDR_W-1:12]};
   wire [FDMT_AXI_ADDR_W-1:0] burst_address = {
-    regs_base[63:12] + {{(64 - OFFSET_ADDR_W) {1'b0}}, burst_offset[OFFSET_ADDR_W-1:12]},
+    burst_lower[CARRY_W] ? base_upper_plus : base_upper,
+    burst_lower[CARRY_W-1:0],
     burst_offset[11:0]
   };
 
@@ -524,8 +550,12 @@ module mfb_fdmt_sum_fetch #(
 
   // A window is whole when no admitted index reaches its first sample plus the ring length.
   // The newest index only rises within a run, so the test at the last beat covers the whole fetch.
+  // The window start is read with the buffer and the ring end a clock after set_go, both well
+  // before the first fetch of the set ends, to keep the buffer select out of the limit's sum.
   reg guard_s1;
   reg [SW:0] guard_buf_s1;
+  reg [WBW-1:0] guard_start_s1;
+  reg [IW-1:0] ring_end;
   reg guard_s2;
   reg [SW:0] guard_buf_s2;
   reg [IW-1:0] guard_limit_s2;
@@ -547,8 +577,10 @@ module mfb_fdmt_sum_fetch #(
 
   always @(posedge clk) begin
     guard_buf_s1   <= track_buf[track_rd];
+    guard_start_s1 <= start[track_buf[track_rd]];
+    ring_end       <= block_start + RING;
     guard_buf_s2   <= guard_buf_s1;
-    guard_limit_s2 <= block_start + RING + {{(IW - WBW - 3) {1'b0}}, start[guard_buf_s1], 3'd0};
+    guard_limit_s2 <= ring_end + {{(IW - WBW - 3) {1'b0}}, guard_start_s1, 3'd0};
     guard_buf_s3   <= guard_buf_s2;
     guard_over_s3  <= newest >= guard_limit_s2;
   end

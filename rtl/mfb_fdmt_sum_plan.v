@@ -88,9 +88,11 @@ module mfb_fdmt_sum_plan (
 
   reg [SW-1:0] walk;
   reg [SW-1:0] walk_s1;
+  reg [QW-1:0] walk_ratio_s1;
+  reg [SW-1:0] walk_s2;
   // An offset never exceeds its trial, so the product's top bits and fraction are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [PRODUCT_W-1:0] walk_product_s1;
+  reg [PRODUCT_W-1:0] walk_product_s2;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [FDMT_ACTIVE_TRIALS_W-1:0] last_trial = regs_trials - 1'b1;
   wire [SW-1:0] walk_prev = walk - 1'b1;
@@ -99,17 +101,20 @@ module mfb_fdmt_sum_plan (
     if (!rst_n) begin
       walk <= {SW{1'b0}};
       walk_s1 <= {SW{1'b0}};
+      walk_s2 <= {SW{1'b0}};
     end else begin
       walk <= (walk == LAST_SUBBAND) ? {SW{1'b0}} : walk + 1'b1;
       walk_s1 <= walk;
+      walk_s2 <= walk_s1;
     end
   end
 
   always @(posedge clk) begin
     base[walk] <= (walk == {SW{1'b0}}) ? {BASE_W{1'b0}} :
         base[walk_prev] + {{(BASE_W - NW) {1'b0}}, rows[walk_prev]};
-    walk_product_s1 <= last_trial * offset_ratio[walk] + HALF;
-    last_offset[walk_s1] <= walk_product_s1[16+:OFFSET_W];
+    walk_ratio_s1 <= offset_ratio[walk];
+    walk_product_s2 <= last_trial * walk_ratio_s1 + HALF;
+    last_offset[walk_s2] <= walk_product_s2[16+:OFFSET_W];
   end
 
   assign ahead_row_ratio = row_ratio[ahead_subband];

@@ -50,6 +50,55 @@ module mfb_fdmt_sum_sched (
   localparam integer LAST_BEAM_ID = FDMT_BEAMS - 1;
   localparam [BW-1:0] LAST_BEAM = LAST_BEAM_ID[BW-1:0];
   localparam [EW-1:0] BLOCK_SIZED = FDMT_BLOCK;
+  localparam SLICE = 8;
+  localparam SLICES = IW / SLICE;
+
+  // Index arithmetic in slices
+  // Compares and carries are formed per 8-bit slice and then chained over the slices. Written
+  // as plain operators, the 56- and 64-bit compares and increments of this unit were built as
+  // single ripple chains that missed the clock at the timer.
+  function index_below;
+    input [IW-1:0] left;
+    input [IW-1:0] right;
+    integer slice;
+    reg below;
+    begin
+      below = 1'b0;
+      for (slice = 0; slice < SLICES; slice = slice + 1) begin
+        below = (left[slice*SLICE+:SLICE] < right[slice*SLICE+:SLICE]) ||
+            ((left[slice*SLICE+:SLICE] == right[slice*SLICE+:SLICE]) && below);
+      end
+      index_below = below;
+    end
+  endfunction
+
+  function [IW:0] index_add;
+    input [IW-1:0] left;
+    input [IW-1:0] right;
+    input carry_in;
+    integer slice;
+    reg carry;
+    reg [SLICE:0] sum_plain;
+    reg [SLICE:0] sum_carried;
+    reg [IW-1:0] sum;
+    begin
+      carry = carry_in;
+      for (slice = 0; slice < SLICES; slice = slice + 1) begin
+        sum_plain = {1'b0, left[slice*SLICE+:SLICE]} + {1'b0, right[slice*SLICE+:SLICE]};
+        sum_carried = {1'b0, left[slice*SLICE+:SLICE]} + {1'b0, right[slice*SLICE+:SLICE]} + 1'b1;
+        sum[slice*SLICE+:SLICE] = carry ? sum_carried[SLICE-1:0] : sum_plain[SLICE-1:0];
+        carry = carry ? sum_carried[SLICE] : sum_plain[SLICE];
+      end
+      index_add = {carry, sum};
+    end
+  endfunction
+
+  function [IW-1:0] wide;
+    input [KW-1:0] block;
+    begin
+      wide = {{TW{1'b0}}, block};
+    end
+  endfunction
 
   input wire clk;
   input wire rst_n;
@@ -99,6 +148,13 @@ module mfb_fdmt_sum_sched (
     span <= BLOCK_SIZED + {{(EW - FDMT_ACTIVE_TRIALS_W) {1'b0}}, regs_trials} - {{(EW - 2) {1'b0}}, 2'd2};
   end
 
+  // A - 2, signed, for the restart arithmetic
+  reg [EW:0] back;
+
+  always @(posedge clk) begin
+    back <= {{(EW + 1 - FDMT_ACTIVE_TRIALS_W) {1'b0}}, regs_trials} - {{(EW - 1) {1'b0}}, 2'd2};
+  end
+
   // Enable restarts every beam
   reg enable_q;
 
@@ -121,8 +177,6 @@ module mfb_fdmt_sum_sched (
 
   reg ev_s1;
   reg [BW-1:0] ev_beam_s1;
-  reg [IW-1:0] ev_index_s1;
-  reg [IW-1:0] ev_prev_s1;
   reg ev_live_s1;
 
   always @(posedge clk or negedge rst_n) begin
@@ -133,20 +187,55 @@ module mfb_fdmt_sum_sched (
     end
   end
 
-  always @(posedge clk) begin
-    ev_beam_s1  <= in_new_beam;
-    ev_index_s1 <= in_new_index;
-    ev_prev_s1  <= newest_of[in_new_beam];
-    ev_live_s1  <= live_of[in_new_beam] && !enable_rise;
-  end
-
   // k0 = ceil(r / T); the first block whose span passes p; and one past the last block that
   // starts at or before p
-  // Only the block number of p less the span is used
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [IW-1:0] prev_less_span = ev_prev_s1 - {{(IW - EW) {1'b0}}, span};
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire prev_below_span = ev_prev_s1 < {{(IW - EW) {1'b0}}, span};
+  // With c = A - 2, which is below T, that first block is (p - c) / T, one of p / T - 1, p / T
+  // and p / T + 1 chosen by the low bits of p. Each step of p / T is split at bit 32 over the two
+  // clocks, the low part and its carry first, because 32-bit sums missed the clock at the timer
+  // in the large build.
+  localparam HW = IW / 2;
+  localparam LW = HW - TW;
+
+  wire [IW-1:0] prev_of_new = newest_of[in_new_beam];
+  wire back_negative = back[EW];
+  wire [TW-1:0] back_low = back[TW-1:0];
+
+  reg [IW-HW-1:0] ev_index_high_s1;
+  reg [IW-HW-1:0] ev_prev_high_s1;
+  reg [LW-1:0] ev_prev_mid_s1;
+  reg [LW:0] ev_first_low_s1;
+  reg [LW:0] ev_data_low_s1;
+  reg [LW:0] ev_down_low_s1;
+  reg ev_lower_low_s1;
+  reg ev_below_span_s1;
+  reg ev_keep_up_s1;
+  reg ev_keep_down_s1;
+
+  always @(posedge clk) begin
+    ev_beam_s1 <= in_new_beam;
+    ev_live_s1 <= live_of[in_new_beam] && !enable_rise;
+    ev_index_high_s1 <= in_new_index[IW-1:HW];
+    ev_prev_high_s1 <= prev_of_new[IW-1:HW];
+    ev_prev_mid_s1 <= prev_of_new[HW-1:TW];
+    ev_first_low_s1 <= {1'b0, in_new_index[HW-1:TW]} +
+        {{LW{1'b0}}, (in_new_index[TW-1:0] != {TW{1'b0}})};
+    ev_data_low_s1 <= {1'b0, prev_of_new[HW-1:TW]} + 1'b1;
+    ev_down_low_s1 <= {1'b0, prev_of_new[HW-1:TW]} - 1'b1;
+    ev_lower_low_s1 <= in_new_index[HW-1:0] <= prev_of_new[HW-1:0];
+    ev_below_span_s1 <= prev_of_new < {{(IW - EW) {1'b0}}, span};
+    ev_keep_up_s1 <= back_negative && (prev_of_new[TW-1:0] == {TW{1'b1}});
+    ev_keep_down_s1 <= !back_negative && (prev_of_new[TW-1:0] < back_low);
+  end
+
+  wire [IW-HW-1:0] first_high = ev_index_high_s1 + {{(IW - HW - 1) {1'b0}}, ev_first_low_s1[LW]};
+  wire [IW-HW-1:0] data_high = ev_prev_high_s1 + {{(IW - HW - 1) {1'b0}}, ev_data_low_s1[LW]};
+  wire [IW-HW-1:0] down_high = ev_prev_high_s1 - {{(IW - HW - 1) {1'b0}}, ev_down_low_s1[LW]};
+  wire [KW-1:0] prev_block = {ev_prev_high_s1, ev_prev_mid_s1};
+  wire [KW-1:0] data_block = {data_high, ev_data_low_s1[LW-1:0]};
+  wire [KW-1:0] down_block = {down_high, ev_down_low_s1[LW-1:0]};
+  wire [KW-1:0] keep_block = ev_keep_up_s1 ? data_block : ev_keep_down_s1 ? down_block : prev_block;
+  wire index_lower = (ev_index_high_s1 < ev_prev_high_s1) ||
+      ((ev_index_high_s1 == ev_prev_high_s1) && ev_lower_low_s1);
 
   reg ev_s2;
   reg [BW-1:0] ev_beam_s2;
@@ -167,10 +256,10 @@ module mfb_fdmt_sum_sched (
   always @(posedge clk) begin
     ev_beam_s2 <= ev_beam_s1;
     ev_live_s2 <= ev_live_s1;
-    ev_lower_s2 <= ev_live_s1 && (ev_index_s1 <= ev_prev_s1);
-    ev_first_k_s2 <= ev_index_s1[IW-1:TW] + {{(KW - 1) {1'b0}}, (ev_index_s1[TW-1:0] != {TW{1'b0}})};
-    ev_keep_end_s2 <= prev_below_span ? {KW{1'b0}} : prev_less_span[IW-1:TW] + 1'b1;
-    ev_data_end_s2 <= ev_prev_s1[IW-1:TW] + 1'b1;
+    ev_lower_s2 <= ev_live_s1 && index_lower;
+    ev_first_k_s2 <= {first_high, ev_first_low_s1[LW-1:0]};
+    ev_keep_end_s2 <= ev_below_span_s1 ? {KW{1'b0}} : keep_block;
+    ev_data_end_s2 <= data_block;
   end
 
   reg apply_q;
@@ -219,7 +308,9 @@ module mfb_fdmt_sum_sched (
   wire visit = scan_active && !(ev_s2 && ev_beam_s2 == scan) && !(apply_q && apply_beam_q == scan) &&
       !(set_now && best_beam == scan);
   wire candidate = visit && ready_of[scan] && !drop_phase_of[scan] && clear_of[scan];
-  wire candidate_better = !best_valid || sweep_done || (next_k_of[scan] < best_k);
+  wire candidate_better = !best_valid || sweep_done || index_below(
+      wide(next_k_of[scan]), wide(best_k)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -265,12 +356,107 @@ module mfb_fdmt_sum_sched (
   // Beams
   // ------------------------------------------------------------------
 
+  // Events of the turn unit, two clocks late
+  // The turn unit drives its events from queue reads, and the span is taken off an index on its
+  // way into a beam's state, so we register them first and take the span off the low half in the
+  // second clock. Every event is delayed by the same two clocks, which keeps their order, and a
+  // written-through index is only seen later.
+  reg wt_valid_in;
+  reg [BW-1:0] wt_beam_in;
+  reg [IW-1:0] wt_index_in;
+  reg restart_valid_in;
+  reg [BW-1:0] restart_beam_in;
+  reg lost_valid_in;
+  reg [BW-1:0] lost_beam_in;
+  reg [IW-1:0] lost_first_in;
+  reg [IW-1:0] lost_last_in;
+  reg enable_rise_in;
+
+  reg wt_valid_q;
+  reg [BW-1:0] wt_beam_q;
+  reg [IW-1:0] wt_index_q;
+  reg [HW:0] wt_low_q;
+  reg restart_valid_q;
+  reg [BW-1:0] restart_beam_q;
+  reg lost_valid_q;
+  reg [BW-1:0] lost_beam_q;
+  reg [IW-1:0] lost_first_q;
+  reg [HW:0] lost_first_low_q;
+  reg [IW-1:0] lost_last_q;
+  reg enable_rise_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wt_valid_in <= 1'b0;
+      restart_valid_in <= 1'b0;
+      lost_valid_in <= 1'b0;
+      enable_rise_in <= 1'b0;
+      wt_valid_q <= 1'b0;
+      restart_valid_q <= 1'b0;
+      lost_valid_q <= 1'b0;
+      enable_rise_q <= 1'b0;
+    end else begin
+      wt_valid_in <= turn_wt_valid;
+      restart_valid_in <= turn_restart_valid;
+      lost_valid_in <= turn_lost_valid;
+      enable_rise_in <= enable_rise;
+      wt_valid_q <= wt_valid_in;
+      restart_valid_q <= restart_valid_in;
+      lost_valid_q <= lost_valid_in;
+      enable_rise_q <= enable_rise_in;
+    end
+  end
+
+  always @(posedge clk) begin
+    wt_beam_in <= turn_wt_beam;
+    wt_index_in <= turn_wt_index;
+    restart_beam_in <= turn_restart_beam;
+    lost_beam_in <= turn_lost_beam;
+    lost_first_in <= turn_lost_first;
+    lost_last_in <= turn_lost_last;
+    wt_beam_q <= wt_beam_in;
+    wt_index_q <= wt_index_in;
+    wt_low_q <= {1'b0, wt_index_in[HW-1:0]} - {{(HW + 1 - EW) {1'b0}}, span};
+    restart_beam_q <= restart_beam_in;
+    lost_beam_q <= lost_beam_in;
+    lost_first_q <= lost_first_in;
+    lost_first_low_q <= {1'b0, lost_first_in[HW-1:0]} - {{(HW + 1 - EW) {1'b0}}, span};
+    lost_last_q <= lost_last_in;
+  end
+
+  // Index less the span, with the borrow on top
+  wire [IW-HW:0] wt_high = {1'b0, wt_index_q[IW-1:HW]} - {{(IW - HW) {1'b0}}, wt_low_q[HW]};
+  wire [IW-HW:0] lost_first_high = {1'b0, lost_first_q[IW-1:HW]} -
+      {{(IW - HW) {1'b0}}, lost_first_low_q[HW]};
+  wire [IW:0] wt_reach = {wt_high, wt_low_q[HW-1:0]};
+  wire [IW:0] lost_first_reach = {lost_first_high, lost_first_low_q[HW-1:0]};
+
   reg [FDMT_BEAMS-1:0] drop_restart_of;
   reg [FDMT_BEAMS-1:0] drop_swap_of;
   reg [FDMT_BEAMS-1:0] drop_error_of;
 
   // The block before a mask swap's boundary
-  wire [KW-1:0] swap_k = in_swap_index[IW-1:TW] - 1'b1;
+  // A swap is recorded a clock late, with the enable's rise, so that the block number is
+  // stepped back from a flop and not across the input unit's boundary
+  reg swap_valid_q;
+  reg [KW-1:0] swap_block_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      swap_valid_q <= 1'b0;
+    end else begin
+      swap_valid_q <= in_swap_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    swap_block_q <= in_swap_index[IW-1:TW];
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [IW:0] swap_k_down = index_add(wide(swap_block_q), {IW{1'b1}}, 1'b0);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [KW-1:0] swap_k = swap_k_down[KW-1:0];
   reg [FDMT_BEAMS-1:0] abort_of;
 
   genvar beam;
@@ -283,6 +469,8 @@ module mfb_fdmt_sum_sched (
       reg [MW-1:0] marks;
       reg written_valid;
       reg [IW-1:0] written;
+      // written less the span, with the borrow on top
+      reg [IW:0] written_reach;
       reg [KW-1:0] next_k;
       reg first_pending;
       // A restart's leftovers: blocks below keep_end may still go out, then up to stop_k the
@@ -296,6 +484,7 @@ module mfb_fdmt_sum_sched (
       reg [KW-1:0] first_k;
       reg lost_valid;
       reg [IW-1:0] lost_first;
+      reg [IW:0] lost_reach;
       reg [IW-1:0] lost_last;
       // Swap blocks still ahead, two at most since a swap needs the one before it to be done
       reg [1:0] swap_valid;
@@ -310,9 +499,17 @@ module mfb_fdmt_sum_sched (
       reg [1:0] swap_hit_q;
       reg [1:0] swap_passed_q;
 
+      // A block's end is next_start plus the span, so the written-through index and the lost
+      // range carry the span already, and no sum sits on the path from next_k into the flags
       wire [IW-1:0] next_start = {next_k, {TW{1'b0}}};
-      wire [IW-1:0] next_end = next_start + {{(IW - EW) {1'b0}}, span};
-      wire written_covers = written_valid && (written >= next_end);
+      wire written_covers = written_valid && !written_reach[IW] && !index_below(
+          written_reach[IW-1:0], next_start
+      );
+      wire before_keep_end = index_below(wide(next_k), wide(keep_end));
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [IW:0] next_k_up = index_add(wide(next_k), {IW{1'b0}}, 1'b1);
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [KW-1:0] next_k_plus = next_k_up[KW-1:0];
       wire keep_ready = (marks == {MW{1'b0}}) ||
           ((marks == {{(MW - 1) {1'b0}}, 1'b1}) && written_covers);
       wire own_ready = (marks == {MW{1'b0}}) && written_covers;
@@ -327,17 +524,29 @@ module mfb_fdmt_sum_sched (
           swap_hit_q <= 2'b00;
           swap_passed_q <= 2'b00;
         end else begin
-          ready_q <= live && (left_valid ? ((next_k < keep_end) && keep_ready) : own_ready);
-          stop_q <= next_k >= stop_k;
-          count_q <= (next_k < data_end) || (next_k >= straddle);
-          lost_hit_q <= lost_valid && (next_start <= lost_last) && (next_end >= lost_first);
-          lost_passed_q <= lost_valid && (next_start > lost_last);
+          ready_q <= live && (left_valid ? (before_keep_end && keep_ready) : own_ready);
+          stop_q <= !index_below(wide(next_k), wide(stop_k));
+          count_q <= index_below(
+              wide(next_k), wide(data_end)
+          ) || !index_below(
+              wide(next_k), wide(straddle)
+          );
+          lost_hit_q <= lost_valid && !index_below(
+              lost_last, next_start
+          ) && (lost_reach[IW] || !index_below(
+              next_start, lost_reach[IW-1:0]
+          ));
+          lost_passed_q <= lost_valid && index_below(lost_last, next_start);
           swap_hit_q <= swap_valid & {next_k == swap_block[1], next_k == swap_block[0]};
-          swap_passed_q <= swap_valid & {next_k > swap_block[1], next_k > swap_block[0]};
+          swap_passed_q <= swap_valid & {index_below(
+              wide(swap_block[1]), wide(next_k)
+          ), index_below(
+              wide(swap_block[0]), wide(next_k)
+          )};
         end
       end
 
-      wire drop_phase = left_valid && (next_k >= keep_end);
+      wire drop_phase = left_valid && !before_keep_end;
       assign next_k_of[beam] = next_k;
       assign ready_of[beam] = ready_q;
       assign drop_phase_of[beam] = drop_phase;
@@ -352,9 +561,9 @@ module mfb_fdmt_sum_sched (
       wire apply_here = ev_s2 && (ev_beam_s2 == BEAM_ID);
       wire visit_here = visit && (scan == BEAM_ID);
       wire sent_here = set_now && (best_beam == BEAM_ID);
-      wire mark_here = turn_restart_valid && (turn_restart_beam == BEAM_ID);
-      wire wt_here = turn_wt_valid && (turn_wt_beam == BEAM_ID);
-      wire lost_here = turn_lost_valid && (turn_lost_beam == BEAM_ID);
+      wire mark_here = restart_valid_q && (restart_beam_q == BEAM_ID);
+      wire wt_here = wt_valid_q && (wt_beam_q == BEAM_ID);
+      wire lost_here = lost_valid_q && (lost_beam_q == BEAM_ID);
       // A restart while an earlier one still has blocks to go drops those as well
       wire stacked = left_valid;
       wire visit_drop = visit_here && drop_phase;
@@ -376,6 +585,7 @@ module mfb_fdmt_sum_sched (
           marks <= {MW{1'b0}};
           written_valid <= 1'b0;
           written <= {IW{1'b0}};
+          written_reach <= {(IW + 1) {1'b0}};
           next_k <= {KW{1'b0}};
           first_pending <= 1'b0;
           left_valid <= 1'b0;
@@ -386,6 +596,7 @@ module mfb_fdmt_sum_sched (
           first_k <= {KW{1'b0}};
           lost_valid <= 1'b0;
           lost_first <= {IW{1'b0}};
+          lost_reach <= {(IW + 1) {1'b0}};
           lost_last <= {IW{1'b0}};
           swap_valid <= 2'b00;
           swap_block[0] <= {KW{1'b0}};
@@ -403,29 +614,30 @@ module mfb_fdmt_sum_sched (
           end
           if (wt_here) begin
             written_valid <= 1'b1;
-            written <= turn_wt_index;
-          end else if (mark_here || enable_rise) begin
+            written <= wt_index_q;
+            written_reach <= wt_reach;
+          end else if (mark_here || enable_rise_q) begin
             written_valid <= 1'b0;
           end
           // The lost range empties at a restart to a lower index, and once a block set above it is
           // ready
           if (lost_here) begin
-            if (lost_valid) begin
-              lost_first <= (turn_lost_first < lost_first) ? turn_lost_first : lost_first;
-              lost_last  <= (turn_lost_last > lost_last) ? turn_lost_last : lost_last;
-            end else begin
-              lost_first <= turn_lost_first;
-              lost_last  <= turn_lost_last;
+            if (!lost_valid || index_below(lost_first_q, lost_first)) begin
+              lost_first <= lost_first_q;
+              lost_reach <= lost_first_reach;
+            end
+            if (!lost_valid || index_below(lost_last, lost_last_q)) begin
+              lost_last <= lost_last_q;
             end
             lost_valid <= 1'b1;
-          end else if (enable_rise || (apply_here && ev_lower_s2) ||
+          end else if (enable_rise_q || (apply_here && ev_lower_s2) ||
                        (visit_ready && !visit_swap && lost_passed_q)) begin
             lost_valid <= 1'b0;
           end
 
-          if (enable_rise) begin
+          if (enable_rise_in) begin
             swap_valid <= 2'b00;
-          end else if (in_swap_valid) begin
+          end else if (swap_valid_q) begin
             if (!swap_valid[0]) begin
               swap_valid[0] <= 1'b1;
               swap_block[0] <= swap_k;
@@ -461,7 +673,7 @@ module mfb_fdmt_sum_sched (
               stop_k <= ev_data_end_s2;
             end else begin
               left_valid <= 1'b1;
-              keep_end <= (ev_keep_end_s2 > next_k) ? ev_keep_end_s2 : next_k;
+              keep_end <= index_below(wide(next_k), wide(ev_keep_end_s2)) ? ev_keep_end_s2 : next_k;
               data_end <= ev_data_end_s2;
               straddle <= ev_first_k_s2;
               stop_k <= ev_first_k_s2;
@@ -472,13 +684,13 @@ module mfb_fdmt_sum_sched (
               next_k <= first_k;
               first_pending <= 1'b1;
             end else if (count_q) begin
-              next_k <= next_k + 1'b1;
+              next_k <= next_k_plus;
               first_pending <= 1'b0;
             end else begin
               next_k <= straddle;
             end
           end else if (visit_swap || visit_lost || sent_here) begin
-            next_k <= next_k + 1'b1;
+            next_k <= next_k_plus;
             first_pending <= 1'b0;
           end
         end

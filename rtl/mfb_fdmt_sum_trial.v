@@ -164,21 +164,26 @@ module mfb_fdmt_sum_trial (
   reg [SW-1:0] walk_subband;
   reg walk_s1;
   reg [SW-1:0] walk_subband_s1;
+  reg [QW-1:0] row_ratio_s1;
+  reg [QW-1:0] offset_ratio_s1;
+  reg walk_s2;
+  reg [SW-1:0] walk_subband_s2;
   // Rows and offsets keep the integer part of their products, below the trial count
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [PRODUCT_W-1:0] row_product_s1;
-  reg [PRODUCT_W-1:0] offset_product_s1;
+  reg [PRODUCT_W-1:0] row_product_s2;
+  reg [PRODUCT_W-1:0] offset_product_s2;
   /* verilator lint_on UNUSEDSIGNAL */
   wire walk_start;
 
   assign trial_subband = walk_subband;
-  wire prep_done = !walk_busy && !walk_s1;
+  wire prep_done = !walk_busy && !walk_s1 && !walk_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_busy <= 1'b0;
       walk_subband <= {SW{1'b0}};
       walk_s1 <= 1'b0;
+      walk_s2 <= 1'b0;
     end else begin
       if (walk_start) begin
         walk_busy <= 1'b1;
@@ -188,18 +193,24 @@ module mfb_fdmt_sum_trial (
         walk_subband <= walk_subband + 1'b1;
       end
       walk_s1 <= walk_busy;
+      walk_s2 <= walk_s1;
     end
   end
 
+  // The sub-band's ratios are registered before the products, to keep the plan table's read
+  // out of the multiply's clock
   always @(posedge clk) begin
     walk_subband_s1 <= walk_subband;
-    row_product_s1 <= trial * trial_row_ratio + HALF;
-    offset_product_s1 <= trial * trial_offset_ratio + HALF;
-    if (walk_s1) begin
-      row_next[walk_subband_s1] <= row_product_s1[16+:NW];
-      offset_next[walk_subband_s1] <= offset_product_s1[16+:OFFSET_W];
-      switch_next[walk_subband_s1] <= (trial == {DW{1'b0}}) ||
-          (row_product_s1[16+:NW] != row_now[walk_subband_s1]);
+    row_ratio_s1 <= trial_row_ratio;
+    offset_ratio_s1 <= trial_offset_ratio;
+    walk_subband_s2 <= walk_subband_s1;
+    row_product_s2 <= trial * row_ratio_s1 + HALF;
+    offset_product_s2 <= trial * offset_ratio_s1 + HALF;
+    if (walk_s2) begin
+      row_next[walk_subband_s2] <= row_product_s2[16+:NW];
+      offset_next[walk_subband_s2] <= offset_product_s2[16+:OFFSET_W];
+      switch_next[walk_subband_s2] <= (trial == {DW{1'b0}}) ||
+          (row_product_s2[16+:NW] != row_now[walk_subband_s2]);
     end
   end
 
