@@ -225,39 +225,97 @@ module mfb_fdmt_turn #(
   reg [7:0] beat_strb_s1;
   reg beat_last_s1;
   reg beat_flush_s1;
+  reg beat_s2;
+  reg [FDMT_ROW_W-1:0] beat_value_s2;
+  reg [TILE_ADDR_W-1:0] beat_addr_s2;
+  reg [TILE_POS_W-1:0] beat_tile_s2;
+  reg [7:0] beat_strb_s2;
+  reg beat_last_s2;
+  reg beat_flush_s2;
+
+  // Row input registers
+  // Rows from the tree are registered before any decision on them, because in the large build
+  // the tree's queue read and the decisions together missed the clock at the timer. A spare
+  // register keeps one row a clock flowing behind a registered ready.
+  localparam ROW_ENTRY_W = FDMT_ROW_W + 3 + BW + IW;
+
+  reg row_valid;
+  reg row_spare_valid;
+  reg [ROW_ENTRY_W-1:0] row_entry;
+  reg [ROW_ENTRY_W-1:0] row_spare;
+  wire row_go;
+  wire [FDMT_ROW_W-1:0] row_value;
+  wire row_first;
+  wire row_last;
+  wire [BW-1:0] row_spec_beam;
+  wire [IW-1:0] row_spec_index;
+  wire row_spec_restart;
+
+  assign tree_row_ready = open_q[1] && !flush_active && !row_spare_valid;
+  wire row_take = tree_row_valid && tree_row_ready;
+  wire row_free = !row_valid || row_go;
+  wire [ROW_ENTRY_W-1:0] tree_entry = {
+    tree_row_value,
+    tree_row_first,
+    tree_row_last,
+    tree_spec_beam,
+    tree_spec_index,
+    tree_spec_restart
+  };
+  assign {row_value, row_first, row_last, row_spec_beam, row_spec_index, row_spec_restart} = row_entry;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_valid <= 1'b0;
+      row_spare_valid <= 1'b0;
+    end else if (row_free) begin
+      row_valid <= row_spare_valid || row_take;
+      row_spare_valid <= 1'b0;
+    end else if (row_take) begin
+      row_spare_valid <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (row_free) begin
+      row_entry <= row_spare_valid ? row_spare : tree_entry;
+    end else if (row_take) begin
+      row_spare <= tree_entry;
+    end
+  end
 
   // Row offered
-  wire [BW-1:0] row_beam = tree_row_first ? tree_spec_beam : spec_beam;
-  wire [FDMT_RING_W-1:0] row_index = tree_row_first ? tree_spec_index[FDMT_RING_W-1:0] : spec_index;
+  wire [BW-1:0] row_beam = row_first ? row_spec_beam : spec_beam;
+  wire [FDMT_RING_W-1:0] row_index = row_first ? row_spec_index[FDMT_RING_W-1:0] : spec_index;
   wire [2:0] row_slot = row_index[2:0];
-  wire [7:0] head_mask = beam_mask[tree_spec_beam];
-  wire head_other_tile = beam_tile[tree_spec_beam] != tree_spec_index[IW-1:3];
-  wire head_flush = (head_mask != 8'd0) && (tree_spec_restart || head_other_tile);
-  wire head_mark = tree_spec_restart || !beam_live[tree_spec_beam];
-  wire head_lower = beam_live[tree_spec_beam] && (tree_spec_index <= beam_newest[tree_spec_beam]);
+  wire [7:0] head_mask = beam_mask[row_spec_beam];
+  wire head_other_tile = beam_tile[row_spec_beam] != row_spec_index[IW-1:3];
+  wire head_flush = (head_mask != 8'd0) && (row_spec_restart || head_other_tile);
+  wire head_mark = row_spec_restart || !beam_live[row_spec_beam];
+  wire head_lower = beam_live[row_spec_beam] && (row_spec_index <= beam_newest[row_spec_beam]);
   wire row_is_beat = row_slot == 3'd7;
-  wire [ROW_COUNT_W-1:0] row_number = tree_row_first ? {ROW_COUNT_W{1'b0}} : spec_row + 1'b1;
-  wire [TILE_ADDR_W-1:0] row_addr = tree_row_first ? beam_base(tree_spec_beam) : spec_addr + 1'b1;
+  wire [ROW_COUNT_W-1:0] row_number = row_first ? {ROW_COUNT_W{1'b0}} : spec_row + 1'b1;
+  wire [TILE_ADDR_W-1:0] row_addr = row_first ? beam_base(row_spec_beam) : spec_addr + 1'b1;
   wire row_inside = row_number < ROW_LIMIT;
 
-  // Room for one more beat, counting the one in the read stage
-  wire beat_room = ({1'b0, aw_count} + {{BEAT_W{1'b0}}, beat_s1} < {1'b0, BEAT_FULL}) &&
-      ({1'b0, w_count} + {{BEAT_W{1'b0}}, beat_s1} < {1'b0, BEAT_FULL});
+  // Room for one more beat, counting the two in the request and read stages
+  wire [BEAT_W:0] beats_ahead = {{BEAT_W{1'b0}}, beat_s1} + {{BEAT_W{1'b0}}, beat_s2};
+  wire beat_room = ({1'b0, aw_count} + {1'b0, beats_ahead} < {1'b0, BEAT_FULL}) &&
+      ({1'b0, w_count} + {1'b0, beats_ahead} < {1'b0, BEAT_FULL});
   wire entry_room = entry_count < ENTRY_FULL - 1'b1;
 
   // A first row waits for the flush of its beam's tile and for room for its tile and marker
-  wire row_can = open_q[1] && !flush_active && (!tree_row_first || (!head_flush && entry_room)) &&
+  wire row_can = open_q[1] && !flush_active && (!row_first || (!head_flush && entry_room)) &&
       (!row_is_beat || beat_room);
-  assign tree_row_ready = row_can;
-  wire row_go = tree_row_valid && row_can;
+  assign row_go = row_valid && row_can;
 
   // Flush starts: a restart's first row, or every open tile once the block is disabled and drained
-  wire flush_for_row = open_q[1] && !flush_active && tree_row_valid && tree_row_first && head_flush &&
+  wire flush_for_row = open_q[1] && !flush_active && row_valid && row_first && head_flush &&
       entry_room;
   wire idle_flush = open_q[1] && !flush_active && !regs_enable && in_idle && tree_idle &&
-      !tree_row_valid && !spec_open && (beam_mask[idle_scan] != 8'd0) && entry_room;
+      !tree_row_valid && !row_valid && !spec_open && (beam_mask[idle_scan] != 8'd0) && entry_room;
   wire flush_start = flush_for_row || idle_flush;
-  wire [BW-1:0] flush_start_beam = flush_for_row ? tree_spec_beam : idle_scan;
+  wire [BW-1:0] flush_start_beam = flush_for_row ? row_spec_beam : idle_scan;
   wire flush_go = flush_active && beat_room;
   wire flush_done = flush_go && (flush_row + 1'b1 == spec_rows);
 
@@ -300,15 +358,15 @@ module mfb_fdmt_turn #(
       spec_strb  <= 8'd0;
       spec_rows  <= {{(ROW_COUNT_W - 1) {1'b0}}, 1'b1};
     end else if (row_go) begin
-      spec_open <= !tree_row_last;
+      spec_open <= !row_last;
       spec_row  <= row_number;
       spec_addr <= row_addr;
-      if (tree_row_first) begin
-        spec_beam  <= tree_spec_beam;
-        spec_index <= tree_spec_index[FDMT_RING_W-1:0];
-        spec_strb  <= head_mask | (8'd1 << tree_spec_index[2:0]);
+      if (row_first) begin
+        spec_beam  <= row_spec_beam;
+        spec_index <= row_spec_index[FDMT_RING_W-1:0];
+        spec_strb  <= head_mask | (8'd1 << row_spec_index[2:0]);
       end
-      if (tree_row_last) begin
+      if (row_last) begin
         spec_rows <= row_number + 1'b1;
       end
     end
@@ -329,20 +387,22 @@ module mfb_fdmt_turn #(
       if (flush_done) begin
         beam_mask[flush_beam] <= 8'd0;
       end
-      if (row_go && tree_row_first) begin
-        beam_live[tree_spec_beam]   <= 1'b1;
-        beam_newest[tree_spec_beam] <= tree_spec_index;
-        beam_tile[tree_spec_beam]   <= tree_spec_index[IW-1:3];
-        if (tree_spec_index[2:0] == 3'd7) begin
-          beam_mask[tree_spec_beam] <= 8'd0;
+      if (row_go && row_first) begin
+        beam_live[row_spec_beam]   <= 1'b1;
+        beam_newest[row_spec_beam] <= row_spec_index;
+        beam_tile[row_spec_beam]   <= row_spec_index[IW-1:3];
+        if (row_spec_index[2:0] == 3'd7) begin
+          beam_mask[row_spec_beam] <= 8'd0;
         end else begin
-          beam_mask[tree_spec_beam] <= head_mask | (8'd1 << tree_spec_index[2:0]);
+          beam_mask[row_spec_beam] <= head_mask | (8'd1 << row_spec_index[2:0]);
         end
       end
     end
   end
 
   // Slot RAMs. A row's slot is written as it arrives, and slot 7 reads the other seven.
+  // Every slot registers its own request a clock before the RAM, kept by attribute, because in
+  // the large build one net otherwise drives the address or data pins of all 56 macros.
   wire [FDMT_ROW_W-1:0] slot_rdata[0:SLOTS-1];
   wire slot_read = (row_go && row_is_beat) || flush_go;
   wire [TILE_ADDR_W-1:0] slot_addr = flush_active ? flush_addr : row_addr;
@@ -352,6 +412,26 @@ module mfb_fdmt_turn #(
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
       localparam [2:0] SLOT_ID = slot;
       wire slot_write = row_go && row_inside && (row_slot == SLOT_ID);
+      reg request_en;
+      reg request_we;
+      reg [TILE_ADDR_W-1:0] request_addr;
+      reg [FDMT_ROW_W-1:0] request_wdata;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          request_en <= 1'b0;
+          request_we <= 1'b0;
+        end else begin
+          request_en <= slot_write || slot_read;
+          request_we <= slot_write;
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        request_addr  <= slot_addr;
+        request_wdata <= row_value;
+      end
 
       mfb_ram_sp #(
           .WIDTH (FDMT_ROW_W),
@@ -359,21 +439,23 @@ module mfb_fdmt_turn #(
           .ADDR_W(TILE_ADDR_W)
       ) u_slot_ram (
           .clk      (clk),
-          .ram_en   (slot_write || slot_read),
-          .ram_we   (slot_write),
-          .ram_addr (slot_addr),
-          .ram_wdata(tree_row_value),
+          .ram_en   (request_en),
+          .ram_we   (request_we),
+          .ram_addr (request_addr),
+          .ram_wdata(request_wdata),
           .ram_rdata(slot_rdata[slot])
       );
     end
   endgenerate
 
-  // Read stage
+  // Request and read stages
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_s1 <= 1'b0;
+      beat_s2 <= 1'b0;
     end else begin
       beat_s1 <= slot_read;
+      beat_s2 <= beat_s1;
     end
   end
 
@@ -386,12 +468,20 @@ module mfb_fdmt_turn #(
       beat_last_s1  <= flush_done;
       beat_flush_s1 <= 1'b1;
     end else if (row_go) begin
-      beat_value_s1 <= tree_row_value;
+      beat_value_s1 <= row_value;
       beat_addr_s1  <= row_inside ? row_addr : beam_base(row_beam);
       beat_tile_s1  <= row_index[FDMT_RING_W-1:3];
-      beat_strb_s1  <= !row_inside ? 8'd0 : tree_row_first ? (head_mask | 8'h80) : spec_strb;
-      beat_last_s1  <= tree_row_last;
+      beat_strb_s1  <= !row_inside ? 8'd0 : row_first ? (head_mask | 8'h80) : spec_strb;
+      beat_last_s1  <= row_last;
       beat_flush_s1 <= 1'b0;
+    end
+    if (beat_s1) begin
+      beat_value_s2 <= beat_value_s1;
+      beat_addr_s2  <= beat_addr_s1;
+      beat_tile_s2  <= beat_tile_s1;
+      beat_strb_s2  <= beat_strb_s1;
+      beat_last_s2  <= beat_last_s1;
+      beat_flush_s2 <= beat_flush_s1;
     end
   end
 
@@ -403,13 +493,13 @@ module mfb_fdmt_turn #(
   generate
     for (lane = 0; lane < SLOTS; lane = lane + 1) begin : g_lane
       assign beat_data[lane*FDMT_ROW_W+:FDMT_ROW_W] = slot_rdata[lane];
-      assign beat_strb[2*lane+:2] = {2{beat_strb_s1[lane]}};
+      assign beat_strb[2*lane+:2] = {2{beat_strb_s2[lane]}};
     end
   endgenerate
-  assign beat_data[SLOTS*FDMT_ROW_W+:FDMT_ROW_W] = beat_flush_s1 ? {FDMT_ROW_W{1'b0}} : beat_value_s1;
-  assign beat_strb[15:14] = {2{beat_strb_s1[7]}};
+  assign beat_data[SLOTS*FDMT_ROW_W+:FDMT_ROW_W] = beat_flush_s2 ? {FDMT_ROW_W{1'b0}} : beat_value_s2;
+  assign beat_strb[15:14] = {2{beat_strb_s2[7]}};
 
-  wire [OFFSET_W-1:0] beat_offset = {beat_addr_s1, beat_tile_s1, 4'd0};
+  wire [OFFSET_W-1:0] beat_offset = {beat_addr_s2, beat_tile_s2, 4'd0};
   // The base is 4 KB aligned, so only the bits above 12 carry
   wire [FDMT_AXI_ADDR_W-1:0] beat_address = {
     regs_base[63:12] + {{(64 - OFFSET_W) {1'b0}}, beat_offset[OFFSET_W-1:12]}, beat_offset[11:0]
@@ -428,7 +518,7 @@ module mfb_fdmt_turn #(
       w_rd <= {BEAT_W{1'b0}};
       w_count <= {(BEAT_W + 1) {1'b0}};
     end else begin
-      if (beat_s1) begin
+      if (beat_s2) begin
         aw_wr <= aw_wr + 1'b1;
         w_wr  <= w_wr + 1'b1;
       end
@@ -438,15 +528,15 @@ module mfb_fdmt_turn #(
       if (w_pop) begin
         w_rd <= w_rd + 1'b1;
       end
-      aw_count <= aw_count + {{BEAT_W{1'b0}}, beat_s1} - {{BEAT_W{1'b0}}, aw_pop};
-      w_count  <= w_count + {{BEAT_W{1'b0}}, beat_s1} - {{BEAT_W{1'b0}}, w_pop};
+      aw_count <= aw_count + {{BEAT_W{1'b0}}, beat_s2} - {{BEAT_W{1'b0}}, aw_pop};
+      w_count  <= w_count + {{BEAT_W{1'b0}}, beat_s2} - {{BEAT_W{1'b0}}, w_pop};
     end
   end
 
   always @(posedge clk) begin
-    if (beat_s1) begin
+    if (beat_s2) begin
       aw_addr[aw_wr] <= beat_address;
-      aw_last[aw_wr] <= beat_last_s1;
+      aw_last[aw_wr] <= beat_last_s2;
       w_data[w_wr]   <= beat_data;
       w_strb[w_wr]   <= beat_strb;
     end
@@ -478,8 +568,8 @@ module mfb_fdmt_turn #(
 
   // A failed write loses its whole tile, indices 8n to 8n+7
   wire push_flush = flush_start;
-  wire push_mark = row_go && tree_row_first && head_mark;
-  wire push_tile = row_go && tree_row_first && row_is_beat;
+  wire push_mark = row_go && row_first && head_mark;
+  wire push_tile = row_go && row_first && row_is_beat;
   wire [7:0] flush_mask = beam_mask[flush_start_beam];
   wire [IW-4:0] flush_tile = beam_tile[flush_start_beam];
   wire [1:0] push_count = {1'b0, push_flush} + {1'b0, push_mark} + {1'b0, push_tile};
@@ -512,16 +602,16 @@ module mfb_fdmt_turn #(
     end
     if (push_mark) begin
       entry_kind[entry_wr]  <= KIND_MARK;
-      entry_beam[entry_wr]  <= tree_spec_beam;
-      entry_first[entry_wr] <= tree_spec_index;
-      entry_last[entry_wr]  <= tree_spec_index;
+      entry_beam[entry_wr]  <= row_spec_beam;
+      entry_first[entry_wr] <= row_spec_index;
+      entry_last[entry_wr]  <= row_spec_index;
       entry_lower[entry_wr] <= head_lower;
     end
     if (push_tile) begin
       entry_kind[tile_slot]  <= KIND_TILE;
-      entry_beam[tile_slot]  <= tree_spec_beam;
-      entry_first[tile_slot] <= {tree_spec_index[IW-1:3], 3'd0};
-      entry_last[tile_slot]  <= tree_spec_index;
+      entry_beam[tile_slot]  <= row_spec_beam;
+      entry_first[tile_slot] <= {row_spec_index[IW-1:3], 3'd0};
+      entry_last[tile_slot]  <= row_spec_index;
       entry_lower[tile_slot] <= 1'b0;
     end
   end
@@ -594,7 +684,7 @@ module mfb_fdmt_turn #(
     end
   end
 
-  assign turn_idle = !any_open && !spec_open && !flush_active && !beat_s1 &&
+  assign turn_idle = !any_open && !spec_open && !flush_active && !row_valid && !beat_s1 && !beat_s2 &&
       (aw_count == {(BEAT_W + 1) {1'b0}}) && (w_count == {(BEAT_W + 1) {1'b0}}) &&
       (order_count == {(ORDER_W + 1) {1'b0}}) && (entry_count == {(ENTRY_W + 1) {1'b0}});
 
