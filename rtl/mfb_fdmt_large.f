@@ -10,6 +10,7 @@ rtl/macros/fakeram7_256x32.v
 rtl/macros/fakeram7_2048x39.v
 rtl/mfb_fdmt_in.v
 rtl/mfb_fdmt_tree_fifo.v
+rtl/mfb_fdmt_tree_skid.v
 rtl/mfb_fdmt_tree_plan.v
 rtl/mfb_fdmt_tree_init.v
 rtl/mfb_fdmt_tree_ram.v

@@ -82,6 +82,7 @@ module mfb_fdmt_tree (
   wire [(K+1)*IW-1:0] stage_index;
   wire [K:0] stage_restart;
   wire [K:0] stage_idle;
+  wire [K:1] slice_empty;
   wire [K-1:0] merge_plan_err;
 
   mfb_fdmt_tree_init u_init (
@@ -114,6 +115,41 @@ module mfb_fdmt_tree (
   genvar level;
   generate
     for (level = 1; level <= K; level = level + 1) begin : g_level
+      // Rows enter each merge level through a register slice, because in the large build the
+      // level's queue read and the next level's buffer read together missed the clock
+      localparam SLICE_W = RW + 3 + BW + IW + 1;
+      wire src_valid;
+      wire src_ready;
+      wire [RW-1:0] src_value;
+      wire src_first;
+      wire src_last;
+      wire src_odd;
+      wire [BW-1:0] src_beam;
+      wire [IW-1:0] src_index;
+      wire src_restart;
+
+      mfb_fdmt_tree_skid #(
+          .WIDTH(SLICE_W)
+      ) u_slice (
+          .clk(clk),
+          .rst_n(rst_n),
+          .up_valid(stage_valid[level-1]),
+          .up_ready(stage_ready[level-1]),
+          .up_data({
+            stage_value[(level-1)*RW+:RW],
+            stage_first[level-1],
+            stage_last[level-1],
+            stage_odd[level-1],
+            stage_beam[(level-1)*BW+:BW],
+            stage_index[(level-1)*IW+:IW],
+            stage_restart[level-1]
+          }),
+          .down_valid(src_valid),
+          .down_ready(src_ready),
+          .down_data({src_value, src_first, src_last, src_odd, src_beam, src_index, src_restart}),
+          .skid_empty(slice_empty[level])
+      );
+
       mfb_fdmt_tree_merge #(
           .LEVEL(level)
       ) u_merge (
@@ -123,15 +159,15 @@ module mfb_fdmt_tree (
           .regs_plan_table   (regs_plan_table),
           .regs_plan_entry   (regs_plan_entry),
           .regs_plan_data    (regs_plan_data),
-          .src_row_valid     (stage_valid[level-1]),
-          .src_row_ready     (stage_ready[level-1]),
-          .src_row_value     (stage_value[(level-1)*RW+:RW]),
-          .src_row_first     (stage_first[level-1]),
-          .src_row_last      (stage_last[level-1]),
-          .src_row_odd       (stage_odd[level-1]),
-          .src_spec_beam     (stage_beam[(level-1)*BW+:BW]),
-          .src_spec_index    (stage_index[(level-1)*IW+:IW]),
-          .src_spec_restart  (stage_restart[level-1]),
+          .src_row_valid     (src_valid),
+          .src_row_ready     (src_ready),
+          .src_row_value     (src_value),
+          .src_row_first     (src_first),
+          .src_row_last      (src_last),
+          .src_row_odd       (src_odd),
+          .src_spec_beam     (src_beam),
+          .src_spec_index    (src_index),
+          .src_spec_restart  (src_restart),
           .merge_row_valid   (stage_valid[level]),
           .merge_row_ready   (stage_ready[level]),
           .merge_row_value   (stage_value[level*RW+:RW]),
@@ -155,7 +191,7 @@ module mfb_fdmt_tree (
   assign tree_spec_beam = stage_beam[K*BW+:BW];
   assign tree_spec_index = stage_index[K*IW+:IW];
   assign tree_spec_restart = stage_restart[K];
-  assign tree_idle = &stage_idle;
+  assign tree_idle = &stage_idle && &slice_empty;
 
   // Plan errors of every stage in one clock
   reg [ERR_W-1:0] err_sum;
