@@ -451,9 +451,13 @@ module mfb_fdmt_regs (
   wire ctrl_write = (commit_address == FDMT_REG_CTRL) && wr_strb[0];
   wire enable_rise = ctrl_write && wr_data[FDMT_CTRL_ENABLE] && !regs_enable;
   wire swap_request = ctrl_write && wr_data[FDMT_CTRL_SWAP] && !in_swap_pending;
-  wire plan_write = (commit_address == FDMT_REG_PLAN_DATA);
+  // The plan window's writes are decoded from the address and their own rule, like the
+  // configuration below, to keep the enable rule's strobe check off the plan port
+  wire plan_write = wr_accept && idle && (wr_address == FDMT_REG_PLAN_DATA) && plan_entry_ok;
+  wire plan_index_write = wr_accept && idle && (wr_address == FDMT_REG_PLAN_INDEX);
   wire mask_write = wr_commit && wr_is_mask;
-  wire rows_write = wr_commit && wr_is_rows;
+  wire rows_write = wr_accept && idle && wr_is_rows;
+  wire active_write = wr_accept && idle && (wr_address == FDMT_REG_ACTIVE) && active_ok;
   wire [FDMT_IRQ_W-1:0] irq_clear = (commit_address == FDMT_REG_IRQ_STATUS) ?
       (wr_data[FDMT_IRQ_W-1:0] & wr_mask[FDMT_IRQ_W-1:0]) : {FDMT_IRQ_W{1'b0}};
 
@@ -517,19 +521,27 @@ module mfb_fdmt_regs (
             regs_enable <= wr_data[FDMT_CTRL_ENABLE];
           end
         end
-        FDMT_REG_ACTIVE: begin
-          regs_active_beams  <= active_beams_value;
-          regs_active_trials <= active_trials_value;
-        end
-        FDMT_REG_OUT_OFFSET: regs_out_offset <= offset_value[FDMT_OFFSET_W-1:0];
-        FDMT_REG_OUT_SHIFT: regs_out_shift <= shift_value[FDMT_SHIFT_W-1:0];
-        FDMT_REG_FILL: regs_fill <= fill_value[FDMT_VALUE_W-1:0];
-        FDMT_REG_BASE_LO: base[31:BASE_SHIFT] <= base_low_value[31:BASE_SHIFT];
-        FDMT_REG_BASE_HI: base[63:32] <= base_high_value;
-        FDMT_REG_PLAN_WINDOW: plan_window <= window_value[FDMT_WINDOW_W-1:0];
-        FDMT_REG_IRQ_ENABLE: irq_enable <= irq_enable_value[FDMT_IRQ_W-1:0];
         default: ;
       endcase
+      if (active_write) begin
+        regs_active_beams  <= active_beams_value;
+        regs_active_trials <= active_trials_value;
+      end
+
+      // These rules read no strobe, so their writes are decoded from the address and not from
+      // commit_address, which waits on the enable rule's strobe check
+      if (wr_accept && (idle || (wr_address == FDMT_REG_IRQ_ENABLE))) begin
+        case (wr_address)
+          FDMT_REG_OUT_OFFSET: regs_out_offset <= offset_value[FDMT_OFFSET_W-1:0];
+          FDMT_REG_OUT_SHIFT: regs_out_shift <= shift_value[FDMT_SHIFT_W-1:0];
+          FDMT_REG_FILL: regs_fill <= fill_value[FDMT_VALUE_W-1:0];
+          FDMT_REG_BASE_LO: base[31:BASE_SHIFT] <= base_low_value[31:BASE_SHIFT];
+          FDMT_REG_BASE_HI: base[63:32] <= base_high_value;
+          FDMT_REG_PLAN_WINDOW: plan_window <= window_value[FDMT_WINDOW_W-1:0];
+          FDMT_REG_IRQ_ENABLE: irq_enable <= irq_enable_value[FDMT_IRQ_W-1:0];
+          default: ;
+        endcase
+      end
     end
   end
 
@@ -570,7 +582,7 @@ module mfb_fdmt_regs (
         regs_plan_data <= plan_value[FDMT_PE_W-1:0];
         plan_index[FDMT_PI_ENTRY_LSB+:FDMT_ENTRY_W] <=
             plan_index[FDMT_PI_ENTRY_LSB+:FDMT_ENTRY_W] + ENTRY_STEP;
-      end else if (commit_address == FDMT_REG_PLAN_INDEX) begin
+      end else if (plan_index_write) begin
         plan_index <= index_value[PLAN_INDEX_W-1:0];
       end
     end
