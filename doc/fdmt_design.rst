@@ -113,6 +113,14 @@ signal                    width     meaning
 A write response and the restart of the same beam are sent in the order the turn unit sees them, so the sum unit never
 takes a response of the old run for the new one.
 
+The sum unit counts, per beam, the restarts it has applied whose marker has not yet come back from the turn unit. A
+marker is in flight from the restart's admission until the turn unit's queue releases it, so the count is bounded by
+the spectra that the queues between them can hold: every descriptor of the input FIFO (8 in the large build), three
+spectra for the initialization and for each merge level (15), and in the turn unit its two row registers, its open
+spectrum and its queue of eight entries (11). That is at most 34 in the large build and 25 in the small one, and the
+count has six bits, so it never wraps. A three-bit count wrapped with eight restarts of one beam behind a held write
+response, and the new run's first block set was then read from the old run's rows.
+
 Samples from ``mfb_fdmt_sum`` to ``mfb_fdmt_out``, one sample a clock at most:
 
 ======================= ========= ===================================================================================

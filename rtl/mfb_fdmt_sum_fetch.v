@@ -95,6 +95,7 @@ module mfb_fdmt_sum_fetch #(
   localparam [2:0] WALK_CALC = 3'd2;
   localparam [2:0] WALK_DECIDE = 3'd3;
   localparam [2:0] WALK_END = 3'd4;
+  localparam [2:0] WALK_CHECK = 3'd5;
 
   input wire clk;
   input wire rst_n;
@@ -268,9 +269,12 @@ module mfb_fdmt_sum_fetch #(
   // Row and window of the sub-band at this trial
   wire [NW-1:0] row = row_product[16+:NW];
   wire [OFFSET_W-4:0] offset_beat = offset_product[19+:OFFSET_W-3];
-  wire row_new = (trial == {FDMT_ACTIVE_TRIALS_W{1'b0}}) || (row != last_row[subband]);
+  // The row's tests are registered in their own walker state, to keep the products' compares off
+  // the enables of every buffer's state
+  reg row_new;
+  reg row_inside;
   wire [ROW_SUM_W-1:0] row_in_beam = row_base + {{(ROW_SUM_W - NW) {1'b0}}, row};
-  wire row_inside = (row < rows) && (row_in_beam < ROWS_CAP);
+
   wire [WBW-1:0] window_first = {{(WBW - OFFSET_W + 3) {1'b0}}, offset_beat};
   /* verilator lint_off UNUSEDSIGNAL */
   wire [POSW-1:0] window_end = BLOCK_LAST + {{(POSW - OFFSET_W) {1'b0}}, last_offset};
@@ -319,7 +323,8 @@ module mfb_fdmt_sum_fetch #(
     end else begin
       case (walk)
         WALK_LOAD: walk <= WALK_CALC;
-        WALK_CALC: walk <= WALK_DECIDE;
+        WALK_CALC: walk <= WALK_CHECK;
+        WALK_CHECK: walk <= WALK_DECIDE;
         WALK_DECIDE: begin
           if (walk_step) begin
             walk <= walk_last ? WALK_END : WALK_LOAD;
@@ -339,7 +344,7 @@ module mfb_fdmt_sum_fetch #(
             walk <= WALK_IDLE;
           end
         end
-        default:   walk <= WALK_IDLE;
+        default: walk <= WALK_IDLE;
       endcase
     end
   end
@@ -357,6 +362,10 @@ module mfb_fdmt_sum_fetch #(
     if (walk == WALK_CALC) begin
       row_product <= trial * row_ratio + HALF;
       offset_product <= trial * offset_ratio + HALF;
+    end
+    if (walk == WALK_CHECK) begin
+      row_new <= (trial == {FDMT_ACTIVE_TRIALS_W{1'b0}}) || (row != last_row[subband]);
+      row_inside <= (row < rows) && (row_in_beam < ROWS_CAP);
     end
     if (alloc_go) begin
       last_row[subband] <= row;
@@ -550,11 +559,13 @@ module mfb_fdmt_sum_fetch #(
 
   // A window is whole when no admitted index reaches its first sample plus the ring length.
   // The newest index only rises within a run, so the test at the last beat covers the whole fetch.
-  // The window start is read with the buffer and the ring end a clock after set_go, both well
-  // before the first fetch of the set ends, to keep the buffer select out of the limit's sum.
+  // The window start is read with the buffer, and the ring end is summed in two halves over the
+  // two clocks after set_go, both well before the first fetch of the set ends, to keep the
+  // buffer select and a 64-bit carry out of the limit's clock.
   reg guard_s1;
   reg [SW:0] guard_buf_s1;
   reg [WBW-1:0] guard_start_s1;
+  reg [IW/2:0] ring_end_low;
   reg [IW-1:0] ring_end;
   reg guard_s2;
   reg [SW:0] guard_buf_s2;
@@ -578,7 +589,8 @@ module mfb_fdmt_sum_fetch #(
   always @(posedge clk) begin
     guard_buf_s1   <= track_buf[track_rd];
     guard_start_s1 <= start[track_buf[track_rd]];
-    ring_end       <= block_start + RING;
+    ring_end_low   <= {1'b0, block_start[IW/2-1:0]} + RING[IW/2:0];
+    ring_end       <= {block_start[IW-1:IW/2] + ring_end_low[IW/2], ring_end_low[IW/2-1:0]};
     guard_buf_s2   <= guard_buf_s1;
     guard_limit_s2 <= ring_end + {{(IW - WBW - 3) {1'b0}}, guard_start_s1, 3'd0};
     guard_buf_s3   <= guard_buf_s2;

@@ -46,7 +46,11 @@ module mfb_fdmt_sum_sched (
   localparam TW = FDMT_BLOCK_W;
   localparam KW = IW - TW;
   localparam EW = ((TW > FDMT_ACTIVE_TRIALS_W) ? TW : FDMT_ACTIVE_TRIALS_W) + 2;
-  localparam MW = 3;
+  // Restart markers of a beam in flight between admission and the turn unit's queue. At most
+  // every descriptor of the input FIFO, three spectra per tree level and the initialization, the
+  // turn unit's row registers, open spectrum and queue of eight, 34 in the large build, so six
+  // bits never wrap.
+  localparam MW = 6;
   localparam integer LAST_BEAM_ID = FDMT_BEAMS - 1;
   localparam [BW-1:0] LAST_BEAM = LAST_BEAM_ID[BW-1:0];
   localparam [EW-1:0] BLOCK_SIZED = FDMT_BLOCK;
