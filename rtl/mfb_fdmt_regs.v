@@ -455,7 +455,7 @@ module mfb_fdmt_regs (
   // configuration below, to keep the enable rule's strobe check off the plan port
   wire plan_write = wr_accept && idle && (wr_address == FDMT_REG_PLAN_DATA) && plan_entry_ok;
   wire plan_index_write = wr_accept && idle && (wr_address == FDMT_REG_PLAN_INDEX);
-  wire mask_write = wr_commit && wr_is_mask;
+  wire mask_write = wr_accept && wr_is_mask && !in_swap_pending;
   wire rows_write = wr_accept && idle && wr_is_rows;
   wire active_write = wr_accept && idle && (wr_address == FDMT_REG_ACTIVE) && active_ok;
   wire [FDMT_IRQ_W-1:0] irq_clear = (commit_address == FDMT_REG_IRQ_STATUS) ?
