@@ -1,7 +1,7 @@
 """Transaction-level model of the front end: input beats and register writes in, block sets and counters out.
 
 Events whose outcome depends on timing at the ports (an input overflow, a failed write or read, the ring overtaken,
-the block being sent when enable falls) are inputs of the model. A test reports each one where it sees it, and the
+the block being sent when enable falls, the sets begun when a restart comes) are inputs of the model. A test reports each one where it sees it, and the
 model works out what follows from it, so the output can be compared sample for sample."""
 
 from dataclasses import dataclass, field
@@ -62,6 +62,8 @@ class Beam:
     previous: int = None
     lost: bool = False
     lost_range: tuple = None
+    begun: int = None  # the beam's block sets begun at the output when its next restart comes, if a test said
+    undrained: bool = False
 
 
 class FdmtModel:
@@ -258,6 +260,8 @@ class FdmtModel:
             beam.previous = None
             beam.lost = False
             beam.lost_range = None
+            beam.begun = None
+            beam.undrained = False
 
     def stop(self):
         """Enable falls: the spectrum in progress ends short, open block sets are forgotten uncounted."""
@@ -432,12 +436,26 @@ class FdmtModel:
             self._spectrum_errors = (self.plan, errors)
         return self._spectrum_errors[1]
 
+    def restart_context(self, number, begun, undrained=False):
+        """What the output had done when the beam's next restart comes, as a test sees it at the ports: how many of
+        the beam's block sets had begun (their first header offered), and whether the leftovers of the beam's
+        previous restart were still undrained."""
+        beam = self.beams[number]
+        beam.begun = begun
+        beam.undrained = undrained
+
     def restart(self, number, index):
-        """Restart of a beam at index: drop its open block sets that can no longer complete."""
+        """Restart of a beam at index: drop its open block sets that can no longer complete. A restart to a lower
+        index, or one that finds the previous restart's leftovers undrained, drops every open set of the beam."""
         beam = self.beams[number]
         old = beam.segment
         previous = beam.previous
+        begun, undrained = beam.begun, beam.undrained
+        beam.begun, beam.undrained = None, False
         if old is not None and previous is not None:
+            drop_all = index <= previous or undrained
+            if drop_all and begun is not None:
+                self.drop_unbegun(number, begun)
             span = self.build.block + self.active_trials - 1
             block = old.first_block
             while block * self.build.block <= previous:
@@ -445,9 +463,10 @@ class FdmtModel:
                     self.drop(number, block, "CNT_DROP_RESTART", "restart")
                 block += 1
 
-            # the flush of the open tile makes the complete blocks ready, unless the new rows overwrite them
+            # the flush of the open tile makes the complete blocks ready, unless the new rows overwrite them or
+            # the restart drops every open set
             for block in old.complete:
-                if index <= previous:
+                if drop_all:
                     self.drop(number, block, "CNT_DROP_RESTART", "restart")
                 else:
                     beam.segment = old
@@ -456,6 +475,16 @@ class FdmtModel:
             if index <= previous:
                 beam.lost_range = None
         beam.segment = Segment(start=index, first_block=-(-index // self.build.block))
+
+    def drop_unbegun(self, number, begun):
+        """The beam's ready block sets past the first begun ones never started, so they are open sets and drop."""
+        mine = [item for item in self.sets if item.beam == number]
+        for item in mine[begun:]:
+            self.sets.remove(item)
+            self.count("CNT_SETS", -1)
+            self.count("CNT_SATURATE", -sum(item.saturations))
+            self.count("CNT_PLAN_ERR", -sum(item.errors))
+            self.drop(number, item.block, "CNT_DROP_RESTART", "restart")
 
     def drop(self, number, block, counter, cause):
         self.count(counter)

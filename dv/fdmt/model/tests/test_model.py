@@ -253,3 +253,29 @@ def test_restart_flush_makes_a_complete_block_ready():
     feed(model, 0, last + 50, spectra_of(21, 10))
     assert [item.block for item in model.sets] == [0]
     assert model.counters["CNT_DROP_RESTART"] == 1
+
+
+def test_spec_leftovers_example():
+    model, _ = enabled_model(beams=1)
+    data = spectra_of(12, 1400 + 7 * T)
+    feed(model, 0, 0, data[:, :612])
+    model.restart_context(0, begun=1)
+    feed(model, 0, 700, data[:, 700:1300])
+    assert [item.block for item in model.sets] == [0, 1, 3, 4]
+    model.restart_context(0, begun=1, undrained=True)
+    feed(model, 0, 1400, data[:, 1400:7 * T + BUILD.trials + 8])
+    assert [item.block for item in model.sets] == [0, 6]
+    assert model.sets[1].first
+    model.cut(0, 0, 1, "restart")
+    assert model.counters["CNT_DROP_RESTART"] == 6 and model.counters["CNT_SETS"] == 1
+
+
+def test_lower_restart_drops_ready_sets_not_begun():
+    model, _ = enabled_model(beams=1)
+    data = spectra_of(13, 4 * T)
+    feed(model, 0, 0, data[:, :3 * T + 40])
+    assert [item.block for item in model.sets] == [0, 1, 2]
+    model.restart_context(0, begun=1)
+    feed(model, 0, 10, data[:, :T + BUILD.trials + 8])
+    assert [item.block for item in model.sets] == [0]
+    assert model.counters["CNT_DROP_RESTART"] == 3 and model.counters["CNT_SETS"] == 1
