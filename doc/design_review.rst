@@ -280,8 +280,8 @@ to 2 block periods of ring slack.
    * - F5
      - The bank held TREADY low and software cleared the enable. With the input discarded the ring stopped moving, so the overtaking drop could never end the stalled block set, idle never rose, and the idle-only registers stayed refused until reset.
      - medium
-     - A disable ends the block set at the end of the block being sent and drops the rest, counted. Idle needs no open block and no memory traffic, and the specification states that a bank that never takes the open block holds idle low.
-     - ``fdmt_disable.test_disable_bank_stalled`` (idle rises once the open block is taken, the rest counted)
+     - A disable cuts the block set after its last begun block and drops the rest, counted. Idle needs no open block and no memory traffic, and the specification states that a bank that never takes the begun blocks holds idle low.
+     - ``fdmt_disable.test_disable_bank_stalled`` (idle rises once the open block is taken, the rest counted), ``fdmt_disable.test_set_count_and_disable_cut_point`` (the cut point)
 
 Saturation flag and tau study
 -----------------------------

@@ -129,8 +129,11 @@ signal                  width     meaning
 ``sum_restart``         1         the first-block flag, valid with ``sum_first``
 ======================= ========= ===================================================================================
 
-The output unit offers the header as soon as it has ``sum_first``, and from that clock on the block counts as being
-sent for the disable and cut rules.
+A block has begun, for the disable and cut rules, once its first sample has been offered on ``sum_valid``. A sample
+once offered stays offered until the output unit takes it, and the output unit takes a sample whenever its two-beat
+buffer is not full, so the first sample of a block already summed is offered as soon as the block before it has its
+last beat in the buffer.
+``CNT_SETS`` counts when the set's last sample has been taken and no read is outstanding.
 
 ``mfb_fdmt_regs`` drives the configuration (enable and its first clock, ``ACTIVE``, ``OUT_OFFSET``, ``OUT_SHIFT``,
 ``FILL``, ``BASE``), the plan write port (``plan_we``, ``plan_table`` of 4 bits, ``plan_entry`` of 16 bits,
@@ -211,16 +214,20 @@ dispersed pulses at several trials, widest and      ``fdmt_traffic.test_pulses_w
 narrowest supported band                            ``fdmt_traffic.test_pulses_narrowest_band``
 full-rate input, sets back to back, 100-cycle       ``fdmt_traffic.test_full_rate``
 latency, ``tready`` never low
-gap leaving a partial tile, restart flag, restart   ``fdmt_restart`` (five cases)
+gap leaving a partial tile, restart flag, restart   ``fdmt_restart`` (eight cases)
 to a lower index, overflow, eight restarts to lower
-indices behind held write responses
+indices behind held write responses, two restarts
+before the kept sets start, the cut point of a
+lower restart, a second restart while the drops of
+a lower restart are counted
 ring overtaken by a stalled bank, long write        ``fdmt_memory.test_ring_overtaken``,
 responses that hold stage 2 on the written-through  ``fdmt_memory.test_long_write_latency``
 index
 write error, read error, input overflow             ``fdmt_errors`` (three cases)
 mask swap under traffic, mask write while pending   ``fdmt_swap`` (two cases)
-disable and re-enable, disable with the bank        ``fdmt_disable`` (two cases)
-stalled mid-set
+disable and re-enable, disable with the bank        ``fdmt_disable`` (three cases)
+stalled mid-set, ``CNT_SETS`` against the last
+beats and the cut point of a disable
 every register's reset value and access rule, the   ``fdmt_regs`` (five cases)
 plan window, a plan that does not fit
 reset under traffic and an access after it          ``fdmt_reset.test_reset_under_traffic``

@@ -1236,8 +1236,12 @@ about two block periods.
 Output blocks. Each block is sent as one header beat and T/4 data beats in the bank's input format (see Input
 stream). The header carries ``tdata`` = kT, ``tuser[0]`` = 1, ``tuser[3:1]`` the beam, ``tuser[13:4]`` the trial,
 ``tuser[14]`` the first-block flag, ``tuser[15]`` = 0, and ``tlast`` = 0. Data beat n holds samples 4n to 4n+3 (sample
-4n in ``tdata[15:0]``), ``tuser`` is 0, and ``tlast`` is set on the last data beat only. ``CNT_SETS`` counts the
-block sets whose every block was sent, at the last beat of the last block.
+4n in ``tdata[15:0]``), ``tuser`` is 0, and ``tlast`` is set on the last data beat only.
+
+The output holds up to two beats in a buffer of its own, and stage 2 hands it the samples of a block in order.
+``CNT_SETS`` counts a set whose every block was sent when the set's last sample enters this buffer. That is after the
+bank has accepted the set's third-last beat and at most 4 clocks after it accepts the last one, so the count can rise
+while the last two beats still wait for ``tready``.
 
 Restarts and block sets
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1251,15 +1255,34 @@ At the restart, with p the beam's previous admitted index (if it has one since e
 be completed are not sent and are counted in ``CNT_DROP_RESTART``:
 
 * When r > p, every open block set whose span ends after p is dropped. The ones whose span ends at or before p are
-  complete and are still sent when ready.
+  complete, and the restart keeps them: they are still sent when ready.
 * When r <= p, the new rows reuse the ring positions of the old ones, so every open block set of the beam is dropped,
-  and a block set of the beam being sent is cut after the block in progress (counted once in ``CNT_DROP_RESTART``
-  when trials remain).
+  ready ones included, and a block set of the beam being sent is cut (see Drops).
 
 For example, with T = 256 and 16 trials, beam 0 admits indices up to p = 1,000 and then 1,100. Block 3 (span 768 to
 1,038) is open and can never be completed, so it is dropped and counted. Block 2 (span 512 to 782) is complete and is
 still sent. Block 4 never opened and is not counted, and block 5 (from 1,280) is the beam's first new block, sent with
 the first-block flag.
+
+Stage 2 holds the sets that one restart keeps, per beam, and sends them before any set of the new run. They are the
+restart's leftovers until the last of them has started in stage 2. A restart that comes while the previous restart's
+leftovers are still there is handled like a restart to a lower index, whatever its index: a set of the beam being sent
+is cut, and every open set of the beam is dropped and counted in ``CNT_DROP_RESTART``. That takes the leftovers
+themselves and every set that the run in between opened, complete or not. A restart that keeps no set leaves no
+leftovers. We accept this limit because leftovers last only while stage 2 is behind, normally because the bank holds
+its input, and every set that it takes is counted.
+
+A set starts in stage 2 at least one memory read before its first header is offered on ``m_axis``, and only once the
+set sent before it has its last sample in the output buffer (see Drops). Seen at the ports, a restart finds the
+leftovers gone when the header beat of its spectrum is accepted after the first header of the last kept set has been
+offered. It finds them still there when that header beat is accepted at least 8 clocks before the bank accepts the
+third-last beat of the set sent ahead of the last kept set. In between, either can happen.
+
+For example, take T = 256 and 16 trials, with the bank holding its input from the start. Beam 0 admits 0 to 611, so
+set 0 waits after its first header, set 1 is complete and block 2 is open. A gap to 700 keeps set 1, drops block 2
+and starts a run whose sets 3 and 4 are complete by index 1,299, with block 5 open. A gap to 1,400 then finds set 1
+not yet started. Set 0 is cut after its first block, sets 1, 3, 4 and 5 are dropped, and ``CNT_DROP_RESTART`` reads 6
+(one for each of sets 0 to 5). Block 6 is the beam's first new block.
 
 Drops
 ~~~~~
@@ -1267,10 +1290,20 @@ Drops
 A block set that is not dropped at a restart is decided when it becomes ready, in this order: block
 K\ :sub:`eff`/T - 1 of a mask swap is dropped (``CNT_DROP_SWAP``), and a block set whose span meets the beam's lost
 range (see Errors) is dropped (``CNT_DROP_ERROR``). Otherwise it joins the ready block sets. Once sent, a set can
-still be cut by overtaking, a read error, a restart to a lower index or a disable. A cut set has sent a prefix of its
-trials, each block whole and exact, and the bank sees the short set. Every block set that a beam opens ends at
-most once: sent (``CNT_SETS``), or dropped or cut (one drop counter). A set still open at a disable, or whose span
-never completes while the block runs, is not counted. Every drop or cut also raises ``IRQ_STATUS.drop``.
+still be cut by overtaking, a read error, a disable, or a restart to a lower index or one that finds leftovers (see
+Restarts and block sets). A cut set has sent a prefix of its trials, each block whole and exact, and the bank sees
+the short set. It is counted once, in the counter of its cause, when trials of it remain. Every block set that a beam
+opens ends at most once: sent (``CNT_SETS``), or dropped or cut (one drop counter). A set still open at a disable, or
+whose span never completes while the block runs, is not counted. Every drop or cut also raises ``IRQ_STATUS.drop``.
+
+Overtaking and a read error cut a set before the first trial whose windows fail. A disable or a restart cuts it after
+its last begun block. A block has begun once stage 2 has offered its first sample to the output buffer. Seen at
+``m_axis``, every block whose header beat has been offered has begun. Of the others, the first can have begun as
+well, once the output buffer holds the last beat of the block before it, which is when the bank has accepted every
+beat of that block but the last two. No later block can have begun. A disable cuts at the edge at which it takes effect, and a
+restart within 8 clocks after the header beat of its spectrum is accepted. For example, when the bank stops after
+taking block 5 of a set up to its third-last beat, a restart to a lower index lets blocks 0 to 6 of the set out, and
+when the bank stops one beat earlier, blocks 0 to 5.
 
 Disable, enable and idle
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1278,10 +1311,10 @@ Disable, enable and idle
 Clearing ``CTRL.enable`` takes effect at the clock edge at which the write response is first offered. From then on every
 input beat is discarded, and only headers are counted (in ``CNT_DISCARD``). A spectrum in progress ends short. The
 spectra already admitted go through stage 1, the open tiles are flushed, and every write gets its response. A block set
-being sent ends at the end of the block in progress, and the rest of it is dropped and counted once in
+being sent is cut after its last begun block (see Drops), and the rest of it is counted once in
 ``CNT_DROP_DISABLE``. No other block set starts. ``STATUS.idle`` rises, and ``IRQ_STATUS.idle`` is set, when the FIFO
 and stage 1 are empty, no tile is open, no block is being sent and no memory transaction is outstanding. Note that a
-bank that never takes the block in progress holds idle low, and only the bank or a reset can end that.
+bank that never takes the begun blocks holds idle low, and only the bank or a reset can end that.
 
 A write that sets ``CTRL.enable`` while idle is checked against the plan (see Plan tables) and, when accepted, clears
 idle, clears ``STATUS[6:4]`` and starts every beam afresh: the next admitted spectrum of each beam restarts it, the
