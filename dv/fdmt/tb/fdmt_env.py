@@ -136,6 +136,8 @@ class BlockSink:
         self.rng = random.Random(env.rng.random())
         self.ready = ready
         self.hold = False
+        # Hold once this many beats have been taken
+        self.hold_at = None
         self.driven = 0
         self.beats = 0
         self.blocks = []  # (first cycle, header, samples)
@@ -157,6 +159,8 @@ class BlockSink:
         if self.driven and int(self.tvalid.value):
             self.beats += 1
             self.take(cycle, self.port_value(cycle, self.tdata), int(self.tuser.value), int(self.tlast.value))
+        if self.hold_at is not None and self.beats >= self.hold_at:
+            self.hold = True
         ready = 0 if self.hold else int(self.ready >= 1.0 or self.rng.random() < self.ready)
         if ready != self.driven:
             self.tready.value = ready
@@ -636,6 +640,20 @@ class FdmtBench:
                            f"{header.trial}")
             sets.append({"beam": header.beam, "index": header.index, "blocks": [(cycle, header, samples)]})
         return sets
+
+    def begun_sets(self, beam):
+        """The beam's block sets whose first header has been offered, the one in progress included."""
+        count = sum(1 for item in self.observed_sets() if item["beam"] == beam)
+        current = self.sink.current
+        if current is not None:
+            header = current[1]
+        elif int(self.dut.m_axis_tvalid.value) and int(self.dut.m_axis_tuser.value) & 1:
+            header = OutputHeader.decode(int(self.dut.m_axis_tdata.value), int(self.dut.m_axis_tuser.value))
+        else:
+            return count
+        if header.beam == beam and header.trial == 0:
+            count += 1
+        return count
 
     def compare(self, cuts=(), unsent=()):
         """Every sent block against the model, sample for sample. A set sent short or not at all is allowed only

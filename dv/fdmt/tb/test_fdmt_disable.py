@@ -98,3 +98,57 @@ async def test_disable_bank_stalled(dut):
     if len(cut) != 1:
         bench.miss(f"{len(cut)} sets cut by the disable, expected one")
     bench.report("disable with the bank stalled")
+
+
+@cocotb.test()
+async def test_set_count_and_disable_cut_point(dut):
+    """CNT_SETS counts a set once its last sample is in the output buffer. The bank stops just before set 0's
+    third-last beat and the count stays at zero, then it takes that beat and stops again, and the count reads one
+    while the set's last two beats wait. In set 1 the bank stops just before the third-last beat of block 3 and the
+    enable is cleared. Block 4 has not begun, so the set ends after block 3 and the rest of it is counted once."""
+    bench = FdmtBench(dut, seed=83)
+    build = await bench.start()
+    await bench.configure(top=3 * build.channels + 7, beams=1)
+    count = 2 * build.block + build.trials + 8
+    spectra = Spectra(build, 83, count)
+    beats = build.out_beats + 1
+    set_beats = bench.trials * beats
+
+    bench.sink.hold_at = set_beats - 3
+    bench.send_indices(0, count, spectra)
+    await bench.wait_until(lambda: bench.sink.hold, 2_000_000, "the output reaching the end of set 0")
+    await bench.cycles(64)
+    before = await bench.read("CNT_SETS")
+    bench.sink.hold_at = set_beats - 2
+    bench.sink.hold = False
+    await bench.wait_until(lambda: bench.sink.hold, 1_000, "the bank taking set 0's third-last beat")
+    await bench.cycles(16)
+    waiting = await bench.read("CNT_SETS")
+    if before != 0:
+        bench.error(f"CNT_SETS reads {before} before set 0's last sample can enter the output buffer")
+    if waiting != 1:
+        bench.error(f"CNT_SETS reads {waiting} while set 0's last two beats wait, expected 1")
+
+    bench.sink.hold_at = set_beats + 3 * beats + beats - 3
+    bench.sink.hold = False
+    await bench.wait_until(lambda: bench.sink.hold, 2_000_000, "the output reaching block 3 of set 1")
+    await bench.control(0)
+    await bench.cycles(16)
+    bench.sink.hold_at = None
+    bench.sink.hold = False
+    for _ in range(200):
+        await bench.cycles(64)
+        if await bench.read("STATUS") & STATUS_IDLE:
+            bench.model.idle_reached()
+            break
+    else:
+        bench.error("STATUS.idle did not rise after the bank took the block in progress")
+    bench.compare(cuts=(CUT_DISABLE,), unsent=(CUT_DISABLE,))
+    await bench.check_counters()
+    sent = [(item["beam"], item["index"] // build.block, len(item["blocks"])) for item in bench.observed_sets()]
+    bench.figure(f"CNT_SETS {before} before set 0's third-last beat and {waiting} while its last two wait, "
+                 f"block sets sent (beam, block, trials) {sent}, "
+                 f"CNT_DROP_DISABLE {bench.model.counters['CNT_DROP_DISABLE']}")
+    if sent != [(0, 0, bench.trials), (0, 1, 4)]:
+        bench.miss(f"sets sent {sent}, the rule gives set 0 whole and set 1 cut after block 3")
+    bench.report("set count and disable cut point")

@@ -4,6 +4,7 @@ import cocotb
 
 from fdmt_env import FdmtBench
 from fdmt_stimulus import Spectra
+from mfb_fdmt_model import CUT_RESTART
 from test_fdmt_mutants import RestartCount
 
 
@@ -127,3 +128,110 @@ async def test_restarts_to_lower_indices_behind_a_write(dut):
     if held != restarts:
         bench.miss(f"{held} restarts pending under the hold, expected {restarts}")
     bench.report("restarts to lower indices behind a write")
+
+
+
+def set_beats(build, trials):
+    return trials * (build.out_beats + 1)
+
+
+@cocotb.test()
+async def test_two_restarts_before_the_drain(dut):
+    """The bank holds its input from the start. Beam 0 sends 0 to 611, so set 0 waits after its first header, set 1
+    is complete and block 2 is open. A gap to 700 keeps set 1 for later and drops block 2. The run from 700 to
+    1,299 completes sets 3 and 4 and opens block 5, and a gap to 1,400 comes before set 1 has started. That restart
+    finds the leftovers undrained, so set 0 is cut after its first block and sets 1 to 5 are all dropped and
+    counted. Block 6 is the new run's first block."""
+    bench = FdmtBench(dut, seed=27, max_cycles=3_000_000)
+    build = await bench.start()
+    await bench.configure(top=5 * build.channels + 3, beams=1)
+    runs = ((0, 612), (700, 600), (1400, 7 * build.block + build.trials + 8 - 1400))
+    spectra = Spectra(build, 27, runs[-1][0] + runs[-1][1] + 8)
+    bench.sink.hold = True
+    for number, (first, count) in enumerate(runs):
+        if number:
+            await bench.wait_until(bench.source.idle, 3_000_000, "the run going in")
+            await bench.cycles(4 * bench.interval())
+            bench.model.restart_context(0, bench.begun_sets(0), undrained=number == 2)
+        bench.send_indices(first, count, spectra)
+    await bench.wait_until(bench.source.idle, 3_000_000, "the last run going in")
+    await bench.cycles(4 * bench.interval())
+    bench.sink.hold = False
+    await bench.drain()
+    bench.compare(cuts=(CUT_RESTART,))
+    await bench.check_counters()
+    sent = [(item["beam"], item["index"] // build.block, len(item["blocks"])) for item in bench.observed_sets()]
+    bench.figure(f"block sets sent (beam, block, trials) {sent}, "
+                 f"CNT_DROP_RESTART {bench.model.counters['CNT_DROP_RESTART']}")
+    if sent != [(0, 0, 1), (0, 6, bench.trials)]:
+        bench.miss(f"sets sent {sent}, the rule gives set 0 cut after one block and then set 6 whole")
+    bench.report("two restarts before the drain")
+
+
+@cocotb.test()
+async def test_lower_restart_cut_point(dut):
+    """A restart to a lower index while set 3 of beam 0 is being sent. The bank stops once it has taken block 5 up to
+    its third-last beat, so the output holds the block's last two beats and block 6 has begun. The restart cuts the
+    set after block 6, and the open block 4 is dropped."""
+    bench = FdmtBench(dut, seed=28, max_cycles=3_000_000)
+    build = await bench.start()
+    await bench.configure(top=5 * build.channels + 3, beams=1)
+    old_end = 4 * build.block + build.trials + 24
+    spectra = Spectra(build, 28, old_end + 8)
+    fresh = Spectra(build, 29, 3 * build.block + build.trials + 8)
+    beats = build.out_beats + 1
+    bench.sink.hold_at = set_beats(build, bench.trials) * 3 + 5 * beats + beats - 2
+    bench.send_indices(0, old_end, spectra)
+    await bench.wait_until(lambda: bench.sink.hold, 3_000_000, "the output reaching block 5 of set 3")
+    await bench.wait_until(bench.source.idle, 3_000_000, "the first run going in")
+    await bench.cycles(4 * bench.interval())
+
+    bench.model.restart_context(0, bench.begun_sets(0))
+    bench.send_indices(100, 3 * build.block + build.trials + 8 - 100, fresh, restart_at={(0, 100)})
+    await bench.wait_until(bench.source.idle, 3_000_000, "the new run going in")
+    bench.sink.hold_at = None
+    bench.sink.hold = False
+    await bench.drain()
+    bench.compare(cuts=(CUT_RESTART,))
+    await bench.check_counters()
+    sent = [(item["beam"], item["index"] // build.block, len(item["blocks"])) for item in bench.observed_sets()]
+    bench.figure(f"block sets sent (beam, block, trials) {sent}, "
+                 f"CNT_DROP_RESTART {bench.model.counters['CNT_DROP_RESTART']}")
+    cut = [trials for _, block, trials in sent if block == 3]
+    if cut != [7]:
+        bench.miss(f"set 3 sent with {cut} trials, the rule gives 7 (blocks 0 to 6)")
+    bench.report("lower restart cut point")
+
+
+@cocotb.test()
+async def test_second_restart_while_drops_are_counted(dut):
+    """The bank holds its input from the start, so beam 0 opens seven block sets (blocks 0 to 6, up to index 1,635)
+    and the first one waits after its first header. The beam restarts at index 0 with the flag, which drops every
+    open set, and again at index 1 with the flag on the very next spectrum, while the first restart's drops are
+    still being counted. Every open set of both runs must end in CNT_DROP_RESTART."""
+    bench = FdmtBench(dut, seed=26, max_cycles=3_000_000)
+    build = await bench.start()
+    await bench.configure(top=5 * build.channels + 3, beams=1)
+    old_end = 6 * build.block + 100
+    new_end = 3 * build.block + build.trials + 8
+    spectra = Spectra(build, 26, old_end + 8)
+    fresh = Spectra(build, 27, new_end + 8)
+    bench.sink.hold = True
+    bench.send_indices(0, old_end, spectra)
+    await bench.wait_until(bench.source.idle, 3_000_000, "the first run going in")
+    await bench.cycles(4 * bench.interval())
+
+    bench.model.restart_context(0, bench.begun_sets(0))
+    bench.send(0, 0, fresh(0, 0), restart=True)
+    bench.send(0, 1, fresh(0, 1), restart=True)
+    bench.idle_clocks(bench.interval())
+    bench.send_indices(2, new_end - 2, fresh)
+    await bench.wait_until(bench.source.idle, 3_000_000, "the new run going in")
+    bench.sink.hold = False
+    await bench.drain()
+    bench.compare(cuts=(CUT_RESTART,))
+    await bench.check_counters()
+    sent = [(item["beam"], item["index"] // build.block, len(item["blocks"])) for item in bench.observed_sets()]
+    bench.figure(f"block sets sent (beam, block, trials) {sent}, "
+                 f"CNT_DROP_RESTART {bench.model.counters['CNT_DROP_RESTART']}")
+    bench.report("second restart while drops are counted")

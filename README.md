@@ -495,10 +495,18 @@ FDMT front end:
   split past the ring's length, reads as zero and counts a plan error; row counts that the plan port would refuse,
   which an unwritten table can hold after power-up, are clamped without a count; and level-K rows beyond the memory's
   row capacity reach the corner turn, which does not write them. No plan from the generator does any of these.
-- Two places where the RTL and the specification differ. A second restart of a beam before the first one's
-  leftovers have drained drops the in-between run's complete block sets too, where the specification sends them.
-  A disable or a restart to a lower index cuts a block set at the first block that the output unit has not begun,
-  and `CNT_SETS` counts when the output takes a set's last sample rather than at its last beat.
+- A second restart of a beam that comes while the second stage is still counting the drops of a restart to a lower
+  index ends that count early. The old run's open sets that it had not yet reached, and any set that the run in
+  between opened, end with no count, against the specification's rule that every open set is counted in
+  `CNT_DROP_RESTART`. It takes five or more open sets at the lower restart in the small build (the bank holding its
+  input) and the second restart on the beam's next spectrum (`fdmt_restart.test_second_restart_while_drops_are_counted`
+  reads 5 where the model gives 8, listed in `dv/known_failures.txt`). The sets that go out are correct. By our
+  reading of the scheduler, a third restart during such a drain also counts blocks that never opened; no test drives
+  that.
+- A restart that finds the sets kept by the beam's previous restart not yet started drops them, with every set of the
+  run in between, each counted in `CNT_DROP_RESTART`, and cuts the set being sent. The specification states this limit
+  (Restarts and block sets). It happens only while the second stage is behind, normally because the bank holds its
+  input.
 - On-chip RAM comes to 9.4 Mbit in the large build against the plan's estimate of about 8, most of it the delay
   rings (5.5 Mbit), and the second stage's caches take 512 macros there (64 sub-bands, two buffers each).
 - The AXI4-Lite front of `mfb_fdmt_regs` repeats that of the controller's register file, line for line in places.
