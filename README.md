@@ -271,6 +271,10 @@ printed by the make target beside it, on the tree as submitted, except where a r
 | dispersed pulses at four trials, widest (F = 128) and narrowest (F = 6,400) band, small build | peak at the injected trial or a neighbour | 16 of 16 (4 of 8 at the widest band peak one trial off) | `make test-fdmt_traffic` |
 | sensitivity in the model, small build, 288 pulses across trials, widths and bands | every pulse within one trial and at least 90% of the float dedispersion's S/N | 283 of 288, the worst at 88.6% (median 98.8%), missed | `make test-fdmt_model` |
 | the bank's ring overtaken while the bank holds its input | overtaken block sets dropped and counted, none corrupted | 6 block sets, 5 whole and equal to the model, 1 cut and counted | `make test-fdmt_memory` (`test_ring_overtaken`) |
+| two restarts of a beam before its kept sets start, the bank holding its input | every open set dropped and counted, the set being sent cut after its begun block | set 0 cut after 1 block, sets 1 to 5 dropped, `CNT_DROP_RESTART` 6, block 6 sent whole and equal to the model | `make test-fdmt_restart` (`test_two_restarts_before_the_drain`) |
+| cut point of a lower restart and of a disable, bank stopped one beat either side of a block's third-last beat | the set ends after its last begun block | 7 trials sent with the third-last beat of block 5 taken, 4 trials with that of block 3 not taken, each cut counted once | `make test-fdmt_restart` (`test_lower_restart_cut_point`), `make test-fdmt_disable` (`test_set_count_and_disable_cut_point`) |
+| `CNT_SETS` against a set's last beats | counted once the last sample is in the output buffer | 0 before the third-last beat is taken, 1 while the last two beats wait | `make test-fdmt_disable` (`test_set_count_and_disable_cut_point`) |
+| a second restart while a lower restart's drops of seven open sets are counted | every open set counted | `CNT_DROP_RESTART` 5 against 8, missed (known issue) | `make test-fdmt_restart` (`test_second_restart_while_drops_are_counted`) |
 | stage 2 held on the written-through index by 3,000-clock write responses | no read before its write's response | 6 block sets equal to the model, first header 3,542 to 7,957 clocks after the closing spectrum, no early read flagged by the memory model | `make test-fdmt_memory` (`test_long_write_latency`) |
 | synthesis of the small front end, slow corner, 2,604 ps | no negative slack | 134,859 cells, 31,252 um², 35,629 flops, 32 RAM macros; the layout estimate meets the clock with 9 ps, the timer misses it by 155 ps in the second stage's scheduler, missed | `make synth SYNTH_TOP=mfb_fdmt` |
 
