@@ -1268,8 +1268,8 @@ Stage 2 holds the sets that one restart keeps, per beam, and sends them before a
 restart's leftovers until the last of them has started in stage 2. A restart that comes while the previous restart's
 leftovers are still there is handled like a restart to a lower index, whatever its index: a set of the beam being sent
 is cut, and every open set of the beam is dropped and counted in ``CNT_DROP_RESTART``. That takes the leftovers
-themselves and every set that the run in between opened, complete or not. A restart that keeps no set leaves no
-leftovers. We accept this limit because leftovers last only while stage 2 is behind, normally because the bank holds
+themselves and every set that the run in between opened, complete or not. The beam's lost range (see Errors) is
+kept unless the index is lower. A restart that keeps no set leaves no leftovers. We accept this limit because leftovers last only while stage 2 is behind, normally because the bank holds
 its input, and every set that it takes is counted.
 
 A set starts in stage 2 at least one memory read before its first header is offered on ``m_axis``, and only once the
