@@ -246,9 +246,10 @@ printed by the make target beside it, on the tree as submitted, except where a r
 | trigger latency with coincidence in the flag and drop modes, small build, with the ring's write channel stalled for 5,000 clocks in one case | at most 4,096 clocks | 625 clocks worst, 612 in the stalled case | `make test-top_coin` |
 | list latency with coincidence, from the close of the set that completes the judgement to the list's last ring write, small build | within one block period (6,291,456 clocks) | 803 clocks worst for lists judged by their rule, 4,406 for a list judged at the drain | `make test-top_coin` |
 | cross-beam coincidence, large build, eight beams, interference in several, `COIN_BEAMS` 3, flag with the veto, drop, and a stopped beam | lists, triggers and counters equal to the model | 3 of 3 cases equal to the model; trigger latency 645 clocks worst, list latency 786 clocks worst (one block period is 25,165,824) | `make test-top_coin_large` |
-| synthesis, small build, slow corner, 2,604 ps | no negative slack | 396,620 cells, 63,366 um², 92,287 flops; the timer meets the clock with 54 ps to spare (`mfb_clus`, the table's fold pick) | `make synth` |
-| synthesis, large build, slow corner, 2,604 ps | no negative slack | 614,662 cells, 144,168 um², 109 RAM macros; the layout estimate meets the clock with 61 ps, the timer misses it by 24 ps in `mfb_topk`, missed | `make synth SYNTH_BUILD=large` |
-| `mfb_clus` and `mfb_topk` cells, small and large build | what their rates need | `mfb_clus` 178,667 and 180,227 (172,534 and 225,600 in release 1.2, before the owner forest and the saturation flag), `mfb_topk` 9,814 and 12,932 in release 1.2 | `make synth`, `make synth SYNTH_BUILD=large` |
+| synthesis, small build, slow corner, 2,604 ps | no negative slack | 384,396 cells, 62,578 um², 92,648 flops; the layout estimate meets the clock with 55 ps to spare (`mfb_clus`, the fold's entry write) and the timer with 102 ps (`mfb_norm`, the collector's spread) | `make synth` |
+| synthesis, large build, slow corner, 2,604 ps | no negative slack | 609,649 cells, 143,857 um², 109 RAM macros; the layout estimate meets the clock with 67 ps to spare (`mfb_clus`, the fold's entry write) and the timer with 37 ps (`mfb_coin`, the pass's set-index window) | `make synth SYNTH_BUILD=large` |
+| layout estimate of the units changed since release 1.2 (`mfb_fir`, `mfb_sel`, `mfb_peak`, `mfb_time`, `mfb_clus`) and of `mfb_topk`, both builds | at least 100 ps (this release's target) | `mfb_clus` 55 ps (small) and 67 ps (large), missed; the others at least as much in the block. Alone, 13 ps in the large `mfb_topk` and 98 ps in the large `mfb_fir` between registers, missed, 7 ps in the large `mfb_peak` from an input port that a flop of `mfb_sel` drives in the block, and 122 ps or more in every other case | `make synth`, `make synth SYNTH_BUILD=large`, `make synth-mfb_fir` and the like for each unit alone |
+| `mfb_clus` and `mfb_topk` cells, small and large build | what their rates need | `mfb_clus` 166,302 and 176,021 (172,534 and 225,600 in release 1.2, before the owner forest and the saturation flag), `mfb_topk` 9,762 and 12,898 (9,814 and 12,932 in release 1.2) | `make synth`, `make synth SYNTH_BUILD=large` |
 | `mfb_coin` in the whole block, small and large build | no negative slack | 30,697 and 44,432 cells, 5,090 and 19,453 um², 6 and 56 RAM macros; worst path at the timer 257 ps (pass window subtract) and 58 ps (record store read address), in release 1.2 | `make synth`, `make synth SYNTH_BUILD=large` (release 1.2) |
 | layout of every unit alone, both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | 15 of 15 small-build units and 15 of 15 large-build units pass, each laid out alone at full size (the large `mfb_coin` is past 40,000 cells); all on release 1.2's RTL; `mfb_fir`, `mfb_sel`, `mfb_peak`, `mfb_time` and `mfb_clus` changed since and were not laid out again | `make pnr`, `make pnr PNR_BUILD=large` (release 1.2) |
 | layout of `mfb_coin` alone, small and large build | every net routed, no DRC violation, no negative setup or hold slack | 36,444 and 58,864 cells, 5,830 and 21,003 um²; setup slack 617.95 and 645.93 ps at the slow corner, hold slack 15.73 and 13.43 ps at the fast corner; equal to the RTL | `make pnr PNR_UNITS=mfb_coin`, the same with `PNR_BUILD=large` |
@@ -270,6 +271,10 @@ printed by the make target beside it, on the tree as submitted, except where a r
 | dispersed pulses at four trials, widest (F = 128) and narrowest (F = 6,400) band, small build | peak at the injected trial or a neighbour | 16 of 16 (4 of 8 at the widest band peak one trial off) | `make test-fdmt_traffic` |
 | sensitivity in the model, small build, 288 pulses across trials, widths and bands | every pulse within one trial and at least 90% of the float dedispersion's S/N | 283 of 288, the worst at 88.6% (median 98.8%), missed | `make test-fdmt_model` |
 | the bank's ring overtaken while the bank holds its input | overtaken block sets dropped and counted, none corrupted | 6 block sets, 5 whole and equal to the model, 1 cut and counted | `make test-fdmt_memory` (`test_ring_overtaken`) |
+| two restarts of a beam before its kept sets start, the bank holding its input | every open set dropped and counted, the set being sent cut after its begun block | set 0 cut after 1 block, sets 1 to 5 dropped, `CNT_DROP_RESTART` 6, block 6 sent whole and equal to the model | `make test-fdmt_restart` (`test_two_restarts_before_the_drain`) |
+| cut point of a lower restart and of a disable, bank stopped one beat either side of a block's third-last beat | the set ends after its last begun block | 7 trials sent with the third-last beat of block 5 taken, 4 trials with that of block 3 not taken, each cut counted once | `make test-fdmt_restart` (`test_lower_restart_cut_point`), `make test-fdmt_disable` (`test_set_count_and_disable_cut_point`) |
+| `CNT_SETS` against a set's last beats | counted once the last sample is in the output buffer | 0 before the third-last beat is taken, 1 while the last two beats wait | `make test-fdmt_disable` (`test_set_count_and_disable_cut_point`) |
+| a second restart while a lower restart's drops of seven open sets are counted | every open set counted | `CNT_DROP_RESTART` 5 against 8, missed (known issue) | `make test-fdmt_restart` (`test_second_restart_while_drops_are_counted`) |
 | stage 2 held on the written-through index by 3,000-clock write responses | no read before its write's response | 6 block sets equal to the model, first header 3,542 to 7,957 clocks after the closing spectrum, no early read flagged by the memory model | `make test-fdmt_memory` (`test_long_write_latency`) |
 | synthesis of the small front end, slow corner, 2,604 ps | no negative slack | 134,859 cells, 31,252 um², 35,629 flops, 32 RAM macros; the layout estimate meets the clock with 9 ps, the timer misses it by 155 ps in the second stage's scheduler, missed | `make synth SYNTH_TOP=mfb_fdmt` |
 
@@ -299,7 +304,7 @@ printed by the make target beside it, on the tree as submitted, except where a r
 | line and branch coverage of the RTL | 90% each | 98.6% of lines (2,336 of 2,369) and 98.2% of branches (4,629 of 4,714) over the three blocks; the front end alone at least 90% in every file but `mfb_fdmt_regs_count.v` (12 of 14 lines) and `mfb_fdmt_sum_sched.v` (95 of 108 branches) | `.ci/run` (`coverage-rtl`, checked again on the run's data with the front end's top excluded like the other tops) |
 | test-plan cover points hit | every one | 68 of 68 (29 of the bank, 7 of its coincidence stage, 13 of the FDMT front end and 19 of the controller) | `.ci/run` (`coverage-covers`) |
 | formal proofs and cover jobs | all pass | 30 of 30; the front end's read-after-write rule bounded at 30 clocks and its ring guard at 18, the context read-after-write proof at depth 30, the coincidence stage's list order and judgement at 36 steps (24 with the mode off) on a build with one kept cluster a list, the controller's reader items at 22 steps and slot reuse at 20 on reduced sizes, and the writer's tag order bounded at 19 clocks with 64 packets in flight and proved by induction with 4 | `.ci/run` (`make formal`) |
-| mutants | every one killed or proved equivalent, at most two waived (four for m49 and m53 only) | 52 of 58 killed or proved (m31 by a miter) and m19, m22, m49 and m53 waived as equivalent in `.ci/run`; since that run m54 of the front end is proved equivalent by a miter and m55 is killed by `fdmt_mutants`, so 54 of 58 | `.ci/run` (`make mutants`), `make mutant-m54`, `make mutant-m55` |
+| mutants | every one killed or proved equivalent, at most two waived in each block | 56 of 58 killed or proved: m31 and m54 by miters, m19 and m22 by equivalence scripts (129 and 88 s on a loaded machine), m55 killed by `fdmt_mutants`; m49 and m53 waived as equivalent | `make mutant-m19 mutant-m22 mutant-m54 mutant-m55`, the other rows in `.ci/run` (`make mutants`) |
 | whole CI run on eight cores | about half an hour | 1,679 passed and 2 failed in 46 minutes, with 11 known failures and waived mutants counted in neither; the two failures (coverage for want of the front end's top in the exclusions, m55) were mended in the lists afterwards | `.ci/run` |
 | FDMT front end chained into the bank, small build, 44 dispersed pulses at F = 453 | front end: peak within one trial and at least 90% of the float S/N; bank: a candidate at the injected trial or a neighbour | front end 44 of 44; the bank's lists equal its model fed with the front end's model output, and it reports 3 of 4 single pulses within one trial, one two trials off, missed | `make test-fdmt_system` |
 
@@ -314,16 +319,18 @@ bank's netlist already takes about half an hour, and the large netlists are near
 
 Release 1.2 added cross-beam coincidence to the bank and closed the ring-buffer controller's open items. This tree
 adds the FDMT front end as the third block, with its specification (`doc/interface.rst`, FDMT front end), design notes
-(`doc/fdmt_design.rst`), the plan's review findings F1 to F5 with their tests (`doc/design_review.rst`), its six
-units and top in both builds, a plan generator in C beside its register header, a transaction-level model with its
-own plan generator and a float dedispersion, unit, top-level and system tests, bound checkers, two bounded proofs,
-cover points and ten mutant rows. In the bank it adds a saturation flag to the candidate record and the trigger,
-moves the clustering member log's owner tags from flops into RAM, measures the tau choice per S/N band in both builds
-(the small build at the top level), studies four further tau estimators against the ideal filter in the model, and
-keeps the tau holder, which misses the target as listed below. The study and the flag were reviewed by a reviewer
-who had no part in them (`doc/design_review.rst`, S1 to S5). Coincidence mutants m49 and m53 are waived on reasoning,
-and every top-level test of the bank now sets its reset synchronizer before its first reset. This tree is not a
-release: the front end's synthesis, layout and gate-level runs, and the bank's layout with the new flag, are not done.
+(`doc/fdmt_design.rst`), the plan's review findings F1 to F5 with their tests (`doc/design_review.rst`), its six units
+and top in both builds, a plan generator in C beside its register header, a transaction-level model with its own plan
+generator and a float dedispersion, unit, top-level and system tests, bound checkers, two bounded proofs, cover points
+and ten mutant rows. In the bank it adds a saturation flag to the candidate record and the trigger, moves the
+clustering member log's owner tags from flops into RAM, measures the tau choice per S/N band in both builds (the small
+build at the top level), studies four further tau estimators against the ideal filter in the model, and keeps the tau
+holder, which misses the target as listed below. A fifth round of timing cuts gives `mfb_topk`'s launch a flop of its
+own and the clustering table's most loaded registers kept copies (`doc/synthesis.rst`, Timing cuts), so that both
+builds meet the clock again. The study and the flag were reviewed by a reviewer who had no part in them
+(`doc/design_review.rst`, S1 to S5). Coincidence mutants m49 and m53 are waived on reasoning, and every top-level test
+of the bank now sets its reset synchronizer before its first reset. This tree is not a release: the front end's
+synthesis, layout and gate-level runs, and the bank's layout with the new flag, are not done.
 
 These checks ran on this tree, on a machine of eight cores:
 
@@ -339,11 +346,23 @@ These checks ran on this tree, on a machine of eight cores:
 - `make synth SYNTH_TOP=mfb_fdmt` (small build), and `make synth` and `make synth SYNTH_BUILD=large` on the bank with
   the saturation flag and the owner forest.
 
+After the fifth round of timing cuts only these ran, on the changed units and their neighbours:
+
+- Lint of both builds of the bank (Verilator and slang), the format check, and `make elab-small` and `elab-large`.
+- `make test-unit_topk`, `test-unit_topk_large`, `test-unit_clus` and `test-unit_clus_large`, on the simulator and on
+  Verilator, and `make mutant-m16` (killed).
+- `make test-top_storm`, `test-top_traffic`, `test-top_corner` and `test-top_large` on the simulator only
+  (`RUN_VERILATOR=0`).
+- `make synth` and `make synth SYNTH_BUILD=large`, and each changed unit alone in both builds (`make synth-mfb_fir` and
+  the like), whose figures are in `doc/synthesis.rst`.
+
 These were not run:
 
 - Layout of any unit of the front end or of the bank's changed units (`mfb_fir`, `mfb_sel`, `mfb_peak`, `mfb_time`,
   `mfb_clus`), synthesis of the large front end, and any gate-level run on this tree.
 - `make model`, since neither Murphi model's subject changed.
+- After the timing cuts, the formal jobs (the top-K networks' modules did not change), coverage, the other mutants
+  and the Verilator runs of the top-level cases.
 - An unbounded proof of the front end's read-after-write rule (bounded at 30 clocks, with indices below 4,096) or of
   its ring guard (bounded at 18 clocks), and unbounded proofs of the bounded jobs of the other blocks (their depths are
   in the table of all blocks above).
@@ -387,6 +406,10 @@ Matched-filter bank:
   heavily loaded machine it takes three to seven minutes, so each proof has fifteen minutes before it fails.
 - m31 is proved equivalent by a SymbiYosys miter from reset, not by eqy or mcy. eqy matches the two designs register
   by register and cannot prove a changed reset value.
+- m19 and m22 are proved by scripts of Yosys's equivalence passes (the engine under eqy), which share every register
+  between the two copies. That proof holds for two copies that start from the same state, and m19's holds only under
+  the selector's rule that its winning index names a template, which the formal job `mfb_sel_index` proves on the
+  selector.
 - The filter's split multiply costs about 30% more cells in `mfb_fir` (51,373 small, 210,287 large).
 - `mfb_clus` and `mfb_norm` hold far more logic than their rates need (figures in `doc/synthesis.rst`). The
   clustering's best member's 68-bit time could become an offset.
@@ -413,11 +436,16 @@ Matched-filter bank:
   m32, m33, m43, m44, m45) set handshake or control flops, so control lines are more than half of the table.
 - The clustering unit testbench keeps a small clustering model of its own (`dv/unit/clus/clus_reference.py`) beside
   the block's reference model, and some unit testbenches read internal signals of their unit.
-- With the saturation flag and the owner forest, `make synth SYNTH_BUILD=large` misses the clock at the timer by
-  24 ps in `mfb_topk` (`topk_state` into the sort's work registers), a unit whose RTL did not change and which had
-  138 ps in release 1.2, while the synthesis estimate meets it with 61 ps. The small build meets it with 54 ps at the
-  timer (`mfb_clus`, the table's fold pick, unchanged). Synthesis moves worst paths by up to about 100 ps from run to
-  run, and the `mfb_topk` path needs a cut of its own. No unit of the bank was laid out again on this tree.
+- `mfb_clus` keeps 55 ps (small) and 67 ps (large) in the layout estimate, against the 100 ps that this release asks
+  of every changed unit, on the fold's path from the pick through the entry multiplexer and the union's best-member
+  compare into a table entry. Register copies and log-depth trees were tried (`doc/synthesis.rst`, Timing cuts), and a
+  real cut needs the picked entry a clock earlier or a shorter best key, which changes the fold. Synthesized alone,
+  the large `mfb_topk` keeps 13 ps in the estimate (its launch flop into the sorter's input) and the large `mfb_fir`
+  98 ps, although inside the block both keep at least 67 ps in the estimate and 125 ps or more at the timer.
+- The fold's next pick is a ripple of 64 cells that synthesis chose for `bits & (~bits + 1)`. It has 129 ps at the
+  timer in the final small run, but it came out 0.3 ps short in a run where only the filter had changed, so any change
+  of the bank can take the timer below zero there again. Synthesis moves worst paths by up to about 100 ps from run to
+  run. No unit of the bank was laid out again on this tree.
 - The large build's coincidence record and mask stores are built 512 slots deep for 272 records, so that no read can
   pass their end, and 15 of the unit's 56 register file macros are never written. Their read address drives 40
   macros and is the unit's worst path at the timer (58 ps) until placement buffers it.
@@ -427,8 +455,7 @@ Matched-filter bank:
   more there.
 
 - Two coincidence mutants (m49 and m53) survive their test and are waived as equivalent on reasoning alone, as
-  `dv/mutants/README.rst` explains. Their miters never finished (15 and 22 minutes) and no longer run, and the
-  project's limit of two waivers rises to four for these two rows only.
+  `dv/mutants/README.rst` explains. Their miters never finished (15 and 22 minutes) and no longer run.
 - The coincidence stage works on the lists that top-K keeps (K per beam and set), so an interference storm that fills
   a beam's list hides that beam's weaker clusters from the comparison, as the specification says.
 - The coincidence stage holds one arriving list at a time. With the record store full of judged lists and the ring's
@@ -472,10 +499,18 @@ FDMT front end:
   split past the ring's length, reads as zero and counts a plan error; row counts that the plan port would refuse,
   which an unwritten table can hold after power-up, are clamped without a count; and level-K rows beyond the memory's
   row capacity reach the corner turn, which does not write them. No plan from the generator does any of these.
-- Two places where the RTL and the specification differ. A second restart of a beam before the first one's
-  leftovers have drained drops the in-between run's complete block sets too, where the specification sends them.
-  A disable or a restart to a lower index cuts a block set at the first block that the output unit has not begun,
-  and `CNT_SETS` counts when the output takes a set's last sample rather than at its last beat.
+- A second restart of a beam that comes while the second stage is still counting the drops of a restart to a lower
+  index ends that count early. The old run's open sets that it had not yet reached, and any set that the run in
+  between opened, end with no count, against the specification's rule that every open set is counted in
+  `CNT_DROP_RESTART`. It takes five or more open sets at the lower restart in the small build (the bank holding its
+  input) and the second restart on the beam's next spectrum (`fdmt_restart.test_second_restart_while_drops_are_counted`
+  reads 5 where the model gives 8, listed in `dv/known_failures.txt`). The sets that go out are correct. By our
+  reading of the scheduler, a third restart during such a drain also counts blocks that never opened; no test drives
+  that.
+- A restart that finds the sets kept by the beam's previous restart not yet started drops them, with every set of the
+  run in between, each counted in `CNT_DROP_RESTART`, and cuts the set being sent. The specification states this limit
+  (Restarts and block sets). It happens only while the second stage is behind, normally because the bank holds its
+  input.
 - On-chip RAM comes to 9.4 Mbit in the large build against the plan's estimate of about 8, most of it the delay
   rings (5.5 Mbit), and the second stage's caches take 512 macros there (64 sub-bands, two buffers each).
 - The AXI4-Lite front of `mfb_fdmt_regs` repeats that of the controller's register file, line for line in places.
