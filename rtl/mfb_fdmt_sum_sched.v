@@ -1,9 +1,9 @@
 // Block-set scheduler. Every beam keeps its next block, its newest admitted index, the written-
-// through index reported by the turn unit, and what a restart left behind: blocks of the run before
-// that may still be sent, and then a range of blocks to drop before the new run's first block. A
-// scan visits one beam a clock, drops or steps over blocks that cannot be sent, and keeps the
-// oldest ready block (lowest beam on a tie), which starts once the scan has seen every beam and
-// the adder is free.
+// through index reported by the turn unit, and the blocks of the run before a restart that may
+// still be sent. A restart works out how many open sets it drops and adds them to the beam's own
+// count of drops owed, which the scan pays off one a visit. The scan visits one beam a clock,
+// steps over blocks that cannot be sent, and keeps the oldest ready block (lowest beam on a tie),
+// which starts once the scan has seen every beam and the adder is free.
 module mfb_fdmt_sum_sched (
     clk,
     rst_n,
@@ -279,6 +279,81 @@ module mfb_fdmt_sum_sched (
     end
   end
 
+  // Drops owed by a restart
+  // A restart owes the run's open blocks past those it keeps (end less from) and, when it finds
+  // the leftovers of the restart before it, those too (left_end less left_from). The beam's
+  // count is paid off one a visit. The differences and their sum take a clock each.
+  wire [KW-1:0] owe_from_of[0:FDMT_BEAMS-1];
+  wire [KW-1:0] owe_left_end_of[0:FDMT_BEAMS-1];
+  wire [KW-1:0] owe_left_from_of[0:FDMT_BEAMS-1];
+
+  reg owe_valid_a;
+  reg [BW-1:0] owe_beam_a;
+  reg [KW-1:0] owe_end_a;
+  reg [KW-1:0] owe_from_a;
+  reg [KW-1:0] owe_left_end_a;
+  reg [KW-1:0] owe_left_from_a;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owe_valid_a <= 1'b0;
+    end else begin
+      owe_valid_a <= ev_s2 && ev_live_s2;
+    end
+  end
+
+  always @(posedge clk) begin
+    owe_beam_a <= ev_beam_s2;
+    owe_end_a <= ev_data_end_s2;
+    owe_from_a <= owe_from_of[ev_beam_s2];
+    owe_left_end_a <= owe_left_end_of[ev_beam_s2];
+    owe_left_from_a <= owe_left_from_of[ev_beam_s2];
+  end
+
+  // A borrow out of either difference would mean an empty range, so it counts zero
+  wire [IW:0] owe_run_diff = index_add(wide(owe_end_a), ~wide(owe_from_a), 1'b1);
+  wire [IW:0] owe_left_diff = index_add(wide(owe_left_end_a), ~wide(owe_left_from_a), 1'b1);
+
+  reg owe_valid_b;
+  reg [BW-1:0] owe_beam_b;
+  reg [KW-1:0] owe_run_b;
+  reg [KW-1:0] owe_left_b;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owe_valid_b <= 1'b0;
+    end else begin
+      owe_valid_b <= owe_valid_a;
+    end
+  end
+
+  always @(posedge clk) begin
+    owe_beam_b <= owe_beam_a;
+    owe_run_b  <= owe_run_diff[IW] ? owe_run_diff[KW-1:0] : {KW{1'b0}};
+    owe_left_b <= owe_left_diff[IW] ? owe_left_diff[KW-1:0] : {KW{1'b0}};
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [IW:0] owe_total = index_add(wide(owe_run_b), wide(owe_left_b), 1'b0);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg owe_valid_c;
+  reg [BW-1:0] owe_beam_c;
+  reg [KW-1:0] owe_amount_c;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owe_valid_c <= 1'b0;
+    end else begin
+      owe_valid_c <= owe_valid_b;
+    end
+  end
+
+  always @(posedge clk) begin
+    owe_beam_c   <= owe_beam_b;
+    owe_amount_c <= owe_total[KW-1:0];
+  end
+
   // ------------------------------------------------------------------
   // Scan
   // ------------------------------------------------------------------
@@ -477,15 +552,12 @@ module mfb_fdmt_sum_sched (
       reg [IW:0] written_reach;
       reg [KW-1:0] next_k;
       reg first_pending;
-      // A restart's leftovers: blocks below keep_end may still go out, then up to stop_k the
-      // blocks below data_end or from straddle on are dropped and counted, and the scan goes on
+      // A restart's leftovers: blocks below keep_end may still go out, and the scan then goes on
       // at the new run's first block
       reg left_valid;
       reg [KW-1:0] keep_end;
-      reg [KW-1:0] data_end;
-      reg [KW-1:0] straddle;
-      reg [KW-1:0] stop_k;
       reg [KW-1:0] first_k;
+      reg [KW-1:0] owed;
       reg lost_valid;
       reg [IW-1:0] lost_first;
       reg [IW:0] lost_reach;
@@ -496,8 +568,6 @@ module mfb_fdmt_sum_sched (
 
       // Flags from the state of the clock before
       reg ready_q;
-      reg stop_q;
-      reg count_q;
       reg lost_hit_q;
       reg lost_passed_q;
       reg [1:0] swap_hit_q;
@@ -521,20 +591,12 @@ module mfb_fdmt_sum_sched (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           ready_q <= 1'b0;
-          stop_q <= 1'b0;
-          count_q <= 1'b0;
           lost_hit_q <= 1'b0;
           lost_passed_q <= 1'b0;
           swap_hit_q <= 2'b00;
           swap_passed_q <= 2'b00;
         end else begin
           ready_q <= live && (left_valid ? (before_keep_end && keep_ready) : own_ready);
-          stop_q <= !index_below(wide(next_k), wide(stop_k));
-          count_q <= index_below(
-              wide(next_k), wide(data_end)
-          ) || !index_below(
-              wide(next_k), wide(straddle)
-          );
           lost_hit_q <= lost_valid && !index_below(
               lost_last, next_start
           ) && (lost_reach[IW] || !index_below(
@@ -568,15 +630,31 @@ module mfb_fdmt_sum_sched (
       wire mark_here = restart_valid_q && (restart_beam_q == BEAM_ID);
       wire wt_here = wt_valid_q && (wt_beam_q == BEAM_ID);
       wire lost_here = lost_valid_q && (lost_beam_q == BEAM_ID);
-      // A restart while an earlier one still has blocks to go drops those as well
-      wire stacked = left_valid;
+      // A restart that finds leftovers not yet started drops them as well. Once they have all
+      // started, the run to count from is the one after them, which has sent nothing.
+      wire stacked = left_valid && before_keep_end;
+      wire [KW-1:0] run_next = left_valid ? first_k : next_k;
+      wire keep_more = index_below(wide(run_next), wide(ev_keep_end_s2));
+      wire keeps = !stacked && !ev_lower_s2 && keep_more;
+      assign owe_from_of[beam] = keeps ? ev_keep_end_s2 : run_next;
+      assign owe_left_end_of[beam] = stacked ? keep_end : {KW{1'b0}};
+      assign owe_left_from_of[beam] = stacked ? next_k : {KW{1'b0}};
+
+      wire add_here = owe_valid_c && (owe_beam_c == BEAM_ID);
+      wire owing = owed != {KW{1'b0}};
+      wire pay = visit_here && owing && !add_here;
+      // Both sums are formed ahead so that the visit only picks one
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [IW:0] owed_more = index_add(wide(owed), wide(owe_amount_c), 1'b0);
+      wire [IW:0] owed_less = index_add(wide(owed), {IW{1'b1}}, 1'b0);
+      /* verilator lint_on UNUSEDSIGNAL */
       wire visit_drop = visit_here && drop_phase;
       wire visit_ready = visit_here && !drop_phase && ready_q;
       wire visit_swap = visit_ready && (swap_hit_q != 2'b00);
       wire visit_lost = visit_ready && !visit_swap && lost_hit_q;
 
       always @(*) begin
-        drop_restart_of[beam] = visit_drop && !stop_q && count_q;
+        drop_restart_of[beam] = pay;
         drop_swap_of[beam] = visit_swap;
         drop_error_of[beam] = visit_lost;
         abort_of[beam] = apply_here && (ev_lower_s2 || stacked);
@@ -594,10 +672,8 @@ module mfb_fdmt_sum_sched (
           first_pending <= 1'b0;
           left_valid <= 1'b0;
           keep_end <= {KW{1'b0}};
-          data_end <= {KW{1'b0}};
-          straddle <= {KW{1'b0}};
-          stop_k <= {KW{1'b0}};
           first_k <= {KW{1'b0}};
+          owed <= {KW{1'b0}};
           lost_valid <= 1'b0;
           lost_first <= {IW{1'b0}};
           lost_reach <= {(IW + 1) {1'b0}};
@@ -654,45 +730,37 @@ module mfb_fdmt_sum_sched (
           end
 
           if (enable_rise) begin
+            owed <= {KW{1'b0}};
+          end else if (add_here) begin
+            owed <= owed_more[KW-1:0];
+          end else if (pay) begin
+            owed <= owed_less[KW-1:0];
+          end
+
+          if (enable_rise) begin
             live <= 1'b0;
             left_valid <= 1'b0;
             first_pending <= 1'b0;
           end else if (apply_here) begin
             live <= 1'b1;
             first_k <= ev_first_k_s2;
-            if (!ev_live_s2) begin
-              // First run: nothing before it
+            if (ev_live_s2 && keeps) begin
+              // Complete sets of the run stay ahead of the new one
+              left_valid <= 1'b1;
+              keep_end <= ev_keep_end_s2;
+              next_k <= run_next;
+              if (left_valid) begin
+                first_pending <= 1'b1;
+              end
+            end else begin
               left_valid <= 1'b0;
               next_k <= ev_first_k_s2;
               first_pending <= 1'b1;
-            end else if (stacked) begin
-              // The earlier leftovers keep their dropped range, and the run between is dropped
-              keep_end <= next_k;
-              stop_k   <= ev_data_end_s2;
-            end else if (ev_lower_s2) begin
-              left_valid <= 1'b1;
-              keep_end <= next_k;
-              data_end <= ev_data_end_s2;
-              straddle <= ev_data_end_s2;
-              stop_k <= ev_data_end_s2;
-            end else begin
-              left_valid <= 1'b1;
-              keep_end <= index_below(wide(next_k), wide(ev_keep_end_s2)) ? ev_keep_end_s2 : next_k;
-              data_end <= ev_data_end_s2;
-              straddle <= ev_first_k_s2;
-              stop_k <= ev_first_k_s2;
             end
           end else if (visit_drop) begin
-            if (stop_q) begin
-              left_valid <= 1'b0;
-              next_k <= first_k;
-              first_pending <= 1'b1;
-            end else if (count_q) begin
-              next_k <= next_k_plus;
-              first_pending <= 1'b0;
-            end else begin
-              next_k <= straddle;
-            end
+            left_valid <= 1'b0;
+            next_k <= first_k;
+            first_pending <= 1'b1;
           end else if (visit_swap || visit_lost || sent_here) begin
             next_k <= next_k_plus;
             first_pending <= 1'b0;
