@@ -235,3 +235,74 @@ async def test_second_restart_while_drops_are_counted(dut):
     bench.figure(f"block sets sent (beam, block, trials) {sent}, "
                  f"CNT_DROP_RESTART {bench.model.counters['CNT_DROP_RESTART']}")
     bench.report("second restart while drops are counted")
+
+
+@cocotb.test()
+async def test_three_lower_restarts_at_one_index(dut):
+    """As above, but the beam restarts at index 0 three times, the first two on consecutive spectra and the third an
+    interval later, which the input FIFO has room for. Each of the later two restarts is to a lower index and drops
+    block 0 of the run before it, which its one spectrum opened, so CNT_DROP_RESTART adds one for each on top of the
+    first restart's seven."""
+    bench = FdmtBench(dut, seed=30, max_cycles=3_000_000)
+    build = await bench.start()
+    await bench.configure(top=5 * build.channels + 3, beams=1)
+    old_end = 6 * build.block + 100
+    new_end = 3 * build.block + build.trials + 8
+    spectra = Spectra(build, 30, old_end + 8)
+    fresh = Spectra(build, 31, new_end + 8)
+    bench.sink.hold = True
+    bench.send_indices(0, old_end, spectra)
+    await bench.wait_until(bench.source.idle, 3_000_000, "the first run going in")
+    await bench.cycles(4 * bench.interval())
+
+    bench.model.restart_context(0, bench.begun_sets(0))
+    for _ in range(2):
+        bench.send(0, 0, fresh(0, 0), restart=True)
+    bench.idle_clocks(bench.interval())
+    bench.send(0, 0, fresh(0, 0), restart=True)
+    bench.idle_clocks(bench.interval())
+    bench.send_indices(1, new_end - 1, fresh)
+    await bench.wait_until(bench.source.idle, 3_000_000, "the new run going in")
+    bench.sink.hold = False
+    await bench.drain()
+    bench.compare(cuts=(CUT_RESTART,))
+    await bench.check_counters()
+    drops = bench.model.counters["CNT_DROP_RESTART"]
+    sent = [(item["beam"], item["index"] // build.block, len(item["blocks"])) for item in bench.observed_sets()]
+    bench.figure(f"block sets sent (beam, block, trials) {sent}, CNT_DROP_RESTART {drops}")
+    if drops != 9:
+        bench.miss(f"the model counts {drops} restart drops, the rule gives 9 (set 0 cut, sets 1 to 6, and block 0 "
+                   f"of each one-spectrum run)")
+    bench.report("three lower restarts in a row")
+
+
+@cocotb.test()
+async def test_restart_flag_after_a_restart_that_finds_leftovers(dut):
+    """The case of two restarts before the drain, with the restart flag on the spectrum after 1,400 as well. The
+    restart at 1,400 drops everything and keeps nothing, so the flag at 1,401 finds no leftovers and no open block,
+    and drops nothing more. CNT_DROP_RESTART stays at 6 and block 6 still goes out whole."""
+    bench = FdmtBench(dut, seed=32, max_cycles=3_000_000)
+    build = await bench.start()
+    await bench.configure(top=5 * build.channels + 3, beams=1)
+    last = 7 * build.block + build.trials + 8
+    spectra = Spectra(build, 32, last + 8)
+    bench.sink.hold = True
+    for number, (first, count) in enumerate(((0, 612), (700, 600), (1400, last - 1400))):
+        if number:
+            await bench.wait_until(bench.source.idle, 3_000_000, "the run going in")
+            await bench.cycles(4 * bench.interval())
+            bench.model.restart_context(0, bench.begun_sets(0), undrained=number == 2)
+        bench.send_indices(first, count, spectra, restart_at={(0, 1401)})
+    await bench.wait_until(bench.source.idle, 3_000_000, "the last run going in")
+    await bench.cycles(4 * bench.interval())
+    bench.sink.hold = False
+    await bench.drain()
+    bench.compare(cuts=(CUT_RESTART,))
+    await bench.check_counters()
+    drops = bench.model.counters["CNT_DROP_RESTART"]
+    sent = [(item["beam"], item["index"] // build.block, len(item["blocks"])) for item in bench.observed_sets()]
+    bench.figure(f"block sets sent (beam, block, trials) {sent}, CNT_DROP_RESTART {drops}")
+    if sent != [(0, 0, 1), (0, 6, bench.trials)] or drops != 6:
+        bench.miss(f"sets sent {sent} with {drops} restart drops, the rule gives set 0 cut after one block, then set "
+                   f"6 whole, and 6 drops")
+    bench.report("restart flag after a restart that finds leftovers")
