@@ -121,6 +121,14 @@ spectrum and its queue of eight entries (11). That is at most 34 in the large bu
 count has six bits, so it never wraps. A three-bit count wrapped with eight restarts of one beam behind a held write
 response, and the new run's first block set was then read from the old run's rows.
 
+A restart does not walk the sets it drops. When it is applied, the scheduler works out how many open sets of the beam
+it drops (the run's open blocks past those it keeps, and the kept sets of the restart before when it finds them not
+yet started) and adds that number to the beam's count of drops owed. The scan pays the count off one set at each
+visit of the beam, raising ``CNT_DROP_RESTART`` once a visit. The beam's new run is scheduled at once, and further
+restarts add to the same count, so any sequence of restarts counts every dropped set exactly once. For example, seven
+open sets dropped by a restart to a lower index are all counted within about 7 x ``FDMT_BEAMS`` clocks, however many
+restarts follow on the next spectra. The count is cleared when the enable is set, like the rest of the beam's state.
+
 Samples from ``mfb_fdmt_sum`` to ``mfb_fdmt_out``, one sample a clock at most:
 
 ======================= ========= ===================================================================================
@@ -222,12 +230,14 @@ dispersed pulses at several trials, widest and      ``fdmt_traffic.test_pulses_w
 narrowest supported band                            ``fdmt_traffic.test_pulses_narrowest_band``
 full-rate input, sets back to back, 100-cycle       ``fdmt_traffic.test_full_rate``
 latency, ``tready`` never low
-gap leaving a partial tile, restart flag, restart   ``fdmt_restart`` (eight cases)
+gap leaving a partial tile, restart flag, restart   ``fdmt_restart`` (ten cases)
 to a lower index, overflow, eight restarts to lower
 indices behind held write responses, two restarts
 before the kept sets start, the cut point of a
 lower restart, a second restart while the drops of
-a lower restart are counted
+a lower restart are counted, three lower restarts
+in a row, a restart flag after a restart that
+finds leftovers
 ring overtaken by a stalled bank, long write        ``fdmt_memory.test_ring_overtaken``,
 responses that hold stage 2 on the written-through  ``fdmt_memory.test_long_write_latency``
 index

@@ -274,7 +274,9 @@ printed by the make target beside it, on the tree as submitted, except where a r
 | two restarts of a beam before its kept sets start, the bank holding its input | every open set dropped and counted, the set being sent cut after its begun block | set 0 cut after 1 block, sets 1 to 5 dropped, `CNT_DROP_RESTART` 6, block 6 sent whole and equal to the model | `make test-fdmt_restart` (`test_two_restarts_before_the_drain`) |
 | cut point of a lower restart and of a disable, bank stopped one beat either side of a block's third-last beat | the set ends after its last begun block | 7 trials sent with the third-last beat of block 5 taken, 4 trials with that of block 3 not taken, each cut counted once | `make test-fdmt_restart` (`test_lower_restart_cut_point`), `make test-fdmt_disable` (`test_set_count_and_disable_cut_point`) |
 | `CNT_SETS` against a set's last beats | counted once the last sample is in the output buffer | 0 before the third-last beat is taken, 1 while the last two beats wait | `make test-fdmt_disable` (`test_set_count_and_disable_cut_point`) |
-| a second restart while a lower restart's drops of seven open sets are counted | every open set counted | `CNT_DROP_RESTART` 5 against 8, missed (known issue) | `make test-fdmt_restart` (`test_second_restart_while_drops_are_counted`) |
+| a second restart while a lower restart's drops of seven open sets are counted | every open set counted | set 0 cut after 1 block, `CNT_DROP_RESTART` 8, sets 1 and 2 of the new run sent whole and equal to the model | `make test-fdmt_restart` (`test_second_restart_while_drops_are_counted`) |
+| three lower restarts at one index, two of them on consecutive spectra, after seven open sets | every open set counted | set 0 cut after 1 block, `CNT_DROP_RESTART` 9, sets 0 to 2 of the last run sent whole and equal to the model | `make test-fdmt_restart` (`test_three_lower_restarts_at_one_index`) |
+| a restart flag on the spectrum after a restart that finds leftovers | nothing more dropped | `CNT_DROP_RESTART` 6, block 6 sent whole and equal to the model | `make test-fdmt_restart` (`test_restart_flag_after_a_restart_that_finds_leftovers`) |
 | stage 2 held on the written-through index by 3,000-clock write responses | no read before its write's response | 6 block sets equal to the model, first header 3,542 to 7,957 clocks after the closing spectrum, no early read flagged by the memory model | `make test-fdmt_memory` (`test_long_write_latency`) |
 | synthesis of the small front end, slow corner, 2,604 ps | no negative slack | 134,859 cells, 31,252 um², 35,629 flops, 32 RAM macros; the layout estimate meets the clock with 9 ps, the timer misses it by 155 ps in the second stage's scheduler, missed | `make synth SYNTH_TOP=mfb_fdmt` |
 
@@ -499,14 +501,6 @@ FDMT front end:
   split past the ring's length, reads as zero and counts a plan error; row counts that the plan port would refuse,
   which an unwritten table can hold after power-up, are clamped without a count; and level-K rows beyond the memory's
   row capacity reach the corner turn, which does not write them. No plan from the generator does any of these.
-- A second restart of a beam that comes while the second stage is still counting the drops of a restart to a lower
-  index ends that count early. The old run's open sets that it had not yet reached, and any set that the run in
-  between opened, end with no count, against the specification's rule that every open set is counted in
-  `CNT_DROP_RESTART`. It takes five or more open sets at the lower restart in the small build (the bank holding its
-  input) and the second restart on the beam's next spectrum (`fdmt_restart.test_second_restart_while_drops_are_counted`
-  reads 5 where the model gives 8, listed in `dv/known_failures.txt`). The sets that go out are correct. By our
-  reading of the scheduler, a third restart during such a drain also counts blocks that never opened; no test drives
-  that.
 - A restart that finds the sets kept by the beam's previous restart not yet started drops them, with every set of the
   run in between, each counted in `CNT_DROP_RESTART`, and cuts the set being sent. The specification states this limit
   (Restarts and block sets). It happens only while the second stage is behind, normally because the bank holds its
