@@ -22,6 +22,17 @@ sim_errors = grep -E -A1 '^(ERROR|FATAL)' $(1) | head -40
 # $(1) top module, $(2) sources
 gls_command = $(POPPY) sim $(SIM_FLAGS) -vpi $(COCOTB_VPI) --top $(1) -nospecify $(2)
 
+# A long gate-level test runs on the simulator's compiled two-state model of the netlist, whose
+# registers start from random values, because the four-state run takes about a fifth of a CPU
+# second a clock on the front end's netlist.
+# $(1) top module, $(2) model folder, $(3) sources and cocotb's harness, $(4) linker options
+gls_model_command = $(POPPY) verilate -cc --exe -Mdir $(2) --top-module $(1) --x-initial unique \
+  --x-assign unique -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps --vpi --public-flat-rw \
+  --prefix Vtop -o Vtop -LDFLAGS "$(4)" $(3) \
+  && $(MAKE) --no-print-directory -C $(2) -f Vtop.mk OPT_FAST=-O1
+# $(1) model folder
+gls_model_run = $(1)/Vtop +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
 # Elaboration check
 ELAB_FLAGS ?= --rules chip --no-latches
 ELAB_BLACKBOX ?=
