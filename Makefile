@@ -31,7 +31,7 @@ include $(sort $(wildcard dv/*/test.mk dv/*/*/test.mk dv/*/*/*/test.mk))
 include $(wildcard dv/formal/*.mk dv/coverage/*.mk dv/tb/measure.mk)
 include tools/tools.mk
 
-.PHONY: all ci lint test elab mutants coverage synth pnr gls gls-vrb formal model clean
+.PHONY: all ci lint test elab mutants coverage synth pnr gls gls-vrb gls-fdmt formal model clean
 .DEFAULT_GOAL := ci
 
 # Check lists. The ring-buffer controller and the FDMT front end are further tops, and their lint
@@ -414,7 +414,8 @@ pnr-%:
 	  $(RESULTS) record --name pnr.$(PNR_BUILD).$* --status $$status --log $$log --out $(SUMMARY)/$@.tsv
 
 # Gate-level tests of the small build's synthesized netlist (from make synth), outside CI.
-# Registers start unknown, and the cells' own models run without timing.
+# Registers start unknown, and the cells' own models run without timing. A test with _COMPILED := 1
+# runs on a compiled two-state model of the netlist instead, every register from a random value.
 # GLS_NETLIST, when set, takes the place of the top's netlist from make synth.
 GLS_NETLIST ?=
 # The traffic test takes 30 to 45 minutes on the netlist, far past the timeout of a test on the RTL
@@ -424,6 +425,10 @@ GLS_CELL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 gls_netlist = $(or $(GLS_NETLIST),$(BUILD)/synth/small/$(1)/netlist.v)
 gls_sources = $(call gls_netlist,$(1)) $(wildcard $(GLS_CELL_DIR)/*_RVT_*.v) $(GLS_CELL_DIR)/empty.v \
   $(addprefix rtl/macros/,$(addsuffix .v,$(SYNTH_MACROS)))
+# $(1) test
+gls_model_dir = $(BUILD)/gls/$(1)/model
+GLS_HARNESS = $(COCOTB_SHARE)/lib/verilator/verilator.cpp
+GLS_HARNESS_LINK = -Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator
 GLS_TESTS := gls_reset gls_traffic
 VRB_GLS_TESTS := gls_vrb_reset gls_vrb_dump
 gls_reset_TOP := $(TOP)
@@ -442,6 +447,16 @@ gls_vrb_dump_TOP := $(VRB_TOP)
 gls_vrb_dump_MODULE := test_vrb_dump
 gls_vrb_dump_DIR := dv/vrb/tb
 gls_vrb_dump_FILTER := test_single_dump
+FDMT_GLS_TESTS := gls_fdmt_reset gls_fdmt_traffic
+gls_fdmt_reset_TOP := $(FDMT_TOP)
+gls_fdmt_reset_MODULE := test_gls_reset
+gls_fdmt_reset_DIR := dv/gls
+gls_fdmt_reset_FILTER := test_reset_from_unknown
+gls_fdmt_traffic_TOP := $(FDMT_TOP)
+gls_fdmt_traffic_MODULE := test_fdmt_traffic
+gls_fdmt_traffic_DIR := dv/fdmt/tb
+gls_fdmt_traffic_FILTER := test_single_pulse
+gls_fdmt_traffic_COMPILED := 1
 
 gls:
 	$(call run_checks,$(GLS_TESTS))
@@ -450,14 +465,22 @@ gls:
 gls-vrb:
 	$(call run_checks,$(VRB_GLS_TESTS))
 
+# The front end's netlist comes from make synth SYNTH_TOP=mfb_fdmt
+gls-fdmt:
+	$(call run_checks,$(FDMT_GLS_TESTS))
+
 gls_%:
 	@mkdir -p $(BUILD)/gls/$@ $(SUMMARY)
 	@rm -f $(BUILD)/gls/$@/results.xml
 	@echo "gate-level test $@"
 	@test -s $(call gls_netlist,$($@_TOP)) || { echo "no netlist at $(call gls_netlist,$($@_TOP)):" \
 	    "run make synth first"; exit 1; }; \
+	  $(if $(filter 1,$($@_COMPILED)),rm -rf $(call gls_model_dir,$@) && ( $(call gls_model_command,$($@_TOP),$(call \
+	    gls_model_dir,$@),$(call gls_sources,$($@_TOP)) $(GLS_HARNESS),$(GLS_HARNESS_LINK)) ) \
+	    > $(BUILD)/gls/$@/build.log 2>&1 && ) \
 	  $(call cocotb_env,$@,$(CURDIR)/$(BUILD)/gls/$@/results.xml) COCOTB_TEST_FILTER=$($@_FILTER) \
-	  timeout $(GLS_TIMEOUT) $(call gls_command,$($@_TOP),$(call gls_sources,$($@_TOP))) \
+	  timeout $(GLS_TIMEOUT) $(if $(filter 1,$($@_COMPILED)),$(call gls_model_run,$(call gls_model_dir,$@)),$(call \
+	    gls_command,$($@_TOP),$(call gls_sources,$($@_TOP)))) \
 	  > $(BUILD)/gls/$@/sim.log 2>&1; result=$$?; \
 	  $(RESULTS) check --name $@ --results $(BUILD)/gls/$@/results.xml --exit $$result \
 	    --log $(BUILD)/gls/$@/sim.log --known $(KNOWN_FAILURES) --out $(SUMMARY)/$@.tsv

@@ -1,4 +1,4 @@
-"""Dispersed pulses at the widest and the narrowest band, and full-rate input, on the small build."""
+"""Dispersed pulses at the widest and the narrowest band, a single pulse, and full-rate input, on the small build."""
 
 import cocotb
 import numpy as np
@@ -51,6 +51,35 @@ async def test_pulses_widest_band(dut):
 async def test_pulses_narrowest_band(dut):
     """The same at the narrowest band (bottom at 0.99 of the top), where windows are widest."""
     await pulses_at(dut, 100, 12)
+
+
+@cocotb.test()
+async def test_single_pulse(dut):
+    """One dispersed pulse on one beam and one block set, short enough to run on the netlist."""
+    bench = FdmtBench(dut, seed=14)
+    build = await bench.start()
+    top = 2 * build.channels
+    await bench.configure(top=top, beams=1)
+    count = build.block + build.trials + 8
+    spectra = Spectra(build, 14, count)
+    trial = 8
+    arrival = 101.3
+    spectra.add_pulse(0, top, trial, arrival)
+    first_clock = bench.cycle
+    bench.send_indices(0, count, spectra)
+    await bench.drain()
+    bench.compare()
+    await bench.check_counters()
+
+    bench.figure(f"{count} spectra, {len(bench.sink.blocks)} blocks compared sample for sample in "
+                 f"{bench.cycle - first_clock} clocks")
+    found = peak_trial(bench.model.sets, bench.plan, 0, arrival, bench.trials)
+    bench.figure(f"pulse of trial {trial} at {arrival:.1f}: peak at trial {found}")
+    if not bench.observed_sets():
+        bench.miss("no block set sent")
+    if found is None or abs(found - trial) > 1:
+        bench.miss(f"pulse of trial {trial} peaks at trial {found}")
+    bench.report("single dispersed pulse")
 
 
 @cocotb.test()
