@@ -113,6 +113,14 @@ signal                    width     meaning
 A write response and the restart of the same beam are sent in the order the turn unit sees them, so the sum unit never
 takes a response of the old run for the new one.
 
+The sum unit counts, per beam, the restarts it has applied whose marker has not yet come back from the turn unit. A
+marker is in flight from the restart's admission until the turn unit's queue releases it, so the count is bounded by
+the spectra that the queues between them can hold: every descriptor of the input FIFO (8 in the large build), three
+spectra for the initialization and for each merge level (15), and in the turn unit its two row registers, its open
+spectrum and its queue of eight entries (11). That is at most 34 in the large build and 25 in the small one, and the
+count has six bits, so it never wraps. A three-bit count wrapped with eight restarts of one beam behind a held write
+response, and the new run's first block set was then read from the old run's rows.
+
 Samples from ``mfb_fdmt_sum`` to ``mfb_fdmt_out``, one sample a clock at most:
 
 ======================= ========= ===================================================================================
@@ -211,8 +219,9 @@ dispersed pulses at several trials, widest and      ``fdmt_traffic.test_pulses_w
 narrowest supported band                            ``fdmt_traffic.test_pulses_narrowest_band``
 full-rate input, sets back to back, 100-cycle       ``fdmt_traffic.test_full_rate``
 latency, ``tready`` never low
-gap leaving a partial tile, restart flag, restart   ``fdmt_restart`` (four cases)
-to a lower index, overflow
+gap leaving a partial tile, restart flag, restart   ``fdmt_restart`` (five cases)
+to a lower index, overflow, eight restarts to lower
+indices behind held write responses
 ring overtaken by a stalled bank, long write        ``fdmt_memory.test_ring_overtaken``,
 responses that hold stage 2 on the written-through  ``fdmt_memory.test_long_write_latency``
 index
@@ -225,7 +234,8 @@ plan window, a plan that does not fit
 reset under traffic and an access after it          ``fdmt_reset.test_reset_under_traffic``
 short large-build run, input-rate and memory-port   ``fdmt_large.test_large_short_run``
 figures
-two block sets in time, a lost spectrum sent again  ``fdmt_mutants`` (two cases, with a cycle watchdog)
+two block sets in time, a lost spectrum sent again, ``fdmt_mutants`` (four cases, with a cycle watchdog)
+seven and nine restarts behind held write responses
 front end chained into the bank, sensitivity        ``fdmt_system.test_pulses_through_the_bank``
 =================================================== ==========================================================
 
