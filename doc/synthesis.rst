@@ -686,6 +686,91 @@ results of the earlier runs, which were laid out two at a time with four threads
 two units is only checked against the port budgets of ``syn/mfb.sdc``, and the whole controller's synthesis above
 is the only run that times such paths as a whole.
 
+FDMT front end layout
+---------------------
+
+The front end is past 40,000 cells (140,313 in the small build's synthesis), so ``make pnr`` lays it out unit by unit
+at full size, like the bank and the controller, with the same ``syn/layout/config.mk``, the same ``syn/mfb.sdc`` and
+the same report checks and equivalence check. Its six units are part of ``make pnr``, and
+``make pnr PNR_UNITS="mfb_fdmt_in mfb_fdmt_tree mfb_fdmt_turn mfb_fdmt_sum mfb_fdmt_out mfb_fdmt_regs"`` lays out
+those alone. The front end's RAM wrappers pick from the same five macros as the bank's, which ``config.mk`` already
+takes from the Makefile's ``SYNTH_MACROS``, so no macro had to be added. The reset synchronizer is the bank's and was
+not laid out alone.
+
+The front end's timing cuts (the second stage's scheduler, fetch and walkers, a register slice in front of every
+merge level, registered rows and slot RAM requests in the corner turn, and the register file's write decode) came
+while the layouts ran. ``mfb_fdmt_in`` and ``mfb_fdmt_out`` did not change, and their rows are from runs before the
+cuts. Every other row of the small build is from a run on the RTL with the cuts. Rows marked with an asterisk ran on
+the RTL before the cuts. The small runs took 2 to 22 minutes a unit from synthesis to the equivalence verdict, two at
+a time with four threads each, on a machine loaded by other work.
+
+In the small build every unit in the table has every net routed, no router DRC violation, no negative setup or hold
+slack at either corner, and a routed netlist that the equivalence checker proved equal to its RTL. Cells are counted
+after layout without fill and tap cells, and the area includes the RAM macros. Only ``mfb_fdmt_sum`` holds macros in
+the small build (32 of them).
+
+===============  =======  ==========  ==========  ========  ==========  ========
+unit             cells    area (um2)  setup WC    hold WC   setup BC    hold BC
+===============  =======  ==========  ==========  ========  ==========  ========
+mfb_fdmt_in      8,548    1,267       614.50 ps   44.58 ps  757.22 ps   22.97 ps
+mfb_fdmt_tree    74,296   10,894      921.84 ps   52.02 ps  1279.21 ps  17.70 ps
+mfb_fdmt_turn    39,805   5,946       405.38 ps   54.88 ps  1065.15 ps  20.97 ps
+mfb_fdmt_out     1,047    141         1226.25 ps  40.51 ps  1463.79 ps  31.30 ps
+mfb_fdmt_regs    5,398    774         707.18 ps   38.53 ps  1216.01 ps  29.65 ps
+===============  =======  ==========  ==========  ========  ==========  ========
+
+The small ``mfb_fdmt_sum`` (41,570 cells, 17,035 square microns with its 32 macros) did not pass, in its one attempt
+on the RTL with the cuts. It is routed with no DRC violation, hold is met at both corners (42.98 and 16.09 ps) and
+setup at the fast corner (498.59 ps), but setup misses at the slow corner by 13.18 ps, from the input
+``regs_base[17]`` into the fetch's ``u_fetch.base_upper_plus[46]``. Its clock tree has 172 to 444 ps of latency and
+272 ps of skew, again from the macros, so that input carries a hold chain too. In the whole block ``regs_base``
+comes from a register that changes only while the block is idle. The equivalence check did not run, since the report
+check failed first.
+
+In the large build ``mfb_fdmt_in``, ``mfb_fdmt_out`` and ``mfb_fdmt_regs`` pass the same checks. The macros column
+counts RAM macros. ``mfb_fdmt_regs`` was laid out before the cuts and not again, and ``mfb_fdmt_sum`` (512 cache
+macros of 256x32 bits) was not laid out in the large build.
+
+===============  =======  ==========  ======  ==========  ========  ==========  ========
+unit             cells    area (um2)  macros  setup WC    hold WC   setup BC    hold BC
+===============  =======  ==========  ======  ==========  ========  ==========  ========
+mfb_fdmt_in      21,194   6,757       16      500.33 ps   69.13 ps  714.14 ps   27.12 ps
+mfb_fdmt_out     1,049    143         0       1264.01 ps  43.78 ps  1480.79 ps  30.90 ps
+mfb_fdmt_regs *  5,626    797         0       549.30 ps   41.91 ps  1139.90 ps  29.75 ps
+===============  =======  ==========  ======  ==========  ========  ==========  ========
+
+The large corner turn and the large stage-1 tree did not pass, on the RTL before the cuts. Their RAM macros (56 and
+88 of the 2048x39 RAMs, 188,000 and 295,000 square microns) are over nine tenths of each unit's area, and the clock
+tree that the router builds to them and to the flops between them has a latency of 430 to 880 ps with 290 to 375 ps
+of skew, against about 80 to 240 ps in the other units. The minimum input delay of ``syn/mfb.sdc`` (100 ps) assumes a
+neighbour behind a tree like that of the other units, so every input bit needs a hold chain of up to about 700 ps,
+and that chain takes setup time from the input paths that share it. Each unit had two attempts with
+``make pnr PNR_BUILD=large PNR_UNITS=...``, the first with the settings of every unit and the second with
+``CORE_UTILIZATION=70`` in the environment, which packs the core to 70% instead of 45%.
+
+=============  =======  ======================================================================================
+unit           attempt  result
+=============  =======  ======================================================================================
+mfb_fdmt_turn  1 (45%)  13,440 cells in synthesis, 189,832 um2 with the macros. Routed, no DRC violation, hold
+                        met at both corners (33.59 and 24.18 ps), setup met at BC (399.41 ps) and missed at WC
+                        by 74.64 ps, from the input ``tree_spec_beam[2]`` through its hold chain into
+                        ``beam_tile[4][53]``. Not checked for equivalence, since the report check failed.
+mfb_fdmt_turn  2 (70%)  Latency 503 to 878 ps. Routed, no DRC violation, hold met, setup missed at WC by 321.36 ps
+                        (input ``tree_spec_index[8]``), and by 96.94 ps between two registers.
+mfb_fdmt_tree  1 (45%)  191,089 cells in synthesis. Stopped after the clock tree (latency 497 to 788 ps), where
+                        hold repair reached its buffer limit (55,802 buffers) with hold still 636.78 ps short at
+                        ``u_init.spec_beam[2]``, which an input drives.
+mfb_fdmt_tree  2 (70%)  Latency 474 to 772 ps. After the clock tree, hold repair inserted 52,129 buffers and left
+                        hold 596.19 ps short (``u_init.spec_index[4]``), and setup was 245 ps short at the input
+                        ``tree_spec_index[10]``. Stopped there, when the cuts arrived.
+=============  =======  ======================================================================================
+
+The packed core made the turn worse, because the clock tree kept its depth (21 and 22 levels) in the smaller core.
+The corner turn's cut registers the rows from the tree at its inputs, which moves the hold chains in front of that
+register, where the whole input budget is free for them, but neither large unit was laid out again on the RTL with
+the cuts. Note also that the RAM wrapper maps the corner turn's 16-bit slot RAMs onto 39-bit macros, so more than
+half of their bits are unused.
+
 Gate level
 ----------
 
@@ -711,3 +796,19 @@ each of the 200 clocks after it. ``gls_vrb_dump`` runs the top-level test ``vrb_
 scoreboard against the controller's reference model, and passes: one dump of 16 packets, 192 memory writes and 32
 reads equal to the model's. It took under four minutes. Both ran on the netlist of the ``make synth SYNTH_TOP=mfb_vrb``
 run in the controller's table above. The large build's netlist was not run at gate level.
+
+The front end's targets are ``make gls-fdmt``, on the small build's netlist from ``make synth SYNTH_TOP=mfb_fdmt``.
+``gls_fdmt_reset`` runs the same reset check on the front end's 13 control outputs (valid, ready and ``irq`` of each
+port). All 13 were unknown before reset and every one was known on each of the 200 clocks after it.
+``gls_fdmt_traffic`` runs the top-level case ``fdmt_traffic.test_single_pulse``, which was written for it and also
+runs on the RTL: one dispersed pulse at trial 8 in 280 spectra of one beam at the widest band, one block set of 16
+trials compared sample for sample with the model, and every counter, the status and the interrupt compared at the
+end. It passes, with the pulse peaking at trial 9 as on the RTL. The case lasts about 49,100 clocks, because a block of
+256 samples needs 271 spectra and each spectrum takes 143 clocks at the specification's input interval. In four
+states the front end's netlist ran at about a fifth of a CPU second a clock, which would be some three hours of CPU
+for this case, so ``gls_fdmt_traffic`` runs on a compiled two-state model of the same netlist and cell models,
+with every register starting from a random value. It took 13 minutes there, and about 2 minutes to build the
+model. Unknown values are not modelled in that run, which is why the reset check stays in four states. Both tests
+passed on the netlist of a ``make synth SYNTH_TOP=mfb_fdmt`` run on the RTL with the front end's timing cuts (140,313
+cells, the timer meeting the clock with 228 ps to spare), and both had passed before on the netlist of the RTL before
+the cuts.

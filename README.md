@@ -212,8 +212,8 @@ described in `tools/README.rst`.
 | `make synth`, `make synth SYNTH_BUILD=large` | synthesis of the whole bank at the slow corner, outside CI |
 | `make synth SYNTH_TOP=mfb_vrb`, the same with `SYNTH_BUILD=large` | synthesis of the whole controller at the slow corner, outside CI |
 | `make synth SYNTH_TOP=mfb_fdmt`, the same with `SYNTH_BUILD=large` | synthesis of the whole FDMT front end at the slow corner, outside CI |
-| `make pnr`, `make pnr PNR_BUILD=large` | layout of every unit of the bank and the controller alone (the front end's units are listed but not yet laid out) at both corners and the equivalence check of each routed netlist, outside CI; `PNR_UNITS` picks units and `-j` lays them out side by side |
-| `make gls`, `make gls-vrb` | gate-level tests of the small build's synthesized netlist of the bank (from `make synth`) and of the controller (from `make synth SYNTH_TOP=mfb_vrb`), outside CI |
+| `make pnr`, `make pnr PNR_BUILD=large` | layout of every unit of the bank, the controller and the FDMT front end alone at both corners and the equivalence check of each routed netlist, outside CI; `PNR_UNITS` picks units and `-j` lays them out side by side |
+| `make gls`, `make gls-vrb`, `make gls-fdmt` | gate-level tests of the small build's synthesized netlist of the bank (from `make synth`), of the controller (from `make synth SYNTH_TOP=mfb_vrb`) and of the FDMT front end (from `make synth SYNTH_TOP=mfb_fdmt`), outside CI |
 
 ## Measured results
 
@@ -271,7 +271,10 @@ printed by the make target beside it, on the tree as submitted, except where a r
 | sensitivity in the model, small build, 288 pulses across trials, widths and bands | every pulse within one trial and at least 90% of the float dedispersion's S/N | 283 of 288, the worst at 88.6% (median 98.8%), missed | `make test-fdmt_model` |
 | the bank's ring overtaken while the bank holds its input | overtaken block sets dropped and counted, none corrupted | 6 block sets, 5 whole and equal to the model, 1 cut and counted | `make test-fdmt_memory` (`test_ring_overtaken`) |
 | stage 2 held on the written-through index by 3,000-clock write responses | no read before its write's response | 6 block sets equal to the model, first header 3,542 to 7,957 clocks after the closing spectrum, no early read flagged by the memory model | `make test-fdmt_memory` (`test_long_write_latency`) |
-| synthesis of the small front end, slow corner, 2,604 ps | no negative slack | 134,859 cells, 31,252 um², 35,629 flops, 32 RAM macros; the layout estimate meets the clock with 9 ps, the timer misses it by 155 ps in the second stage's scheduler, missed | `make synth SYNTH_TOP=mfb_fdmt` |
+| synthesis of the small front end, slow corner, 2,604 ps | no negative slack | 140,313 cells, 32,083 um², 37,149 flops, 32 RAM macros; the timer meets the clock with 228 ps to spare (`mfb_fdmt_turn`), the layout estimate with 125 ps | `make synth SYNTH_TOP=mfb_fdmt` |
+| layout of every unit alone (the front end is past 40,000 cells), both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | small build: `mfb_fdmt_in`, `mfb_fdmt_tree`, `mfb_fdmt_turn`, `mfb_fdmt_out` and `mfb_fdmt_regs` pass, `mfb_fdmt_sum` misses setup at the slow corner by 13.18 ps on an input path; large build: `mfb_fdmt_in`, `mfb_fdmt_out` and `mfb_fdmt_regs` pass (`mfb_fdmt_regs` before the timing cuts), `mfb_fdmt_turn` misses setup at the slow corner by 74.64 ps and `mfb_fdmt_tree` hold by 596.19 ps (best of two attempts each, before the cuts), `mfb_fdmt_sum` not laid out; missed | `make pnr`, `make pnr PNR_BUILD=large` (units named in `PNR_UNITS`) |
+| gate level, small build netlist started from unknowns | every control output known after reset | 13 of 13 control outputs unknown before reset and known on every one of the 200 clocks after it | `make gls-fdmt` (`gls_fdmt_reset`) |
+| gate level, small build netlist, one top-level test | passes | `fdmt_traffic.test_single_pulse` passes on a compiled two-state model of the netlist (registers from random values, not unknowns): one block set of 16 trials and every counter equal to the model, the trial-8 pulse peaking at trial 9 as on the RTL | `make gls-fdmt` (`gls_fdmt_traffic`) |
 
 ### Voltage ring-buffer controller
 
@@ -323,7 +326,7 @@ moves the clustering member log's owner tags from flops into RAM, measures the t
 keeps the tau holder, which misses the target as listed below. The study and the flag were reviewed by a reviewer
 who had no part in them (`doc/design_review.rst`, S1 to S5). Coincidence mutants m49 and m53 are waived on reasoning,
 and every top-level test of the bank now sets its reset synchronizer before its first reset. This tree is not a
-release: the front end's synthesis, layout and gate-level runs, and the bank's layout with the new flag, are not done.
+release: the large front end's layout is incomplete (below), and the bank's layout with the new flag is not done.
 
 These checks ran on this tree, on a machine of eight cores:
 
@@ -336,13 +339,20 @@ These checks ran on this tree, on a machine of eight cores:
   and documents changed.
 - `make measure` on this tree's RTL: the figures of the bank's table above that name it.
 - `make tau-study` on this tree's reference model (its tables are those of the design notes).
-- `make synth SYNTH_TOP=mfb_fdmt` (small build), and `make synth` and `make synth SYNTH_BUILD=large` on the bank with
+- `make synth SYNTH_TOP=mfb_fdmt` (small build, before and after the front end's timing cuts), and `make synth` and `make synth SYNTH_BUILD=large` on the bank with
   the saturation flag and the owner forest.
+- `make pnr` and `make pnr PNR_BUILD=large` on the front end's units (`PNR_UNITS`), each unit alone, with two attempts
+  at the large `mfb_fdmt_turn` and `mfb_fdmt_tree` (`doc/synthesis.rst`, FDMT front end layout).
+- `make gls-fdmt` on the small front end's netlist from `make synth SYNTH_TOP=mfb_fdmt`, before and after the front
+  end's timing cuts.
 
 These were not run:
 
-- Layout of any unit of the front end or of the bank's changed units (`mfb_fir`, `mfb_sel`, `mfb_peak`, `mfb_time`,
-  `mfb_clus`), synthesis of the large front end, and any gate-level run on this tree.
+- Layout of the bank's changed units (`mfb_fir`, `mfb_sel`, `mfb_peak`, `mfb_time`, `mfb_clus`), of the large
+  front end's `mfb_fdmt_sum`, and of the large `mfb_fdmt_turn`, `mfb_fdmt_tree` and `mfb_fdmt_regs` after the front
+  end's timing cuts, and any gate-level run of the bank on this tree.
+- The front end's traffic test on its netlist in four states, which would take some three hours of CPU. It ran on
+  a compiled two-state model of the netlist.
 - `make model`, since neither Murphi model's subject changed.
 - An unbounded proof of the front end's read-after-write rule (bounded at 30 clocks, with indices below 4,096) or of
   its ring guard (bounded at 18 clocks), and unbounded proofs of the bounded jobs of the other blocks (their depths are
@@ -449,9 +459,19 @@ Matched-filter bank:
 
 FDMT front end:
 
-- Synthesis of the small front end (`make synth SYNTH_TOP=mfb_fdmt`) meets the clock only in its layout estimate (9 ps
-  to spare) and misses it at the timer by 155 ps in the second stage's scheduler (a beam's next block into its ready
-  flag). The large build was not synthesized, and no unit of the front end was laid out or run at gate level.
+- The large `mfb_fdmt_turn` and `mfb_fdmt_tree` did not pass layout on the RTL before the front end's timing cuts,
+  and were not laid out after them. Their 2048x39 RAM macros are over nine tenths of their area, the clock tree to
+  them has 430 to 880 ps of latency and up to 375 ps of skew, and the hold chains that every input then needs against
+  the 100 ps minimum input delay cost the input paths their setup time. The turn misses setup at the slow corner by
+  74.64 ps, and the tree stopped with hold 596.19 ps short after more than 52,000 hold buffers. A packed core (70%
+  utilization) made the turn worse (-321.36 ps). The corner turn's slot RAMs use 16 of each macro's 39 bits.
+  `doc/synthesis.rst` (FDMT front end layout) gives both attempts of each.
+- The small `mfb_fdmt_sum` misses setup at the slow corner by 13.18 ps in its one layout attempt, on the input path
+  from `regs_base` (a register that changes only while idle in the whole block) into the fetch's upper address sum,
+  which carries a hold chain because its 32 macros give the clock tree 272 ps of skew. The large one, with its 512
+  cache macros, was not laid out.
+- The front end's gate-level traffic test runs on a two-state model of the netlist, so it checks no unknown values
+  after reset. Only the reset check runs in four states.
 - Some pulses of the small build do not meet the sensitivity figure in the model (`fdmt_model.test_sensitivity_small`,
   283 of 288 peak within one trial at 90% or more of the float dedispersion's S/N, the worst at 88.6%). Parts of some
   trials' paths sit a sample off the exact f^-2 curve.
