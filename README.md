@@ -326,7 +326,7 @@ moves the clustering member log's owner tags from flops into RAM, measures the t
 keeps the tau holder, which misses the target as listed below. The study and the flag were reviewed by a reviewer
 who had no part in them (`doc/design_review.rst`, S1 to S5). Coincidence mutants m49 and m53 are waived on reasoning,
 and every top-level test of the bank now sets its reset synchronizer before its first reset. This tree is not a
-release: the large front end's layout is incomplete (below), and the bank's layout with the new flag is not done.
+release: the front end's layout is incomplete (below), and the bank's layout with the new flag is not done.
 
 These checks ran on this tree, on a machine of eight cores:
 
@@ -339,8 +339,8 @@ These checks ran on this tree, on a machine of eight cores:
   and documents changed.
 - `make measure` on this tree's RTL: the figures of the bank's table above that name it.
 - `make tau-study` on this tree's reference model (its tables are those of the design notes).
-- `make synth SYNTH_TOP=mfb_fdmt` (small build, before and after the front end's timing cuts), and `make synth` and `make synth SYNTH_BUILD=large` on the bank with
-  the saturation flag and the owner forest.
+- `make synth SYNTH_TOP=mfb_fdmt` (small build, before and after the front end's timing cuts), and `make synth` and
+  `make synth SYNTH_BUILD=large` on the bank with the saturation flag and the owner forest.
 - `make pnr` and `make pnr PNR_BUILD=large` on the front end's units (`PNR_UNITS`), each unit alone, with two attempts
   at the large `mfb_fdmt_turn` and `mfb_fdmt_tree` (`doc/synthesis.rst`, FDMT front end layout).
 - `make gls-fdmt` on the small front end's netlist from `make synth SYNTH_TOP=mfb_fdmt`, before and after the front
