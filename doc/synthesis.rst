@@ -700,8 +700,7 @@ not laid out alone.
 The front end's timing cuts (the second stage's scheduler, fetch and walkers, a register slice in front of every
 merge level, registered rows and slot RAM requests in the corner turn, and the register file's write decode) came
 while the layouts ran. ``mfb_fdmt_in`` and ``mfb_fdmt_out`` did not change, and their rows are from runs before the
-cuts. Every other row of the small build is from a run on the RTL with the cuts. Rows marked with an asterisk ran on
-the RTL before the cuts. The small runs took 2 to 22 minutes a unit from synthesis to the equivalence verdict, two at
+cuts. Every other row of the small build is from a run on the RTL with the cuts. The small runs took 2 to 22 minutes a unit from synthesis to the equivalence verdict, two at
 a time with four threads each, on a machine loaded by other work.
 
 In the small build every unit in the table has every net routed, no router DRC violation, no negative setup or hold
@@ -728,15 +727,15 @@ comes from a register that changes only while the block is idle. The equivalence
 check failed first.
 
 In the large build ``mfb_fdmt_in``, ``mfb_fdmt_out`` and ``mfb_fdmt_regs`` pass the same checks. The macros column
-counts RAM macros. ``mfb_fdmt_regs`` was laid out before the cuts and not again, and ``mfb_fdmt_sum`` (512 cache
-macros of 256x32 bits) was not laid out in the large build.
+counts RAM macros. ``mfb_fdmt_regs`` ran on the RTL with the cuts, and ``mfb_fdmt_sum`` (512 cache macros of 256x32
+bits) was not laid out in the large build.
 
 ===============  =======  ==========  ======  ==========  ========  ==========  ========
 unit             cells    area (um2)  macros  setup WC    hold WC   setup BC    hold BC
 ===============  =======  ==========  ======  ==========  ========  ==========  ========
 mfb_fdmt_in      21,194   6,757       16      500.33 ps   69.13 ps  714.14 ps   27.12 ps
 mfb_fdmt_out     1,049    143         0       1264.01 ps  43.78 ps  1480.79 ps  30.90 ps
-mfb_fdmt_regs *  5,626    797         0       549.30 ps   41.91 ps  1139.90 ps  29.75 ps
+mfb_fdmt_regs    5,606    801         0       523.62 ps   40.41 ps  1135.24 ps  29.21 ps
 ===============  =======  ==========  ======  ==========  ========  ==========  ========
 
 The large corner turn and the large stage-1 tree did not pass, on the RTL before the cuts. Their RAM macros (56 and

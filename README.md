@@ -272,7 +272,7 @@ printed by the make target beside it, on the tree as submitted, except where a r
 | the bank's ring overtaken while the bank holds its input | overtaken block sets dropped and counted, none corrupted | 6 block sets, 5 whole and equal to the model, 1 cut and counted | `make test-fdmt_memory` (`test_ring_overtaken`) |
 | stage 2 held on the written-through index by 3,000-clock write responses | no read before its write's response | 6 block sets equal to the model, first header 3,542 to 7,957 clocks after the closing spectrum, no early read flagged by the memory model | `make test-fdmt_memory` (`test_long_write_latency`) |
 | synthesis of the small front end, slow corner, 2,604 ps | no negative slack | 140,313 cells, 32,083 um², 37,149 flops, 32 RAM macros; the timer meets the clock with 228 ps to spare (`mfb_fdmt_turn`), the layout estimate with 125 ps | `make synth SYNTH_TOP=mfb_fdmt` |
-| layout of every unit alone (the front end is past 40,000 cells), both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | small build: `mfb_fdmt_in`, `mfb_fdmt_tree`, `mfb_fdmt_turn`, `mfb_fdmt_out` and `mfb_fdmt_regs` pass, `mfb_fdmt_sum` misses setup at the slow corner by 13.18 ps on an input path; large build: `mfb_fdmt_in`, `mfb_fdmt_out` and `mfb_fdmt_regs` pass (`mfb_fdmt_regs` before the timing cuts), `mfb_fdmt_turn` misses setup at the slow corner by 74.64 ps and `mfb_fdmt_tree` hold by 596.19 ps (best of two attempts each, before the cuts), `mfb_fdmt_sum` not laid out; missed | `make pnr`, `make pnr PNR_BUILD=large` (units named in `PNR_UNITS`) |
+| layout of every unit alone (the front end is past 40,000 cells), both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | small build: `mfb_fdmt_in`, `mfb_fdmt_tree`, `mfb_fdmt_turn`, `mfb_fdmt_out` and `mfb_fdmt_regs` pass, `mfb_fdmt_sum` misses setup at the slow corner by 13.18 ps on an input path; large build: `mfb_fdmt_in`, `mfb_fdmt_out` and `mfb_fdmt_regs` pass, `mfb_fdmt_turn` misses setup at the slow corner by 74.64 ps and `mfb_fdmt_tree` hold by 596.19 ps (best of two attempts each, before the cuts), `mfb_fdmt_sum` not laid out; missed | `make pnr`, `make pnr PNR_BUILD=large` (units named in `PNR_UNITS`) |
 | gate level, small build netlist started from unknowns | every control output known after reset | 13 of 13 control outputs unknown before reset and known on every one of the 200 clocks after it | `make gls-fdmt` (`gls_fdmt_reset`) |
 | gate level, small build netlist, one top-level test | passes | `fdmt_traffic.test_single_pulse` passes on a compiled two-state model of the netlist (registers from random values, not unknowns): one block set of 16 trials and every counter equal to the model, the trial-8 pulse peaking at trial 9 as on the RTL | `make gls-fdmt` (`gls_fdmt_traffic`) |
 
@@ -349,8 +349,8 @@ These checks ran on this tree, on a machine of eight cores:
 These were not run:
 
 - Layout of the bank's changed units (`mfb_fir`, `mfb_sel`, `mfb_peak`, `mfb_time`, `mfb_clus`), of the large
-  front end's `mfb_fdmt_sum`, and of the large `mfb_fdmt_turn`, `mfb_fdmt_tree` and `mfb_fdmt_regs` after the front
-  end's timing cuts, and any gate-level run of the bank on this tree.
+  front end's `mfb_fdmt_sum`, and of the large `mfb_fdmt_turn` and `mfb_fdmt_tree` after the front end's timing cuts,
+  and any gate-level run of the bank on this tree.
 - The front end's traffic test on its netlist in four states, which would take some three hours of CPU. It ran on
   a compiled two-state model of the netlist.
 - `make model`, since neither Murphi model's subject changed.
