@@ -427,18 +427,23 @@ module mfb_fdmt_sum_fetch #(
   wire [OFFSET_ADDR_W-1:0] burst_offset = {ar_row, ar_pos, 4'd0};
 
   // The base is 4 KB aligned, so only the bits above 12 carry. Its bits above the offset are
-  // kept with and without that carry, registered because the base changes only while idle, so
-  // that the address needs no carry across all 52 bits.
+  // kept with and without that carry, so that the address needs no carry across all 52 bits.
+  // We take the base into a register of its own before the increment, because the clock skew of
+  // the cache macros puts a hold delay on this input that leaves no room for the adder. The base
+  // changes only while idle, and a block set's first burst comes at least four clocks after its
+  // start, so the extra clock is never seen.
   localparam CARRY_W = OFFSET_ADDR_W - 12;
+  reg [63-12:0] base_held;
   reg [63-12-CARRY_W:0] base_upper;
   reg [63-12-CARRY_W:0] base_upper_plus;
 
   always @(posedge clk) begin
-    base_upper <= regs_base[63:12+CARRY_W];
-    base_upper_plus <= regs_base[63:12+CARRY_W] + 1'b1;
+    base_held <= regs_base[63:12];
+    base_upper <= base_held[63-12:CARRY_W];
+    base_upper_plus <= base_held[63-12:CARRY_W] + 1'b1;
   end
 
-  wire [CARRY_W:0] burst_lower = {1'b0, regs_base[12+CARRY_W-1:12]} +
+  wire [CARRY_W:0] burst_lower = {1'b0, base_held[CARRY_W-1:0]} +
       {1'b0, burst_offset[OFFSET_ADDR_W-1:12]};
   wire [FDMT_AXI_ADDR_W-1:0] burst_address = {
     burst_lower[CARRY_W] ? base_upper_plus : base_upper,
