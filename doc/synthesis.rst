@@ -788,17 +788,18 @@ unit             cells    area (um2)  setup WC    hold WC   setup BC    hold BC
 mfb_fdmt_in      8,548    1,267       614.50 ps   44.58 ps  757.22 ps   22.97 ps
 mfb_fdmt_tree    74,296   10,894      921.84 ps   52.02 ps  1279.21 ps  17.70 ps
 mfb_fdmt_turn    39,805   5,946       405.38 ps   54.88 ps  1065.15 ps  20.97 ps
+mfb_fdmt_sum     41,194   17,044      163.66 ps   51.41 ps  537.01 ps   19.55 ps
 mfb_fdmt_out     1,047    141         1226.25 ps  40.51 ps  1463.79 ps  31.30 ps
 mfb_fdmt_regs    5,398    774         707.18 ps   38.53 ps  1216.01 ps  29.65 ps
 ===============  =======  ==========  ==========  ========  ==========  ========
 
-The small ``mfb_fdmt_sum`` (41,570 cells, 17,035 square microns with its 32 macros) did not pass, in its one attempt
-on the RTL with the cuts. It is routed with no DRC violation, hold is met at both corners (42.98 and 16.09 ps) and
-setup at the fast corner (498.59 ps), but setup misses at the slow corner by 13.18 ps, from the input
-``regs_base[17]`` into the fetch's ``u_fetch.base_upper_plus[46]``. Its clock tree has 172 to 444 ps of latency and
-272 ps of skew, again from the macros, so that input carries a hold chain too. In the whole block ``regs_base``
-comes from a register that changes only while the block is idle. The equivalence check did not run, since the report
-check failed first.
+The ``mfb_fdmt_sum`` row is from the second attempt. The first, on the RTL with the cuts, missed setup at the slow
+corner by 13.18 ps on the path from the input ``regs_base[17]`` into the fetch's ``u_fetch.base_upper_plus[46]``. The
+32 macros give the clock tree 172 to 444 ps of latency and 272 ps of skew, so hold repair put a chain of buffers on
+that input, which left no room for the increment behind it. The fetch now registers the row store base before the
+increment, and the base changes only while the block is idle, so the extra clock is not visible at the ports. In the
+second attempt the unit meets every check above, and its clock tree still shows 287.67 ps of setup skew after
+CTS.
 
 In the large build ``mfb_fdmt_in``, ``mfb_fdmt_out`` and ``mfb_fdmt_regs`` pass the same checks. The macros column
 counts RAM macros. ``mfb_fdmt_regs`` ran on the RTL with the cuts, and ``mfb_fdmt_sum`` (512 cache macros of 256x32

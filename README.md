@@ -279,7 +279,7 @@ printed by the make target beside it, on the tree as submitted, except where a r
 | a restart flag on the spectrum after a restart that finds leftovers | nothing more dropped | `CNT_DROP_RESTART` 6, block 6 sent whole and equal to the model | `make test-fdmt_restart` (`test_restart_flag_after_a_restart_that_finds_leftovers`) |
 | stage 2 held on the written-through index by 3,000-clock write responses | no read before its write's response | 6 block sets equal to the model, first header 3,542 to 7,957 clocks after the closing spectrum, no early read flagged by the memory model | `make test-fdmt_memory` (`test_long_write_latency`) |
 | synthesis of the small front end, slow corner, 2,604 ps | no negative slack | 140,313 cells, 32,083 um², 37,149 flops, 32 RAM macros; the timer meets the clock with 228 ps to spare (`mfb_fdmt_turn`), the layout estimate with 125 ps | `make synth SYNTH_TOP=mfb_fdmt` |
-| layout of every unit alone (the front end is past 40,000 cells), both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | small build: `mfb_fdmt_in`, `mfb_fdmt_tree`, `mfb_fdmt_turn`, `mfb_fdmt_out` and `mfb_fdmt_regs` pass, `mfb_fdmt_sum` misses setup at the slow corner by 13.18 ps on an input path; large build: `mfb_fdmt_in`, `mfb_fdmt_out` and `mfb_fdmt_regs` pass, `mfb_fdmt_turn` misses setup at the slow corner by 74.64 ps and `mfb_fdmt_tree` hold by 596.19 ps (best of two attempts each, before the cuts), `mfb_fdmt_sum` not laid out; missed | `make pnr`, `make pnr PNR_BUILD=large` (units named in `PNR_UNITS`) |
+| layout of every unit alone (the front end is past 40,000 cells), both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | small build: all six units pass (`mfb_fdmt_sum` in its second attempt, with the row store base registered in the fetch); large build: `mfb_fdmt_in`, `mfb_fdmt_out` and `mfb_fdmt_regs` pass, `mfb_fdmt_turn` misses setup at the slow corner by 74.64 ps and `mfb_fdmt_tree` hold by 596.19 ps (best of two attempts each, before the cuts), `mfb_fdmt_sum` not laid out; missed | `make pnr`, `make pnr PNR_BUILD=large` (units named in `PNR_UNITS`) |
 | gate level, small build netlist started from unknowns | every control output known after reset | 13 of 13 control outputs unknown before reset and known on every one of the 200 clocks after it | `make gls-fdmt` (`gls_fdmt_reset`) |
 | gate level, small build netlist, one top-level test | passes | `fdmt_traffic.test_single_pulse` passes on a compiled two-state model of the netlist (registers from random values, not unknowns): one block set of 16 trials and every counter equal to the model, the trial-8 pulse peaking at trial 9 as on the RTL | `make gls-fdmt` (`gls_fdmt_traffic`) |
 
@@ -495,10 +495,7 @@ FDMT front end:
   74.64 ps, and the tree stopped with hold 596.19 ps short after more than 52,000 hold buffers. A packed core (70%
   utilization) made the turn worse (-321.36 ps). The corner turn's slot RAMs use 16 of each macro's 39 bits.
   `doc/synthesis.rst` (FDMT front end layout) gives both attempts of each.
-- The small `mfb_fdmt_sum` misses setup at the slow corner by 13.18 ps in its one layout attempt, on the input path
-  from `regs_base` (a register that changes only while idle in the whole block) into the fetch's upper address sum,
-  which carries a hold chain because its 32 macros give the clock tree 272 ps of skew. The large one, with its 512
-  cache macros, was not laid out.
+- The large front end's `mfb_fdmt_sum`, with its 512 cache macros, was not laid out.
 - The front end's gate-level traffic test runs on a two-state model of the netlist, so it checks no unknown values
   after reset. Only the reset check runs in four states.
 - Some pulses of the small build do not meet the sensitivity figure in the model (`fdmt_model.test_sensitivity_small`,
