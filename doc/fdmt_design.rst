@@ -113,6 +113,22 @@ signal                    width     meaning
 A write response and the restart of the same beam are sent in the order the turn unit sees them, so the sum unit never
 takes a response of the old run for the new one.
 
+The sum unit counts, per beam, the restarts it has applied whose marker has not yet come back from the turn unit. A
+marker is in flight from the restart's admission until the turn unit's queue releases it, so the count is bounded by
+the spectra that the queues between them can hold: every descriptor of the input FIFO (8 in the large build), three
+spectra for the initialization and for each merge level (15), and in the turn unit its two row registers, its open
+spectrum and its queue of eight entries (11). That is at most 34 in the large build and 25 in the small one, and the
+count has six bits, so it never wraps. A three-bit count wrapped with eight restarts of one beam behind a held write
+response, and the new run's first block set was then read from the old run's rows.
+
+A restart does not walk the sets it drops. When it is applied, the scheduler works out how many open sets of the beam
+it drops (the run's open blocks past those it keeps, and the kept sets of the restart before when it finds them not
+yet started) and adds that number to the beam's count of drops owed. The scan pays the count off one set at each
+visit of the beam, raising ``CNT_DROP_RESTART`` once a visit. The beam's new run is scheduled at once, and further
+restarts add to the same count, so any sequence of restarts counts every dropped set exactly once. For example, seven
+open sets dropped by a restart to a lower index are all counted within about 7 x ``FDMT_BEAMS`` clocks, however many
+restarts follow on the next spectra. The count is cleared when the enable is set, like the rest of the beam's state.
+
 Samples from ``mfb_fdmt_sum`` to ``mfb_fdmt_out``, one sample a clock at most:
 
 ======================= ========= ===================================================================================
@@ -129,8 +145,11 @@ signal                  width     meaning
 ``sum_restart``         1         the first-block flag, valid with ``sum_first``
 ======================= ========= ===================================================================================
 
-The output unit offers the header as soon as it has ``sum_first``, and from that clock on the block counts as being
-sent for the disable and cut rules.
+A block has begun, for the disable and cut rules, once its first sample has been offered on ``sum_valid``. A sample
+once offered stays offered until the output unit takes it, and the output unit takes a sample whenever its two-beat
+buffer is not full, so the first sample of a block already summed is offered as soon as the block before it has its
+last beat in the buffer.
+``CNT_SETS`` counts when the set's last sample has been taken and no read is outstanding.
 
 ``mfb_fdmt_regs`` drives the configuration (enable and its first clock, ``ACTIVE``, ``OUT_OFFSET``, ``OUT_SHIFT``,
 ``FILL``, ``BASE``), the plan write port (``plan_we``, ``plan_table`` of 4 bits, ``plan_entry`` of 16 bits,
@@ -211,16 +230,22 @@ dispersed pulses at several trials, widest and      ``fdmt_traffic.test_pulses_w
 narrowest supported band                            ``fdmt_traffic.test_pulses_narrowest_band``
 full-rate input, sets back to back, 100-cycle       ``fdmt_traffic.test_full_rate``
 latency, ``tready`` never low
-gap leaving a partial tile, restart flag, restart   ``fdmt_restart`` (five cases)
+gap leaving a partial tile, restart flag, restart   ``fdmt_restart`` (ten cases)
 to a lower index, overflow, eight restarts to lower
-indices behind held write responses
+indices behind held write responses, two restarts
+before the kept sets start, the cut point of a
+lower restart, a second restart while the drops of
+a lower restart are counted, three lower restarts
+in a row, a restart flag after a restart that
+finds leftovers
 ring overtaken by a stalled bank, long write        ``fdmt_memory.test_ring_overtaken``,
 responses that hold stage 2 on the written-through  ``fdmt_memory.test_long_write_latency``
 index
 write error, read error, input overflow             ``fdmt_errors`` (three cases)
 mask swap under traffic, mask write while pending   ``fdmt_swap`` (two cases)
-disable and re-enable, disable with the bank        ``fdmt_disable`` (two cases)
-stalled mid-set
+disable and re-enable, disable with the bank        ``fdmt_disable`` (three cases)
+stalled mid-set, ``CNT_SETS`` against the last
+beats and the cut point of a disable
 every register's reset value and access rule, the   ``fdmt_regs`` (five cases)
 plan window, a plan that does not fit
 reset under traffic and an access after it          ``fdmt_reset.test_reset_under_traffic``

@@ -90,10 +90,12 @@ module mfb_fdmt_sum_fetch #(
   localparam [1:0] BUF_LOAD = 2'd1;
   localparam [1:0] BUF_DONE = 2'd2;
 
-  localparam [1:0] WALK_IDLE = 2'd0;
-  localparam [1:0] WALK_CALC = 2'd1;
-  localparam [1:0] WALK_DECIDE = 2'd2;
-  localparam [1:0] WALK_END = 2'd3;
+  localparam [2:0] WALK_IDLE = 3'd0;
+  localparam [2:0] WALK_LOAD = 3'd1;
+  localparam [2:0] WALK_CALC = 3'd2;
+  localparam [2:0] WALK_DECIDE = 3'd3;
+  localparam [2:0] WALK_END = 3'd4;
+  localparam [2:0] WALK_CHECK = 3'd5;
 
   input wire clk;
   input wire rst_n;
@@ -246,7 +248,7 @@ module mfb_fdmt_sum_fetch #(
   // Walker
   // ------------------------------------------------------------------
 
-  reg [1:0] walk;
+  reg [2:0] walk;
   reg [FDMT_ACTIVE_TRIALS_W-1:0] trial;
   reg [SW-1:0] subband;
   reg [NW-1:0] last_row[0:S-1];
@@ -259,15 +261,20 @@ module mfb_fdmt_sum_fetch #(
   reg [NW-1:0] rows;
   reg [BASE_W-1:0] row_base;
   reg [OFFSET_W-1:0] last_offset;
+  reg [QW-1:0] row_ratio;
+  reg [QW-1:0] offset_ratio;
 
   assign ahead_subband = subband;
 
   // Row and window of the sub-band at this trial
   wire [NW-1:0] row = row_product[16+:NW];
   wire [OFFSET_W-4:0] offset_beat = offset_product[19+:OFFSET_W-3];
-  wire row_new = (trial == {FDMT_ACTIVE_TRIALS_W{1'b0}}) || (row != last_row[subband]);
+  // The row's tests are registered in their own walker state, to keep the products' compares off
+  // the enables of every buffer's state
+  reg row_new;
+  reg row_inside;
   wire [ROW_SUM_W-1:0] row_in_beam = row_base + {{(ROW_SUM_W - NW) {1'b0}}, row};
-  wire row_inside = (row < rows) && (row_in_beam < ROWS_CAP);
+
   wire [WBW-1:0] window_first = {{(WBW - OFFSET_W + 3) {1'b0}}, offset_beat};
   /* verilator lint_off UNUSEDSIGNAL */
   wire [POSW-1:0] window_end = BLOCK_LAST + {{(POSW - OFFSET_W) {1'b0}}, last_offset};
@@ -307,7 +314,7 @@ module mfb_fdmt_sum_fetch #(
       subband <= {SW{1'b0}};
       next_buf <= {S{1'b0}};
     end else if (set_go) begin
-      walk <= WALK_CALC;
+      walk <= WALK_LOAD;
       trial <= {FDMT_ACTIVE_TRIALS_W{1'b0}};
       subband <= {SW{1'b0}};
       next_buf <= {S{1'b0}};
@@ -315,10 +322,12 @@ module mfb_fdmt_sum_fetch #(
       walk <= WALK_END;
     end else begin
       case (walk)
-        WALK_CALC: walk <= WALK_DECIDE;
+        WALK_LOAD: walk <= WALK_CALC;
+        WALK_CALC: walk <= WALK_CHECK;
+        WALK_CHECK: walk <= WALK_DECIDE;
         WALK_DECIDE: begin
           if (walk_step) begin
-            walk <= walk_last ? WALK_END : WALK_CALC;
+            walk <= walk_last ? WALK_END : WALK_LOAD;
             if (subband == LAST_SUBBAND) begin
               subband <= {SW{1'b0}};
               trial   <= trial + 1'b1;
@@ -335,18 +344,28 @@ module mfb_fdmt_sum_fetch #(
             walk <= WALK_IDLE;
           end
         end
-        default:   walk <= WALK_IDLE;
+        default: walk <= WALK_IDLE;
       endcase
     end
   end
 
+  // The sub-band's plan entries are registered a clock before the products, to keep the plan
+  // table's read out of the multiply's clock
   always @(posedge clk) begin
-    if (walk == WALK_CALC) begin
-      row_product <= trial * ahead_row_ratio + HALF;
-      offset_product <= trial * ahead_offset_ratio + HALF;
+    if (walk == WALK_LOAD) begin
+      row_ratio <= ahead_row_ratio;
+      offset_ratio <= ahead_offset_ratio;
       rows <= ahead_rows;
       row_base <= ahead_base;
       last_offset <= ahead_last_offset;
+    end
+    if (walk == WALK_CALC) begin
+      row_product <= trial * row_ratio + HALF;
+      offset_product <= trial * offset_ratio + HALF;
+    end
+    if (walk == WALK_CHECK) begin
+      row_new <= (trial == {FDMT_ACTIVE_TRIALS_W{1'b0}}) || (row != last_row[subband]);
+      row_inside <= (row < rows) && (row_in_beam < ROWS_CAP);
     end
     if (alloc_go) begin
       last_row[subband] <= row;
@@ -406,8 +425,29 @@ module mfb_fdmt_sum_fetch #(
   wire burst_go = ar_active && ar_free && track_room && !fetch_stop;
   wire burst_last = burst_wide == left_wide;
   wire [OFFSET_ADDR_W-1:0] burst_offset = {ar_row, ar_pos, 4'd0};
+
+  // The base is 4 KB aligned, so only the bits above 12 carry. Its bits above the offset are
+  // kept with and without that carry, so that the address needs no carry across all 52 bits.
+  // We take the base into a register of its own before the increment, because the clock skew of
+  // the cache macros puts a hold delay on this input that leaves no room for the adder. The base
+  // changes only while idle, and a block set's first burst comes at least four clocks after its
+  // start, so the extra clock is never seen.
+  localparam CARRY_W = OFFSET_ADDR_W - 12;
+  reg [63-12:0] base_held;
+  reg [63-12-CARRY_W:0] base_upper;
+  reg [63-12-CARRY_W:0] base_upper_plus;
+
+  always @(posedge clk) begin
+    base_held <= regs_base[63:12];
+    base_upper <= base_held[63-12:CARRY_W];
+    base_upper_plus <= base_held[63-12:CARRY_W] + 1'b1;
+  end
+
+  wire [CARRY_W:0] burst_lower = {1'b0, base_held[CARRY_W-1:0]} +
+      {1'b0, burst_offset[OFFSET_ADDR_W-1:12]};
   wire [FDMT_AXI_ADDR_W-1:0] burst_address = {
-    regs_base[63:12] + {{(64 - OFFSET_ADDR_W) {1'b0}}, burst_offset[OFFSET_ADDR_W-1:12]},
+    burst_lower[CARRY_W] ? base_upper_plus : base_upper,
+    burst_lower[CARRY_W-1:0],
     burst_offset[11:0]
   };
 
@@ -524,8 +564,14 @@ module mfb_fdmt_sum_fetch #(
 
   // A window is whole when no admitted index reaches its first sample plus the ring length.
   // The newest index only rises within a run, so the test at the last beat covers the whole fetch.
+  // The window start is read with the buffer, and the ring end is summed in two halves over the
+  // two clocks after set_go, both well before the first fetch of the set ends, to keep the
+  // buffer select and a 64-bit carry out of the limit's clock.
   reg guard_s1;
   reg [SW:0] guard_buf_s1;
+  reg [WBW-1:0] guard_start_s1;
+  reg [IW/2:0] ring_end_low;
+  reg [IW-1:0] ring_end;
   reg guard_s2;
   reg [SW:0] guard_buf_s2;
   reg [IW-1:0] guard_limit_s2;
@@ -547,8 +593,11 @@ module mfb_fdmt_sum_fetch #(
 
   always @(posedge clk) begin
     guard_buf_s1   <= track_buf[track_rd];
+    guard_start_s1 <= start[track_buf[track_rd]];
+    ring_end_low   <= {1'b0, block_start[IW/2-1:0]} + RING[IW/2:0];
+    ring_end       <= {block_start[IW-1:IW/2] + ring_end_low[IW/2], ring_end_low[IW/2-1:0]};
     guard_buf_s2   <= guard_buf_s1;
-    guard_limit_s2 <= block_start + RING + {{(IW - WBW - 3) {1'b0}}, start[guard_buf_s1], 3'd0};
+    guard_limit_s2 <= ring_end + {{(IW - WBW - 3) {1'b0}}, guard_start_s1, 3'd0};
     guard_buf_s3   <= guard_buf_s2;
     guard_over_s3  <= newest >= guard_limit_s2;
   end
