@@ -278,7 +278,7 @@ printed by the make target beside it, on the tree as submitted, except where a r
 | three lower restarts at one index, two of them on consecutive spectra, after seven open sets | every open set counted | set 0 cut after 1 block, `CNT_DROP_RESTART` 9, sets 0 to 2 of the last run sent whole and equal to the model | `make test-fdmt_restart` (`test_three_lower_restarts_at_one_index`) |
 | a restart flag on the spectrum after a restart that finds leftovers | nothing more dropped | `CNT_DROP_RESTART` 6, block 6 sent whole and equal to the model | `make test-fdmt_restart` (`test_restart_flag_after_a_restart_that_finds_leftovers`) |
 | stage 2 held on the written-through index by 3,000-clock write responses | no read before its write's response | 6 block sets equal to the model, first header 3,542 to 7,957 clocks after the closing spectrum, no early read flagged by the memory model | `make test-fdmt_memory` (`test_long_write_latency`) |
-| synthesis of the small front end, slow corner, 2,604 ps | no negative slack | 134,859 cells, 31,252 um², 35,629 flops, 32 RAM macros; the layout estimate meets the clock with 9 ps, the timer misses it by 155 ps in the second stage's scheduler, missed | `make synth SYNTH_TOP=mfb_fdmt` |
+| synthesis of the small front end, slow corner, 2,604 ps | no negative slack | 140,669 cells, 32,189 um², 37,319 flops, 32 RAM macros; met with 1 ps to spare at the timer and 15 ps in the layout estimate, the worst path ending at the second stage scheduler's count of restart drops owed, met | `make synth SYNTH_TOP=mfb_fdmt` |
 
 ### Voltage ring-buffer controller
 
@@ -478,9 +478,9 @@ Matched-filter bank:
 
 FDMT front end:
 
-- Synthesis of the small front end (`make synth SYNTH_TOP=mfb_fdmt`) meets the clock only in its layout estimate (9 ps
-  to spare) and misses it at the timer by 155 ps in the second stage's scheduler (a beam's next block into its ready
-  flag). The large build was not synthesized, and no unit of the front end was laid out or run at gate level.
+- Synthesis of the small front end (`make synth SYNTH_TOP=mfb_fdmt`) meets the clock with only 1 ps to spare at the
+  timer. The worst path runs from the second stage's plan walker into a beam's count of restart drops owed in the
+  scheduler. The large build was not synthesized, and no unit of the front end was laid out or run at gate level.
 - Some pulses of the small build do not meet the sensitivity figure in the model (`fdmt_model.test_sensitivity_small`,
   283 of 288 peak within one trial at 90% or more of the float dedispersion's S/N, the worst at 88.6%). Parts of some
   trials' paths sit a sample off the exact f^-2 curve.
