@@ -130,7 +130,6 @@ async def test_restarts_to_lower_indices_behind_a_write(dut):
     bench.report("restarts to lower indices behind a write")
 
 
-
 def set_beats(build, trials):
     return trials * (build.out_beats + 1)
 

@@ -1,8 +1,9 @@
 """Transaction-level model of the front end: input beats and register writes in, block sets and counters out.
 
 Events whose outcome depends on timing at the ports (an input overflow, a failed write or read, the ring overtaken,
-the block being sent when enable falls, the sets begun when a restart comes) are inputs of the model. A test reports each one where it sees it, and the
-model works out what follows from it, so the output can be compared sample for sample."""
+the block being sent when enable falls, the sets begun when a restart comes) are inputs of the model. A test reports
+each one where it sees it, and the model works out what follows from it, so the output can be compared sample for
+sample."""
 
 from dataclasses import dataclass, field
 
