@@ -214,12 +214,12 @@ dispersed pulses at several trials, widest and      ``fdmt_traffic.test_pulses_w
 narrowest supported band                            ``fdmt_traffic.test_pulses_narrowest_band``
 full-rate input, sets back to back, 100-cycle       ``fdmt_traffic.test_full_rate``
 latency, ``tready`` never low
-gap leaving a partial tile, restart flag, restart   ``fdmt_restart`` (eight cases)
+gap leaving a partial tile, restart flag, restart   ``fdmt_restart`` (nine cases)
 to a lower index, overflow, eight restarts to lower
 indices behind held write responses, two restarts
 before the kept sets start, the cut point of a
-lower restart, a second restart while the drops of
-a lower restart are counted
+lower restart, a second or third restart while the
+drops of the one before are counted
 ring overtaken by a stalled bank, long write        ``fdmt_memory.test_ring_overtaken``,
 responses that hold stage 2 on the written-through  ``fdmt_memory.test_long_write_latency``
 index

@@ -234,3 +234,33 @@ async def test_second_restart_while_drops_are_counted(dut):
     bench.figure(f"block sets sent (beam, block, trials) {sent}, "
                  f"CNT_DROP_RESTART {bench.model.counters['CNT_DROP_RESTART']}")
     bench.report("second restart while drops are counted")
+
+
+@cocotb.test()
+async def test_third_restart_during_the_drain(dut):
+    """As in the case of two restarts before the drain, with the second gap going to 2,000 and a third restart, by
+    the flag, on the beam's next spectrum while the second one's drops are still being counted. Blocks 6 and 7 never
+    opened, and the third restart finds no leftovers, so CNT_DROP_RESTART stays at the second restart's 6."""
+    bench = FdmtBench(dut, seed=30, max_cycles=3_000_000)
+    build = await bench.start()
+    await bench.configure(top=5 * build.channels + 3, beams=1)
+    last = 9 * build.block + build.trials + 8
+    spectra = Spectra(build, 30, last + 8)
+    bench.sink.hold = True
+    bench.send_indices(0, 612, spectra)
+    for first, count in ((700, 600), (2000, 1)):
+        await bench.wait_until(bench.source.idle, 3_000_000, "the run going in")
+        await bench.cycles(4 * bench.interval())
+        bench.model.restart_context(0, bench.begun_sets(0), undrained=first == 2000)
+        bench.send_indices(first, count, spectra, interval=build.data_beats + 1 if first == 2000 else None)
+    bench.send_indices(2001, last - 2001, spectra, restart_at={(0, 2001)})
+    await bench.wait_until(bench.source.idle, 3_000_000, "the last run going in")
+    await bench.cycles(4 * bench.interval())
+    bench.sink.hold = False
+    await bench.drain()
+    bench.compare(cuts=(CUT_RESTART,))
+    await bench.check_counters()
+    sent = [(item["beam"], item["index"] // build.block, len(item["blocks"])) for item in bench.observed_sets()]
+    bench.figure(f"block sets sent (beam, block, trials) {sent}, "
+                 f"CNT_DROP_RESTART {bench.model.counters['CNT_DROP_RESTART']}")
+    bench.report("third restart during the drain")

@@ -275,6 +275,7 @@ printed by the make target beside it, on the tree as submitted, except where a r
 | cut point of a lower restart and of a disable, bank stopped one beat either side of a block's third-last beat | the set ends after its last begun block | 7 trials sent with the third-last beat of block 5 taken, 4 trials with that of block 3 not taken, each cut counted once | `make test-fdmt_restart` (`test_lower_restart_cut_point`), `make test-fdmt_disable` (`test_set_count_and_disable_cut_point`) |
 | `CNT_SETS` against a set's last beats | counted once the last sample is in the output buffer | 0 before the third-last beat is taken, 1 while the last two beats wait | `make test-fdmt_disable` (`test_set_count_and_disable_cut_point`) |
 | a second restart while a lower restart's drops of seven open sets are counted | every open set counted | `CNT_DROP_RESTART` 5 against 8, missed (known issue) | `make test-fdmt_restart` (`test_second_restart_while_drops_are_counted`) |
+| a third restart while the drops of a restart that found leftovers are counted | only open sets counted | `CNT_DROP_RESTART` 8 against 6, missed (known issue) | `make test-fdmt_restart` (`test_third_restart_during_the_drain`) |
 | stage 2 held on the written-through index by 3,000-clock write responses | no read before its write's response | 6 block sets equal to the model, first header 3,542 to 7,957 clocks after the closing spectrum, no early read flagged by the memory model | `make test-fdmt_memory` (`test_long_write_latency`) |
 | synthesis of the small front end, slow corner, 2,604 ps | no negative slack | 134,859 cells, 31,252 um², 35,629 flops, 32 RAM macros; the layout estimate meets the clock with 9 ps, the timer misses it by 155 ps in the second stage's scheduler, missed | `make synth SYNTH_TOP=mfb_fdmt` |
 
@@ -504,9 +505,11 @@ FDMT front end:
   between opened, end with no count, against the specification's rule that every open set is counted in
   `CNT_DROP_RESTART`. It takes five or more open sets at the lower restart in the small build (the bank holding its
   input) and the second restart on the beam's next spectrum (`fdmt_restart.test_second_restart_while_drops_are_counted`
-  reads 5 where the model gives 8, listed in `dv/known_failures.txt`). The sets that go out are correct. By our
-  reading of the scheduler, a third restart during such a drain also counts blocks that never opened; no test drives
-  that.
+  reads 5 where the model gives 8, listed in `dv/known_failures.txt`). The sets that go out are correct.
+- A third restart that comes while the drops of a restart that found leftovers are still counted counts blocks that
+  never opened, because the scheduler keeps the block bounds of the first restart. A gap from 1,299 to 2,000 and a
+  restart on the next spectrum count blocks 6 and 7 as well (`fdmt_restart.test_third_restart_during_the_drain`
+  reads 8 where the model gives 6, listed in `dv/known_failures.txt`). The sets that go out are correct.
 - A restart that finds the sets kept by the beam's previous restart not yet started drops them, with every set of the
   run in between, each counted in `CNT_DROP_RESTART`, and cuts the set being sent. The specification states this limit
   (Restarts and block sets). It happens only while the second stage is behind, normally because the bank holds its
