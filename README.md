@@ -294,6 +294,7 @@ printed by the make target beside it, on the tree as submitted, except where a r
 | a second restart while a lower restart's drops of seven open sets are counted | every open set counted | set 0 cut after 1 block, `CNT_DROP_RESTART` 8, sets 1 and 2 of the new run sent whole and equal to the model | `make test-fdmt_restart` (`test_second_restart_while_drops_are_counted`) |
 | three lower restarts at one index, two of them on consecutive spectra, after seven open sets | every open set counted | set 0 cut after 1 block, `CNT_DROP_RESTART` 9, sets 0 to 2 of the last run sent whole and equal to the model | `make test-fdmt_restart` (`test_three_lower_restarts_at_one_index`) |
 | a restart flag on the spectrum after a restart that finds leftovers | nothing more dropped | `CNT_DROP_RESTART` 6, block 6 sent whole and equal to the model | `make test-fdmt_restart` (`test_restart_flag_after_a_restart_that_finds_leftovers`) |
+| a third restart while the drops of a restart that found leftovers are counted | only open sets counted | `CNT_DROP_RESTART` 8 against 6, missed (known issue) | `make test-fdmt_restart` (`test_third_restart_during_the_drain`) |
 | stage 2 held on the written-through index by 3,000-clock write responses | no read before its write's response | 6 block sets equal to the model, first header 3,542 to 7,957 clocks after the closing spectrum, no early read flagged by the memory model | `make test-fdmt_memory` (`test_long_write_latency`) |
 | synthesis of the small front end, slow corner, 2,604 ps | no negative slack | 140,313 cells, 32,083 um², 37,149 flops, 32 RAM macros; the timer meets the clock with 228 ps to spare (`mfb_fdmt_turn`), the layout estimate with 125 ps | `make synth SYNTH_TOP=mfb_fdmt` |
 | layout of every unit alone (the front end is past 40,000 cells), both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | small build: all six units pass (`mfb_fdmt_sum` in its second attempt, with the row store base registered in the fetch); large build: `mfb_fdmt_in`, `mfb_fdmt_out` and `mfb_fdmt_regs` pass, `mfb_fdmt_turn` misses setup at the slow corner by 74.64 ps and `mfb_fdmt_tree` hold by 596.19 ps (best of two attempts each, before the cuts), `mfb_fdmt_sum` not laid out; missed | `make pnr`, `make pnr PNR_BUILD=large` (units named in `PNR_UNITS`) |
@@ -538,6 +539,10 @@ FDMT front end:
   split past the ring's length, reads as zero and counts a plan error; row counts that the plan port would refuse,
   which an unwritten table can hold after power-up, are clamped without a count; and level-K rows beyond the memory's
   row capacity reach the corner turn, which does not write them. No plan from the generator does any of these.
+- A third restart that comes while the drops of a restart that found leftovers are still counted counts blocks that
+  never opened, because the scheduler keeps the block bounds of the first restart. A gap from 1,299 to 2,000 and a
+  restart on the next spectrum count blocks 6 and 7 as well (`fdmt_restart.test_third_restart_during_the_drain`
+  reads 8 where the model gives 6, listed in `dv/known_failures.txt`). The sets that go out are correct.
 - A restart that finds the sets kept by the beam's previous restart not yet started drops them, with every set of the
   run in between, each counted in `CNT_DROP_RESTART`, and cuts the set being sent. The specification states this limit
   (Restarts and block sets). It happens only while the second stage is behind, normally because the bank holds its
