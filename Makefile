@@ -448,6 +448,7 @@ gls_tau_TOP := $(TOP)
 gls_tau_MODULE := test_top_tau
 gls_tau_DIR := dv/tb
 gls_tau_FILTER := test_scattered_pulses_short
+gls_tau_COMPILED := 1
 gls_vrb_reset_TOP := $(VRB_TOP)
 gls_vrb_reset_MODULE := test_gls_reset
 gls_vrb_reset_DIR := dv/gls
