@@ -294,7 +294,7 @@ printed by the make target beside it, on the tree as submitted, except where a r
 | a second restart while a lower restart's drops of seven open sets are counted | every open set counted | set 0 cut after 1 block, `CNT_DROP_RESTART` 8, sets 1 and 2 of the new run sent whole and equal to the model | `make test-fdmt_restart` (`test_second_restart_while_drops_are_counted`) |
 | three lower restarts at one index, two of them on consecutive spectra, after seven open sets | every open set counted | set 0 cut after 1 block, `CNT_DROP_RESTART` 9, sets 0 to 2 of the last run sent whole and equal to the model | `make test-fdmt_restart` (`test_three_lower_restarts_at_one_index`) |
 | a restart flag on the spectrum after a restart that finds leftovers | nothing more dropped | `CNT_DROP_RESTART` 6, block 6 sent whole and equal to the model | `make test-fdmt_restart` (`test_restart_flag_after_a_restart_that_finds_leftovers`) |
-| a third restart while the drops of a restart that found leftovers are counted | only open sets counted | `CNT_DROP_RESTART` 8 against 6, missed (known issue) | `make test-fdmt_restart` (`test_third_restart_during_the_drain`) |
+| a third restart while the drops of a restart that found leftovers are counted | only open sets counted | set 0 cut after 1 block, `CNT_DROP_RESTART` 6, block 8 sent whole and equal to the model | `make test-fdmt_restart` (`test_third_restart_during_the_drain`) |
 | stage 2 held on the written-through index by 3,000-clock write responses | no read before its write's response | 6 block sets equal to the model, first header 3,542 to 7,957 clocks after the closing spectrum, no early read flagged by the memory model | `make test-fdmt_memory` (`test_long_write_latency`) |
 | synthesis of the small front end, slow corner, 2,604 ps | no negative slack | 140,313 cells, 32,083 um², 37,149 flops, 32 RAM macros; the timer meets the clock with 228 ps to spare (`mfb_fdmt_turn`), the layout estimate with 125 ps | `make synth SYNTH_TOP=mfb_fdmt` |
 | layout of every unit alone (the front end is past 40,000 cells), both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | small build: all six units pass (`mfb_fdmt_sum` in its second attempt, with the row store base registered in the fetch); large build: `mfb_fdmt_in`, `mfb_fdmt_out` and `mfb_fdmt_regs` pass, `mfb_fdmt_turn` misses setup at the slow corner by 74.64 ps and `mfb_fdmt_tree` hold by 596.19 ps (best of two attempts each, before the cuts), `mfb_fdmt_sum` not laid out; missed | `make pnr`, `make pnr PNR_BUILD=large` (units named in `PNR_UNITS`) |
@@ -526,12 +526,6 @@ FDMT front end:
   from the injected one (`fdmt_system`). The bank's own model does the same when fed with the front end's model
   output, and the front end's own S/N peaks at trial 14, so this is the bank's trial choice. The system test uses one
   band only.
-- Eight restarts of one beam pending at once wrap the second stage's three-bit count of restart markers to zero. This
-  takes restart flags on eight spectra in a row while a write response is held, because the markers wait behind the
-  tile that the first restart flushed. After a restart to a lower index the new run's first block set is then sent
-  from the old run's rows before its own spectra arrive (`fdmt_restart.test_restarts_to_lower_indices_behind_a_write`,
-  listed in `dv/known_failures.txt`). The same wrap with forward restarts does no harm in
-  `fdmt_mutants.test_nine_restarts_behind_a_write`.
 - The proofs are bounded: read after write at 30 clocks with indices below 4,096 (the first read burst comes at step
   28, so only the first bursts are checked), the ring guard at 18 clocks. Both properties run as assertions in every
   simulation.
@@ -539,16 +533,20 @@ FDMT front end:
   split past the ring's length, reads as zero and counts a plan error; row counts that the plan port would refuse,
   which an unwritten table can hold after power-up, are clamped without a count; and level-K rows beyond the memory's
   row capacity reach the corner turn, which does not write them. No plan from the generator does any of these.
-- A third restart that comes while the drops of a restart that found leftovers are still counted counts blocks that
-  never opened, because the scheduler keeps the block bounds of the first restart. A gap from 1,299 to 2,000 and a
-  restart on the next spectrum count blocks 6 and 7 as well (`fdmt_restart.test_third_restart_during_the_drain`
-  reads 8 where the model gives 6, listed in `dv/known_failures.txt`). The sets that go out are correct.
 - A restart that finds the sets kept by the beam's previous restart not yet started drops them, with every set of the
   run in between, each counted in `CNT_DROP_RESTART`, and cuts the set being sent. The specification states this limit
   (Restarts and block sets). It happens only while the second stage is behind, normally because the bank holds its
   input.
 - On-chip RAM comes to 9.4 Mbit in the large build against the plan's estimate of about 8, most of it the delay
-  rings (5.5 Mbit), and the second stage's caches take 512 macros there (64 sub-bands, two buffers each).
+  rings (5.5 Mbit). Synthesis maps it to 695 RAM macros holding 15.9 Mbit, because the platform's macros round the
+  depth up and the corner turn's slots use 16 of each 2048x39 macro's 39 bits, and the second stage's caches take 512
+  macros (64 sub-bands, two buffers each). No macro of the platform's list holds a cache buffer in fewer than four.
+- Mutant m55 is waived as equivalent, the front end's only waived row. The restart-marker count now has six bits, so
+  the mutant's compare with all ones is never reached, but the bound of 34 markers in flight is counted from the queue
+  sizes and is neither proved nor asserted.
+- Drops that a beam still owes when the enable rises again are cleared with the rest of the scheduler's state, as the
+  old drop phase was, so a restart's drops can go uncounted if software disables and enables the block before the
+  second stage has paid them off. No test covers it.
 - The AXI4-Lite front of `mfb_fdmt_regs` repeats that of the controller's register file, line for line in places.
 - In CI the large build runs one short top-level case (`fdmt_large`) and its unit tests. The short case takes about
   12 minutes on a quiet machine, and it ran past its 20-minute limit after 10.8 CPU minutes on a machine with a load
