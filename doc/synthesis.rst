@@ -686,6 +686,116 @@ results of the earlier runs, which were laid out two at a time with four threads
 two units is only checked against the port budgets of ``syn/mfb.sdc``, and the whole controller's synthesis above
 is the only run that times such paths as a whole.
 
+FDMT front end
+--------------
+
+The front end is synthesized whole in both builds, with ``make synth SYNTH_TOP=mfb_fdmt`` and ``make synth
+SYNTH_TOP=mfb_fdmt SYNTH_BUILD=large``, at the same corner, clock and constraints as the bank. Its six units and the
+reset synchronizer stay modules, and the run writes its reports and ``tables.rst`` into
+``build/synth/<build>/mfb_fdmt``. The slacks in the tables are the timer's. The layout estimate is reported for the
+whole block only: it meets the clock with 125 ps in the small build and 4 ps in the large one.
+
+The small build has the following figures.
+
+=============  =======  ==========  ======  ==========  ================  =============
+unit           cells    area (um2)  flops   RAM macros  worst slack (ps)  cells on path
+=============  =======  ==========  ======  ==========  ================  =============
+mfb_rst_sync   4        1           2       0           2414              1
+mfb_fdmt_in    7,688    1,172       2,062   0           399               41
+mfb_fdmt_tree  69,328   10,384      19,329  0           250               14
+mfb_fdmt_turn  31,685   4,755       8,799   0           228               48
+mfb_fdmt_sum   25,820   14,911      5,759   32          249               33
+mfb_fdmt_out   793      119         212     0           889               14
+mfb_fdmt_regs  4,915    737         986     0           281               14
+whole block    140,313  32,083      37,149  32          228
+=============  =======  ==========  ======  ==========  ================  =============
+
+The large build has the following figures.
+
+=============  =======  ==========  ======  ==========  ================  =============
+unit           cells    area (um2)  flops   RAM macros  worst slack (ps)  cells on path
+=============  =======  ==========  ======  ==========  ================  =============
+mfb_rst_sync   4        1           2       0           2412              1
+mfb_fdmt_in    16,215   6,225       3,793   16          352               43
+mfb_fdmt_tree  193,749  330,979     50,274  111         175               28
+mfb_fdmt_turn  13,775   189,989     3,692   56          94                40
+mfb_fdmt_sum   109,139  192,651     23,789  512         140               37
+mfb_fdmt_out   805      121         216     0           1150              15
+mfb_fdmt_regs  5,087    761         1,010   0           102               15
+whole block    338,826  720,729     82,776  695         94
+=============  =======  ==========  ======  ==========  ================  =============
+
+On-chip RAM
+~~~~~~~~~~~
+
+The plan's column is the RAM of each unit as the table of the FDMT design notes (RAMs) gives it. Arrays over 4,096
+bits go to macros through the RAM wrapper, and the macro column counts the whole macros, so it includes words and bits
+that the arrays leave unused. Smaller wrapped arrays stay in flops (last column). Queues and tables that are not
+behind the wrapper are not counted.
+
+=============  ===========  ======================  ==========  ==========================
+unit           plan (bits)  RAM macros              macro bits  RAM arrays in flops (bits)
+=============  ===========  ======================  ==========  ==========================
+mfb_fdmt_in    1,288        none                    0           1,024
+mfb_fdmt_tree  18,656       none                    0           19,376
+mfb_fdmt_turn  8,192        none                    0           7,168
+mfb_fdmt_sum   82,192       32 ``fakeram7_128x64``  262,144     0
+total          110,328                              262,144     27,568
+=============  ===========  ======================  ==========  ==========================
+
+=============  ===========  ===============================================  ==========  ==========================
+unit           plan (bits)  RAM macros                                       macro bits  RAM arrays in flops (bits)
+=============  ===========  ===============================================  ==========  ==========================
+mfb_fdmt_in    68,128       16 ``fakeregfile_64x64``                         65,536      0
+mfb_fdmt_tree  5,838,080    88 ``fakeram7_2048x39``, 23 ``fakeram7_256x32``  7,217,152   45,952
+mfb_fdmt_turn  1,130,496    56 ``fakeram7_2048x39``                          4,472,832   0
+mfb_fdmt_sum   2,361,472    512 ``fakeram7_256x32``                          4,194,304   0
+total          9,398,176                                                     15,949,824  45,952
+=============  ===========  ===============================================  ==========  ==========================
+
+The large build places 695 macros holding 15.9 Mbit for the plan's 9.4 Mbit. Most of the difference comes from how
+the wrapper tiles two arrays. A slot RAM of the turn unit holds 8,832 rows of 16 bits, and the wrapper rounds its depth to 16,384
+words and tiles it from ``fakeram7_2048x39``, so only 16 of 39 bits of 8 rows of macros are used (4.5 Mbit of macros
+for 1.1 Mbit). The delay rings of the tree use the same deep macro. A sub-band cache buffer of the second stage is 144
+beats of 128 bits, and no macro of the build's list is both 144 words deep and wider than 64 bits, so each of the 128
+buffers takes four ``fakeram7_256x32`` (512 macros, 4.2 Mbit for 2.4 Mbit). The FDMT dedispersion front end
+architecture (Units and data flow) estimates on-chip RAM in bits only and gives no macro count. A wider macro of the
+platform that is not in the build's list, such as ``fakeram7_256x256``, would hold a buffer in one macro (128 macros),
+behind the same wrapper. It was not tried, because it needs a simulation model and the layout's macro settings.
+
+Timing cuts
+~~~~~~~~~~~
+
+The first runs on this tree missed the clock at the timer in the second stage (small build, -155 ps, a beam's next
+block into its ready flag) and in the corner turn (large build, -568 ps, one gate driving the address pins of all 56
+slot macros). Synthesis builds every sum and compare as a ripple when its estimate allows it, and the timer, which
+sees the wires and fan-out of the netlist as written, found 32- to 64-bit carry chains too slow wherever they started
+at a register with many loads or behind a multiplexer. Each cut below keeps what the interface specification says
+at the ports. Where a cut adds a clock, it delays when something may happen, never what comes out.
+
+* Second stage's scheduler. A beam's written-through index and lost range are stored less the block's span, so the
+  ready and lost flags compare the next block with a register instead of adding the span first. Compares and
+  increments of block numbers are chained over 8-bit slices. The restart arithmetic splits its sums at bit 32 over
+  its two existing stages, and forms the keep end as p / T - 1, p / T or p / T + 1 from the low bits. The turn
+  unit's events reach the scheduler two clocks later, all with the same delay, and a mask swap one clock later.
+* Second stage's fetch and walkers. The plan entries of a sub-band are registered before the row and offset
+  products, and the row tests before the decision, so the fetch walker takes four clocks a sub-band instead of two.
+  The ring guard reads the window start a clock early and sums the ring end in two halves, and the read address
+  keeps the base's upper bits with and without the carry. The trial and plan walkers register the ratios before
+  their products.
+* Corner turn. Rows from the tree enter through a held register and a spare behind a registered ready, and each
+  slot registers its own RAM request a clock ahead of the RAM (kept by attribute), so a beat leaves two clocks later.
+* First stage. Each merge level takes its rows through a register slice of a held row and a spare.
+* Register file. Writes whose rule reads no strobe, the plan and mask windows and ``ACTIVE`` are decoded from the
+  accepted address and their own rule, not from the commit address, which waits on the enable rule's strobe check.
+
+In the runs in the tables no unit has negative slack at the timer in either build, and the layout estimate meets the
+clock, with 125 ps (small) and 4 ps (large) to spare. The margins move by up to 200 ps from run to run in units that did
+not change. The large build's turn unit had 223, 33 and 94 ps in three runs in which only the second stage and the
+register file changed, and the small build's estimate went from 85 ps to 1 ps and back to 125 ps, the low runs on
+the input unit's mask bank, which no cut touched. So a later change elsewhere can take a margin below zero again, and
+the large build falls short of the 100 ps that we aimed for (see the README's known issues).
+
 Gate level
 ----------
 

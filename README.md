@@ -262,8 +262,8 @@ printed by the make target beside it, on the tree as submitted, except where a r
 | --- | --- | --- | --- |
 | every output sample equal to the model's integer FDMT with the loaded plan, small build | every sample | every block of every top-level case equal to the model, 128 blocks in each pulse case | `make test-fdmt_traffic` and the other `fdmt_*` tests |
 | input at full rate, small build: each index's spectra back to back at one beat a clock, sets `ACTIVE.beams * (PLAN_ROWS[0] + 64)` clocks apart, 100-cycle memory latency | `tready` never low, nothing dropped | 792 indices of 2 beams, sets 286 clocks apart, 14,256 beats, `tready` low on none, no overflow | `make test-fdmt_traffic` (`test_full_rate`) |
-| memory port share in that run | under 15% in the large build | 3.8% (4,554 write and 4,602 read beats in 238,304 clocks) | `make test-fdmt_traffic` (`test_full_rate`) |
-| latency from a block's last spectrum to its first output header, bank ready | the specification's bound, 5,788 clocks in that run | 697 to 5,172 clocks | `make test-fdmt_traffic` (`test_full_rate`) |
+| memory port share in that run | under 15% in the large build | 3.8% (4,554 write and 4,602 read beats in 238,314 clocks) | `make test-fdmt_traffic` (`test_full_rate`) |
+| latency from a block's last spectrum to its first output header, bank ready | the specification's bound, 5,788 clocks in that run | 705 to 5,182 clocks | `make test-fdmt_traffic` (`test_full_rate`) |
 | stage 1, large build, 8 beams at the widest band (F = 2,048) and at the most rows (F = 2,264) | each beam spectrum within its 3,072-clock share | 2,049 and 2,051 clocks a spectrum (the specification's bound `PLAN_ROWS[0] + 64` is 2,113 and 2,115) | `make test-unit_fdmt_tree_large` |
 | large build, short run at F = 2,264 with 4 trials, spectra one every 1,088 clocks | nothing dropped, output equal to the model | 1,036 spectra, `tready` low on none, no overflow, 4 blocks equal to the model | `make test-fdmt_large` |
 | input and memory port of the large build at full size, 8 beams, 1,024 trials, F = 2,264 | sets absorbed within 24,576 clocks, port under 15% | computed from the plan, not measured: sets absorbed every 16,920 clocks, 1,091 write and 1,121 read beats an index (9.0% of the port) | `make test-fdmt_large` |
@@ -271,7 +271,8 @@ printed by the make target beside it, on the tree as submitted, except where a r
 | sensitivity in the model, small build, 288 pulses across trials, widths and bands | every pulse within one trial and at least 90% of the float dedispersion's S/N | 283 of 288, the worst at 88.6% (median 98.8%), missed | `make test-fdmt_model` |
 | the bank's ring overtaken while the bank holds its input | overtaken block sets dropped and counted, none corrupted | 6 block sets, 5 whole and equal to the model, 1 cut and counted | `make test-fdmt_memory` (`test_ring_overtaken`) |
 | stage 2 held on the written-through index by 3,000-clock write responses | no read before its write's response | 6 block sets equal to the model, first header 3,542 to 7,957 clocks after the closing spectrum, no early read flagged by the memory model | `make test-fdmt_memory` (`test_long_write_latency`) |
-| synthesis of the small front end, slow corner, 2,604 ps | no negative slack | 134,859 cells, 31,252 um², 35,629 flops, 32 RAM macros; the layout estimate meets the clock with 9 ps, the timer misses it by 155 ps in the second stage's scheduler, missed | `make synth SYNTH_TOP=mfb_fdmt` |
+| synthesis of the small front end, slow corner, 2,604 ps | no negative slack | 140,313 cells, 32,083 um², 37,149 flops, 32 RAM macros; the timer meets the clock with 228 ps (corner turn, the base address into a beat's AW address) and the layout estimate with 125 ps | `make synth SYNTH_TOP=mfb_fdmt` |
+| synthesis of the large front end, slow corner, 2,604 ps | no negative slack | 338,826 cells, 720,729 um², 82,776 flops, 695 RAM macros; the timer meets the clock with 94 ps (corner turn, the base address into a beat's AW address) and the layout estimate with 4 ps | `make synth SYNTH_TOP=mfb_fdmt SYNTH_BUILD=large` |
 
 ### Voltage ring-buffer controller
 
@@ -299,7 +300,7 @@ printed by the make target beside it, on the tree as submitted, except where a r
 | line and branch coverage of the RTL | 90% each | 98.6% of lines (2,336 of 2,369) and 98.2% of branches (4,629 of 4,714) over the three blocks; the front end alone at least 90% in every file but `mfb_fdmt_regs_count.v` (12 of 14 lines) and `mfb_fdmt_sum_sched.v` (95 of 108 branches) | `.ci/run` (`coverage-rtl`, checked again on the run's data with the front end's top excluded like the other tops) |
 | test-plan cover points hit | every one | 68 of 68 (29 of the bank, 7 of its coincidence stage, 13 of the FDMT front end and 19 of the controller) | `.ci/run` (`coverage-covers`) |
 | formal proofs and cover jobs | all pass | 30 of 30; the front end's read-after-write rule bounded at 30 clocks and its ring guard at 18, the context read-after-write proof at depth 30, the coincidence stage's list order and judgement at 36 steps (24 with the mode off) on a build with one kept cluster a list, the controller's reader items at 22 steps and slot reuse at 20 on reduced sizes, and the writer's tag order bounded at 19 clocks with 64 packets in flight and proved by induction with 4 | `.ci/run` (`make formal`) |
-| mutants | every one killed or proved equivalent, at most two waived (four for m49 and m53 only) | 52 of 58 killed or proved (m31 by a miter) and m19, m22, m49 and m53 waived as equivalent in `.ci/run`; since that run m54 of the front end is proved equivalent by a miter and m55 is killed by `fdmt_mutants`, so 54 of 58 | `.ci/run` (`make mutants`), `make mutant-m54`, `make mutant-m55` |
+| mutants | every one killed or proved equivalent, at most two waived (four for m49 and m53 only) | 52 of 58 killed or proved (m31 by a miter) and m19, m22, m49 and m53 waived as equivalent in `.ci/run`; since that run m54 of the front end is proved equivalent by a miter, and m55, which `fdmt_mutants` killed while the scheduler's marker count had three bits, survives the six-bit count (listed in `dv/known_failures.txt`), so 53 of 58 | `.ci/run` (`make mutants`), `make mutant-m54`, `make mutant-m55` |
 | whole CI run on eight cores | about half an hour | 1,679 passed and 2 failed in 46 minutes, with 11 known failures and waived mutants counted in neither; the two failures (coverage for want of the front end's top in the exclusions, m55) were mended in the lists afterwards | `.ci/run` |
 | FDMT front end chained into the bank, small build, 44 dispersed pulses at F = 453 | front end: peak within one trial and at least 90% of the float S/N; bank: a candidate at the injected trial or a neighbour | front end 44 of 44; the bank's lists equal its model fed with the front end's model output, and it reports 3 of 4 single pulses within one trial, one two trials off, missed | `make test-fdmt_system` |
 
@@ -323,7 +324,7 @@ moves the clustering member log's owner tags from flops into RAM, measures the t
 keeps the tau holder, which misses the target as listed below. The study and the flag were reviewed by a reviewer
 who had no part in them (`doc/design_review.rst`, S1 to S5). Coincidence mutants m49 and m53 are waived on reasoning,
 and every top-level test of the bank now sets its reset synchronizer before its first reset. This tree is not a
-release: the front end's synthesis, layout and gate-level runs, and the bank's layout with the new flag, are not done.
+release: the front end's layout and gate-level runs, and the bank's layout with the new flag, are not done.
 
 These checks ran on this tree, on a machine of eight cores:
 
@@ -336,13 +337,27 @@ These checks ran on this tree, on a machine of eight cores:
   and documents changed.
 - `make measure` on this tree's RTL: the figures of the bank's table above that name it.
 - `make tau-study` on this tree's reference model (its tables are those of the design notes).
-- `make synth SYNTH_TOP=mfb_fdmt` (small build), and `make synth` and `make synth SYNTH_BUILD=large` on the bank with
-  the saturation flag and the owner forest.
+- `make synth` and `make synth SYNTH_BUILD=large` on the bank with the saturation flag and the owner forest.
+
+The front end's RTL changed after that run, for timing (every unit but `mfb_fdmt_in` and `mfb_fdmt_out`, see
+`doc/synthesis.rst`, FDMT front end) and to widen the second stage's count of restart markers, which wrapped. On the
+new RTL these ran: `make synth SYNTH_TOP=mfb_fdmt` in both builds, lint (Verilator and slang) of both builds, the unit
+tests of the second stage, the corner turn and the first stage (`make test-unit_fdmt_sum`, `test-unit_fdmt_turn` and
+`test-unit_fdmt_tree` on the simulator, small build), and `make test-fdmt_restart` and `make test-fdmt_mutants` on the
+simulator, `make test-unit_fdmt_regs`, `make test-fdmt_traffic` (its full-rate figures above are from this run) and
+`make test-fdmt_reset` on the simulator, the ring guard's proof (`make formal-mfb_fdmt_sum_guard`) and `make
+mutant-m55`, which reports the row surviving (see Known issues). The read-after-write proof (`make
+formal-mfb_fdmt_sum_raw`) was stopped by its 15-minute limit on a machine running other jobs, in the last run in step
+29 of 30 after steps 0 to 28 had found no counterexample, so it did not pass on the new RTL.
 
 These were not run:
 
 - Layout of any unit of the front end or of the bank's changed units (`mfb_fir`, `mfb_sel`, `mfb_peak`, `mfb_time`,
-  `mfb_clus`), synthesis of the large front end, and any gate-level run on this tree.
+  `mfb_clus`), and any gate-level run on this tree.
+- On the front end's new RTL: the Verilator entries of its tests, the large build's unit tests and `fdmt_large`
+  (so the stage-1 figure of the large build above was measured before the tree's register slices), the top-level
+  cases `fdmt_memory`, `fdmt_errors`, `fdmt_swap`, `fdmt_disable`, `fdmt_regs` and `fdmt_system`, the other mutants
+  of the front end, coverage and `.ci/run`.
 - `make model`, since neither Murphi model's subject changed.
 - An unbounded proof of the front end's read-after-write rule (bounded at 30 clocks, with indices below 4,096) or of
   its ring guard (bounded at 18 clocks), and unbounded proofs of the bounded jobs of the other blocks (their depths are
@@ -449,9 +464,14 @@ Matched-filter bank:
 
 FDMT front end:
 
-- Synthesis of the small front end (`make synth SYNTH_TOP=mfb_fdmt`) meets the clock only in its layout estimate (9 ps
-  to spare) and misses it at the timer by 155 ps in the second stage's scheduler (a beam's next block into its ready
-  flag). The large build was not synthesized, and no unit of the front end was laid out or run at gate level.
+- Synthesis of the large front end meets the clock with less than the 100 ps that we aimed for in every unit: its
+  layout estimate has 4 ps to spare (the plan port into a merge level's plan table), and the timer 94 ps
+  in the corner turn. In the small build both have over 100 ps. Margins moved by up to 200 ps between runs in units
+  that no change touched, so a later change can take one below zero. No unit of the front end was laid out or run at
+  gate level.
+- The read-after-write proof of the second stage (`make formal-mfb_fdmt_sum_raw`) did not finish within its 15
+  minutes on the RTL with the timing cuts, on a loaded machine (steps 0 to 28 of 30 without a counterexample). It has
+  not been run on a quiet machine, so whether the cuts made it slower is not known.
 - Some pulses of the small build do not meet the sensitivity figure in the model (`fdmt_model.test_sensitivity_small`,
   283 of 288 peak within one trial at 90% or more of the float dedispersion's S/N, the worst at 88.6%). Parts of some
   trials' paths sit a sample off the exact f^-2 curve.
@@ -477,7 +497,9 @@ FDMT front end:
   A disable or a restart to a lower index cuts a block set at the first block that the output unit has not begun,
   and `CNT_SETS` counts when the output takes a set's last sample rather than at its last beat.
 - On-chip RAM comes to 9.4 Mbit in the large build against the plan's estimate of about 8, most of it the delay
-  rings (5.5 Mbit), and the second stage's caches take 512 macros there (64 sub-bands, two buffers each).
+  rings (5.5 Mbit). The RAM wrapper tiles it into 695 macros of 15.9 Mbit: the turn unit's slot RAMs take 4.5 Mbit
+  of macros for 1.1 Mbit (depth rounded to a power of two, 16 of 39 bits used), and the second stage's caches 512
+  macros of 4.2 Mbit for 2.4 Mbit, since no macro of the build's list holds a 144 x 128 buffer in fewer than four.
 - The AXI4-Lite front of `mfb_fdmt_regs` repeats that of the controller's register file, line for line in places.
 - The large build runs one short top-level case (`fdmt_large`, about 12 minutes) and its unit tests. Its input-rate
   and memory-port figures at full size are computed from the plan, not measured.
