@@ -270,7 +270,7 @@ printed by the make target beside it, on the tree as submitted, except where a r
 | dispersed pulses at four trials, widest (F = 128) and narrowest (F = 6,400) band, small build | peak at the injected trial or a neighbour | 16 of 16 (4 of 8 at the widest band peak one trial off) | `make test-fdmt_traffic` |
 | sensitivity in the model, small build, 288 pulses across trials, widths and bands | every pulse within one trial and at least 90% of the float dedispersion's S/N | 283 of 288, the worst at 88.6% (median 98.8%), missed | `make test-fdmt_model` |
 | the bank's ring overtaken while the bank holds its input | overtaken block sets dropped and counted, none corrupted | 6 block sets, 5 whole and equal to the model, 1 cut and counted | `make test-fdmt_memory` (`test_ring_overtaken`) |
-| stage 2 held on the written-through index by 3,000-clock write responses | no read before its write's response | 6 block sets equal to the model, first header 3,542 to 7,957 clocks after the closing spectrum, no early read flagged by the memory model | `make test-fdmt_memory` (`test_long_write_latency`) |
+| stage 2 held on the written-through index by 3,000-clock write responses | no read before its write's response | 6 block sets equal to the model, first header 3,550 to 7,967 clocks after the closing spectrum, no early read flagged by the memory model | `make test-fdmt_memory` (`test_long_write_latency`) |
 | synthesis of the small front end, slow corner, 2,604 ps | no negative slack | 140,313 cells, 32,083 um², 37,149 flops, 32 RAM macros; the timer meets the clock with 228 ps (corner turn, the base address into a beat's AW address) and the layout estimate with 125 ps | `make synth SYNTH_TOP=mfb_fdmt` |
 | synthesis of the large front end, slow corner, 2,604 ps | no negative slack | 338,826 cells, 720,729 um², 82,776 flops, 695 RAM macros; the timer meets the clock with 94 ps (corner turn, the base address into a beat's AW address) and the layout estimate with 4 ps | `make synth SYNTH_TOP=mfb_fdmt SYNTH_BUILD=large` |
 
@@ -345,7 +345,8 @@ new RTL these ran: `make synth SYNTH_TOP=mfb_fdmt` in both builds, lint (Verilat
 tests of the second stage, the corner turn and the first stage (`make test-unit_fdmt_sum`, `test-unit_fdmt_turn` and
 `test-unit_fdmt_tree` on the simulator, small build), and `make test-fdmt_restart` and `make test-fdmt_mutants` on the
 simulator, `make test-unit_fdmt_regs`, `make test-fdmt_traffic` (its full-rate figures above are from this run) and
-`make test-fdmt_reset` on the simulator, the ring guard's proof (`make formal-mfb_fdmt_sum_guard`) and `make
+`make test-fdmt_reset`, `make test-fdmt_memory` and `make test-fdmt_large` (their figures above are from these
+runs) on the simulator, the ring guard's proof (`make formal-mfb_fdmt_sum_guard`) and `make
 mutant-m55`, which reports the row surviving (see Known issues). The read-after-write proof (`make
 formal-mfb_fdmt_sum_raw`) was stopped by its 15-minute limit on a machine running other jobs, in the last run in step
 29 of 30 after steps 0 to 28 had found no counterexample, so it did not pass on the new RTL.
@@ -354,9 +355,9 @@ These were not run:
 
 - Layout of any unit of the front end or of the bank's changed units (`mfb_fir`, `mfb_sel`, `mfb_peak`, `mfb_time`,
   `mfb_clus`), and any gate-level run on this tree.
-- On the front end's new RTL: the Verilator entries of its tests, the large build's unit tests and `fdmt_large`
-  (so the stage-1 figure of the large build above was measured before the tree's register slices), the top-level
-  cases `fdmt_memory`, `fdmt_errors`, `fdmt_swap`, `fdmt_disable`, `fdmt_regs` and `fdmt_system`, the other mutants
+- On the front end's new RTL: the Verilator entries of its tests, the large build's unit tests (so the stage-1
+  figure of the large build above was measured before the tree's register slices), the top-level
+  cases `fdmt_errors`, `fdmt_swap`, `fdmt_disable`, `fdmt_regs` and `fdmt_system`, the other mutants
   of the front end, coverage and `.ci/run`.
 - `make model`, since neither Murphi model's subject changed.
 - An unbounded proof of the front end's read-after-write rule (bounded at 30 clocks, with indices below 4,096) or of
