@@ -266,8 +266,8 @@ printed by the make target beside it, on the tree as submitted, except where a r
 | --- | --- | --- | --- |
 | every output sample equal to the model's integer FDMT with the loaded plan, small build | every sample | every block of every top-level case equal to the model, 128 blocks in each pulse case | `make test-fdmt_traffic` and the other `fdmt_*` tests |
 | input at full rate, small build: each index's spectra back to back at one beat a clock, sets `ACTIVE.beams * (PLAN_ROWS[0] + 64)` clocks apart, 100-cycle memory latency | `tready` never low, nothing dropped | 792 indices of 2 beams, sets 286 clocks apart, 14,256 beats, `tready` low on none, no overflow | `make test-fdmt_traffic` (`test_full_rate`) |
-| memory port share in that run | under 15% in the large build | 3.8% (4,554 write and 4,602 read beats in 238,304 clocks) | `make test-fdmt_traffic` (`test_full_rate`) |
-| latency from a block's last spectrum to its first output header, bank ready | the specification's bound, 5,788 clocks in that run | 697 to 5,172 clocks | `make test-fdmt_traffic` (`test_full_rate`) |
+| memory port share in that run | under 15% in the large build | 3.8% (4,554 write and 4,602 read beats in 238,314 clocks) | `make test-fdmt_traffic` (`test_full_rate`) |
+| latency from a block's last spectrum to its first output header, bank ready | the specification's bound, 5,788 clocks in that run | 705 to 5,182 clocks | `make test-fdmt_traffic` (`test_full_rate`) |
 | stage 1, large build, 8 beams at the widest band (F = 2,048) and at the most rows (F = 2,264) | each beam spectrum within its 3,072-clock share | 2,049 and 2,051 clocks a spectrum (the specification's bound `PLAN_ROWS[0] + 64` is 2,113 and 2,115) | `make test-unit_fdmt_tree_large` |
 | large build, short run at F = 2,264 with 4 trials, spectra one every 1,088 clocks | nothing dropped, output equal to the model | 1,036 spectra, `tready` low on none, no overflow, 4 blocks equal to the model | `make test-fdmt_large` |
 | input at full rate, large build: 8 beams of 1,024 channels with every trial at the band of the most rows (F = 2,264), one index set every 24,576 clocks (64 us), 24 indices, 100-cycle memory latency | `tready` never low, nothing dropped, rows in memory equal to the model | 24,768 beats, `tready` low on none, 192 of 192 spectra admitted, no overflow, 123,880 level-4 row samples in memory equal to the model (955 s) | `make measure-fdmt` (`fdmt_measure_large.test_full_rate_input`) |
@@ -300,6 +300,7 @@ printed by the make target beside it, on the tree as submitted, except where a r
 | layout of every unit alone (the front end is past 40,000 cells), both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | small build: all six units pass (`mfb_fdmt_sum` in its second attempt, with the row store base registered in the fetch); large build: `mfb_fdmt_in`, `mfb_fdmt_out` and `mfb_fdmt_regs` pass, `mfb_fdmt_turn` misses setup at the slow corner by 74.64 ps and `mfb_fdmt_tree` hold by 596.19 ps (best of two attempts each, before the cuts), `mfb_fdmt_sum` not laid out; missed | `make pnr`, `make pnr PNR_BUILD=large` (units named in `PNR_UNITS`) |
 | gate level, small build netlist started from unknowns | every control output known after reset | 13 of 13 control outputs unknown before reset and known on every one of the 200 clocks after it | `make gls-fdmt` (`gls_fdmt_reset`) |
 | gate level, small build netlist, one top-level test | passes | `fdmt_traffic.test_single_pulse` passes on a compiled two-state model of the netlist (registers from random values, not unknowns): one block set of 16 trials and every counter equal to the model, the trial-8 pulse peaking at trial 9 as on the RTL | `make gls-fdmt` (`gls_fdmt_traffic`) |
+| synthesis of the large front end, slow corner, 2,604 ps | no negative slack | 338,826 cells, 720,729 um², 82,776 flops, 695 RAM macros; the timer meets the clock with 94 ps (corner turn, the base address into a beat's AW address) and the layout estimate with 4 ps | `make synth SYNTH_TOP=mfb_fdmt SYNTH_BUILD=large` |
 
 ### Voltage ring-buffer controller
 
@@ -522,6 +523,9 @@ FDMT front end:
   `fdmt_model.test_sensitivity_large`, 192 of 200, the worst at 88.7%). Parts of some trials' paths sit a sample off
   the exact f^-2 curve. The RTL's pulse cases give the model's output, and 48 of 48 pulses meet the figure in the
   small build and 38 of 40 in the large one (`fdmt_measure_large.test_pulse_block_sets`, the worst at 88.5%).
+- The read-after-write proof of the second stage (`make formal-mfb_fdmt_sum_raw`) did not finish within its 15
+  minutes on the RTL with the timing cuts, on a loaded machine (steps 0 to 28 of 30 without a counterexample). It has
+  not been run on a quiet machine, so whether the cuts made it slower is not known.
 - In the system test the bank reports one of the four single pulses (trial 14 at F = 453) at trial 12, two trials
   from the injected one (`fdmt_system`). The bank's own model does the same when fed with the front end's model
   output, and the front end's own S/N peaks at trial 14, so this is the bank's trial choice. The system test uses one
