@@ -282,7 +282,7 @@ module mfb_fdmt_sum_sched (
   // Drops owed by a restart
   // A restart owes the run's open blocks past those it keeps (end less from) and, when it finds
   // the leftovers of the restart before it, those too (left_end less left_from). The beam's
-  // count is paid off one a visit. The differences and their sum take a clock each.
+  // count is paid off one a visit. The differences take two clocks and their sum one.
   wire [KW-1:0] owe_from_of[0:FDMT_BEAMS-1];
   wire [KW-1:0] owe_left_end_of[0:FDMT_BEAMS-1];
   wire [KW-1:0] owe_left_from_of[0:FDMT_BEAMS-1];
@@ -310,9 +310,45 @@ module mfb_fdmt_sum_sched (
     owe_left_from_a <= owe_left_from_of[ev_beam_s2];
   end
 
-  // A borrow out of either difference would mean an empty range, so it counts zero
-  wire [IW:0] owe_run_diff = index_add(wide(owe_end_a), ~wide(owe_from_a), 1'b1);
-  wire [IW:0] owe_left_diff = index_add(wide(owe_left_end_a), ~wide(owe_left_from_a), 1'b1);
+  // Each difference is split over two clocks at the middle of the block number, the lower half
+  // first, because one subtract of the whole width missed the clock in the large build. A borrow
+  // out of either difference would mean an empty range, so it counts zero.
+  localparam OH = KW / 2;
+
+  wire [OH:0] owe_run_low = {1'b0, owe_end_a[OH-1:0]} + {1'b0, ~owe_from_a[OH-1:0]} + 1'b1;
+  wire [OH:0] owe_left_low = {1'b0, owe_left_end_a[OH-1:0]} + {1'b0, ~owe_left_from_a[OH-1:0]} + 1'b1;
+
+  reg owe_valid_h;
+  reg [BW-1:0] owe_beam_h;
+  reg [OH:0] owe_run_low_h;
+  reg [OH:0] owe_left_low_h;
+  reg [KW-OH-1:0] owe_end_high_h;
+  reg [KW-OH-1:0] owe_from_high_h;
+  reg [KW-OH-1:0] owe_left_end_high_h;
+  reg [KW-OH-1:0] owe_left_from_high_h;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owe_valid_h <= 1'b0;
+    end else begin
+      owe_valid_h <= owe_valid_a;
+    end
+  end
+
+  always @(posedge clk) begin
+    owe_beam_h <= owe_beam_a;
+    owe_run_low_h <= owe_run_low;
+    owe_left_low_h <= owe_left_low;
+    owe_end_high_h <= owe_end_a[KW-1:OH];
+    owe_from_high_h <= owe_from_a[KW-1:OH];
+    owe_left_end_high_h <= owe_left_end_a[KW-1:OH];
+    owe_left_from_high_h <= owe_left_from_a[KW-1:OH];
+  end
+
+  wire [KW-OH:0] owe_run_high = {1'b0, owe_end_high_h} + {1'b0, ~owe_from_high_h} +
+      {{(KW - OH) {1'b0}}, owe_run_low_h[OH]};
+  wire [KW-OH:0] owe_left_high = {1'b0, owe_left_end_high_h} + {1'b0, ~owe_left_from_high_h} +
+      {{(KW - OH) {1'b0}}, owe_left_low_h[OH]};
 
   reg owe_valid_b;
   reg [BW-1:0] owe_beam_b;
@@ -323,14 +359,14 @@ module mfb_fdmt_sum_sched (
     if (!rst_n) begin
       owe_valid_b <= 1'b0;
     end else begin
-      owe_valid_b <= owe_valid_a;
+      owe_valid_b <= owe_valid_h;
     end
   end
 
   always @(posedge clk) begin
-    owe_beam_b <= owe_beam_a;
-    owe_run_b  <= owe_run_diff[IW] ? owe_run_diff[KW-1:0] : {KW{1'b0}};
-    owe_left_b <= owe_left_diff[IW] ? owe_left_diff[KW-1:0] : {KW{1'b0}};
+    owe_beam_b <= owe_beam_h;
+    owe_run_b <= owe_run_high[KW-OH] ? {owe_run_high[KW-OH-1:0], owe_run_low_h[OH-1:0]} : {KW{1'b0}};
+    owe_left_b <= owe_left_high[KW-OH] ? {owe_left_high[KW-OH-1:0], owe_left_low_h[OH-1:0]} : {KW{1'b0}};
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
