@@ -466,12 +466,11 @@ the large ``mfb_fir`` took 66 minutes, of which the equivalence checker took 18,
 each.
 
 ``mfb_clus`` also changed since release 1.2 (the owner forest, the flag and kept copies of its high-fan-out
-registers). Its runs on this tree, ``make pnr PNR_UNITS=mfb_clus`` in each build, passed the layout checks but had not
-reached the equivalence verdict when these tables were written, so they do not count as passed, and its rows still
-hold the layout of its earlier RTL. After routing, the small build had 187,460 cells and 30,234 square microns, setup
-slack of 507.63 ps (WC) and 1141.62 ps (BC), and hold slack of 53.00 ps (WC) and 15.83 ps (BC). The large build had
-239,073 cells and 70,242 square microns, setup slack of 384.28 ps and 1078.18 ps, and hold slack of 98.56 ps and
-31.63 ps. Both had every net routed and no router DRC violation.
+registers), and its rows carry a dagger too. Its runs on this tree, ``make pnr PNR_UNITS=mfb_clus`` in each build,
+passed the layout checks, but the equivalence checker had not given its verdict when the run's time ran out. The
+checker was then run again alone on the same routed netlists and synthesis stages, with the recipe's own command
+(``equiv_command`` of the Makefile), and it found both equal to the RTL, in about 12 minutes each on the loaded
+machine.
 
 The rows marked with a hash are the units that the coincidence unit added or changed, and they were laid out for
 release 1.2 by ``make pnr PNR_UNITS="mfb_coin mfb_out mfb_regs mfb_regs_ctrl mfb_regs_count"`` and the same with
@@ -482,14 +481,11 @@ units one to three minutes each. ``mfb_out``, ``mfb_regs_ctrl`` and ``mfb_regs_c
 both builds synthesize them to the same netlist and their rows agree. The coincidence unit needed no layout setting of
 its own, because its register file macros are among those that ``config.mk`` already lists.
 
-Every other row keeps the result of an earlier run, on RTL that has not changed since in its unit, except
-``mfb_clus`` as said above. The ``mfb_ctx`` rows, marked with an asterisk, were laid out after the third round of
-timing cuts and the context check word, and their cell column is the unit's synthesized count. The ``mfb_clus`` and
-``mfb_norm`` rows of both builds, marked with a plus, were laid out after the fourth round of cuts and the relative
-times, by ``make pnr PNR_UNITS="mfb_clus mfb_norm"`` and ``make pnr PNR_BUILD=large PNR_UNITS=mfb_clus`` and
-``PNR_UNITS=mfb_norm``, one run each, with the cell column the unit's synthesized count. Release 1.0's layouts of those
-units had 243,703 and 301,276 cells and 352.14 and 307.15 ps of setup slack at the slow corner (``mfb_clus``, small
-and large), and 72,302 and 85,105 cells and 493.77 and 441.61 ps (``mfb_norm``). The rows without a mark are from
+Every other row keeps the result of an earlier run, on RTL that has not changed since in its unit. The ``mfb_ctx`` rows, marked with an asterisk, were laid out after the third round of
+timing cuts and the context check word, and their cell column is the unit's synthesized count. The ``mfb_norm`` rows
+of both builds, marked with a plus, were laid out after the fourth round of cuts and the relative times, by ``make
+pnr PNR_UNITS=mfb_norm`` in each build, with the cell column the unit's synthesized count. Release 1.0's layouts of
+``mfb_norm`` had 72,302 and 85,105 cells and 493.77 and 441.61 ps of setup slack at the slow corner. The rows without a mark are from
 earlier runs, counted after layout without fill and tap cells.
 
 ================  =======  ==========  ==========  ========  ==========  ========
@@ -503,7 +499,7 @@ mfb_fir †         55,888   8,205       573.80 ps   53.14 ps  1244.91 ps  17.99
 mfb_sel †         1,841    240         1072.70 ps  29.68 ps  1381.80 ps  19.13 ps
 mfb_peak †        27,404   3,978       463.40 ps   35.74 ps  1102.25 ps  16.94 ps
 mfb_time †        4,809    661         1039.49 ps  29.02 ps  1370.93 ps  19.90 ps
-mfb_clus +        167,268  29,961      252.12 ps   39.85 ps  1000.17 ps  16.95 ps
+mfb_clus †        187,460  30,234      507.63 ps   53.00 ps  1141.62 ps  15.83 ps
 mfb_topk †        13,388   1,905       1257.54 ps  31.83 ps  1464.52 ps  26.86 ps
 mfb_coin #        36,444   5,830       617.95 ps   40.89 ps  1267.61 ps  15.73 ps
 mfb_out #         11,531   1,634       260.98 ps   45.03 ps  1044.78 ps  19.76 ps
@@ -523,7 +519,7 @@ mfb_fir †         237,508  34,080      364.36 ps   43.44 ps  1065.14 ps  16.32
 mfb_sel †         3,973    522         1096.12 ps  28.05 ps  1400.66 ps  19.27 ps
 mfb_peak †        57,227   8,425       487.20 ps   47.98 ps  1119.27 ps  17.55 ps
 mfb_time †        4,780    657         986.32 ps   26.07 ps  1345.16 ps  19.73 ps
-mfb_clus +        215,664  74,739      330.75 ps   79.90 ps  1036.81 ps  27.42 ps
+mfb_clus †        239,073  70,242      384.28 ps   98.56 ps  1078.18 ps  31.63 ps
 mfb_topk †        16,454   2,796       1054.26 ps  33.57 ps  1399.67 ps  27.08 ps
 mfb_coin #        58,864   21,003      645.93 ps   45.56 ps  1220.57 ps  13.43 ps
 mfb_out #         11,531   1,634       260.98 ps   45.03 ps  1044.78 ps  19.76 ps
@@ -846,7 +842,19 @@ The front end is synthesized whole in both builds, with ``make synth SYNTH_TOP=m
 SYNTH_TOP=mfb_fdmt SYNTH_BUILD=large``, at the same corner, clock and constraints as the bank. Its six units and the
 reset synchronizer stay modules, and the run writes its reports and ``tables.rst`` into
 ``build/synth/<build>/mfb_fdmt``. The slacks in the tables are the timer's. The layout estimate is reported for the
-whole block only: it meets the clock with 125 ps in the small build and 4 ps in the large one.
+whole block only.
+
+The tables are from the final RTL, and both builds miss the clock at the timer. The small build misses it by 3 ps in
+the second stage's scheduler, from the event beam into a beam's count of drops owed (the visit that pays a drop off
+selects between the count's two sums), and its layout estimate meets it with 29 ps. The large build misses it by
+121 ps in the corner turn, from the row register into the entry table's last index, and its estimate meets it with
+25 ps. Both paths came with the last changes, and both had met the clock in earlier runs. With the timing cuts below
+and before the scheduler's drop count, the timer met the clock with 228 ps (small) and 94 ps (large). With the drop
+count it met it with 157 ps (small), while the large build missed it by 80 ps in the new count's subtractions, which
+were then split over two clocks. The corner turn's RTL did not change between the runs that gave 94 ps, -7 ps and
+-121 ps there, so synthesis moves that path by more than 200 ps from run to run. The cuts that these two paths need
+(a registered visit for the drop payment, and the entry table's push a clock later) were not made, so the two misses
+are listed in the README's known issues.
 
 The small build has the following figures.
 
@@ -854,13 +862,13 @@ The small build has the following figures.
 unit           cells    area (um2)  flops   RAM macros  worst slack (ps)  cells on path
 =============  =======  ==========  ======  ==========  ================  =============
 mfb_rst_sync   4        1           2       0           2414              1
-mfb_fdmt_in    7,688    1,172       2,062   0           399               41
-mfb_fdmt_tree  69,328   10,384      19,329  0           250               14
-mfb_fdmt_turn  31,685   4,755       8,799   0           228               48
-mfb_fdmt_sum   25,820   14,911      5,759   32          249               33
-mfb_fdmt_out   793      119         212     0           889               14
-mfb_fdmt_regs  4,915    737         986     0           281               14
-whole block    140,313  32,083      37,149  32          228
+mfb_fdmt_in    7,696    1,172       2,062   0           455               41
+mfb_fdmt_tree  69,479   10,384      19,329  0           131               16
+mfb_fdmt_turn  31,345   4,750       8,799   0           273               37
+mfb_fdmt_sum   26,879   15,069      6,153   32          -3                42
+mfb_fdmt_out   804      121         212     0           1012              15
+mfb_fdmt_regs  4,989    739         986     0           337               15
+whole block    141,276  32,242      37,543  32          -3
 =============  =======  ==========  ======  ==========  ================  =============
 
 The large build has the following figures.
@@ -869,13 +877,13 @@ The large build has the following figures.
 unit           cells    area (um2)  flops   RAM macros  worst slack (ps)  cells on path
 =============  =======  ==========  ======  ==========  ================  =============
 mfb_rst_sync   4        1           2       0           2412              1
-mfb_fdmt_in    16,215   6,225       3,793   16          352               43
-mfb_fdmt_tree  193,749  330,979     50,274  111         175               28
-mfb_fdmt_turn  13,775   189,989     3,692   56          94                40
-mfb_fdmt_sum   109,139  192,651     23,789  512         140               37
-mfb_fdmt_out   805      121         216     0           1150              15
-mfb_fdmt_regs  5,087    761         1,010   0           102               15
-whole block    338,826  720,729     82,776  695         94
+mfb_fdmt_in    16,060   6,212       3,793   16          248               40
+mfb_fdmt_tree  194,689  331,026     50,274  111         157               24
+mfb_fdmt_turn  13,715   189,979     3,692   56          -121              24
+mfb_fdmt_sum   108,886  192,499     23,519  512         177               32
+mfb_fdmt_out   805      121         216     0           1006              20
+mfb_fdmt_regs  5,212    766         1,010   0           452               43
+whole block    339,423  720,608     82,506  695         -121
 =============  =======  ==========  ======  ==========  ================  =============
 
 On-chip RAM

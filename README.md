@@ -252,12 +252,12 @@ printed by the make target beside it, on the tree as submitted, except where a r
 | layout estimate of the units changed since release 1.2 (`mfb_fir`, `mfb_sel`, `mfb_peak`, `mfb_time`, `mfb_clus`) and of `mfb_topk`, both builds | at least 100 ps (this release's target) | `mfb_clus` 55 ps (small) and 67 ps (large), missed; the others at least as much in the block. Alone, 13 ps in the large `mfb_topk` and 98 ps in the large `mfb_fir` between registers, missed, 7 ps in the large `mfb_peak` from an input port that a flop of `mfb_sel` drives in the block, and 122 ps or more in every other case | `make synth`, `make synth SYNTH_BUILD=large`, `make synth-mfb_fir` and the like for each unit alone |
 | `mfb_clus` and `mfb_topk` cells, small and large build | what their rates need | `mfb_clus` 166,302 and 176,021 (172,534 and 225,600 in release 1.2, before the owner forest and the saturation flag), `mfb_topk` 9,762 and 12,898 (9,814 and 12,932 in release 1.2) | `make synth`, `make synth SYNTH_BUILD=large` |
 | `mfb_coin` in the whole block, small and large build | no negative slack | 30,697 and 44,432 cells, 5,090 and 19,453 um², 6 and 56 RAM macros; worst path at the timer 257 ps (pass window subtract) and 58 ps (record store read address), in release 1.2 | `make synth`, `make synth SYNTH_BUILD=large` (release 1.2) |
-| layout of every unit alone, both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | 14 of 15 units of each build pass on RTL that has not changed since, each laid out alone at full size: `mfb_fir`, `mfb_sel`, `mfb_peak`, `mfb_time` and `mfb_topk` on this tree's RTL (next row), the other nine on release 1.2's or earlier; `mfb_clus` changed since and its runs on this tree have no equivalence verdict, missed | `make pnr`, `make pnr PNR_BUILD=large` (release 1.2 for the other nine units) |
-| layout of the units changed since release 1.2 and of `mfb_topk`, alone, both builds | every net routed, no DRC violation, no negative setup or hold slack | 10 of 12 pass: every net routed, no router DRC violation, worst setup slack 364.36 ps (slow corner) and worst hold slack 16.32 ps (fast corner), both in the large `mfb_fir`, and every routed netlist equal to the RTL; `mfb_clus` in both builds passed the layout checks (setup slack 384.28 ps and hold slack 15.83 ps at worst) but had no equivalence verdict, missed; each unit's figures in `doc/synthesis.rst` | `make pnr PNR_UNITS="mfb_fir mfb_sel mfb_peak mfb_time mfb_clus mfb_topk"`, the same with `PNR_BUILD=large` |
+| layout of every unit alone, both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | 15 of 15 units of each build pass, each laid out alone at full size on RTL that has not changed since: `mfb_fir`, `mfb_sel`, `mfb_peak`, `mfb_time`, `mfb_clus` and `mfb_topk` on this tree's RTL (next row), the other nine on release 1.2's or earlier | `make pnr`, `make pnr PNR_BUILD=large` (release 1.2 for the other nine units) |
+| layout of the units changed since release 1.2 and of `mfb_topk`, alone, both builds | every net routed, no DRC violation, no negative setup or hold slack | 12 of 12 pass: every net routed, no router DRC violation, worst setup slack 364.36 ps (slow corner) and worst hold slack 15.83 ps (fast corner), and every routed netlist equal to the RTL (the two `mfb_clus` netlists by the equivalence check run again alone on the routed netlists); each unit's figures in `doc/synthesis.rst` | `make pnr PNR_UNITS="mfb_fir mfb_sel mfb_peak mfb_time mfb_clus mfb_topk"`, the same with `PNR_BUILD=large` |
 | layout of `mfb_coin` alone, small and large build | every net routed, no DRC violation, no negative setup or hold slack | 36,444 and 58,864 cells, 5,830 and 21,003 um²; setup slack 617.95 and 645.93 ps at the slow corner, hold slack 15.73 and 13.43 ps at the fast corner; equal to the RTL | `make pnr PNR_UNITS=mfb_coin`, the same with `PNR_BUILD=large` |
 | gate level, small build netlist started from unknowns | every control output known after reset | 16 of 16 control outputs unknown before reset and known on every one of the 200 clocks after it, on this tree's netlist | `make gls` (`gls_reset`) |
 | gate level, small build netlist, one top-level test | passes | no result on this tree's netlist, missed (release 1.2's netlist passed with 7 lists and 5 triggers equal to the model) | `make gls` (`gls_traffic`) |
-| gate level, small build netlist, six scattered pulses on the tau grid | every pulse reported, lists, triggers and tau fields equal to the model | no result on this tree's netlist, missed (the case passes on the RTL, every pulse reported with the model's tau fields) | `make gls` (`gls_tau`) |
+| gate level, small build netlist, six scattered pulses on the tau grid | every pulse reported, lists, triggers and tau fields equal to the model | passes on a compiled two-state model of the netlist (registers from random values, not unknowns): 6 of 6 pulses with the model's tau fields, lists and triggers equal to the model | `make gls` (`gls_tau`) |
 | Murphi models of the context ordering | no error, no deadlock | 2 of 2 | `make model` |
 
 ### FDMT front end
@@ -296,11 +296,11 @@ printed by the make target beside it, on the tree as submitted, except where a r
 | a restart flag on the spectrum after a restart that finds leftovers | nothing more dropped | `CNT_DROP_RESTART` 6, block 6 sent whole and equal to the model | `make test-fdmt_restart` (`test_restart_flag_after_a_restart_that_finds_leftovers`) |
 | a third restart while the drops of a restart that found leftovers are counted | only open sets counted | set 0 cut after 1 block, `CNT_DROP_RESTART` 6, block 8 sent whole and equal to the model | `make test-fdmt_restart` (`test_third_restart_during_the_drain`) |
 | stage 2 held on the written-through index by 3,000-clock write responses | no read before its write's response | 6 block sets equal to the model, first header 3,542 to 7,957 clocks after the closing spectrum, no early read flagged by the memory model | `make test-fdmt_memory` (`test_long_write_latency`) |
-| synthesis of the small front end, slow corner, 2,604 ps | no negative slack | 140,313 cells, 32,083 um², 37,149 flops, 32 RAM macros; the timer meets the clock with 228 ps to spare (`mfb_fdmt_turn`), the layout estimate with 125 ps | `make synth SYNTH_TOP=mfb_fdmt` |
+| synthesis of the small front end, slow corner, 2,604 ps | no negative slack | 141,276 cells, 32,242 um², 37,543 flops, 32 RAM macros; the layout estimate meets the clock with 29 ps, the timer misses it by 3 ps in the second stage's scheduler (the event beam into a beam's count of drops owed), missed; 228 ps and then 157 ps at the timer in the runs before the drop count's last changes | `make synth SYNTH_TOP=mfb_fdmt` |
 | layout of every unit alone (the front end is past 40,000 cells), both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | small build: all six units pass (`mfb_fdmt_sum` in its second attempt, with the row store base registered in the fetch); large build: `mfb_fdmt_in`, `mfb_fdmt_out` and `mfb_fdmt_regs` pass, `mfb_fdmt_turn` misses setup at the slow corner by 74.64 ps and `mfb_fdmt_tree` hold by 596.19 ps (best of two attempts each, before the cuts), `mfb_fdmt_sum` not laid out; missed | `make pnr`, `make pnr PNR_BUILD=large` (units named in `PNR_UNITS`) |
 | gate level, small build netlist started from unknowns | every control output known after reset | 13 of 13 control outputs unknown before reset and known on every one of the 200 clocks after it | `make gls-fdmt` (`gls_fdmt_reset`) |
 | gate level, small build netlist, one top-level test | passes | `fdmt_traffic.test_single_pulse` passes on a compiled two-state model of the netlist (registers from random values, not unknowns): one block set of 16 trials and every counter equal to the model, the trial-8 pulse peaking at trial 9 as on the RTL | `make gls-fdmt` (`gls_fdmt_traffic`) |
-| synthesis of the large front end, slow corner, 2,604 ps | no negative slack | 338,826 cells, 720,729 um², 82,776 flops, 695 RAM macros; the timer meets the clock with 94 ps (corner turn, the base address into a beat's AW address) and the layout estimate with 4 ps | `make synth SYNTH_TOP=mfb_fdmt SYNTH_BUILD=large` |
+| synthesis of the large front end, slow corner, 2,604 ps | no negative slack | 339,423 cells, 720,608 um², 82,506 flops, 695 RAM macros; the layout estimate meets the clock with 25 ps, the timer misses it by 121 ps in the corner turn (the row register into the entry table's last index), missed; 94 ps at the timer in a run on the same corner-turn RTL before the drop count | `make synth SYNTH_TOP=mfb_fdmt SYNTH_BUILD=large` |
 
 ### Voltage ring-buffer controller
 
@@ -339,67 +339,85 @@ reference models or an independent implementation in the top-level tests. Synthe
 tables, are in `doc/synthesis.rst`. Gate-level runs use the small builds, because one short top-level test on the
 bank's netlist already takes about half an hour, and the large netlists are nearly twice their size.
 
-## Since release 1.2
+## Release 1.4
 
-Release 1.2 added cross-beam coincidence to the bank and closed the ring-buffer controller's open items. This tree
-adds the FDMT front end as the third block, with its specification (`doc/interface.rst`, FDMT front end), design notes
-(`doc/fdmt_design.rst`), the plan's review findings F1 to F5 with their tests (`doc/design_review.rst`), its six units
-and top in both builds, a plan generator in C beside its register header, a transaction-level model with its own plan
-generator and a float dedispersion, unit, top-level and system tests, bound checkers, two bounded proofs, cover points
-and ten mutant rows. In the bank it adds a saturation flag to the candidate record and the trigger, moves the
-clustering member log's owner tags from flops into RAM, measures the tau choice per S/N band in both builds (the small
-build at the top level), studies four further tau estimators against the ideal filter in the model, and keeps the tau
-holder, which misses the target as listed below. A fifth round of timing cuts gives `mfb_topk`'s launch a flop of its
-own and the clustering table's most loaded registers kept copies (`doc/synthesis.rst`, Timing cuts), so that both
-builds meet the clock again. The study and the flag were reviewed by a reviewer who had no part in them
-(`doc/design_review.rst`, S1 to S5). Coincidence mutants m49 and m53 are proved equivalent by k-induction, and every top-level test
-of the bank now sets its reset synchronizer before its first reset. This tree is not a release: the front end's
-synthesis, layout and gate-level runs are not done.
+Release 1.4 closes the FDMT front end, which this tree added as the third block, and release 1.3 (below) closes the
+bank after the scattering estimate's third design. Both land on this one tree.
 
-These checks ran on this tree, on a machine of eight cores:
+The front end's second stage was pipelined for the clock (its scheduler's long carries, the fetch, trial and plan
+walkers), its corner turn registers its rows and slot RAM requests, every merge level of stage 1 has a register slice
+in front of it, and the register file decodes writes apart from the enable rule's strobe check
+(`doc/synthesis.rst`, FDMT front end). Two faults of the scheduler that the new tests found are fixed. Its count of
+restart markers had three bits and wrapped with eight restarts of a beam pending behind a held write response, after
+which a restart to a lower index sent a block from the old run's rows. The count now has six bits, sized for the
+34 markers that the queues before the corner turn can hold. A second restart that came while the drops of the first
+were still being counted ended that count early, so sets were dropped without a count. Each beam now keeps a count of
+the drops it owes, which every restart adds to, so every dropped set is counted once for any sequence of restarts.
+Where the RTL and the specification differed, the specification now states the hardware's rules with their reasons:
+a restart that finds the kept sets of the beam's previous restart not yet started drops them and every set of the run
+in between, each counted, a disable or restart cuts a set after its last begun block, and `CNT_SETS` counts when a
+set's last sample enters the output's two-beat buffer. The model and new top-level cases follow them.
 
-- `.ci/run` in a fresh clone with an empty HOME: 1,679 passed and 2 failed in 46 minutes. It runs lint and
-  elaboration of the three blocks in both builds, every unit and top-level test, the 58 mutants, the 30 formal jobs,
-  and line, branch and cover-point coverage. One failure was the coverage check, which found no points in the front
-  end's top (only instances and wires, like the other tops) and failed for want of its exclusion, and the other was
-  mutant m55, which survives since a change of the stage-2 checker. The exclusion and m55's known-failure line were
-  added afterwards, and the coverage script passed on that run's data with them. Since that run only those two lists
-  and documents changed.
-- `make measure` on this tree's RTL: the figures of the bank's table above that name it.
-- `make tau-study` on this tree's reference model (its tables are those of the design notes).
-- `make synth SYNTH_TOP=mfb_fdmt` (small build, before and after the front end's timing cuts), and `make synth` and
-  `make synth SYNTH_BUILD=large` on the bank with the saturation flag and the owner forest.
-- `make pnr` and `make pnr PNR_BUILD=large` on the front end's units (`PNR_UNITS`), each unit alone, with two attempts
-  at the large `mfb_fdmt_turn` and `mfb_fdmt_tree` (`doc/synthesis.rst`, FDMT front end layout).
-- `make gls-fdmt` on the small front end's netlist from `make synth SYNTH_TOP=mfb_fdmt`, before and after the front
-  end's timing cuts.
+| item | outcome | make target |
+| --- | --- | --- |
+| synthesis, both builds, slow corner, 2,604 ps | small: 141,276 cells, the estimate met with 29 ps, the timer missed by 3 ps in the scheduler's drop count; large: 339,423 cells, the estimate met with 25 ps, the timer missed by 121 ps in the corner turn; missed after two attempts (`doc/synthesis.rst`, FDMT front end) | `make synth SYNTH_TOP=mfb_fdmt`, the same with `SYNTH_BUILD=large` |
+| per-unit cells, area, flops, RAM macros and RAM bits beside the plan | in `doc/synthesis.rst` (FDMT front end) | the same |
+| layout of every unit alone, both corners, routed netlist equal to the RTL | small: six of six units pass, `mfb_fdmt_sum` on its second attempt after a register on its base address input; large: `mfb_fdmt_in`, `mfb_fdmt_out` and `mfb_fdmt_regs` pass, `mfb_fdmt_turn` and `mfb_fdmt_tree` failed twice (clock skew of their RAM macros against the input delays), `mfb_fdmt_sum` not laid out; missed | `make pnr PNR_UNITS=...`, the same with `PNR_BUILD=large` |
+| gate level, small netlist | reset from unknowns passes (13 of 13 control outputs known); one dispersed pulse through the netlist equal to the model, on a compiled two-state model of the netlist | `make gls-fdmt` |
+| full-rate input, memory port, stage-2 pace, latency, sensitivity, both builds | in the FDMT table of measured results; the sensitivity figure is missed in the large build (38 of 40 pulses in the RTL, 192 of 200 in the model) and in the small build's model (283 of 288) | `make measure-fdmt` |
+| mutants of the front end | m54 proved by a miter, m55 waived (its compare is unreachable with the six-bit count), the other eight killed | `.ci/run` (`make mutants`) |
 
-After the fifth round of timing cuts only these ran, on the changed units and their neighbours:
+## Release 1.3
 
-- Lint of both builds of the bank (Verilator and slang), the format check, and `make elab-small` and `elab-large`.
-- `make test-unit_topk`, `test-unit_topk_large`, `test-unit_clus` and `test-unit_clus_large`, on the simulator and on
-  Verilator, and `make mutant-m16` (killed).
-- `make test-top_storm`, `test-top_traffic`, `test-top_corner` and `test-top_large` on the simulator only
-  (`RUN_VERILATOR=0`).
-- `make synth` and `make synth SYNTH_BUILD=large`, and each changed unit alone in both builds (`make synth-mfb_fir` and
-  the like), whose figures are in `doc/synthesis.rst`.
-- The new short case `top_tau.test_scattered_pulses_short` on the simulator (`make test-top_tau` runs it among the
-  others), `make pnr PNR_UNITS="mfb_fir mfb_sel mfb_peak mfb_time mfb_clus mfb_topk"` and the same with
-  `PNR_BUILD=large`, and `make gls` on the small build's netlist of that `make synth` run. The equivalence checks of the `mfb_clus` layouts
-  and `gls_traffic` and `gls_tau` had not finished when this was written, and they count as not passed.
+Release 1.3 closes the bank after the third design of the scattering estimate, which studied four estimators and kept
+the tau holder. A fifth round of timing cuts gives `mfb_topk`'s launch a flop of its own and the clustering table's
+most loaded registers kept copies (`doc/synthesis.rst`, Timing cuts), so both builds meet the clock again. Every
+surviving mutant of the bank is now killed or proved by a tool, and none is waived: m19 and m22 by scripts of the
+equivalence passes, m49 and m53 of the coincidence stage by k-induction with the stage's invariants in the miter, and
+m31 by its miter as before. The five rows that left the table earlier were each run again on the last commit that
+held their line and were killed there, so none came back (`dv/mutants/README.rst`). Every top-level test of the bank
+sets its reset synchronizer before its first reset.
+
+| item | outcome | make target |
+| --- | --- | --- |
+| synthesis, small build | 384,396 cells; met with 102 ps at the timer (`mfb_norm`) and 55 ps in the layout estimate (`mfb_clus`) | `make synth` |
+| synthesis, large build | 609,649 cells; met with 37 ps at the timer (`mfb_coin`) and 67 ps in the layout estimate (`mfb_clus`) | `make synth SYNTH_BUILD=large` |
+| at least 100 ps in the layout estimate for every changed unit | missed in `mfb_clus` (55 and 67 ps) after two attempts | the same |
+| layout of the changed units alone, both builds and corners, routed netlist equal to the RTL | 12 of 12 pass, each with every net routed, no router DRC violation, no negative slack at either corner and the routed netlist equal to the RTL | `make pnr PNR_UNITS="mfb_fir mfb_sel mfb_peak mfb_time mfb_topk mfb_clus"`, the same with `PNR_BUILD=large` |
+| gate level, small netlist | reset from unknowns passes (16 of 16 control outputs known); six scattered pulses through the netlist with the model's tau fields, on a compiled two-state model of the netlist; GLS_TRAFFIC | `make gls` |
+
+The tau tables of both builds, as the share of scattered pulses on the tau grid whose chosen tau is the injected one
+(target 90% in every band from S/N 15):
+
+| S/N | large, model, 1,200 pulses a band | large, RTL, 60 a band | small, RTL, 60 a band |
+| --- | --- | --- | --- |
+| 15 to 20 | 88.4% | 93.3% | SMALL1 |
+| 20 to 30 | 89.8% | 96.7% | SMALL2 |
+| 30 to 50 | 94.2% | 93.3% | SMALL3 |
+| 50 to 128 | 92.4% | 88.3% | SMALL4 |
+
+The large model's column is printed by `make test-top_measure` (`test_tau_choice`), and the RTL columns by `make
+measure`, run on this tree's RTL before the fifth round of timing cuts, which changes no port's behaviour (every
+top-level case gives the model's lists before and after). The target is missed in both builds.
+
+## Checks run on this tree
+
+CI_PARA
+
+These ran outside CI on the final RTL of each block: `make synth` and `make synth SYNTH_BUILD=large` of the bank, the
+same of the front end (`SYNTH_TOP=mfb_fdmt`), the layouts and gate-level runs in the tables above, `make measure-fdmt`
+case by case on the front end before its last drop-count and base-address changes (the figures that changed were
+rerun in CI's cases), and `make mutant-ID` for every row whose outcome changed.
 
 These were not run:
 
-- Layout of the large
-  front end's `mfb_fdmt_sum`, and of the large `mfb_fdmt_turn` and `mfb_fdmt_tree` after the front end's timing cuts,
-- The front end's traffic test on its netlist in four states, which would take some three hours of CPU. It ran on
-  a compiled two-state model of the netlist.
-- `make model`, since neither Murphi model's subject changed.
-- After the timing cuts, the formal jobs (the top-K networks' modules did not change), coverage, the other mutants
-  and the Verilator runs of the top-level cases.
-- An unbounded proof of the front end's read-after-write rule (bounded at 30 clocks, with indices below 4,096) or of
-  its ring guard (bounded at 18 clocks), and unbounded proofs of the bounded jobs of the other blocks (their depths are
-  in the table of all blocks above).
+- `make measure` and `make tau-study` of the bank after the fifth round of timing cuts, and `make model`, since neither
+  Murphi model's subject changed.
+- Layout of the large front end's `mfb_fdmt_sum`, and of the large `mfb_fdmt_turn` and `mfb_fdmt_tree` after the
+  front end's timing cuts.
+- A gate-level run of the bank's coincidence cases, and of the front end's traffic in four states (it ran on a
+  compiled two-state model, about three hours of CPU in four states).
+- Unbounded proofs of the bounded formal jobs (their depths are in the table of all blocks above).
 
 ## Known issues
 
@@ -508,6 +526,13 @@ Matched-filter bank:
 
 FDMT front end:
 
+- Synthesis of the final RTL misses the clock at the timer in both builds: by 3 ps in the small build (the second
+  stage's scheduler, from the event beam into a beam's count of drops owed) and by 121 ps in the large build (the
+  corner turn, from the row register into the entry table's last index). Both layout estimates meet it (29 and
+  25 ps). Each path met the clock in an earlier run this release, before the scheduler's drop count was fixed (228 and
+  94 ps at the timer), and the corner turn's RTL did not change between its runs of 94, -7 and -121 ps. The cuts they
+  need (a registered visit for the drop payment, and the entry table's push a clock later) were not made after two
+  attempts at the clock, and the large build's margins in every unit stay thin (`doc/synthesis.rst`, FDMT front end).
 - The large `mfb_fdmt_turn` and `mfb_fdmt_tree` did not pass layout on the RTL before the front end's timing cuts,
   and were not laid out after them. Their 2048x39 RAM macros are over nine tenths of their area, the clock tree to
   them has 430 to 880 ps of latency and up to 375 ps of skew, and the hold chains that every input then needs against
