@@ -592,7 +592,8 @@ Thirty one-line faults were drawn once across the bank's units, half in control 
 place of the five that left and for each further block (``dv/mutants/table.tsv``, 58 rows). Each is applied to a
 copy of the RTL and run against the test named in its row. m31, m19 and m22 survive their tests and are proved
 equivalent to their units by tools, as ``dv/mutants/README.rst`` explains, and so are m49 and m53 of the coincidence
-stage (below), so no row is waived. ``make mutants`` runs the units listed in ``dv/mutants/enabled.txt``, prints the counts over the
+stage (below), so no row of the bank is waived. m55 of the FDMT front end is waived, because the
+restart-marker count that it changes can no longer reach the changed compare (``dv/mutants/README.rst``). ``make mutants`` runs the units listed in ``dv/mutants/enabled.txt``, prints the counts over the
 whole table and for each design after the entries, and fails when a design has more than two waived rows. The five
 rows that left the table were each run again on the last commit that held their lines and were killed there, so
 none came back.
