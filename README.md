@@ -558,9 +558,8 @@ FDMT front end:
   from the injected one (`fdmt_system`). The bank's own model does the same when fed with the front end's model
   output, and the front end's own S/N peaks at trial 14, so this is the bank's trial choice. The system test uses one
   band only.
-- The proofs are bounded: read after write at 30 clocks with indices below 4,096 (the first read burst comes at step
-  28, so only the first bursts are checked), the ring guard at 18 clocks. Both properties run as assertions in every
-  simulation.
+- The proofs are bounded: read after write at 30 clocks with indices below 4,096, the ring guard at 18 clocks. Both
+  properties run as assertions in every simulation.
 - Where the RTL does more than the specification says: a merge operand beyond a level's buffer or ring capacity, or a
   split past the ring's length, reads as zero and counts a plan error; row counts that the plan port would refuse,
   which an unwritten table can hold after power-up, are clamped without a count; and level-K rows beyond the memory's
