@@ -789,7 +789,8 @@ corner by 13.18 ps on the path from the input ``regs_base[17]`` into the fetch's
 that input, which left no room for the increment behind it. The fetch now registers the row store base before the
 increment, and the base changes only while the block is idle, so the extra clock is not visible at the ports. In the
 second attempt the unit meets every check above, and its clock tree still shows 287.67 ps of setup skew after
-CTS.
+CTS. That run was on the scheduler before its drop count's subtractions were split over two clocks, the
+last change of the unit, which was not laid out again.
 
 In the large build ``mfb_fdmt_in``, ``mfb_fdmt_out`` and ``mfb_fdmt_regs`` pass the same checks. The macros column
 counts RAM macros. ``mfb_fdmt_regs`` ran on the RTL with the cuts, and ``mfb_fdmt_sum`` (512 cache macros of 256x32

@@ -257,7 +257,7 @@ RTL.
 | layout of the units changed since release 1.2 and of `mfb_topk`, alone, both builds | every net routed, no DRC violation, no negative setup or hold slack | 12 of 12 pass: every net routed, no router DRC violation, worst setup slack 364.36 ps (slow corner) and worst hold slack 15.83 ps (fast corner), and every routed netlist equal to the RTL (the two `mfb_clus` netlists by the equivalence check run again alone on the routed netlists); each unit's figures in `doc/synthesis.rst` | `make pnr PNR_UNITS="mfb_fir mfb_sel mfb_peak mfb_time mfb_clus mfb_topk"`, the same with `PNR_BUILD=large` |
 | layout of `mfb_coin` alone, small and large build | every net routed, no DRC violation, no negative setup or hold slack | 36,444 and 58,864 cells, 5,830 and 21,003 um²; setup slack 617.95 and 645.93 ps at the slow corner, hold slack 15.73 and 13.43 ps at the fast corner; equal to the RTL | `make pnr PNR_UNITS=mfb_coin`, the same with `PNR_BUILD=large` |
 | gate level, small build netlist started from unknowns | every control output known after reset | 16 of 16 control outputs unknown before reset and known on every one of the 200 clocks after it, on this tree's netlist | `make gls` (`gls_reset`) |
-| gate level, small build netlist, one top-level test | passes | no result on this tree's netlist, missed (release 1.2's netlist passed with 7 lists and 5 triggers equal to the model) | `make gls` (`gls_traffic`) |
+| gate level, small build netlist, one top-level test | passes | not run to the end on this tree's netlist (stopped after 39 minutes to leave the cores to CI); the scattered-pulse case below passes; release 1.2's netlist passed with 7 lists and 5 triggers equal to the model | `make gls` (`gls_traffic`) |
 | gate level, small build netlist, six scattered pulses on the tau grid | every pulse reported, lists, triggers and tau fields equal to the model | passes on a compiled two-state model of the netlist (registers from random values, not unknowns): 6 of 6 pulses with the model's tau fields, lists and triggers equal to the model | `make gls` (`gls_tau`) |
 | Murphi models of the context ordering | no error, no deadlock | 2 of 2 | `make model` |
 
@@ -298,9 +298,9 @@ RTL.
 | a third restart while the drops of a restart that found leftovers are counted | only open sets counted | set 0 cut after 1 block, `CNT_DROP_RESTART` 6, block 8 sent whole and equal to the model | `make test-fdmt_restart` (`test_third_restart_during_the_drain`) |
 | stage 2 held on the written-through index by 3,000-clock write responses | no read before its write's response | 6 block sets equal to the model, first header 3,542 to 7,957 clocks after the closing spectrum, no early read flagged by the memory model | `make test-fdmt_memory` (`test_long_write_latency`) |
 | synthesis of the small front end, slow corner, 2,604 ps | no negative slack | 141,276 cells, 32,242 um², 37,543 flops, 32 RAM macros; the layout estimate meets the clock with 29 ps, the timer misses it by 3 ps in the second stage's scheduler (the event beam into a beam's count of drops owed), missed; 228 ps and then 157 ps at the timer in the runs before the drop count's last changes | `make synth SYNTH_TOP=mfb_fdmt` |
-| layout of every unit alone (the front end is past 40,000 cells), both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | small build: all six units pass (`mfb_fdmt_sum` in its second attempt, with the row store base registered in the fetch); large build: `mfb_fdmt_in`, `mfb_fdmt_out` and `mfb_fdmt_regs` pass, `mfb_fdmt_turn` misses setup at the slow corner by 74.64 ps and `mfb_fdmt_tree` hold by 596.19 ps (best of two attempts each, before the cuts), `mfb_fdmt_sum` not laid out; missed | `make pnr`, `make pnr PNR_BUILD=large` (units named in `PNR_UNITS`) |
-| gate level, small build netlist started from unknowns | every control output known after reset | 13 of 13 control outputs unknown before reset and known on every one of the 200 clocks after it | `make gls-fdmt` (`gls_fdmt_reset`) |
-| gate level, small build netlist, one top-level test | passes | `fdmt_traffic.test_single_pulse` passes on a compiled two-state model of the netlist (registers from random values, not unknowns): one block set of 16 trials and every counter equal to the model, the trial-8 pulse peaking at trial 9 as on the RTL | `make gls-fdmt` (`gls_fdmt_traffic`) |
+| layout of every unit alone (the front end is past 40,000 cells), both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | small build: all six units pass (`mfb_fdmt_sum` in its second attempt, with the row store base registered in the fetch, on its RTL before the split of the drop count's subtractions); large build: `mfb_fdmt_in`, `mfb_fdmt_out` and `mfb_fdmt_regs` pass, `mfb_fdmt_turn` misses setup at the slow corner by 74.64 ps and `mfb_fdmt_tree` hold by 596.19 ps (best of two attempts each, before the cuts), `mfb_fdmt_sum` not laid out; missed | `make pnr`, `make pnr PNR_BUILD=large` (units named in `PNR_UNITS`) |
+| gate level, small build netlist started from unknowns | every control output known after reset | 13 of 13 control outputs unknown before reset and known on every one of the 200 clocks after it; on the netlist of the RTL before the drop count, the base register and the split | `make gls-fdmt` (`gls_fdmt_reset`) |
+| gate level, small build netlist, one top-level test | passes | `fdmt_traffic.test_single_pulse` passes on a compiled two-state model of the netlist (registers from random values, not unknowns): one block set of 16 trials and every counter equal to the model, the trial-8 pulse peaking at trial 9 as on the RTL; on the netlist of the RTL before the drop count, the base register and the split | `make gls-fdmt` (`gls_fdmt_traffic`) |
 | synthesis of the large front end, slow corner, 2,604 ps | no negative slack | 339,423 cells, 720,608 um², 82,506 flops, 695 RAM macros; the layout estimate meets the clock with 25 ps, the timer misses it by 121 ps in the corner turn (the row register into the entry table's last index), missed; 94 ps at the timer in a run on the same corner-turn RTL before the drop count | `make synth SYNTH_TOP=mfb_fdmt SYNTH_BUILD=large` |
 
 ### Voltage ring-buffer controller
@@ -363,8 +363,8 @@ set's last sample enters the output's two-beat buffer. The model and new top-lev
 | --- | --- | --- |
 | synthesis, both builds, slow corner, 2,604 ps | small: 141,276 cells, the estimate met with 29 ps, the timer missed by 3 ps in the scheduler's drop count; large: 339,423 cells, the estimate met with 25 ps, the timer missed by 121 ps in the corner turn; missed after two attempts (`doc/synthesis.rst`, FDMT front end) | `make synth SYNTH_TOP=mfb_fdmt`, the same with `SYNTH_BUILD=large` |
 | per-unit cells, area, flops, RAM macros and RAM bits beside the plan | in `doc/synthesis.rst` (FDMT front end) | the same |
-| layout of every unit alone, both corners, routed netlist equal to the RTL | small: six of six units pass, `mfb_fdmt_sum` on its second attempt after a register on its base address input; large: `mfb_fdmt_in`, `mfb_fdmt_out` and `mfb_fdmt_regs` pass, `mfb_fdmt_turn` and `mfb_fdmt_tree` failed twice (clock skew of their RAM macros against the input delays), `mfb_fdmt_sum` not laid out; missed | `make pnr PNR_UNITS=...`, the same with `PNR_BUILD=large` |
-| gate level, small netlist | reset from unknowns passes (13 of 13 control outputs known); one dispersed pulse through the netlist equal to the model, on a compiled two-state model of the netlist | `make gls-fdmt` |
+| layout of every unit alone, both corners, routed netlist equal to the RTL | small: six of six units pass, `mfb_fdmt_sum` on its second attempt after a register on its base address input, on its RTL before the split of the drop count's subtractions; large: `mfb_fdmt_in`, `mfb_fdmt_out` and `mfb_fdmt_regs` pass, `mfb_fdmt_turn` and `mfb_fdmt_tree` failed twice (clock skew of their RAM macros against the input delays), `mfb_fdmt_sum` not laid out; missed | `make pnr PNR_UNITS=...`, the same with `PNR_BUILD=large` |
+| gate level, small netlist | reset from unknowns passes (13 of 13 control outputs known); one dispersed pulse through the netlist equal to the model, on a compiled two-state model of the netlist; both on the netlist of the RTL before the drop count, the base register and the split | `make gls-fdmt` |
 | full-rate input, memory port, stage-2 pace, latency, sensitivity, both builds | in the FDMT table of measured results; the sensitivity figure is missed in the large build (38 of 40 pulses in the RTL, 192 of 200 in the model) and in the small build's model (283 of 288) | `make measure-fdmt` |
 | mutants of the front end | m54 proved by a miter, m55 waived (its compare is unreachable with the six-bit count), the other eight killed | `.ci/run` (`make mutants`) |
 
@@ -385,30 +385,45 @@ sets its reset synchronizer before its first reset.
 | synthesis, large build | 609,649 cells; met with 37 ps at the timer (`mfb_coin`) and 67 ps in the layout estimate (`mfb_clus`) | `make synth SYNTH_BUILD=large` |
 | at least 100 ps in the layout estimate for every changed unit | missed in `mfb_clus` (55 and 67 ps) after two attempts | the same |
 | layout of the changed units alone, both builds and corners, routed netlist equal to the RTL | 12 of 12 pass, each with every net routed, no router DRC violation, no negative slack at either corner and the routed netlist equal to the RTL | `make pnr PNR_UNITS="mfb_fir mfb_sel mfb_peak mfb_time mfb_topk mfb_clus"`, the same with `PNR_BUILD=large` |
-| gate level, small netlist | reset from unknowns passes (16 of 16 control outputs known); six scattered pulses through the netlist with the model's tau fields, on a compiled two-state model of the netlist; GLS_TRAFFIC | `make gls` |
+| gate level, small netlist | reset from unknowns passes (16 of 16 control outputs known); six scattered pulses through the netlist with the model's tau fields, on a compiled two-state model of the netlist; `test_single_series` (`gls_traffic`) was started in four states on the same netlist and stopped unfinished after 39 minutes, to leave the cores to CI | `make gls` |
 
-The tau tables of both builds, as the share of scattered pulses on the tau grid whose chosen tau is the injected one
-(target 90% in every band from S/N 15):
+The tau tables of both builds give the share of scattered pulses on the tau grid whose chosen tau is the injected one
+(the target is 90% in every band from S/N 15):
 
-| S/N | large, model, 1,200 pulses a band | large, RTL, 60 a band | small, RTL, 60 a band |
-| --- | --- | --- | --- |
-| 15 to 20 | 88.4% | 93.3% | SMALL1 |
-| 20 to 30 | 89.8% | 96.7% | SMALL2 |
-| 30 to 50 | 94.2% | 93.3% | SMALL3 |
-| 50 to 128 | 92.4% | 88.3% | SMALL4 |
+| S/N | large, model, 1,200 a band | large, RTL, 60 a band | large, RTL, 10 a band | small, RTL, 60 a band |
+| --- | --- | --- | --- | --- |
+| 15 to 20 | 88.4% | 93.3% | 80.0% | 71.7% |
+| 20 to 30 | 89.8% | 96.7% | 80.0% | 70.0% |
+| 30 to 50 | 94.2% | 93.3% | 100% | 68.3% |
+| 50 to 128 | 92.4% | 88.3% | 90.0% | 66.7% |
 
-The large model's column is printed by `make test-top_measure` (`test_tau_choice`), and the RTL columns by `make
-measure`, run on this tree's RTL before the fifth round of timing cuts, which changes no port's behaviour (every
-top-level case gives the model's lists before and after). The target is missed in both builds.
+The first column and the large build's 10 pulses a band are printed by `make test-top_measure` (`test_tau_choice`,
+where the RTL's lists equal the model's), and the small build's column by `make test-top_tau` (`test_tau_choice`),
+both in the final `.ci/run`. The large build's 60 pulses a band are from `make measure`, run on this tree's RTL before
+the fifth round of timing cuts, which changed no output of any top-level case. The target is missed in both builds,
+and the known issues give the reasons.
 
 ## Checks run on this tree
 
 CI_PARA
 
-These ran outside CI on the final RTL of each block: `make synth` and `make synth SYNTH_BUILD=large` of the bank, the
-same of the front end (`SYNTH_TOP=mfb_fdmt`), the layouts and gate-level runs in the tables above, `make measure-fdmt`
-case by case on the front end before its last drop-count and base-address changes (the figures that changed were
-rerun in CI's cases), and `make mutant-ID` for every row whose outcome changed.
+These ran outside CI:
+
+- `make synth` and `make synth SYNTH_BUILD=large` of the bank on its final RTL, and each changed unit alone in both
+  builds (`make synth-mfb_fir` and the like).
+- `make synth SYNTH_TOP=mfb_fdmt` in both builds on the front end's final RTL.
+- `make pnr` of the bank's six changed units in both builds on their final RTL, with the two `mfb_clus` equivalence
+  checks run again alone on the routed netlists.
+- `make pnr` of the front end's units: the six small units and the large `mfb_fdmt_in`, `mfb_fdmt_out` and
+  `mfb_fdmt_regs` pass. `mfb_fdmt_in` and `mfb_fdmt_out` did not change since their runs, the small `mfb_fdmt_tree`,
+  `mfb_fdmt_turn` and `mfb_fdmt_regs` ran on their final RTL, and the small `mfb_fdmt_sum` on the RTL before its last
+  change (the drop count's subtractions split over two clocks).
+- `make gls` on the bank's final small netlist (`gls_reset` and `gls_tau`), and `make gls-fdmt` on the front end's
+  small netlist of the RTL before the drop count, the base register and the split.
+- `make measure-fdmt`, case by case: the small cases and the large full-rate case on the final RTL, the large block
+  set on the RTL before the front end's timing cuts.
+- `make mutant-ID` for every row whose outcome changed, and the history runs of the five rows that left the table
+  (`dv/mutants/README.rst`).
 
 These were not run:
 
@@ -416,8 +431,9 @@ These were not run:
   Murphi model's subject changed.
 - Layout of the large front end's `mfb_fdmt_sum`, and of the large `mfb_fdmt_turn` and `mfb_fdmt_tree` after the
   front end's timing cuts.
-- A gate-level run of the bank's coincidence cases, and of the front end's traffic in four states (it ran on a
-  compiled two-state model, about three hours of CPU in four states).
+- The bank's `gls_traffic` to its end on this tree's netlist, a gate-level run of the bank's coincidence cases, the
+  front end's gate-level runs on its final netlist, and the front end's traffic in four states (it ran on a compiled
+  two-state model, about three hours of CPU in four states).
 - Unbounded proofs of the bounded formal jobs (their depths are in the table of all blocks above).
 
 ## Known issues
