@@ -190,10 +190,11 @@ The build is chosen by the file list: `rtl/mfb_vrb_large.f` or `rtl/mfb_vrb_smal
 
 The test command is `make ci`. For all three blocks it runs lint, every unit and top-level test on the simulator and
 the cases chosen for Verilator, the elaboration check, the 58 mutants (30 in the bank, 8 in its coincidence stage, 10
-in the FDMT front end and 10 in the controller), the
-formal proofs, and line, branch and cover-point coverage, and it ends with a line `N passed, N failed` after a table
-of each entry's wall time. Each Verilator model is built beside
-the other entries and its cases run as soon as it is ready. `.ci/run` installs the packages the checks use and then
+in the FDMT front end and 10 in the controller), the 31
+formal jobs, and line, branch and cover-point coverage. It ends with a table of each entry's wall time, the mutant
+counts over the whole table and for each block, and a line `N passed, N failed`. Each Verilator model is built beside
+the other entries and its cases run as soon as it is ready. On the final tree a complete `.ci/run` took 62 minutes
+on eight cores, against the half hour that CI aims at (known issues). `.ci/run` installs the packages the checks use and then
 runs it. The simulator, synthesis, layout and equivalence tools, their versions and the step each one runs are
 described in `tools/README.rst`.
 
@@ -326,11 +327,11 @@ RTL.
 
 | quantity | target | measured | make target |
 | --- | --- | --- | --- |
-| line and branch coverage of the RTL | 90% each | 98.6% of lines (2,336 of 2,369) and 98.2% of branches (4,629 of 4,714) over the three blocks; the front end alone at least 90% in every file but `mfb_fdmt_regs_count.v` (12 of 14 lines) and `mfb_fdmt_sum_sched.v` (95 of 108 branches) | `.ci/run` (`coverage-rtl`, checked again on the run's data with the front end's top excluded like the other tops) |
+| line and branch coverage of the RTL | 90% each | 98.8% of lines (2,408 of 2,437) and 98.2% of branches (4,754 of 4,842) over the three blocks; below 90% in single files only in `mfb_fdmt_regs_count.v` (12 of 14 lines), `mfb_fdmt_tree_skid.v` (8 of 12 branches) and the controller's `mfb_vrb_wr_addr.v` (8 of 10 branches) | `.ci/run` (`coverage-rtl`) |
 | test-plan cover points hit | every one | 68 of 68 (29 of the bank, 7 of its coincidence stage, 13 of the FDMT front end and 19 of the controller) | `.ci/run` (`coverage-covers`) |
-| formal proofs and cover jobs | all pass | 30 of 30; the front end's read-after-write rule bounded at 30 clocks and its ring guard at 18, the context read-after-write proof at depth 30, the coincidence stage's list order and judgement at 36 steps (24 with the mode off) on a build with one kept cluster a list, the controller's reader items at 22 steps and slot reuse at 20 on reduced sizes, and the writer's tag order bounded at 19 clocks with 64 packets in flight and proved by induction with 4 | `.ci/run` (`make formal`) |
-| mutants | every one killed or proved equivalent, at most two waived in each block | every row killed or proved by `make mutant-ID`: m31 and m54 by miters, m19 and m22 by equivalence scripts, m49 and m53 by k-induction, m55 killed by `fdmt_mutants`; no row waived (the whole table was last run in `.ci/run` before these proofs) | `make mutant-m19 mutant-m22 mutant-m49 mutant-m53 mutant-m54 mutant-m55` |
-| whole CI run on eight cores | about half an hour | 1,679 passed and 2 failed in 46 minutes, with 11 known failures and waived mutants counted in neither; the two failures (coverage for want of the front end's top in the exclusions, m55) were mended in the lists afterwards | `.ci/run` |
+| formal proofs and cover jobs | all pass | 31 of 31, the selector's winning-index rule (`mfb_sel_index`) among them; the front end's read-after-write rule bounded at 30 clocks and its ring guard at 18, the context read-after-write proof at depth 30, the coincidence stage's list order and judgement at 36 steps (24 with the mode off) on a build with one kept cluster a list, the controller's reader items at 22 steps and slot reuse at 20 on reduced sizes, and the writer's tag order bounded at 19 clocks with 64 packets in flight and proved by induction with 4 | `.ci/run` (`make formal`) |
+| mutants | every one killed or proved equivalent, at most two waived in each block | 58 rows, 51 killed, 6 proved (m19 and m22 by equivalence scripts, m31 and m54 by miters, m49 and m53 by k-induction), 1 waived (m55 of the front end, whose compare the six-bit marker count cannot reach), 0 known survivors, 0 failed; the bank 38 rows with none waived | `.ci/run` (`make mutants`) |
+| whole CI run on eight cores | at most 30 minutes | 1,712 passed and 0 failed in 62 minutes (3,722 s), with 8 known failures and waived mutants counted in neither, missed; its entries add up to 440 minutes of wall time, and other runs shared the machine for its first 40 minutes | `.ci/run` |
 | FDMT front end chained into the bank, small build, 44 dispersed pulses at F = 453 | front end: peak within one trial and at least 90% of the float S/N; bank: a candidate at the injected trial or a neighbour | front end 44 of 44; the bank's lists equal its model fed with the front end's model output, and it reports 3 of 4 single pulses within one trial, one two trials off, missed | `make test-fdmt_system` |
 
 Every candidate's time of arrival, every list record, every trigger, every context record written and every counter
@@ -405,7 +406,13 @@ and the known issues give the reasons.
 
 ## Checks run on this tree
 
-CI_PARA
+`.ci/run` ran once on the final tree, in a fresh clone with an empty HOME on eight cores: 1,712 passed and 0 failed
+in 62 minutes (3,722 seconds), with 8 known failures and waived mutants counted in neither total. It runs lint and
+elaboration of the three blocks in both builds, every unit and top-level test on the simulator and the chosen cases
+on Verilator, the 58 mutants (`mutants: 58 rows, 51 killed, 6 proved, 1 waived, 0 known survivors, 0 failed`), the
+31 formal jobs, and line, branch and cover-point coverage. The 30 minutes asked of it are missed (known issues). Since
+that run only documents and the known-failure list changed: two Verilator cases of the front end that the list held
+passed in it and left the list.
 
 These ran outside CI:
 
@@ -494,10 +501,15 @@ Matched-filter bank:
   threshold at its lowest value, and it writes few lists (6, of 10 or 16 records), so its record comparison is short.
 - Which cases run on Verilator was chosen from one run of every top-level case on seed 1 (`make coverage-choice`,
   `doc/verification.rst`), and a case that adds a point only on another seed may have been left out. The wall times
-  behind the choice were taken on a heavily loaded machine. The complete CI run with the front end takes 46 minutes
-  on eight cores, against the half hour that CI aims at. Its longest entries are the large bank's Verilator model
-  (12 minutes), the front end's large short run (11) and the large tau choice (8). The front end's cases were not
+  behind the choice were taken on a heavily loaded machine. The front end's cases were not
   part of that choice, and its Verilator cases were picked by hand for its cover points.
+- The complete CI run misses its half hour. The final `.ci/run` took 62 minutes on eight cores (its first 40 minutes
+  beside other runs), against 46 minutes for the previous tree on an earlier machine of eight cores, and its longest
+  entries took 1.4 to 1.7 times as long as there. Its longest entries are the large bank's Verilator model (17 minutes), the
+  front end's large short run (15), mutant m58 (13), the small bank's model (12), the model's own tests (11) and the
+  large tau choice (11). The testbenches read their ports more cheaply and run their clocks in the simulator now, and
+  the long entries start first (`doc/verification.rst`, Continuous integration), but the simulator's own time, which
+  is most of each top-level case, was not cut, and no check was dropped or shortened to save time.
 - The normalizer retires a bank 76 clocks after the last slot in the large build and up to 91 in the small build, as
   read from a probe outside the repository.
 - Units laid out alone meet their neighbours only through the port delays of `syn/mfb.sdc`.
