@@ -257,10 +257,13 @@ large build, rows in memory against the model,      ``fdmt_measure.test_full_rat
 memory port, stage-2 pace and latency               (``make measure-fdmt``)
 one block set of 40 pulses with every trial (large  ``fdmt_measure_large.test_pulse_block_sets``,
 build), 48 pulses in 8 sets (small): stage-2 pace,  ``fdmt_measure.test_pulse_block_sets``
-latency, reads, sensitivity of the sent samples     (``make measure-fdmt``)
+latency, reads, sent samples equal to the model     (``make measure-fdmt``)
+sensitivity of the model's block sets on the same   ``fdmt_measure_large.test_pulse_sensitivity``,
+pulses                                              ``fdmt_measure.test_pulse_sensitivity``
 two block sets in time, a lost spectrum sent again, ``fdmt_mutants`` (four cases, with a cycle watchdog)
 seven and nine restarts behind held write responses
 front end chained into the bank, sensitivity        ``fdmt_system.test_pulses_through_the_bank``
+single pulses at their trial in the bank's lists    ``fdmt_system.test_single_pulses_at_their_trial``
 =================================================== ==========================================================
 
 ``make measure-fdmt`` runs the measurement cases on both builds outside CI, with the model's sensitivity checks, and

@@ -185,8 +185,9 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
      - trigger FIFO full while lists of other beams are still coming
    * - scattered pulses on the tau grid at S/N 15 to 128, every level, width, tau state and quarter-sample phase,
        some straddling a block boundary
-     - ``top_tau.test_tau_choice``, ``top_measure.test_tau_choice``
-     - none (each test asserts the share of right tau choices against 90%)
+     - ``top_tau.test_tau_lists``, ``test_tau_choice``, ``top_measure.test_tau_lists``, ``test_tau_choice``
+     - none (each list case asserts that the block gives the model's lists, and each choice case the model's share of
+       right tau choices against 90%)
    * - pulses of every level and tau state at S/N 400 to 600, far above the saturation edge, and the same at S/N 20
        to 50
      - ``top_tau.test_bright_pulse_sets_saturation``, ``test_ordinary_pulse_leaves_saturation_clear``
@@ -293,10 +294,15 @@ on the block are enough. The large build's holder sits at the line. On eight sam
 128, 1,920 pulses a band, and deciding a band 0.4 points from the line would take about 50,000 pulses. No sample
 that CI can run decides it, and the case is listed among the known issues with its figures. Because the large build
 takes about 8 seconds of wall time per series-block on the simulator on a loaded machine (a run of 240 pulses was
-stopped by the 20-minute test limit), the case runs 40 pulses on the block, every list of which must equal the
-model's. It then takes its verdict on 1,200 further pulses a band through the model alone, which puts the line at
-least 3 standard errors away from a band at 87% or below, or at 92.5% or above. ``make measure`` gives the large
-build's figure from the block.
+stopped by the 20-minute test limit), ``test_tau_lists`` runs 40 pulses on the block, every list of which must equal
+the model's, and ``test_tau_choice`` takes the verdict on 1,200 further pulses a band through the model alone, which
+puts the line at least 3 standard errors away from a band at 87% or below, or at 92.5% or above.
+
+Each build thus has a list case that runs the pulses on the block and must give the model's lists, and prints the
+tables of the clusters at the ports, and a choice case that takes the tau figure from the model alone and is listed
+among the known failures. The small build's choice case takes the very pulses of its list case, so its figure is the
+block's as long as the list case passes. ``make measure`` runs both cases on its longer plan, and its choice cases
+take the pulses of the list cases in both builds.
 
 .. list-table::
    :header-rows: 1
@@ -307,16 +313,16 @@ build's figure from the block.
      - share expected a band
      - standard error a band
      - wall time, loaded machine
-   * - ``top_tau.test_tau_choice`` (small build)
-     - 240 on the block, 60 a band
+   * - ``top_tau.test_tau_lists`` and ``test_tau_choice`` (small build)
+     - 240 on the block and the same 240 on the model, 60 a band
      - 65 to 77%
      - 5.5 to 6.2 points
-     - 4 min 37 s (249 s in the test)
-   * - ``top_measure.test_tau_choice`` (large build)
-     - 4,800 on the model, 1,200 a band, after 40 on the block
+     - 148 s and 6 s
+   * - ``top_measure.test_tau_lists`` and ``test_tau_choice`` (large build)
+     - 40 on the block, then 4,800 on the model, 1,200 a band
      - 89.6 to 94.2%
      - 0.7 to 0.9 points
-     - 12 min 14 s (564 s for the block's pulses, 141 s for the model's)
+     - 201 s and 51 s
 
 ``model.test_tau_study`` measures the tau choice of both builds in the reference model alone, over pulses at every
 level, width, tau state and sub-sample phase.
@@ -688,6 +694,14 @@ Continuous integration
 ends with a summary. Each entry records its wall time, and the summary lists the entries longest first before the
 totals, so every run shows where its time went.
 
+A case that fails for a known reason is listed in ``dv/known_failures.txt`` and reported as known, counted in neither
+total. An entry names exactly one case (``top_tau.test_tau_choice`` covers that case on the simulator and on
+Verilator, and nothing else), and a listed case checks only the figure that its reason gives. The lists' comparison
+with the model, the counters and any other check of the same stimulus go in a case of their own that must pass. No
+entry covers a run's own outcome either: a bound checker's assertion (recorded as ``TEST.CASE.simulator``), a crash, or
+a run past its time limit always fails. In the models' pytest checks a listed figure raises its own exception, and only
+that exception is marked as an expected failure.
+
 .. list-table::
    :header-rows: 1
    :widths: 35 65
@@ -817,8 +831,8 @@ of a pair are compared.
      - reads, clock
 
 The rewrite setting alone, with the new testbench on both sides, took ``top_framing.test_short_block_by_tlast`` from
-45.2 to 39.1 CPU seconds. ``fdmt_system.test_pulses_through_the_bank`` is a listed known failure, and it failed in
-both runs with the same message.
+45.2 to 39.1 CPU seconds. ``fdmt_system.test_pulses_through_the_bank`` then also held the bank's trial figure, a
+known failure, and it failed in both runs with the same message.
 
 The bank's case on Verilator gains least, because much of its Python time goes to the bus models of
 cocotbext-axi, to cocotb's scheduler and to port writes, which these changes leave as they are.

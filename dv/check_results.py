@@ -27,12 +27,11 @@ def read_known(path):
 
 
 def known_reason(check, known):
-    # An entry names a registered test, one of its cases, or its Verilator run
-    names = {check, check.replace(".verilator", "")}
-    for entry, reason in known.items():
-        for name in names:
-            if name == entry or name.startswith(entry + "."):
-                return reason
+    # An entry names exactly one case, and it covers that case on the simulator and on Verilator
+    # (NAME.verilator.CASE is listed as NAME.CASE)
+    for name in (check, check.replace(".verilator.", ".", 1)):
+        if name in known:
+            return known[name]
     return None
 
 
@@ -88,32 +87,34 @@ def command_check(args):
     results = Path(args.results)
     run = f"{args.name}.{args.case}" if args.case else args.name
 
+    # A known-failure entry covers only a case that ran to its end and failed its own check. A crash, a
+    # time-out or a checker's assertion is recorded against the run, and no entry covers it.
     if not results.is_file() and args.exit == 124:
-        outcomes.append((run, False, "ran past the time limit"))
+        outcomes.append((run, False, "ran past the time limit", False))
     elif not results.is_file():
-        outcomes.append((run, False, "no results file, so the simulation did not build or start"))
+        outcomes.append((run, False, "no results file, so the simulation did not build or start", False))
     else:
         try:
             cases = parse_cases(results)
         except ElementTree.ParseError as error:
             cases = None
-            outcomes.append((run, False, f"results file unreadable: {error}"))
+            outcomes.append((run, False, f"results file unreadable: {error}", False))
         if cases is not None and not cases:
-            outcomes.append((run, False, "no test case ran"))
+            outcomes.append((run, False, "no test case ran", False))
         for case, passed, message in cases or []:
-            outcomes.append((f"{args.name}.{case}", passed, message[0] if message else ""))
+            outcomes.append((f"{args.name}.{case}", passed, message[0] if message else "", True))
 
     # Assertion failures in bound checkers end the run with a nonzero status
     # but leave the cocotb case that was running marked as passed.
     if results.is_file():
         if args.exit == 0:
-            outcomes.append((f"{run}.simulator", True, ""))
+            outcomes.append((f"{run}.simulator", True, "", False))
         else:
-            outcomes.append((f"{run}.simulator", False, f"exit status {args.exit}, see {args.log}"))
+            outcomes.append((f"{run}.simulator", False, f"exit status {args.exit}, see {args.log}", False))
 
     rows = []
-    for check, passed, detail in outcomes:
-        reason = known_reason(check, known)
+    for check, passed, detail, listable in outcomes:
+        reason = known_reason(check, known) if listable else None
         if passed:
             rows.append((PASS, check, "listed as known failure, now passes" if reason is not None else ""))
         elif reason is not None:

@@ -308,32 +308,36 @@ def model_tally(build, plan):
     return TauTally(build, plan, model.lists)
 
 
-async def check_tau_choice(dut, build, seed, count, measure, model_count=0, **placement):
-    """Scattered pulses below the saturation edge, or the long run's groups: the chosen tau against the target in
-    every S/N band below the edge.
-
-    With model_count, the block runs count pulses and must give every list of the model, and the decision is taken
-    on model_count more pulses of the same kind through the model alone.
-    """
+def tau_plan(build, seed, count, measure, **placement):
+    """Scattered pulses below the saturation edge, or the long run's groups."""
     if measure:
-        plan = TauPlan(build, seed, measure_groups(build, count), **placement)
-    else:
-        plan = TauPlan(build, seed, [(count, range(1, build.tau_states), BANDS[:-1])], **placement)
+        return TauPlan(build, seed, measure_groups(build, count), **placement)
+    return TauPlan(build, seed, [(count, range(1, build.tau_states), BANDS[:-1])], **placement)
+
+
+async def check_tau_lists(dut, build, seed, count, measure, **placement):
+    """The plan's pulses on the block: every list and trigger equals the model's. The tau tables of the clusters
+    at the ports are printed, and the tau target is left to check_tau_choice."""
+    plan = tau_plan(build, seed, count, measure, **placement)
     bench, tally = await run_plan(dut, seed, plan)
     assert bench.build == build, f"the test is written for the {build.name} build"
-    log = bench.env.log
-    report(log, tally.lines(f"tau, {build.name} build, top level"), tally.misses())
-    wanted = count
-    if model_count and not measure:
-        wanted = model_count
-        began = time.monotonic()
-        plan = TauPlan(build, seed + 1, [(model_count, range(1, build.tau_states), BANDS[:-1])], **placement)
-        tally = model_tally(build, plan)
-        log.info("%d pulses through the model alone in %.0f s of wall time", model_count, time.monotonic() - began)
-        report(log, tally.lines(f"tau, {build.name} build, reference model"), [])
+    report(bench.env.log, tally.lines(f"tau, {build.name} build, top level"), tally.misses())
+    _, total = tally.share()
+    assert total >= count, f"only {total} scattered pulses below the saturation edge were injected"
+
+
+def check_tau_choice(log, build, seed, count, measure, **placement):
+    """The tau target in every S/N band below the saturation edge, on the plan's pulses through the model alone.
+    The same plan on the block is check_tau_lists, whose lists must equal the model's, so with the same seed and
+    count the share is also the block's."""
+    began = time.monotonic()
+    plan = tau_plan(build, seed, count, measure, **placement)
+    tally = model_tally(build, plan)
+    log.info("%d pulses through the model alone in %.0f s of wall time", len(plan.pulses), time.monotonic() - began)
+    report(log, tally.lines(f"tau, {build.name} build, reference model"), [])
 
     good, total = tally.share()
-    assert total >= wanted, f"only {total} scattered pulses below the saturation edge were injected"
+    assert total >= count, f"only {total} scattered pulses below the saturation edge were injected"
     missed = []
     for band in BANDS[:-1]:
         right, pulses = tally.share(band)

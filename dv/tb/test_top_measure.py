@@ -10,7 +10,7 @@ from mfb_model.templates import level_sums
 
 from mfb_bench import Bench
 from mfb_stimulus import Pulse, Traffic
-from mfb_tau import check_tau_choice
+from mfb_tau import check_tau_choice, check_tau_lists
 
 TOA_TARGET_FRACTION = 0.95
 TOA_TOLERANCE_LEVEL_SAMPLES = 0.25
@@ -181,10 +181,21 @@ async def test_time_and_snr_accuracy(dut):
 
 
 @cocotb.test()
-async def test_tau_choice(dut):
-    """Scattered pulses on the tau grid at S/N 15 to 128: the chosen tau is the injected one."""
+async def test_tau_lists(dut):
+    """Scattered pulses on the tau grid at S/N 15 to 128: every list equals the model's, and the tau table of the
+    block is printed."""
     count = max(TAU_PULSES, LONG_PULSES)
-    await check_tau_choice(dut, Build.large(), 511, count, LONG_PULSES > 0, TAU_MODEL_PULSES, trials=4)
+    await check_tau_lists(dut, Build.large(), 511, count, LONG_PULSES > 0, trials=4)
+
+
+@cocotb.test()
+async def test_tau_choice(dut):
+    """The chosen tau is the injected one in every S/N band, taken on the model. The long run takes the pulses of
+    test_tau_lists, and the short run 1,200 further pulses a band."""
+    if LONG_PULSES:
+        check_tau_choice(dut._log, Build.large(), 511, LONG_PULSES, True, trials=4)
+    else:
+        check_tau_choice(dut._log, Build.large(), 512, TAU_MODEL_PULSES, False, trials=4)
 
 
 @cocotb.test()

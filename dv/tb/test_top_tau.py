@@ -5,7 +5,7 @@ import os
 import cocotb
 from mfb_model import Build
 
-from mfb_tau import BANDS, TauPlan, candidates, check_tau_choice, match, run_plan
+from mfb_tau import BANDS, TauPlan, candidates, check_tau_choice, check_tau_lists, match, run_plan
 
 # The long run (make measure) asks for this many scattered pulses below the saturation edge
 LONG_PULSES = int(os.environ.get("MFB_MEASURE_PULSES", "0"))
@@ -18,10 +18,18 @@ CI_PULSES = 240
 SHORT_PULSES = 6
 
 @cocotb.test()
-async def test_tau_choice(dut):
-    """Scattered pulses on the tau grid at S/N 15 to 128: the chosen tau is the injected one."""
+async def test_tau_lists(dut):
+    """Scattered pulses on the tau grid at S/N 15 to 128: every list equals the model's, and the tau table of the
+    block is printed."""
     count = max(CI_PULSES, LONG_PULSES)
-    await check_tau_choice(dut, Build.small(), 711, count, LONG_PULSES > 0, beams=2, trials=2)
+    await check_tau_lists(dut, Build.small(), 711, count, LONG_PULSES > 0, beams=2, trials=2)
+
+
+@cocotb.test()
+async def test_tau_choice(dut):
+    """The chosen tau is the injected one in every S/N band, on the pulses of test_tau_lists through the model."""
+    count = max(CI_PULSES, LONG_PULSES)
+    check_tau_choice(dut._log, Build.small(), 711, count, LONG_PULSES > 0, beams=2, trials=2)
 
 
 async def bright_and_plain(dut, seed, snrs):

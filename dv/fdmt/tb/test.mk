@@ -67,7 +67,7 @@ $(BUILD)/fdmt_system/files.f: rtl/mfb_fdmt_small.f rtl/mfb_small.f
 	@awk '!seen[$$0]++' $^ > $@
 	@echo dv/fdmt/tb/fdmt_system_tb.v >> $@
 
-sim-fdmt_system.test_pulses_through_the_bank: $(BUILD)/fdmt_system/files.f
+sim-fdmt_system.test_pulses_through_the_bank sim-fdmt_system.test_single_pulses_at_their_trial: $(BUILD)/fdmt_system/files.f
 
 TESTS += fdmt_regs
 fdmt_regs_TOP      := mfb_fdmt

@@ -8,7 +8,7 @@ import numpy as np
 
 from fdmt_env import BASE, FdmtBench
 from fdmt_stimulus import Spectra
-from mfb_fdmt_model import ROWS_CAP, stage1
+from mfb_fdmt_model import ROWS_CAP, make_plan, stage1, stage2
 from mfb_fdmt_model.sensitivity import judge, place_pulses, pulse_spectra, summary, trial_terms, unscaled
 
 # One 64 us sample interval at 384 MHz, and the plan's budget for the memory port in the large build
@@ -265,24 +265,32 @@ async def test_full_rate_input(dut):
     await input_run(dut)
 
 
+def pulse_run(build):
+    """Pulses of the pulse runs on every active beam: the band, the shift, the closing spectrum of every block, and
+    the placed pulses and spectra of each beam."""
+    beams, blocks, per_block = PULSE_RUN[build.name]
+    trials = build.trials
+    closing = [(k * build.block + build.block + trials - 2) | TILE - 1 for k in range(blocks)]
+    count = closing[-1] + 1
+    top = WORST_TOP[build.name]
+    rng = np.random.default_rng(67)
+    placed = [place_pulses(build.block, trials, blocks, per_block, rng) for _ in range(beams)]
+    values = [pulse_spectra(top, build.channels, count, placed[beam]) for beam in range(beams)]
+    return top, PULSE_SHIFT[build.name], closing, placed, values
+
+
 @cocotb.test()
 async def test_pulse_block_sets(dut):
     """Dispersed pulses on a flat baseline, every trial of every block set, at the absorbed interval with 100-cycle
-    memory latency: stage 2's pace, the latency, the reads of a block set and the sensitivity of the sent samples.
-    The large build runs one beam and one block set with all 1,024 trials."""
+    memory latency: the output equals the model, and stage 2's pace, the latency and the reads of a block set are
+    measured. The large build runs one beam and one block set with all 1,024 trials."""
     bench = FdmtBench(dut, seed=67, write_latency=MEMORY_LATENCY, read_latency=MEMORY_LATENCY,
                       max_cycles=12_000_000)
     build = await bench.start()
-    beams, blocks, per_block = PULSE_RUN[build.name]
-    top = WORST_TOP[build.name]
-    shift = PULSE_SHIFT[build.name]
+    beams, blocks, _ = PULSE_RUN[build.name]
+    top, shift, closing, _, values = pulse_run(build)
     await bench.configure(top=top, beams=beams, shift=shift)
-    closing = [(k * build.block + build.block + bench.trials - 2) | TILE - 1 for k in range(blocks)]
     count = closing[-1] + 1
-
-    rng = np.random.default_rng(67)
-    placed = [place_pulses(build.block, bench.trials, blocks, per_block, rng) for _ in range(beams)]
-    values = [pulse_spectra(top, build.channels, count, placed[beam]) for beam in range(beams)]
     times = OutputTimes(bench)
     progress(bench, count * bench.interval() + blocks * beams * bench.trials * (build.block + 4))
 
@@ -313,25 +321,35 @@ async def test_pulse_block_sets(dut):
                  f"clocks that is {share:.2%} of the port against the plan's {PORT_BUDGET:.0%}")
     if share > PORT_BUDGET:
         bench.miss(f"memory port at {share:.2%} against {PORT_BUDGET:.0%}")
-
-    # sensitivity of the samples that left the block
-    terms = trial_terms(bench.plan, bench.trials)
-    verdicts = []
-    for entry in sets:
-        item = entry["item"]
-        k = item["index"] // build.block
-        block_samples = np.array([samples for _, _, samples in item["blocks"]])
-        if block_samples.shape[0] != bench.trials:
-            continue
-        mine = [pulse for pulse in placed[item["beam"]] if pulse.block == k]
-        spectra = values[item["beam"]][:, k * build.block:k * build.block + build.block + bench.trials - 1]
-        verdicts += judge(bench.plan, terms, unscaled(block_samples, 0, shift), spectra, mine, build.block)
-    if verdicts:
-        bench.figure(f"sensitivity, RTL output: {summary(verdicts)}")
-        for verdict in verdicts:
-            if not verdict.met:
-                bench.miss(verdict.describe(top))
-    if len(verdicts) < beams * blocks * per_block:
-        bench.miss(f"{len(verdicts)} pulses judged of {beams * blocks * per_block}")
     bench.figure(f"{clocks} clocks simulated in {time.time() - started:.0f} s")
     report(bench, "pulse block sets")
+
+
+@cocotb.test()
+async def test_pulse_sensitivity(dut):
+    """The pulses of test_pulse_block_sets peak within one trial of their own at 90% or more of the float
+    dedispersion's S/N. The block sets are the model's, which that case finds equal to the block's output, so the
+    block runs only to give its build."""
+    bench = FdmtBench(dut, seed=67)
+    build = await bench.start()
+    beams, blocks, per_block = PULSE_RUN[build.name]
+    top, shift, _, placed, values = pulse_run(build)
+    plan = make_plan(build.channels, build.trials, build.levels, build.block, top)
+    terms = trial_terms(plan, build.trials)
+
+    # each block set as the model makes it, with the capacities of the build and no output offset
+    verdicts = []
+    for beam in range(beams):
+        for k in range(blocks):
+            spectra = values[beam][:, k * build.block:k * build.block + build.block + build.trials - 1]
+            rows, kept, _ = stage1(plan, spectra, ROWS_CAP[build.name])
+            samples, _, _, _ = stage2(plan, rows, build.trials, build.cache_beats, 0, shift, kept)
+            mine = [pulse for pulse in placed[beam] if pulse.block == k]
+            verdicts += judge(plan, terms, unscaled(samples, 0, shift), spectra, mine, build.block)
+    bench.figure(f"sensitivity, F {top}: {summary(verdicts)}")
+    for verdict in verdicts:
+        if not verdict.met:
+            bench.miss(verdict.describe(top))
+    if len(verdicts) < beams * blocks * per_block:
+        bench.miss(f"{len(verdicts)} pulses judged of {beams * blocks * per_block}")
+    report(bench, "pulse sensitivity")

@@ -44,12 +44,9 @@ def place_pulses(front, spectra, blocks, rng):
     return placed
 
 
-@cocotb.test()
-async def test_pulses_through_the_bank(dut):
-    """Pulses at random trials and block positions of four blocks go through both blocks. The front end's output
-    equals its model, the bank's lists equal the bank's model fed with the front end's model output, every single
-    pulse is found by the bank at its trial or a neighbour, and the sensitivity figure over every pulse is
-    printed."""
+async def run_system(dut):
+    """Pulses at random trials and block positions of four blocks through both blocks, and the bank's model fed
+    with the front end's model output."""
     for name in FRONT_INPUTS:
         getattr(dut, "fdmt_" + name).value = 0
     dut.u_bank.u_rst_sync.sync_q.value = 0b11
@@ -70,37 +67,37 @@ async def test_pulses_through_the_bank(dut):
     placed = place_pulses(front, spectra, blocks, rng)
     front.send_indices(0, count, spectra)
     await front.drain()
-    front.compare()
-    await front.check_counters()
     for item in front.model.sets:
         for trial in range(front.trials):
             for beat in block_beats(item.index, item.beam, trial, item.first, item.samples[trial]):
                 bank.model.push_beat(*beat)
+    return bank, front, spectra, placed, top
+
+
+def bank_candidates(bank):
+    out = []
+    for records in bank.driver.lists:
+        out += [decode_candidate(record) for record in records[1:]]
+    return out
+
+
+@cocotb.test()
+async def test_pulses_through_the_bank(dut):
+    """The front end's output equals its model, the bank's lists equal the bank's model fed with the front end's
+    model output, and every pulse meets the sensitivity figure at the front end's output."""
+    bank, front, spectra, placed, top = await run_system(dut)
+    build = front.build
+    front.compare()
+    await front.check_counters()
     try:
         await bank.finish()
     except AssertionError as failure:
         front.error(f"the bank's lists differ from its model fed with the front end's model output: {failure}")
 
-    # candidates of each pulse: a record of its beam within two samples of its arrival
-    candidates = []
-    for records in bank.driver.lists:
-        candidates += [decode_candidate(record) for record in records[1:]]
-    found = 0
+    # sensitivity of the front end's output against the float dedispersion of the same spectra
     sigma = np.sqrt(((2 * 8 + 1) ** 2 - 1) / 12)
     ratios = []
-    single = 0
     for beam, trial, arrival in placed:
-        if beam == 0:
-            single += 1
-            near = [item for item in candidates if item["beam"] == beam and abs(item["toa"] / 16 - arrival) <= 4]
-            best = max(near, key=lambda item: item["snr"], default=None)
-            if best is not None and abs(best["trial"] - trial) <= 1:
-                found += 1
-            else:
-                front.miss(f"pulse of trial {trial} on beam {beam} at {arrival:.1f}: bank candidate "
-                           f"{None if best is None else (best['trial'], best['toa'] / 16)}")
-
-        # sensitivity of the front end's output against the float dedispersion of the same spectra
         k = int(arrival) // build.block
         around = int(arrival) - k * build.block
         item = next(item for item in front.model.sets if item.beam == beam and item.block == k)
@@ -114,8 +111,34 @@ async def test_pulses_through_the_bank(dut):
         if abs(peak - trial) > 1 or ratio < RATIO_TARGET:
             front.miss(f"pulse of trial {trial} on beam {beam} at {arrival:.1f}: peak S/N at trial {peak}, "
                        f"{ratio:.1%} of the float dedispersion's")
-    front.figure(f"{found} of {single} single pulses found by the bank at their trial or a neighbour and within "
-                 f"four samples, {len(bank.driver.lists)} lists")
+    front.figure(f"{len(bank.driver.lists)} lists from the bank")
     front.figure(f"sensitivity: {sum(1 for r in ratios if r >= RATIO_TARGET)} of {len(ratios)} pulses at >= "
                  f"{RATIO_TARGET:.0%} of the float S/N (min {min(ratios):.1%}, median {np.median(ratios):.1%})")
     front.report("front end into the bank")
+
+
+@cocotb.test()
+async def test_single_pulses_at_their_trial(dut):
+    """Every single pulse is reported by the bank within four samples, by a candidate whose trial is the pulse's
+    or a neighbour. The lists are left to test_pulses_through_the_bank."""
+    bank, front, _, placed, _ = await run_system(dut)
+    await bank.finish(compare=False)
+
+    # the strongest record of the pulse's beam within four samples of its arrival
+    candidates = bank_candidates(bank)
+    found = 0
+    single = 0
+    for beam, trial, arrival in placed:
+        if beam != 0:
+            continue
+        single += 1
+        near = [item for item in candidates if item["beam"] == beam and abs(item["toa"] / 16 - arrival) <= 4]
+        best = max(near, key=lambda item: item["snr"], default=None)
+        if best is not None and abs(best["trial"] - trial) <= 1:
+            found += 1
+        else:
+            front.miss(f"pulse of trial {trial} on beam {beam} at {arrival:.1f}: bank candidate "
+                       f"{None if best is None else (best['trial'], best['toa'] / 16)}")
+    front.figure(f"{found} of {single} single pulses found by the bank at their trial or a neighbour and within "
+                 f"four samples, {len(bank.driver.lists)} lists")
+    assert single and found == single, f"{single - found} of {single} single pulses missed, first: {(front.misses or ['none'])[0]}"

@@ -163,9 +163,16 @@ def print_table(build, pulses):
     print("  (tau 0 is unscattered, and none means no cluster was found)")
 
 
-# Both builds miss the target in some band (listed in the known failures), and pytest would otherwise fail the run
-LARGE_MISSES = pytest.mark.xfail(reason="the tau holder misses the target at S/N 15 to 20", strict=False)
-SMALL_MISSES = pytest.mark.xfail(reason="one scattered state, so no tau estimate is bounded by the grid", strict=False)
+class TargetMissed(AssertionError):
+    pass
+
+
+# Both builds miss the target in some band (listed in the known failures), and pytest would otherwise fail the run.
+# The marks take only the target's own exception, so any other failure of the case still fails the run.
+LARGE_MISSES = pytest.mark.xfail(reason="the tau holder misses the target at S/N 15 to 20", raises=TargetMissed,
+                                 strict=False)
+SMALL_MISSES = pytest.mark.xfail(reason="one scattered state, so no tau estimate is bounded by the grid",
+                                 raises=TargetMissed, strict=False)
 
 
 @pytest.mark.parametrize("build", [pytest.param(Build.large(), marks=LARGE_MISSES),
@@ -201,4 +208,6 @@ def test_tau_study(build, capsys):
 
     for band, good, count in shares:
         assert count >= MIN_PULSES * ROUNDS, band
-        assert good >= TARGET * count, f"{good} of {count} scattered pulses got the injected tau at S/N {band}"
+    for band, good, count in shares:
+        if good < TARGET * count:
+            raise TargetMissed(f"{good} of {count} scattered pulses got the injected tau at S/N {band}")

@@ -63,8 +63,17 @@ def sensitivity(build, cases):
     return ratios, misses
 
 
-# The small build misses the target (listed in the known failures), and pytest would otherwise fail the whole run
-@pytest.mark.xfail(reason="some trials' paths sit a sample off the exact curve", strict=False)
+class SensitivityMissed(AssertionError):
+    pass
+
+
+# Both builds miss the target (listed in the known failures), and pytest would otherwise fail the whole run. The mark
+# takes only the target's own exception, so any other failure of the case still fails the run.
+OFF_CURVE = pytest.mark.xfail(reason="some trials' paths sit a sample off the exact curve", raises=SensitivityMissed,
+                              strict=False)
+
+
+@OFF_CURVE
 def test_sensitivity_small(capsys):
     build = FdmtBuild.small()
     ratios, misses = sensitivity(build, pulses(build, np.random.default_rng(28)))
@@ -74,7 +83,8 @@ def test_sensitivity_small(capsys):
               f"(ratio min {min(ratios):.1%}, median {np.median(ratios):.1%})")
         for miss in misses:
             print("  miss:", miss)
-    assert not misses
+    if misses:
+        raise SensitivityMissed(f"{len(misses)} of {len(ratios)} pulses miss, first: {misses[0]}")
 
 
 # Band tops of the large build's blocks, from the widest band to the narrowest, with the plan of the most rows
@@ -83,8 +93,7 @@ LARGE_PULSES_PER_BLOCK = 40
 LARGE_SHIFT = 5
 
 
-# Like the small build, a few pulses miss (listed in the known failures)
-@pytest.mark.xfail(reason="some trials' paths sit a sample off the exact curve", strict=False)
+@OFF_CURVE
 def test_sensitivity_large(capsys):
     """Forty pulses in one block at each of five bands, every trial of the block judged, so that a block's
     dedispersion serves all of them. The sums run past 16 bits, so the block's output is shifted as on chip."""
@@ -107,4 +116,5 @@ def test_sensitivity_large(capsys):
         for miss in misses:
             print("  miss:", miss)
     assert len(verdicts) >= MIN_PULSES
-    assert not misses
+    if misses:
+        raise SensitivityMissed(f"{len(misses)} of {len(verdicts)} pulses miss, first: {misses[0]}")

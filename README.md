@@ -232,7 +232,7 @@ RTL.
 | ToA within a quarter level sample, unscattered Gaussian pulses at S/N 12 to 50 | at least 95% | 238 of 245 (97.1%); on the RTL before the fifth round of timing cuts | `make measure` |
 | | | 41 of 43 (95.3%) | `make test-top_measure` |
 | reported S/N within 2% of the float reference | every candidate | 245 of 245; on the RTL before the fifth round of timing cuts | `make measure` |
-| chosen tau equal to the injected one, scattered pulses on the tau grid, large build, per S/N band below the saturation edge | at least 90% in every band from S/N 15 | reference model, 1,200 pulses a band: 88.4% (S/N 15 to 20), 89.8% (20 to 30), 94.2% (30 to 50), 92.4% (50 to 128), missed in the two lowest bands; the RTL's lists equal the model's for its 40 pulses | `make test-top_measure` (`test_tau_choice`) |
+| chosen tau equal to the injected one, scattered pulses on the tau grid, large build, per S/N band below the saturation edge | at least 90% in every band from S/N 15 | reference model, 1,200 pulses a band: 88.4% (S/N 15 to 20), 89.8% (20 to 30), 94.2% (30 to 50), 92.4% (50 to 128), missed in the two lowest bands; the RTL's lists equal the model's for its 40 pulses (`test_tau_lists`) | `make test-top_measure` (`test_tau_choice`) |
 | the same, reference model, three rounds a band | at least 90% in every band | 86.1%, 91.0%, 94.0% and 91.0%, missed at S/N 15 to 20 | `make test-model` (`test_tau_study`) |
 | the same, RTL at the top level, 60 pulses a band | at least 90% in every band | 223 of 240 (92.9%): 93.3%, 96.7%, 93.3% and 88.3% (53 of 60 at S/N 50 to 128, 0.4 standard errors below the line), missed; 15 of 120 unscattered pulses reported unscattered; on the RTL before the fifth round of timing cuts | `make measure` |
 | the same, small build, RTL at the top level | at least 90% in every band | 163 of 240 (67.9%), 60.0 to 75.0% a band, missed; on the RTL before the fifth round of timing cuts | `make measure` |
@@ -280,12 +280,12 @@ RTL.
 | stage 2 clocks per output trial, small build, 8 block sets of 16 trials | T + 4 = 260 (a set takes about A (T + 4) clocks) | 256.0, every step from header to header 256 clocks | `make measure-fdmt` (both `fdmt_measure` cases) |
 | latency from the closing spectrum's last beat to the first header and the first output sample, small build, bank ready | the specification's bound, 5,792 clocks at F = 419, plus the sending time of any set ahead | header 709 to 5,186 clocks, first sample 712 to 5,189, least margin 4,701 clocks (beam 1's set behind beam 0's) | `make measure-fdmt` (both `fdmt_measure` cases) |
 | first output sample after a block's last band-top spectrum, small build, the spectra after it counted at one index every 24,576 clocks (64 us) and the measured clocks added | within 2 block periods | 0.063 block periods at most | `make measure-fdmt` (both `fdmt_measure` cases) |
-| sensitivity of the RTL's output, small build, 48 pulses at F = 419 (6 in each of 8 block sets) | every pulse within one trial and at least 90% of the float dedispersion's S/N | 48 of 48, the worst at 90.5% (median 99.8%), output equal to the model | `make measure-fdmt` (`fdmt_measure.test_pulse_block_sets`) |
+| sensitivity of the RTL's output, small build, 48 pulses at F = 419 (6 in each of 8 block sets) | every pulse within one trial and at least 90% of the float dedispersion's S/N | 48 of 48, the worst at 90.5% (median 99.8%), output equal to the model | `make measure-fdmt` (`fdmt_measure.test_pulse_sensitivity`) |
 | one block set of the large build: one beam of 1,024 channels with every trial, F = 2,264, one spectrum every 2,115 clocks (the absorbed interval of one beam), 2,048 indices with 40 pulses on a flat baseline, 100-cycle memory latency | `tready` never low, nothing dropped, every block equal to the model | 1,024 blocks equal to the model, `tready` low on none, no overflow (5,399,871 clocks in 6,071 s); on the RTL before the front end's timing cuts and drop count, not run again (the run takes about 100 minutes) | `make measure-fdmt` (`fdmt_measure_large.test_pulse_block_sets`) |
 | stage 2 clocks per output trial, large build, 1,024 trials | T + 4 = 1,028 | 1,024.0, every step from header to header 1,024 clocks; on the RTL before the front end's timing cuts and drop count, not run again (the run takes about 100 minutes) | `make measure-fdmt` (`fdmt_measure_large.test_pulse_block_sets`) |
 | latency from the closing spectrum's last beat to the first header and the first output sample, large build, bank ready | the specification's bound, 47,952 clocks at F = 2,264 | header 16,761 clocks, first sample 16,764; with the 1,024 spectra from the block's last band-top spectrum to the closing one at 64 us, 1.001 block periods against the plan's 2 (worked from the printed clocks, since this run printed the figure without those spectra); on the RTL before the front end's timing cuts and drop count, not run again (the run takes about 100 minutes) | `make measure-fdmt` (`fdmt_measure_large.test_pulse_block_sets`) |
 | memory port share in steady state, large build, 8 beams at one index every 24,576 clocks | under 15% | 9.32%, from one beam's measured 153,632 read beats a block set (the plan's windows hold 143,474) and 136.4 write beats a spectrum, scaled to eight beams; on the RTL before the front end's timing cuts and drop count, not run again (the run takes about 100 minutes) | `make measure-fdmt` (`fdmt_measure_large.test_pulse_block_sets`) |
-| sensitivity of the RTL's output, large build, 40 pulses in the block set | every pulse within one trial and at least 90% of the float dedispersion's S/N | 38 of 40, the worst at 88.5% (median 95.6%), missed; on the RTL before the front end's timing cuts and drop count, not run again (the run takes about 100 minutes) | `make measure-fdmt` (`fdmt_measure_large.test_pulse_block_sets`) |
+| sensitivity of the RTL's output, large build, 40 pulses in the block set | every pulse within one trial and at least 90% of the float dedispersion's S/N | 38 of 40, the worst at 88.5% (median 95.6%), missed; on the RTL before the front end's timing cuts and drop count, not run again (the run takes about 100 minutes) | `make measure-fdmt` (`fdmt_measure_large.test_pulse_sensitivity`) |
 | sensitivity in the model, large build, 200 pulses (40 in one block at each of five bands from F = 2,048 to 102,400) | every pulse within one trial and at least 90% of the float dedispersion's S/N | 192 of 200, the worst at 88.7% (median 96.9%), missed | `make test-fdmt_model`, `make measure-fdmt` |
 | dispersed pulses at four trials, widest (F = 128) and narrowest (F = 6,400) band, small build | peak at the injected trial or a neighbour | 16 of 16 (4 of 8 at the widest band peak one trial off) | `make test-fdmt_traffic` |
 | sensitivity in the model, small build, 288 pulses across trials, widths and bands | every pulse within one trial and at least 90% of the float dedispersion's S/N | 283 of 288, the worst at 88.6% (median 98.8%), missed | `make test-fdmt_model` |
@@ -398,8 +398,9 @@ The tau tables of both builds give the share of scattered pulses on the tau grid
 | 30 to 50 | 94.2% | 93.3% | 100% | 68.3% |
 | 50 to 128 | 92.4% | 88.3% | 90.0% | 66.7% |
 
-The first column and the large build's 10 pulses a band are printed by `make test-top_measure` (`test_tau_choice`,
-where the RTL's lists equal the model's), and the small build's column by `make test-top_tau` (`test_tau_choice`),
+The first column is printed by `make test-top_measure` (`test_tau_choice`), the large build's 10 pulses a band by
+its `test_tau_lists`, where the RTL's lists equal the model's, and the small build's column by `make test-top_tau`
+(`test_tau_lists`, and by `test_tau_choice` from the model on the same pulses),
 both in the final `.ci/run`. The large build's 60 pulses a band are from `make measure`, run on this tree's RTL before
 the fifth round of timing cuts, which changed no output of any top-level case. The target is missed in both builds,
 and the known issues give the reasons.
@@ -576,14 +577,14 @@ FDMT front end:
   283 of 288 peak within one trial at 90% or more of the float dedispersion's S/N, the worst at 88.6%, and
   `fdmt_model.test_sensitivity_large`, 192 of 200, the worst at 88.7%). Parts of some trials' paths sit a sample off
   the exact f^-2 curve. The RTL's pulse cases give the model's output, and 48 of 48 pulses meet the figure in the
-  small build and 38 of 40 in the large one (`fdmt_measure_large.test_pulse_block_sets`, the worst at 88.5%).
+  small build and 38 of 40 in the large one (`fdmt_measure_large.test_pulse_sensitivity`, the worst at 88.5%).
 - The read-after-write proof of the second stage (`make formal-mfb_fdmt_sum_raw`) did not finish within its 15
   minutes in two runs on a heavily loaded machine after the timing cuts, and passed in 4.2 minutes in the final
   `.ci/run`. It stays bounded at 30 clocks. Before the cuts the first read burst came at step 28, and the cuts delay
   events and fetches by a few clocks, so whether any read still falls inside the bound was not checked, and the
   proof may now cover no read at all. The property also runs as an assertion in every simulation.
 - In the system test the bank reports one of the four single pulses (trial 14 at F = 453) at trial 12, two trials
-  from the injected one (`fdmt_system`). The bank's own model does the same when fed with the front end's model
+  from the injected one (`fdmt_system.test_single_pulses_at_their_trial`). The bank's own model does the same when fed with the front end's model
   output, and the front end's own S/N peaks at trial 14, so this is the bank's trial choice. The system test uses one
   band only.
 - The proofs are bounded: read after write at 30 clocks with indices below 4,096, the ring guard at 18 clocks. Both
