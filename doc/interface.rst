@@ -529,7 +529,7 @@ word   bits    field
 1      49:40   trial
 1      52:50   beam
 1      56      gap flag of the best member's block
-1      57      carried: the cluster was carried from the previous block set
+1      57      carried: the cluster was carried from the previous block set, set in every record of a flush list
 1      58      forced: the cluster was closed early
 1      61:59   level of the tau holder
 1      62      saturated: some member of the cluster was saturated (see Saturation)
@@ -566,7 +566,8 @@ Triggers
 ~~~~~~~~
 
 Every record of a list with S/N at or above ``TRIG`` of the list's bank becomes one trigger of two beats, word 0 of the
-record and then word 1 with ``tlast``. This holds whether or not the list fits in the ring. Triggers queue in a FIFO
+record and then word 1 with ``tlast``. A flush list uses ``TRIG`` of its bank as the register holds it at the flush.
+This holds whether or not the list fits in the ring. Triggers queue in a FIFO
 of 16 triggers, in list order. A trigger that does not fit whole is dropped and counted in ``CNT_TRIG_DROP``, and
 ``IRQ_STATUS.trig_drop`` is raised. A stalled trigger stream never blocks the ring and a full ring never blocks the
 triggers.
@@ -681,7 +682,8 @@ The record written to the ring carries the final mask, which may hold more beams
 Latency
 ~~~~~~~
 
-A trigger leaves within 4,096 clocks of the close of its beam's block set in every mode, as long as the ring writer
+A trigger leaves within 4,096 clocks of the close of its beam's block set in every mode, counted from the acceptance
+of the last data beat of the set's last block, as long as the ring writer
 keeps taking records. The compare pass of a list takes about one clock per key in the store, at most 512 in the large
 build and 32 in the small one. Note that the stage holds one arriving list at a time. When the record store is full
 of judged lists and the ring's write channel stalls, an arriving list still sends its triggers, but the next list
@@ -723,7 +725,8 @@ beats        owner        content
 
 The peak look-back of level L is concatenated like the filter history. With ``Y = 20 * templates``, bits ``Y-1:0``
 hold every template output of the previous sample (template k at bit 20k), bits ``2Y-1:Y`` those of the latest sample,
-bit 2Y is set when the latest sample belongs to the current run, bit ``2Y+1`` is set when the latest sample rose above
+bit 2Y is set when the latest sample belongs to the current run (clear after a seed block, and set after any other
+block, a short one included), bit ``2Y+1`` is set when the latest sample rose above
 its predecessor in the same run and beat the detection threshold of its own block set, and the next 3 and 9 bits hold
 the latest sample's winning template and that template's group delay from its own bank. The next 20 bits hold the
 S/N of the level's last peak with an unscattered tau template (see Tau) and the next 5 bits the number of level
@@ -779,7 +782,8 @@ Registers
 ---------
 
 Registers are 32 bits wide at 4-byte aligned addresses, and address bits 1:0 are ignored. Writes with partial strobes
-update only the strobed bytes. A read or write of an unmapped address, and a write to a read-only register, returns
+update only the strobed bytes. Bits outside a register's fields are ignored on write and read as zero.
+A read or write of an unmapped address, and a write to a read-only register, returns
 SLVERR and changes nothing (reads return zero). A write refused by its rule below returns
 SLVERR and changes nothing. Reads have no side effects. The write and read channels are independent and the order
 between a read and a write in the same clock is free.
@@ -1352,8 +1356,9 @@ Where requests meet
 ~~~~~~~~~~~~~~~~~~~
 
 * The master's write and read directions are independent, and the memory may order a read and a write to different
-  addresses freely. The block never reads bytes whose write has not had its response (read after write above), and
-  never has a valid fetch outstanding on bytes that a newer write will cover (ring overtaking above), so the order
+  addresses freely. The block never reads bytes whose write has not had its response (read after write above),
+  apart from a fetch that ring overtaking has already made invalid, whose data is never used, and it never has a valid
+  fetch outstanding on bytes that a newer write will cover (ring overtaking above), so the order
   between the two directions never changes a sent sample.
 * A mask swap request against the spectra of a block boundary: the request's clock decides K\ :sub:`eff` as given
   under Mask and fill, and the block that holds the boundary is dropped for every beam, so no sent block mixes masks.
@@ -1381,7 +1386,8 @@ FDMT registers
 ~~~~~~~~~~~~~~
 
 The register rules of the bank hold here too: 32-bit registers at 4-byte aligned addresses, address bits 1:0 ignored,
-partial strobes updating only the strobed bytes, SLVERR with no change for an unmapped address, a write to a
+partial strobes updating only the strobed bytes, bits outside a register's fields ignored on write and read as zero,
+SLVERR with no change for an unmapped address, a write to a
 read-only register or a refused write (reads of unmapped addresses return zero), reads without side effects, and a
 free order between a read and a write in the same clock. "Idle" means ``STATUS.idle`` is set.
 

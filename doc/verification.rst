@@ -1214,13 +1214,19 @@ progress up to the edge after the one that accepts its trailer.
 Timing at the boundaries
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Three clock rules of the specification are tested at their boundary by ``vrb_corner``, on the small build, with
-the model exact there and each test asserting the rule's outcome itself as well:
+Four clock rules of the specification are tested at their boundary by ``vrb_corner``, on the small build, with
+the model exact there and each test asserting the rule's outcome itself as well, except where noted:
 
 * ``test_wait_ends_at_its_limit`` sends triggers to an idle block whose first packet waits for a frame that lands
   with a tag response 55 to 57 clocks after the trigger, under limits of 30 to 34 clocks. The other channels point far
   above the stream and wait out the limit. It covers a read at the very test where the limit runs out, a not written
   there, and a response that shows at a test exactly seven clocks later, or a clock too late for it.
+* ``test_wait_sees_a_landing_header`` does the same for a frame whose packet has ended its writes before the trigger,
+  so that the header of the frame two above completes the landing, 47 to 60 clocks after the trigger under limits of
+  31 and 1,000 clocks. It covers a header that shows at the last test exactly six clocks later and one a clock too
+  late for it, and a tag read that follows the first test that sees the header. The model takes such a header a
+  clock later than the block, so this case checks the dumps against the rule alone and not against the model. The
+  large build has the same clocks, so the case runs on the small build only.
 * ``test_write_as_idle_rises`` holds each trailer on the dump stream and lets a ``PRE`` write be accepted from three
   clocks before to four clocks after the edge that takes the trailer. Writes up to the edge after the trailer are
   refused and later ones accepted.
@@ -1366,6 +1372,9 @@ does in silicon.
      -
    * - a wait whose frame lands at the test where the limit runs out, a clock before and after it
      - ``vrb_corner.test_wait_ends_at_its_limit``
+     - packet dumped not written
+   * - the same with the landing completed by a header instead of a response
+     - ``vrb_corner.test_wait_sees_a_landing_header``
      - packet dumped not written
    * - a write that needs idle, accepted from three clocks before to four after the last trailer
      - ``vrb_corner.test_write_as_idle_rises``

@@ -508,8 +508,9 @@ a frame state at most three clocks old. A packet that waits is therefore checked
 
 The specification's wait timing takes its clocks from these depths. The budget's flag registers a clock after the
 count reaches the limit and is read by the decision, which gives its ``S + WAIT_LIMIT + 2``. The first stage samples
-a frame state that the input unit updates a clock after a header and the writer three clocks after a response, so a
-decision at edge t sees headers up to t - 5 and responses up to t - 7. A trigger that finds the block idle reaches
+a frame state that the input unit updates a clock after a header and the writer three clocks after a response, or two
+after a header that completes a landing, so a decision at edge t sees headers up to t - 5 for rule 1, and landings
+completed by a header up to t - 6 and by a response up to t - 7. A trigger that finds the block idle reaches
 its first packet's decision 27 clocks after its second beat, through the trigger queue, the window arithmetic and
 the walker. A change of any of these depths must change the specification and ``vrb_corner`` with it.
 

@@ -180,7 +180,8 @@ keeps a landed frame per beam and this is a pointer test, not a search.
 
 The controller can see a frame land later than this definition, but never earlier. While only packets of the two
 open frames are in flight, it sees frame k land at the third clock edge after the response that completes the
-definition. While packets of older frames are still in flight, as with few channels at full rate, it can see it land
+definition, or at the second edge after the header that completes it. While packets of older frames are still in
+flight, as with few channels at full rate, it can see it land
 later, but no later than the third edge after the writes end of the first packet of the beam that is written after
 a header for frame ``k + 2`` or above was accepted. When the response that ends a packet is a data burst's error,
 which can come before the tag responses of earlier packets, these bounds count from the later of that response and
@@ -268,9 +269,10 @@ with the new frame state, and never valid.
 Wait timing
 ~~~~~~~~~~~
 
-A packet that waits is tested every third clock until it is decided. A test at edge t sees the headers accepted up
-to edge t - 5, and it sees a frame landed when the response that completes it was accepted at edge t - 7 or earlier,
-while only packets of the two open frames are in flight (see Writes). It sees the enable as it is before edge t.
+A packet that waits is tested every third clock until it is decided. A test at edge t applies rule 1 with the headers
+accepted up to edge t - 5. It sees a frame landed when the header that completes the landing was accepted at edge
+t - 6 or earlier, or the response that completes it at edge t - 7 or earlier, while only packets of the two open frames
+are in flight (see Writes). Both builds have these clocks. It sees the enable as it is before edge t.
 Let S be the edge of the dump's first test that found a packet waiting.
 The limit has run out for every test of the dump at edge ``S + WAIT_LIMIT + 2`` or later. A test that finds the frame
 landed issues the read, even when the limit has run out at that test. A test that finds it not landed gives not
@@ -285,7 +287,10 @@ For example, take a dump from idle with A = 0 and ``WAIT_LIMIT`` = 32, whose fir
 response at edge 55. The packet is tested at edges 27, 30 and so on, and the limit has run out from edge 61 on. The
 test at edge 60 sees responses up to edge 53, so the frame has not landed for it, and the limit has not run out, so
 the packet waits. The test at edge 63 sees responses up to edge 56, so the packet is read. With ``WAIT_LIMIT`` = 31
-the limit has run out from edge 60 on, and the test at edge 60 gives not written.
+the limit has run out from edge 60 on, and the test at edge 60 gives not written. Had the packet ended its writes
+before, so that the header of frame k + 2 completes the landing, the test at edge 60 would see a header accepted at
+edge 54 but not one accepted at edge 55, so with ``WAIT_LIMIT`` = 31 the first is read and the second gives not
+written.
 
 Reads in flight
 ~~~~~~~~~~~~~~~
@@ -356,9 +361,10 @@ address   name                 access reset        fields
                                                    only while idle
 0x034     ``OFFSET_LO``        RW     0            bits 31:0 of OFFSET, signed; writable only while idle
 0x038     ``OFFSET_HI``        RW     0            bits 63:32 of OFFSET; writable only while idle
-0x03C     ``PRE``              RW     0            voltage samples before the pulse; writable only while idle
-0x040     ``POST``             RW     0            voltage samples after the pulse; writable only while idle
-0x044     ``WAIT_LIMIT``       RW     0x10000      clocks a dump may wait for frames; writable only while idle
+0x03C     ``PRE``              RW     0            ``[31:0]`` voltage samples before the pulse; writable only while idle
+0x040     ``POST``             RW     0            ``[31:0]`` voltage samples after the pulse; writable only while idle
+0x044     ``WAIT_LIMIT``       RW     0x10000      ``[31:0]`` clocks a dump may wait for frames; writable only while
+                                                   idle
 0x048     ``DELAY_INDEX``      RW     0            ``[15:0]`` channel of the delay table port, below ``VRB_CHANNELS``
                                                    (others refused); writable only while idle
 0x04C     ``DELAY_DATA``       RW     none         ``[23:0]`` ``DELAY[DELAY_INDEX]``, signed Q8 (reads sign-extended);

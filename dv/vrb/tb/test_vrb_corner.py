@@ -11,10 +11,12 @@ from vrb_bench import OKAY, SLVERR, TAG_BASE, VrbBench, wait_writes
 IDLE_AFTER_TRAILER = 2
 
 # Wait timing of the specification: the first test of a dump from idle after the trigger, the test period, how old a
-# response a test sees, and when the limit has run out after the first test that found the packet waiting
+# response and a header that complete a landing a test sees, and when the limit has run out after the first test that
+# found the packet waiting
 FIRST_TEST = 27
 WAIT_TEST_PERIOD = 3
 RESPONSE_SEEN = 7
+HEADER_SEEN = 6
 WAIT_LIMIT_AFTER = 2
 
 
@@ -159,3 +161,72 @@ async def test_wait_ends_at_its_limit(dut):
     bench.assert_clean()
     assert (VALID, True) in outcomes and (UNWRITTEN, True) in outcomes, \
         f"no read and no limit at the very test that runs the limit out: {outcomes}"
+
+
+@cocotb.test()
+async def test_wait_sees_a_landing_header(dut):
+    """Dumps from idle whose first packet waits for a frame whose own packet has ended its writes, so the header of
+    the frame two above completes the landing, at a sweep of clocks after the trigger. With a limit of 31 the packet
+    is read when a test sees the header by the test that runs the limit out, and is not written otherwise. With a
+    long limit the tag read follows the first test that sees the header."""
+    bench = VrbBench(dut, seed=124, write_latency=20, read_latency=20)
+    build = await bench.start()
+    env = bench.env
+    delays = [channel * 64 * 256 for channel in range(build.channels)]
+    await bench.configure(f=4, wait_limit=100, delays=delays)
+    runs = []
+    trial = 0
+    packets = 0
+
+    for limit in (31, 1000):
+        for gap in range(48, 62):
+            frame = 8 * trial + 8
+            trial += 1
+            await bench.write("WAIT_LIMIT", limit)
+
+            # every packet so far ends its writes, data and tag, before the trigger
+            bench.send_beats(bench.packet_beats(0, 0, frame))
+            packets += 1
+            await env.wait_until(lambda: len(env.trace.b) >= 2 * packets, 2000, "every tag response")
+            await env.cycles(10)
+
+            triggers = len(env.trace.trig)
+            headers = len(env.trace.volt)
+            reads = len(env.trace.ar)
+            bench.send_trigger(*bench.trigger_words(frame * build.samples + build.samples // 2, trial=1))
+            bench.send_beats([None] * gap + bench.packet_beats(0, 0, frame + 2))
+            packets += 1
+            await bench.wait_dumps(bench.triggers_sent, limit=5000)
+
+            accept = env.trace.trig[triggers + 1][0]
+            header = env.trace.volt[headers][0]
+            tag_address = TAG_BASE + (frame % 16) * build.channels * 16
+            tag_read = next((beat[0] for beat in env.trace.ar[reads:] if beat[1] == tag_address), None)
+            state = bench.dumps_seen()[-1]["packets"][0][3]
+            runs.append((limit, header - accept, state, None if tag_read is None else tag_read - accept))
+            env.log.info("limit %d, header %d clocks after the trigger: %s, tag read %s clocks after it", limit,
+                         header - accept, STATE_NAMES[state], "none" if tag_read is None else tag_read - accept)
+
+    # The model's exact test of a first packet sees such a header a clock late, so these dumps are checked against
+    # the rule below and not against the model.
+    await wait_writes(bench)
+    await bench.finish(compare=False)
+    bench.assert_clean()
+
+    def seeing_test(header):
+        steps = max(0, -(-(header + HEADER_SEEN - FIRST_TEST) // WAIT_TEST_PERIOD))
+        return FIRST_TEST + steps * WAIT_TEST_PERIOD
+
+    for limit, header, state, _ in runs:
+        expected = VALID if seeing_test(header) <= FIRST_TEST + limit + WAIT_LIMIT_AFTER else UNWRITTEN
+        assert state == expected, f"limit {limit}, header {header} clocks after the trigger: first packet " \
+                                  f"{STATE_NAMES[state]}, expected {STATE_NAMES[expected]}"
+
+    # the last header that the last test of a limit of 31 sees, and one a clock later
+    last = FIRST_TEST + 31 + WAIT_LIMIT_AFTER - HEADER_SEEN
+    covered = {header for limit, header, _, _ in runs if limit == 31}
+    assert {last, last + 1} <= covered, f"headers came at {sorted(covered)}, not at {last} and {last + 1}"
+
+    # a read decided at the first test that sees the header starts a fixed time after that test
+    starts = {tag_read - seeing_test(header) for limit, header, _, tag_read in runs if limit == 1000}
+    assert len(starts) == 1, f"the tag read does not follow the test that first sees the header: {sorted(starts)}"
