@@ -229,7 +229,7 @@ RTL.
 | --- | --- | --- | --- |
 | clocks per 1,024-sample series-block, large build, header beats of series i and i + 8 of one beam, source never pausing, 100-cycle context latency | at most 2,100 (floor 2,016) | 2,016.0 | `make test-top_large` |
 | the same with one active series, every fetch waiting for the previous block's writeback response | none given (floor 2,016) | 2,432.0, each fetch 3 clocks after the writeback response | `make test-top_large` |
-| ToA within a quarter level sample, unscattered Gaussian pulses at S/N 12 to 50 | at least 95% | 238 of 245 (97.1%); on the RTL before the fifth round of timing cuts | `make measure` |
+| ToA within a quarter of a sample of the level at which the pulse's width matches a template (the level it was injected at), unscattered Gaussian pulses at S/N 12 to 50 | at least 95% | 238 of 245 (97.1%); on the RTL before the fifth round of timing cuts | `make measure` |
 | | | 41 of 43 (95.3%) | `make test-top_measure` |
 | reported S/N within 2% of the float reference | every candidate | 245 of 245; on the RTL before the fifth round of timing cuts | `make measure` |
 | chosen tau equal to the injected one, scattered pulses on the tau grid, large build, per S/N band below the saturation edge | at least 90% in every band from S/N 15 | reference model, 1,200 pulses a band: 88.4% (S/N 15 to 20), 89.8% (20 to 30), 94.2% (30 to 50), 92.4% (50 to 128), missed in the two lowest bands; the RTL's lists equal the model's for its 40 pulses (`test_tau_lists`) | `make test-top_measure` (`test_tau_choice`) |
