@@ -25,12 +25,14 @@ SLACK = 12
 IDLE_AFTER_TRAILER = 2
 
 # A dump whose trigger finds the block idle tests its first packet this many clocks after the trigger's second beat.
-# A waiting packet is tested every WAIT_TEST_PERIOD clocks. A test sees the headers accepted HEADER_SEEN clocks
-# before it and earlier, and the write responses RESPONSE_SEEN clocks before it and earlier, and the limit runs out
-# WAIT_LIMIT_AFTER clocks after the first test that found the packet waiting.
+# A waiting packet is tested every WAIT_TEST_PERIOD clocks. For rule 1 a test sees the headers accepted HEADER_SEEN
+# clocks before it and earlier. It sees a landing that a header completes when that header is LANDING_HEADER_SEEN
+# clocks old, and one that a write response completes when the response is RESPONSE_SEEN clocks old. The limit runs
+# out WAIT_LIMIT_AFTER clocks after the first test that found the packet waiting.
 FIRST_TEST = {"small": 27, "large": 27}
 WAIT_TEST_PERIOD = 3
 HEADER_SEEN = 5
+LANDING_HEADER_SEEN = 6
 RESPONSE_SEEN = 7
 WAIT_LIMIT_AFTER = 2
 READ = "read"
@@ -671,15 +673,20 @@ class _Replay:
     def expired(self, state, frame):
         return state.live and (frame < state.start or state.newest - frame > (1 << self.f()) - 1)
 
-    def landed(self, beam, frame, cycle):
+    def landed(self, beam, frame, cycle, responses=None):
+        """Whether the frame had landed by the headers accepted before cycle and the write responses before
+        responses, which is cycle when not given. A packet cut short ends at a header."""
         if beam >= self.build.beams:
             return False
+        responses = cycle if responses is None else responses
         state = self.history[beam].before(cycle)
         if not state.live or state.newest < frame + 2:
             return False
         for packet in self.beam_packets[beam]:
-            if packet.header_cycle < cycle and packet.frame <= frame \
-                    and (packet.end_cycle is None or packet.end_cycle >= cycle):
+            if packet.header_cycle >= cycle or packet.frame > frame:
+                continue
+            ended_before = cycle if packet.dropped == "short" else responses
+            if packet.end_cycle is None or packet.end_cycle >= ended_before:
                 return False
         return True
 
@@ -736,7 +743,7 @@ class _Replay:
         for _ in range(100000):
             if self.expired(self.history[beam].before(test - HEADER_SEEN + 1), frame):
                 return EXPIRED
-            if self.landed(beam, frame, test - RESPONSE_SEEN + 1):
+            if self.landed(beam, frame, test - LANDING_HEADER_SEEN + 1, test - RESPONSE_SEEN + 1):
                 return READ
             if not self.enabled_before(test) or test >= limit_out:
                 return UNWRITTEN

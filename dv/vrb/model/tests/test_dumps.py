@@ -241,3 +241,76 @@ def test_wait_decided_at_its_exact_test():
     # a limit of 31 has run out at the test at 60, where the frame has not landed
     assert replay(wait_at_limit(31, read=False)).errors == []
     assert any("after its wait limit ran out" in error for error in replay(wait_at_limit(31, read=True)).errors)
+
+
+def first_packet_dump(line, frame, word0, word1, state, data=()):
+    """Dump beats of a dump whose first packet is channel 0 of the frame and whose other channels are not written."""
+    line.dump_beat(word0 | word1 << 64, 1)
+    line.dump_beat(word0 << 64, 1)
+    line.packet_beat(0, 0, frame, state, data)
+    for channel in range(1, 16):
+        line.packet_beat(0, channel, frame + 4 * channel, UNWRITTEN)
+    counts = [0] * 5
+    counts[state] += 1
+    counts[UNWRITTEN] += 15
+    line.trailer(counts)
+
+
+def wait_for_landing_header(clock, read, limit=31):
+    """Like wait_at_limit, but the frame's own packet has ended its writes before the trigger and the header of the
+    frame two above, accepted the given number of clocks after the trigger, completes the landing."""
+    delays = [channel * 64 * 256 for channel in range(16)]
+    line = Timeline(f=3)
+    line.configure(wait_limit=limit, delays=delays)
+    frame = 1
+    line.send(0, 0, frame)
+    line.store(0, 0, frame)
+    word0, word1 = 16 * frame + 4, make_word1(level=0, trial=1, beam=0)
+    line.trigger(word0, word1)
+    accept = line.cycle
+    line.cycle = accept + clock - 1
+    line.send(0, 0, frame + 2)
+    assert line.trace.volt[-line.build.data_beats - 1][0] == accept + clock
+    line.store(0, 0, frame + 2)
+    line.cycle = max(line.cycle, accept + 64)
+    data = line.read(0, 0, frame) if read else ()
+    first_packet_dump(line, frame, word0, word1, VALID if read else UNWRITTEN, data)
+    return line
+
+
+def test_wait_sees_a_landing_header_six_clocks_late():
+    # the test at 60, where a limit of 31 runs out, sees a header at 54 and not one at 55
+    assert replay(wait_for_landing_header(54, read=True)).errors == []
+    assert any("without a read" in error for error in replay(wait_for_landing_header(54, read=False)).errors)
+    assert replay(wait_for_landing_header(55, read=False)).errors == []
+    assert any("after its wait limit ran out" in error
+               for error in replay(wait_for_landing_header(55, read=True)).errors)
+
+
+def expire_at_limit(clock, state):
+    """A dump from idle whose first packet waits for frame 1 of a ring of four frames. Its own packet's writes are
+    held until after the dump, so it never lands, and a header of frame 5, which expires it, is accepted the given
+    number of clocks after the trigger."""
+    delays = [channel * 64 * 256 for channel in range(16)]
+    line = Timeline(f=2)
+    line.configure(wait_limit=31, delays=delays)
+    frame = 1
+    line.send(0, 0, frame)
+    word0, word1 = 16 * frame + 4, make_word1(level=0, trial=1, beam=0)
+    line.trigger(word0, word1)
+    accept = line.cycle
+    line.cycle = accept + clock - 1
+    line.send(0, 0, frame + 4)
+    line.cycle = max(line.cycle, accept + 64)
+    first_packet_dump(line, frame, word0, word1, state)
+    line.store(0, 0, frame)
+    line.store(0, 0, frame + 4)
+    return line
+
+
+def test_wait_applies_rule_1_five_clocks_late():
+    # the test at 60 expires the packet with a header at 55, and gives not written with one at 56
+    assert replay(expire_at_limit(55, EXPIRED)).errors == []
+    assert any("without a read" in error for error in replay(expire_at_limit(55, UNWRITTEN)).errors)
+    assert replay(expire_at_limit(56, UNWRITTEN)).errors == []
+    assert any("without a read" in error for error in replay(expire_at_limit(56, EXPIRED)).errors)
