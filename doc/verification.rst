@@ -1215,7 +1215,7 @@ Timing at the boundaries
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Four clock rules of the specification are tested at their boundary by ``vrb_corner``, on the small build, with
-the model exact there and each test asserting the rule's outcome itself as well, except where noted:
+the model exact there and each test asserting the rule's outcome itself as well:
 
 * ``test_wait_ends_at_its_limit`` sends triggers to an idle block whose first packet waits for a frame that lands
   with a tag response 55 to 57 clocks after the trigger, under limits of 30 to 34 clocks. The other channels point far
@@ -1224,9 +1224,8 @@ the model exact there and each test asserting the rule's outcome itself as well,
 * ``test_wait_sees_a_landing_header`` does the same for a frame whose packet has ended its writes before the trigger,
   so that the header of the frame two above completes the landing, 47 to 60 clocks after the trigger under limits of
   31 and 1,000 clocks. It covers a header that shows at the last test exactly six clocks later and one a clock too
-  late for it, and a tag read that follows the first test that sees the header. The model takes such a header a
-  clock later than the block, so this case checks the dumps against the rule alone and not against the model. The
-  large build has the same clocks, so the case runs on the small build only.
+  late for it, and a tag read that follows the first test that sees the header. The large build has the same
+  clocks, so the case runs on the small build only.
 * ``test_write_as_idle_rises`` holds each trailer on the dump stream and lets a ``PRE`` write be accepted from three
   clocks before to four clocks after the edge that takes the trailer. Writes up to the edge after the trailer are
   refused and later ones accepted.
@@ -1248,7 +1247,8 @@ model allows expired or the state under the new frame state there, as the specif
 The model's own checks run with pytest (``make test-vrb_model``). They build short port timelines by hand, as a block
 that keeps the specification would show them, and check that the model accepts them and that it catches a changed data
 beat, a valid packet with a foreign tag, a read before its frame landed, a tag write ahead of its data's response, and a
-refusal answered OKAY.
+refusal answered OKAY. The wait cases put a landing response, a landing header and an expiring header at the last
+clock that the test where the limit runs out can see, and a clock after it.
 
 Test plan
 ~~~~~~~~~

@@ -207,10 +207,8 @@ async def test_wait_sees_a_landing_header(dut):
             env.log.info("limit %d, header %d clocks after the trigger: %s, tag read %s clocks after it", limit,
                          header - accept, STATE_NAMES[state], "none" if tag_read is None else tag_read - accept)
 
-    # The model's exact test of a first packet sees such a header a clock late, so these dumps are checked against
-    # the rule below and not against the model.
     await wait_writes(bench)
-    await bench.finish(compare=False)
+    await bench.finish()
     bench.assert_clean()
 
     def seeing_test(header):
