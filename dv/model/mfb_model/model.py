@@ -29,6 +29,7 @@ class SeriesContext:
     lookback: list
     expected: int = 0
     continuous: bool = False
+    reseed: bool = False
     after_seed: bool = False
     valid: bool = True
 
@@ -626,7 +627,7 @@ class MfbModel:
         if not present:
             self._count("CNT_CTX_ABSENT")
             context = SeriesContext.fresh(build, series, self.epoch)
-        if not present or block.first:
+        if not present or block.first or context.reseed:
             verdict = SEED
         elif not context.continuous or context.expected != block.index:
             verdict = GAP
@@ -687,6 +688,7 @@ class MfbModel:
 
         context.expected = (block.index + build.block) & MASK64
         context.continuous = not short
+        context.reseed = short and seed
         context.after_seed = seed
         context.epoch = self.epoch
         context.valid = True

@@ -65,6 +65,7 @@ CONTEXT_FRAME_FIELDS = (
 CONTEXT_TIME_FIELDS = (
     ("expected", 0, 64, False),
     ("continuous", 64, 1, False),
+    ("reseed", 65, 1, False),
 )
 
 CONTEXT_NORM_FIELDS = (
