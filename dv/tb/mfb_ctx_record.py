@@ -1,6 +1,6 @@
 """Context record layout, check word and the fields the testbench looks at."""
 
-from mfb_model.records import CONTEXT_MAGIC, decode_context_frame
+from mfb_model.records import CONTEXT_MAGIC, CONTEXT_NORM_FIELDS, context_time, decode_context_frame, pack
 
 RECORD_BYTES = 1024
 BEAT_BYTES = 16
@@ -11,6 +11,7 @@ NORM_BEATS = 6
 FIR_FIRST_BEAT = 8
 FIR_LAST_BEAT = 31
 PEAK_LAST_BEAT = 55
+BEAT_MASK = (1 << 128) - 1
 
 CRC_POLY = 0x04C11DB7
 CRC_INIT = 0xFFFFFFFF
@@ -77,18 +78,18 @@ def record_errors(beats, series, epoch, build):
         errors.append(f"check word {check_word(beats):#010x}, the CRC of beats 0 to 62 is {expected_check:#010x}")
 
     # unused bits
-    zero_fields = [(0, 111, 48), (1, 127, 65), (RECORD_BEATS - 1, 31, 16), (RECORD_BEATS - 1, 63, 48),
+    zero_fields = [(0, 111, 48), (1, 127, 66), (RECORD_BEATS - 1, 31, 16), (RECORD_BEATS - 1, 63, 48),
                    (RECORD_BEATS - 1, 111, 96)]
     for level in range(NORM_BEATS):
         zero_fields.append((2 + level, 127, 89 if level < build.levels else 0))
-    history_beats = -(-16 * (build.taps - 1) // 128)
+    parts = history_beats(build)
     history_bits = 16 * (build.taps - 1)
     for level in range(build.levels):
-        for part in range(history_beats):
+        for part in range(parts):
             low = max(history_bits - 128 * part, 0)
             if low < 128:
-                zero_fields.append((FIR_FIRST_BEAT + level * history_beats + part, 127, low))
-    for beat in range(FIR_FIRST_BEAT + build.levels * history_beats, FIR_LAST_BEAT + 1):
+                zero_fields.append((FIR_FIRST_BEAT + level * parts + part, 127, low))
+    for beat in range(FIR_FIRST_BEAT + build.levels * parts, FIR_LAST_BEAT + 1):
         zero_fields.append((beat, 127, 0))
     for beat in range(PEAK_LAST_BEAT + 1, RECORD_BEATS - 1):
         zero_fields.append((beat, 127, 0))
@@ -97,3 +98,26 @@ def record_errors(beats, series, epoch, build):
         if value:
             errors.append(f"unused bits {high}:{low} of beat {beat} hold {value:#x}")
     return errors
+
+
+def history_beats(build):
+    return -(-16 * (build.taps - 1) // 128)
+
+
+def model_beats(context, build):
+    """Beats 1 to the last filter history beat of the record the model writes for a context.
+
+    The peak look-back is left out."""
+    beats = {1: context_time(expected=context.expected, continuous=int(context.continuous),
+                             reseed=int(context.reseed))}
+    for level, stats in enumerate(context.stats):
+        beats[2 + level] = pack(CONTEXT_NORM_FIELDS, dict(baseline=stats.baseline, sigma=stats.sigma,
+                                                          recip=stats.recip))
+    parts = history_beats(build)
+    for level, history in enumerate(context.history):
+        value = 0
+        for age in range(1, build.taps):
+            value |= (int(history[-age]) & 0xFFFF) << (16 * (age - 1))
+        for part in range(parts):
+            beats[FIR_FIRST_BEAT + level * parts + part] = (value >> (128 * part)) & BEAT_MASK
+    return beats
