@@ -94,6 +94,24 @@ top_framing_SRCS   :=
 top_framing_VERILATOR := 0
 top_framing_SPLIT     := 1
 
+TESTS += top_drain
+top_drain_TOP    := mfb_top
+top_drain_MODULE := test_top_drain
+top_drain_DIR    := dv/tb
+top_drain_BUILD  := small
+top_drain_SRCS   :=
+top_drain_VERILATOR := 0
+top_drain_SPLIT     := 1
+
+TESTS += top_reseed
+top_reseed_TOP    := mfb_top
+top_reseed_MODULE := test_top_reseed
+top_reseed_DIR    := dv/tb
+top_reseed_BUILD  := small
+top_reseed_SRCS   :=
+top_reseed_VERILATOR := 0
+top_reseed_SPLIT     := 1
+
 TESTS += top_order
 top_order_TOP    := mfb_top
 top_order_MODULE := test_top_order
