@@ -81,6 +81,13 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
      - ``top_framing.test_disable_during_range_discard``, ``test_disable_during_long_discard``
      - none yet (each test asserts that ``tready`` stayed low with a beat offered on every disabled clock, and that
        the cut fell inside the discard)
+   * - enable cleared while the open block set holds a cluster swept closed at an end event, fresh or carried, with
+       coincidence off and in the flag mode
+     - ``top_drain.*``
+     - none yet (each test fails when ``STATUS.idle`` has not risen 30,000 clocks after the disable)
+   * - a series' first block cut short by ``tlast`` or by the next header, then whole blocks of white noise
+     - ``top_reseed.*``
+     - none yet (the tests compare every context writeback with the model and expect no candidate)
    * - context writeback answered SLVERR or DECERR, with the whole, none or half of the record landing
      - ``top_context.test_write_errors``, ``test_write_error_single_series``
      - error response releasing the read-after-write wait
