@@ -93,7 +93,7 @@ A header beat always ends the current block and starts a new one, and none of th
   not counted again.
 * A block that ends before ``block/4`` data beats (by a ``tlast`` on an earlier data beat, or by the next header) is
   short. It is counted in ``CNT_SHORT`` and completed with zero samples, which are marked as padding (see the
-  normalizer). Its series' next block is then a gap.
+  normalizer). Its series' next block is then a gap, or a seed block when the short block was one (see Continuity).
 * Data beats after the ``block/4``-th and before the next header are discarded, and the block is counted once in
   ``CNT_LONG``. Data beats after a short block that ended by ``tlast`` count as a stray run. Data beats with no accepted block in progress (after reset or after a complete block) are discarded
   and each run of them is counted once in ``CNT_LONG``. The data beats of a range-discarded block are not counted
@@ -155,17 +155,19 @@ exact unless a width is given.
 Continuity
 ----------
 
-Each series' context record holds the expected index of its next block and a continuity bit. When the record of a
-new block is loaded the block gets one verdict:
+Each series' context record holds the expected index of its next block, a continuity bit and a reseed bit. When the
+record of a new block is loaded the block gets the first of these verdicts that applies:
 
-* seed, when the record is absent (see Context records) or the header has the first-block flag;
+* seed, when the record is absent (see Context records), its reseed bit is set or the header has the first-block flag;
 * gap, when the continuity bit is clear or the expected index differs from the header's index;
 * continuous otherwise.
 
 A gap is counted in ``CNT_GAP``, raises ``IRQ_STATUS.gap``, clears the filter history and the peak look-back, and keeps
 the normalizer statistics. Every candidate stamped by a gap block's header carries the gap flag, and so does its list. A seed
 block replaces the statistics, outputs zero normalized samples and emits no candidate. After the block the record
-holds ``index + block`` as the expected index, and its continuity bit is set unless the block was short.
+holds ``index + block`` as the expected index, and its continuity bit is set unless the block was short. The reseed
+bit is set after a short seed block and clear after every other block, so a series seeds again until it has seeded
+on a whole block. Such a seed block is not counted in ``CNT_CTX_ABSENT``, because its record is present.
 
 Normalizer
 ----------
@@ -204,7 +206,7 @@ The update is
 
 and ``R' = floor(2^24 / S')``. A short block keeps the loaded B, S and R, except that a short seed block stores
 ``B' = 0``, ``S' = F`` and its reciprocal. The new values are written back with the record and first used by the
-series' next block.
+series' next block, except after a short seed block, whose values are never used because the next block seeds again.
 
 Filter bank
 -----------
@@ -712,7 +714,7 @@ Series s has a 1,024-byte record at ``CTX_BASE + 1024 s``, read and written as o
 beats        owner        content
 ============ ============ ==========================================================================
 0            ctx          ``[15:0]`` series, ``[31:16]`` epoch, ``[47:32]`` sequence, ``[127:112]`` 0x4D46
-1            time         ``[63:0]`` expected index of the next block, ``[64]`` continuity bit
+1            time         ``[63:0]`` expected index of the next block, ``[64]`` continuity bit, ``[65]`` reseed bit
 2 + L        norm         level L: ``[31:0]`` B, ``[63:32]`` S, ``[88:64]`` R
 8 to 31      fir          level L from beat ``8 + L * hb`` with ``hb = ceil(16 (taps - 1) / 128)``: history
                           sample h (h = 1 the most recent) in bits ``16 (h - 1)`` up of the concatenated beats
