@@ -4,8 +4,8 @@
 // verdict two clocks later. Every slot from the peak detector then passes a four-stage
 // pipeline that stamps its candidate, adding the offset to the low index bits and only stepping
 // the upper bits by one, and leaves as one bundle (series start, candidate, series end) for the
-// clustering FIFO. The expected index and continuity bit of each context bank are rewritten
-// during the series and read back on record beat 1.
+// clustering FIFO. The expected index, continuity bit and reseed bit of each context bank are
+// rewritten during the series and read back on record beat 1.
 module mfb_time (
     clk,
     rst_n,
@@ -74,7 +74,7 @@ module mfb_time (
   input wire ctx_ld_valid;
   input wire ctx_ld_bank;
   input wire [MFB_CTX_BEAT_W-1:0] ctx_ld_beat;
-  // Only beat 1 is ours, and only its low 65 bits are defined
+  // Only beat 1 is ours, and only its low 66 bits are defined
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [MFB_CTX_DATA_W-1:0] ctx_ld_data;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -116,6 +116,7 @@ module mfb_time (
   // Per-bank state: record beat 1 and the running series
   reg [MFB_INDEX_W-1:0] time_expect[0:1];
   reg [1:0] time_cont;
+  reg [1:0] time_reseed;
   reg [MFB_DESC_W-1:0] time_desc[0:1];
 
   // Verdict pipeline
@@ -149,7 +150,7 @@ module mfb_time (
 
   always @(posedge clk) begin
     if (ctx_chk_valid) begin
-      chk_seed_s1     <= !ctx_chk_present || ctx_chk_first;
+      chk_seed_s1     <= !ctx_chk_present || ctx_chk_first || time_reseed[ctx_chk_bank];
       chk_cont_s1     <= time_cont[ctx_chk_bank];
       chk_lo_match_s1 <= (chk_expect[HALF_W-1:0] == ctx_chk_index[HALF_W-1:0]);
       chk_hi_match_s1 <= (chk_expect[63:HALF_W] == ctx_chk_index[63:HALF_W]);
@@ -346,17 +347,23 @@ module mfb_time (
     next_low_s1 <= {1'b0, peak_slot_desc[MFB_DESC_INDEX_LSB+:HALF_W]} + BLOCK_STEP;
   end
 
+  // A short seed block leaves statistics it never measured, so its record asks for another seed
+  wire last_seed = time_desc[bank_pipe[0]][MFB_DESC_VERDICT_LSB+:2] == MFB_VERDICT_SEED;
+
   // Bank state: loads from the record, updates from the running series
   integer bank;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      time_cont <= 2'b00;
+      time_cont   <= 2'b00;
+      time_reseed <= 2'b00;
     end else begin
       for (bank = 0; bank < 2; bank = bank + 1) begin
         if (ctx_ld_valid && (ctx_ld_bank == bank[0]) && (ctx_ld_beat == MFB_CTX_TIME_BEAT)) begin
-          time_cont[bank] <= ctx_ld_data[64];
+          time_cont[bank]   <= ctx_ld_data[64];
+          time_reseed[bank] <= ctx_ld_data[65];
         end else if (last_pipe[0] && (bank_pipe[0] == bank[0])) begin
-          time_cont[bank] <= !short_pipe[0];
+          time_cont[bank]   <= !short_pipe[0];
+          time_reseed[bank] <= short_pipe[0] && last_seed;
         end
       end
     end
@@ -378,7 +385,10 @@ module mfb_time (
       time_wb_data <= {MFB_CTX_DATA_W{1'b0}};
     end else if (ctx_wb_valid && (ctx_wb_beat == MFB_CTX_TIME_BEAT)) begin
       time_wb_data <= {
-        {(MFB_CTX_DATA_W - 65) {1'b0}}, time_cont[ctx_wb_bank], time_expect[ctx_wb_bank]
+        {(MFB_CTX_DATA_W - 66) {1'b0}},
+        time_reseed[ctx_wb_bank],
+        time_cont[ctx_wb_bank],
+        time_expect[ctx_wb_bank]
       };
     end else begin
       time_wb_data <= {MFB_CTX_DATA_W{1'b0}};

@@ -29,6 +29,7 @@ EV_TAU8_LSB = EV_TAUS_LSB + 2
 EV_GAP_BIT = EV_TAU8_LSB + 8
 
 TIME_BEAT = 1
+RESEED_BIT = 65
 INDEX_MASK = (1 << 64) - 1
 TOA_MASK = (1 << 68) - 1
 
@@ -146,7 +147,7 @@ class Bench:
             self.gaps += int(dut.time_cnt_gap.value)
             self.blocks += int(dut.time_cnt_block.value)
 
-    async def load(self, bank, expect, cont):
+    async def load(self, bank, expect, cont, reseed=False):
         """Load record beat 1 of a bank among other beats, which the unit must ignore"""
         dut = self.dut
         await FallingEdge(dut.clk)
@@ -154,6 +155,7 @@ class Bench:
             data = self.rng.getrandbits(128)
             if beat == TIME_BEAT:
                 data = replace(CONTEXT_TIME_FIELDS, data, expected=expect, continuous=int(cont))
+                data = (data & ~(1 << RESEED_BIT)) | (int(reseed) << RESEED_BIT)
             dut.ctx_ld_valid.value = 1
             dut.ctx_ld_bank.value = bank
             dut.ctx_ld_beat.value = beat
@@ -357,3 +359,52 @@ async def test_bank_writeback(dut):
         verdict = await bench.check_verdict(series.bank, (series.index + bench.block) & INDEX_MASK, True, False)
         want = VERDICT_GAP if series.short else VERDICT_CONT
         assert verdict == want, f"bank {series.bank}: verdict {verdict} != {want}"
+
+
+@cocotb.test()
+async def test_reseed(dut):
+    """A present record with the reseed bit gives a seed, and only a short seed block sets the bit"""
+    bench = await start(dut, 25)
+    rng = bench.rng
+
+    # Seed ahead of continuous and gap, and alike for an absent record or a first block
+    cases = [
+        (0, 3000, True, 3000, True, False),
+        (1, 3000, False, 3000, True, False),
+        (0, 3000, True, 3256, True, False),
+        (1, 3000, True, 3000, False, False),
+        (0, 3000, False, 3000, True, True),
+    ]
+    for bank, expect, cont, index, present, first in cases:
+        await bench.load(bank, expect, cont, reseed=True)
+        got = await bench.check_verdict(bank, index, present, first)
+        assert got == VERDICT_SEED, f"bank {bank} reseed, cont {cont}, index {index}: verdict {got}"
+
+    # One block of each kind, each bank loaded with the bit set before it runs
+    index = 0x2_0000_0000 - bench.block
+    kinds = [
+        (VERDICT_SEED, True),
+        (VERDICT_SEED, False),
+        (VERDICT_GAP, True),
+        (VERDICT_CONT, False),
+        (VERDICT_SEED, True),
+        (VERDICT_GAP, False),
+    ]
+    for number, (verdict, short) in enumerate(kinds):
+        bank = number % 2
+        series = Series(rng, bank, index, verdict, 40, bench.levels, bench.block, short=short)
+        await bench.load(bank, index, True, reseed=True)
+        await bench.play([series])
+        word = await bench.read_back(bank, TIME_BEAT)
+        reseed = int(verdict == VERDICT_SEED and short)
+        want = context_time(expected=(index + bench.block) & INDEX_MASK, continuous=int(not short))
+        want |= reseed << RESEED_BIT
+        where = f"block {number} (verdict {verdict}, short {short})"
+        assert word == want, f"{where}: beat 1 {word:#x} != {want:#x}"
+
+        # The series' next block, loaded from what was written
+        await bench.load(bank, word & INDEX_MASK, bool((word >> 64) & 1), reseed=bool((word >> RESEED_BIT) & 1))
+        verdict_next = await bench.check_verdict(bank, (index + bench.block) & INDEX_MASK, True, False)
+        want_next = VERDICT_SEED if reseed else (VERDICT_GAP if short else VERDICT_CONT)
+        assert verdict_next == want_next, f"{where}: next verdict {verdict_next} != {want_next}"
+        index = (index + bench.block) & INDEX_MASK
