@@ -353,7 +353,8 @@ module mfb_topk (
     end
   end
 
-  assign topk_idle = (topk_state == ST_COLLECT) && (group_count == 0) && (kept_count == 0) &&
-      !topk_lst_valid;
+  // Clusters already closed into the open set do not count against idle. Only the set's header
+  // template can send them on, and at a disable that comes from the flush, which waits for idle.
+  assign topk_idle = (topk_state == ST_COLLECT) && !topk_lst_valid;
 
 endmodule

@@ -242,3 +242,46 @@ async def test_reset_in_traffic(dut):
         await bench.send(record, False, 0.0)
     await reset_now(bench)
     await bench.run_sets([random_records(2), random_records(3 * bench.k)])
+
+
+@cocotb.test()
+async def test_open_set_is_idle(dut):
+    """Clusters of a set whose header has not come leave top-K idle between groups, but never while it merges or
+    sends, so that a drain can reach the flush that closes the set"""
+    bench = await setup(dut)
+    busy_seen = []
+
+    async def watch_busy():
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.clus_out_valid.value) and not int(dut.clus_out_ready.value):
+                assert not int(dut.topk_idle.value), "idle while refusing a record"
+                busy_seen.append(True)
+            if int(dut.topk_lst_valid.value):
+                assert not int(dut.topk_idle.value), "idle with a list record on the output"
+
+    watcher = cocotb.start_soon(watch_busy())
+    for records in (random_records(bench.k // 2), random_records(2 * bench.k + 1)):
+        bench.lists.clear()
+        bench.discards = 0
+        for record in records:
+            await bench.send(record, False, 0.0)
+        await ClockCycles(dut.clk, 40)
+        assert int(dut.topk_idle.value), f"not idle holding {len(records)} clusters of the open set"
+        assert not bench.lists, "a list left before its header"
+
+        # The header closes the set with every cluster held
+        header = header_template()
+        await bench.send(header, True, 0.0)
+        want, lost = expected_list(header, records, bench.k)
+        for _ in range(2000):
+            if bench.lists:
+                break
+            await RisingEdge(dut.clk)
+        await ClockCycles(dut.clk, 5)
+        assert bench.lists == [want], f"list {bench.lists} expected {want}"
+        assert bench.discards == lost, f"{bench.discards} discards counted, expected {lost}"
+        assert int(dut.topk_idle.value), "not idle after the list"
+    watcher.kill()
+    assert busy_seen, "top-K never merged a group, so the case was not reached"
