@@ -198,8 +198,10 @@ module mfb_regs_ctrl (
               drain_state <= DRAIN_WAIT;
             end
           end
+          // The coincidence drain point must come first, so that the flush lists are judged
+          // right after their own passes.
           DRAIN_WAIT: begin
-            if (settled) begin
+            if (settled && regs_coin_drain) begin
               regs_flush  <= 1'b1;
               drain_state <= DRAIN_FLUSH;
             end

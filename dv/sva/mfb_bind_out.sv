@@ -1,4 +1,4 @@
-// Checkers of the register file and the ring writer
+// Checkers of the register file, the drain and the ring writer
 bind mfb_regs mfb_regs_checker u_regs_checker (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -38,6 +38,7 @@ bind mfb_regs_ctrl mfb_regs_ctrl_checker u_regs_ctrl_checker (
     .sets_open_0      (sets_open[0]),
     .sets_open_1      (sets_open[1]),
     .regs_idle        (regs_idle),
+    .regs_flush       (regs_flush),
     .regs_coin_drain  (regs_coin_drain),
     .ingest_idle      (ingest_idle),
     .ctx_idle         (ctx_idle),
@@ -84,4 +85,12 @@ bind mfb_out mfb_out_checker u_out_checker (
     .trig_pop          (trig_pop),
     .trig_data         (trig_data),
     .out_cnt_trig_veto (out_cnt_trig_veto)
+);
+
+bind mfb_top mfb_drain_checker u_drain_checker (
+    .clk             (clk),
+    .rst_n           (core_rst_n),
+    .regs_idle       (regs_idle),
+    .topk_group_count(u_topk.group_count),
+    .topk_kept_count (u_topk.kept_count)
 );

@@ -10,6 +10,7 @@ module mfb_regs_ctrl_checker (
     sets_open_0,
     sets_open_1,
     regs_idle,
+    regs_flush,
     regs_coin_drain,
     ingest_idle,
     ctx_idle,
@@ -30,6 +31,7 @@ module mfb_regs_ctrl_checker (
   input logic [7:0] sets_open_0;
   input logic [7:0] sets_open_1;
   input logic regs_idle;
+  input logic regs_flush;
   input logic regs_coin_drain;
   input logic ingest_idle;
   input logic ctx_idle;
@@ -85,6 +87,11 @@ module mfb_regs_ctrl_checker (
   a_coin_drain_never_idle :
   assert property (regs_coin_drain |-> !regs_idle)
   else $error("coincidence drain raised while idle");
+
+  // Lists that arrive after the flush has started are judged right after their own passes
+  a_flush_after_coin_drain :
+  assert property ($rose(regs_flush) |-> regs_coin_drain)
+  else $error("flush raised before the coincidence drain");
 
   a_idle_after_coin_empty :
   assert property ($rose(regs_idle) |-> $past(coin_idle))

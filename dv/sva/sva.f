@@ -5,6 +5,7 @@ dv/sva/mfb_clus_checker.sv
 dv/sva/mfb_coin_checker.sv
 dv/sva/mfb_ctx_checker.sv
 dv/sva/mfb_dec_checker.sv
+dv/sva/mfb_drain_checker.sv
 dv/sva/mfb_fir_checker.sv
 dv/sva/mfb_ingest_checker.sv
 dv/sva/mfb_norm_checker.sv

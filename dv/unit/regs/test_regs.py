@@ -640,3 +640,19 @@ async def coin_drain_follows_the_units_ahead(dut):
     await RisingEdge(dut.clk)
     assert not dut.regs_coin_drain.value
     assert (await bench.read(ADDRESS["STATUS"]))[0] == 0x1
+
+
+@cocotb.test()
+async def flush_follows_the_coin_drain(dut):
+    """With every unit idle long before the disable, the coincidence drain still comes before the flush."""
+    bench = RegsBench(dut)
+    await bench.start()
+    assert await bench.write(ADDRESS["CTRL"], 0x1) == "OKAY"
+    await ClockCycles(dut.clk, 20)
+    assert await bench.write(ADDRESS["CTRL"], 0x0) == "OKAY"
+    for _ in range(40):
+        await RisingEdge(dut.clk)
+        if dut.regs_flush.value:
+            break
+    assert dut.regs_flush.value, "no flush after the disable"
+    assert dut.regs_coin_drain.value, "flush before the coincidence drain"
