@@ -659,8 +659,8 @@ counted in ``CNT_COIN_PARTIAL``:
   until they fit. The new list then enters once the ring writer has taken enough records of the judged lists. This
   is what happens when an active beam's data stop.
 - At the drain (see Control), once every list of the block sets in flight has ended its pass, every list not yet
-  judged is judged in arrival order. Every list that arrives after that point (the flush lists) is judged right after
-  its own pass.
+  judged is judged in arrival order. Every list that arrives after that point (the lists that the flush produces) is
+  judged right after its own pass.
 
 A list is marked partial only when its rule did not hold at its judgement.
 
@@ -895,14 +895,17 @@ discard, and its data beats are taken and discarded once the block is enabled ag
 still be accepted in the clock in which the write response of the clearing write is offered. Once the pipeline, the
 writebacks and the back end have drained, the clustering is flushed (the open set closes and every carried entry is
 reported in a flush list), and when those lists and their triggers are out, ``STATUS.idle`` rises and
-``IRQ_STATUS.idle`` is raised. Setting enable again clears idle. Changing ``ACTIVE``, ``EPOCH``, the bases or the ring
-size needs idle. Writing the ring base or size sets head and tail to 0.
+``IRQ_STATUS.idle`` is raised. Clusters that were closed into a set that is still open (by an early close, an
+end-event sweep or a forced close of a carried entry) wait in top-K until that set closes. Top-K therefore counts as
+drained once it has no list in progress, and those clusters go out in the set's list at the flush. Setting enable
+again clears idle. Changing ``ACTIVE``, ``EPOCH``, the bases or the ring size needs idle. Writing the ring base or
+size sets head and tail to 0.
 
 With coincidence in the flag or drop mode, the drain judges the lists that the coincidence stage still holds. Once
-the block is disabled and every unit ahead of the coincidence stage has emptied (all lists of the sets in flight have
+the block is disabled and every unit ahead of the coincidence stage has drained (all lists of the sets in flight have
 ended their compare passes), every list not yet judged is judged in arrival order, partial where its rule does not
-hold. The flush lists that follow are judged right after their own passes, and ``STATUS.idle`` rises only when the
-coincidence stage is empty and every list and trigger is out.
+hold. The flush starts only after this point, so the lists that it produces are judged right after their own passes.
+``STATUS.idle`` rises only when the coincidence stage is empty and every list and trigger is out.
 
 Software moves the tail by writing ``RING_TAIL``. A tail write is accepted when its index is below ``RING_SIZE`` and
 it moves the tail forward by no more than the current fill, and refused otherwise. A tail write and a head advance in the same clock both take effect, and
