@@ -85,6 +85,12 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
        coincidence off and in the flag mode
      - ``top_drain.*``
      - none yet (each test fails when ``STATUS.idle`` has not risen 30,000 clocks after the disable)
+   * - every unit idle long before the disable, with two beams in the flag mode and the open set holding a carried
+       cluster that another beam's flush list coincides with
+     - ``top_drain.test_flush_lists_after_the_coincidence_drain``, ``unit_regs.flush_follows_the_coin_drain``,
+       ``unit_topk.test_open_set_is_idle``
+     - none yet (the control checker asserts that the flush follows the coincidence drain, and the drain checker
+       that top-K holds no cluster when idle rises)
    * - a series' first block cut short by ``tlast`` or by the next header, then whole blocks of white noise
      - ``top_reseed.*``
      - none yet (the tests compare every context writeback with the model and expect no candidate)

@@ -104,3 +104,52 @@ async def test_disable_after_end_event_close_flag_mode(dut):
     """As test_disable_after_end_event_close, with the coincidence stage in the flag mode."""
     bench = await stop_with_closed_cluster(dut, 1203, coin=True)
     assert bench.env.trig_sink.triggers, "the pulse sent no trigger"
+
+
+@cocotb.test()
+async def test_flush_lists_after_the_coincidence_drain(dut):
+    """Two beams in the flag mode, each with a cluster carried out of the third period. Beam 0 stops before the last
+    trial of the fourth, so its carried cluster closes into the open set, and beam 1 stops after the third. Every
+    unit is idle long before the disable, and the list that the flush closes must be judged by its own pass, before
+    beam 1's flush list can mark its cluster."""
+    seed = 1204
+    bench = Bench(dut, seed=seed)
+    await bench.start(beams=2, trials=TRIALS)
+    await bench.expect_ok("COIN_CTRL", COIN_FLAG)
+    build = bench.build
+    env = bench.env
+    traffic = Traffic(build, seed, beams=2, trials=TRIALS, noise_sigma=SIGMA)
+    stopped_index = traffic.period_index(3)
+    await bench.enable()
+
+    blocks = []
+    for period in range(3):
+        for beam in range(2):
+            sets = traffic.block_set(period, beam, first=False)
+            if period == 2:
+                add_pulse(sets[0], build, build.block - 25.0)
+            blocks += sets
+    blocks += traffic.block_set(3, 0, trials=TRIALS - 1, first=False)
+    bench.send(blocks)
+    current = bench.model.open_set
+    assert current is not None and current.beam == 0 and current.index == stopped_index
+    assert any(cluster.carried for cluster in current.closed), "no carried cluster closed into the open set"
+
+    await env.wait_stream_drained()
+    await env.wait_cycles(3000)
+    await bench.driver.write("CTRL", 0, expect=RESP_OKAY)
+    await wait_for_idle(bench)
+
+    bench.sync_model()
+    bench.model.flush()
+    await bench.driver.drain_ring()
+    counters = await bench.driver.counters()
+    bench.check(counters)
+
+    # The stopped set's list is judged partial with its record unflagged, and beam 1's flush list flags its own
+    headers = [decode_header(records[0]) for records in bench.driver.lists]
+    stopped = [header for header in headers if header["index"] == stopped_index]
+    flushed = [header for header in headers if header["flush"] and header["beam"] == 1]
+    assert len(stopped) == 1 and stopped[0]["partial"] and stopped[0]["count"] >= 1, f"stopped set's list {stopped}"
+    assert stopped[0]["flagged"] == 0, "the stopped set's list was judged after beam 1's flush list"
+    assert len(flushed) == 1 and flushed[0]["flagged"] >= 1, f"beam 1's flush list {flushed}"
