@@ -541,7 +541,10 @@ Top-K
 ``mfb_topk`` writes the closed clusters of a block set into a record store and collects them in groups of K. Each
 full group is sorted by the K-input bitonic sorter and merged with the kept list by the top-half bitonic merger. Only
 the S/N, a short rank and the store slot travel through the networks. The list-header template closes the set, the
-partial group is padded and merged, and the header and the kept records go out in order.
+partial group is padded and merged, and the header and the kept records go out in order. ``topk_idle`` is high
+whenever the unit waits in its collect state with no list record on its output, even while it holds clusters of the
+open set. Those clusters can only go out with the set's header template, which at a disable comes from the flush, so
+counting them as busy would stop the drain from ever reaching the flush.
 
 Ties in S/N go to the cluster that closed first, and we get that order without counting closes. Every kept cluster
 closed before every cluster of the new group, and among equal S/N each list is already in closing order by position.
@@ -680,7 +683,9 @@ the set (``ingest_bset_bank``), and shows on ``ingest_bank_next`` the bank it gi
 clock edge. The register file counts the open sets of each bank from these reports and settles a swap only once
 ``ingest_bank_next`` shows the new bank and no set of the old bank is open or being reported, so neither unit relies
 on the other's pipeline depth. After the enable is cleared, the flush and the idle status wait until every unit has reported idle
-for four clocks in a row, so a unit that is idle for a clock between two handovers does not start the flush.
+for four clocks in a row, so a unit that is idle for a clock between two handovers does not start the flush. The
+flush also waits for ``regs_coin_drain``, so that every list it produces reaches ``mfb_coin`` after the drain point
+and is judged right after its own pass.
 
 The coincidence registers (``COIN_CTRL``, ``COIN_TIME``, ``COIN_TRIAL`` and ``COIN_BEAMS``) sit in ``mfb_regs`` beside
 the other registers that only change while idle, and their four counters follow the others in ``mfb_regs_count``. The
