@@ -2,7 +2,8 @@
 // A swap flips the bank for new block sets at once and stays pending until every block set
 // of the old bank has sent its list. The drain waits for every unit to stay idle, flushes the
 // clustering, waits again and then raises idle. Once the units ahead of the coincidence stage
-// have settled, the drain also tells that stage to judge the lists it still holds.
+// have settled, the drain also tells that stage to judge the lists it still holds, and the
+// flush waits for that point.
 module mfb_regs_ctrl (
     clk,
     rst_n,
