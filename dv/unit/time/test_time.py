@@ -29,7 +29,6 @@ EV_TAU8_LSB = EV_TAUS_LSB + 2
 EV_GAP_BIT = EV_TAU8_LSB + 8
 
 TIME_BEAT = 1
-RESEED_BIT = 65
 INDEX_MASK = (1 << 64) - 1
 TOA_MASK = (1 << 68) - 1
 
@@ -154,8 +153,7 @@ class Bench:
         for beat in (0, TIME_BEAT, 2, 63):
             data = self.rng.getrandbits(128)
             if beat == TIME_BEAT:
-                data = replace(CONTEXT_TIME_FIELDS, data, expected=expect, continuous=int(cont))
-                data = (data & ~(1 << RESEED_BIT)) | (int(reseed) << RESEED_BIT)
+                data = replace(CONTEXT_TIME_FIELDS, data, expected=expect, continuous=int(cont), reseed=int(reseed))
             dut.ctx_ld_valid.value = 1
             dut.ctx_ld_bank.value = bank
             dut.ctx_ld_beat.value = beat
@@ -397,13 +395,13 @@ async def test_reseed(dut):
         await bench.play([series])
         word = await bench.read_back(bank, TIME_BEAT)
         reseed = int(verdict == VERDICT_SEED and short)
-        want = context_time(expected=(index + bench.block) & INDEX_MASK, continuous=int(not short))
-        want |= reseed << RESEED_BIT
+        want = context_time(expected=(index + bench.block) & INDEX_MASK, continuous=int(not short), reseed=reseed)
         where = f"block {number} (verdict {verdict}, short {short})"
         assert word == want, f"{where}: beat 1 {word:#x} != {want:#x}"
 
         # The series' next block, loaded from what was written
-        await bench.load(bank, word & INDEX_MASK, bool((word >> 64) & 1), reseed=bool((word >> RESEED_BIT) & 1))
+        fields = decode_context_time(word)
+        await bench.load(bank, fields["expected"], bool(fields["continuous"]), reseed=bool(fields["reseed"]))
         verdict_next = await bench.check_verdict(bank, (index + bench.block) & INDEX_MASK, True, False)
         want_next = VERDICT_SEED if reseed else (VERDICT_GAP if short else VERDICT_CONT)
         assert verdict_next == want_next, f"{where}: next verdict {verdict_next} != {want_next}"
