@@ -93,7 +93,7 @@ A header beat always ends the current block and starts a new one, and none of th
   not counted again.
 * A block that ends before ``block/4`` data beats (by a ``tlast`` on an earlier data beat, or by the next header) is
   short. It is counted in ``CNT_SHORT`` and completed with zero samples, which are marked as padding (see the
-  normalizer). Its series' next block is then a gap.
+  normalizer). Its series' next block is then a gap, or a seed block when the short block was one (see Continuity).
 * Data beats after the ``block/4``-th and before the next header are discarded, and the block is counted once in
   ``CNT_LONG``. Data beats after a short block that ended by ``tlast`` count as a stray run. Data beats with no accepted block in progress (after reset or after a complete block) are discarded
   and each run of them is counted once in ``CNT_LONG``. The data beats of a range-discarded block are not counted
@@ -155,17 +155,19 @@ exact unless a width is given.
 Continuity
 ----------
 
-Each series' context record holds the expected index of its next block and a continuity bit. When the record of a
-new block is loaded the block gets one verdict:
+Each series' context record holds the expected index of its next block, a continuity bit and a reseed bit. When the
+record of a new block is loaded the block gets the first of these verdicts that applies:
 
-* seed, when the record is absent (see Context records) or the header has the first-block flag;
+* seed, when the record is absent (see Context records), its reseed bit is set or the header has the first-block flag;
 * gap, when the continuity bit is clear or the expected index differs from the header's index;
 * continuous otherwise.
 
 A gap is counted in ``CNT_GAP``, raises ``IRQ_STATUS.gap``, clears the filter history and the peak look-back, and keeps
 the normalizer statistics. Every candidate stamped by a gap block's header carries the gap flag, and so does its list. A seed
 block replaces the statistics, outputs zero normalized samples and emits no candidate. After the block the record
-holds ``index + block`` as the expected index, and its continuity bit is set unless the block was short.
+holds ``index + block`` as the expected index, and its continuity bit is set unless the block was short. The reseed
+bit is set after a short seed block and clear after every other block, so a series seeds again until it has seeded
+on a whole block. Such a seed block is not counted in ``CNT_CTX_ABSENT``, because its record is present.
 
 Normalizer
 ----------
@@ -204,7 +206,7 @@ The update is
 
 and ``R' = floor(2^24 / S')``. A short block keeps the loaded B, S and R, except that a short seed block stores
 ``B' = 0``, ``S' = F`` and its reciprocal. The new values are written back with the record and first used by the
-series' next block.
+series' next block, except after a short seed block, whose values are never used because the next block seeds again.
 
 Filter bank
 -----------
@@ -660,8 +662,8 @@ counted in ``CNT_COIN_PARTIAL``:
   until they fit. The new list then enters once the ring writer has taken enough records of the judged lists. This
   is what happens when an active beam's data stop.
 - At the drain (see Control), once every list of the block sets in flight has ended its pass, every list not yet
-  judged is judged in arrival order. Every list that arrives after that point (the flush lists) is judged right after
-  its own pass.
+  judged is judged in arrival order. Every list that arrives after that point (the lists that the flush produces) is
+  judged right after its own pass.
 
 A list is marked partial only when its rule did not hold at its judgement.
 
@@ -714,7 +716,7 @@ Series s has a 1,024-byte record at ``CTX_BASE + 1024 s``, read and written as o
 beats        owner        content
 ============ ============ ==========================================================================
 0            ctx          ``[15:0]`` series, ``[31:16]`` epoch, ``[47:32]`` sequence, ``[127:112]`` 0x4D46
-1            time         ``[63:0]`` expected index of the next block, ``[64]`` continuity bit
+1            time         ``[63:0]`` expected index of the next block, ``[64]`` continuity bit, ``[65]`` reseed bit
 2 + L        norm         level L: ``[31:0]`` B, ``[63:32]`` S, ``[88:64]`` R
 8 to 31      fir          level L from beat ``8 + L * hb`` with ``hb = ceil(16 (taps - 1) / 128)``: history
                           sample h (h = 1 the most recent) in bits ``16 (h - 1)`` up of the concatenated beats
@@ -899,14 +901,17 @@ discard, and its data beats are taken and discarded once the block is enabled ag
 still be accepted in the clock in which the write response of the clearing write is offered. Once the pipeline, the
 writebacks and the back end have drained, the clustering is flushed (the open set closes and every carried entry is
 reported in a flush list), and when those lists and their triggers are out, ``STATUS.idle`` rises and
-``IRQ_STATUS.idle`` is raised. Setting enable again clears idle. Changing ``ACTIVE``, ``EPOCH``, the bases or the ring
-size needs idle. Writing the ring base or size sets head and tail to 0.
+``IRQ_STATUS.idle`` is raised. Clusters that were closed into a set that is still open (by an early close, an
+end-event sweep or a forced close of a carried entry) wait in top-K until that set closes. Top-K therefore counts as
+drained once it has no list in progress, and those clusters go out in the set's list at the flush. Setting enable
+again clears idle. Changing ``ACTIVE``, ``EPOCH``, the bases or the ring size needs idle. Writing the ring base or
+size sets head and tail to 0.
 
 With coincidence in the flag or drop mode, the drain judges the lists that the coincidence stage still holds. Once
-the block is disabled and every unit ahead of the coincidence stage has emptied (all lists of the sets in flight have
+the block is disabled and every unit ahead of the coincidence stage has drained (all lists of the sets in flight have
 ended their compare passes), every list not yet judged is judged in arrival order, partial where its rule does not
-hold. The flush lists that follow are judged right after their own passes, and ``STATUS.idle`` rises only when the
-coincidence stage is empty and every list and trigger is out.
+hold. The flush starts only after this point, so the lists that it produces are judged right after their own passes.
+``STATUS.idle`` rises only when the coincidence stage is empty and every list and trigger is out.
 
 Software moves the tail by writing ``RING_TAIL``. A tail write is accepted when its index is below ``RING_SIZE`` and
 it moves the tail forward by no more than the current fill, and refused otherwise. A tail write and a head advance in the same clock both take effect, and
