@@ -91,9 +91,11 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
        ``unit_topk.test_open_set_is_idle``
      - none yet (the control checker asserts that the flush follows the coincidence drain, and the drain checker
        that top-K holds no cluster when idle rises)
-   * - a series' first block cut short by ``tlast`` or by the next header, then whole blocks of white noise
+   * - a seed block cut short by ``tlast`` or by the next header (a series' first block, a restart by the
+       first-block flag, two in a row, or one whose writeback is answered SLVERR), then whole blocks
      - ``top_reseed.*``
-     - none yet (the tests compare every context writeback with the model and expect no candidate)
+     - none yet (the tests compare every context writeback with the model and expect no candidate from white
+       noise, and only the injected pulse where there is one)
    * - context writeback answered SLVERR or DECERR, with the whole, none or half of the record landing
      - ``top_context.test_write_errors``, ``test_write_error_single_series``
      - error response releasing the read-after-write wait
