@@ -337,7 +337,7 @@ async def two_short_seed_blocks(dut, seed, cuts):
     assert found, "the pulse was not reported"
     for list_index, candidate in found:
         toa = candidate["toa"] / 16
-        assert list_index == index and candidate["trial"] == 0 and abs(toa - index - pulse.arrival) < 8, \
+        assert list_index == index and candidate["trial"] == 0 and abs(toa - index - pulse.arrival) <= 2, \
             f"candidate in trial {candidate['trial']} at ToA {toa} of the list at {list_index}, away from the pulse"
     assert max(candidate["snr"] for _, candidate in found) >= 15 * 256, "the pulse is reported below S/N 15"
 
