@@ -100,7 +100,8 @@ top_drain_MODULE := test_top_drain
 top_drain_DIR    := dv/tb
 top_drain_BUILD  := small
 top_drain_SRCS   :=
-top_drain_VERILATOR := 0
+top_drain_VERILATOR := 1
+top_drain_VERILATOR_CASES := test_disable_after_end_event_close test_disable_after_carried_close
 top_drain_SPLIT     := 1
 
 TESTS += top_reseed
@@ -109,7 +110,8 @@ top_reseed_MODULE := test_top_reseed
 top_reseed_DIR    := dv/tb
 top_reseed_BUILD  := small
 top_reseed_SRCS   :=
-top_reseed_VERILATOR := 0
+top_reseed_VERILATOR := 1
+top_reseed_VERILATOR_CASES := test_seed_block_of_17_beats_by_header
 top_reseed_SPLIT     := 1
 
 TESTS += top_order
