@@ -1168,9 +1168,9 @@ limit and a watchdog that fails the test when no port moves for 20,000 clocks wi
 
 The testbench checks that every ready and valid output is low through reset and at the first two edges after it, and
 that the ports that never wait (``s_axis_volt_tready``, ``m_axi_bready``, ``m_axi_rready``) are ready from the fifth
-edge on. At power-up it starts at the second edge, because a flop whose reset comes from a synchronized reset that the
-random start left low sees no falling edge in simulation and keeps its random value until the first clock edge, where a
-real flop would already be held clear.
+edge on. Before the first reset falls, the testbench sets the reset synchronizer's two flops high, so that the reset
+reaches the units as a falling edge on any seed. The units' checkers arm at that edge, and every flop is clear before
+the first clock edge.
 
 Model
 ~~~~~

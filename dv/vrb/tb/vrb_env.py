@@ -366,23 +366,16 @@ class RegisterMonitor:
 
 class QuietCheck:
     """Every ready and valid output is low in reset and at the first two edges after it, and the ports that never
-    wait are ready from the fifth edge on.
+    wait are ready from the fifth edge on."""
 
-    At power-up the check starts at the second edge. A flop whose asynchronous reset comes from a synchronized reset
-    that the random start left low sees no falling edge, so in simulation it keeps its random value until the first
-    clock edge, where a real flop would already be held clear."""
-
-    def __init__(self, env, first_edge=0):
+    def __init__(self, env):
         self.env = env
-        self.first_edge = first_edge
         self.ports = [(name, getattr(env.dut, name)) for name in HANDSHAKE_OUTPUTS]
         self.never_wait = [(name, getattr(env.dut, name)) for name in NEVER_WAIT]
         # Attached to a block already out of reset, there is nothing to check until the next reset
         self.release = None if not int(env.top.rst_n.value) else -RESET_QUIET_CYCLES
 
     def step(self, cycle, in_reset):
-        if cycle < self.first_edge:
-            return
         if in_reset:
             self.release = None
         elif self.release is None:
@@ -435,13 +428,14 @@ class VrbEnv:
         await Timer(1, unit="ns")
         top.rst_n.value = 1
         await Timer(1, unit="ns")
+        self.raise_reset_sync()
         top.rst_n.value = 0
         await Timer(1, unit="ns")
         # The simulator's own clock saves two Python wake-ups a cycle
         Clock(top.clk, CLOCK_NS, unit="ns", impl="gpi").start()
         self.ticker = Ticker(top.clk, top.rst_n)
         self.trace.resets.append(0)
-        self.ticker.add(QuietCheck(self, first_edge=2).step)
+        self.ticker.add(QuietCheck(self).step)
         for _ in range(reset_cycles // 2):
             self.randomize_inputs()
             await RisingEdge(top.clk)
@@ -449,6 +443,19 @@ class VrbEnv:
         for _ in range(reset_cycles - reset_cycles // 2):
             await RisingEdge(top.clk)
         await self.release_reset()
+
+    def raise_reset_sync(self):
+        """Set the reset synchronizer high, so that the falling reset reaches the units as an edge.
+
+        The units' bound checkers arm at the first falling edge of their reset, which is the synchronizer's output.
+        A synchronizer that the random start leaves low never falls, and those checkers would stay off for the
+        whole run. A netlist has no sync_q and starts unknown, and the step from unknown to low is a falling edge
+        there."""
+        if not hasattr(self.top, "u_rst_sync"):
+            raise TestFailure(f"no reset synchronizer u_rst_sync under {self.top._name}")
+        sync = self.top.u_rst_sync
+        if hasattr(sync, "sync_q"):
+            sync.sync_q.value = (1 << len(sync.sync_q)) - 1
 
     def attach(self, ticker):
         """Build the drivers and monitors on a clock and reset that something else drives."""
