@@ -7,7 +7,7 @@ from dataclasses import dataclass, field
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge, with_timeout
+from cocotb.triggers import ClockCycles, RisingEdge, Timer, with_timeout
 
 from vrb_wr_model import (
     MASK64, Config, WriteHalfModel, data_address, header_beat, read_build, tag_address, tag_word)
@@ -132,6 +132,8 @@ class WriteBench:
 
     async def start(self):
         dut = self.dut
+        dut.rst_n.value = 1
+        await Timer(1, unit="ns")
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         dut.rst_n.value = 0
         dut.s_axis_volt_tvalid.value = 0
