@@ -4,7 +4,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, with_timeout
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer, with_timeout
 from mfb_model import records as layout
 
 WATCHDOG_CYCLES = 40000
@@ -78,6 +78,8 @@ class CoinBench:
 
     async def start(self, mode, veto=0, time=16, trial=2, beams_needed=1, active=2):
         dut = self.dut
+        dut.rst_n.value = 1
+        await Timer(1, unit="ns")
         cocotb.start_soon(Clock(dut.clk, PERIOD_NS, unit="ns").start())
         dut.rst_n.value = 0
         dut.regs_coin_mode.value = mode
@@ -177,6 +179,8 @@ async def outputs_quiet_from_power_up_through_reset(dut):
 
     This case must stay the first of the module, because only the first one starts from power-up.
     """
+    dut.rst_n.value = 1
+    await Timer(1, unit="ns")
     cocotb.start_soon(Clock(dut.clk, PERIOD_NS, unit="ns").start())
     dut.rst_n.value = 0
     dut.regs_coin_mode.value = MODE_FLAG

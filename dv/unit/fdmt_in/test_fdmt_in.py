@@ -5,7 +5,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
 
 from fdmt_in_ref import COUNTERS, MASK64, InModel, Sample, read_build
 
@@ -39,6 +39,8 @@ class InBench:
 
     async def start(self):
         dut = self.dut
+        dut.rst_n.value = 1
+        await Timer(1, unit="ns")
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         self.drive_idle()
         dut.rst_n.value = 0

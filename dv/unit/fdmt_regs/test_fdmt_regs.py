@@ -5,7 +5,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, with_timeout
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer, with_timeout
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp
 
 WATCHDOG_NS = 400000
@@ -285,6 +285,8 @@ class RegsBench:
 
     async def start(self):
         dut = self.dut
+        dut.rst_n.value = 1
+        await Timer(1, unit="ns")
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         dut.rst_n.value = 0
         dut.in_mask_rdata.value = 0

@@ -5,7 +5,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
 
 from fdmt_tree_ref import TreeRef, make_plan, read_build
 
@@ -35,6 +35,8 @@ class TreeBench:
 
     async def start(self):
         dut = self.dut
+        dut.rst_n.value = 1
+        await Timer(1, unit="ns")
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         dut.rst_n.value = 0
         dut.regs_plan_we.value = 0

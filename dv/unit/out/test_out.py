@@ -5,7 +5,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge, with_timeout
+from cocotb.triggers import ClockCycles, RisingEdge, Timer, with_timeout
 from cocotbext.axi import AxiRamWrite, AxiStreamBus, AxiStreamSink, AxiWriteBus
 from mfb_model import records as layout
 
@@ -82,6 +82,8 @@ class OutBench:
 
     async def start(self):
         dut = self.dut
+        dut.rst_n.value = 1
+        await Timer(1, unit="ns")
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         dut.rst_n.value = 0
         dut.regs_ring_base.value = RING_BASE

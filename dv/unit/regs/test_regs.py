@@ -4,7 +4,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge, with_timeout
+from cocotb.triggers import ClockCycles, RisingEdge, Timer, with_timeout
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp
 
 from mfb_model import ADDRESS, COUNTERS, Build, MfbModel
@@ -81,6 +81,8 @@ class RegsBench:
 
     async def start(self):
         dut = self.dut
+        dut.rst_n.value = 1
+        await Timer(1, unit="ns")
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         dut.rst_n.value = 0
         dut.fir_coef_rd_data.value = 0
