@@ -2,7 +2,7 @@
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, with_timeout
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer, with_timeout
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp
 
 WATCHDOG_NS = 100000
@@ -24,6 +24,11 @@ def build_of(dut):
 
 
 async def start(dut):
+    # The checkers arm at the first falling edge of rst_n and of the synchronized reset, so both are
+    # raised first in case the random start left them low
+    dut.rst_n.value = 1
+    dut.u_rst_sync.sync_q.value = (1 << len(dut.u_rst_sync.sync_q)) - 1
+    await Timer(1, unit="ns")
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     dut.rst_n.value = 0
     for name in ("s_axis_volt_tvalid", "s_axis_trig_tvalid", "m_axis_dump_tready", "m_axi_awready",
