@@ -160,3 +160,19 @@ top_tau_BUILD  := small
 top_tau_SRCS   :=
 top_tau_VERILATOR := 0
 top_tau_SPLIT     := 1
+
+TESTS += top_toa
+top_toa_TOP    := mfb_top
+top_toa_MODULE := test_top_toa
+top_toa_DIR    := dv/tb
+top_toa_BUILD  := small
+top_toa_SRCS   :=
+top_toa_VERILATOR := 0
+
+TESTS += top_toa_large
+top_toa_large_TOP    := mfb_top
+top_toa_large_MODULE := test_top_toa
+top_toa_large_DIR    := dv/tb
+top_toa_large_BUILD  := large
+top_toa_large_SRCS   :=
+top_toa_large_VERILATOR := 0

@@ -28,10 +28,11 @@ class ArrivalPulse:
     level: int
     width: int
     snr: float
+    start: int = START  # index of the run's first block
 
     def truth(self):
         """Arrival in raw samples of the stream, as the ToA field counts them."""
-        return START + self.arrival
+        return self.start + self.arrival
 
 
 def pulse_levels(build):
@@ -49,7 +50,7 @@ def pulses_per_set(build):
     return build.K // 2
 
 
-def make_pulses(build, rng, periods, trials=TRIALS):
+def make_pulses(build, rng, periods, trials=TRIALS, start=START):
     """Pulses of every period after the first, each in its own trial, no two in neighbouring trials."""
     low, high = arrival_window(build)
     count = min(pulses_per_set(build), (trials + 1) // 2)
@@ -62,7 +63,8 @@ def make_pulses(build, rng, periods, trials=TRIALS):
             level = int(rng.choice(list(pulse_levels(build))))
             arrival = period * build.block + int(rng.integers(low, high)) + float(rng.random())
             pulses.append(ArrivalPulse(trial=trial, period=period, arrival=arrival, level=level,
-                                       width=int(rng.integers(2)), snr=float(rng.uniform(*SNR_RANGE))))
+                                       width=int(rng.integers(2)), snr=float(rng.uniform(*SNR_RANGE)),
+                                       start=start))
     return pulses
 
 
@@ -82,13 +84,13 @@ def make_series(build, pulses, rng, periods, trials=TRIALS):
     return series
 
 
-def blocks_of(build, series):
+def blocks_of(build, series, start=START):
     """(trial, index, samples, first) of every series-block in stream order."""
     periods = len(series[0]) // build.block
     for period in range(periods):
         for trial in sorted(series):
             samples = series[trial][period * build.block:(period + 1) * build.block]
-            yield trial, START + period * build.block, samples, period == 0
+            yield trial, start + period * build.block, samples, period == 0
 
 
 def configure(model, trials=TRIALS):
