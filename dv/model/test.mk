@@ -24,3 +24,13 @@ tau-study:
 	@MFB_TAU_STUDY=full $(PYTHON) -m pytest -q -s -p no:cacheprovider --junitxml=$(TAU_STUDY_DIR)/results.xml \
 	  dv/model/tests/test_tau_estimators.py dv/model/tests/test_tau_bounds.py::test_fit_bound \
 	  > $(TAU_STUDY_DIR)/pytest.log 2>&1; result=$$?; cat $(TAU_STUDY_DIR)/pytest.log; exit $$result
+
+# Best-member rules of the clustering against the time-of-arrival target, outside CI
+ARRIVAL_STUDY_DIR ?= $(BUILD)/arrival-study
+
+.PHONY: arrival-study
+
+arrival-study:
+	@mkdir -p $(ARRIVAL_STUDY_DIR)
+	@echo "arrival study (two processes, about 15 minutes)"
+	@$(PYTHON) dv/model/arrival_study.py 2>&1 | tee $(ARRIVAL_STUDY_DIR)/study.log
