@@ -45,7 +45,7 @@ RULES += [(f"level costs {level:g}, scattered template {scattered:g} S/N", scatt
 
 
 def run(job):
-    name, number, levels = job
+    name, number, levels, late = job
     score = RULES[number][1]
     # The rule replaces the first term of the best member's order, and the tie-breaks stay
     cluster.Member.key = property(lambda member: (score(member), member.toa, member.trial, member.level,
@@ -53,25 +53,35 @@ def run(job):
     build = Build.small() if name == "small" else Build.large()
     if levels is not None:
         arrival.pulse_levels = lambda _build: levels
-    rows, lost = arrival.measure(build, SEED, RUNS[name], PERIODS)
+    if late:
+        # Runs four times as long, counting only the pulses of their second half
+        rows, lost = arrival.measure(build, SEED, RUNS[name] // 4, 4 * PERIODS)
+        rows = [row for row in rows if row[0].period > 2 * PERIODS]
+    else:
+        rows, lost = arrival.measure(build, SEED, RUNS[name], PERIODS)
     good, total, low, high = arrival.summary(rows)
     triggered = sum(1 for _, candidate, _ in rows if candidate is not None and candidate["snr"] / SNR_ONE > TRIG)
     coarser = sum(1 for item, candidate, _ in rows if candidate is not None and candidate["level"] > item.level)
-    return name, number, levels, good, total, low, high, triggered, coarser, lost
+    return name, number, levels, late, good, total, low, high, triggered, coarser, lost
 
 
 def main():
-    jobs = [(name, number, None) for number in range(len(RULES)) for name in ("small", "large")]
+    top = {"small": Build.small().levels - 1, "large": Build.large().levels - 1}
+    names = ("small", "large")
+    jobs = [(name, number, None, False) for number in range(len(RULES)) for name in names]
     # Pulses at the top level only, which no finer level fits
-    jobs += [(name, number, (Build.small() if name == "small" else Build.large()).levels - 1)
-             for number in range(len(RULES)) for name in ("small", "large")]
-    jobs = [(name, number, None if levels is None else [levels]) for name, number, levels in jobs]
+    jobs += [(name, number, [top[name]], False) for number in range(len(RULES)) for name in names]
+    # Pulses long after the seed, under the specified order and the best single charge
+    jobs += [(name, number, None, True) for number in (0, 2) for name in names]
+    if "--late" in sys.argv:
+        jobs = [job for job in jobs if job[3]]
     print(f"ToA within {arrival.TOLERANCE:g} of a sample of the pulse's own level, target {arrival.TARGET:.0%} with "
           f"the 95% interval's lower end at or above it; triggered counts matched clusters above S/N {TRIG:g}")
     with ProcessPoolExecutor(max_workers=2) as pool:
-        for name, number, levels, good, total, low, high, triggered, coarser, lost in pool.map(run, jobs):
+        for name, number, levels, late, good, total, low, high, triggered, coarser, lost in pool.map(run, jobs):
             pulses = "levels below the top" if levels is None else f"level {levels[0]} only"
-            print(f"{name:5} {pulses:20} {RULES[number][0]:42} {good:5}/{total:<5} {good / total:6.1%} "
+            pulses += ", periods 11 to 20" if late else ""
+            print(f"{name:5} {pulses:36} {RULES[number][0]:42} {good:5}/{total:<5} {good / total:6.1%} "
                   f"[{low:6.1%}, {high:6.1%}]  coarser {coarser:4}  triggered {triggered:5}  lost {lost}", flush=True)
 
 
