@@ -229,7 +229,11 @@ RTL.
 | --- | --- | --- | --- |
 | clocks per 1,024-sample series-block, large build, header beats of series i and i + 8 of one beam, source never pausing, 100-cycle context latency | at most 2,100 (floor 2,016) | 2,016.0 | `make test-top_large` |
 | the same with one active series, every fetch waiting for the previous block's writeback response | none given (floor 2,016) | 2,432.0, each fetch 3 clocks after the writeback response | `make test-top_large` |
-| ToA within a quarter level sample, unscattered Gaussian pulses at S/N 12 to 50 | at least 95% | 238 of 245 (97.1%); on the RTL before the fifth round of timing cuts | `make measure` |
+| ToA within a quarter of a sample of the level at which the pulse's width matches a template (the level it was injected at), unscattered Gaussian pulses at S/N 12 to 49 in the five periods after a series seeds, small build, reference model | at least 95% | 2,804 of 3,000 (93.5%, 95% interval 92.5 to 94.3%), missed | `make test-model` (`test_arrival[small]`) |
+| the same, small build, RTL at the top level, lists equal to the model's | at least 95% | 38 of 40 (95.0%, 95% interval 83.1 to 99.4%) | `make test-top_toa` |
+| the same, large build, reference model | at least 95% | 2,723 of 3,000 (90.8%, 95% interval 89.7 to 91.8%), missed | `make test-model` (`test_arrival[large]`) |
+| the same, large build, RTL at the top level, lists equal to the model's | at least 95% | 36 of 40 (90.0%, 95% interval 76.3 to 97.2%), missed | `make test-top_toa_large` |
+| the same yardstick, large build, eight trials in noise of sigma 24, pulses at every level, each matched to the nearest cluster | at least 95% | 238 of 245 (97.1%); on the RTL before the fifth round of timing cuts | `make measure` |
 | | | 41 of 43 (95.3%) | `make test-top_measure` |
 | reported S/N within 2% of the float reference | every candidate | 245 of 245; on the RTL before the fifth round of timing cuts | `make measure` |
 | chosen tau equal to the injected one, scattered pulses on the tau grid, large build, per S/N band below the saturation edge | at least 90% in every band from S/N 15 | reference model, 1,200 pulses a band: 88.4% (S/N 15 to 20), 89.8% (20 to 30), 94.2% (30 to 50), 92.4% (50 to 128), missed in the two lowest bands; the RTL's lists equal the model's for its 40 pulses | `make test-top_measure` (`test_tau_choice`) |
@@ -450,6 +454,15 @@ run and are reported without failing CI.
 
 Matched-filter bank:
 
+- The time-of-arrival target is missed in both builds for pulses in the first five periods after a series seeds.
+  The reference model stamps 93.5% of 3,000 pulses within a quarter of a sample of their own level in the small build
+  and 90.8% in the large one (`model.test_arrival`). Most misses are reported by a member one or two levels coarser,
+  and in the large build also by the widest scattered template two levels finer. The normalizer's statistics are still
+  young in those periods, and ten periods later the same order stamps 98.8% of 1,500 pulses in the small build and
+  95.8% of 1,440 in the large one (interval 94.6 to 96.7%). Charging a coarser member 2 S/N a level brings the small
+  build to 97.2% but leaves the large one at 91.7%, and no order studied passes 92.4% there (`make arrival-study`), so
+  the order stays as specified. Large-build pulses injected at the top level are stamped within a quarter of a sample
+  for only 72.3%.
 - The tau target is missed. The tau holder chooses the injected tau at S/N 15 to 20 for 86.1% of scattered pulses in
   the large build's reference model (372 of 432, `model.test_tau_study[large]`), and it sits at the line at S/N 20
   to 30 (89.8% of 1,200 model pulses, `top_measure.test_tau_choice`), so no sample that CI can run decides that band.
