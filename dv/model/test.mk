@@ -32,5 +32,5 @@ ARRIVAL_STUDY_DIR ?= $(BUILD)/arrival-study
 
 arrival-study:
 	@mkdir -p $(ARRIVAL_STUDY_DIR)
-	@echo "arrival study (two processes, about 15 minutes)"
+	@echo "arrival study (two processes, about 20 minutes)"
 	@$(PYTHON) dv/model/arrival_study.py 2>&1 | tee $(ARRIVAL_STUDY_DIR)/study.log
