@@ -26,11 +26,13 @@ def print_figure(build, rows, lost):
     return good, total, low
 
 
-MISSES = pytest.mark.xfail(reason="coarser members win the cluster, so the ToA target is missed", strict=False)
+# Both builds miss the target (listed in the known failures), and pytest would otherwise fail the run
+MISSES = pytest.mark.xfail(reason="members of another level win the cluster while the statistics are young",
+                           strict=False)
+BUILDS = [pytest.param(Build.small(), marks=MISSES), pytest.param(Build.large(), marks=MISSES)]
 
 
-@pytest.mark.parametrize("build", [pytest.param(Build.small(), marks=MISSES), pytest.param(Build.large(), marks=MISSES)],
-                         ids=lambda build: build.name)
+@pytest.mark.parametrize("build", BUILDS, ids=lambda build: build.name)
 def test_arrival(build, capsys):
     rows, lost = measure(build, 41, SCALE * RUNS[build.name], PERIODS)
     with capsys.disabled():
