@@ -26,9 +26,14 @@ def print_figure(build, rows, lost):
     return good, total, low
 
 
-# Both builds miss the target (listed in the known failures), and pytest would otherwise fail the run
+class TargetMissed(AssertionError):
+    pass
+
+
+# Both builds miss the target (listed in the known failures). Only the figure's own exception is expected, so a
+# crash or any other failed check still fails the run.
 MISSES = pytest.mark.xfail(reason="members of another level win the cluster while the statistics are young",
-                           strict=False)
+                           raises=TargetMissed, strict=False)
 BUILDS = [pytest.param(Build.small(), marks=MISSES), pytest.param(Build.large(), marks=MISSES)]
 
 
@@ -38,5 +43,6 @@ def test_arrival(build, capsys):
     with capsys.disabled():
         good, total, low = print_figure(build, rows, lost)
     assert total >= 3000
-    assert low >= TARGET, (f"{good} of {total} pulses within {TOLERANCE:g} of a level sample, and the interval's "
+    if low < TARGET:
+        raise TargetMissed(f"{good} of {total} pulses within {TOLERANCE:g} of a level sample, and the interval's "
                            f"lower end {low:.1%} is below {TARGET:.0%}")
