@@ -265,7 +265,7 @@ to 2 block periods of ring slack.
    * - F2
      - Eight beams' spectra of one index arrived back to back (1,032 beats) at the widest band, where the tree needs about 2,550 clocks per beam spectrum. About 7,800 channels were left unconsumed while TREADY could not fall, so data was lost in steady state.
      - high
-     - An input FIFO behind the RAM wrapper holds a whole spectrum of every beam. The specification states the burst it absorbs, and an overflow is counted and restarts the beams whose spectra it lost.
+     - An input FIFO behind the RAM wrapper holds a whole spectrum of every beam and one more, for a spectrum that the next index's header ends. The specification states the burst it absorbs, and an overflow is counted and restarts the beams whose spectra it lost.
      - ``fdmt_traffic.test_full_rate`` (TREADY never low, nothing lost, figures printed), ``fdmt_errors.test_input_overflow``
    * - F3
      - At the widest band the bottom sub-band's last row was fetched as T + 64 samples from kT + 1,000, reaching kT + 2,087, past the readiness point kT + 2,046, so samples were read before their writes. At a band ratio of 0.99 the offset moves about 63 samples within one row, and a window needs 137 beats, more than the 136 planned.

@@ -115,9 +115,9 @@ takes a response of the old run for the new one.
 
 The sum unit counts, per beam, the restarts it has applied whose marker has not yet come back from the turn unit. A
 marker is in flight from the restart's admission until the turn unit's queue releases it, so the count is bounded by
-the spectra that the queues between them can hold: every descriptor of the input FIFO (8 in the large build), three
+the spectra that the queues between them can hold: every descriptor of the input FIFO (9 in the large build), three
 spectra for the initialization and for each merge level (15), and in the turn unit its two row registers, its open
-spectrum and its queue of eight entries (11). That is at most 34 in the large build and 25 in the small one, and the
+spectrum and its queue of eight entries (11). That is at most 35 in the large build and 26 in the small one, and the
 count has six bits, so it never wraps. A three-bit count wrapped with eight restarts of one beam behind a held write
 response, and the new run's first block set was then read from the old run's rows.
 
@@ -167,8 +167,8 @@ operand rows of merge level m over the supported band range and L\ :sub:`m` the 
 =============================== ================================================ ============= ==========
 RAM                             size                                             large (bits)  small
 =============================== ================================================ ============= ==========
-in: FIFO                        beams x N\ :sub:`f` x 8                          65,536        1,024
-in: descriptors                 beams x 68                                       544           136
+in: FIFO                        (beams + 1) x N\ :sub:`f` x 8                    73,728        1,536
+in: descriptors                 (beams + 1) x 68                                 612           204
 in: mask banks                  2 x N\ :sub:`f`                                  2,048         128
 tree: initialization history    beams x N\ :sub:`f` x 3 x 8                      196,608       3,072
 tree: delay rings               sum over m of beams x ``UPPER[m]`` x             5,505,024     10,240
@@ -179,7 +179,7 @@ tree: plan tables               N\ :sub:`f` x 3 + sum over m of                 
 turn: tile buffer               beams x ``ROWS[K]`` x 8 x 16                     1,130,496     8,192
 sum: sub-band caches            S x 2 x ``CACHE_BEATS`` x 128                    2,359,296     81,920
 sum: plan tables                S x 34                                           2,176         272
-total                                                                            9,398,176     110,328
+total                                                                            9,406,436     110,908
 =============================== ================================================ ============= ==========
 
 The FDMT dedispersion front end architecture (Units and data flow) puts the large build at about 8 Mbit, with 4 to 5
@@ -188,6 +188,13 @@ Mbit of delay rings, about 2 Mbit of tile buffer and about 2 Mbit of caches. We 
 level-4 rings alone take 2.4 Mbit. The tile buffer holds one tile per beam, 1.1 Mbit, because a row's beat leaves when
 slot 7 arrives, long before the same row's slot 0 of the next tile, so a short queue of beats in front of the master is
 enough. The caches take 2.4 Mbit at 144 beats, the narrowest band's 137 rounded up to a multiple of 16.
+
+The input FIFO has one place more than beams. A spectrum cut short by the next index's first header is complete only at
+that header, and it keeps its place while that index's spectra arrive, so without the extra place the last of them would
+overflow. The extra place is a RAM of its own, one spectrum deep, beside a main RAM of ``FDMT_BEAMS`` spectra, so that
+each is a power of two deep and no read passes its end. Rounding one RAM up to 16 places instead would cost the large
+build 57,344 bits (14 more register-file macros) for seven places that are never used. The slot pointers wrap at
+``FDMT_BEAMS`` + 1, and the descriptors are read by slot number for the same reason.
 
 Capacities
 ----------

@@ -1002,13 +1002,15 @@ Framing follows the bank's rules. A header beat always ends the current spectrum
   ``tlast``) are discarded, and each run of them is counted once in ``CNT_LONG``. The data beats of a spectrum
   discarded by rules 1 to 3 are not counted again.
 
-The FIFO holds ``FDMT_BEAMS`` whole spectra. Room for a spectrum is taken at its header and given back as stage 1 reads
-the spectrum. Stage 1 takes at most ``PLAN_ROWS[0] + 64`` clocks per spectrum, as long as the memory accepts a write
-address and a data beat at every clock and returns each write response within 128 clocks. A set of up to ``FDMT_BEAMS``
-spectra sent back to back at one beat a clock is therefore absorbed whole whenever its first header comes at least
-``ACTIVE.beams * (PLAN_ROWS[0] + 64)`` clocks after the previous set's first header. In the large build near the widest
-band (F = 2,264) this is 8 * (2,051 + 64) = 16,920 clocks, against 24,576 clocks for one 64 us sample interval at 384
-MHz, so one index's spectra of all beams every sample interval never overflow.
+The FIFO holds ``FDMT_BEAMS`` + 1 whole spectra. Room for a spectrum is taken at its header and given back as stage 1
+reads the spectrum, which it starts once the spectrum is complete. A spectrum ended by the next header is complete only
+at that header, and the place beyond ``FDMT_BEAMS`` holds it while the next set arrives. Stage 1 takes at most
+``PLAN_ROWS[0] + 64`` clocks per spectrum, as long as the memory accepts a write address and a data beat at every clock
+and returns each write response within 128 clocks. A set of up to ``FDMT_BEAMS`` spectra sent back to back at one beat a
+clock is therefore absorbed whole whenever its first header comes at least ``ACTIVE.beams * (PLAN_ROWS[0] + 64)`` clocks
+after the previous set's first header, also when the previous set's last spectrum is ended by that header. In the large
+build near the widest band (F = 2,264) this is 8 * (2,051 + 64) = 16,920 clocks, against 24,576 clocks for one 64 us
+sample interval at 384 MHz, so one index's spectra of all beams every sample interval never overflow.
 
 Continuity and restarts
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -4,7 +4,9 @@
 // and the mask swap, and an admitted spectrum gets a FIFO slot of one whole spectrum. Data beats
 // follow one clock behind and are written masked, and a short spectrum is closed with its beat
 // count so that its missing beats read out as the fill value. The read side moves beats of
-// complete slots through a two-beat buffer and hands the tree one channel a clock.
+// complete slots through a two-beat buffer and hands the tree one channel a clock. There is one
+// slot more than beams, because a spectrum ended by the next header is complete only at that
+// header and keeps its slot while the next index's spectra arrive.
 module mfb_fdmt_in (
     clk,
     rst_n,
@@ -59,10 +61,10 @@ module mfb_fdmt_in (
   localparam BEATS = FDMT_SPEC_BEATS;
   localparam BEAT_W = $clog2(BEATS);
   localparam COUNT_W = BEAT_W + 1;
-  localparam SLOTS = FDMT_BEAMS;
-  localparam SLOT_W = FDMT_BEAM_W;
-  localparam USED_W = SLOT_W + 1;
-  localparam ADDR_W = SLOT_W + BEAT_W;
+  localparam SLOTS = FDMT_BEAMS + 1;
+  localparam SLOT_W = $clog2(SLOTS);
+  localparam USED_W = $clog2(SLOTS + 1);
+  localparam MAIN_ADDR_W = BW + BEAT_W;
   localparam TW = FDMT_BLOCK_W;
   localparam BLOCK_LOW_W = (IW - TW) / 2;
   localparam MASK_WORD_W = (FDMT_MASK_WORDS > 1) ? $clog2(FDMT_MASK_WORDS) : 1;
@@ -70,6 +72,8 @@ module mfb_fdmt_in (
   localparam [BEAT_W-1:0] LAST_BEAT = LAST_BEAT_NUM[BEAT_W-1:0];
   localparam [COUNT_W-1:0] FULL_COUNT = BEATS[COUNT_W-1:0];
   localparam [USED_W-1:0] ALL_SLOTS = SLOTS;
+  localparam LAST_SLOT_NUM = SLOTS - 1;
+  localparam [SLOT_W-1:0] LAST_SLOT = LAST_SLOT_NUM[SLOT_W-1:0];
   localparam [3:0] BEAMS_BUILT = FDMT_BEAMS;
 
   localparam [1:0] RX_IDLE = 2'd0;
@@ -266,10 +270,18 @@ module mfb_fdmt_in (
     end
   endfunction
 
-  // FIFO slots
+  // FIFO slots, taken in ring order
+  function [SLOT_W-1:0] next_slot;
+    input [SLOT_W-1:0] current;
+    begin
+      next_slot = (current == LAST_SLOT) ? {SLOT_W{1'b0}} : current + 1'b1;
+    end
+  endfunction
+
   reg [USED_W-1:0] used;
   reg [SLOT_W-1:0] alloc_slot;
   reg [SLOT_W-1:0] free_slot;
+  reg [SLOT_W-1:0] fetch_slot;
   reg [SLOTS-1:0] slot_complete;
 
   // Header decision
@@ -444,6 +456,35 @@ module mfb_fdmt_in (
     end
   end
 
+  // Slot state at the fetch and free pointers
+  // The slot count is not a power of two, so a read picks among the slots by number and never
+  // indexes past the last one.
+  reg fetch_complete;
+  reg [COUNT_W-1:0] fetch_count;
+  reg [BW-1:0] free_beam;
+  reg [IW-1:0] free_index;
+  reg free_restart;
+
+  integer entry;
+  always @(*) begin
+    fetch_complete = 1'b0;
+    fetch_count = desc_count[0];
+    free_beam = desc_beam[0];
+    free_index = desc_index[0];
+    free_restart = desc_restart[0];
+    for (entry = 0; entry < SLOTS; entry = entry + 1) begin
+      if (fetch_slot == entry[SLOT_W-1:0]) begin
+        fetch_complete = slot_complete[entry];
+        fetch_count = desc_count[entry];
+      end
+      if (free_slot == entry[SLOT_W-1:0]) begin
+        free_beam = desc_beam[entry];
+        free_index = desc_index[entry];
+        free_restart = desc_restart[entry];
+      end
+    end
+  end
+
   // Masked beat into the FIFO
   wire [7:0] beat_mask = rx_bank ? beat_mask_one_s1 : beat_mask_zero_s1;
   reg [63:0] beat_masked;
@@ -456,7 +497,6 @@ module mfb_fdmt_in (
   end
 
   // Read side: fetch beats of complete slots into a two-beat buffer
-  reg [SLOT_W-1:0] fetch_slot;
   reg [BEAT_W-1:0] fetch_beat;
   reg fetch_s1;
   reg fetch_fill_s1;
@@ -471,9 +511,14 @@ module mfb_fdmt_in (
   reg buf_last[0:1];
   reg [2:0] lane_index;
 
-  wire [63:0] fifo_rdata;
-  wire fetch_go = slot_complete[fetch_slot] && ({1'b0, fetch_s1} + buf_count < 2'd2);
-  wire fetch_fill = {1'b0, fetch_beat} >= desc_count[fetch_slot];
+  wire [63:0] main_rdata;
+  wire [63:0] spare_rdata;
+  reg fetch_spare_s1;
+  wire fetch_go = fetch_complete && ({1'b0, fetch_s1} + buf_count < 2'd2);
+  wire fetch_fill = {1'b0, fetch_beat} >= fetch_count;
+  wire fetch_read = fetch_go && !fetch_fill;
+  wire fetch_spare = (fetch_slot == LAST_SLOT);
+  wire rx_spare = (rx_slot == LAST_SLOT);
   wire fetch_end = fetch_go && (fetch_beat == LAST_BEAT);
   wire lane_take = in_ch_valid && in_ch_ready;
   wire buf_pop = lane_take && (lane_index == 3'd7);
@@ -498,14 +543,14 @@ module mfb_fdmt_in (
     end else begin
       used <= used + {{(USED_W - 1) {1'b0}}, admit} - {{(USED_W - 1) {1'b0}}, spec_free};
       if (admit) begin
-        alloc_slot <= alloc_slot + 1'b1;
+        alloc_slot <= next_slot(alloc_slot);
       end
       if (close) begin
         slot_complete[rx_slot] <= 1'b1;
       end
       if (spec_free) begin
         slot_complete[free_slot] <= 1'b0;
-        free_slot <= free_slot + 1'b1;
+        free_slot <= next_slot(free_slot);
       end
 
       fetch_s1 <= fetch_go;
@@ -516,7 +561,7 @@ module mfb_fdmt_in (
         fetch_beat     <= fetch_beat + 1'b1;
       end
       if (fetch_end) begin
-        fetch_slot <= fetch_slot + 1'b1;
+        fetch_slot <= next_slot(fetch_slot);
       end
 
       if (fetch_s1) begin
@@ -533,26 +578,49 @@ module mfb_fdmt_in (
   end
 
   always @(posedge clk) begin
+    if (fetch_read) begin
+      fetch_spare_s1 <= fetch_spare;
+    end
+  end
+
+  always @(posedge clk) begin
     if (fetch_s1) begin
-      buf_data[buf_tail]  <= fifo_rdata;
+      buf_data[buf_tail]  <= fetch_spare_s1 ? spare_rdata : main_rdata;
       buf_fill[buf_tail]  <= fetch_fill_s1;
       buf_first[buf_tail] <= fetch_first_s1;
       buf_last[buf_tail]  <= fetch_last_s1;
     end
   end
 
+  // FIFO RAMs
+  // The last slot has a RAM of its own, so that each RAM is a power of two deep and no read
+  // passes its end. The slots below it take one each of the FDMT_BEAMS slots of the main RAM.
   mfb_ram_1r1w #(
       .WIDTH (64),
-      .DEPTH (SLOTS * BEATS),
-      .ADDR_W(ADDR_W)
+      .DEPTH (FDMT_BEAMS * BEATS),
+      .ADDR_W(MAIN_ADDR_W)
   ) u_fifo_ram (
       .clk      (clk),
-      .ram_we   (beat_write),
-      .ram_waddr({rx_slot, beat_index_s1}),
+      .ram_we   (beat_write && !rx_spare),
+      .ram_waddr({rx_slot[BW-1:0], beat_index_s1}),
       .ram_wdata(beat_masked),
-      .ram_re   (fetch_go && !fetch_fill),
-      .ram_raddr({fetch_slot, fetch_beat}),
-      .ram_rdata(fifo_rdata)
+      .ram_re   (fetch_read && !fetch_spare),
+      .ram_raddr({fetch_slot[BW-1:0], fetch_beat}),
+      .ram_rdata(main_rdata)
+  );
+
+  mfb_ram_1r1w #(
+      .WIDTH (64),
+      .DEPTH (BEATS),
+      .ADDR_W(BEAT_W)
+  ) u_spare_ram (
+      .clk      (clk),
+      .ram_we   (beat_write && rx_spare),
+      .ram_waddr(beat_index_s1),
+      .ram_wdata(beat_masked),
+      .ram_re   (fetch_read && fetch_spare),
+      .ram_raddr(fetch_beat),
+      .ram_rdata(spare_rdata)
   );
 
   wire [63:0] head_data = buf_data[buf_head];
@@ -561,9 +629,9 @@ module mfb_fdmt_in (
   assign in_ch_value = buf_fill[buf_head] ? regs_fill : head_data[lane_index*8+:8];
   assign in_ch_first = buf_first[buf_head] && (lane_index == 3'd0);
   assign in_ch_last = buf_last[buf_head] && (lane_index == 3'd7);
-  assign in_spec_beam = desc_beam[free_slot];
-  assign in_spec_index = desc_index[free_slot];
-  assign in_spec_restart = desc_restart[free_slot];
+  assign in_spec_beam = free_beam;
+  assign in_spec_index = free_index;
+  assign in_spec_restart = free_restart;
 
   // Events for the corner turn, the second stage and the counters
   always @(posedge clk or negedge rst_n) begin

@@ -48,7 +48,7 @@ module mfb_fdmt_sum_sched (
   localparam EW = ((TW > FDMT_ACTIVE_TRIALS_W) ? TW : FDMT_ACTIVE_TRIALS_W) + 2;
   // Restart markers of a beam in flight between admission and the turn unit's queue. At most
   // every descriptor of the input FIFO, three spectra per tree level and the initialization, the
-  // turn unit's row registers, open spectrum and queue of eight, 34 in the large build, so six
+  // turn unit's row registers, open spectrum and queue of eight, 35 in the large build, so six
   // bits never wrap.
   localparam MW = 6;
   localparam integer LAST_BEAM_ID = FDMT_BEAMS - 1;

@@ -38,8 +38,9 @@ module mfb_fdmt_in_checker (
   `include "mfb_fdmt_defs.vh"
 
   localparam int BW = FDMT_BEAM_W;
-  localparam int SLOTS = FDMT_BEAMS;
-  localparam int SLOT_W = FDMT_BEAM_W;
+  localparam int SLOTS = FDMT_BEAMS + 1;
+  localparam int SLOT_W = $clog2(SLOTS);
+  localparam int USED_W = $clog2(SLOTS + 1);
   localparam int COUNT_W = $clog2(FDMT_SPEC_BEATS) + 1;
 
   input logic clk;
@@ -59,7 +60,7 @@ module mfb_fdmt_in_checker (
   input logic in_new_valid;
   input logic in_new_restart;
   input logic in_idle;
-  input logic [SLOT_W:0] used;
+  input logic [USED_W-1:0] used;
   input logic [SLOT_W-1:0] alloc_slot;
   input logic [SLOT_W-1:0] free_slot;
   input logic [SLOT_W-1:0] fetch_slot;
@@ -91,7 +92,8 @@ module mfb_fdmt_in_checker (
   else $error("spectrum stream ready is %0b with reset %0b", s_axis_spec_tready, rst_n);
 
   // FIFO slots: allocated in ring order from the free slot, complete only while allocated
-  wire [SLOT_W:0] ahead = {1'b0, alloc_slot - free_slot};
+  wire [SLOT_W-1:0] after_free = (int'(free_slot) == SLOTS - 1) ? '0 : free_slot + 1'b1;
+  wire [USED_W-1:0] ahead = USED_W'((int'(alloc_slot) - int'(free_slot) + SLOTS) % SLOTS);
 
   assert property (used <= SLOTS)
   else $error("%0d FIFO slots in use", used);
@@ -111,7 +113,10 @@ module mfb_fdmt_in_checker (
   assert property (close |-> rx_open)
   else $error("spectrum closed with none open");
 
-  assert property (fetch_go |-> slot_complete[fetch_slot] && (fetch_slot == free_slot || fetch_slot == free_slot + 1'b1))
+  assert property (alloc_slot < SLOTS && free_slot < SLOTS && fetch_slot < SLOTS)
+  else $error("FIFO slot pointers %0d, %0d and %0d past the last slot", alloc_slot, free_slot, fetch_slot);
+
+  assert property (fetch_go |-> slot_complete[fetch_slot] && (fetch_slot == free_slot || fetch_slot == after_free))
   else $error("beat fetched from slot %0d, free slot %0d", fetch_slot, free_slot);
 
   assert property (buf_count <= 2)

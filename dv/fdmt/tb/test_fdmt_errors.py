@@ -104,9 +104,10 @@ def send_overflowed(bench, beam, index, values):
 
 @cocotb.test()
 async def test_input_overflow(dut):
-    """Index 101 of both beams follows index 100 back to back, while the FIFO still holds index 100, so both
-    spectra are dropped and counted. The beams restart at 102, block 0 is dropped, and blocks 1 and 2 carry on
-    with the first-block flag on block 1."""
+    """Indices 100 to 102 of both beams back to back, while the FIFO still holds index 100. Its three places take
+    index 100 of both beams and index 101 of beam 0, so beam 0's 102 and beam 1's 101 and 102 are dropped and
+    counted. Both beams restart at 103, block 0 is dropped, and blocks 1 and 2 carry on with the first-block flag
+    on block 1."""
     bench = FdmtBench(dut, seed=93)
     build = await bench.start()
     await bench.configure(top=3 * build.channels + 7, beams=2)
@@ -116,10 +117,12 @@ async def test_input_overflow(dut):
     bench.send_indices(0, burst, spectra)
     for beam in range(bench.beams):
         bench.send(beam, burst, spectra(beam, burst))
+    bench.send(0, burst + 1, spectra(0, burst + 1))
+    send_overflowed(bench, 1, burst + 1, spectra(1, burst + 1))
     for beam in range(bench.beams):
-        send_overflowed(bench, beam, burst + 1, spectra(beam, burst + 1))
+        send_overflowed(bench, beam, burst + 2, spectra(beam, burst + 2))
     bench.idle_clocks(3 * bench.interval())
-    bench.send_indices(burst + 2, count - burst - 2, spectra)
+    bench.send_indices(burst + 3, count - burst - 3, spectra)
     await bench.drain()
     bench.compare()
     await bench.check_counters()

@@ -29,9 +29,9 @@ async def test_two_sets_in_time(dut):
 
 @cocotb.test()
 async def test_overflow_then_same_index(dut):
-    """Index 101 of both beams is dropped by an overflow and then sent again, so the indices stay consecutive and
-    only the lost spectrum makes each beam restart at 101. Block 0 is dropped and block 1 carries the first-block
-    flag, as the model gives."""
+    """Index 101 of beam 1 is dropped by an overflow, behind index 100 of both beams and index 101 of beam 0 in the
+    FIFO's three places, and then sent again, so the indices stay consecutive and only the lost spectrum makes the
+    beam restart at 101. Its block 0 is dropped and block 1 carries the first-block flag, as the model gives."""
     bench = FdmtBench(dut, seed=57, max_cycles=400_000)
     build = await bench.start()
     await bench.configure(top=3 * build.channels + 7, beams=2)
@@ -41,10 +41,12 @@ async def test_overflow_then_same_index(dut):
     bench.send_indices(0, burst, spectra)
     for beam in range(bench.beams):
         bench.send(beam, burst, spectra(beam, burst))
-    for beam in range(bench.beams):
-        send_overflowed(bench, beam, burst + 1, spectra(beam, burst + 1))
+    bench.send(0, burst + 1, spectra(0, burst + 1))
+    send_overflowed(bench, 1, burst + 1, spectra(1, burst + 1))
     bench.idle_clocks(3 * bench.interval())
-    bench.send_indices(burst + 1, count - burst - 1, spectra)
+    bench.send(1, burst + 1, spectra(1, burst + 1))
+    bench.idle_clocks(bench.interval())
+    bench.send_indices(burst + 2, count - burst - 2, spectra)
     await bench.drain()
     bench.compare()
     await bench.check_counters()

@@ -64,9 +64,9 @@ async def test_restart_to_lower_index(dut):
 
 @cocotb.test()
 async def test_input_overflow(dut):
-    """Three spectra of one beam back to back, where the input FIFO holds two, so the third is lost whole and the
-    beam restarts at the next one. Stage 1 reads a channel a clock, so the first spectrum cannot have left the
-    FIFO 18 clocks after its header."""
+    """Four spectra of one beam back to back, where the input FIFO holds three (FDMT_BEAMS + 1), so the fourth is
+    lost whole and the beam restarts at the next one. Stage 1 reads a channel a clock, so the first spectrum cannot
+    have left the FIFO 27 clocks after its header."""
     bench = FdmtBench(dut, seed=24)
     build = await bench.start()
     await bench.configure(top=5 * build.channels + 3, beams=1)
@@ -74,10 +74,11 @@ async def test_input_overflow(dut):
     burst = build.block + 44
     bench.send_indices(0, burst, spectra)
     bench.idle_clocks(2 * bench.interval())
-    for index in range(burst, burst + build.beams + 1):
-        bench.send(0, index, spectra(0, index), overflow=index == burst + build.beams)
+    slots = build.beams + 1
+    for index in range(burst, burst + slots + 1):
+        bench.send(0, index, spectra(0, index), overflow=index == burst + slots)
     bench.idle_clocks(4 * bench.interval())
-    bench.send_indices(burst + build.beams + 1, 3 * build.block, spectra)
+    bench.send_indices(burst + slots + 1, 3 * build.block, spectra)
     await bench.drain()
     bench.compare()
     await bench.check_counters()

@@ -31,6 +31,11 @@ class Build:
     def beats(self):
         return self.channels // 8
 
+    @property
+    def slots(self):
+        """Whole spectra that the input FIFO holds"""
+        return self.beams + 1
+
 
 @dataclass
 class Spectrum:
@@ -147,7 +152,7 @@ class InModel:
                 self.count["discard"] += 1
             elif not in_range:
                 self.count["range"] += 1
-            elif self.used == build.beams:
+            elif self.used == build.slots:
                 self.count["overflow"] += 1
                 self.lost[beam] = True
             else:

@@ -375,7 +375,7 @@ async def test_overflow(dut):
     await bench.settle()
     bench.check_totals()
     counts = bench.model.count
-    assert counts["overflow"] == 2 * beams, f"{counts['overflow']} spectra overflowed"
+    assert counts["overflow"] == 3 * beams - bench.build.slots, f"{counts['overflow']} spectra overflowed"
     assert counts["restart"] == 2 * beams
 
 
@@ -396,6 +396,32 @@ async def test_burst_absorbed(dut):
     assert bench.model.count["overflow"] == 0 and len(bench.spectra) == 6 * beams
     dut._log.info(f"burst of {beams} spectra ({beams * (build.beats + 1)} beats) absorbed, "
                   f"sets {spacing} clocks apart")
+
+
+@cocotb.test()
+async def test_burst_after_short(dut):
+    """As above, but the last beam's spectrum of every set is short with no tlast, so the next set's first
+    header ends it. That spectrum reaches the tree only then and still holds its place while the next set
+    arrives, and the set must be absorbed whole all the same."""
+    bench = await new_bench(dut, 22)
+    build = bench.build
+    beams = build.beams
+    bench.fill = 0xA5
+    spacing = beams * (build.channels + 8)
+    sets = 8
+    for index in range(sets):
+        for beam in range(beams - 1):
+            bench.spectrum(beam, 300 + index)
+        bench.spectrum(beams - 1, 300 + index, beats=bench.rng.randrange(build.beats), tlast=False)
+        bench.gap(spacing)
+    for beam in range(beams):
+        bench.spectrum(beam, 300 + sets)
+    await bench.settle()
+    bench.check_totals()
+    counts = bench.model.count
+    assert counts["overflow"] == 0, f"{counts['overflow']} spectra overflowed"
+    assert counts["short"] == sets and len(bench.spectra) == (sets + 1) * beams
+    assert counts["restart"] == beams
 
 
 @cocotb.test()
