@@ -1,9 +1,9 @@
 // Second-stage proofs on the proof build (two beams, two sub-bands, T = 32, eight trials, R = 128).
-// PROPERTY 0, read after write: no read burst covers a beat whose write has not had its response,
-// that is a beat whose first sample is above the beam's written-through index, or, for a beat of a
-// run before the beam's last restart, above the highest index written through before it. PROPERTY 1, ring guard: no trial
-// starts on a window whose beam admitted an index at or above its first sample plus R before the
-// window's last beat was in.
+// PROPERTY 0, read after write: a read burst belongs to a set whose span is written through in the
+// set's own run (the current run, or the run before for a set that the last restart kept) and reads
+// no beat past the one holding the span's last spectrum. PROPERTY 1, ring guard: no trial starts on
+// a window whose beam admitted an index at or above its first sample plus R before the window's
+// last beat was in.
 // The plan is written through its port in the first clocks after reset with any ratios and row
 // counts the registers accept, and no spectrum is admitted until the derived tables have settled.
 // Spectra and written-through updates come as the input and turn units may send them: indices
@@ -212,9 +212,7 @@ module mfb_fdmt_sum_formal #(
         written_valid[mark_beam] <= 1'b0;
         if (written_valid[mark_beam]) begin
           earlier_valid[mark_beam] <= 1'b1;
-          if (!earlier_valid[mark_beam] || written[mark_beam] > earlier[mark_beam]) begin
-            earlier[mark_beam] <= written[mark_beam];
-          end
+          earlier[mark_beam] <= written[mark_beam];
         end
       end
       if (wt_valid) begin
@@ -295,15 +293,15 @@ module mfb_fdmt_sum_formal #(
     end
   end
 
-  // First and last sample of the burst issued this clock
+  // First and last sample of the burst issued this clock, and the last spectrum of its set's span
   wire [IW-1:0] burst_first = fetch_start + IW'((IW'(dut.u_fetch.ar_pos) * 8 - fetch_start) % FDMT_RING);
   wire [IW-1:0] burst_last = burst_first + IW'(dut.u_fetch.burst_beats) * 8 - 1;
-  // Writes are whole beats, so a beat is written once the tile of its first sample is
-  wire [IW-1:0] last_beat = {burst_last[IW-1:3], 3'd0};
-  wire raw_own = burst_first >= run_start[fetch_beam] && written_valid[fetch_beam] &&
-      last_beat <= written[fetch_beam];
-  wire raw_earlier = burst_last < run_start[fetch_beam] && earlier_valid[fetch_beam] &&
-      last_beat <= earlier[fetch_beam];
+  wire [IW-1:0] span_last = fetch_start + FDMT_BLOCK + IW'(TRIALS) - 2;
+  wire raw_own = fetch_start >= run_start[fetch_beam] && written_valid[fetch_beam] &&
+      span_last <= written[fetch_beam];
+  wire raw_kept = span_last < run_start[fetch_beam] && earlier_valid[fetch_beam] &&
+      span_last <= earlier[fetch_beam];
+  wire raw_inside = burst_last <= {span_last[IW-1:3], 3'd7};
 
   // Windows admitted over while fetched
   logic [BUFS-1:0] loading;
@@ -337,7 +335,7 @@ module mfb_fdmt_sum_formal #(
   always_ff @(posedge clk) begin
     if (!init) begin
       if (PROPERTY == 0) begin
-        if (dut.u_fetch.burst_go) assert (raw_own || raw_earlier);
+        if (dut.u_fetch.burst_go) assert ((raw_own || raw_kept) && raw_inside);
       end else begin
         assert (guard_ok);
       end

@@ -219,7 +219,7 @@ module mfb_fdmt_sum_checker #(
   // ------------------------------------------------------------------
 
   // Written-through index of every beam as the turn unit reports it, where its current run starts,
-  // and the highest index written through before that
+  // and where the run before it ended
   logic [IW-1:0] written[FDMT_BEAMS];
   logic [FDMT_BEAMS-1:0] written_valid;
   logic [IW-1:0] earlier[FDMT_BEAMS];
@@ -238,9 +238,7 @@ module mfb_fdmt_sum_checker #(
         run_start[turn_restart_beam] <= restart_index[turn_restart_beam];
         if (written_valid[turn_restart_beam]) begin
           earlier_valid[turn_restart_beam] <= 1'b1;
-          if (!earlier_valid[turn_restart_beam] || written[turn_restart_beam] > earlier[turn_restart_beam]) begin
-            earlier[turn_restart_beam] <= written[turn_restart_beam];
-          end
+          earlier[turn_restart_beam] <= written[turn_restart_beam];
         end
       end
       if (turn_wt_valid) begin
@@ -265,21 +263,24 @@ module mfb_fdmt_sum_checker #(
   wire [IW-1:0] burst_last = burst_first + IW'(burst_beats) * 8 - 1;
   wire [IW-1:0] span_last = fetch_start + FDMT_BLOCK + IW'(regs_trials) - 2;
 
-  // Writes are whole beats, so a beat is written once the tile of its first sample is. A beat of
-  // the current run must be written through in it, and one below the run's start must have been
-  // written through before it.
-  wire [IW-1:0] last_beat = {burst_last[IW-1:3], 3'd0};
-  wire raw_own = burst_first >= run_start[fetch_beam] && written_valid[fetch_beam] &&
-      last_beat <= written[fetch_beam];
-  wire raw_earlier = burst_last < run_start[fetch_beam] && earlier_valid[fetch_beam] &&
-      last_beat <= earlier[fetch_beam];
+  // A set is read only once its whole span is written through in the set's own run: the current
+  // run for a set from its start on, or the run before for a set that the restart kept, whose span
+  // ends below the new start. The beat holding the span's last spectrum may also hold the next
+  // run's first spectra, and the set never uses them.
+  wire raw_own = fetch_start >= run_start[fetch_beam] && written_valid[fetch_beam] &&
+      span_last <= written[fetch_beam];
+  wire raw_kept = span_last < run_start[fetch_beam] && earlier_valid[fetch_beam] &&
+      span_last <= earlier[fetch_beam];
 
-  assert property (burst_go |-> raw_own || raw_earlier)
-  else $error("beam %0d: read of samples %0d to %0d past the written-through index %0d", fetch_beam,
-              burst_first, burst_last, written[fetch_beam]);
+  // The burst's position has moved on by the time a message is printed, so messages print the
+  // sampled values
+  assert property (burst_go |-> raw_own || raw_kept)
+  else $error("beam %0d: read of samples %0d to %0d for set %0d, span to %0d, past the written-through index %0d",
+              fetch_beam, $sampled(burst_first), $sampled(burst_last), fetch_start, span_last,
+              (fetch_start >= run_start[fetch_beam]) ? written[fetch_beam] : earlier[fetch_beam]);
 
   assert property (burst_go |-> burst_last <= span_last / 8 * 8 + 7)
-  else $error("beam %0d: read of samples to %0d past the span of set %0d", fetch_beam, burst_last,
+  else $error("beam %0d: read of samples to %0d past the span of set %0d", fetch_beam, $sampled(burst_last),
               fetch_start);
 
   // ------------------------------------------------------------------

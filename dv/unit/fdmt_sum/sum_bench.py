@@ -125,6 +125,8 @@ class SumBench:
         self.pending_writes = []
         self.failed_tiles = set()
         self.written = {}
+        self.run_start = {}
+        self.earlier = {}
         self.write_delay = 6
 
         # memory
@@ -273,6 +275,8 @@ class SumBench:
         self.r_beat = None
         self.current = None
         self.written = {}
+        self.run_start = {}
+        self.earlier = {}
         self.newest = [None] * self.beams
         dut.rst_n.value = 1
         self.in_reset = False
@@ -406,7 +410,8 @@ class SumBench:
                 dut.turn_wt_beam.value = beam
                 dut.turn_wt_index.value = value
             elif kind == "restart":
-                self.written.pop(beam, None)
+                self.earlier[beam] = self.written.pop(beam, None)
+                self.run_start[beam] = value
                 dut.turn_restart_valid.value = 1
                 dut.turn_restart_beam.value = beam
                 dut.turn_restart_index.value = value
@@ -477,13 +482,19 @@ class SumBench:
 
     def _check_read_span(self, address, length):
         """Read after write: every sample of every beat read lies within the block set's span, rounded
-        out to whole beats, and every beat read starts at or below the beam's written-through index,
-        since a tile is written whole."""
+        out to whole beats, and the span is written through in the set's own run. That is the current
+        run, or the run before for a set that the last restart kept, whose span ends below the new
+        run's start."""
         dut = self.dut
         beam = int(dut.u_trial.blk_beam.value)
         start = int(dut.u_trial.blk_index.value)
-        last = self.span_end(start) // 8 * 8 + 7
-        written = self.written.get(beam)
+        span = self.span_end(start)
+        last = span // 8 * 8 + 7
+        run = self.run_start.get(beam)
+        if run is None or start >= run:
+            written = self.written.get(beam)
+        else:
+            written = self.earlier.get(beam) if span < run else None
         offset = address - self.base
         row_global, within = divmod(offset, 2 * self.ring)
         self.check(row_global // self.rows_cap == beam, f"read of beam {row_global // self.rows_cap} during a set "
@@ -493,9 +504,9 @@ class SumBench:
             index = start + (position - start) % self.ring
             self.check(index + 7 <= last, f"beam {beam} set {start}: read of samples {index} to {index + 7} "
                        f"past the span's last beat")
-            self.check(written is not None and index <= written,
-                       f"beam {beam} set {start}: read of samples {index} to {index + 7} with the "
-                       f"written-through index at {written}")
+            self.check(written is not None and span <= written,
+                       f"beam {beam} set {start}: read of samples {index} to {index + 7} with the span's last "
+                       f"spectrum {span} and the written-through index at {written}")
 
     def _take_sample(self):
         dut = self.dut

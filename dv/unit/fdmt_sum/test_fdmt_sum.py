@@ -227,6 +227,30 @@ async def test_restart_after_gap(dut):
 
 
 @cocotb.test()
+async def test_restart_shares_a_beat(dut):
+    """One beam with four trials from index 5T, then a restart flag one index after the span of block 6 ends.
+    That span ends in slot 2 of a tile that the new run goes on filling, so block 6 is kept and its last fetch
+    reads a beat whose upper samples belong to the new run. Block 7 is open and dropped."""
+    bench = SumBench(dut, seed=33, trials=4, beams=1)
+    await bench.start()
+    spacing = spacing_for(bench, [0])
+    first = 5 * bench.block
+    kept_end = bench.span_end(6 * bench.block)
+    await bench.admit_blocks([0], first, kept_end + 1 - first, spacing=spacing)
+    bench.admit(0, kept_end + 1, restart=True)
+    await bench.admit_blocks([0], kept_end + 2, 39, spacing=spacing)
+    await bench.run_until_quiet()
+    sets = bench.check_set_order()
+    got = [(index, restarts[0]) for _, index, _, restarts in sets]
+    dut._log.info(f"sets {got}, counters {bench.counts}")
+    bench.check(kept_end % 8 == 2, f"span of block 6 ends in slot {kept_end % 8}")
+    bench.check(got == [(first, 1), (6 * bench.block, 0)], f"sets {got}")
+    bench.check(full_trials(bench, sets), "a set is short")
+    bench.check(bench.counts.get("drop_restart", 0) == 1, "the open set was not counted once")
+    bench.finish()
+
+
+@cocotb.test()
 async def test_restart_to_lower_index(dut):
     """A restart to a lower index drops the open sets, and the new run's rows give its sets."""
     bench = SumBench(dut, seed=29)
