@@ -349,8 +349,16 @@ class FdmtModel:
             self.open = {"discard": True}
             return
         self.count("CNT_SPECTRA")
+
+        # A spectrum counts as admitted at its header, so a short one still waiting for the header that ends it
+        # already sets the newest index and takes its mask bank
+        self.admitted_since_enable += 1
+        self.newest_any = index if self.newest_any is None else max(self.newest_any, index)
+        if self.swap_at is not None and index >= self.swap_at:
+            self.bank ^= 1
+            self.swap_at = None
         self.open = {"discard": False, "beam": beam, "index": index, "restart": restart, "values": [],
-                     "long": False, "done": False}
+                     "long": False, "done": False, "bank": self.bank}
 
     def finish_spectrum(self):
         spectrum = self.open
@@ -386,18 +394,14 @@ class FdmtModel:
         number = spectrum["beam"]
         index = spectrum["index"]
         beam = self.beams[number]
-        self.admitted_since_enable += 1
 
-        # mask bank: the first spectrum at or past the swap point makes the swap
-        if self.swap_at is not None and index >= self.swap_at:
-            self.bank ^= 1
-            self.swap_at = None
+        # fill and mask
         fill = self.registers["FILL"] & 0xFF
         values = []
         for word in spectrum["values"]:
             values += unpack_channels(word)
         values += [fill] * (build.channels - len(values))
-        mask = self.masks[self.bank]
+        mask = self.masks[spectrum["bank"]]
         values = np.array([fill if mask[c] else values[c] for c in range(build.channels)], dtype=np.int64)
 
         # continuity
@@ -409,7 +413,6 @@ class FdmtModel:
             self.restart(number, index)
         beam.previous = index
         beam.lost = False
-        self.newest_any = index if self.newest_any is None else max(self.newest_any, index)
 
         segment = beam.segment
         segment.spectra[index] = values

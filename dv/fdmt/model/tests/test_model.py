@@ -94,6 +94,57 @@ def test_framing_counts():
     assert counters["CNT_SPECTRA"] == 2
 
 
+def test_short_spectra_ended_by_the_next_header():
+    fill = 0x5A
+    model, _ = enabled_model(fill=fill)
+    whole, _ = enabled_model(fill=fill)
+    count = SPAN + 8
+    datas = [spectra_of(30, count), spectra_of(31, count)]
+    shorts = 0
+    for index in range(count):
+        for beam, data in enumerate(datas):
+            values = data[:, index].copy()
+            beats = spectrum_beats(beam, index, values)
+            # every fifth spectrum of beam 1 stops after 0 to 7 data beats with no tlast
+            if beam == 1 and index % 5 == 0 and index < count - 1:
+                kept = index // 5 % 8
+                beats = beats[:1 + kept]
+                values[8 * kept:] = fill
+                shorts += 1
+            for beat in beats:
+                model.beat(*beat)
+            for beat in spectrum_beats(beam, index, values):
+                whole.beat(*beat)
+    assert [(item.beam, item.block) for item in model.sets] == [(0, 0), (1, 0)]
+    for mine, other in zip(model.sets, whole.sets):
+        assert np.array_equal(mine.samples, other.samples)
+    counters = model.counters
+    assert counters["CNT_SHORT"] == shorts and counters["CNT_SPECTRA"] == 2 * count
+    assert (counters["CNT_LONG"], counters["CNT_RESTART"], counters["CNT_GAP"]) == (0, 2, 0)
+
+
+def test_swap_counts_a_header_whose_spectrum_is_still_open():
+    model, _ = enabled_model(beams=1)
+    data = spectra_of(32, 2 * T + 8)
+
+    # the first spectrum is admitted at its header, so the swap waits for its boundary
+    beats = spectrum_beats(0, 0, data[:, 0])
+    for beat in beats[:3]:
+        model.beat(*beat)
+    model.write(ADDRESS["CTRL"], 0x3)
+    assert model.swap_at == T and model.read(ADDRESS["STATUS"]) & 0x6 == 0x4
+    feed(model, 0, 1, data[:, 1:T + 2])
+    assert model.read(ADDRESS["STATUS"]) & 0x6 == 0x2
+
+    # index T + 2 is in while its data beats are still coming, so it sets the boundary
+    for beat in spectrum_beats(0, T + 2, data[:, T + 2])[:4]:
+        model.beat(*beat)
+    model.write(ADDRESS["CTRL"], 0x3)
+    assert model.swap_at == 2 * T
+    feed(model, 0, T + 3, data[:, T + 3:2 * T])
+    assert model.read(ADDRESS["STATUS"]) & 0x6 == 0x6
+
+
 def test_disabled_input_is_discarded_and_counted():
     model = FdmtModel(BUILD)
     feed(model, 0, 0, spectra_of(7, 5))
