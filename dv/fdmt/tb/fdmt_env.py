@@ -448,6 +448,7 @@ class FdmtBench:
             await Timer(1, unit="ns")
             top.rst_n.value = 1
             await Timer(1, unit="ns")
+            self.raise_reset_sync()
             top.rst_n.value = 0
             await Timer(1, unit="ns")
             # The simulator's own clock saves two Python wake-ups a cycle
@@ -489,6 +490,16 @@ class FdmtBench:
                 self.error(f"{name} reads {value:#x}, the {self.build.name} build gives "
                            f"{self.model.read(ADDRESS[name]):#x}")
         return self.build
+
+    def raise_reset_sync(self):
+        """Set the reset synchronizer high, so that the falling reset reaches the units as an edge.
+
+        The bound checkers arm at the first falling edge of their unit's reset. A synchronizer that the random start
+        leaves low never falls, and every checker would stay off for the whole run. A netlist has no sync_q and
+        starts unknown, and the step from unknown to low is a falling edge there."""
+        sync = getattr(self.top, "u_rst_sync", None)
+        if sync is not None and hasattr(sync, "sync_q"):
+            sync.sync_q.value = (1 << len(sync.sync_q)) - 1
 
     async def cycles(self, count):
         edge = RisingEdge(self.top.clk)
@@ -567,9 +578,12 @@ class FdmtBench:
         return await self.write("CTRL", value, expect=expect)
 
     # input
-    def send(self, beam, index, values, restart=False, overflow=False):
-        """Queue a spectrum. With overflow the test has arranged that the input FIFO has no room for it."""
+    def send(self, beam, index, values, restart=False, overflow=False, data_beats=None):
+        """Queue a spectrum. With overflow the test has arranged that the input FIFO has no room for it. With
+        data_beats the spectrum stops after that many data beats without tlast, so the next header ends it short."""
         beats = spectrum_beats(beam, index, values, restart)
+        if data_beats is not None:
+            beats = beats[:1 + data_beats]
         self.source.queue.extend(beats)
         if overflow:
             self.model.overflow(beam, index)
