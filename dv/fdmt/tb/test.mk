@@ -21,8 +21,21 @@ fdmt_restart_FILELIST := rtl/mfb_fdmt_small.f
 fdmt_restart_SVA      := dv/sva/fdmt_sva.f
 fdmt_restart_SRCS     :=
 fdmt_restart_VERILATOR := 1
-fdmt_restart_VERILATOR_CASES := test_gap_leaves_partial_tile test_restart_flag
+fdmt_restart_VERILATOR_CASES := test_gap_leaves_partial_tile test_restart_flag \
+  test_kept_block_ends_in_a_shared_beat
 fdmt_restart_SPLIT    := 1
+
+TESTS += fdmt_input
+fdmt_input_TOP      := mfb_fdmt
+fdmt_input_MODULE   := test_fdmt_input
+fdmt_input_DIR      := dv/fdmt/tb
+fdmt_input_BUILD    := small
+fdmt_input_FILELIST := rtl/mfb_fdmt_small.f
+fdmt_input_SVA      := dv/sva/fdmt_sva.f
+fdmt_input_SRCS     :=
+fdmt_input_VERILATOR := 1
+fdmt_input_VERILATOR_CASES := test_short_spectrum_before_the_shortest_interval
+fdmt_input_SPLIT    := 1
 
 TESTS += fdmt_memory
 fdmt_memory_TOP      := mfb_fdmt

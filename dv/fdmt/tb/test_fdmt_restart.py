@@ -2,7 +2,7 @@
 
 import cocotb
 
-from fdmt_env import FdmtBench
+from fdmt_env import BASE, FdmtBench
 from fdmt_stimulus import Spectra
 from mfb_fdmt_model import CUT_RESTART
 from test_fdmt_mutants import RestartCount
@@ -129,6 +129,40 @@ async def test_restarts_to_lower_indices_behind_a_write(dut):
         bench.miss(f"{held} restarts pending under the hold, expected {restarts}")
     bench.report("restarts to lower indices behind a write")
 
+
+@cocotb.test()
+async def test_kept_block_ends_in_a_shared_beat(dut):
+    """One beam of 4 trials takes spectra 1,280 to 1,794 and then 1,795 with the restart flag. Block 6 ends at
+    1,794, slot 2 of the tile 1,792 to 1,799, so the restart keeps it, and its fetches may read the beat whose slots
+    3 to 7 the new run writes. Block 7 straddles the restart and is dropped."""
+    bench = FdmtBench(dut, seed=33)
+    build = await bench.start()
+    trials = 4
+    await bench.configure(top=5 * build.channels + 3, beams=1, trials=trials)
+    first = 5 * build.block
+    last = 7 * build.block + trials - 2
+    end = last + 41
+    spectra = Spectra(build, 33, end + 8)
+    bench.send_indices(first, end - first, spectra, restart_at={(0, last + 1)})
+    await bench.drain()
+    bench.compare()
+    await bench.check_counters()
+
+    # reads of the beat that holds the last spectrum of block 6
+    ring_bytes = 2 * build.ring
+    shared = (last // 8 * 8) % build.ring * 2
+    reads = [(cycle, address) for cycle, address, beats, _ in bench.memory.reads
+             if (address - BASE) % ring_bytes <= shared < (address - BASE) % ring_bytes + beats * 16]
+    sent = [(item["index"] // build.block, len(item["blocks"])) for item in bench.observed_sets()]
+    drops = bench.model.counters["CNT_DROP_RESTART"]
+    bench.figure(f"block sets sent (block, trials) {sent}, CNT_DROP_RESTART {drops}, {len(reads)} read bursts "
+                 f"through the shared beat")
+    if sent != [(5, trials), (6, trials)] or drops != 1:
+        bench.miss(f"sets sent {sent} with {drops} restart drops, the rule gives sets 5 and 6 whole and block 7 "
+                   f"dropped")
+    if not reads:
+        bench.miss("no fetch read the beat shared by the two runs")
+    bench.report("kept block ends in a shared beat")
 
 
 def set_beats(build, trials):
