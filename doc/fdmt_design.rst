@@ -221,7 +221,9 @@ trial's path, the C generator's plans with the model's, and the S/N of dispersed
 The top-level tests drive ``mfb_fdmt`` on the small build with the spectrum driver and the memory model of
 ``dv/fdmt/tb/fdmt_env.py``, and compare every output block with the model sample for sample, together with the
 counters, status and interrupt at the end of each case. The memory model flags any read of a beat whose write has no
-response yet, any burst across 4 KB or the ring's end, and any beat with unknown data.
+response yet, any burst across 4 KB or the ring's end, and any beat with unknown data. The bound checkers run in every
+case and arm at the first falling edge of their unit's reset, so the testbench sets the reset synchronizer high before
+that edge (the random start can leave it low, and the synchronized reset would then never fall).
 
 =================================================== ==========================================================
 case                                                test
@@ -230,7 +232,11 @@ dispersed pulses at several trials, widest and      ``fdmt_traffic.test_pulses_w
 narrowest supported band                            ``fdmt_traffic.test_pulses_narrowest_band``
 full-rate input, sets back to back, 100-cycle       ``fdmt_traffic.test_full_rate``
 latency, ``tready`` never low
-gap leaving a partial tile, restart flag, restart   ``fdmt_restart`` (eleven cases)
+short spectra ended by the next set's first         ``fdmt_input.test_short_spectra_at_set_boundaries``,
+header, with the next set 2 (``PLAN_ROWS[0]`` +     ``fdmt_input.test_short_spectrum_before_the_shortest_interval``
+64) + 300 clocks on or at the shortest absorbed
+interval
+gap leaving a partial tile, restart flag, restart   ``fdmt_restart`` (twelve cases)
 to a lower index, overflow, eight restarts to lower
 indices behind held write responses, two restarts
 before the kept sets start, the cut point of a
@@ -238,7 +244,8 @@ lower restart, a second restart while the drops of
 a lower restart are counted, three lower restarts
 in a row, a restart flag after a restart that
 finds leftovers, a third restart while the drops
-of the one before are counted
+of the one before are counted, a restart flag one
+past a kept block's span, in the middle of a beat
 ring overtaken by a stalled bank, long write        ``fdmt_memory.test_ring_overtaken``,
 responses that hold stage 2 on the written-through  ``fdmt_memory.test_long_write_latency``
 index
