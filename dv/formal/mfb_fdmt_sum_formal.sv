@@ -6,14 +6,16 @@
 // last beat was in.
 // The plan is written through its port in the first clocks after reset with any ratios and row
 // counts the registers accept, and no spectrum is admitted until the derived tables have settled.
-// Spectra and written-through updates come as the input and turn units may send them: indices
-// rise within a run, a restart may go to any index, the turn unit's updates never pass the newest
-// index of the run it reports, and its restart marker comes before any update of the new run and at
-// least five clocks after the restart's admission, since the restart spectrum must first pass stage
-// 1. One restart per beam may wait for its marker at a time. Indices stay below 4,096, which keeps
-// the solver quick, and the index arithmetic is the same in every bit. The memory answers with any
-// timing, data and response, and the output takes samples at any clock. The proof is bounded at 30
-// clocks, and the first read burst can be issued at clock 28.
+// Spectra and written-through updates come as the input and turn units may send them: indices rise
+// within a run, a restart may go to any index, the turn unit's updates never pass the newest index
+// of the run it reports, and its restart marker comes before any update of the new run, at least
+// five clocks after the restart's admission, since the restart spectrum must first pass stage 1,
+// and once the run it ends is written through to its newest index, since the marker waits behind
+// that run's flushed tile. One restart per beam may wait for its marker at a time. Indices stay
+// below 4,096, which keeps the solver quick, and the index arithmetic is the same in every bit. The
+// memory answers with any timing, data and response, and the output takes samples at any clock. The
+// proof is bounded at 30 clocks. A cover run of this environment reaches the first read burst at
+// clock 32, so the bound checks no read, and the property holds as an assertion in simulation.
 module mfb_fdmt_sum_formal #(
     parameter int PROPERTY = 0
 ) (
@@ -166,6 +168,7 @@ module mfb_fdmt_sum_formal #(
   logic [1:0] live;
   logic [IW-1:0] newest[2];
   logic [1:0] pending;
+  logic [1:0] pending_ends_run;
   logic [IW-1:0] pending_index[2];
   logic [IW-1:0] turn_newest[2];
   logic [1:0] written_valid;
@@ -179,6 +182,7 @@ module mfb_fdmt_sum_formal #(
     if (init) begin
       live <= '0;
       pending <= '0;
+      pending_ends_run <= '0;
       written_valid <= '0;
       earlier_valid <= '0;
       for (int beam = 0; beam < 2; beam++) begin
@@ -196,6 +200,7 @@ module mfb_fdmt_sum_formal #(
         live[new_beam] <= 1'b1;
         if (new_restart) begin
           pending[new_beam] <= 1'b1;
+          pending_ends_run[new_beam] <= live[new_beam];
           pending_index[new_beam] <= new_index;
         end else if (!pending[new_beam]) begin
           turn_newest[new_beam] <= new_index;
@@ -237,6 +242,8 @@ module mfb_fdmt_sum_formal #(
     end
     if (mark_valid) begin
       assume (pending_age[mark_beam] >= 4'd5);
+      assume (!pending_ends_run[mark_beam] ||
+              (written_valid[mark_beam] && written[mark_beam] == turn_newest[mark_beam]));
     end
     if (wt_valid) begin
       assume (live[wt_beam]);

@@ -579,9 +579,8 @@ FDMT front end:
   small build and 38 of 40 in the large one (`fdmt_measure_large.test_pulse_block_sets`, the worst at 88.5%).
 - The read-after-write proof of the second stage (`make formal-mfb_fdmt_sum_raw`) did not finish within its 15
   minutes in two runs on a heavily loaded machine after the timing cuts, and passed in 4.2 minutes in the final
-  `.ci/run`. It stays bounded at 30 clocks. Before the cuts the first read burst came at step 28, and the cuts delay
-  events and fetches by a few clocks, so whether any read still falls inside the bound was not checked, and the
-  proof may now cover no read at all. The property also runs as an assertion in every simulation.
+  `.ci/run`. It stays bounded at 30 clocks, and a cover run of its environment reaches the first read burst only at
+  step 32, so the proof checks no read. The property also runs as an assertion in every simulation.
 - In the system test the bank reports one of the four single pulses (trial 14 at F = 453) at trial 12, two trials
   from the injected one (`fdmt_system`). The bank's own model does the same when fed with the front end's model
   output, and the front end's own S/N peaks at trial 14, so this is the bank's trial choice. The system test uses one
