@@ -53,6 +53,7 @@ async def test_pulses_through_the_bank(dut):
     for name in FRONT_INPUTS:
         getattr(dut, "fdmt_" + name).value = 0
     dut.u_bank.u_rst_sync.sync_q.value = 0b11
+    dut.u_fdmt.u_rst_sync.sync_q.value = 0b11
     bank = Bench(dut, seed=61, trigger_ready=1.0)
     await bank.start()
     front = FdmtBench(dut, seed=62, prefix="fdmt_", watch_output=True)
