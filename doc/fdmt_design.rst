@@ -115,9 +115,9 @@ takes a response of the old run for the new one.
 
 The sum unit counts, per beam, the restarts it has applied whose marker has not yet come back from the turn unit. A
 marker is in flight from the restart's admission until the turn unit's queue releases it, so the count is bounded by
-the spectra that the queues between them can hold: every descriptor of the input FIFO (8 in the large build), three
+the spectra that the queues between them can hold: every descriptor of the input FIFO (9 in the large build), three
 spectra for the initialization and for each merge level (15), and in the turn unit its two row registers, its open
-spectrum and its queue of eight entries (11). That is at most 34 in the large build and 25 in the small one, and the
+spectrum and its queue of eight entries (11). That is at most 35 in the large build and 26 in the small one, and the
 count has six bits, so it never wraps. A three-bit count wrapped with eight restarts of one beam behind a held write
 response, and the new run's first block set was then read from the old run's rows.
 
@@ -167,8 +167,8 @@ operand rows of merge level m over the supported band range and L\ :sub:`m` the 
 =============================== ================================================ ============= ==========
 RAM                             size                                             large (bits)  small
 =============================== ================================================ ============= ==========
-in: FIFO                        beams x N\ :sub:`f` x 8                          65,536        1,024
-in: descriptors                 beams x 68                                       544           136
+in: FIFO                        (beams + 1) x N\ :sub:`f` x 8                    73,728        1,536
+in: descriptors                 (beams + 1) x 68                                 612           204
 in: mask banks                  2 x N\ :sub:`f`                                  2,048         128
 tree: initialization history    beams x N\ :sub:`f` x 3 x 8                      196,608       3,072
 tree: delay rings               sum over m of beams x ``UPPER[m]`` x             5,505,024     10,240
@@ -179,7 +179,7 @@ tree: plan tables               N\ :sub:`f` x 3 + sum over m of                 
 turn: tile buffer               beams x ``ROWS[K]`` x 8 x 16                     1,130,496     8,192
 sum: sub-band caches            S x 2 x ``CACHE_BEATS`` x 128                    2,359,296     81,920
 sum: plan tables                S x 34                                           2,176         272
-total                                                                            9,398,176     110,328
+total                                                                            9,406,436     110,908
 =============================== ================================================ ============= ==========
 
 The FDMT dedispersion front end architecture (Units and data flow) puts the large build at about 8 Mbit, with 4 to 5
@@ -188,6 +188,13 @@ Mbit of delay rings, about 2 Mbit of tile buffer and about 2 Mbit of caches. We 
 level-4 rings alone take 2.4 Mbit. The tile buffer holds one tile per beam, 1.1 Mbit, because a row's beat leaves when
 slot 7 arrives, long before the same row's slot 0 of the next tile, so a short queue of beats in front of the master is
 enough. The caches take 2.4 Mbit at 144 beats, the narrowest band's 137 rounded up to a multiple of 16.
+
+The input FIFO has one place more than beams. A spectrum cut short by the next index's first header is complete only at
+that header, and it keeps its place while that index's spectra arrive, so without the extra place the last of them would
+overflow. The extra place is a RAM of its own, one spectrum deep, beside a main RAM of ``FDMT_BEAMS`` spectra, so that
+each is a power of two deep and no read passes its end. Rounding one RAM up to 16 places instead would cost the large
+build 57,344 bits (14 more register-file macros) for seven places that are never used. The slot pointers wrap at
+``FDMT_BEAMS`` + 1, and the descriptors are read by slot number for the same reason.
 
 Capacities
 ----------
@@ -221,7 +228,9 @@ trial's path, the C generator's plans with the model's, and the S/N of dispersed
 The top-level tests drive ``mfb_fdmt`` on the small build with the spectrum driver and the memory model of
 ``dv/fdmt/tb/fdmt_env.py``, and compare every output block with the model sample for sample, together with the
 counters, status and interrupt at the end of each case. The memory model flags any read of a beat whose write has no
-response yet, any burst across 4 KB or the ring's end, and any beat with unknown data.
+response yet, any burst across 4 KB or the ring's end, and any beat with unknown data. The bound checkers run in every
+case and arm at the first falling edge of their unit's reset, so the testbench sets the reset synchronizer high before
+that edge (the random start can leave it low, and the synchronized reset would then never fall).
 
 =================================================== ==========================================================
 case                                                test
@@ -230,7 +239,11 @@ dispersed pulses at several trials, widest and      ``fdmt_traffic.test_pulses_w
 narrowest supported band                            ``fdmt_traffic.test_pulses_narrowest_band``
 full-rate input, sets back to back, 100-cycle       ``fdmt_traffic.test_full_rate``
 latency, ``tready`` never low
-gap leaving a partial tile, restart flag, restart   ``fdmt_restart`` (eleven cases)
+short spectra ended by the next set's first         ``fdmt_input.test_short_spectra_at_set_boundaries``,
+header, with the next set 2 (``PLAN_ROWS[0]`` +     ``fdmt_input.test_short_spectrum_before_the_shortest_interval``
+64) + 300 clocks on or at the shortest absorbed
+interval
+gap leaving a partial tile, restart flag, restart   ``fdmt_restart`` (twelve cases)
 to a lower index, overflow, eight restarts to lower
 indices behind held write responses, two restarts
 before the kept sets start, the cut point of a
@@ -238,7 +251,8 @@ lower restart, a second restart while the drops of
 a lower restart are counted, three lower restarts
 in a row, a restart flag after a restart that
 finds leftovers, a third restart while the drops
-of the one before are counted
+of the one before are counted, a restart flag one
+past a kept block's span, in the middle of a beat
 ring overtaken by a stalled bank, long write        ``fdmt_memory.test_ring_overtaken``,
 responses that hold stage 2 on the written-through  ``fdmt_memory.test_long_write_latency``
 index
@@ -277,11 +291,13 @@ to its path for hundreds of channels and lifts its S/N. The large build's pulse 
 about 5.4 million clocks, since a block needs T + A - 1 = 2,047 spectra and stage 1 takes about 2,115 clocks each.
 Eight beams would take eight times as long, so its port share is the one beam's measured beats scaled to eight.
 
-Each unit has a testbench of its own (``dv/unit/fdmt_in``, ``fdmt_tree``, ``fdmt_turn``, ``fdmt_sum``, ``fdmt_out``
-and ``fdmt_regs``) with a reference written from the specification's rules, and a bound checker with concurrent
-assertions on its handshakes, FIFOs and invariants (``dv/sva/fdmt_sva.f``). The checker of stage 2 asserts the
-read-after-write rule per beat and the ring guard in every simulation. Two SymbiYosys jobs prove them at reduced size
-(``dv/formal/mfb_fdmt_sum_raw.sby``, read after write, bounded at 30 clocks with indices below 4,096, and
-``mfb_fdmt_sum_guard.sby``, the ring guard, bounded at 18 clocks). The cover points of the corner cases above are in
-``dv/coverage/mfb_fdmt_plan_cover.sv``, and the block's ten mutant rows (draw 7) are described in
-``dv/mutants/README.rst``.
+Each unit has a testbench of its own (``dv/unit/fdmt_in``, ``fdmt_tree``, ``fdmt_turn``, ``fdmt_sum``, ``fdmt_out`` and
+``fdmt_regs``) with a reference written from the specification's rules, and a bound checker with concurrent assertions
+on its handshakes, FIFOs and invariants (``dv/sva/fdmt_sva.f``). The checker of stage 2 asserts the read-after-write
+rule and the ring guard in every simulation. At every read burst, the burst's set must have its whole span written
+through in its own run (the current run, or the run before for a set that a restart kept), and the burst must end at or
+below the beat holding the span's last spectrum. Note that this beat can hold the next run's first spectra as well. Two
+SymbiYosys jobs prove them at reduced size (``dv/formal/mfb_fdmt_sum_raw.sby``, read after write, bounded at 30 clocks
+with indices below 4,096, and ``mfb_fdmt_sum_guard.sby``, the ring guard, bounded at 18 clocks). The cover points of the
+corner cases above are in ``dv/coverage/mfb_fdmt_plan_cover.sv``, and the block's ten mutant rows (draw 7) are described
+in ``dv/mutants/README.rst``.

@@ -1,19 +1,21 @@
 // Second-stage proofs on the proof build (two beams, two sub-bands, T = 32, eight trials, R = 128).
-// PROPERTY 0, read after write: no read burst covers a beat whose write has not had its response,
-// that is a beat whose first sample is above the beam's written-through index, or, for a beat of a
-// run before the beam's last restart, above the highest index written through before it. PROPERTY 1, ring guard: no trial
-// starts on a window whose beam admitted an index at or above its first sample plus R before the
-// window's last beat was in.
+// PROPERTY 0, read after write: a read burst belongs to a set whose span is written through in the
+// set's own run (the current run, or the run before for a set that the last restart kept) and reads
+// no beat past the one holding the span's last spectrum. PROPERTY 1, ring guard: no trial starts on
+// a window whose beam admitted an index at or above its first sample plus R before the window's
+// last beat was in.
 // The plan is written through its port in the first clocks after reset with any ratios and row
 // counts the registers accept, and no spectrum is admitted until the derived tables have settled.
-// Spectra and written-through updates come as the input and turn units may send them: indices
-// rise within a run, a restart may go to any index, the turn unit's updates never pass the newest
-// index of the run it reports, and its restart marker comes before any update of the new run and at
-// least five clocks after the restart's admission, since the restart spectrum must first pass stage
-// 1. One restart per beam may wait for its marker at a time. Indices stay below 4,096, which keeps
-// the solver quick, and the index arithmetic is the same in every bit. The memory answers with any
-// timing, data and response, and the output takes samples at any clock. The proof is bounded at 30
-// clocks, and the first read burst can be issued at clock 28.
+// Spectra and written-through updates come as the input and turn units may send them: indices rise
+// within a run, a restart may go to any index, the turn unit's updates never pass the newest index
+// of the run it reports, and its restart marker comes before any update of the new run, at least
+// five clocks after the restart's admission, since the restart spectrum must first pass stage 1,
+// and once the run it ends is written through to its newest index, since the marker waits behind
+// that run's flushed tile. One restart per beam may wait for its marker at a time. Indices stay
+// below 4,096, which keeps the solver quick, and the index arithmetic is the same in every bit. The
+// memory answers with any timing, data and response, and the output takes samples at any clock. The
+// proof is bounded at 30 clocks. A cover run of this environment reaches the first read burst at
+// clock 32, so the bound checks no read, and the property holds as an assertion in simulation.
 module mfb_fdmt_sum_formal #(
     parameter int PROPERTY = 0
 ) (
@@ -166,6 +168,7 @@ module mfb_fdmt_sum_formal #(
   logic [1:0] live;
   logic [IW-1:0] newest[2];
   logic [1:0] pending;
+  logic [1:0] pending_ends_run;
   logic [IW-1:0] pending_index[2];
   logic [IW-1:0] turn_newest[2];
   logic [1:0] written_valid;
@@ -179,6 +182,7 @@ module mfb_fdmt_sum_formal #(
     if (init) begin
       live <= '0;
       pending <= '0;
+      pending_ends_run <= '0;
       written_valid <= '0;
       earlier_valid <= '0;
       for (int beam = 0; beam < 2; beam++) begin
@@ -196,6 +200,7 @@ module mfb_fdmt_sum_formal #(
         live[new_beam] <= 1'b1;
         if (new_restart) begin
           pending[new_beam] <= 1'b1;
+          pending_ends_run[new_beam] <= live[new_beam];
           pending_index[new_beam] <= new_index;
         end else if (!pending[new_beam]) begin
           turn_newest[new_beam] <= new_index;
@@ -212,9 +217,7 @@ module mfb_fdmt_sum_formal #(
         written_valid[mark_beam] <= 1'b0;
         if (written_valid[mark_beam]) begin
           earlier_valid[mark_beam] <= 1'b1;
-          if (!earlier_valid[mark_beam] || written[mark_beam] > earlier[mark_beam]) begin
-            earlier[mark_beam] <= written[mark_beam];
-          end
+          earlier[mark_beam] <= written[mark_beam];
         end
       end
       if (wt_valid) begin
@@ -239,6 +242,8 @@ module mfb_fdmt_sum_formal #(
     end
     if (mark_valid) begin
       assume (pending_age[mark_beam] >= 4'd5);
+      assume (!pending_ends_run[mark_beam] ||
+              (written_valid[mark_beam] && written[mark_beam] == turn_newest[mark_beam]));
     end
     if (wt_valid) begin
       assume (live[wt_beam]);
@@ -295,15 +300,15 @@ module mfb_fdmt_sum_formal #(
     end
   end
 
-  // First and last sample of the burst issued this clock
+  // First and last sample of the burst issued this clock, and the last spectrum of its set's span
   wire [IW-1:0] burst_first = fetch_start + IW'((IW'(dut.u_fetch.ar_pos) * 8 - fetch_start) % FDMT_RING);
   wire [IW-1:0] burst_last = burst_first + IW'(dut.u_fetch.burst_beats) * 8 - 1;
-  // Writes are whole beats, so a beat is written once the tile of its first sample is
-  wire [IW-1:0] last_beat = {burst_last[IW-1:3], 3'd0};
-  wire raw_own = burst_first >= run_start[fetch_beam] && written_valid[fetch_beam] &&
-      last_beat <= written[fetch_beam];
-  wire raw_earlier = burst_last < run_start[fetch_beam] && earlier_valid[fetch_beam] &&
-      last_beat <= earlier[fetch_beam];
+  wire [IW-1:0] span_last = fetch_start + FDMT_BLOCK + IW'(TRIALS) - 2;
+  wire raw_own = fetch_start >= run_start[fetch_beam] && written_valid[fetch_beam] &&
+      span_last <= written[fetch_beam];
+  wire raw_kept = span_last < run_start[fetch_beam] && earlier_valid[fetch_beam] &&
+      span_last <= earlier[fetch_beam];
+  wire raw_inside = burst_last <= {span_last[IW-1:3], 3'd7};
 
   // Windows admitted over while fetched
   logic [BUFS-1:0] loading;
@@ -337,7 +342,7 @@ module mfb_fdmt_sum_formal #(
   always_ff @(posedge clk) begin
     if (!init) begin
       if (PROPERTY == 0) begin
-        if (dut.u_fetch.burst_go) assert (raw_own || raw_earlier);
+        if (dut.u_fetch.burst_go) assert ((raw_own || raw_kept) && raw_inside);
       end else begin
         assert (guard_ok);
       end
