@@ -7,6 +7,7 @@ import sys
 from pathlib import Path
 
 SLACK_ROW = re.compile(r"^(\S+)\s+(-?[\d.]+)$")
+CHECKS = ("setup", "hold", "recovery", "removal")
 
 
 def read_json(path, errors):
@@ -41,7 +42,7 @@ def final_checks(path, corners, errors):
             continue
         if text.startswith("unrouted "):
             continue
-        match = re.match(r"^corner (\S+) (setup|hold)$", text)
+        match = re.match(rf"^corner (\S+) ({'|'.join(CHECKS)})$", text)
         if match:
             section = (match.group(1), match.group(2))
             slacks[section] = None
@@ -53,7 +54,7 @@ def final_checks(path, corners, errors):
             continue
         errors.append(f"unparsed line in {path.name}: {line}")
     for corner in corners:
-        for kind in ("setup", "hold"):
+        for kind in CHECKS:
             if slacks.get((corner, kind)) is None:
                 errors.append(f"no {kind} slack for corner {corner} in {path.name}")
     return slacks, nets
