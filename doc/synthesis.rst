@@ -773,69 +773,6 @@ results of the earlier runs, which were laid out two at a time with four threads
 two units is only checked against the port budgets of ``syn/mfb.sdc``, and the whole controller's synthesis above
 is the only run that times such paths as a whole.
 
-unit             cells    area (um2)  setup WC    hold WC   setup BC    hold BC
-===============  =======  ==========  ==========  ========  ==========  ========
-mfb_fdmt_in      8,548    1,267       614.50 ps   44.58 ps  757.22 ps   22.97 ps
-mfb_fdmt_tree    74,296   10,894      921.84 ps   52.02 ps  1279.21 ps  17.70 ps
-mfb_fdmt_turn    39,805   5,946       405.38 ps   54.88 ps  1065.15 ps  20.97 ps
-mfb_fdmt_sum     41,194   17,044      163.66 ps   51.41 ps  537.01 ps   19.55 ps
-mfb_fdmt_out     1,047    141         1226.25 ps  40.51 ps  1463.79 ps  31.30 ps
-mfb_fdmt_regs    5,398    774         707.18 ps   38.53 ps  1216.01 ps  29.65 ps
-===============  =======  ==========  ==========  ========  ==========  ========
-
-The ``mfb_fdmt_sum`` row is from the second attempt. The first, on the RTL with the cuts, missed setup at the slow
-corner by 13.18 ps on the path from the input ``regs_base[17]`` into the fetch's ``u_fetch.base_upper_plus[46]``. The
-32 macros give the clock tree 172 to 444 ps of latency and 272 ps of skew, so hold repair put a chain of buffers on
-that input, which left no room for the increment behind it. The fetch now registers the row store base before the
-increment, and the base changes only while the block is idle, so the extra clock is not visible at the ports. In the
-second attempt the unit meets every check above, and its clock tree still shows 287.67 ps of setup skew after
-CTS. That run was on the scheduler before its drop count's subtractions were split over two clocks, the
-last change of the unit, which was not laid out again.
-
-In the large build ``mfb_fdmt_in``, ``mfb_fdmt_out`` and ``mfb_fdmt_regs`` pass the same checks. The macros column
-counts RAM macros. ``mfb_fdmt_regs`` ran on the RTL with the cuts, and ``mfb_fdmt_sum`` (512 cache macros of 256x32
-bits) was not laid out in the large build.
-
-===============  =======  ==========  ======  ==========  ========  ==========  ========
-unit             cells    area (um2)  macros  setup WC    hold WC   setup BC    hold BC
-===============  =======  ==========  ======  ==========  ========  ==========  ========
-mfb_fdmt_in      21,194   6,757       16      500.33 ps   69.13 ps  714.14 ps   27.12 ps
-mfb_fdmt_out     1,049    143         0       1264.01 ps  43.78 ps  1480.79 ps  30.90 ps
-mfb_fdmt_regs    5,606    801         0       523.62 ps   40.41 ps  1135.24 ps  29.21 ps
-===============  =======  ==========  ======  ==========  ========  ==========  ========
-
-The large corner turn and the large stage-1 tree did not pass, on the RTL before the cuts. Their RAM macros (56 and
-88 of the 2048x39 RAMs, 188,000 and 295,000 square microns) are over nine tenths of each unit's area, and the clock
-tree that the router builds to them and to the flops between them has a latency of 430 to 880 ps with 290 to 375 ps
-of skew, against about 80 to 240 ps in the other units. The minimum input delay of ``syn/mfb.sdc`` (100 ps) assumes a
-neighbour behind a tree like that of the other units, so every input bit needs a hold chain of up to about 700 ps,
-and that chain takes setup time from the input paths that share it. Each unit had two attempts with
-``make pnr PNR_BUILD=large PNR_UNITS=...``, the first with the settings of every unit and the second with
-``CORE_UTILIZATION=70`` in the environment, which packs the core to 70% instead of 45%.
-
-=============  =======  ======================================================================================
-unit           attempt  result
-=============  =======  ======================================================================================
-mfb_fdmt_turn  1 (45%)  13,440 cells in synthesis, 189,832 um2 with the macros. Routed, no DRC violation, hold
-                        met at both corners (33.59 and 24.18 ps), setup met at BC (399.41 ps) and missed at WC
-                        by 74.64 ps, from the input ``tree_spec_beam[2]`` through its hold chain into
-                        ``beam_tile[4][53]``. Not checked for equivalence, since the report check failed.
-mfb_fdmt_turn  2 (70%)  Latency 503 to 878 ps. Routed, no DRC violation, hold met, setup missed at WC by 321.36 ps
-                        (input ``tree_spec_index[8]``), and by 96.94 ps between two registers.
-mfb_fdmt_tree  1 (45%)  191,089 cells in synthesis. Stopped after the clock tree (latency 497 to 788 ps), where
-                        hold repair reached its buffer limit (55,802 buffers) with hold still 636.78 ps short at
-                        ``u_init.spec_beam[2]``, which an input drives.
-mfb_fdmt_tree  2 (70%)  Latency 474 to 772 ps. After the clock tree, hold repair inserted 52,129 buffers and left
-                        hold 596.19 ps short (``u_init.spec_index[4]``), and setup was 245 ps short at the input
-                        ``tree_spec_index[10]``. Stopped there, when the cuts arrived.
-=============  =======  ======================================================================================
-
-The packed core made the turn worse, because the clock tree kept its depth (21 and 22 levels) in the smaller core.
-The corner turn's cut registers the rows from the tree at its inputs, which moves the hold chains in front of that
-register, where the whole input budget is free for them, but neither large unit was laid out again on the RTL with
-the cuts. Note also that the RAM wrapper maps the corner turn's 16-bit slot RAMs onto 39-bit macros, so more than
-half of their bits are unused.
-=======
 FDMT front end
 --------------
 
