@@ -19,22 +19,36 @@ Constraints
 The clock ``clk`` has a period of 2,604 ps (384 MHz). Setup keeps 50 ps of uncertainty for jitter and skew. Hold
 keeps 10 ps, because a hold check launches and captures on the same edge and jitter drops out of it.
 
-Every data port has its own maximum and minimum delay. The neighbours of the block are registered, so an input
-arrives at most a third of the period after the edge and an output must leave a third of the period for the
-neighbour. The minimum input delay is 100 ps. A neighbour's flop sits behind a clock tree like ours (about 80 ps of
-insertion delay in the unit layouts) and adds a fast clock-to-output delay, so an input cannot change earlier. The
-minimum output delay is 20 ps.
+Every port meets a neighbour, whether it is a port of a block or of a unit laid out alone, and all port delays come
+from one model of that neighbour. It runs on ``clk`` behind a clock tree of 80 ps (about what the unit layouts
+build), its fastest clock-to-output is 30 ps (DFFHQNx1 at the fast corner, lightly loaded), a flop behind its tree
+needs 8 ps of hold, and its logic between a flop and the port takes at most a third of the period.
 
-The only exception is a false path from ``rst_n``. The reset enters through the two-flop synchronizer
-(``mfb_rst_sync``), whose first flop takes it asynchronously, and a unit laid out alone sees the synchronized reset
-at a port whose tree is only built in layout.
+An input therefore changes no earlier than 110 ps after the edge (tree plus clock-to-output) and settles by 868 ps.
+An output drives the input of the next unit, so it must hold until 110 ps and settle by 868 ps, which is exactly what
+that input assumes. The 110 ps also covers the 88 ps of hold that a flop behind the neighbour's tree needs. The timer
+adds the clock uncertainty to the output delays, so the SDC gives them as -100 ps and 1,686 ps to check these two
+instants. Every input is driven by a BUFx2 and every output carries 2 fF, about three gate inputs and a short wire.
 
-====================  =========  =========  =====================================================
-port group            max delay  min delay  note
-====================  =========  =========  =====================================================
-every input but clk   868 ps     100 ps     ``rst_n`` is also a false path start
-every output          868 ps     20 ps
-====================  =========  =========  =====================================================
+====================  ===============  =============  =========================================
+port group            earliest change  latest settle  in ``syn/mfb.sdc``
+====================  ===============  =============  =========================================
+every input but clk   110 ps           868 ps         input delay min 110, max 868, BUFx2 drive
+every output          110 ps           868 ps         output delay min -100, max 1,686, 2 fF
+====================  ===============  =============  =========================================
+
+The reset ``rst_n`` enters each block through the two-flop synchronizer (``mfb_rst_sync``), which takes it
+asynchronously. At the block's top the SDC sets a false path from ``rst_n`` to the synchronizer's own asynchronous
+pins, because the second flop absorbs the metastability of the first. Every unit gets the synchronized reset at its
+``rst_n`` port. A flop of the synchronizer drives it from behind a tree like the unit's own, so it has the delays of
+every other input, and the layout times its release by the recovery and removal checks of every flop with an
+asynchronous clear or set. OpenSTA makes these checks when ``sta_recovery_removal_checks_enabled`` is set, which is
+its default, and the layout checks set it anyway.
+
+A unit laid out alone has one more exception. A path straight from an input to an output (a ready that follows the
+next unit's ready, for example) would have to fit between 868 ps and 868 ps, so its setup is not checked there. The
+block's synthesis times such a path whole, from flop to flop. Its hold is still checked, and it holds because the
+input changes no earlier than the output must.
 
 Results
 -------
@@ -441,9 +455,12 @@ both builds and at full size. Each unit is synthesized alone with the block's co
 OpenROAD-flow-scripts with ``syn/layout/config.mk`` at the slow (WC) and fast (BC) corners of ASAP7, and proved equal
 to its RTL by the equivalence checker. ``PNR_BUILD`` picks the build and ``PNR_UNITS`` the units, and units can be
 laid out side by side with ``make -j``. After routing, ``syn/layout/final_checks.tcl`` counts signal nets without a
-wire and reports the worst setup and hold slack of each corner from the extracted parasitics, and
+wire and reports the worst setup, hold, recovery and removal slack of each corner from the extracted parasitics, and
 ``syn/layout/check_reports.py`` fails the unit on a router DRC violation, an unrouted net, a negative slack, a missing
-report or section, or a line it cannot read.
+report, section or figure, or a line it cannot read. The worst recovery and removal paths of each corner are kept
+in ``7_reset_paths.rpt`` beside the other reports. The runs under the current constraints are in Unit layouts
+below. The tables of this section are from earlier runs, under port delays that had no reset timing and a minimum
+output delay of 20 ps.
 
 Placement starts at 45% utilization and a density of 0.6. Hold is repaired with a margin of 20 ps. The RAM macros
 get a halo of 2 um. Every unit uses the same settings but one. In the large build's ``mfb_clus`` the candidate FIFO's
@@ -733,6 +750,9 @@ check. No setting of the controller's own was needed. ``make pnr`` includes the 
 ``make pnr PNR_UNITS="mfb_vrb_in mfb_vrb_wr mfb_vrb_trig mfb_vrb_rd mfb_vrb_dump mfb_vrb_regs"`` lays out those
 alone. The reset synchronizer is the bank's and was not laid out alone.
 
+The tables of this section are from runs under the earlier port delays, without reset timing. The runs under the
+current constraints are in Unit layouts below.
+
 In the small build (``make pnr``, controller units) every unit has every net routed, no router DRC violation, no
 negative setup or hold slack at either corner, and a routed netlist that the equivalence checker proved equal to its
 RTL. The cells are counted after layout without fill and tap cells, and the area includes the RAM macros.
@@ -906,6 +926,9 @@ those alone. The front end's RAM wrappers pick from the same five macros as the 
 takes from the Makefile's ``SYNTH_MACROS``, so no macro had to be added. The reset synchronizer is the bank's and was
 not laid out alone.
 
+The tables of this section are from runs under the earlier port delays, without reset timing. The runs under the
+current constraints are in Unit layouts below.
+
 The front end's timing cuts (the second stage's scheduler, fetch and walkers, a register slice in front of every
 merge level, registered rows and slot RAM requests in the corner turn, and the register file's write decode) came
 while the layouts ran. ``mfb_fdmt_in`` and ``mfb_fdmt_out`` did not change, and their rows are from runs before the
@@ -952,9 +975,9 @@ mfb_fdmt_regs    5,606    801         0       523.62 ps   40.41 ps  1135.24 ps  
 The large corner turn and the large stage-1 tree did not pass, on the RTL before the cuts. Their RAM macros (56 and
 88 of the 2048x39 RAMs, 188,000 and 295,000 square microns) are over nine tenths of each unit's area, and the clock
 tree that the router builds to them and to the flops between them has a latency of 430 to 880 ps with 290 to 375 ps
-of skew, against about 80 to 240 ps in the other units. The minimum input delay of ``syn/mfb.sdc`` (100 ps) assumes a
-neighbour behind a tree like that of the other units, so every input bit needs a hold chain of up to about 700 ps,
-and that chain takes setup time from the input paths that share it. Each unit had two attempts with
+of skew, against about 80 to 240 ps in the other units. The minimum input delay of those runs (100 ps) assumed a
+neighbour behind a tree like that of the other units, so every input bit needed a hold chain of up to about 700 ps,
+and that chain took setup time from the input paths that share it. Each unit had two attempts with
 ``make pnr PNR_BUILD=large PNR_UNITS=...``, the first with the settings of every unit and the second with
 ``CORE_UTILIZATION=70`` in the environment, which packs the core to 70% instead of 45%.
 
@@ -980,6 +1003,111 @@ The corner turn's cut registers the rows from the tree at its inputs, which move
 register, where the whole input budget is free for them, but neither large unit was laid out again on the RTL with
 the cuts. Note also that the RAM wrapper maps the corner turn's 16-bit slot RAMs onto 39-bit macros, so more than
 half of their bits are unused.
+
+Unit layouts
+------------
+
+Every unit of the three blocks was laid out again under the constraints above, with ``make pnr PNR_UNITS=...`` and
+the same with ``PNR_BUILD=large``, up to three units at a time with two threads each (``NUM_CORES=2`` and
+``SYNTH_THREADS=2``). Each unit is synthesized alone, placed and routed at both corners with the settings of
+``syn/layout/config.mk`` (no unit needed a setting of its own), checked from the reports and, if those checks pass,
+proved equal to its RTL. The RTL column gives the commit that the run used. The two commits differ only in
+``mfb_regs_ctrl``, ``mfb_topk``, ``mfb_time``, ``mfb_fdmt_in`` and a comment of the front end's scheduler, and those
+units ran on 48a27e8. Slacks are in picoseconds, DRC counts the router's violations, and a unit whose report check
+failed was not checked for equivalence.
+
+==============  =====  =======  ========  =======  =========  =========  ========  =======  =========  =========  ======  ===  =======
+unit            build  RTL      setup WC  hold WC  recov. WC  remov. WC  setup BC  hold BC  recov. BC  remov. BC  routed  DRC  equal
+==============  =====  =======  ========  =======  =========  =========  ========  =======  =========  =========  ======  ===  =======
+mfb_ingest      small  29a95cb  374.58    19.03    1669.26    30.44      621.70    20.11    1685.53    59.71      yes     0    yes
+mfb_ingest      large  29a95cb  372.41    23.00    1525.67    60.69      622.91    17.21    1609.46    75.75      yes     0    yes
+mfb_ctx         small  48a27e8  353.66    29.59    1622.50    37.06      606.39    14.98    1667.16    56.18      yes     0    yes
+mfb_ctx         large  48a27e8  368.58    30.02    1679.10    51.01      613.69    14.68    1694.23    63.04      yes     0    yes
+mfb_dec         small  29a95cb  360.96    53.50    1597.10    64.95      618.96    16.98    1645.33    80.34      yes     0    yes
+mfb_dec         large  29a95cb  353.78    52.45    1583.84    64.60      609.86    17.52    1638.67    80.67      yes     0    yes
+mfb_norm        small  29a95cb  235.60    46.66    1407.66    146.98     519.69    16.13    1574.23    97.07      yes     0    yes
+mfb_norm        large  29a95cb  223.68    39.90    1195.66    140.76     531.56    16.39    1471.36    100.09     yes     0    yes
+mfb_fir         small  29a95cb  507.29    48.88    1267.65    78.87      669.55    18.38    1508.22    63.49      yes     0    yes
+mfb_fir         large  29a95cb  252.27    41.15    839.08     146.58     540.89    13.67    1309.93    83.15      yes     0    yes
+mfb_sel         small  29a95cb  573.59    22.29    1589.98    47.72      725.70    17.03    1643.04    69.77      yes     0    yes
+mfb_sel         large  29a95cb  574.04    23.90    1609.42    46.07      720.81    14.73    1655.12    66.75      yes     0    yes
+mfb_peak        small  29a95cb  519.14    30.74    1485.61    32.06      687.98    18.18    1617.81    47.63      yes     0    yes
+mfb_peak        large  29a95cb  323.40    37.95    1386.14    52.23      655.78    17.74    1564.99    51.15      yes     0    yes
+mfb_time        small  48a27e8  584.53    42.60    1540.89    68.60      722.18    18.02    1625.21    68.60      yes     0    yes
+mfb_time        large  48a27e8  584.11    38.43    1553.58    75.42      724.43    16.63    1632.82    78.74      yes     0    yes
+mfb_clus        small  29a95cb  28.00     46.81    624.70     378.11     419.48    16.95    1194.76    201.30     yes     0    yes
+mfb_clus        large  29a95cb  -26.45    50.97    289.02     345.14     372.64    39.27    1006.77    187.30     yes     0    not run
+mfb_topk        small  48a27e8  510.88    25.68    1683.55    40.84      680.36    15.06    1696.93    53.42      yes     0    yes
+mfb_topk        large  48a27e8  384.74    23.50    1388.92    61.30      619.27    25.04    1555.19    72.25      yes     0    yes
+mfb_coin        small  48a27e8  218.61    43.16    1497.29    49.04      536.16    13.24    1613.87    56.24      yes     0    yes
+mfb_coin        large  48a27e8  198.72    45.72    1446.43    89.32      519.64    7.39     1594.59    62.08      yes     0    yes
+mfb_out         small  29a95cb  147.17    29.59    1499.99    28.81      508.89    19.67    1613.05    59.01      yes     0    yes
+mfb_out         large  29a95cb  147.17    29.59    1499.99    28.81      508.89    19.67    1613.05    59.01      yes     0    yes
+mfb_regs        small  29a95cb  150.05    33.35    1428.73    39.54      514.07    16.22    1569.70    61.52      yes     0    yes
+mfb_regs        large  29a95cb  90.48     32.94    1406.86    50.69      492.43    15.87    1559.64    69.16      yes     0    yes
+mfb_regs_ctrl   small  48a27e8  448.80    62.55    1543.98    72.69      663.97    19.33    1625.26    84.39      yes     0    yes
+mfb_regs_ctrl   large  48a27e8  448.80    62.55    1543.98    72.69      663.97    19.33    1625.26    84.39      yes     0    yes
+mfb_regs_count  small  29a95cb  317.02    50.55    1543.81    83.74      612.24    39.58    1623.16    80.94      yes     0    yes
+mfb_regs_count  large  29a95cb  317.02    50.55    1543.81    83.74      612.24    39.58    1623.16    80.94      yes     0    yes
+mfb_vrb_in      small  29a95cb  411.09    30.92    1461.90    55.79      630.54    13.45    1597.66    60.08      yes     0    yes
+mfb_vrb_in      large  29a95cb  309.93    53.75    1345.63    101.90     577.86    21.59    1538.69    77.12      yes     0    yes
+mfb_vrb_wr      small  29a95cb  168.85    26.60    1352.09    57.33      516.48    21.73    1545.10    69.95      yes     0    yes
+mfb_vrb_wr      large  29a95cb  166.77    35.64    1404.36    40.71      520.31    20.21    1563.67    49.11      yes     0    yes
+mfb_vrb_trig    small  29a95cb  74.91     28.27    1608.26    32.48      573.90    23.09    1652.47    58.52      yes     0    yes
+mfb_vrb_trig    large  29a95cb  34.04     57.36    1374.55    116.55     496.79    21.21    1550.77    87.49      yes     0    yes
+mfb_vrb_rd      small  29a95cb  159.05    28.86    1416.68    40.68      510.18    20.30    1576.21    49.75      yes     0    yes
+mfb_vrb_rd      large  29a95cb  111.47    27.29    1489.45    88.42      485.15    18.61    1606.79    80.05      yes     0    yes
+mfb_vrb_dump    small  29a95cb  528.26    48.94    1619.77    48.87      702.20    17.56    1656.76    69.75      yes     0    yes
+mfb_vrb_dump    large  29a95cb  557.79    57.13    1677.18    60.14      714.70    17.79    1686.19    74.69      yes     0    yes
+mfb_vrb_regs    small  29a95cb  469.23    37.50    1525.74    34.87      677.20    16.49    1615.59    59.07      yes     0    yes
+mfb_vrb_regs    large  29a95cb  485.21    38.93    1366.95    50.21      672.75    14.73    1547.46    62.61      yes     0    yes
+mfb_fdmt_in     small  48a27e8  200.24    26.50    1528.46    39.68      536.53    24.44    1626.08    59.86      yes     0    yes
+mfb_fdmt_in     large  48a27e8  67.96     51.18    1466.84    121.42     460.06    24.16    1606.63    86.49      yes     0    yes
+mfb_fdmt_tree   small  29a95cb  165.03    53.56    1392.35    98.83      488.88    18.71    1571.38    73.19      yes     0    yes
+mfb_fdmt_tree   large  48a27e8  -583.67   28.45    757.63     336.03     38.93     12.03    1293.97    156.29     yes     0    not run
+mfb_fdmt_turn   small  29a95cb  93.55     40.25    1496.67    71.31      491.73    21.34    1622.64    63.03      yes     0    yes
+mfb_fdmt_turn   large  48a27e8  -274.99   59.64    265.69     433.13     225.26    9.79     1024.20    224.71     yes     0    not run
+mfb_fdmt_sum    small  48a27e8  -101.44   42.35    1283.66    145.89     357.20    17.59    1512.35    92.37      yes     0    not run
+mfb_fdmt_out    small  29a95cb  444.58    53.63    1623.55    28.11      663.58    21.44    1660.63    61.35      yes     0    yes
+mfb_fdmt_out    large  29a95cb  452.61    65.58    1617.37    39.06      665.28    18.28    1659.79    68.37      yes     0    yes
+mfb_fdmt_regs   small  29a95cb  405.20    35.08    1521.84    35.66      670.42    14.81    1613.74    59.47      yes     0    yes
+mfb_fdmt_regs   large  29a95cb  463.96    34.42    1451.06    33.53      683.98    13.75    1581.22    56.04      yes     0    yes
+==============  =====  =======  ========  =======  =========  =========  ========  =======  =========  =========  ======  ===  =======
+
+Each of the four failing rows misses setup at the slow corner on an output port. Each of those outputs comes through
+logic from a flop behind a clock tree that the unit's RAM macros make deep (the last column gives the clock's latency
+at the flop). An output must settle by 868 ps after the edge, because that is when the next unit's input is assumed
+to settle.
+
+=================  =====  ===============================================================  =======  ==============
+unit               build  path                                                             slack    clock at start
+=================  =====  ===============================================================  =======  ==============
+``mfb_fdmt_sum``   small  ``u_add.fifo_rd[0]`` to ``sum_valid``                            -101 ps  435 ps
+``mfb_clus``       large  ``u_table.closing_q[63]`` to ``clus_idle``                       -26 ps   438 ps
+``mfb_fdmt_turn``  large  ``w_rd[1]`` to ``m_axi_wdata[95]``                               -275 ps  443 ps
+``mfb_fdmt_tree``  large  ``g_level[4].u_merge.u_out.head[0]`` to ``tree_spec_index[20]``  -584 ps  568 ps
+=================  =====  ===============================================================  =======  ==============
+
+The front end's ``sum_valid`` is decoded from the head of the adder's output FIFO, ``clus_idle`` is an AND over the
+table's closing flags and the FIFO state, and the other two outputs are read from a small FIFO or buffer by its read
+pointer. Each of them needs a register in front of the port, which the RTL does not have yet. In the small
+``mfb_clus`` the same output meets its budget with 28 ps to spare. ``mfb_fdmt_sum`` ran twice in the small build, on both
+commits, with the same figures. The large ``mfb_fdmt_sum`` (512 cache macros) was not laid out.
+
+The recovery and removal figures come from the synchronized reset. A unit's ``rst_n`` fans out through a buffer tree
+to every flop with an asynchronous clear or set, and hold repair adds delay at its root where the unit's clock tree
+is deep, so removal is met with 28 ps or more in every unit. ``7_reset_paths.rpt`` of each run names the worst
+recovery and removal path of each corner, for example from ``rst_n`` to the set pin of ``regs_idle`` (recovery,
+1,544 ps) and to the clear pin of ``sets_open[0][3]`` (removal, 73 ps) at the slow corner in the small
+``mfb_regs_ctrl``.
+
+The small builds of the controller and the front end were synthesized whole again under these constraints
+(``make synth SYNTH_TOP=mfb_vrb`` and ``SYNTH_TOP=mfb_fdmt``). The controller meets the clock with 17 ps to spare in
+the synthesis summary and 156 ps at the timer, and the front end with 25 ps and 100 ps. At the timer, whose clock is
+ideal, their outputs settle with 267 ps (controller) and 325 ps (front end, ``m_axi_wdata`` from the corner turn) to
+spare against the 868 ps. In both, no path runs from an input to an output and no path is timed from ``rst_n`` into
+the synchronizer. The bank and the large builds were not synthesized again, so their synthesis tables above are from
+the earlier constraints, as are the two blocks' own tables.
 
 Gate level
 ----------
