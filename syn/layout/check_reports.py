@@ -88,6 +88,10 @@ def main():
     elif nets["unrouted"] != 0:
         failures.append(f"{nets['unrouted']} of {nets['signal']} signal nets unrouted")
 
+    for (corner, kind), value in sorted(slacks.items()):
+        if value is not None and value < 0:
+            failures.append(f"negative {kind} slack at {corner}")
+
     for line in errors:
         print(f"report error: {line}")
     for line in failures:
@@ -95,8 +99,6 @@ def main():
     for (corner, kind), value in sorted(slacks.items()):
         if value is not None:
             print(f"{kind} slack at {corner}: {value:.2f} ps")
-            if value < 0:
-                failures.append(f"negative {kind} slack at {corner}")
     if drc is not None:
         print(f"router DRC violations: {drc}")
     if nets.get("signal") is not None:
