@@ -1101,13 +1101,28 @@ recovery and removal path of each corner, for example from ``rst_n`` to the set 
 1,544 ps) and to the clear pin of ``sets_open[0][3]`` (removal, 73 ps) at the slow corner in the small
 ``mfb_regs_ctrl``.
 
-The small builds of the controller and the front end were synthesized whole again under these constraints
-(``make synth SYNTH_TOP=mfb_vrb`` and ``SYNTH_TOP=mfb_fdmt``). The controller meets the clock with 17 ps to spare in
-the synthesis summary and 156 ps at the timer, and the front end with 25 ps and 100 ps. At the timer, whose clock is
-ideal, their outputs settle with 267 ps (controller) and 325 ps (front end, ``m_axi_wdata`` from the corner turn) to
-spare against the 868 ps. In both, no path runs from an input to an output and no path is timed from ``rst_n`` into
-the synchronizer. The bank and the large builds were not synthesized again, so their synthesis tables above are from
-the earlier constraints, as are the two blocks' own tables.
+Four whole-block syntheses ran again under these constraints. In each of them no path runs from an input to an
+output and no path is timed from ``rst_n`` into the synchronizer. The output column gives the worst output port at
+the timer, whose clock is ideal, against the 868 ps by which an output must settle.
+
+=====================================================  ======================  ===========  ==========================================
+run                                                    synthesis summary       timer        output
+=====================================================  ======================  ===========  ==========================================
+``make synth SYNTH_TOP=mfb_vrb``                       met, 17 ps              156 ps       267 ps (``m_axi_wdata``)
+``make synth SYNTH_TOP=mfb_vrb SYNTH_BUILD=large``     met, 6 ps               79 ps        321 ps (``m_axi_wdata``)
+``make synth SYNTH_TOP=mfb_fdmt``                      met, 25 ps              100 ps       325 ps (``m_axi_wdata``)
+``make synth``                                         missed by 1 ps          -17 ps       301 ps (``m_axis_trig_tdata``)
+=====================================================  ======================  ===========  ==========================================
+
+The bank's summary misses the clock on the path from ``u_out.trig_rd_ptr[0]`` to ``m_axis_trig_tdata[29]``, where
+the trigger data are read from the output unit's FIFO by its read pointer, with the output's clock tree and port
+buffer estimated. Before the new output budget, an output had until 1,686 ps and this path was not the latest. The
+timer misses by 17 ps between two registers of ``mfb_clus``, from ``u_table.fold_left_s2[61]`` to
+``u_table.pick_copies_s2[64]``, a path that no constraint of a port touches. It had met the clock in the run of the
+tables above, so it is the run-to-run movement described in Timing cuts. The run stops before its tables when the
+summary misses.
+The bank's large build and the front end's large build were not synthesized again, so their tables above, and the
+bank's small table, are from the earlier constraints.
 
 Gate level
 ----------
