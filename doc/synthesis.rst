@@ -1010,7 +1010,7 @@ Unit layouts
 Every unit of the three blocks was laid out again under the constraints above, with ``make pnr PNR_UNITS=...`` and
 the same with ``PNR_BUILD=large``, up to three units at a time with two threads each (``NUM_CORES=2`` and
 ``SYNTH_THREADS=2``). Each unit is synthesized alone, placed and routed at both corners with the settings of
-``syn/layout/config.mk`` (no unit needed a setting of its own), checked from the reports and, if those checks pass,
+``syn/layout/config.mk``, which did not change for these runs, checked from the reports and, if those checks pass,
 proved equal to its RTL. The RTL column gives the commit that the run used. The two commits differ only in
 ``mfb_regs_ctrl``, ``mfb_topk``, ``mfb_time``, ``mfb_fdmt_in`` and a comment of the front end's scheduler, and those
 units ran on 48a27e8. Slacks are in picoseconds, DRC counts the router's violations, and a unit whose report check
@@ -1068,16 +1068,17 @@ mfb_fdmt_tree   large  48a27e8  -583.67   28.45    757.63     336.03     38.93  
 mfb_fdmt_turn   small  29a95cb  93.55     40.25    1496.67    71.31      491.73    21.34    1622.64    63.03      yes     0    yes
 mfb_fdmt_turn   large  48a27e8  -274.99   59.64    265.69     433.13     225.26    9.79     1024.20    224.71     yes     0    not run
 mfb_fdmt_sum    small  48a27e8  -101.44   42.35    1283.66    145.89     357.20    17.59    1512.35    92.37      yes     0    not run
+mfb_fdmt_sum    large  48a27e8  -807.47   -27.88   519.98     383.71     21.54     -52.01   1187.29    167.00     yes     0    not run
 mfb_fdmt_out    small  29a95cb  444.58    53.63    1623.55    28.11      663.58    21.44    1660.63    61.35      yes     0    yes
 mfb_fdmt_out    large  29a95cb  452.61    65.58    1617.37    39.06      665.28    18.28    1659.79    68.37      yes     0    yes
 mfb_fdmt_regs   small  29a95cb  405.20    35.08    1521.84    35.66      670.42    14.81    1613.74    59.47      yes     0    yes
 mfb_fdmt_regs   large  29a95cb  463.96    34.42    1451.06    33.53      683.98    13.75    1581.22    56.04      yes     0    yes
 ==============  =====  =======  ========  =======  =========  =========  ========  =======  =========  =========  ======  ===  =======
 
-Each of the four failing rows misses setup at the slow corner on an output port. Each of those outputs comes through
-logic from a flop behind a clock tree that the unit's RAM macros make deep (the last column gives the clock's latency
-at the flop). An output must settle by 868 ps after the edge, because that is when the next unit's input is assumed
-to settle.
+Four of the failing rows miss setup at the slow corner on an output port. Each of those outputs comes through logic
+from a flop behind a clock tree that the unit's RAM macros make deep (the last column gives the clock's latency at
+the flop). An output must settle by 868 ps after the edge, because that is when the next unit's input is assumed to
+settle.
 
 =================  =====  ===============================================================  =======  ==============
 unit               build  path                                                             slack    clock at start
@@ -1092,7 +1093,14 @@ The front end's ``sum_valid`` is decoded from the head of the adder's output FIF
 table's closing flags and the FIFO state, and the other two outputs are read from a small FIFO or buffer by its read
 pointer. Each of them needs a register in front of the port, which the RTL does not have yet. In the small
 ``mfb_clus`` the same output meets its budget with 28 ps to spare. ``mfb_fdmt_sum`` ran twice in the small build, on both
-commits, with the same figures. The large ``mfb_fdmt_sum`` (512 cache macros) was not laid out.
+commits, with the same figures.
+
+The large ``mfb_fdmt_sum``, laid out here for the first time, fails setup and hold. Its 512 cache macros give the
+clock tree a latency of up to 994 ps with 450 ps of skew. Every bit of ``m_axi_rdata`` goes from the port straight to
+the data pins of the macros, so hold at those pins is 52 ps short at the fast corner (28 ps at the slow one), and the
+hold chains that were added leave setup 807 ps short, from ``m_axi_rdata[62]`` into a buffer macro of subband 50.
+The large corner turn and stage-1 tree failed in the same way before the cuts. A register for the read data at
+the port, ahead of the fan-out to the macros, would give the chains a clock of their own.
 
 The recovery and removal figures come from the synchronized reset. A unit's ``rst_n`` fans out through a buffer tree
 to every flop with an asynchronous clear or set, and hold repair adds delay at its root where the unit's clock tree
