@@ -253,14 +253,12 @@ RTL.
 | trigger latency with coincidence in the flag and drop modes, small build, with the ring's write channel stalled for 5,000 clocks in one case | at most 4,096 clocks | 625 clocks worst, 612 in the stalled case | `make test-top_coin` |
 | list latency with coincidence, from the close of the set that completes the judgement to the list's last ring write, small build | within one block period (6,291,456 clocks) | 803 clocks worst for lists judged by their rule, 4,406 for a list judged at the drain | `make test-top_coin` |
 | cross-beam coincidence, large build, eight beams, interference in several, `COIN_BEAMS` 3, flag with the veto, drop, and a stopped beam | lists, triggers and counters equal to the model | 3 of 3 cases equal to the model; trigger latency 645 clocks worst, list latency 786 clocks worst (one block period is 25,165,824) | `make test-top_coin_large` |
-| synthesis, small build, slow corner, 2,604 ps | no negative slack | 384,396 cells, 62,578 um², 92,648 flops; the layout estimate meets the clock with 55 ps to spare (`mfb_clus`, the fold's entry write) and the timer with 102 ps (`mfb_norm`, the collector's spread) | `make synth` |
-| synthesis, large build, slow corner, 2,604 ps | no negative slack | 609,649 cells, 143,857 um², 109 RAM macros; the layout estimate meets the clock with 67 ps to spare (`mfb_clus`, the fold's entry write) and the timer with 37 ps (`mfb_coin`, the pass's set-index window) | `make synth SYNTH_BUILD=large` |
+| synthesis, small build, slow corner, 2,604 ps | no negative slack | under the current port and reset constraints, missed by 1 ps in the layout estimate (`u_out.trig_rd_ptr` to `m_axis_trig_tdata`, an output read from the trigger FIFO by its pointer, now due by 868 ps) and by 17 ps at the timer (`mfb_clus`, the fold into the pick copies, a register-to-register path that no port constraint touches); under the earlier port delays 384,396 cells, 62,578 um², 92,648 flops, met with 55 ps in the estimate and 102 ps at the timer | `make synth` |
+| synthesis, large build, slow corner, 2,604 ps | no negative slack | under the earlier port delays, not run again under the current ones: 609,649 cells, 143,857 um², 109 RAM macros; the layout estimate meets the clock with 67 ps to spare (`mfb_clus`, the fold's entry write) and the timer with 37 ps (`mfb_coin`, the pass's set-index window) | `make synth SYNTH_BUILD=large` |
 | layout estimate of the units changed since release 1.2 (`mfb_fir`, `mfb_sel`, `mfb_peak`, `mfb_time`, `mfb_clus`) and of `mfb_topk`, both builds | at least 100 ps (this release's target) | `mfb_clus` 55 ps (small) and 67 ps (large), missed; the others at least as much in the block. Alone, 13 ps in the large `mfb_topk` and 98 ps in the large `mfb_fir` between registers, missed, 7 ps in the large `mfb_peak` from an input port that a flop of `mfb_sel` drives in the block, and 122 ps or more in every other case | `make synth`, `make synth SYNTH_BUILD=large`, `make synth-mfb_fir` and the like for each unit alone |
 | `mfb_clus` and `mfb_topk` cells, small and large build | what their rates need | `mfb_clus` 166,302 and 176,021 (172,534 and 225,600 in release 1.2, before the owner forest and the saturation flag), `mfb_topk` 9,762 and 12,898 (9,814 and 12,932 in release 1.2) | `make synth`, `make synth SYNTH_BUILD=large` |
 | `mfb_coin` in the whole block, small and large build | no negative slack | 30,697 and 44,432 cells, 5,090 and 19,453 um², 6 and 56 RAM macros; worst path at the timer 257 ps (pass window subtract) and 58 ps (record store read address), in release 1.2 | `make synth`, `make synth SYNTH_BUILD=large` (release 1.2) |
-| layout of every unit alone, both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | 15 of 15 units of each build pass, each laid out alone at full size on RTL that has not changed since: `mfb_fir`, `mfb_sel`, `mfb_peak`, `mfb_time`, `mfb_clus` and `mfb_topk` on this tree's RTL (next row), the other nine on release 1.2's or earlier | `make pnr`, `make pnr PNR_BUILD=large` (release 1.2 for the other nine units) |
-| layout of the units changed since release 1.2 and of `mfb_topk`, alone, both builds | every net routed, no DRC violation, no negative setup or hold slack | 12 of 12 pass: every net routed, no router DRC violation, worst setup slack 364.36 ps (slow corner) and worst hold slack 15.83 ps (fast corner), and every routed netlist equal to the RTL (the two `mfb_clus` netlists by the equivalence check run again alone on the routed netlists); each unit's figures in `doc/synthesis.rst` | `make pnr PNR_UNITS="mfb_fir mfb_sel mfb_peak mfb_time mfb_clus mfb_topk"`, the same with `PNR_BUILD=large` |
-| layout of `mfb_coin` alone, small and large build | every net routed, no DRC violation, no negative setup or hold slack | 36,444 and 58,864 cells, 5,830 and 21,003 um²; setup slack 617.95 and 645.93 ps at the slow corner, hold slack 15.73 and 13.43 ps at the fast corner; equal to the RTL | `make pnr PNR_UNITS=mfb_coin`, the same with `PNR_BUILD=large` |
+| layout of every unit alone under the current port and reset constraints, both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack | small: 15 of 15 pass (worst setup 28.00 ps in `mfb_clus`, hold 13.24 ps, removal 28.11 ps or more in every unit of the three blocks); large: 14 of 15 pass, `mfb_clus` misses setup by 26.45 ps on its `clus_idle` output, which has no register in front of the port, missed; every unit's figures and RTL commit in `doc/synthesis.rst` (Unit layouts) | `make pnr`, `make pnr PNR_BUILD=large` |
 | gate level, small build netlist started from unknowns | every control output known after reset | 16 of 16 control outputs unknown before reset and known on every one of the 200 clocks after it, on this tree's netlist | `make gls` (`gls_reset`) |
 | gate level, small build netlist, one top-level test | passes | not run to the end on this tree's netlist (stopped after 39 minutes to leave the cores to CI); the scattered-pulse case below passes; release 1.2's netlist passed with 7 lists and 5 triggers equal to the model | `make gls` (`gls_traffic`) |
 | gate level, small build netlist, six scattered pulses on the tau grid | every pulse reported, lists, triggers and tau fields equal to the model | passes on a compiled two-state model of the netlist (registers from random values, not unknowns): 6 of 6 pulses with the model's tau fields, lists and triggers equal to the model | `make gls` (`gls_tau`) |
@@ -302,11 +300,11 @@ RTL.
 | a restart flag on the spectrum after a restart that finds leftovers | nothing more dropped | `CNT_DROP_RESTART` 6, block 6 sent whole and equal to the model | `make test-fdmt_restart` (`test_restart_flag_after_a_restart_that_finds_leftovers`) |
 | a third restart while the drops of a restart that found leftovers are counted | only open sets counted | set 0 cut after 1 block, `CNT_DROP_RESTART` 6, block 8 sent whole and equal to the model | `make test-fdmt_restart` (`test_third_restart_during_the_drain`) |
 | stage 2 held on the written-through index by 3,000-clock write responses | no read before its write's response | 6 block sets equal to the model, first header 3,542 to 7,957 clocks after the closing spectrum, no early read flagged by the memory model | `make test-fdmt_memory` (`test_long_write_latency`) |
-| synthesis of the small front end, slow corner, 2,604 ps | no negative slack | 141,276 cells, 32,242 um², 37,543 flops, 32 RAM macros; the layout estimate meets the clock with 29 ps, the timer misses it by 3 ps in the second stage's scheduler (the event beam into a beam's count of drops owed), missed; 228 ps and then 157 ps at the timer in the runs before the drop count's last changes | `make synth SYNTH_TOP=mfb_fdmt` |
-| layout of every unit alone (the front end is past 40,000 cells), both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | small build: all six units pass (`mfb_fdmt_sum` in its second attempt, with the row store base registered in the fetch, on its RTL before the split of the drop count's subtractions); large build: `mfb_fdmt_in`, `mfb_fdmt_out` and `mfb_fdmt_regs` pass, `mfb_fdmt_turn` misses setup at the slow corner by 74.64 ps and `mfb_fdmt_tree` hold by 596.19 ps (best of two attempts each, before the cuts), `mfb_fdmt_sum` not laid out; missed | `make pnr`, `make pnr PNR_BUILD=large` (units named in `PNR_UNITS`) |
+| synthesis of the small front end, slow corner, 2,604 ps | no negative slack | under the current port and reset constraints, met with 25 ps in the layout estimate and 100 ps at the timer; under the earlier port delays 141,276 cells, 32,242 um², 37,543 flops, 32 RAM macros; the layout estimate meets the clock with 29 ps, the timer misses it by 3 ps in the second stage's scheduler (the event beam into a beam's count of drops owed), missed; 228 ps and then 157 ps at the timer in the runs before the drop count's last changes | `make synth SYNTH_TOP=mfb_fdmt` |
+| layout of every unit alone (the front end is past 40,000 cells) under the current port and reset constraints, both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack | small: 5 of 6 pass, `mfb_fdmt_sum` misses setup by 101.44 ps on its `sum_valid` output; large: `mfb_fdmt_in`, `mfb_fdmt_out` and `mfb_fdmt_regs` pass, `mfb_fdmt_tree` misses setup by 583.67 ps (`tree_spec_index`), `mfb_fdmt_turn` by 274.99 ps (`m_axi_wdata`), and `mfb_fdmt_sum` by 807.47 ps and hold by 52.01 ps on its `m_axi_rdata` input into 512 cache macros; missed. Each failing output has no register in front of the port (`doc/synthesis.rst`, Unit layouts) | `make pnr`, `make pnr PNR_BUILD=large` (units named in `PNR_UNITS`) |
 | gate level, small build netlist started from unknowns | every control output known after reset | 13 of 13 control outputs unknown before reset and known on every one of the 200 clocks after it; on the netlist of the RTL before the drop count, the base register and the split | `make gls-fdmt` (`gls_fdmt_reset`) |
 | gate level, small build netlist, one top-level test | passes | `fdmt_traffic.test_single_pulse` passes on a compiled two-state model of the netlist (registers from random values, not unknowns): one block set of 16 trials and every counter equal to the model, the trial-8 pulse peaking at trial 9 as on the RTL; on the netlist of the RTL before the drop count, the base register and the split | `make gls-fdmt` (`gls_fdmt_traffic`) |
-| synthesis of the large front end, slow corner, 2,604 ps | no negative slack | 339,423 cells, 720,608 um², 82,506 flops, 695 RAM macros; the layout estimate meets the clock with 25 ps, the timer misses it by 121 ps in the corner turn (the row register into the entry table's last index), missed; 94 ps at the timer in a run on the same corner-turn RTL before the drop count | `make synth SYNTH_TOP=mfb_fdmt SYNTH_BUILD=large` |
+| synthesis of the large front end, slow corner, 2,604 ps | no negative slack | under the earlier port delays, not run again under the current ones: 339,423 cells, 720,608 um², 82,506 flops, 695 RAM macros; the layout estimate meets the clock with 25 ps, the timer misses it by 121 ps in the corner turn (the row register into the entry table's last index), missed; 94 ps at the timer in a run on the same corner-turn RTL before the drop count | `make synth SYNTH_TOP=mfb_fdmt SYNTH_BUILD=large` |
 
 ### Voltage ring-buffer controller
 
@@ -321,9 +319,9 @@ RTL.
 | window arithmetic, large build | one channel a clock | 3,075 channels in 3,075 clocks | `make test-unit_vrb_trig_large` |
 | every trigger of the small bank gives one dump with the model's windows | every trigger | 4 triggers give 4 dumps of 106 packets equal to the model, and the bank's 8 lists equal its own model | `make test-vrb_system` |
 | Murphi model of the read rules | no error, no deadlock, a valid packet and an expiry at the recheck reached | passes, 12,014,032 states | `make model` |
-| synthesis, small build, slow corner, 2,604 ps | no negative slack | 50,722 cells, 8,667 um², 4 RAM macros; the timer meets the clock with 121 ps to spare (`mfb_vrb_trig`), the layout estimate with 226 ps (104 ps in `mfb_vrb_regs` and 48 ps in `mfb_vrb_in` before the second round of cuts) | `make synth SYNTH_TOP=mfb_vrb` |
-| synthesis, large build, slow corner, 2,604 ps | no negative slack | 82,403 cells, 14,773 um², 8 RAM macros; the timer meets the clock with 131 ps to spare (`mfb_vrb_trig`), the layout estimate with 206 ps (119 ps in `mfb_vrb_wr` and 9 ps in `mfb_vrb_trig` before) | `make synth SYNTH_TOP=mfb_vrb SYNTH_BUILD=large` |
-| layout of every unit alone (the controller is past 40,000 cells), both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup or hold slack | 6 of 6 small-build units and 6 of 6 large-build units pass | `make pnr`, `make pnr PNR_BUILD=large` |
+| synthesis, small build, slow corner, 2,604 ps | no negative slack | under the current port and reset constraints, met with 17 ps in the layout estimate and 156 ps at the timer; under the earlier port delays 50,722 cells, 8,667 um², 4 RAM macros; the timer meets the clock with 121 ps to spare (`mfb_vrb_trig`), the layout estimate with 226 ps (104 ps in `mfb_vrb_regs` and 48 ps in `mfb_vrb_in` before the second round of cuts) | `make synth SYNTH_TOP=mfb_vrb` |
+| synthesis, large build, slow corner, 2,604 ps | no negative slack | under the current port and reset constraints, met with 6 ps in the layout estimate and 79 ps at the timer; under the earlier port delays 82,403 cells, 14,773 um², 8 RAM macros; the timer meets the clock with 131 ps to spare (`mfb_vrb_trig`), the layout estimate with 206 ps (119 ps in `mfb_vrb_wr` and 9 ps in `mfb_vrb_trig` before) | `make synth SYNTH_TOP=mfb_vrb SYNTH_BUILD=large` |
+| layout of every unit alone (the controller is past 40,000 cells) under the current port and reset constraints, both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack | 6 of 6 small-build units and 6 of 6 large-build units pass (worst setup 34.04 ps, in the large `mfb_vrb_trig`) | `make pnr`, `make pnr PNR_BUILD=large` |
 | gate level, small build netlist started from unknowns | every control output known after reset | 14 of 14 control outputs unknown before reset and known on every one of the 200 clocks after it | `make gls-vrb` (`gls_vrb_reset`) |
 | gate level, small build netlist, one top-level test | passes | `vrb_dump.test_single_dump` passes, one dump of 16 packets equal to the model | `make gls-vrb` (`gls_vrb_dump`) |
 
@@ -333,7 +331,7 @@ RTL.
 | --- | --- | --- | --- |
 | line and branch coverage of the RTL | 90% each | 98.8% of lines (2,408 of 2,437) and 98.2% of branches (4,754 of 4,842) over the three blocks; below 90% in single files only in `mfb_fdmt_regs_count.v` (12 of 14 lines), `mfb_fdmt_tree_skid.v` (8 of 12 branches) and the controller's `mfb_vrb_wr_addr.v` (8 of 10 branches) | `.ci/run` (`coverage-rtl`) |
 | test-plan cover points hit | every one | 68 of 68 (29 of the bank, 7 of its coincidence stage, 13 of the FDMT front end and 19 of the controller) | `.ci/run` (`coverage-covers`) |
-| formal proofs and cover jobs | all pass | 31 of 31, the selector's winning-index rule (`mfb_sel_index`) among them; the front end's read-after-write rule bounded at 30 clocks and its ring guard at 18, the context read-after-write proof at depth 30, the coincidence stage's list order and judgement at 36 steps (24 with the mode off) on a build with one kept cluster a list, the controller's reader items at 22 steps and slot reuse at 20 on reduced sizes, and the writer's tag order bounded at 19 clocks with 64 packets in flight and proved by induction with 4 | `.ci/run` (`make formal`) |
+| formal proofs and cover jobs | all pass | 31 of 31, the selector's winning-index rule (`mfb_sel_index`) among them; the front end's read-after-write rule bounded at 30 clocks, which its environment's first read burst (step 32) does not reach, so that job checks no read, and its ring guard at 18, the context read-after-write proof at depth 30, the coincidence stage's list order and judgement at 36 steps (24 with the mode off) on a build with one kept cluster a list, the controller's reader items at 22 steps and slot reuse at 20 on reduced sizes, and the writer's tag order bounded at 19 clocks with 64 packets in flight and proved by induction with 4 | `.ci/run` (`make formal`) |
 | mutants | every one killed or proved equivalent, at most two waived in each block | 58 rows, 51 killed, 6 proved (m19 and m22 by equivalence scripts, m31 and m54 by miters, m49 and m53 by k-induction), 1 waived (m55 of the front end, whose compare the six-bit marker count cannot reach), 0 known survivors, 0 failed; the bank 38 rows with none waived | `.ci/run` (`make mutants`) |
 | whole CI run on eight cores | at most 30 minutes | 1,712 passed and 0 failed in 62 minutes (3,722 s), with 8 known failures and waived mutants counted in neither, missed; its entries add up to 440 minutes of wall time, and other runs shared the machine for its first 40 minutes | `.ci/run` |
 | FDMT front end chained into the bank, small build, 44 dispersed pulses at F = 453 | front end: peak within one trial and at least 90% of the float S/N; bank: a candidate at the injected trial or a neighbour | front end 44 of 44; the bank's lists equal its model fed with the front end's model output, and it reports 3 of 4 single pulses within one trial, one two trials off, missed | `make test-fdmt_system` |
@@ -344,6 +342,44 @@ controller, is compared bit for bit with the
 reference models or an independent implementation in the top-level tests. Synthesis and layout figures, with the unit
 tables, are in `doc/synthesis.rst`. Gate-level runs use the small builds, because one short top-level test on the
 bank's netlist already takes about half an hour, and the large netlists are nearly twice their size.
+
+## Release 1.5
+
+Release 1.5 repairs faults of the three blocks, their testbenches and their constraints, and adds no feature.
+
+- A disable no longer hangs the bank when the open block set already holds a closed cluster. Top-K now counts as
+  idle while it holds only clusters of the open set, which only the flush can send on, and the flush waits for the
+  coincidence stage's drain point, so the flush lists are judged after their own passes.
+- A series whose seed block is short seeds again on its next block. The record written after a short seed block
+  sets the reseed bit (beat 1 bit 65), and a block whose record has it gets the seed verdict, so no block is scaled by
+  statistics that were never measured.
+- The front end's input FIFO holds one spectrum more than the beams. A spectrum ended by the next set's header keeps
+  its place until stage 1 has read it, so a short spectrum no longer costs the next set a spectrum.
+- The front end's bound read-after-write checker follows the specification's rule for a block set kept across a
+  restart, whose last read beat may hold spectra of the new run.
+- Every testbench raises the reset synchronizer (or a unit's reset) before its first falling reset. The front end's
+  and the controller's bound checkers, and those of nine unit testbenches, had stayed off in some runs because they
+  arm on that edge.
+- A known-failure entry names one case, and that case checks only the figure the entry gives. A checker assertion,
+  a crash, a time-out or a model comparison is never covered by an entry, and every listed figure has a case of its
+  own.
+- All port delays of `syn/mfb.sdc` come from one model of the neighbour, so what an output guarantees is what the next
+  input assumes, with a driving cell and an output load. The reset is timed in every unit's layout, with recovery and
+  removal reported at both corners, and the only reset exception left is at the synchronizer's own pins.
+- The time-of-arrival target is measured on both builds, in the model over 3,000 pulses each and at the ports with
+  the lists compared with the model. It is missed (known issues).
+- The specification gives the controller's clock for a landing completed by a header (t - 6), and the controller's
+  model follows it, and it closes seven gaps of the bank's and the controller's text.
+
+| item | outcome | make target |
+| --- | --- | --- |
+| disable with a closed cluster in the open set, coincidence off and in the flag mode, two beams at the coincidence drain | 4 cases, each failing on the earlier RTL, idle raised and lists, triggers and counters equal to the model | `make test-top_drain` |
+| short seed block by `tlast` and by a header, the first-block flag on a short block, write errors on its writeback, two short seed blocks in a row | 12 cases, each failing on the earlier RTL, no candidate from white noise, every context writeback equal to the model | `make test-top_reseed` |
+| short spectra ended by the next set's header, sets 2 (P + 64) + 300 clocks apart, and at the shortest absorbed interval | 159 short spectra, no overflow, every sample and counter equal to the model | `make test-fdmt_input` |
+| a kept block set whose last read beat holds spectra of the new run | no checker assertion, block 6 sent and equal to the model | `make test-fdmt_restart` |
+| time of arrival, both builds | missed: 93.5% (small) and 90.8% (large) of 3,000 model pulses, lists at the ports equal to the model | `make test-model`, `make test-top_toa`, `make test-top_toa_large` |
+| layout of every unit of the three blocks alone under the current constraints, both builds | 49 of 54 pass; `mfb_clus` (large), `mfb_fdmt_sum` (both builds), `mfb_fdmt_tree` and `mfb_fdmt_turn` (large) miss on a port with no register in front of it, missed | `make pnr`, `make pnr PNR_BUILD=large` |
+| whole-block synthesis under the current constraints | controller both builds and small front end met; small bank missed by 1 ps (estimate) and 17 ps (timer); large bank and large front end not run | `make synth` and the like |
 
 ## Release 1.4
 
@@ -411,41 +447,28 @@ and the known issues give the reasons.
 
 ## Checks run on this tree
 
-`.ci/run` ran once on the final tree, in a fresh clone with an empty HOME on eight cores: 1,712 passed and 0 failed
-in 62 minutes (3,722 seconds), with 8 known failures and waived mutants counted in neither total. It runs lint and
-elaboration of the three blocks in both builds, every unit and top-level test on the simulator and the chosen cases
-on Verilator, the 58 mutants (`mutants: 58 rows, 51 killed, 6 proved, 1 waived, 0 known survivors, 0 failed`), the
-31 formal jobs, and line, branch and cover-point coverage. The 30 minutes asked of it are missed (known issues). Since
-that run only documents and the known-failure list changed: two Verilator cases of the front end that the list held
-passed in it and left the list.
+`.ci/run` ran once on the final tree, in a fresh clone with an empty HOME on eight cores: CI_TOTALS. It runs lint
+and elaboration of the three blocks in both builds, every unit and top-level test on the simulator and the chosen
+cases on Verilator, the 58 mutants (CI_MUTANTS), the 31 formal jobs, and line, branch and cover-point coverage.
+CI_AFTER
 
-These ran outside CI:
+These ran outside CI, on this tree's RTL unless a commit is named:
 
-- `make synth` and `make synth SYNTH_BUILD=large` of the bank on its final RTL, and each changed unit alone in both
-  builds (`make synth-mfb_fir` and the like).
-- `make synth SYNTH_TOP=mfb_fdmt` in both builds on the front end's final RTL.
-- `make pnr` of the bank's six changed units in both builds on their final RTL, with the two `mfb_clus` equivalence
-  checks run again alone on the routed netlists.
-- `make pnr` of the front end's units: the six small units and the large `mfb_fdmt_in`, `mfb_fdmt_out` and
-  `mfb_fdmt_regs` pass. `mfb_fdmt_in` and `mfb_fdmt_out` did not change since their runs, the small `mfb_fdmt_tree`,
-  `mfb_fdmt_turn` and `mfb_fdmt_regs` ran on their final RTL, and the small `mfb_fdmt_sum` on the RTL before its last
-  change (the drop count's subtractions split over two clocks).
-- `make gls` on the bank's final small netlist (`gls_reset` and `gls_tau`), and `make gls-fdmt` on the front end's
-  small netlist of the RTL before the drop count, the base register and the split.
-- `make measure-fdmt`, case by case: the small cases and the large full-rate case on the final RTL, the large block
-  set on the RTL before the front end's timing cuts.
-- `make mutant-ID` for every row whose outcome changed, and the history runs of the five rows that left the table
-  (`dv/mutants/README.rst`).
+- `make pnr` and `make pnr PNR_BUILD=large` of every unit of the three blocks under the current constraints. Each
+  unit ran on the commit that `doc/synthesis.rst` (Unit layouts) gives for it, and its RTL there is the same as on
+  this tree.
+- `make synth` of the small bank, and `make synth SYNTH_TOP=mfb_vrb` and `make synth SYNTH_TOP=mfb_fdmt` (small and
+  large controller, small front end), under the current constraints.
+- Unit synthesis of `mfb_time`, `mfb_topk`, `mfb_regs_ctrl` and `mfb_fdmt_in` in both builds after their mends.
+- `make arrival-study` in parts (its figures are in the known issues), and the formal job `mfb_fdmt_sum_raw` at
+  depth 34 with its own solver (stopped at step 32 after 50 minutes) and at depth 36 with two others (stopped at
+  step 32 after about nine minutes).
 
 These were not run:
 
-- `make measure` and `make tau-study` of the bank after the fifth round of timing cuts, and `make model`, since neither
-  Murphi model's subject changed.
-- Layout of the large front end's `mfb_fdmt_sum`, and of the large `mfb_fdmt_turn` and `mfb_fdmt_tree` after the
-  front end's timing cuts.
-- The bank's `gls_traffic` to its end on this tree's netlist, a gate-level run of the bank's coincidence cases, the
-  front end's gate-level runs on its final netlist, and the front end's traffic in four states (it ran on a compiled
-  two-state model, about three hours of CPU in four states).
+- `make synth SYNTH_BUILD=large` and `make synth SYNTH_TOP=mfb_fdmt SYNTH_BUILD=large` under the current constraints.
+- `make measure`, `make measure-fdmt`, `make tau-study` and `make model`, and every gate-level target (`make gls`,
+  `make gls-vrb`, `make gls-fdmt`) on this tree's netlists.
 - Unbounded proofs of the bounded formal jobs (their depths are in the table of all blocks above).
 
 ## Known issues
@@ -526,7 +549,28 @@ Matched-filter bank:
   is most of each top-level case, was not cut, and no check was dropped or shortened to save time.
 - The normalizer retires a bank 76 clocks after the last slot in the large build and up to 91 in the small build, as
   read from a probe outside the repository.
-- Units laid out alone meet their neighbours only through the port delays of `syn/mfb.sdc`.
+- Units laid out alone meet their neighbours only through the one neighbour model of `syn/mfb.sdc`, which takes the
+  same clock tree insertion (80 ps) at both corners, and no layout of a whole block checks the joins. A path straight
+  from an input to an output of a unit laid out alone is not timed for setup there, and only the whole block's
+  synthesis times it, from flop to flop.
+- Five unit layouts miss under the current constraints, each on a port (`doc/synthesis.rst`, Unit layouts): the
+  large `mfb_clus` by 26.45 ps on `clus_idle`, the small `mfb_fdmt_sum` by 101.44 ps on `sum_valid`, the large
+  `mfb_fdmt_tree` by 583.67 ps on `tree_spec_index` and the large `mfb_fdmt_turn` by 274.99 ps on `m_axi_wdata`, all
+  outputs with no register in front of the port, which must settle by 868 ps, and the large `mfb_fdmt_sum` by
+  807.47 ps in setup and 52.01 ps in hold from `m_axi_rdata` straight into its 512 cache macros. Each needs a register
+  at the port, which changes the unit's clocks at that port, and none has been tried yet.
+- The small bank's synthesis under the current constraints misses by 1 ps in the layout estimate (the trigger FIFO's
+  read into `m_axis_trig_tdata`) and by 17 ps at the timer (`mfb_clus`, the fold into the pick copies, a path that had
+  met the clock in earlier runs). The large bank and the large front end were not synthesized under these
+  constraints, so their synthesis figures are from the earlier port delays.
+- The reseed cases run on the small build only, with one beam, and the write-error cases use SLVERR only.
+- The front end's read-after-write checker keeps one restart index per beam, which is exact only while one restart
+  marker of a beam is in flight, and its formal environment assumes the same.
+- The front end's latency bound was not derived again for the FIFO's extra place, which can hold a spectrum behind a
+  short one for one more spectrum time (about 144 clocks at the small build's largest plan). The worst measured
+  latency (5,182 clocks against 5,788) leaves that margin.
+- The bank's trial-distance figure of the system test (`fdmt_system.test_single_pulses_at_their_trial`) runs the whole
+  chained simulation again in a case of its own, which adds about five minutes to CI.
 - The mutant draw splits lines into control and datapath by their form, and some lines filed as datapath (m21, m26,
   m32, m33, m43, m44, m45) set handshake or control flops, so control lines are more than half of the table.
 - The clustering unit testbench keeps a small clustering model of its own (`dv/unit/clus/clus_reference.py`) beside
