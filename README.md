@@ -447,10 +447,10 @@ and the known issues give the reasons.
 
 ## Checks run on this tree
 
-`.ci/run` ran once on the final tree, in a fresh clone with an empty HOME on eight cores: CI_TOTALS. It runs lint
+`.ci/run` ran once on the final tree, in a fresh clone with an empty HOME on eight cores: 1,803 passed and 0 failed in about 26 minutes, with 11 known failures and waived mutants counted in neither total. It runs lint
 and elaboration of the three blocks in both builds, every unit and top-level test on the simulator and the chosen
-cases on Verilator, the 58 mutants (CI_MUTANTS), the 31 formal jobs, and line, branch and cover-point coverage.
-CI_AFTER
+cases on Verilator, the 58 mutants (`mutants: 58 rows, 51 killed, 6 proved, 1 waived, 0 known survivors, 0 failed`), the 31 formal jobs, and line, branch and cover-point coverage.
+Line and branch coverage reached 98.9% and 98.2%. Since that run only the README changed.
 
 These ran outside CI, on this tree's RTL unless a commit is named:
 
