@@ -29,6 +29,8 @@ class ContextMemory:
 
         # hooks
         self.read_error_addresses = set()
+        # beat address -> response of the next read of that beat
+        self.read_faults = {}
         self.write_error_addresses = set()
         # burst address -> (response, beats that land), used by the next write burst to that address. The beats
         # that land are a count from beat 0 or a set of beat numbers.
@@ -226,7 +228,7 @@ class ContextMemory:
         # An injected read error hits once
         error = beat_address in self.read_error_addresses
         self.read_error_addresses.discard(beat_address)
-        sig("rresp").value = RESP_SLVERR if error else RESP_OKAY
+        sig("rresp").value = self.read_faults.pop(beat_address, RESP_SLVERR if error else RESP_OKAY)
         sig("rlast").value = int(beat == length)
         sig("rid").value = 0
         sig("rvalid").value = 1

@@ -4,28 +4,15 @@ import copy
 
 import cocotb
 
-from mfb_bench import CTX_BASE, Bench
-from mfb_ctx_mem import RESP_SLVERR
-from mfb_ctx_record import RECORD_BEATS, RECORD_BYTES, model_beats, sequence
-from mfb_model.records import decode_candidate, decode_context_time, decode_header
+from mfb_bench import Bench
+from mfb_ctx_record import RECORD_BEATS, model_beats, sequence
+from mfb_model.records import decode_context_time, decode_header
+from mfb_reseed import (CONTINUOUS_VERDICT, GAP_VERDICT, SEED_VERDICT, SIGMA, arm_write_error, assert_quiet,
+                        candidates_seen, log_writebacks, series_run, short_block)
 from mfb_stimulus import Pulse, Traffic
 
 TRIALS = 2
-SIGMA = 100.0
 PERIODS = 4
-
-
-def log_writebacks(bench):
-    """Every record the block writes, by series, in write order."""
-    memory = bench.env.ctx_mem
-    check = memory.write_check
-    written = {}
-
-    def logged(address, beats):
-        written.setdefault((address - CTX_BASE) // RECORD_BYTES, []).append(list(beats))
-        return check(address, beats)
-    memory.write_check = logged
-    return written
 
 
 async def short_first_block(dut, seed, beats, tlast):
@@ -98,137 +85,8 @@ async def test_seed_block_of_54_beats_by_header(dut):
     await short_first_block(dut, 1304, 54, tlast=False)
 
 
-# Series that seed again later in their life
-
-SEED_VERDICT = "seed"
-GAP_VERDICT = "gap"
-CONTINUOUS_VERDICT = "continuous"
-
-
-class SeriesRun:
-    def __init__(self, bench, traffic, written):
-        self.bench = bench
-        self.traffic = traffic
-        self.written = written
-        self.expected = {series: [] for series in range(TRIALS)}
-        self.verdicts = {series: [] for series in range(TRIALS)}
-        # What the memory keeps of each writeback: "new", "old" or "torn"
-        self.kept = {series: [] for series in range(TRIALS)}
-
-    def send(self, blocks):
-        """Send blocks, a block cut by the next header in one frame with it, and note the model's records."""
-        model = self.bench.model
-        group = []
-        for block in blocks:
-            group.append(block)
-            if block.tlast or block.data_beats is None:
-                done = len(model.trace)
-                self.bench.send(group)
-                for entry in model.trace[done:]:
-                    series = entry["trial"]
-                    context = copy.deepcopy(model.contexts[model._record_address(series)])
-                    self.expected[series].append(model_beats(context, self.bench.build))
-                    self.verdicts[series].append(entry["verdict"])
-                    self.kept[series].append("new")
-                group = []
-        assert not group, "the last block is cut by a header that never comes"
-
-    def periods(self, first, last, pulses=()):
-        blocks = []
-        for period in range(first, last):
-            blocks += self.traffic.block_set(period, 0, [pulse for pulse in pulses
-                                                         if pulse.index == self.traffic.period_index(period)])
-        return blocks
-
-    def write_error(self, series, kept):
-        """The series' last writeback ends with SLVERR, and the memory keeps the new, old or a torn record."""
-        self.bench.model.context_write_error(series, kept)
-        self.kept[series][-1] = kept
-
-    def sequences(self, series):
-        """Sequence numbers of the series' writebacks, each one more than the record read or 0 when absent."""
-        numbers = []
-        stored = None
-        for kept in self.kept[series]:
-            number = 0 if stored is None else (stored + 1) & 0xFFFF
-            numbers.append(number)
-            if kept == "new":
-                stored = number
-            elif kept == "torn":
-                stored = None
-        return numbers
-
-    def check_writebacks(self):
-        for series in range(TRIALS):
-            seen = self.written.get(series, [])
-            expected = self.expected[series]
-            assert len(seen) == len(expected), \
-                f"series {series}: {len(seen)} writebacks, expected {len(expected)}"
-            numbers = self.sequences(series)
-            for number, (beats_seen, beats_expected) in enumerate(zip(seen, expected)):
-                assert sequence(beats_seen) == numbers[number], (f"series {series} writeback {number}: sequence "
-                                                                 f"{sequence(beats_seen)}, expected {numbers[number]}")
-                for beat, value in beats_expected.items():
-                    assert beats_seen[beat] == value, (f"series {series} writeback {number} beat {beat}: "
-                                                       f"{beats_seen[beat]:#034x}, expected {value:#034x}")
-
-    def reseed_bits(self, series):
-        return [decode_context_time(beats[1])["reseed"] for beats in self.written.get(series, [])]
-
-
-async def series_run(dut, seed):
-    bench = Bench(dut, seed=seed, trace=True)
-    await bench.start(beams=1, trials=TRIALS)
-    traffic = Traffic(bench.build, seed, beams=1, trials=TRIALS, noise_sigma=SIGMA)
-    run = SeriesRun(bench, traffic, log_writebacks(bench))
-    await bench.enable()
-    return run
-
-
-def arm_write_error(bench, series, writebacks, landed):
-    """Answer the series' writeback after the given number of good ones with SLVERR, landing the beats given."""
-    memory = bench.env.ctx_mem
-    address = CTX_BASE + RECORD_BYTES * series
-    if writebacks == 0:
-        memory.write_faults[address] = (RESP_SLVERR, landed)
-        return
-
-    # Armed from the response of the last good writeback, because the next fetch of the series waits for it
-    count = {"writes": 0}
-
-    def arm(burst_address):
-        if burst_address == address:
-            count["writes"] += 1
-            if count["writes"] == writebacks:
-                memory.write_faults[address] = (RESP_SLVERR, landed)
-    memory.after_write.append(arm)
-
-
-def candidates_seen(bench):
-    """(list index, candidate) for every candidate the ring gave."""
-    found = []
-    for records in bench.driver.lists:
-        header = decode_header(records[0])
-        found += [(header["index"], decode_candidate(record)) for record in records[1:1 + header["count"]]]
-    return found
-
-
-def assert_quiet(bench, counters):
-    records = len(candidates_seen(bench))
-    triggers = bench.env.trig_sink.triggers[bench.trigger_start:]
-    assert records == 0 and not triggers, f"white noise gave {records} list records and {len(triggers)} triggers"
-    assert counters["CNT_CAND"] == 0, f"white noise gave {counters['CNT_CAND']} candidates"
-
-
-def short_block(block, beats, tlast, first=False):
-    block.data_beats = beats
-    block.tlast = tlast
-    block.first = first
-    return block
-
-
 async def first_flag_on_short_block(dut, seed, beats, tlast):
-    run = await series_run(dut, seed)
+    run = await series_run(dut, seed, TRIALS)
     run.send(run.periods(0, 3))
 
     # Trial 0 restarts with a short block, and its next block seeds on the whole block
@@ -261,7 +119,7 @@ async def test_first_flag_on_block_of_40_beats_by_header(dut):
 
 async def short_seed_write_error(dut, seed, whole, kept, verdict):
     """A short seed block after some whole blocks whose writeback gets SLVERR, then whole blocks."""
-    run = await series_run(dut, seed)
+    run = await series_run(dut, seed, TRIALS)
     landed = {"new": RECORD_BEATS, "old": 0, "torn": RECORD_BEATS // 2}[kept]
     arm_write_error(run.bench, 0, whole, landed)
     run.send(run.periods(0, whole))
@@ -308,7 +166,7 @@ async def test_write_error_tears_the_record(dut):
 
 
 async def two_short_seed_blocks(dut, seed, cuts):
-    run = await series_run(dut, seed)
+    run = await series_run(dut, seed, TRIALS)
     traffic = run.traffic
     blocks = []
     for period, (beats, tlast) in enumerate(cuts):
