@@ -114,6 +114,23 @@ top_reseed_VERILATOR := 1
 top_reseed_VERILATOR_CASES := test_seed_block_of_17_beats_by_header
 top_reseed_SPLIT     := 1
 
+TESTS += top_reseed_beams
+top_reseed_beams_TOP    := mfb_top
+top_reseed_beams_MODULE := test_top_reseed_beams
+top_reseed_beams_DIR    := dv/tb
+top_reseed_beams_BUILD  := small
+top_reseed_beams_SRCS   :=
+top_reseed_beams_VERILATOR := 0
+top_reseed_beams_SPLIT     := 1
+
+TESTS += top_reseed_large
+top_reseed_large_TOP    := mfb_top
+top_reseed_large_MODULE := test_top_reseed_large
+top_reseed_large_DIR    := dv/tb
+top_reseed_large_BUILD  := large
+top_reseed_large_SRCS   :=
+top_reseed_large_VERILATOR := 0
+
 TESTS += top_order
 top_order_TOP    := mfb_top
 top_order_MODULE := test_top_order
