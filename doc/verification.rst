@@ -96,6 +96,28 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
      - ``top_reseed.*``
      - none yet (the tests compare every context writeback with the model and expect no candidate from white
        noise, and only the injected pulse where there is one)
+   * - short seed blocks of several series on two beams of three trials, each sent in one frame with whole blocks
+       of other series, one of them cut by the other beam's header and one with no data beat, and a beam's trial 1
+       seeding short (first sent, or restarted by the first-block flag) while its trials 0 and 2 run
+     - ``top_reseed_beams.test_interleaved_short_seeds``, ``test_interleaved_short_seeds_with_empty_block``,
+       ``test_second_series_seeds_short_by_tlast``, ``test_second_series_seeds_short_by_header``
+     - none yet (each test also checks the model's verdict and the block's reseed bit for every block against the
+       ones the specification gives)
+   * - the writeback of a short seed block on beam 1 answered DECERR, with the whole, none or half of the record
+       landing, and a read error (SLVERR, or DECERR with the next block short again) on the fetch after it
+     - ``top_reseed_beams.test_decerr_on_first_block_leaves_no_record``, ``test_decerr_keeps_the_old_record``,
+       ``test_decerr_keeps_the_new_record``, ``test_decerr_tears_the_record``,
+       ``test_slverr_on_fetch_after_short_seed``, ``test_decerr_on_fetch_after_short_seed_then_short_again``
+     - none yet (as above, and the sequence numbers follow the record that the memory kept or the absent one)
+   * - short blocks that are not seeds (one at a gap of a running beam, one on a continuous series), and a short
+       block at a gap whose header has the first-block flag
+     - ``top_reseed_beams.test_short_blocks_not_seeds_by_tlast``, ``test_short_blocks_not_seeds_by_header``,
+       ``test_short_seed_by_first_flag_at_a_gap``
+     - none yet (as above)
+   * - large build, two beams of two trials over four periods, with a short seed block cut by the other beam's
+       header and a short restart by the first-block flag
+     - ``top_reseed_large.test_large_short_seeds_on_two_beams``
+     - none yet (as above)
    * - context writeback answered SLVERR or DECERR, with the whole, none or half of the record landing
      - ``top_context.test_write_errors``, ``test_write_error_single_series``
      - error response releasing the read-after-write wait

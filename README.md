@@ -375,6 +375,7 @@ Release 1.5 repairs faults of the three blocks, their testbenches and their cons
 | --- | --- | --- |
 | disable with a closed cluster in the open set, coincidence off and in the flag mode, two beams at the coincidence drain | 4 cases, each failing on the earlier RTL, idle raised and lists, triggers and counters equal to the model | `make test-top_drain` |
 | short seed block by `tlast` and by a header, the first-block flag on a short block, write errors on its writeback, two short seed blocks in a row | 12 cases, each failing on the earlier RTL, no candidate from white noise, every context writeback equal to the model | `make test-top_reseed` |
+| short seed blocks interleaved over two beams, DECERR on their writeback, read errors on the next fetch, short blocks at a gap and on a continuous series, and two beams on the large build | 14 cases, each failing with a model that never sets the reseed bit or one that sets it after every short block, verdicts and reseed bits as specified, no candidate from white noise, every list, trigger, context writeback and counter equal to the model | `make test-top_reseed_beams`, `make test-top_reseed_large` |
 | short spectra ended by the next set's header, sets 2 (P + 64) + 300 clocks apart, and at the shortest absorbed interval | 159 short spectra, no overflow, every sample and counter equal to the model | `make test-fdmt_input` |
 | a kept block set whose last read beat holds spectra of the new run | no checker assertion, block 6 sent and equal to the model | `make test-fdmt_restart` |
 | time of arrival, both builds | missed: 93.5% (small) and 90.8% (large) of 3,000 model pulses, lists at the ports equal to the model | `make test-model`, `make test-top_toa`, `make test-top_toa_large` |
@@ -563,7 +564,9 @@ Matched-filter bank:
   read into `m_axis_trig_tdata`) and by 17 ps at the timer (`mfb_clus`, the fold into the pick copies, a path that had
   met the clock in earlier runs). The large bank and the large front end were not synthesized under these
   constraints, so their synthesis figures are from the earlier port delays.
-- The reseed cases run on the small build only, with one beam, and the write-error cases use SLVERR only.
+- The reseed cases run with coincidence off and the default banks. A read error is given on beat 1 of the record
+  only, and the large build has one reseed case. The cases of `top_reseed_beams` and `top_reseed_large` run on the
+  simulator alone, because their coverage has not been looked at.
 - The front end's read-after-write checker keeps one restart index per beam, which is exact only while one restart
   marker of a beam is in flight, and its formal environment assumes the same.
 - The front end's latency bound was not derived again for the FIFO's extra place, which can hold a spectrum behind a
