@@ -193,9 +193,8 @@ the cases chosen for Verilator, the elaboration check, the 58 mutants (30 in the
 in the FDMT front end and 10 in the controller), the 31
 formal jobs, and line, branch and cover-point coverage. It ends with a table of each entry's wall time, the mutant
 counts over the whole table and for each block, and a line `N passed, N failed`. Each Verilator model is built beside
-the other entries and its cases run as soon as it is ready. On the final tree a complete `.ci/run` took 62 minutes
-on eight cores, against the half hour that CI aims at (known issues). `.ci/run` installs the packages the checks use and then
-runs it. The simulator, synthesis, layout and equivalence tools, their versions and the step each one runs are
+the other entries and its cases run as soon as it is ready. `.ci/run` installs the packages the checks use and then
+runs it, and its last complete run is described under Checks run on this tree. The simulator, synthesis, layout and equivalence tools, their versions and the step each one runs are
 described in `tools/README.rst`.
 
 | target | what it runs |
@@ -259,9 +258,9 @@ RTL.
 | `mfb_clus` and `mfb_topk` cells, small and large build | what their rates need | `mfb_clus` 166,302 and 176,021 (172,534 and 225,600 in release 1.2, before the owner forest and the saturation flag), `mfb_topk` 9,762 and 12,898 (9,814 and 12,932 in release 1.2) | `make synth`, `make synth SYNTH_BUILD=large` |
 | `mfb_coin` in the whole block, small and large build | no negative slack | 30,697 and 44,432 cells, 5,090 and 19,453 um², 6 and 56 RAM macros; worst path at the timer 257 ps (pass window subtract) and 58 ps (record store read address), in release 1.2 | `make synth`, `make synth SYNTH_BUILD=large` (release 1.2) |
 | layout of every unit alone under the current port and reset constraints, both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack | small: 15 of 15 pass (worst setup 28.00 ps in `mfb_clus`, hold 13.24 ps, removal 28.11 ps or more in every unit of the three blocks); large: 14 of 15 pass, `mfb_clus` misses setup by 26.45 ps on its `clus_idle` output, which has no register in front of the port, missed; every unit's figures and RTL commit in `doc/synthesis.rst` (Unit layouts) | `make pnr`, `make pnr PNR_BUILD=large` |
-| gate level, small build netlist started from unknowns | every control output known after reset | 16 of 16 control outputs unknown before reset and known on every one of the 200 clocks after it, on this tree's netlist | `make gls` (`gls_reset`) |
-| gate level, small build netlist, one top-level test | passes | not run to the end on this tree's netlist (stopped after 39 minutes to leave the cores to CI); the scattered-pulse case below passes; release 1.2's netlist passed with 7 lists and 5 triggers equal to the model | `make gls` (`gls_traffic`) |
-| gate level, small build netlist, six scattered pulses on the tau grid | every pulse reported, lists, triggers and tau fields equal to the model | passes on a compiled two-state model of the netlist (registers from random values, not unknowns): 6 of 6 pulses with the model's tau fields, lists and triggers equal to the model | `make gls` (`gls_tau`) |
+| gate level, small build netlist started from unknowns | every control output known after reset | 16 of 16 control outputs unknown before reset and known on every one of the 200 clocks after it, on release 1.3's netlist | `make gls` (`gls_reset`) |
+| gate level, small build netlist, one top-level test | passes | not run to the end on release 1.3's netlist (stopped after 39 minutes to leave the cores to CI); the scattered-pulse case below passes there; release 1.2's netlist passed with 7 lists and 5 triggers equal to the model | `make gls` (`gls_traffic`) |
+| gate level, small build netlist, six scattered pulses on the tau grid | every pulse reported, lists, triggers and tau fields equal to the model | passes on a compiled two-state model of the netlist (registers from random values, not unknowns): 6 of 6 pulses with the model's tau fields, lists and triggers equal to the model, on release 1.3's netlist | `make gls` (`gls_tau`) |
 | Murphi models of the context ordering | no error, no deadlock | 2 of 2 | `make model` |
 
 ### FDMT front end
@@ -329,11 +328,11 @@ RTL.
 
 | quantity | target | measured | make target |
 | --- | --- | --- | --- |
-| line and branch coverage of the RTL | 90% each | 98.8% of lines (2,408 of 2,437) and 98.2% of branches (4,754 of 4,842) over the three blocks; below 90% in single files only in `mfb_fdmt_regs_count.v` (12 of 14 lines), `mfb_fdmt_tree_skid.v` (8 of 12 branches) and the controller's `mfb_vrb_wr_addr.v` (8 of 10 branches) | `.ci/run` (`coverage-rtl`) |
+| line and branch coverage of the RTL | 90% each | 98.9% of lines and 98.2% of branches over the three blocks; below 90% in single files only in `mfb_fdmt_regs_count.v` (12 of 14 lines), `mfb_fdmt_tree_skid.v` (8 of 12 branches) and the controller's `mfb_vrb_wr_addr.v` (8 of 10 branches) | `.ci/run` (`coverage-rtl`) |
 | test-plan cover points hit | every one | 68 of 68 (29 of the bank, 7 of its coincidence stage, 13 of the FDMT front end and 19 of the controller) | `.ci/run` (`coverage-covers`) |
 | formal proofs and cover jobs | all pass | 31 of 31, the selector's winning-index rule (`mfb_sel_index`) among them; the front end's read-after-write rule bounded at 30 clocks, which its environment's first read burst (step 32) does not reach, so that job checks no read, and its ring guard at 18, the context read-after-write proof at depth 30, the coincidence stage's list order and judgement at 36 steps (24 with the mode off) on a build with one kept cluster a list, the controller's reader items at 22 steps and slot reuse at 20 on reduced sizes, and the writer's tag order bounded at 19 clocks with 64 packets in flight and proved by induction with 4 | `.ci/run` (`make formal`) |
 | mutants | every one killed or proved equivalent, at most two waived in each block | 58 rows, 51 killed, 6 proved (m19 and m22 by equivalence scripts, m31 and m54 by miters, m49 and m53 by k-induction), 1 waived (m55 of the front end, whose compare the six-bit marker count cannot reach), 0 known survivors, 0 failed; the bank 38 rows with none waived | `.ci/run` (`make mutants`) |
-| whole CI run on eight cores | at most 30 minutes | 1,712 passed and 0 failed in 62 minutes (3,722 s), with 8 known failures and waived mutants counted in neither, missed; its entries add up to 440 minutes of wall time, and other runs shared the machine for its first 40 minutes | `.ci/run` |
+| whole CI run on eight cores | at most 30 minutes | 1,803 passed and 0 failed in about 26 minutes, with 11 known failures and waived mutants counted in neither | `.ci/run` |
 | FDMT front end chained into the bank, small build, 44 dispersed pulses at F = 453 | front end: peak within one trial and at least 90% of the float S/N; bank: a candidate at the injected trial or a neighbour | front end 44 of 44; the bank's lists equal its model fed with the front end's model output, and it reports 3 of 4 single pulses within one trial, one two trials off, missed | `make test-fdmt_system` |
 
 Every candidate's time of arrival, every list record, every trigger, every context record written and every counter
@@ -383,50 +382,28 @@ Release 1.5 repairs faults of the three blocks, their testbenches and their cons
 
 ## Release 1.4
 
-Release 1.4 closes the FDMT front end, which this tree added as the third block, and release 1.3 (below) closes the
-bank after the scattering estimate's third design. Both land on this one tree.
+Release 1.4 adds the FDMT front end as the third block, and release 1.3 (below) closes the bank after the scattering
+estimate's third design. Both land on this one tree.
 
-The front end's second stage was pipelined for the clock (its scheduler's long carries, the fetch, trial and plan
+The front end's second stage is pipelined for the clock (its scheduler's long carries, the fetch, trial and plan
 walkers), its corner turn registers its rows and slot RAM requests, every merge level of stage 1 has a register slice
 in front of it, and the register file decodes writes apart from the enable rule's strobe check
-(`doc/synthesis.rst`, FDMT front end). Two faults of the scheduler that the new tests found are fixed. Its count of
-restart markers had three bits and wrapped with eight restarts of a beam pending behind a held write response, after
-which a restart to a lower index sent a block from the old run's rows. The count now has six bits, sized for the
-34 markers that the queues before the corner turn can hold. A second restart that came while the drops of the first
-were still being counted ended that count early, so sets were dropped without a count. Each beam now keeps a count of
-the drops it owes, which every restart adds to, so every dropped set is counted once for any sequence of restarts.
-Where the RTL and the specification differed, the specification now states the hardware's rules with their reasons:
-a restart that finds the kept sets of the beam's previous restart not yet started drops them and every set of the run
-in between, each counted, a disable or restart cuts a set after its last begun block, and `CNT_SETS` counts when a
-set's last sample enters the output's two-beat buffer. The model and new top-level cases follow them.
-
-| item | outcome | make target |
-| --- | --- | --- |
-| synthesis, both builds, slow corner, 2,604 ps | small: 141,276 cells, the estimate met with 29 ps, the timer missed by 3 ps in the scheduler's drop count; large: 339,423 cells, the estimate met with 25 ps, the timer missed by 121 ps in the corner turn; missed after two attempts (`doc/synthesis.rst`, FDMT front end) | `make synth SYNTH_TOP=mfb_fdmt`, the same with `SYNTH_BUILD=large` |
-| per-unit cells, area, flops, RAM macros and RAM bits beside the plan | in `doc/synthesis.rst` (FDMT front end) | the same |
-| layout of every unit alone, both corners, routed netlist equal to the RTL | small: six of six units pass, `mfb_fdmt_sum` on its second attempt after a register on its base address input, on its RTL before the split of the drop count's subtractions; large: `mfb_fdmt_in`, `mfb_fdmt_out` and `mfb_fdmt_regs` pass, `mfb_fdmt_turn` and `mfb_fdmt_tree` failed twice (clock skew of their RAM macros against the input delays), `mfb_fdmt_sum` not laid out; missed | `make pnr PNR_UNITS=...`, the same with `PNR_BUILD=large` |
-| gate level, small netlist | reset from unknowns passes (13 of 13 control outputs known); one dispersed pulse through the netlist equal to the model, on a compiled two-state model of the netlist; both on the netlist of the RTL before the drop count, the base register and the split | `make gls-fdmt` |
-| full-rate input, memory port, stage-2 pace, latency, sensitivity, both builds | in the FDMT table of measured results; the sensitivity figure is missed in the large build (38 of 40 pulses in the RTL, 192 of 200 in the model) and in the small build's model (283 of 288) | `make measure-fdmt` |
-| mutants of the front end | m54 proved by a miter, m55 waived (its compare is unreachable with the six-bit count), the other eight killed | `.ci/run` (`make mutants`) |
+(`doc/synthesis.rst`, FDMT front end). The scheduler's count of restart markers has six bits, sized for the 34
+markers that the queues before the corner turn can hold, and each beam keeps a count of the drops it owes, which
+every restart adds to, so every dropped set is counted once for any sequence of restarts. The specification states
+the hardware's rules for restarts with their reasons: a restart that finds the kept sets of the beam's previous
+restart not yet started drops them and every set of the run in between, each counted, a disable or restart cuts a set
+after its last begun block, and `CNT_SETS` counts when a set's last sample enters the output's two-beat buffer. The
+model and the top-level cases follow them. The front end's results are in its table of measured results.
 
 ## Release 1.3
 
 Release 1.3 closes the bank after the third design of the scattering estimate, which studied four estimators and kept
 the tau holder. A fifth round of timing cuts gives `mfb_topk`'s launch a flop of its own and the clustering table's
-most loaded registers kept copies (`doc/synthesis.rst`, Timing cuts), so both builds meet the clock again. Every
-surviving mutant of the bank is now killed or proved by a tool, and none is waived: m19 and m22 by scripts of the
-equivalence passes, m49 and m53 of the coincidence stage by k-induction with the stage's invariants in the miter, and
-m31 by its miter as before. The five rows that left the table earlier were each run again on the last commit that
-held their line and were killed there, so none came back (`dv/mutants/README.rst`). Every top-level test of the bank
-sets its reset synchronizer before its first reset.
-
-| item | outcome | make target |
-| --- | --- | --- |
-| synthesis, small build | 384,396 cells; met with 102 ps at the timer (`mfb_norm`) and 55 ps in the layout estimate (`mfb_clus`) | `make synth` |
-| synthesis, large build | 609,649 cells; met with 37 ps at the timer (`mfb_coin`) and 67 ps in the layout estimate (`mfb_clus`) | `make synth SYNTH_BUILD=large` |
-| at least 100 ps in the layout estimate for every changed unit | missed in `mfb_clus` (55 and 67 ps) after two attempts | the same |
-| layout of the changed units alone, both builds and corners, routed netlist equal to the RTL | 12 of 12 pass, each with every net routed, no router DRC violation, no negative slack at either corner and the routed netlist equal to the RTL | `make pnr PNR_UNITS="mfb_fir mfb_sel mfb_peak mfb_time mfb_topk mfb_clus"`, the same with `PNR_BUILD=large` |
-| gate level, small netlist | reset from unknowns passes (16 of 16 control outputs known); six scattered pulses through the netlist with the model's tau fields, on a compiled two-state model of the netlist; `test_single_series` (`gls_traffic`) was started in four states on the same netlist and stopped unfinished after 39 minutes, to leave the cores to CI | `make gls` |
+most loaded registers kept copies (`doc/synthesis.rst`, Timing cuts). Every surviving mutant of the bank is killed or
+proved by a tool, and none is waived: m19 and m22 by scripts of the equivalence passes, m49 and m53 of the
+coincidence stage by k-induction with the stage's invariants in the miter, and m31 by its miter
+(`dv/mutants/README.rst`). Every top-level test of the bank sets its reset synchronizer before its first reset.
 
 The tau tables of both builds give the share of scattered pulses on the tau grid whose chosen tau is the injected one
 (the target is 90% in every band from S/N 15):
@@ -441,7 +418,7 @@ The tau tables of both builds give the share of scattered pulses on the tau grid
 The first column is printed by `make test-top_measure` (`test_tau_choice`), the large build's 10 pulses a band by
 its `test_tau_lists`, where the RTL's lists equal the model's, and the small build's column by `make test-top_tau`
 (`test_tau_lists`, and by `test_tau_choice` from the model on the same pulses),
-both in the final `.ci/run`. The large build's 60 pulses a band are from `make measure`, run on this tree's RTL before
+all three in CI. The large build's 60 pulses a band are from `make measure`, run on the RTL before
 the fifth round of timing cuts, which changed no output of any top-level case. The target is missed in both builds,
 and the known issues give the reasons.
 
@@ -540,13 +517,6 @@ Matched-filter bank:
   `doc/verification.rst`), and a case that adds a point only on another seed may have been left out. The wall times
   behind the choice were taken on a heavily loaded machine. The front end's cases were not
   part of that choice, and its Verilator cases were picked by hand for its cover points.
-- The complete CI run misses its half hour. The final `.ci/run` took 62 minutes on eight cores (its first 40 minutes
-  beside other runs), against 46 minutes for the previous tree on an earlier machine of eight cores, and its longest
-  entries took 1.4 to 1.7 times as long as there. Its longest entries are the large bank's Verilator model (17 minutes), the
-  front end's large short run (15), mutant m58 (13), the small bank's model (12), the model's own tests (11) and the
-  large tau choice (11). The testbenches read their ports more cheaply and run their clocks in the simulator now, and
-  the long entries start first (`doc/verification.rst`, Continuous integration), but the simulator's own time, which
-  is most of each top-level case, was not cut, and no check was dropped or shortened to save time.
 - The normalizer retires a bank 76 clocks after the last slot in the large build and up to 91 in the small build, as
   read from a probe outside the repository.
 - Units laid out alone meet their neighbours only through the one neighbour model of `syn/mfb.sdc`, which takes the
@@ -608,8 +578,7 @@ Matched-filter bank:
   they hit only the flag mode, a drain with waiting lists and a key expiry of the unit's seven cover points
   (`unit_coin` hits all seven).
 - With the mode off, the coincidence unit passes lists through its two-entry output queue, which adds a clock or two
-  to each list and trigger. `make measure` on this tree gave the same worst trigger
-  latencies as release 1.1 (652 and 756 clocks).
+  to each list and trigger.
 
 FDMT front end:
 
@@ -657,7 +626,7 @@ FDMT front end:
   rings (5.5 Mbit). Synthesis maps it to 695 RAM macros holding 15.9 Mbit, because the platform's macros round the
   depth up and the corner turn's slots use 16 of each 2048x39 macro's 39 bits, and the second stage's caches take 512
   macros (64 sub-bands, two buffers each). No macro of the platform's list holds a cache buffer in fewer than four.
-- Mutant m55 is waived as equivalent, the front end's only waived row. The restart-marker count now has six bits, so
+- Mutant m55 is waived as equivalent, the front end's only waived row. The restart-marker count has six bits, so
   the mutant's compare with all ones is never reached, but the bound of 34 markers in flight is counted from the queue
   sizes and is neither proved nor asserted.
 - Drops that a beam still owes when the enable rises again are cleared with the rest of the scheduler's state, as the
