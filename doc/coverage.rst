@@ -114,84 +114,10 @@ those lines.
 Measured figures
 ----------------
 
-The figures below come from ``make coverage`` on this tree, which ran the 81 entries of the present Verilator list:
-the 74 chosen as above and the ``top_coin``, ``vrb_corner`` and ``unit_coin`` entries that were added with them. All
-81 passed. 47 of the 48 points of the test plan were hit (29 of the bank and 18 of the controller,
-``coverage-covers``). The controller's reset with a write and a read burst outstanding
-(``mfb_vrb_plan_cover.c_reset_with_bursts_open``) was hit by no case, not even with every controller case run by
-``make coverage-choice`` after the controller's second round of timing cuts. ``vrb_reset.test_reset_in_mid_traffic``
-now resets only at a clock where a write burst and a read burst are both open at the ports. With it, ``make
-coverage-covers VERILATOR_COVERAGE=1`` ran the 81 entries on the coverage models, all of which passed, and all 48
-points were hit, that one once in ``vrb_reset.test_reset_in_mid_traffic``.
-
-Before ``mfb_coin`` was merged, the 74 entries gave 1,382 of 1,397 line points and 2,597 of 2,626 branch points
-(``make coverage``). Before the controller's second round of timing cuts, the previous list gave 1,359 of 1,378 and
-2,548 of 2,576, the present list 1,371 of 1,386 and 2,574 of 2,598, and every case together the same as the present
-list, with all 48 cover points hit (``make coverage-rtl COVERAGE_RERUN=0`` after ``make coverage-choice``).
-
-The seven points of the coincidence stage were added after that run. In separate Verilator runs,
-``unit_coin`` hit all seven, and the three ``top_coin`` cases chosen for Verilator hit the flag mode, a drain with
-waiting lists and a key expiry.
-
-====================  =================  =================
-file                  lines              branches
-====================  =================  =================
-mfb_bitonic_level.v   20/20 (100.0%)     10/10 (100.0%)
-mfb_bitonic_merge.v   15/15 (100.0%)     30/30 (100.0%)
-mfb_bitonic_sort.v    20/20 (100.0%)     30/30 (100.0%)
-mfb_clus.v            36/36 (100.0%)     160/164 (97.6%)
-mfb_clus_fifo.v       6/6 (100.0%)       28/28 (100.0%)
-mfb_clus_match.v      16/16 (100.0%)     8/8 (100.0%)
-mfb_clus_table.v      105/108 (97.2%)    139/140 (99.3%)
-mfb_clus_trace.v      33/34 (97.1%)      80/80 (100.0%)
-mfb_clus_union.v      18/18 (100.0%)     62/64 (96.9%)
-mfb_coin.v            82/84 (97.6%)      160/168 (95.2%)
-mfb_coin_emit.v       10/10 (100.0%)     53/56 (94.6%)
-mfb_coin_pass.v       32/32 (100.0%)     24/24 (100.0%)
-mfb_ctx.v             58/58 (100.0%)     200/200 (100.0%)
-mfb_ctx_crc.v         2/2 (100.0%)       8/8 (100.0%)
-mfb_dec.v             42/42 (100.0%)     64/64 (100.0%)
-mfb_fir.v             56/56 (100.0%)     48/48 (100.0%)
-mfb_fir_tree.v        3/3 (100.0%)       no branches
-mfb_ingest.v          58/58 (100.0%)     124/124 (100.0%)
-mfb_level_bank.v      81/81 (100.0%)     108/108 (100.0%)
-mfb_norm.v            53/54 (98.1%)      107/108 (99.1%)
-mfb_norm_collect.v    10/10 (100.0%)     16/16 (100.0%)
-mfb_norm_div.v        8/8 (100.0%)       20/20 (100.0%)
-mfb_norm_scale.v      14/14 (100.0%)     8/8 (100.0%)
-mfb_norm_stats.v      33/33 (100.0%)     48/48 (100.0%)
-mfb_norm_update.v     4/4 (100.0%)       8/8 (100.0%)
-mfb_oem_sort32.v      8/8 (100.0%)       24/24 (100.0%)
-mfb_out.v             7/7 (100.0%)       54/54 (100.0%)
-mfb_peak.v            54/54 (100.0%)     84/84 (100.0%)
-mfb_peak_div.v        10/10 (100.0%)     8/8 (100.0%)
-mfb_peak_tau.v        10/10 (100.0%)     12/12 (100.0%)
-mfb_peak_vertex.v     10/10 (100.0%)     8/8 (100.0%)
-mfb_ram_1r1w.v        20/20 (100.0%)     71/72 (98.6%)
-mfb_ram_sp.v          8/8 (100.0%)       20/20 (100.0%)
-mfb_regs.v            114/116 (98.3%)    44/48 (91.7%)
-mfb_regs_count.v      6/7 (85.7%)        2/2 (100.0%)
-mfb_regs_ctrl.v       15/15 (100.0%)     24/24 (100.0%)
-mfb_rst_sync.v        2/2 (100.0%)       4/4 (100.0%)
-mfb_sel.v             10/10 (100.0%)     12/12 (100.0%)
-mfb_time.v            50/50 (100.0%)     48/48 (100.0%)
-mfb_top.v             excluded           excluded
-mfb_topk.v            36/38 (94.7%)      80/84 (95.2%)
-mfb_vrb.v             excluded           excluded
-mfb_vrb_dump.v        40/40 (100.0%)     44/44 (100.0%)
-mfb_vrb_in.v          50/50 (100.0%)     132/136 (97.1%)
-mfb_vrb_rd.v          26/26 (100.0%)     188/188 (100.0%)
-mfb_vrb_rd_rule.v     4/4 (100.0%)       4/4 (100.0%)
-mfb_vrb_rd_walk.v     6/6 (100.0%)       51/52 (98.1%)
-mfb_vrb_regs.v        93/96 (96.9%)      89/92 (96.7%)
-mfb_vrb_trig.v        6/6 (100.0%)       24/24 (100.0%)
-mfb_vrb_trig_ref.v    30/32 (93.8%)      48/48 (100.0%)
-mfb_vrb_trig_sweep.v  32/32 (100.0%)     90/92 (97.8%)
-mfb_vrb_wr.v          54/54 (100.0%)     147/148 (99.3%)
-mfb_vrb_wr_addr.v     15/15 (100.0%)     8/10 (80.0%)
-total                 1531/1548 (98.9%)  2863/2904 (98.6%)
-====================  =================  =================
+The line, branch and cover-point figures of the last complete ``.ci/run`` are given in the README (All blocks), and
+``make coverage`` prints the figures of each file. ``vrb_reset.test_reset_in_mid_traffic`` resets only at a clock
+where a write burst and a read burst are both open at the ports, so that it hits the controller's cover point of a
+reset with both bursts outstanding (``mfb_vrb_plan_cover.c_reset_with_bursts_open``), which no other case reaches.
 
 No test places the controller's ring base so that a slot address carries into the upper base bits
-(``rtl/mfb_vrb_wr_addr.v`` line 69), in either build. That file therefore has 8 of 10 branch points now that the
-large controller's model is measured as well.
+(``rtl/mfb_vrb_wr_addr.v`` line 69), in either build. That file therefore has 8 of 10 branch points.

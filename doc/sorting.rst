@@ -68,10 +68,9 @@ the rest of its own block. A short block writes back its loaded values, and a sh
 retires once its last slot has passed, every level has its reciprocal and the floor reciprocal is done.
 
 Every level of a block completes within its last few dozen slots, so the reciprocals arrive together. A divider takes
-26 clocks for one reciprocal at one quotient bit per clock. With a single divider the six reciprocals of the large
-build queued behind each other, and in the continuous-series case of the unit test the bank retired 149 clocks after
-the last slot (143 in the small build, and the first series of the case about 27 clocks later). Two dividers now take
-a request each, the first free one first. The bank retires 76 clocks after the last slot in every case of the large
+26 clocks for one reciprocal at one quotient bit per clock. Two dividers take a request each, the first free one
+first, because a single divider queues the six reciprocals of the large build behind each other (the bank then
+retires 149 clocks after the last slot in the continuous-series case of the unit test, and 143 in the small build). The bank retires 76 clocks after the last slot in every case of the large
 build's unit test and at most 91 in the small build's. The stall of a single active series at every block boundary
 should shrink by the same amount, which was not measured at the top level. The delays were read from the simulator
 runs of ``make test-unit_norm`` and ``make test-unit_norm_large`` in a copy of the testbench with a probe added that

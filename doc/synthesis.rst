@@ -197,7 +197,7 @@ Compared with the release 1.1 runs, the small build gained 35,992 cells. The coi
 most of the rest (4,362) is in ``mfb_clus``, whose RTL did not change. The worst slack at the timer went from 104 to
 38 ps (small, ``mfb_topk`` both times) and from 66 to 36 ps (large, ``mfb_norm`` both times). Neither unit changed,
 and the worst paths move by up to about 100 ps from run to run (see Timing cuts), so these margins are run-to-run
-variation. Each build was synthesized once on this tree, and both met the clock, so neither was run again.
+variation.
 
 Timing cuts
 -----------
@@ -802,7 +802,8 @@ reset synchronizer stay modules, and the run writes its reports and ``tables.rst
 ``build/synth/<build>/mfb_fdmt``. The slacks in the tables are the timer's. The layout estimate is reported for the
 whole block only.
 
-The tables are from the final RTL, and both builds miss the clock at the timer. The small build misses it by 3 ps in
+The tables are from runs under the earlier port delays, on the RTL before the input FIFO's extra place, and both
+builds miss the clock at the timer there. The small build misses it by 3 ps in
 the second stage's scheduler, from the event beam into a beam's count of drops owed (the visit that pays a drop off
 selects between the count's two sums), and its layout estimate meets it with 29 ps. The large build misses it by
 121 ps in the corner turn, from the row register into the entry table's last index, and its estimate meets it with
@@ -908,8 +909,8 @@ at the ports. Where a cut adds a clock, it delays when something may happen, nev
 * Register file. Writes whose rule reads no strobe, the plan and mask windows and ``ACTIVE`` are decoded from the
   accepted address and their own rule, not from the commit address, which waits on the enable rule's strobe check.
 
-In the runs in the tables no unit has negative slack at the timer in either build, and the layout estimate meets the
-clock, with 125 ps (small) and 4 ps (large) to spare. The margins move by up to 200 ps from run to run in units that did
+In the runs right after these cuts, before the scheduler's drop count, no unit had negative slack at the timer in
+either build, and the layout estimate met the clock with 125 ps (small) and 4 ps (large) to spare. The margins move by up to 200 ps from run to run in units that did
 not change. The large build's turn unit had 223, 33 and 94 ps in three runs in which only the second stage and the
 register file changed, and the small build's estimate went from 85 ps to 1 ps and back to 125 ps, the low runs on
 the input unit's mask bank, which no cut touched. So a later change elsewhere can take a margin below zero again, and
@@ -962,7 +963,7 @@ last change of the unit, which was not laid out again.
 
 In the large build ``mfb_fdmt_in``, ``mfb_fdmt_out`` and ``mfb_fdmt_regs`` pass the same checks. The macros column
 counts RAM macros. ``mfb_fdmt_regs`` ran on the RTL with the cuts, and ``mfb_fdmt_sum`` (512 cache macros of 256x32
-bits) was not laid out in the large build.
+bits) was not laid out in the large build under these port delays.
 
 ===============  =======  ==========  ======  ==========  ========  ==========  ========
 unit             cells    area (um2)  macros  setup WC    hold WC   setup BC    hold BC
@@ -1000,8 +1001,8 @@ mfb_fdmt_tree  2 (70%)  Latency 474 to 772 ps. After the clock tree, hold repair
 
 The packed core made the turn worse, because the clock tree kept its depth (21 and 22 levels) in the smaller core.
 The corner turn's cut registers the rows from the tree at its inputs, which moves the hold chains in front of that
-register, where the whole input budget is free for them, but neither large unit was laid out again on the RTL with
-the cuts. Note also that the RAM wrapper maps the corner turn's 16-bit slot RAMs onto 39-bit macros, so more than
+register, where the whole input budget is free for them. Neither large unit was laid out again under these port
+delays, and their layouts under the current constraints are in Unit layouts. Note also that the RAM wrapper maps the corner turn's 16-bit slot RAMs onto 39-bit macros, so more than
 half of their bits are unused.
 
 Unit layouts

@@ -614,7 +614,7 @@ place of the five that left and for each further block (``dv/mutants/table.tsv``
 copy of the RTL and run against the test named in its row. m31, m19 and m22 survive their tests and are proved
 equivalent to their units by tools, as ``dv/mutants/README.rst`` explains, and so are m49 and m53 of the coincidence
 stage (below), so no row of the bank is waived. m55 of the FDMT front end is waived, because the
-restart-marker count that it changes can no longer reach the changed compare (``dv/mutants/README.rst``). ``make mutants`` runs the units listed in ``dv/mutants/enabled.txt``, prints the counts over the
+restart-marker count that it changes cannot reach the changed compare (``dv/mutants/README.rst``). ``make mutants`` runs the units listed in ``dv/mutants/enabled.txt``, prints the counts over the
 whole table and for each design after the entries, and fails when a design has more than two waived rows. The five
 rows that left the table were each run again on the last commit that held their lines and were killed there, so
 none came back.
@@ -626,10 +626,9 @@ that merged the stage's latest RTL. Six are killed, m48 only by a case added for
 ``unit_coin`` and are proved equivalent to the stage by k-induction, in jobs that ``make mutant-m49 mutant-m53`` runs
 after the test (``dv/mutants/equiv/m49.sby`` and ``m53.sby``, with the shared miter ``coin.sv``).
 
-Their first miters started both copies from independent power-up values, so ``abc pdr`` had to find the equality of
-every stored record on its own, and neither proof finished (15 and 22 minutes). A variant that started every register
-without a reset value at zero in both copies (except the mutated count of m49) had not finished after 17 minutes
-either. The miter now starts both copies from the same power-up values and states the invariants itself. Every
+The miter starts both copies from the same power-up values and states the invariants itself, because from
+independent power-up values ``abc pdr`` has to find the equality of every stored record on its own and does not
+finish (15 and 22 minutes without a result, and 17 with every register that has no reset value started at zero). Every
 register and store word of the two copies agree, except m49's record count until a header has been taken since reset
 and m53's record-store words in slots not written since reset. Further invariants of the stage show why those
 differences never reach a port: before the first header the stage is idle with no pass in flight, the emitter reads
@@ -755,8 +754,8 @@ Testbench cost
 A top-level case spends its CPU time in two places, the simulator evaluating the design and the testbench's Python,
 which wakes at every clock edge. A sampling profile of ``top_framing.test_short_block_by_tlast`` on the simulator put
 about 60% of the case's CPU time in the simulator and its compiled design and about 35% in Python. Verilator
-evaluates the design far faster, so there the Python share is larger. We cut the Python side in three ways, none of which changes what a
-testbench drives or checks:
+evaluates the design far faster, so there the Python share is larger. The testbench keeps the Python side cheap in
+three ways, none of which changes what it drives or checks:
 
 - Monitors read a port through a reader from ``dv/tb/mfb_handles.py``, resolved once, that parses the simulator's
   bit string instead of building a ``LogicArray``. An unknown bit still raises, as ``int()`` of the value did. The
@@ -768,97 +767,10 @@ testbench drives or checks:
   (``COCOTB_REWRITE_ASSERTION_FILES``), which saves about six CPU seconds in every test that imports the bank's
   model.
 
-To show that nothing changed, every record that the monitors keep was written out at the end of a run with the old
-and with the new testbench, each with its clock (accepted input beats, context and ring bursts, trigger beats,
-register transfers, ring lists, the front end's output blocks and memory transfers, the controller's whole trace).
-The two held the same records for every case in the table below. Mutant m62 is still killed by
-``fdmt_mutants.test_overflow_then_same_index``, and mutant m02 applied by hand to a copy made
-``top_framing.test_short_block_by_tlast`` fail with the same 17 errors under both testbenches.
-
-The figures are CPU seconds (user and system) of ``make sim-CASE`` or ``make verilator-CASE`` under
-``/usr/bin/time``, with the old and the new testbench run side by side on the machine while it carried three to
-four times its cores in load. Such figures move by up to a quarter from one run to the next, so only the two runs
-of a pair are compared.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 46 12 14 14 14
-
-   * - case
-     - run on
-     - old testbench
-     - new testbench
-     - changes in the new
-   * - ``top_framing.test_short_block_by_tlast``
-     - simulator
-     - 65.5
-     - 48.0
-     - all three
-   * - ``top_coin_large.test_large_coincidence_drop``
-     - simulator
-     - 333.7
-     - 302.8
-     - all three
-   * - ``top_swap.test_swap_settles_when_the_old_list_is_dropped``
-     - simulator
-     - 42.6
-     - 37.0
-     - reads, clock
-   * - ``top_reset.test_reset_during_context_read``
-     - simulator
-     - 40.8
-     - 29.7
-     - all three
-   * - ``top_reset.test_reset_during_trigger``
-     - Verilator
-     - 35.5
-     - 34.8
-     - reads, clock
-   * - ``fdmt_restart.test_restart_flag``
-     - simulator
-     - 50.1
-     - 36.8
-     - reads, clock
-   * - ``fdmt_restart.test_restart_flag``
-     - Verilator
-     - 36.5
-     - 18.5
-     - all three
-   * - ``fdmt_errors.test_read_error``
-     - simulator
-     - 75.8
-     - 56.0
-     - all three
-   * - ``fdmt_system.test_pulses_through_the_bank``
-     - simulator
-     - 501.7
-     - 410.0
-     - all three
-   * - ``vrb_system.test_bank_triggers_give_dumps``
-     - simulator
-     - 98.3
-     - 85.1
-     - reads, clock
-   * - ``vrb_reset.test_reset_in_mid_traffic``
-     - simulator
-     - 4.6
-     - 4.4
-     - reads, clock
-
-The rewrite setting alone, with the new testbench on both sides, took ``top_framing.test_short_block_by_tlast`` from
-45.2 to 39.1 CPU seconds. ``fdmt_system.test_pulses_through_the_bank`` then also held the bank's trial figure, a
-known failure, and it failed in both runs with the same message.
-
-The bank's case on Verilator gains least, because much of its Python time goes to the bus models of
-cocotbext-axi, to cocotb's scheduler and to port writes, which these changes leave as they are.
-
-The order of the entries was also looked at. The front end's large case (``sim-fdmt_large``, 11 minutes in the last
-complete run), the model's self-check (``sim-model``), the front end's system case, the proof
-``mfb_fdmt_sum_raw`` and mutants m58 and m56, each six to eleven minutes long, were 137th to 434th of the 446
-entries, so the last of them started when most of the run was over. ``CI_LONGEST`` now starts them right after
-the three top-level models.
-
-
+The entries that take longest, six to eleven minutes each (the front end's large case ``sim-fdmt_large``, the
+model's self-check ``sim-model``, the front end's system case, the proof ``mfb_fdmt_sum_raw`` and mutants m58 and
+m56), start right after the three top-level models (``CI_LONGEST``). A parallel make would otherwise reach them only
+when most of the run is over.
 
 Second simulator
 ~~~~~~~~~~~~~~~~
@@ -873,20 +785,17 @@ Verilator). The other top-level cases are chosen by ``make coverage-choice``, wh
 point that the whole set hits. ``doc/coverage.rst`` describes how it counts and picks. The registrations keep the
 chosen cases in ``_VERILATOR_CASES`` and set ``_VERILATOR := 0`` for the tests that add nothing.
 
-The choice was made with seed 1 from 144 runs (the 108 top-level cases of both blocks and the 36 unit entries). The
-bank's runs were made on its RTL before ``mfb_coin`` was merged, and the controller's were made again after its
-second round of timing cuts had changed its RTL. All of them passed on Verilator, except
-``top_measure.test_tau_choice``, which misses its target there as on the simulator and is a known failure. The system
-test (``vrb_system``) is not part of the choice (see ``doc/coverage.rst``), and it passed on Verilator before the
-cuts. Together the 144 runs hit 1,382 line points, 2,597 branch points and 47 of the 48 cover points, and the kept
-unit and reset runs alone hit 1,278, 2,404 and 17 of them. The chosen cases hit the rest. The cover point that no run
-hit is the controller's reset with a write and a read burst outstanding, which the ``vrb_reset`` cases met before the
-cuts and then missed, once the cuts had changed when the writer issues its AW.
-``vrb_reset.test_reset_in_mid_traffic`` now watches the AW, B, AR and R handshakes at the ports and resets only at a
-clock where a write burst (AW taken, B not yet) and a read burst (AR taken, last R beat not yet) are both open, so it
-hits that point again. The reset cases are kept whole, so the choice of the other cases is unchanged.
+The choice was made with seed 1 from 144 runs (the 108 top-level cases of the bank and the controller and the 36
+unit entries), with the bank's RTL before ``mfb_coin`` and the controller's after its second round of timing cuts.
+``top_measure.test_tau_choice`` misses its target on Verilator as on the simulator and is a known failure. The
+system test (``vrb_system``) is not part of the choice (see ``doc/coverage.rst``). Together the 144 runs hit 1,382
+line points, 2,597 branch points and 47 of the 48 cover points of the two blocks, and the kept unit and reset runs
+alone hit 1,278, 2,404 and 17 of them. The chosen cases hit the rest. The point that no run hit is the controller's
+reset with a write and a read burst outstanding. ``vrb_reset.test_reset_in_mid_traffic`` hits it, because it watches
+the AW, B, AR and R handshakes at the ports and resets only at a clock where a write burst (AW taken, B not yet) and
+a read burst (AR taken, last R beat not yet) are both open.
 
-The table gives each chosen case's wall time in its last run and the points that it alone hits among the chosen and
+The table gives each chosen case's wall time in the choice's run and the points that it alone hits among the chosen and
 kept runs.
 
 .. list-table::
@@ -1042,52 +951,15 @@ kept runs.
 The large build's cases carry most of the points that only one case hits, because Verilator names a module by its
 parameters, so the large build's copy of a parameterized unit has points of its own. Of the six cases on the large
 bank, ``top_measure.test_trigger_latency_worst`` hits the most of them, including a line and a branch of
-``mfb_clus_trace`` that no other case reaches. The large controller's model is new to the list, and
-``vrb_large.test_large_rates`` and ``vrb_top_smoke_large`` are the only cases on it. Two cases of nearly equal worth
+``mfb_clus_trace`` that no other case reaches. ``vrb_large.test_large_rates`` and ``vrb_top_smoke_large`` are the
+only cases on the large controller's model. Two cases of nearly equal worth
 can trade places between runs, because the times are wall times (``vrb_states.test_frames_across_32_bits`` took the
 place of ``test_frames_near_the_top_of_the_index`` when the controller's cases were run again).
 
-The seconds were taken with three entries at a time on a machine that other jobs loaded to 14 to 32 runnable
-processes on its eight cores, so they overstate the times of an idle machine about two to three times. In the first
-run of ``make coverage-choice``, where every entry ran under the same load, the Verilator entries of the previous list
-took 3,334 seconds (104 entries) and those of the new list 3,020 (74 entries, of which the 36 unit entries took 604
-and the 10 reset cases 598). In the ``make coverage`` run that checked the new list after the cuts its 74 entries took
-2,036 seconds. The new list needs one model more, the large controller's (117 seconds of wall time to build in the
-first run, against 143 for the small controller's).
-
-The RTL figures of ``coverage-rtl`` were:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 22 22 22
-
-   * - Verilator runs
-     - lines
-     - branches
-     - make target
-   * - previous list (104 entries), before the controller's cuts
-     - 1,359 of 1,378 (98.6%)
-     - 2,548 of 2,576 (98.9%)
-     - ``make coverage-rtl COVERAGE_RERUN=0`` after ``make coverage-choice``
-   * - new list (74 entries), before the controller's cuts
-     - 1,371 of 1,386 (98.9%)
-     - 2,574 of 2,598 (99.1%)
-     - the same
-   * - new list (74 entries), after the cuts
-     - 1,382 of 1,397 (98.9%)
-     - 2,597 of 2,626 (98.9%)
-     - ``make coverage``
-
-Before the cuts, every case together gave the same figures as the new list, and both lists hit all 48 cover points.
-The total of points grows with the new list, because the large controller's model adds points of its own.
-
-The cross-beam coincidence unit (``mfb_coin``) and the controller's ``vrb_corner`` cases were merged after this
-choice, and they are not in its data. ``top_coin`` runs ``test_coincidence_registers``, ``test_rule_edges`` and
-``test_key_older_than_window`` on Verilator, chosen as its shortest cases and not from coverage data, and
-``vrb_corner`` runs all its cases there. The figures above were taken before ``mfb_coin`` was merged. On this tree
-``make coverage`` ran the 81 entries of the list with them, which all passed and gave 1,531 of 1,548 line points
-(98.9%) and 2,863 of 2,904 branch points (98.6%). At a load of about five runnable processes its Verilator entries
-took 1,065 seconds of wall time together, and the large and small bank models 412 and 273 seconds to build.
+The cross-beam coincidence unit (``mfb_coin``), the controller's ``vrb_corner`` cases and the FDMT front end's
+cases are not in the choice's data. ``top_coin`` runs ``test_coincidence_registers``, ``test_rule_edges`` and
+``test_key_older_than_window`` on Verilator, chosen as its shortest cases, ``vrb_corner`` runs all its cases there,
+and the front end's Verilator cases were picked by hand for its cover points.
 
 Every case that leaves Verilator still runs on the simulator with the same checkers, so no check is lost. The choice
 rests on one set of data, so when a coverage figure drops after an RTL change, ``make coverage-choice`` is run again
@@ -1096,82 +968,14 @@ and its printed settings are copied into the ``test.mk`` files.
 Time of a run
 ~~~~~~~~~~~~~
 
-A complete run could not be timed while this was written, because the machine was shared by other jobs and carried
-two to three times its cores in load. Every entry was instead run on its own or two at a time, with the make's shell
-wrapped in ``/usr/bin/time``, and the estimate below adds up CPU seconds (user and system) rather than wall
-time. The wall time of the same entries was two to four times longer. On the idle cores of CI, an entry's wall
-time is close to its CPU time, because each simulation, build step and proof runs on one core.
+Each simulation, build step and proof runs on one core, so a complete run is limited by the CPU time of all its
+entries spread over the eight cores and by its longest chain, the large bank's Verilator model followed by its
+case. The time of the last complete run is given in the README (Checks run on this tree).
 
-.. list-table::
-   :header-rows: 1
-   :widths: 34 10 14 42
-
-   * - part
-     - entries
-     - CPU seconds
-     - note
-   * - Verilator models
-     - 13
-     - about 5,200
-     - 2,593 for the large build's top, 1,305 for the small build's top, 720 for the clustering unit, about 600
-       for the ten other units
-   * - top-level cases on the simulator
-     - 40
-     - 1,590
-     - the longest is ``top_measure.test_tau_choice`` (213)
-   * - top-level cases on Verilator
-     - 23
-     - 709
-     - the longest are ``top_corner.test_full_ring_trigger_stall`` (73) and ``top_large.test_large_short_traffic``
-       (68)
-   * - unit tests on both simulators, model self-checks
-     - 34
-     - about 310
-     - the longest is ``unit_fir_large`` (60)
-   * - mutants
-     - 30
-     - about 400
-     - 4 measured, 6 to 19 each
-   * - proofs
-     - 10
-     - 176
-     - the longest is ``mfb_ctx_raw`` (72)
-   * - lint, elaboration, coverage
-     - 9
-     - about 40
-     -
-
-The last complete run with every model built before the first test took 20 minutes 17 seconds on eight cores and 83
-CPU minutes (user and system). The table adds up to far more than that, so its figures, taken on the loaded machine,
-overstate the parts, and about half of the cores of that run were idle on average. Its large build's top-level model
-took 10 minutes 46 seconds and the small build's 4 minutes 7 seconds, and no test started before the large one was
-done.
-
-That large model build was held up by one function on one core. Verilator writes the set-up of every coverage point
-into one function of about 16,000 lines (``_configure_coverage``, in a slow file), and the compiler took 870 CPU
-seconds over its file at ``-O1`` and 14 at ``-O0``. The slow files hold only what runs once at the start, so those of
-a split model are now compiled at ``-O0`` (``VERILATOR_OPT_SLOW``). The large build's coverage model then took 622 CPU
-seconds in all instead of about 1,790, its longest file 99 seconds, and ``top_large.test_large_short_traffic`` on it
-passed in 69 CPU seconds, against the 68 in the table above. These figures were taken file by file on the loaded
-machine.
-
-Now the models build beside the other entries and the large one starts first, so the longest chain is that model
-followed by its one test, a few minutes, and the other entries fill the remaining cores beside it. A complete run is
-therefore expected to be limited by the CPU time of all entries, well under the 83 CPU minutes of the last run spread
-over eight cores plus the package installation, or about 10 to 13 minutes. The one complete run made since then took
-32 minutes 44 seconds, with its entries adding up to 221 minutes 38 seconds of wall time, but ``make measure`` (three
-jobs), a gate-level run and a four-core layout ran beside it, so it does not show the figure of an otherwise idle
-machine.
-
-The table above is of the bank alone and of the Verilator list of its time. The present list of both blocks is given
-under `Second simulator`_. In the first run of ``make coverage-choice``, its Verilator entries took 314 seconds of wall time less than
-those of the previous list, and its one added model (the large controller's) took 117 seconds to build, so a complete
-run is expected to take no longer than the 28 minutes 47 seconds of the last one in the README. Because the run is
-limited by the CPU time of all entries spread over eight cores, two more minutes of Verilator runs for the cases of a
-new unit would add about a quarter of a minute to it. The longest chain, the large bank's model and then its one
-case, grows by about a minute, because that case is now ``top_measure.test_trigger_latency_worst`` (185 seconds in
-the first run) in place of ``top_large.test_large_short_traffic`` (116). A complete run with the new list has not
-been timed.
+Verilator writes the set-up of every coverage point into one function of about 16,000 lines
+(``_configure_coverage``, in a slow file), and the compiler took 870 CPU seconds over its file at ``-O1`` and 14 at
+``-O0``. The slow files hold only what runs once at the start, so those of a split model are compiled at ``-O0``
+(``VERILATOR_OPT_SLOW``). The large build's coverage model then took 622 CPU seconds in all instead of about 1,790.
 
 Ring-buffer controller
 ----------------------

@@ -289,7 +289,7 @@ carry select; the retirement forms the newest frame of the entry less two and co
 the next clock. ``m_axi_wready`` reaches the FIFO's read enable through a few gates, and ``m_axi_wdata`` is a
 two-way multiplexer of registers.
 
-Synthesis built the 60-bit decrements and increments as ripple chains that missed the clock, so they are now formed
+Synthesis built the 60-bit decrements and increments as ripple chains that missed the clock, so they are formed
 in halves or kept ready in registers (``in_beam_closed`` for N - 2), and the data address of the offered packet is
 registered two clocks before its burst. A second round took the beam multiplexer out of the header check into the
 capture clock, split the slot sum over two clocks, took ``m_axi_awready`` off the decision and the queue writes, and
@@ -430,7 +430,7 @@ Timing
 
 The stages were laid out against the figures of about 1.1 ns for a 32-bit add and 1.5 ns for a 16x16 multiply at the
 slow corner, with 2,604 ps to spend. In synthesis the 16 x 16 partial missed the clock, and the centre's halves did
-in some runs, so each piece is now multiplied by RATIO's low half as two 8 x 16 partials, and t and its neighbours
+in some runs, so each piece is multiplied by RATIO's low half as two 8 x 16 partials, and t and its neighbours
 are taken from the bank a stage early. A second round took the trial and both spans from their banks a stage early
 too, so no bank multiplexer stands in front of an adder or a multiplier, and gave each trial partial product its own
 copy of the trial (kept by attribute) to halve the fan-out of the trial's bits (the synthesis document, Ring-buffer
