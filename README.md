@@ -220,7 +220,8 @@ described in `tools/README.rst`.
 
 The targets are the requirements' figures and the budgets of the companion blocks' specifications. Each figure was
 printed by the make target beside it, on the tree as submitted, except where a row names release 1.2 or an earlier
-RTL.
+RTL. The `make measure-fdmt` rows that name no RTL ran on release 1.4's RTL, before the front end's input FIFO had
+its place beyond the beams.
 
 ### Matched-filter bank
 
