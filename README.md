@@ -458,18 +458,19 @@ Matched-filter bank:
 
 - The time-of-arrival target is missed in both builds for pulses in the first five periods after a series seeds.
   The reference model stamps 93.5% of 3,000 pulses within a quarter of a sample of their own level in the small build
-  and 90.8% in the large one (`model.test_arrival`). Most misses are reported by a member one or two levels coarser,
+  and 90.8% in the large one (`model.test_arrival[small]` and `model.test_arrival[large]`). Most misses are reported by a member one or two levels coarser,
   and in the large build also by the widest scattered template two levels finer. The normalizer's statistics are still
   young in those periods, and ten periods later the same order stamps 98.8% of 1,500 pulses in the small build and
   95.8% of 1,440 in the large one (interval 94.6 to 96.7%). Charging a coarser member 2 S/N a level brings the small
   build to 97.2% but leaves the large one at 91.7%, and no order studied passes 92.4% there (`make arrival-study`), so
   the order stays as specified. Large-build pulses injected at the top level are stamped within a quarter of a sample
-  for only 72.3%.
+  for only 72.3%. At the ports of the large build, with lists equal to the model's, 36 of 40 pulses (90.0%) are
+  stamped within a quarter of a sample (`top_toa_large.test_arrival_target`).
 - The tau target is missed. The tau holder chooses the injected tau at S/N 15 to 20 for 86.1% of scattered pulses in
   the large build's reference model (372 of 432, `model.test_tau_study[large]`), and it sits at the line at S/N 20
   to 30 (89.8% of 1,200 model pulses, `top_measure.test_tau_choice`), so no sample that CI can run decides that band.
-  The small build, with one scattered state, reaches 65.6 to 76.0% a band in the model and 69.2% at the top level
-  (`top_tau.test_tau_choice`). The ideal float filter reaches 97.2% or more in every band of both builds.
+  The small build, with one scattered state, reaches 65.6 to 76.0% a band in the model (`model.test_tau_study[small]`)
+  and 69.2% at the top level (`top_tau.test_tau_choice`). The ideal float filter reaches 97.2% or more in every band of both builds.
 - A third estimator was studied and not built. Two attempts that fit the hardware (a raw-tau ladder with gains, and a
   fit of each member's three samples of every template) miss at S/N 15 to 20 in both builds (`make tau-study`, design
   notes, Tau estimate and its limits), so the holder stays as specified. A fit of seven samples a template on each
