@@ -203,6 +203,11 @@ Tests are named ``<make test>.<cocotb test>``, and a name without a prefix belon
      - ``top_tau.test_tau_lists``, ``test_tau_choice``, ``top_measure.test_tau_lists``, ``test_tau_choice``
      - none (each list case asserts that the block gives the model's lists, and each choice case the model's share of
        right tau choices against 90%)
+   * - unscattered pulses at S/N 12 to 49 in the five periods after every series seeds, at every level with a
+       coarser one above it, in two widths
+     - ``top_toa.test_lists_equal_model``, ``test_arrival_target``, ``top_toa_large.*``, ``model.test_arrival``
+     - none (the list case asserts that the block gives the model's lists, and each arrival case the share of
+       pulses stamped within a quarter of a sample of their level against 95%)
    * - pulses of every level and tau state at S/N 400 to 600, far above the saturation edge, and the same at S/N 20
        to 50
      - ``top_tau.test_bright_pulse_sets_saturation``, ``test_ordinary_pulse_leaves_saturation_clear``
@@ -341,6 +346,16 @@ take the pulses of the list cases in both builds.
 
 ``model.test_tau_study`` measures the tau choice of both builds in the reference model alone, over pulses at every
 level, width, tau state and sub-sample phase.
+
+``top_toa`` (small build) and ``top_toa_large`` measure the time-of-arrival target at the ports. A run is a seed
+period, five periods of pulses and a closing period, and its first blocks carry the first-block flag, so every series
+seeds again. Each pulse sits 60 to 160 raw samples into a 256-sample block (scaled with the block length), in white
+noise of sigma 100 with ``DET`` at 0x800, and a set holds at most K/2 of them, never on neighbouring trials. A pulse
+is matched to the brightest cluster whose trials hold its own and whose time lies within one filter length of its
+level, and it counts when that cluster stamps it within a quarter of a sample of that level. The block
+runs four such runs in the small build and one in the large build (40 pulses each), and its lists must equal the
+model's. ``model.test_arrival`` takes the verdict on 3,000 pulses a build through the model alone, and it misses
+when the lower end of the share's 95% interval is below the target.
 
 ``make test-top_coin_large`` prints the trigger and list latencies with coincidence on, on the large build. The
 list latency is counted from the close of the set whose pass let the list be judged to the list's last ring write
