@@ -118,8 +118,7 @@ marker is in flight from the restart's admission until the turn unit's queue rel
 the spectra that the queues between them can hold: every descriptor of the input FIFO (9 in the large build), three
 spectra for the initialization and for each merge level (15), and in the turn unit its two row registers, its open
 spectrum and its queue of eight entries (11). That is at most 35 in the large build and 26 in the small one, and the
-count has six bits, so it never wraps. A three-bit count wrapped with eight restarts of one beam behind a held write
-response, and the new run's first block set was then read from the old run's rows.
+count has six bits, so it never wraps.
 
 A restart does not walk the sets it drops. When it is applied, the scheduler works out how many open sets of the beam
 it drops (the run's open blocks past those it keeps, and the kept sets of the restart before when it finds them not

@@ -389,7 +389,7 @@ estimate's third design. Both land on this one tree.
 The front end's second stage is pipelined for the clock (its scheduler's long carries, the fetch, trial and plan
 walkers), its corner turn registers its rows and slot RAM requests, every merge level of stage 1 has a register slice
 in front of it, and the register file decodes writes apart from the enable rule's strobe check
-(`doc/synthesis.rst`, FDMT front end). The scheduler's count of restart markers has six bits, sized for the 34
+(`doc/synthesis.rst`, FDMT front end). The scheduler's count of restart markers has six bits, sized for the 35
 markers that the queues before the corner turn can hold, and each beam keeps a count of the drops it owes, which
 every restart adds to, so every dropped set is counted once for any sequence of restarts. The specification states
 the hardware's rules for restarts with their reasons: a restart that finds the kept sets of the beam's previous
@@ -629,7 +629,7 @@ FDMT front end:
   depth up and the corner turn's slots use 16 of each 2048x39 macro's 39 bits, and the second stage's caches take 512
   macros (64 sub-bands, two buffers each). No macro of the platform's list holds a cache buffer in fewer than four.
 - Mutant m55 is waived as equivalent, the front end's only waived row. The restart-marker count has six bits, so
-  the mutant's compare with all ones is never reached, but the bound of 34 markers in flight is counted from the queue
+  the mutant's compare with all ones is never reached, but the bound of 35 markers in flight is counted from the queue
   sizes and is neither proved nor asserted.
 - Drops that a beam still owes when the enable rises again are cleared with the rest of the scheduler's state, as the
   old drop phase was, so a restart's drops can go uncounted if software disables and enables the block before the
