@@ -471,7 +471,7 @@ repairs hold with a margin of 60 ps in that unit alone.
 Every unit in the two tables has every net routed, no router DRC violation, no negative setup or hold slack at either
 corner, and a routed netlist that the equivalence checker proved equal to the RTL.
 
-The rows marked with a dagger are units whose RTL changed since release 1.2, laid out again on this tree. The
+The rows marked with a dagger are units whose RTL changed since release 1.2, laid out again for release 1.3. The
 saturation flag passes through ``mfb_fir``, ``mfb_sel``, ``mfb_peak`` and ``mfb_time``, and ``mfb_topk`` now launches
 its sort from a flop of its own. We ran ``make pnr PNR_UNITS="mfb_fir mfb_sel mfb_peak mfb_time mfb_topk"`` and the
 same with ``PNR_BUILD=large`` as separate runs of one unit each, two or three at a time with four threads each, on a
@@ -483,7 +483,7 @@ the large ``mfb_fir`` took 66 minutes, of which the equivalence checker took 18,
 each.
 
 ``mfb_clus`` also changed since release 1.2 (the owner forest, the flag and kept copies of its high-fan-out
-registers), and its rows carry a dagger too. Its runs on this tree, ``make pnr PNR_UNITS=mfb_clus`` in each build,
+registers), and its rows carry a dagger too. Its release 1.3 runs, ``make pnr PNR_UNITS=mfb_clus`` in each build,
 passed the layout checks, but the equivalence checker had not given its verdict when the run's time ran out. The
 checker was then run again alone on the same routed netlists and synthesis stages, with the recipe's own command
 (``equiv_command`` of the Makefile), and it found both equal to the RTL, in about 12 minutes each on the loaded
