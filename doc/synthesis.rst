@@ -197,7 +197,7 @@ Compared with the release 1.1 runs, the small build gained 35,992 cells. The coi
 most of the rest (4,362) is in ``mfb_clus``, whose RTL did not change. The worst slack at the timer went from 104 to
 38 ps (small, ``mfb_topk`` both times) and from 66 to 36 ps (large, ``mfb_norm`` both times). Neither unit changed,
 and the worst paths move by up to about 100 ps from run to run (see Timing cuts), so these margins are run-to-run
-variation. Each build was synthesized once on this tree, and both met the clock, so neither was run again.
+variation.
 
 Timing cuts
 -----------
@@ -471,7 +471,7 @@ repairs hold with a margin of 60 ps in that unit alone.
 Every unit in the two tables has every net routed, no router DRC violation, no negative setup or hold slack at either
 corner, and a routed netlist that the equivalence checker proved equal to the RTL.
 
-The rows marked with a dagger are units whose RTL changed since release 1.2, laid out again on this tree. The
+The rows marked with a dagger are units whose RTL changed since release 1.2, laid out again for release 1.3. The
 saturation flag passes through ``mfb_fir``, ``mfb_sel``, ``mfb_peak`` and ``mfb_time``, and ``mfb_topk`` now launches
 its sort from a flop of its own. We ran ``make pnr PNR_UNITS="mfb_fir mfb_sel mfb_peak mfb_time mfb_topk"`` and the
 same with ``PNR_BUILD=large`` as separate runs of one unit each, two or three at a time with four threads each, on a
@@ -483,7 +483,7 @@ the large ``mfb_fir`` took 66 minutes, of which the equivalence checker took 18,
 each.
 
 ``mfb_clus`` also changed since release 1.2 (the owner forest, the flag and kept copies of its high-fan-out
-registers), and its rows carry a dagger too. Its runs on this tree, ``make pnr PNR_UNITS=mfb_clus`` in each build,
+registers), and its rows carry a dagger too. Its release 1.3 runs, ``make pnr PNR_UNITS=mfb_clus`` in each build,
 passed the layout checks, but the equivalence checker had not given its verdict when the run's time ran out. The
 checker was then run again alone on the same routed netlists and synthesis stages, with the recipe's own command
 (``equiv_command`` of the Makefile), and it found both equal to the RTL, in about 12 minutes each on the loaded
@@ -802,7 +802,8 @@ reset synchronizer stay modules, and the run writes its reports and ``tables.rst
 ``build/synth/<build>/mfb_fdmt``. The slacks in the tables are the timer's. The layout estimate is reported for the
 whole block only.
 
-The tables are from the final RTL, and both builds miss the clock at the timer. The small build misses it by 3 ps in
+The tables are from runs under the earlier port delays, on the RTL before the input FIFO's extra place, and both
+builds miss the clock at the timer there. The small build misses it by 3 ps in
 the second stage's scheduler, from the event beam into a beam's count of drops owed (the visit that pays a drop off
 selects between the count's two sums), and its layout estimate meets it with 29 ps. The large build misses it by
 121 ps in the corner turn, from the row register into the entry table's last index, and its estimate meets it with
@@ -908,8 +909,8 @@ at the ports. Where a cut adds a clock, it delays when something may happen, nev
 * Register file. Writes whose rule reads no strobe, the plan and mask windows and ``ACTIVE`` are decoded from the
   accepted address and their own rule, not from the commit address, which waits on the enable rule's strobe check.
 
-In the runs in the tables no unit has negative slack at the timer in either build, and the layout estimate meets the
-clock, with 125 ps (small) and 4 ps (large) to spare. The margins move by up to 200 ps from run to run in units that did
+In the runs right after these cuts, before the scheduler's drop count, no unit had negative slack at the timer in
+either build, and the layout estimate met the clock with 125 ps (small) and 4 ps (large) to spare. The margins move by up to 200 ps from run to run in units that did
 not change. The large build's turn unit had 223, 33 and 94 ps in three runs in which only the second stage and the
 register file changed, and the small build's estimate went from 85 ps to 1 ps and back to 125 ps, the low runs on
 the input unit's mask bank, which no cut touched. So a later change elsewhere can take a margin below zero again, and
@@ -962,7 +963,7 @@ last change of the unit, which was not laid out again.
 
 In the large build ``mfb_fdmt_in``, ``mfb_fdmt_out`` and ``mfb_fdmt_regs`` pass the same checks. The macros column
 counts RAM macros. ``mfb_fdmt_regs`` ran on the RTL with the cuts, and ``mfb_fdmt_sum`` (512 cache macros of 256x32
-bits) was not laid out in the large build.
+bits) was not laid out in the large build under these port delays.
 
 ===============  =======  ==========  ======  ==========  ========  ==========  ========
 unit             cells    area (um2)  macros  setup WC    hold WC   setup BC    hold BC
@@ -1000,8 +1001,8 @@ mfb_fdmt_tree  2 (70%)  Latency 474 to 772 ps. After the clock tree, hold repair
 
 The packed core made the turn worse, because the clock tree kept its depth (21 and 22 levels) in the smaller core.
 The corner turn's cut registers the rows from the tree at its inputs, which moves the hold chains in front of that
-register, where the whole input budget is free for them, but neither large unit was laid out again on the RTL with
-the cuts. Note also that the RAM wrapper maps the corner turn's 16-bit slot RAMs onto 39-bit macros, so more than
+register, where the whole input budget is free for them. Neither large unit was laid out again under these port
+delays, and their layouts under the current constraints are in Unit layouts. Note also that the RAM wrapper maps the corner turn's 16-bit slot RAMs onto 39-bit macros, so more than
 half of their bits are unused.
 
 Unit layouts
@@ -1147,13 +1148,15 @@ trials, template, level, tau state, tau level and refined tau to equal those of 
 pulse, and at least one cluster to carry a scattered tau. On the RTL it takes under a minute and simulates 24 us,
 against 18 us for ``test_single_series``.
 
-All three ran with ``make -j3 gls`` on the netlist of ``make synth`` after the fifth round of timing cuts (384,396
-cells), which holds the coincidence unit. Its mode is off after reset, and no test turns it on.
-``gls_reset`` passes. All 16 control outputs were unknown before reset and every one was known on each of the 200
-clocks after it, in 14 minutes of wall time. ``gls_traffic`` and ``gls_tau`` had no result when this was written,
-after 65 minutes on a machine that other runs kept loaded at about 35 threads on eight cores, so neither counts
-as passed on this netlist. An earlier run of ``gls_tau`` on the netlist from before the fifth round of cuts was
-stopped after 52 minutes without a result, to free memory for the final runs.
+All three ran on the netlist of ``make synth`` after the fifth round of timing cuts (384,396 cells, release 1.3),
+which holds the coincidence unit. Its mode is off after reset, and no test turns it on. ``gls_reset`` passes. All 16
+control outputs were unknown before reset and every one was known on each of the 200 clocks after it, in 14 minutes
+of wall time. In four states neither ``gls_traffic`` nor ``gls_tau`` had a result after 65 minutes on a machine that
+other runs kept loaded at about 35 threads on eight cores. ``gls_tau`` therefore runs on a compiled two-state model
+of the same netlist and cell models (``gls_tau_COMPILED`` in the ``Makefile``), with every register starting from a
+random value, and there it passes: all six pulses are reported with the model's tau fields, and the lists and
+triggers equal the model's. ``gls_traffic`` stays in four states, and its run on this netlist was stopped unfinished
+after 39 minutes, so it has not passed on it.
 
 ``gls_traffic`` took 40 and 30 minutes in two runs on release 1.2's netlist, 45 minutes on release 1.1's on a machine
 busy with other runs, and 29 minutes in an earlier run of release 1.0 on a quieter one, so the gate-level tests have a
