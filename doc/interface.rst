@@ -1382,12 +1382,14 @@ with index 8 floor((kT + T + A - 2) / 8) + 7. When the bank takes every beat at 
 beat returns within L clocks, and no other block set is being sent or is ready ahead of it, the first header of the
 set is offered within
 
-  2 * ``FDMT_BEAMS`` * (``PLAN_ROWS[0]`` + 64) + S * ``CACHE_BEATS`` + 8 L + 4,096 clocks
+  2 * (``FDMT_BEAMS`` + 1) * (``PLAN_ROWS[0]`` + 64) + S * ``CACHE_BEATS`` + 8 L + 4,096 clocks
 
-of the acceptance of that spectrum's last data beat. With L = 100 this is 47,952 clocks in the large build at
-F = 2,264 and 5,792 in the small one at F = 419 (its largest ``PLAN_ROWS[0]``). Each block set sent ahead of it adds
-its own sending time. A block takes at least T/4 + 1 beats and the sum produces one sample a clock, so a set takes
-about A (T + 4) clocks.
+of the clock at which that spectrum is complete, which is the acceptance of its last data beat, or of the header that
+ends it short. The first term allows for stage 1 and the tile writes of that spectrum and of up to ``FDMT_BEAMS``
+spectra ahead of it in the input FIFO, a short one held in the place beyond ``FDMT_BEAMS`` among them. With L = 100
+this is 52,182 clocks in the large build at F = 2,264 and 6,080 in the small one at F = 419 (its largest
+``PLAN_ROWS[0]``). Each block set sent ahead of it adds its own sending time. A block takes at least T/4 + 1 beats
+and the sum produces one sample a clock, so a set takes about A (T + 4) clocks.
 
 FDMT registers
 ~~~~~~~~~~~~~~

@@ -759,7 +759,7 @@ class FdmtBench:
 
     def latency_bound(self):
         build = self.build
-        return (2 * build.beams * (self.plan.totals[0] + 64) + build.subbands * build.cache_beats
+        return (2 * (build.beams + 1) * (self.plan.totals[0] + 64) + build.subbands * build.cache_beats
                 + 8 * max(self.write_latency, self.read_latency) + 4096)
 
 
