@@ -243,6 +243,8 @@ short spectra ended by the next set's first         ``fdmt_input.test_short_spec
 header, with the next set 2 (``PLAN_ROWS[0]`` +     ``fdmt_input.test_short_spectrum_before_the_shortest_interval``
 64) + 300 clocks on or at the shortest absorbed
 interval
+latency bound with a short spectrum and both        ``fdmt_input.test_latency_behind_a_short_spectrum``
+closing spectra of a block in the input FIFO
 gap leaving a partial tile, restart flag, restart   ``fdmt_restart`` (twelve cases)
 to a lower index, overflow, eight restarts to lower
 indices behind held write responses, two restarts

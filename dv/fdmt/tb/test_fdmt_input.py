@@ -9,6 +9,7 @@ from fdmt_stimulus import Spectra
 BAND_TOP = 419
 FILL = 0x5A
 SLACK = 300
+SHORT_BEATS = 3
 
 
 async def short_spectra(dut, seed, name, shortest_after_short):
@@ -82,3 +83,80 @@ async def test_short_spectra_at_set_boundaries(dut):
 async def test_short_spectrum_before_the_shortest_interval(dut):
     """As above, with the set after each short spectrum at ACTIVE.beams * (PLAN_ROWS[0] + 64) clocks."""
     await short_spectra(dut, 42, "short spectrum before the shortest interval", True)
+
+
+async def latency_behind_short(dut, seed, gap=None):
+    """Beam 1's spectrum of the index before block 0's closing spectrum stops short, and beam 0's header of the
+    closing index ends it gap clocks after the set's first header. Beam 0 starts one index late, so it has no
+    block 0 and beam 1's set is the only one ready. Returns the bench and the measured latency."""
+    bench = FdmtBench(dut, seed=seed, write_latency=100, read_latency=100)
+    build = await bench.start()
+    await bench.configure(top=BAND_TOP, beams=2, fill=FILL)
+    interval = bench.interval()
+    gap = interval if gap is None else gap
+    last_beam = bench.beams - 1
+    closing = bench.model.closing(0)
+    count = closing + 1 + 8
+    spectra = Spectra(build, seed, count)
+
+    # every index at the absorbed interval, the short one followed by the closing set after gap
+    for index in range(count):
+        beats = 0
+        for beam in range(bench.beams):
+            if index == 0 and beam != last_beam:
+                continue
+            kept = SHORT_BEATS if beam == last_beam and index == closing - 1 else None
+            bench.send(beam, index, spectra(beam, index), data_beats=kept)
+            beats += 1 + (build.data_beats if kept is None else kept)
+        bench.idle_clocks((gap if index == closing - 1 else interval) - beats)
+    await bench.drain()
+    bench.compare()
+    await bench.check_counters()
+
+    # the stimulus as accepted: the short spectrum ended by the closing set's first header
+    headers = {}
+    for cycle, tdata, tuser, _ in bench.source.accepted:
+        if tuser & 1:
+            headers[(tuser >> 1 & 0x7, tdata)] = cycle
+    before = headers[(0, closing - 1)]
+    ending = headers[(0, closing)]
+    done = bench.source.accepted[bench.sent_spectra[(last_beam, closing)] - 1][0]
+    bench.figure(f"beam {last_beam}'s spectrum {closing - 1} has {SHORT_BEATS} data beats and is ended by beam 0's "
+                 f"header {ending - before} clocks after the set's first header, beam {last_beam}'s closing "
+                 f"spectrum {closing} complete {done - ending} clocks after that header")
+    if ending - before != gap:
+        bench.miss(f"the closing set came {ending - before} clocks after the set before it, the stimulus meant {gap}")
+
+    counters = {}
+    for register in ("CNT_SPECTRA", "CNT_SHORT", "CNT_OVERFLOW", "CNT_RESTART", "CNT_SETS"):
+        counters[register] = await bench.read(register)
+    bench.figure(", ".join(f"{key} {value}" for key, value in counters.items()))
+    if counters["CNT_OVERFLOW"] or counters["CNT_SPECTRA"] != bench.beams * count - 1:
+        bench.miss(f"{counters['CNT_SPECTRA']} of {bench.beams * count - 1} spectra admitted, "
+                   f"{counters['CNT_OVERFLOW']} lost to a full input FIFO")
+    if counters["CNT_SHORT"] != 1:
+        bench.miss(f"CNT_SHORT {counters['CNT_SHORT']} for one short spectrum")
+
+    sets = bench.observed_sets()
+    if [(item["beam"], item["index"], len(item["blocks"])) for item in sets] != [(last_beam, 0, bench.trials)]:
+        bench.miss(f"sent {[(item['beam'], item['index'], len(item['blocks'])) for item in sets]}, expected beam "
+                   f"{last_beam}'s block set 0 alone and whole")
+    latencies = bench.latency_figures()
+    bound = bench.latency_bound()
+    latency = max(latencies) if latencies else None
+    if latency is None:
+        bench.miss("no latency measured")
+    else:
+        bench.figure(f"first header {latency} clocks after the closing spectrum's last beat, the specification's bound "
+                     f"{bound} at F = {BAND_TOP} (PLAN_ROWS[0] {bench.plan.totals[0]}, L = 100)")
+        if latency > bound:
+            bench.miss(f"latency {latency} clocks above the bound of {bound}")
+    return bench, latency
+
+
+@cocotb.test()
+async def test_latency_behind_a_short_spectrum(dut):
+    """The input FIFO holds a short spectrum and both spectra of the closing index, and the first header of the
+    only ready set still comes within the latency bound."""
+    bench, _ = await latency_behind_short(dut, 43)
+    bench.report("latency behind a short spectrum")

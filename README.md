@@ -271,7 +271,8 @@ RTL.
 | every output sample equal to the model's integer FDMT with the loaded plan, small build | every sample | every block of every top-level case equal to the model, 128 blocks in each pulse case | `make test-fdmt_traffic` and the other `fdmt_*` tests |
 | input at full rate, small build: each index's spectra back to back at one beat a clock, sets `ACTIVE.beams * (PLAN_ROWS[0] + 64)` clocks apart, 100-cycle memory latency | `tready` never low, nothing dropped | 792 indices of 2 beams, sets 286 clocks apart, 14,256 beats, `tready` low on none, no overflow | `make test-fdmt_traffic` (`test_full_rate`) |
 | memory port share in that run | under 15% in the large build | 3.8% (4,554 write and 4,602 read beats in 238,314 clocks) | `make test-fdmt_traffic` (`test_full_rate`) |
-| latency from a block's last spectrum to its first output header, bank ready | the specification's bound, 5,788 clocks in that run | 705 to 5,182 clocks | `make test-fdmt_traffic` (`test_full_rate`) |
+| latency from a block's last spectrum to its first output header, bank ready | the specification's bound, 6,074 clocks in that run | 705 to 5,182 clocks | `make test-fdmt_traffic` (`test_full_rate`) |
+| latency behind a short spectrum, small build at F = 419: beam 1's spectrum before block 0's closing index ended short by the closing set's first header at the absorbed interval, so that it and both closing spectra fill the input FIFO, the set alone ready, 100-cycle memory latency | the specification's bound, 6,080 clocks | 852 clocks, nothing lost, the set equal to the model | `make test-fdmt_input` (`test_latency_behind_a_short_spectrum`) |
 | stage 1, large build, 8 beams at the widest band (F = 2,048) and at the most rows (F = 2,264) | each beam spectrum within its 3,072-clock share | 2,049 and 2,051 clocks a spectrum (the specification's bound `PLAN_ROWS[0] + 64` is 2,113 and 2,115) | `make test-unit_fdmt_tree_large` |
 | large build, short run at F = 2,264 with 4 trials, spectra one every 1,088 clocks | nothing dropped, output equal to the model | 1,036 spectra, `tready` low on none, no overflow, 4 blocks equal to the model | `make test-fdmt_large` |
 | input at full rate, large build: 8 beams of 1,024 channels with every trial at the band of the most rows (F = 2,264), one index set every 24,576 clocks (64 us), 24 indices, 100-cycle memory latency | `tready` never low, nothing dropped, rows in memory equal to the model | 24,768 beats, `tready` low on none, 192 of 192 spectra admitted, no overflow, 123,880 level-4 row samples in memory equal to the model (955 s) | `make measure-fdmt` (`fdmt_measure_large.test_full_rate_input`) |
@@ -280,12 +281,12 @@ RTL.
 | input at full rate, small build: the specification's absorbed interval at the band of the most rows (F = 419), 288 clocks a set, 1,040 indices, 100-cycle memory latency | `tready` never low, nothing dropped, output and rows equal to the model | 18,720 beats, `tready` low on none, 2,080 of 2,080 spectra admitted, no overflow, 128 blocks and 49,152 level-3 row samples equal to the model (172 s) | `make measure-fdmt` (`fdmt_measure.test_full_rate_input`) |
 | memory port share of that run over three block periods | under 15% in the large build | 4.25% (4,608 write and 4,788 read beats in 221,184 clocks) | `make measure-fdmt` (`fdmt_measure.test_full_rate_input`) |
 | stage 2 clocks per output trial, small build, 8 block sets of 16 trials | T + 4 = 260 (a set takes about A (T + 4) clocks) | 256.0, every step from header to header 256 clocks | `make measure-fdmt` (both `fdmt_measure` cases) |
-| latency from the closing spectrum's last beat to the first header and the first output sample, small build, bank ready | the specification's bound, 5,792 clocks at F = 419, plus the sending time of any set ahead | header 709 to 5,186 clocks, first sample 712 to 5,189, least margin 4,701 clocks (beam 1's set behind beam 0's) | `make measure-fdmt` (both `fdmt_measure` cases) |
+| latency from the closing spectrum's last beat to the first header and the first output sample, small build, bank ready | the specification's bound, 6,080 clocks at F = 419, plus the sending time of any set ahead | header 709 to 5,186 clocks, first sample 712 to 5,189, least margin 4,701 clocks (beam 1's set behind beam 0's) | `make measure-fdmt` (both `fdmt_measure` cases) |
 | first output sample after a block's last band-top spectrum, small build, the spectra after it counted at one index every 24,576 clocks (64 us) and the measured clocks added | within 2 block periods | 0.063 block periods at most | `make measure-fdmt` (both `fdmt_measure` cases) |
 | sensitivity of the RTL's output, small build, 48 pulses at F = 419 (6 in each of 8 block sets) | every pulse within one trial and at least 90% of the float dedispersion's S/N | 48 of 48, the worst at 90.5% (median 99.8%), output equal to the model | `make measure-fdmt` (`fdmt_measure.test_pulse_sensitivity`) |
 | one block set of the large build: one beam of 1,024 channels with every trial, F = 2,264, one spectrum every 2,115 clocks (the absorbed interval of one beam), 2,048 indices with 40 pulses on a flat baseline, 100-cycle memory latency | `tready` never low, nothing dropped, every block equal to the model | 1,024 blocks equal to the model, `tready` low on none, no overflow (5,399,871 clocks in 6,071 s); on the RTL before the front end's timing cuts and drop count, not run again (the run takes about 100 minutes) | `make measure-fdmt` (`fdmt_measure_large.test_pulse_block_sets`) |
 | stage 2 clocks per output trial, large build, 1,024 trials | T + 4 = 1,028 | 1,024.0, every step from header to header 1,024 clocks; on the RTL before the front end's timing cuts and drop count, not run again (the run takes about 100 minutes) | `make measure-fdmt` (`fdmt_measure_large.test_pulse_block_sets`) |
-| latency from the closing spectrum's last beat to the first header and the first output sample, large build, bank ready | the specification's bound, 47,952 clocks at F = 2,264 | header 16,761 clocks, first sample 16,764; with the 1,024 spectra from the block's last band-top spectrum to the closing one at 64 us, 1.001 block periods against the plan's 2 (worked from the printed clocks, since this run printed the figure without those spectra); on the RTL before the front end's timing cuts and drop count, not run again (the run takes about 100 minutes) | `make measure-fdmt` (`fdmt_measure_large.test_pulse_block_sets`) |
+| latency from the closing spectrum's last beat to the first header and the first output sample, large build, bank ready | the specification's bound, 52,182 clocks at F = 2,264 | header 16,761 clocks, first sample 16,764; with the 1,024 spectra from the block's last band-top spectrum to the closing one at 64 us, 1.001 block periods against the plan's 2 (worked from the printed clocks, since this run printed the figure without those spectra); on the RTL before the front end's timing cuts and drop count, not run again (the run takes about 100 minutes) | `make measure-fdmt` (`fdmt_measure_large.test_pulse_block_sets`) |
 | memory port share in steady state, large build, 8 beams at one index every 24,576 clocks | under 15% | 9.32%, from one beam's measured 153,632 read beats a block set (the plan's windows hold 143,474) and 136.4 write beats a spectrum, scaled to eight beams; on the RTL before the front end's timing cuts and drop count, not run again (the run takes about 100 minutes) | `make measure-fdmt` (`fdmt_measure_large.test_pulse_block_sets`) |
 | sensitivity of the RTL's output, large build, 40 pulses in the block set | every pulse within one trial and at least 90% of the float dedispersion's S/N | 38 of 40, the worst at 88.5% (median 95.6%), missed; on the RTL before the front end's timing cuts and drop count, not run again (the run takes about 100 minutes) | `make measure-fdmt` (`fdmt_measure_large.test_pulse_sensitivity`) |
 | sensitivity in the model, large build, 200 pulses (40 in one block at each of five bands from F = 2,048 to 102,400) | every pulse within one trial and at least 90% of the float dedispersion's S/N | 192 of 200, the worst at 88.7% (median 96.9%), missed | `make test-fdmt_model`, `make measure-fdmt` |
@@ -566,9 +567,6 @@ Matched-filter bank:
 - The reseed cases run on the small build only, with one beam, and the write-error cases use SLVERR only.
 - The front end's read-after-write checker keeps one restart index per beam, which is exact only while one restart
   marker of a beam is in flight, and its formal environment assumes the same.
-- The front end's latency bound was not derived again for the FIFO's extra place, which can hold a spectrum behind a
-  short one for one more spectrum time (about 144 clocks at the small build's largest plan). The worst measured
-  latency (5,182 clocks against 5,788) leaves that margin.
 - The bank's trial-distance figure of the system test (`fdmt_system.test_single_pulses_at_their_trial`) runs the whole
   chained simulation again in a case of its own, which adds about five minutes to CI.
 - The mutant draw splits lines into control and datapath by their form, and some lines filed as datapath (m21, m26,
