@@ -281,7 +281,7 @@ RTL.
 | input at full rate, small build: the specification's absorbed interval at the band of the most rows (F = 419), 288 clocks a set, 1,040 indices, 100-cycle memory latency | `tready` never low, nothing dropped, output and rows equal to the model | 18,720 beats, `tready` low on none, 2,080 of 2,080 spectra admitted, no overflow, 128 blocks and 49,152 level-3 row samples equal to the model (172 s) | `make measure-fdmt` (`fdmt_measure.test_full_rate_input`) |
 | memory port share of that run over three block periods | under 15% in the large build | 4.25% (4,608 write and 4,788 read beats in 221,184 clocks) | `make measure-fdmt` (`fdmt_measure.test_full_rate_input`) |
 | stage 2 clocks per output trial, small build, 8 block sets of 16 trials | T + 4 = 260 (a set takes about A (T + 4) clocks) | 256.0, every step from header to header 256 clocks | `make measure-fdmt` (both `fdmt_measure` cases) |
-| latency from the closing spectrum's last beat to the first header and the first output sample, small build, bank ready | the specification's bound, 6,080 clocks at F = 419, plus the sending time of any set ahead | header 709 to 5,186 clocks, first sample 712 to 5,189, least margin 4,701 clocks (beam 1's set behind beam 0's) | `make measure-fdmt` (both `fdmt_measure` cases) |
+| latency from the closing spectrum's last beat to the first header and the first output sample, small build, bank ready | the specification's bound, 6,080 clocks at F = 419, plus the sending time of any set ahead | header 709 to 5,186 clocks, first sample 712 to 5,189, least margin 4,989 clocks (beam 1's set behind beam 0's) | `make measure-fdmt` (both `fdmt_measure` cases) |
 | first output sample after a block's last band-top spectrum, small build, the spectra after it counted at one index every 24,576 clocks (64 us) and the measured clocks added | within 2 block periods | 0.063 block periods at most | `make measure-fdmt` (both `fdmt_measure` cases) |
 | sensitivity of the RTL's output, small build, 48 pulses at F = 419 (6 in each of 8 block sets) | every pulse within one trial and at least 90% of the float dedispersion's S/N | 48 of 48, the worst at 90.5% (median 99.8%), output equal to the model | `make measure-fdmt` (`fdmt_measure.test_pulse_sensitivity`) |
 | one block set of the large build: one beam of 1,024 channels with every trial, F = 2,264, one spectrum every 2,115 clocks (the absorbed interval of one beam), 2,048 indices with 40 pulses on a flat baseline, 100-cycle memory latency | `tready` never low, nothing dropped, every block equal to the model | 1,024 blocks equal to the model, `tready` low on none, no overflow (5,399,871 clocks in 6,071 s); on the RTL before the front end's timing cuts and drop count, not run again (the run takes about 100 minutes) | `make measure-fdmt` (`fdmt_measure_large.test_pulse_block_sets`) |
