@@ -85,21 +85,23 @@ async def test_short_spectrum_before_the_shortest_interval(dut):
     await short_spectra(dut, 42, "short spectrum before the shortest interval", True)
 
 
-async def latency_behind_short(dut, seed, gap=None):
+
+@cocotb.test()
+async def test_latency_behind_a_short_spectrum(dut):
     """Beam 1's spectrum of the index before block 0's closing spectrum stops short, and beam 0's header of the
-    closing index ends it gap clocks after the set's first header. Beam 0 starts one index late, so it has no
-    block 0 and beam 1's set is the only one ready. Returns the bench and the measured latency."""
-    bench = FdmtBench(dut, seed=seed, write_latency=100, read_latency=100)
+    closing index ends it at the absorbed interval, so the input FIFO holds it and both closing spectra. Beam 0
+    starts one index late and has no block 0, so beam 1's set is the only one ready, and its first header must come
+    within the latency bound."""
+    bench = FdmtBench(dut, seed=43, write_latency=100, read_latency=100)
     build = await bench.start()
     await bench.configure(top=BAND_TOP, beams=2, fill=FILL)
     interval = bench.interval()
-    gap = interval if gap is None else gap
     last_beam = bench.beams - 1
     closing = bench.model.closing(0)
     count = closing + 1 + 8
-    spectra = Spectra(build, seed, count)
+    spectra = Spectra(build, 43, count)
 
-    # every index at the absorbed interval, the short one followed by the closing set after gap
+    # every index at the absorbed interval
     for index in range(count):
         beats = 0
         for beam in range(bench.beams):
@@ -108,7 +110,7 @@ async def latency_behind_short(dut, seed, gap=None):
             kept = SHORT_BEATS if beam == last_beam and index == closing - 1 else None
             bench.send(beam, index, spectra(beam, index), data_beats=kept)
             beats += 1 + (build.data_beats if kept is None else kept)
-        bench.idle_clocks((gap if index == closing - 1 else interval) - beats)
+        bench.idle_clocks(interval - beats)
     await bench.drain()
     bench.compare()
     await bench.check_counters()
@@ -124,8 +126,9 @@ async def latency_behind_short(dut, seed, gap=None):
     bench.figure(f"beam {last_beam}'s spectrum {closing - 1} has {SHORT_BEATS} data beats and is ended by beam 0's "
                  f"header {ending - before} clocks after the set's first header, beam {last_beam}'s closing "
                  f"spectrum {closing} complete {done - ending} clocks after that header")
-    if ending - before != gap:
-        bench.miss(f"the closing set came {ending - before} clocks after the set before it, the stimulus meant {gap}")
+    if ending - before != interval:
+        bench.miss(f"the closing set came {ending - before} clocks after the set before it, the stimulus meant "
+                   f"{interval}")
 
     counters = {}
     for register in ("CNT_SPECTRA", "CNT_SHORT", "CNT_OVERFLOW", "CNT_RESTART", "CNT_SETS"):
@@ -137,26 +140,16 @@ async def latency_behind_short(dut, seed, gap=None):
     if counters["CNT_SHORT"] != 1:
         bench.miss(f"CNT_SHORT {counters['CNT_SHORT']} for one short spectrum")
 
-    sets = bench.observed_sets()
-    if [(item["beam"], item["index"], len(item["blocks"])) for item in sets] != [(last_beam, 0, bench.trials)]:
-        bench.miss(f"sent {[(item['beam'], item['index'], len(item['blocks'])) for item in sets]}, expected beam "
-                   f"{last_beam}'s block set 0 alone and whole")
+    sets = [(item["beam"], item["index"], len(item["blocks"])) for item in bench.observed_sets()]
+    if sets != [(last_beam, 0, bench.trials)]:
+        bench.miss(f"sent {sets}, expected beam {last_beam}'s block set 0 alone and whole")
     latencies = bench.latency_figures()
     bound = bench.latency_bound()
-    latency = max(latencies) if latencies else None
-    if latency is None:
-        bench.miss("no latency measured")
+    if latencies:
+        bench.figure(f"first header {max(latencies)} clocks after the closing spectrum's last beat, the "
+                     f"specification's bound {bound} at F = {BAND_TOP} (PLAN_ROWS[0] {bench.plan.totals[0]}, L = 100)")
+        if max(latencies) > bound:
+            bench.miss(f"latency {max(latencies)} clocks above the bound of {bound}")
     else:
-        bench.figure(f"first header {latency} clocks after the closing spectrum's last beat, the specification's bound "
-                     f"{bound} at F = {BAND_TOP} (PLAN_ROWS[0] {bench.plan.totals[0]}, L = 100)")
-        if latency > bound:
-            bench.miss(f"latency {latency} clocks above the bound of {bound}")
-    return bench, latency
-
-
-@cocotb.test()
-async def test_latency_behind_a_short_spectrum(dut):
-    """The input FIFO holds a short spectrum and both spectra of the closing index, and the first header of the
-    only ready set still comes within the latency bound."""
-    bench, _ = await latency_behind_short(dut, 43)
+        bench.miss("no latency measured")
     bench.report("latency behind a short spectrum")
