@@ -371,11 +371,11 @@ S/N       holder        ladder        member fit    level fit     peak fit
 50-128    91.0%, 13.2%  79.9%, 31.9%  95.1%, 63.2%  99.3%, 95.1%  32.2%, 86.8%
 above 128 90.3%, 10.4%  79.2%, 12.5%  87.5%, 60.4%  96.5%, 95.8%  31.9%, 93.8%
 **small**
-15-20     75.0%, 32.3%  62.5%, 60.4%  81.2%, 67.7%  92.7%, 78.1%  38.5%, 89.6%
-20-30     65.6%, 33.3%  61.5%, 52.1%  87.5%, 71.9%  97.9%, 91.7%  33.3%, 96.9%
-30-50     76.0%, 30.2%  66.7%, 61.5%  92.7%, 93.8%  93.8%, 94.8%  42.7%, 92.7%
-50-128    66.7%, 30.2%  58.3%, 53.1%  94.8%, 91.7%  97.9%, 96.9%  41.7%, 92.7%
-above 128 57.3%, 29.2%  55.2%, 38.5%  96.9%, 88.5%  96.9%, 99.0%  47.9%, 94.8%
+15-20     75.0%, 32.3%  62.5%, 60.4%  81.2%, 68.8%  92.7%, 78.1%  38.5%, 89.6%
+20-30     65.6%, 33.3%  61.5%, 52.1%  86.5%, 69.8%  97.9%, 91.7%  33.3%, 96.9%
+30-50     76.0%, 30.2%  66.7%, 61.5%  91.7%, 94.8%  93.8%, 94.8%  42.7%, 92.7%
+50-128    66.7%, 30.2%  58.3%, 53.1%  94.8%, 93.8%  97.9%, 96.9%  41.7%, 92.7%
+above 128 57.3%, 29.2%  55.2%, 38.5%  96.9%, 89.6%  96.9%, 99.0%  47.9%, 94.8%
 ========= ============= ============= ============= ============= =============
 
 This study counts every pulse, flagged or not.
