@@ -20,7 +20,7 @@ TAU_STUDY_DIR ?= $(BUILD)/tau-study
 
 tau-study:
 	@mkdir -p $(TAU_STUDY_DIR)
-	@echo "tau study (pytest, about 16 minutes)"
+	@echo "tau study (pytest, about 9 minutes)"
 	@MFB_TAU_STUDY=full $(PYTHON) -m pytest -q -s -p no:cacheprovider --junitxml=$(TAU_STUDY_DIR)/results.xml \
 	  dv/model/tests/test_tau_estimators.py dv/model/tests/test_tau_bounds.py::test_fit_bound \
 	  > $(TAU_STUDY_DIR)/pytest.log 2>&1; result=$$?; cat $(TAU_STUDY_DIR)/pytest.log; exit $$result

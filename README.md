@@ -207,8 +207,8 @@ described in `tools/README.rst`.
 | `make coverage` | line, branch and test-plan cover-point coverage from the Verilator runs |
 | `make coverage-choice` | every top-level case of both blocks on the coverage models, then the Verilator case list chosen from their data, outside CI (about an hour with `-j3`) |
 | `make measure` | the long measurement of every target of the bank, with the tau tables of both builds, outside CI |
-| `make measure-fdmt` | the FDMT front end's input, memory port, stage-2 pace, latency and sensitivity on both builds at full input rate, with the model's sensitivity checks, outside CI (about two and a half hours, most of it the large build's block set) |
-| `make tau-study` | the reference model's study of the tau estimators and of a fit to the bank's outputs, both builds, outside CI (about 16 minutes) |
+| `make measure-fdmt` | the FDMT front end's input, memory port, stage-2 pace, latency and sensitivity on both builds at full input rate, with the model's sensitivity checks, outside CI (about 45 minutes with `-j2`, most of it the large build's block set) |
+| `make tau-study` | the reference model's study of the tau estimators and of a fit to the bank's outputs, both builds, outside CI (about 9 minutes) |
 | `make model` | Murphi models of the bank's context ordering and of the controller's read rules, outside CI (needs the `rumur` package) |
 | `make synth`, `make synth SYNTH_BUILD=large` | synthesis of the whole bank at the slow corner, outside CI |
 | `make synth SYNTH_TOP=mfb_vrb`, the same with `SYNTH_BUILD=large` | synthesis of the whole controller at the slow corner, outside CI |
@@ -220,8 +220,9 @@ described in `tools/README.rst`.
 
 The targets are the requirements' figures and the budgets of the companion blocks' specifications. Each figure was
 printed by the make target beside it, on the tree as submitted, except where a row names release 1.2 or an earlier
-RTL. The `make measure-fdmt` rows that name no RTL ran on release 1.4's RTL, before the front end's input FIFO had
-its place beyond the beams.
+RTL. The rows of `make measure`, `make measure-fdmt`, `make gls-vrb` and the controller's `make synth SYNTH_TOP=mfb_vrb`
+runs ran on commit a53c639, the RTL before the port registers of the bank and the front end. The front end's port
+registers add one clock to its latency path, so its latency rows name that RTL.
 
 ### Matched-filter bank
 
@@ -233,19 +234,19 @@ its place beyond the beams.
 | the same, small build, RTL at the top level, lists equal to the model's | at least 95% | 38 of 40 (95.0%, 95% interval 83.1 to 99.4%) | `make test-top_toa` |
 | the same, large build, reference model | at least 95% | 2,723 of 3,000 (90.8%, 95% interval 89.7 to 91.8%), missed | `make test-model` (`test_arrival[large]`) |
 | the same, large build, RTL at the top level, lists equal to the model's | at least 95% | 36 of 40 (90.0%, 95% interval 76.3 to 97.2%), missed | `make test-top_toa_large` |
-| the same yardstick, large build, eight trials in noise of sigma 24, pulses at every level, each matched to the nearest cluster | at least 95% | 238 of 245 (97.1%); on the RTL before the fifth round of timing cuts | `make measure` |
+| the same yardstick, large build, eight trials in noise of sigma 24, pulses at every level, each matched to the nearest cluster | at least 95% | 238 of 245 (97.1%) | `make measure` |
 | | | 41 of 43 (95.3%) | `make test-top_measure` |
-| reported S/N within 2% of the float reference | every candidate | 245 of 245; on the RTL before the fifth round of timing cuts | `make measure` |
+| reported S/N within 2% of the float reference | every candidate | 245 of 245 | `make measure` |
 | chosen tau equal to the injected one, scattered pulses on the tau grid, large build, per S/N band below the saturation edge | at least 90% in every band from S/N 15 | reference model, 1,200 pulses a band: 88.4% (S/N 15 to 20), 89.8% (20 to 30), 94.2% (30 to 50), 92.4% (50 to 128), missed in the two lowest bands; the RTL's lists equal the model's for its 40 pulses (`test_tau_lists`) | `make test-top_measure` (`test_tau_choice`) |
 | the same, reference model, three rounds a band | at least 90% in every band | 86.1%, 91.0%, 94.0% and 91.0%, missed at S/N 15 to 20 | `make test-model` (`test_tau_study`) |
-| the same, RTL at the top level, 60 pulses a band | at least 90% in every band | 223 of 240 (92.9%): 93.3%, 96.7%, 93.3% and 88.3% (53 of 60 at S/N 50 to 128, 0.4 standard errors below the line), missed; 15 of 120 unscattered pulses reported unscattered; on the RTL before the fifth round of timing cuts | `make measure` |
-| the same, small build, RTL at the top level | at least 90% in every band | 163 of 240 (67.9%), 60.0 to 75.0% a band, missed; on the RTL before the fifth round of timing cuts | `make measure` |
+| the same, RTL at the top level, 60 pulses a band | at least 90% in every band | 223 of 240 (92.9%): 93.3%, 96.7%, 93.3% and 88.3% (53 of 60 at S/N 50 to 128, 0.4 standard errors below the line), missed; 15 of 120 unscattered pulses reported unscattered | `make measure` |
+| the same, small build, RTL at the top level | at least 90% in every band | 163 of 240 (67.9%), 60.0 to 75.0% a band, missed | `make measure` |
 | | | 166 of 240 (69.2%), 66.7 to 71.7% a band, missed | `make test-top_tau` |
 | the ideal float filter on the same pulses, told the arrival within one level sample | none (the limit of any estimator) | 97.2% or more in every band of both builds | `make test-model` (`test_tau_bounds`) |
 | candidates of a bright pulse flagged as saturated, small build | every candidate whose filter windows held a sample at the rail | every cluster flagged, lists equal to the model; an ordinary pulse leaves every flag clear | `make test-top_tau` |
-| unscattered pulses reported with tau state 0 | none stated | 86 of 245; on the RTL before the fifth round of timing cuts | `make measure` |
-| trigger latency from the block set's close, ordinary traffic | at most 4,096 clocks | 662 clocks worst of 196; on the RTL before the fifth round of timing cuts | `make measure` |
-| trigger latency, every beam closing its set back to back, full lists, a trigger on every record | at most 4,096 clocks | 794 clocks worst of 866, 937 sent, none dropped; on the RTL before the fifth round of timing cuts | `make measure` |
+| unscattered pulses reported with tau state 0 | none stated | 86 of 245 | `make measure` |
+| trigger latency from the block set's close, ordinary traffic | at most 4,096 clocks | 662 clocks worst of 196 | `make measure` |
+| trigger latency, every beam closing its set back to back, full lists, a trigger on every record | at most 4,096 clocks | 794 clocks worst of 866, 937 sent, none dropped | `make measure` |
 | candidates per series-block in the dense top-level storm, small build | at most 240 (the specification's bound) | 228.5, nothing lost or duplicated | `make test-top_storm` |
 | bank swaps with the stream flowing, first header of a set within three clocks of the swap response | bank by the clock rule, lists equal to the model | 5 of 5 swaps, lists, triggers and counters equal to the model | `make test-top_swap` |
 | bank swaps around a header that ends a block short, and one held while disabled | bank of the block's start, lists equal to the model | both sets on the new bank, lists, triggers and counters equal to the model | `make test-top_swap` |
@@ -275,20 +276,20 @@ its place beyond the beams.
 | latency behind a short spectrum, small build at F = 419: beam 1's spectrum before block 0's closing index ended short by the closing set's first header at the absorbed interval, so that it and both closing spectra fill the input FIFO, the set alone ready, 100-cycle memory latency | the specification's bound, 6,080 clocks | 852 clocks, nothing lost, the set equal to the model | `make test-fdmt_input` (`test_latency_behind_a_short_spectrum`) |
 | stage 1, large build, 8 beams at the widest band (F = 2,048) and at the most rows (F = 2,264) | each beam spectrum within its 3,072-clock share | 2,049 and 2,051 clocks a spectrum (the specification's bound `PLAN_ROWS[0] + 64` is 2,113 and 2,115) | `make test-unit_fdmt_tree_large` |
 | large build, short run at F = 2,264 with 4 trials, spectra one every 1,088 clocks | nothing dropped, output equal to the model | 1,036 spectra, `tready` low on none, no overflow, 4 blocks equal to the model | `make test-fdmt_large` |
-| input at full rate, large build: 8 beams of 1,024 channels with every trial at the band of the most rows (F = 2,264), one index set every 24,576 clocks (64 us), 24 indices, 100-cycle memory latency | `tready` never low, nothing dropped, rows in memory equal to the model | 24,768 beats, `tready` low on none, 192 of 192 spectra admitted, no overflow, 123,880 level-4 row samples in memory equal to the model (955 s) | `make measure-fdmt` (`fdmt_measure_large.test_full_rate_input`) |
+| input at full rate, large build: 8 beams of 1,024 channels with every trial at the band of the most rows (F = 2,264), one index set every 24,576 clocks (64 us), 24 indices, 100-cycle memory latency | `tready` never low, nothing dropped, rows in memory equal to the model | 24,768 beats, `tready` low on none, 192 of 192 spectra admitted, no overflow, 123,880 level-4 row samples in memory equal to the model (183 s) | `make measure-fdmt` (`fdmt_measure_large.test_full_rate_input`) |
 | memory port share of that run in steady state, writes only (no block completes in 24 indices) | under 15% | 4.44% (17,456 write beats over two whole tiles of 393,216 clocks, 1,091.0 an index as the plan gives) | `make measure-fdmt` (`fdmt_measure_large.test_full_rate_input`) |
-| input at the specification's absorbed interval, large build: the same 8 beams and plan, one index set every 8 * (`PLAN_ROWS[0]` + 64) = 16,920 clocks, 24 indices | `tready` never low, nothing dropped, rows in memory equal to the model | 24,768 beats, `tready` low on none, 192 of 192 spectra admitted, no overflow, 123,880 row samples equal to the model, 1,091.0 write beats an index (6.45% of the port at this rate); 666 s | `make measure-fdmt` (`fdmt_measure_large.test_absorbed_interval_input`) |
-| input at full rate, small build: the specification's absorbed interval at the band of the most rows (F = 419), 288 clocks a set, 1,040 indices, 100-cycle memory latency | `tready` never low, nothing dropped, output and rows equal to the model | 18,720 beats, `tready` low on none, 2,080 of 2,080 spectra admitted, no overflow, 128 blocks and 49,152 level-3 row samples equal to the model (172 s) | `make measure-fdmt` (`fdmt_measure.test_full_rate_input`) |
+| input at the specification's absorbed interval, large build: the same 8 beams and plan, one index set every 8 * (`PLAN_ROWS[0]` + 64) = 16,920 clocks, 24 indices | `tready` never low, nothing dropped, rows in memory equal to the model | 24,768 beats, `tready` low on none, 192 of 192 spectra admitted, no overflow, 123,880 row samples equal to the model, 1,091.0 write beats an index (6.45% of the port at this rate); 167 s | `make measure-fdmt` (`fdmt_measure_large.test_absorbed_interval_input`) |
+| input at full rate, small build: the specification's absorbed interval at the band of the most rows (F = 419), 288 clocks a set, 1,040 indices, 100-cycle memory latency | `tready` never low, nothing dropped, output and rows equal to the model | 18,720 beats, `tready` low on none, 2,080 of 2,080 spectra admitted, no overflow, 128 blocks and 49,152 level-3 row samples equal to the model (49 s) | `make measure-fdmt` (`fdmt_measure.test_full_rate_input`) |
 | memory port share of that run over three block periods | under 15% in the large build | 4.25% (4,608 write and 4,788 read beats in 221,184 clocks) | `make measure-fdmt` (`fdmt_measure.test_full_rate_input`) |
 | stage 2 clocks per output trial, small build, 8 block sets of 16 trials | T + 4 = 260 (a set takes about A (T + 4) clocks) | 256.0, every step from header to header 256 clocks | `make measure-fdmt` (both `fdmt_measure` cases) |
-| latency from the closing spectrum's last beat to the first header and the first output sample, small build, bank ready | the specification's bound, 6,080 clocks at F = 419, plus the sending time of any set ahead | header 709 to 5,186 clocks, first sample 712 to 5,189, least margin 4,989 clocks (beam 1's set behind beam 0's) | `make measure-fdmt` (both `fdmt_measure` cases) |
+| latency from the closing spectrum's last beat to the first header and the first output sample, small build, bank ready | the specification's bound, 6,080 clocks at F = 419, plus the sending time of any set ahead | header 709 to 5,186 clocks, first sample 712 to 5,189, least margin 4,989 clocks (beam 1's set, 5,186 clocks with 4,095 for beam 0's set ahead); on the RTL before the front end's port registers | `make measure-fdmt` (both `fdmt_measure` cases) |
 | first output sample after a block's last band-top spectrum, small build, the spectra after it counted at one index every 24,576 clocks (64 us) and the measured clocks added | within 2 block periods | 0.063 block periods at most | `make measure-fdmt` (both `fdmt_measure` cases) |
 | sensitivity of the RTL's output, small build, 48 pulses at F = 419 (6 in each of 8 block sets) | every pulse within one trial and at least 90% of the float dedispersion's S/N | 48 of 48, the worst at 90.5% (median 99.8%), output equal to the model | `make measure-fdmt` (`fdmt_measure.test_pulse_sensitivity`) |
-| one block set of the large build: one beam of 1,024 channels with every trial, F = 2,264, one spectrum every 2,115 clocks (the absorbed interval of one beam), 2,048 indices with 40 pulses on a flat baseline, 100-cycle memory latency | `tready` never low, nothing dropped, every block equal to the model | 1,024 blocks equal to the model, `tready` low on none, no overflow (5,399,871 clocks in 6,071 s); on the RTL before the front end's timing cuts and drop count, not run again (the run takes about 100 minutes) | `make measure-fdmt` (`fdmt_measure_large.test_pulse_block_sets`) |
-| stage 2 clocks per output trial, large build, 1,024 trials | T + 4 = 1,028 | 1,024.0, every step from header to header 1,024 clocks; on the RTL before the front end's timing cuts and drop count, not run again (the run takes about 100 minutes) | `make measure-fdmt` (`fdmt_measure_large.test_pulse_block_sets`) |
-| latency from the closing spectrum's last beat to the first header and the first output sample, large build, bank ready | the specification's bound, 52,182 clocks at F = 2,264 | header 16,761 clocks, first sample 16,764; with the 1,024 spectra from the block's last band-top spectrum to the closing one at 64 us, 1.001 block periods against the plan's 2 (worked from the printed clocks, since this run printed the figure without those spectra); on the RTL before the front end's timing cuts and drop count, not run again (the run takes about 100 minutes) | `make measure-fdmt` (`fdmt_measure_large.test_pulse_block_sets`) |
-| memory port share in steady state, large build, 8 beams at one index every 24,576 clocks | under 15% | 9.32%, from one beam's measured 153,632 read beats a block set (the plan's windows hold 143,474) and 136.4 write beats a spectrum, scaled to eight beams; on the RTL before the front end's timing cuts and drop count, not run again (the run takes about 100 minutes) | `make measure-fdmt` (`fdmt_measure_large.test_pulse_block_sets`) |
-| sensitivity of the RTL's output, large build, 40 pulses in the block set | every pulse within one trial and at least 90% of the float dedispersion's S/N | 38 of 40, the worst at 88.5% (median 95.6%), missed; on the RTL before the front end's timing cuts and drop count, not run again (the run takes about 100 minutes) | `make measure-fdmt` (`fdmt_measure_large.test_pulse_sensitivity`) |
+| one block set of the large build: one beam of 1,024 channels with every trial, F = 2,264, one spectrum every 2,115 clocks (the absorbed interval of one beam), 2,048 indices with 40 pulses on a flat baseline, 100-cycle memory latency | `tready` never low, nothing dropped, every block equal to the model | 1,024 blocks equal to the model, `tready` low on none, no overflow (5,399,881 clocks in 2,196 s) | `make measure-fdmt` (`fdmt_measure_large.test_pulse_block_sets`) |
+| stage 2 clocks per output trial, large build, 1,024 trials | T + 4 = 1,028 | 1,024.0, every step from header to header 1,024 clocks | `make measure-fdmt` (`fdmt_measure_large.test_pulse_block_sets`) |
+| latency from the closing spectrum's last beat to the first header and the first output sample, large build, bank ready | the specification's bound, 52,182 clocks at F = 2,264 | header 16,771 clocks, first sample 16,774; with the 1,024 spectra from the block's last band-top spectrum to the closing one at 64 us, 1.001 block periods against the plan's 2; on the RTL before the front end's port registers | `make measure-fdmt` (`fdmt_measure_large.test_pulse_block_sets`) |
+| memory port share in steady state, large build, 8 beams at one index every 24,576 clocks | under 15% | 9.32%, from one beam's measured 153,632 read beats a block set (the plan's windows hold 143,474) and 136.4 write beats a spectrum, scaled to eight beams | `make measure-fdmt` (`fdmt_measure_large.test_pulse_block_sets`) |
+| sensitivity of the RTL's output, large build, 40 pulses in the block set | every pulse within one trial and at least 90% of the float dedispersion's S/N | 38 of 40, the worst at 88.5% (median 95.6%), missed | `make measure-fdmt` (`fdmt_measure_large.test_pulse_sensitivity`) |
 | sensitivity in the model, large build, 200 pulses (40 in one block at each of five bands from F = 2,048 to 102,400) | every pulse within one trial and at least 90% of the float dedispersion's S/N | 192 of 200, the worst at 88.7% (median 96.9%), missed | `make test-fdmt_model`, `make measure-fdmt` |
 | dispersed pulses at four trials, widest (F = 128) and narrowest (F = 6,400) band, small build | peak at the injected trial or a neighbour | 16 of 16 (4 of 8 at the widest band peak one trial off) | `make test-fdmt_traffic` |
 | sensitivity in the model, small build, 288 pulses across trials, widths and bands | every pulse within one trial and at least 90% of the float dedispersion's S/N | 283 of 288, the worst at 88.6% (median 98.8%), missed | `make test-fdmt_model` |
@@ -320,11 +321,11 @@ its place beyond the beams.
 | window arithmetic, large build | one channel a clock | 3,075 channels in 3,075 clocks | `make test-unit_vrb_trig_large` |
 | every trigger of the small bank gives one dump with the model's windows | every trigger | 4 triggers give 4 dumps of 106 packets equal to the model, and the bank's 8 lists equal its own model | `make test-vrb_system` |
 | Murphi model of the read rules | no error, no deadlock, a valid packet and an expiry at the recheck reached | passes, 12,014,032 states | `make model` |
-| synthesis, small build, slow corner, 2,604 ps | no negative slack | under the current port and reset constraints, met with 17 ps in the layout estimate and 156 ps at the timer; under the earlier port delays 50,722 cells, 8,667 um², 4 RAM macros; the timer meets the clock with 121 ps to spare (`mfb_vrb_trig`), the layout estimate with 226 ps (104 ps in `mfb_vrb_regs` and 48 ps in `mfb_vrb_in` before the second round of cuts) | `make synth SYNTH_TOP=mfb_vrb` |
-| synthesis, large build, slow corner, 2,604 ps | no negative slack | under the current port and reset constraints, met with 6 ps in the layout estimate and 79 ps at the timer; under the earlier port delays 82,403 cells, 14,773 um², 8 RAM macros; the timer meets the clock with 131 ps to spare (`mfb_vrb_trig`), the layout estimate with 206 ps (119 ps in `mfb_vrb_wr` and 9 ps in `mfb_vrb_trig` before) | `make synth SYNTH_TOP=mfb_vrb SYNTH_BUILD=large` |
+| synthesis, small build, slow corner, 2,604 ps | no negative slack | 50,658 cells, 8,665 um², 13,326 flops, 4 RAM macros; met with 156 ps at the timer (`mfb_vrb_trig`, the reference unit's partial product) and 17 ps in the layout estimate (`u_wr.w_order_rd[0]` to `m_axi_wdata`) | `make synth SYNTH_TOP=mfb_vrb` |
+| synthesis, large build, slow corner, 2,604 ps | no negative slack | 82,450 cells, 14,784 um², 21,012 flops, 8 RAM macros; met with 79 ps at the timer (`mfb_vrb_wr`, `u_wr.retire_borrow_r2` into `g_beam[5].landed[56]`) and 6 ps in the layout estimate (`u_wr.w_order_rd[0]` to `m_axi_wdata`) | `make synth SYNTH_TOP=mfb_vrb SYNTH_BUILD=large` |
 | layout of every unit alone (the controller is past 40,000 cells) under the current port and reset constraints, both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack | 6 of 6 small-build units and 6 of 6 large-build units pass (worst setup 34.04 ps, in the large `mfb_vrb_trig`) | `make pnr`, `make pnr PNR_BUILD=large` |
 | gate level, small build netlist started from unknowns | every control output known after reset | 14 of 14 control outputs unknown before reset and known on every one of the 200 clocks after it | `make gls-vrb` (`gls_vrb_reset`) |
-| gate level, small build netlist, one top-level test | passes | `vrb_dump.test_single_dump` passes, one dump of 16 packets equal to the model | `make gls-vrb` (`gls_vrb_dump`) |
+| gate level, small build netlist, one top-level test | passes | `vrb_dump.test_single_dump` passes, one dump of 16 packets, 192 memory writes and 32 reads equal to the model | `make gls-vrb` (`gls_vrb_dump`) |
 
 ### All blocks
 
@@ -692,11 +693,12 @@ Voltage ring-buffer controller:
   on reduced sizes (2 channels, 2 data beats, 2 reads ahead, F = 2, frames below 16, wait limits below 8). The bound
   reaches a valid packet's data item (step 20) and a second dump's header after a first trailer (step 18), but not
   long runs of dumps. The same properties run as assertions in every simulation.
-- The controller's margins after the second round of timing cuts are 121 ps (small) and 131 ps (large) at the
-  timer, on the reference unit's 8 x 16 partial product, and 226 ps and 206 ps in the layout estimate. Synthesis
-  builds each operator as small as its own estimate allows, and during the cuts a unit's worst path at the timer
-  moved by tens of picoseconds in runs that did not change that unit (the writer's landed frame went from 143 to
-  96 ps in the large build when only the reference unit changed), so a later change can take a margin below 100 ps. The
+- Under the current port and reset constraints the controller meets the clock with 156 ps (small, the reference
+  unit's 8 x 16 partial product) and 79 ps (large, the writer's landed frame) at the timer, and with only 17 ps and
+  6 ps in the layout estimate, both on the path from the W order to `m_axi_wdata`. Synthesis builds each operator as
+  small as its own estimate allows, and during the cuts a unit's worst path at the timer moved by tens of picoseconds
+  in runs that did not change that unit (the writer's landed frame went from 143 to 96 ps in the large build when
+  only the reference unit changed), so a later change can take a margin below zero. The
   `mfb_vrb_trig` layouts have 51 ps (large) and 67 ps (small) of setup slack at the slow corner, on a path from an
   input port that a register drives in the whole controller.
 - The controller's timing cuts were made after its unit designs were finished and were checked by every unit and
