@@ -564,43 +564,51 @@ Ring-buffer controller
 The voltage ring-buffer controller (``mfb_vrb``) is synthesized on its own, with the same libraries, constraints and
 clock as the bank. ``make synth SYNTH_TOP=mfb_vrb`` runs the small build and
 ``make synth SYNTH_TOP=mfb_vrb SYNTH_BUILD=large`` the large one. Its units are kept as modules, and the run writes
-its reports and ``tables.rst`` into ``build/synth/<build>/mfb_vrb``. The figures below are from one run of each on
-the RTL as it is now, after the timing cuts described further down.
+its reports and ``tables.rst`` into ``build/synth/<build>/mfb_vrb``. The figures below are from one run of each
+under the current port and reset constraints, on the RTL of commit a53c639, after the timing cuts described further
+down.
 
-The small build has 50,722 cells, 8,667 square microns and 13,326 flops, and the timer meets the clock with 121 ps to
+The small build has 50,658 cells, 8,665 square microns and 13,326 flops, and the timer meets the clock with 156 ps to
 spare (in ``mfb_vrb_trig``, from the reference unit's time of arrival ``u_ref.ref_toa[2]`` into its partial product
-``u_ref.ref_partial_even[23]``). The synthesis summary's estimate meets it with 226 ps, on the path from the W order
-(``u_wr.w_order_rd[0]``) to ``m_axi_wdata``.
+``u_ref.ref_partial_even[23]``). The synthesis summary's estimate meets it with only 17 ps, on the path from the W
+order (``u_wr.w_order_rd[0]``) to ``m_axi_wdata``.
 
 =============  ======  ==========  ======  ==========  ================  =============
 unit           cells   area (um2)  flops   RAM macros  worst slack (ps)  cells on path
 =============  ======  ==========  ======  ==========  ================  =============
 mfb_rst_sync   4       1           2       0           2415              1
-mfb_vrb_in     8,048   1,201       2,170   0           273               33
-mfb_vrb_wr     7,391   1,980       1,559   4           552               25
-mfb_vrb_trig   11,550  1,785       3,118   0           121               42
-mfb_vrb_rd     17,038  2,710       5,079   0           510               33
-mfb_vrb_dump   1,542   234         386     0           889               7
-mfb_vrb_regs   5,089   752         1,012   0           337               14
-whole block    50,722  8,667       13,326  4           121
+mfb_vrb_in     8,045   1,201       2,170   0           305               30
+mfb_vrb_wr     7,308   1,976       1,559   4           478               25
+mfb_vrb_trig   11,526  1,784       3,118   0           156               40
+mfb_vrb_rd     17,040  2,711       5,079   0           458               9
+mfb_vrb_dump   1,546   234         386     0           866               7
+mfb_vrb_regs   5,129   754         1,012   0           237               15
+whole block    50,658  8,665       13,326  4           156
 =============  ======  ==========  ======  ==========  ================  =============
 
-The large build has 82,403 cells, 14,773 square microns and 21,012 flops. The timer meets the clock with 131 ps to
-spare (in ``mfb_vrb_trig``, on the same partial product as in the small build), and the summary's estimate with
-206 ps (from the retirement's borrow ``u_wr.retire_borrow_r2`` into a beam's landed frame).
+The large build has 82,450 cells, 14,784 square microns and 21,012 flops. The timer meets the clock with 79 ps to
+spare (in ``mfb_vrb_wr``, from the retirement's borrow ``u_wr.retire_borrow_r2`` into the landed frame
+``u_wr.g_beam[5].landed[56]``), and the summary's estimate with 6 ps, on the same W order path to ``m_axi_wdata`` as
+in the small build.
 
 =============  ======  ==========  ======  ==========  ================  =============
 unit           cells   area (um2)  flops   RAM macros  worst slack (ps)  cells on path
 =============  ======  ==========  ======  ==========  ================  =============
 mfb_rst_sync   4       1           2       0           2415              1
-mfb_vrb_in     23,385  3,624       6,698   0           428               28
-mfb_vrb_wr     20,940  3,094       4,608   0           143               24
-mfb_vrb_trig   15,813  3,799       4,314   4           131               40
-mfb_vrb_rd     15,197  3,231       3,976   4           514               33
-mfb_vrb_dump   1,551   235         386     0           1040              4
-mfb_vrb_regs   5,453   784         1,028   0           495               16
-whole block    82,403  14,773      21,012  8           131
+mfb_vrb_in     23,393  3,624       6,698   0           422               27
+mfb_vrb_wr     20,985  3,099       4,608   0           79                25
+mfb_vrb_trig   15,833  3,803       4,314   4           186               38
+mfb_vrb_rd     15,209  3,235       3,976   4           521               8
+mfb_vrb_dump   1,553   235         386     0           1029              4
+mfb_vrb_regs   5,413   784         1,028   0           443               16
+whole block    82,450  14,784      21,012  8           79
 =============  ======  ==========  ======  ==========  ================  =============
+
+The estimate's margin is thin in both builds because an output must now settle within the port budget of a third of
+the clock (868 ps). ``m_axi_wdata`` has no register in front of the port. The head of the W order picks between the
+tag word and the packet FIFO's beat, and that select drives every data bit (82 loads in the small build's estimate,
+65 in the large). Neither build keeps in the estimate the 100 ps that the second round of cuts aimed at, and the
+large build falls short of it at the timer too.
 
 The columns mean the same as in the bank's tables. The input unit grows threefold in the large build because it keeps
 the frame state of eight beams instead of two, and its packet FIFO of 32 beats stays in flops.
@@ -648,6 +656,7 @@ After the first round the controller met the clock with little to spare: the sum
 9 ps (large), and the timer by 104 ps and 119 ps. Every figure below is the worst path of the whole controller. We set
 ourselves 100 ps at both the timer and the estimate in both builds, since slacks had moved by up to about 200 ps
 between runs, and cut the paths in the RTL. The clock and the constraints are unchanged and no path is excepted.
+Every figure of this section is from runs under the earlier port delays.
 
 =====  ========  ======  =================================  ======  ================================  ================================
 build  figure    before  worst path before                  after   worst path after                  make target
@@ -697,7 +706,7 @@ and the intake's capture) gave the estimate 57 ps (small) and 125 ps (large) but
 halves and the register merge) gave 169 ps and 153 ps in the estimate and 122 ps and 8 ps at the timer (the
 landed frame's borrow). The third (the borrow's late pick and the trial copies) gave 77 ps and 141 ps in the
 estimate (small, the retiring packet's beam multiplexer into the counts) and 114 ps and 150 ps at the timer. The
-fourth added the per-beam compares and gave the figures in the table. The smallest margin left is the reference
+fourth added the per-beam compares and gave the figures in the table. The smallest margin left was the reference
 unit's 8 x 16 partial product (121 and 131 ps at the timer), which no cut touched.
 
 Two more cuts were tried and dropped, each on a run of both builds. Registering RATIO, OFFSET, PRE and POST inside
@@ -786,12 +795,11 @@ mfb_vrb_dump     2,047    270         701.26 ps   54.45 ps  760.89 ps   19.84 ps
 mfb_vrb_regs *   5,640    796         400.42 ps   47.94 ps  1079.94 ps  23.86 ps
 ===============  =======  ==========  ==========  ========  ==========  ========
 
-The units marked * were laid out again in each build on the RTL of the synthesis tables above, after the second
-round of cuts, one at a time with two threads, in two to ten minutes a unit from synthesis to the
-equivalence verdict on a busy machine. ``mfb_vrb_rd`` and ``mfb_vrb_dump``, whose RTL did not change, keep the
-results of the earlier runs, which were laid out two at a time with four threads each. As with the bank, a path between
-two units is only checked against the port budgets of ``syn/mfb.sdc``, and the whole controller's synthesis above
-is the only run that times such paths as a whole.
+The units marked * were laid out again in each build on the RTL after the second round of cuts, one at a time with two
+threads, in two to ten minutes a unit from synthesis to the equivalence verdict on a busy machine. ``mfb_vrb_rd`` and
+``mfb_vrb_dump``, whose RTL did not change, keep the results of the earlier runs, which were laid out two at a time
+with four threads each. As with the bank, a path between two units is only checked against the port budgets of
+``syn/mfb.sdc``, and the whole controller's synthesis above is the only run that times such paths as a whole.
 
 FDMT front end
 --------------
@@ -1171,7 +1179,7 @@ The controller has targets of its own. ``make gls-vrb`` runs its small build's n
 control outputs (valid, ready and ``irq`` of each port). All 14 were unknown before reset and every one was known on
 each of the 200 clocks after it. ``gls_vrb_dump`` runs the top-level test ``vrb_dump.test_single_dump`` with its
 scoreboard against the controller's reference model, and passes: one dump of 16 packets, 192 memory writes and 32
-reads equal to the model's. It took under four minutes. Both ran on the netlist of the ``make synth SYNTH_TOP=mfb_vrb``
+reads equal to the model's. It took 65 s. Both ran on the netlist of the ``make synth SYNTH_TOP=mfb_vrb``
 run in the controller's table above. The large build's netlist was not run at gate level.
 
 The front end's targets are ``make gls-fdmt``, on the small build's netlist from ``make synth SYNTH_TOP=mfb_fdmt``.
