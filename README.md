@@ -422,9 +422,8 @@ The tau tables of both builds give the share of scattered pulses on the tau grid
 The first column is printed by `make test-top_measure` (`test_tau_choice`), the large build's 10 pulses a band by
 its `test_tau_lists`, where the RTL's lists equal the model's, and the small build's column by `make test-top_tau`
 (`test_tau_lists`, and by `test_tau_choice` from the model on the same pulses),
-all three in CI. The large build's 60 pulses a band are from `make measure`, run on the RTL before
-the fifth round of timing cuts, which changed no output of any top-level case. The target is missed in both builds,
-and the known issues give the reasons.
+all three in CI. The large build's 60 pulses a band are from `make measure` on commit a53c639. The target is missed
+in both builds, and the known issues give the reasons.
 
 ## Checks run on this tree
 
