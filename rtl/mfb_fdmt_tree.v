@@ -69,7 +69,7 @@ module mfb_fdmt_tree (
   output wire [IW-1:0] tree_spec_index;
   output wire tree_spec_restart;
   output reg [ERR_W-1:0] tree_cnt_plan_err;
-  output wire tree_idle;
+  output reg tree_idle;
 
   // Row streams between stages, stage 0 being the initialization rows
   wire [K:0] stage_valid;
@@ -81,8 +81,8 @@ module mfb_fdmt_tree (
   wire [(K+1)*BW-1:0] stage_beam;
   wire [(K+1)*IW-1:0] stage_index;
   wire [K:0] stage_restart;
-  wire [K:0] stage_idle;
-  wire [K:1] slice_empty;
+  wire [K:0] stage_idle_next;
+  wire [K:1] slice_empty_next;
   wire [K-1:0] merge_plan_err;
 
   mfb_fdmt_tree_init u_init (
@@ -109,7 +109,7 @@ module mfb_fdmt_tree (
       .init_spec_beam   (stage_beam[0+:BW]),
       .init_spec_index  (stage_index[0+:IW]),
       .init_spec_restart(stage_restart[0]),
-      .init_idle        (stage_idle[0])
+      .init_idle_next   (stage_idle_next[0])
   );
 
   genvar level;
@@ -147,7 +147,7 @@ module mfb_fdmt_tree (
           .down_valid(src_valid),
           .down_ready(src_ready),
           .down_data({src_value, src_first, src_last, src_odd, src_beam, src_index, src_restart}),
-          .skid_empty(slice_empty[level])
+          .skid_empty_next(slice_empty_next[level])
       );
 
       mfb_fdmt_tree_merge #(
@@ -178,7 +178,7 @@ module mfb_fdmt_tree (
           .merge_spec_index  (stage_index[level*IW+:IW]),
           .merge_spec_restart(stage_restart[level]),
           .merge_plan_err    (merge_plan_err[level-1]),
-          .merge_idle        (stage_idle[level])
+          .merge_idle_next   (stage_idle_next[level])
       );
     end
   endgenerate
@@ -191,7 +191,6 @@ module mfb_fdmt_tree (
   assign tree_spec_beam = stage_beam[K*BW+:BW];
   assign tree_spec_index = stage_index[K*IW+:IW];
   assign tree_spec_restart = stage_restart[K];
-  assign tree_idle = &stage_idle && &slice_empty;
 
   // Plan errors of every stage in one clock
   reg [ERR_W-1:0] err_sum;
@@ -209,6 +208,15 @@ module mfb_fdmt_tree (
       tree_cnt_plan_err <= {ERR_W{1'b0}};
     end else begin
       tree_cnt_plan_err <= err_sum;
+    end
+  end
+
+  // Idle from the stages' next state, so that it leaves the unit from a flop
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tree_idle <= 1'b1;
+    end else begin
+      tree_idle <= &stage_idle_next && &slice_empty_next;
     end
   end
 

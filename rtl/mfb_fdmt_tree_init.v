@@ -29,7 +29,7 @@ module mfb_fdmt_tree_init (
     init_spec_beam,
     init_spec_index,
     init_spec_restart,
-    init_idle
+    init_idle_next
 );
 
   `include "mfb_fdmt_defs.vh"
@@ -62,7 +62,7 @@ module mfb_fdmt_tree_init (
 
   // Channels in
   input wire in_ch_valid;
-  output wire in_ch_ready;
+  output reg in_ch_ready;
   input wire [VW-1:0] in_ch_value;
   input wire in_ch_first;
   input wire in_ch_last;
@@ -80,11 +80,12 @@ module mfb_fdmt_tree_init (
   output wire [BW-1:0] init_spec_beam;
   output wire [IW-1:0] init_spec_index;
   output wire init_spec_restart;
-  output wire init_idle;
+  output wire init_idle_next;
 
   // Row counts, one per channel in channel order
   wire plan_write = regs_plan_we && (regs_plan_table == FDMT_TABLE_INIT);
   wire plan_valid;
+  wire plan_valid_next;
   wire [NW-1:0] plan_rows;
   wire plan_first;
   wire plan_last;
@@ -95,17 +96,18 @@ module mfb_fdmt_tree_init (
       .ENTRIES(FDMT_CHANNELS),
       .ADDR_W (CW)
   ) u_plan (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .plan_flush(plan_write),
-      .plan_we   (plan_write),
-      .plan_waddr(regs_plan_entry[CW-1:0]),
-      .plan_wdata(regs_plan_data[FDMT_PE_INIT_LSB+:NW]),
-      .plan_pop  (take),
-      .plan_valid(plan_valid),
-      .plan_data (plan_rows),
-      .plan_first(plan_first),
-      .plan_last (plan_last)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .plan_flush     (plan_write),
+      .plan_we        (plan_write),
+      .plan_waddr     (regs_plan_entry[CW-1:0]),
+      .plan_wdata     (regs_plan_data[FDMT_PE_INIT_LSB+:NW]),
+      .plan_pop       (take),
+      .plan_valid     (plan_valid),
+      .plan_valid_next(plan_valid_next),
+      .plan_data      (plan_rows),
+      .plan_first     (plan_first),
+      .plan_last      (plan_last)
   );
 
   // The plan port refuses counts outside 1 to FDMT_INIT_MAX, but a table never written since
@@ -175,8 +177,7 @@ module mfb_fdmt_tree_init (
   wire c_moves = c_valid && (!e_valid || e_done);
   wire hist_write = c_valid && c_fresh && c_history;
 
-  assign take = in_ch_valid && plan_valid && (!c_valid || c_moves) && !hist_write;
-  assign in_ch_ready = plan_valid && (!c_valid || c_moves) && !hist_write;
+  assign take = in_ch_valid && in_ch_ready;
 
   wire [HW-1:0] hist_now = c_fresh ? hist_rdata : c_hist_q;
 
@@ -291,9 +292,30 @@ module mfb_fdmt_tree_init (
   assign {init_row_value, init_row_first, init_row_last, init_row_odd, init_spec_beam,
           init_spec_index, init_spec_restart} = out_rdata;
 
-  assign init_idle = !c_valid && !e_valid && !init_row_valid;
+  // Ready and idle are registered from the stage's next state, so that both leave the unit from a
+  // flop. The ready is the old rule of plan, capture and emit stages, one clock ahead.
+  wire out_pop = init_row_valid && init_row_ready;
+  wire [2:0] out_count_next = out_count + {2'b00, emit} - {2'b00, out_pop};
+  wire c_valid_next = take || (c_valid && !c_moves);
+  wire e_valid_next = c_moves || (e_valid && !e_done);
+  wire e_at_end = (e_row == e_rows - 1'b1);
+  wire e_at_end_next = c_moves ? (c_rows == {{(NW - 1) {1'b0}}, 1'b1}) :
+      (emit && !e_done) ? (e_row + 1'b1 == e_rows - 1'b1) : e_at_end;
+  wire emit_next = e_valid_next && (out_count_next != OUT_DEPTH[2:0]);
+  wire c_moves_next = c_valid_next && (!e_valid_next || (emit_next && e_at_end_next));
+  wire hist_write_next = take && rows_history;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_ch_ready <= 1'b0;
+    end else begin
+      in_ch_ready <= plan_valid_next && (!c_valid_next || c_moves_next) && !hist_write_next;
+    end
+  end
+
+  assign init_idle_next = !c_valid_next && !e_valid_next && (out_count_next == 3'd0);
 
   // The plan's first and last flags only shadow the input's channel order
-  wire unused_plan = plan_first ^ plan_last;
+  wire unused_plan = plan_first ^ plan_last ^ plan_valid;
 
 endmodule

@@ -32,7 +32,7 @@ module mfb_fdmt_tree_merge (
     merge_spec_index,
     merge_spec_restart,
     merge_plan_err,
-    merge_idle
+    merge_idle_next
 );
 
   `include "mfb_fdmt_defs.vh"
@@ -108,11 +108,11 @@ module mfb_fdmt_tree_merge (
   output wire merge_row_first;
   output wire merge_row_last;
   output wire merge_row_odd;
-  output wire [BW-1:0] merge_spec_beam;
-  output wire [IW-1:0] merge_spec_index;
-  output wire merge_spec_restart;
+  output reg [BW-1:0] merge_spec_beam;
+  output reg [IW-1:0] merge_spec_index;
+  output reg merge_spec_restart;
   output reg merge_plan_err;
-  output wire merge_idle;
+  output wire merge_idle_next;
 
   // Plan: ratio and row count of each output sub-band, and row counts of its two operands
   wire own_write = regs_plan_we && (regs_plan_table == TABLE_OWN);
@@ -127,6 +127,9 @@ module mfb_fdmt_tree_merge (
   wire [CW-1:0] plan_lower;
   wire upper_valid;
   wire lower_valid;
+  wire own_valid_next;
+  wire upper_valid_next;
+  wire lower_valid_next;
   wire [3:0] operand_flags;
 
   mfb_fdmt_tree_plan #(
@@ -134,17 +137,18 @@ module mfb_fdmt_tree_merge (
       .ENTRIES(BANDS),
       .ADDR_W (BAND_W)
   ) u_plan_own (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .plan_flush(plan_flush),
-      .plan_we   (own_write),
-      .plan_waddr(regs_plan_entry[BAND_W-1:0]),
-      .plan_wdata(regs_plan_data),
-      .plan_pop  (plan_pop),
-      .plan_valid(plan_valid),
-      .plan_data (plan_own),
-      .plan_first(plan_first),
-      .plan_last (plan_last)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .plan_flush     (plan_flush),
+      .plan_we        (own_write),
+      .plan_waddr     (regs_plan_entry[BAND_W-1:0]),
+      .plan_wdata     (regs_plan_data),
+      .plan_pop       (plan_pop),
+      .plan_valid     (plan_valid),
+      .plan_valid_next(own_valid_next),
+      .plan_data      (plan_own),
+      .plan_first     (plan_first),
+      .plan_last      (plan_last)
   );
 
   mfb_fdmt_tree_plan #(
@@ -152,17 +156,18 @@ module mfb_fdmt_tree_merge (
       .ENTRIES(BANDS),
       .ADDR_W (BAND_W)
   ) u_plan_upper (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .plan_flush(plan_flush),
-      .plan_we   (source_write && !regs_plan_entry[0]),
-      .plan_waddr(regs_plan_entry[BAND_W:1]),
-      .plan_wdata(regs_plan_data[CLSB+:CW]),
-      .plan_pop  (plan_pop),
-      .plan_valid(upper_valid),
-      .plan_data (plan_upper),
-      .plan_first(operand_flags[0]),
-      .plan_last (operand_flags[1])
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .plan_flush     (plan_flush),
+      .plan_we        (source_write && !regs_plan_entry[0]),
+      .plan_waddr     (regs_plan_entry[BAND_W:1]),
+      .plan_wdata     (regs_plan_data[CLSB+:CW]),
+      .plan_pop       (plan_pop),
+      .plan_valid     (upper_valid),
+      .plan_valid_next(upper_valid_next),
+      .plan_data      (plan_upper),
+      .plan_first     (operand_flags[0]),
+      .plan_last      (operand_flags[1])
   );
 
   mfb_fdmt_tree_plan #(
@@ -170,17 +175,18 @@ module mfb_fdmt_tree_merge (
       .ENTRIES(BANDS),
       .ADDR_W (BAND_W)
   ) u_plan_lower (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .plan_flush(plan_flush),
-      .plan_we   (source_write && regs_plan_entry[0]),
-      .plan_waddr(regs_plan_entry[BAND_W:1]),
-      .plan_wdata(regs_plan_data[CLSB+:CW]),
-      .plan_pop  (plan_pop),
-      .plan_valid(lower_valid),
-      .plan_data (plan_lower),
-      .plan_first(operand_flags[2]),
-      .plan_last (operand_flags[3])
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .plan_flush     (plan_flush),
+      .plan_we        (source_write && regs_plan_entry[0]),
+      .plan_waddr     (regs_plan_entry[BAND_W:1]),
+      .plan_wdata     (regs_plan_data[CLSB+:CW]),
+      .plan_pop       (plan_pop),
+      .plan_valid     (lower_valid),
+      .plan_valid_next(lower_valid_next),
+      .plan_data      (plan_lower),
+      .plan_first     (operand_flags[2]),
+      .plan_last      (operand_flags[3])
   );
 
   // The plan port refuses counts out of range, but a table never written since power-up can
@@ -576,21 +582,31 @@ module mfb_fdmt_tree_merge (
   wire out_half = out_rdata[0];
   wire release_half = out_pop && merge_row_last;
 
+  reg [1:0] half_full_next;
+  reg [1:0] half_issued_next;
+
+  always @(*) begin
+    half_full_next   = half_full;
+    half_issued_next = half_issued;
+    if (w_take && src_row_last) begin
+      half_full_next[w_half] = 1'b1;
+    end
+    if (spec_end) begin
+      half_issued_next[g_half] = 1'b1;
+    end
+    if (release_half) begin
+      half_full_next[out_half]   = 1'b0;
+      half_issued_next[out_half] = 1'b0;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       half_full   <= 2'b00;
       half_issued <= 2'b00;
     end else begin
-      if (w_take && src_row_last) begin
-        half_full[w_half] <= 1'b1;
-      end
-      if (spec_end) begin
-        half_issued[g_half] <= 1'b1;
-      end
-      if (release_half) begin
-        half_full[out_half]   <= 1'b0;
-        half_issued[out_half] <= 1'b0;
-      end
+      half_full   <= half_full_next;
+      half_issued <= half_issued_next;
     end
   end
 
@@ -656,14 +672,35 @@ module mfb_fdmt_tree_merge (
 
   assign out_pop = merge_row_valid && merge_row_ready;
   assign {merge_row_value, merge_row_first, merge_row_last, merge_row_odd} = out_rdata[OUT_W-1:1];
-  assign merge_spec_beam = half_beam[out_half];
-  assign merge_spec_index = half_index[out_half];
-  assign merge_spec_restart = half_restart[out_half];
+  // Descriptor of the head row, registered from the half that heads the queue next clock. Halves
+  // are read out in turn, so the head moves to the other half as a spectrum's last row leaves. A
+  // descriptor written into that half in the same clock is passed straight through.
+  reg  head_half;
+  wire head_half_next = release_half ? !head_half : head_half;
+  wire head_write = w_take && src_row_first && (w_half == head_half_next);
 
-  assign merge_idle = (half_full == 2'b00) && !g_valid && !c_valid && !r_valid && !d_valid &&
-      !w_pair_s1 && !w_pair_s2 && !w_pair_s3 && !merge_row_valid;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_half <= 1'b0;
+    end else begin
+      head_half <= head_half_next;
+    end
+  end
 
-  // The operand tables follow the own table entry for entry, and the credits track the queue
-  wire unused_plan = upper_valid ^ lower_valid ^ (^operand_flags) ^ (^out_count);
+  always @(posedge clk) begin
+    merge_spec_beam <= head_write ? src_spec_beam : half_beam[head_half_next];
+    merge_spec_index <= head_write ? src_spec_index : half_index[head_half_next];
+    merge_spec_restart <= head_write ? src_spec_restart : half_restart[head_half_next];
+  end
+
+  // Idle one clock ahead, for the registered idle of the tree
+  wire [3:0] out_count_next = out_count + {3'd0, d_valid} - {3'd0, out_pop};
+  assign merge_idle_next = (half_full_next == 2'b00) && !band_load && (band_end || !g_valid) &&
+      !issue && !c_valid && !r_valid && !w_pair_go && !w_pair_s1 && !w_pair_s2 &&
+      (out_count_next == 4'd0);
+
+  // The operand tables follow the own table entry for entry
+  wire unused_plan = upper_valid ^ lower_valid ^ (^operand_flags) ^ own_valid_next ^
+      upper_valid_next ^ lower_valid_next;
 
 endmodule

@@ -13,6 +13,7 @@ module mfb_fdmt_tree_plan (
     plan_wdata,
     plan_pop,
     plan_valid,
+    plan_valid_next,
     plan_data,
     plan_first,
     plan_last
@@ -33,6 +34,7 @@ module mfb_fdmt_tree_plan (
   input wire [WIDTH-1:0] plan_wdata;
   input wire plan_pop;
   output wire plan_valid;
+  output wire plan_valid_next;
   output wire [WIDTH-1:0] plan_data;
   output wire plan_first;
   output wire plan_last;
@@ -107,8 +109,9 @@ module mfb_fdmt_tree_plan (
   );
 
   assign plan_valid = (queue_count != 3'd0);
-  assign plan_data  = queue_data[queue_head];
+  assign plan_valid_next = !plan_flush && (queue_count + {2'b00, push} - {2'b00, plan_pop} != 3'd0);
+  assign plan_data = queue_data[queue_head];
   assign plan_first = queue_first[queue_head];
-  assign plan_last  = queue_last[queue_head];
+  assign plan_last = queue_last[queue_head];
 
 endmodule

@@ -8,7 +8,7 @@ module mfb_fdmt_tree_skid (
     down_valid,
     down_ready,
     down_data,
-    skid_empty
+    skid_empty_next
 );
 
   parameter WIDTH = 16;
@@ -21,16 +21,17 @@ module mfb_fdmt_tree_skid (
   output reg down_valid;
   input wire down_ready;
   output reg [WIDTH-1:0] down_data;
-  output wire skid_empty;
+  output wire skid_empty_next;
 
   reg spare_valid;
   reg [WIDTH-1:0] spare_data;
 
-  assign up_ready   = !spare_valid;
-  assign skid_empty = !down_valid;
+  assign up_ready = !spare_valid;
 
   wire take = up_valid && !spare_valid;
   wire free = !down_valid || down_ready;
+
+  assign skid_empty_next = free ? !(spare_valid || take) : !down_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -17,6 +17,8 @@ connect -nounset -set gold.u_history.ram_rdata free_history
 connect -nounset -set gate.u_history.ram_rdata free_history
 connect -nounset -set gold.u_plan.plan_valid free_plan_valid
 connect -nounset -set gate.u_plan.plan_valid free_plan_valid
+connect -nounset -set gold.u_plan.plan_valid_next free_plan_valid_next
+connect -nounset -set gate.u_plan.plan_valid_next free_plan_valid_next
 connect -nounset -set gold.u_plan.plan_data free_plan_rows
 connect -nounset -set gate.u_plan.plan_data free_plan_rows
 connect -nounset -set gold.u_plan.plan_first free_plan_first

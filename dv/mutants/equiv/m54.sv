@@ -23,6 +23,7 @@ module mfb_fdmt_tree_init_miter (
     input wire init_row_ready,
     input wire [23:0] free_history,
     input wire free_plan_valid,
+    input wire free_plan_valid_next,
     input wire [2:0] free_plan_rows,
     input wire free_plan_first,
     input wire free_plan_last,
@@ -37,7 +38,7 @@ module mfb_fdmt_tree_init_miter (
     .in_spec_beam(in_spec_beam), .in_spec_index(in_spec_index), .in_spec_restart(in_spec_restart), \
     .init_row_valid(p``_valid), .init_row_ready(init_row_ready), .init_row_value(p``_value), \
     .init_row_first(p``_first), .init_row_last(p``_last), .init_row_odd(p``_odd), .init_spec_beam(p``_beam), \
-    .init_spec_index(p``_index), .init_spec_restart(p``_restart), .init_idle(p``_idle)
+    .init_spec_index(p``_index), .init_spec_restart(p``_restart), .init_idle_next(p``_idle)
   wire g_ready, m_ready, g_valid, m_valid, g_first, m_first, g_last, m_last, g_odd, m_odd;
   wire g_beam, m_beam, g_restart, m_restart, g_idle, m_idle;
   wire [15:0] g_value, m_value;
@@ -129,11 +130,13 @@ module mfb_fdmt_tree_plan #(
     input wire [WIDTH-1:0] plan_wdata,
     input wire plan_pop,
     output wire plan_valid,
+    output wire plan_valid_next,
     output wire [WIDTH-1:0] plan_data,
     output wire plan_first,
     output wire plan_last
 );
   assign plan_valid = $anyseq;
+  assign plan_valid_next = $anyseq;
   assign plan_data  = $anyseq;
   assign plan_first = $anyseq;
   assign plan_last  = $anyseq;
