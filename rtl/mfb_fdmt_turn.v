@@ -93,7 +93,7 @@ module mfb_fdmt_turn #(
   input wire tree_idle;
 
   input wire tree_row_valid;
-  output wire tree_row_ready;
+  output reg tree_row_ready;
   input wire [FDMT_ROW_W-1:0] tree_row_value;
   input wire tree_row_first;
   input wire tree_row_last;
@@ -102,16 +102,16 @@ module mfb_fdmt_turn #(
   input wire tree_spec_restart;
 
   output wire [AXI_ID_W-1:0] m_axi_awid;
-  output wire [FDMT_AXI_ADDR_W-1:0] m_axi_awaddr;
+  output reg [FDMT_AXI_ADDR_W-1:0] m_axi_awaddr;
   output wire [7:0] m_axi_awlen;
   output wire [2:0] m_axi_awsize;
   output wire [1:0] m_axi_awburst;
-  output wire m_axi_awvalid;
+  output reg m_axi_awvalid;
   input wire m_axi_awready;
-  output wire [FDMT_AXI_DATA_W-1:0] m_axi_wdata;
-  output wire [15:0] m_axi_wstrb;
+  output reg [FDMT_AXI_DATA_W-1:0] m_axi_wdata;
+  output reg [15:0] m_axi_wstrb;
   output wire m_axi_wlast;
-  output wire m_axi_wvalid;
+  output reg m_axi_wvalid;
   input wire m_axi_wready;
   // One ID is used, and only bit 1 of the response tells an error
   /* verilator lint_off UNUSEDSIGNAL */
@@ -119,7 +119,7 @@ module mfb_fdmt_turn #(
   input wire [1:0] m_axi_bresp;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire m_axi_bvalid;
-  output wire m_axi_bready;
+  output reg m_axi_bready;
 
   output reg turn_wt_valid;
   output reg [BW-1:0] turn_wt_beam;
@@ -133,7 +133,7 @@ module mfb_fdmt_turn #(
   output reg [IW-1:0] turn_lost_first;
   output reg [IW-1:0] turn_lost_last;
   output reg turn_cnt_werr;
-  output wire turn_idle;
+  output reg turn_idle;
 
   // Highest received slot of a tile mask
   function [2:0] high_slot;
@@ -251,7 +251,6 @@ module mfb_fdmt_turn #(
   wire [IW-1:0] row_spec_index;
   wire row_spec_restart;
 
-  assign tree_row_ready = open_q[1] && !flush_active && !row_spare_valid;
   wire row_take = tree_row_valid && tree_row_ready;
   wire row_free = !row_valid || row_go;
   wire [ROW_ENTRY_W-1:0] tree_entry = {
@@ -542,24 +541,14 @@ module mfb_fdmt_turn #(
     end
   end
 
-  // An address goes out only while its response has a place in the order queue, which only
-  // empties while it waits, so AWVALID never falls before AWREADY
-  wire order_room = order_count < ORDER_FULL;
-
   assign m_axi_awid = {AXI_ID_W{1'b0}};
-  assign m_axi_awaddr = aw_addr[aw_rd];
   assign m_axi_awlen = 8'd0;
   assign m_axi_awsize = FDMT_AXI_SIZE_16;
   assign m_axi_awburst = FDMT_AXI_BURST_INCR;
-  assign m_axi_awvalid = (aw_count != {(BEAT_W + 1) {1'b0}}) && order_room;
-  assign m_axi_wdata = w_data[w_rd];
-  assign m_axi_wstrb = w_strb[w_rd];
   assign m_axi_wlast = 1'b1;
-  assign m_axi_wvalid = w_count != {(BEAT_W + 1) {1'b0}};
 
   // Tile and marker entries, pushed as a tile's first beat or a restart's first row is taken
-  wire head_is_mark = (entry_count != {(ENTRY_W + 1) {1'b0}}) && (entry_kind[entry_rd] == KIND_MARK);
-  assign m_axi_bready = open_q[1] && !head_is_mark;
+  reg head_is_mark;
   wire b_go = m_axi_bvalid && m_axi_bready;
   wire b_error = m_axi_bresp[1];
   wire b_tile_done = b_go && order_last[order_rd];
@@ -673,19 +662,105 @@ module mfb_fdmt_turn #(
     turn_restart_lower <= entry_lower[entry_rd];
   end
 
-  // Idle: no open tile, no spectrum, and nothing in flight
-  reg any_open;
-  integer open_index;
+  // Port registers
+  // Every output that is not a constant is a flop loaded from the unit's next state, so that the
+  // ports behave clock for clock as the decode of the current state did. In the large build the
+  // clock reaches these flops late behind the macros' tree, and a read multiplexer or a compare
+  // after them missed the output budget of a unit laid out alone.
+  wire flush_active_next = flush_start || (flush_active && !(flush_go && flush_done));
+  wire row_valid_next = row_free ? (row_spare_valid || row_take) : row_valid;
+  wire row_spare_next = !row_free && (row_spare_valid || row_take);
+  wire spec_open_next = row_go ? !row_last : spec_open;
+  wire [BEAT_W:0] aw_count_next = aw_count + {{BEAT_W{1'b0}}, beat_s2} - {{BEAT_W{1'b0}}, aw_pop};
+  wire [BEAT_W:0] w_count_next = w_count + {{BEAT_W{1'b0}}, beat_s2} - {{BEAT_W{1'b0}}, w_pop};
+  wire [ORDER_W:0] order_count_next = order_count + {{ORDER_W{1'b0}}, aw_pop} -
+      {{ORDER_W{1'b0}}, b_go};
+  wire [ENTRY_W:0] entry_count_next = entry_count + {{(ENTRY_W - 1) {1'b0}}, push_count} -
+      {{ENTRY_W{1'b0}}, entry_pop};
 
-  always @(*) begin
-    any_open = 1'b0;
-    for (open_index = 0; open_index < FDMT_BEAMS; open_index = open_index + 1) begin
-      any_open = any_open || (beam_mask[open_index] != 8'd0);
+  // AW and W heads, with a beat written into the next head passed straight through
+  wire [BEAT_W-1:0] aw_rd_plus = aw_rd + 1'b1;
+  wire [BEAT_W-1:0] w_rd_plus = w_rd + 1'b1;
+  wire aw_fill_head = beat_s2 && (aw_wr == aw_rd);
+  wire aw_fill_next = beat_s2 && (aw_wr == aw_rd_plus);
+  wire w_fill_head = beat_s2 && (w_wr == w_rd);
+  wire w_fill_next = beat_s2 && (w_wr == w_rd_plus);
+
+  always @(posedge clk) begin
+    if (aw_pop) begin
+      m_axi_awaddr <= aw_fill_next ? beat_address : aw_addr[aw_rd_plus];
+    end else if (aw_fill_head) begin
+      m_axi_awaddr <= beat_address;
+    end
+    if (w_pop) begin
+      m_axi_wdata <= w_fill_next ? beat_data : w_data[w_rd_plus];
+      m_axi_wstrb <= w_fill_next ? beat_strb : w_strb[w_rd_plus];
+    end else if (w_fill_head) begin
+      m_axi_wdata <= beat_data;
+      m_axi_wstrb <= beat_strb;
     end
   end
 
-  assign turn_idle = !any_open && !spec_open && !flush_active && !row_valid && !beat_s1 && !beat_s2 &&
-      (aw_count == {(BEAT_W + 1) {1'b0}}) && (w_count == {(BEAT_W + 1) {1'b0}}) &&
-      (order_count == {(ORDER_W + 1) {1'b0}}) && (entry_count == {(ENTRY_W + 1) {1'b0}});
+  // Kind of the next head entry, after this clock's pushes
+  wire [ENTRY_W-1:0] entry_rd_next = entry_rd + {{(ENTRY_W - 1) {1'b0}}, entry_pop};
+  reg kind_next;
+
+  always @(*) begin
+    kind_next = entry_kind[entry_rd_next];
+    if (push_flush && (entry_wr == entry_rd_next)) begin
+      kind_next = KIND_TILE;
+    end
+    if (push_mark && (entry_wr == entry_rd_next)) begin
+      kind_next = KIND_MARK;
+    end
+    if (push_tile && (tile_slot == entry_rd_next)) begin
+      kind_next = KIND_TILE;
+    end
+  end
+
+  wire mark_next = (entry_count_next != {(ENTRY_W + 1) {1'b0}}) && (kind_next == KIND_MARK);
+
+  // Open tiles after this clock's flush and first row
+  reg any_open_next;
+  reg beam_open;
+  integer open_index;
+
+  always @(*) begin
+    any_open_next = 1'b0;
+    for (open_index = 0; open_index < FDMT_BEAMS; open_index = open_index + 1) begin
+      beam_open = (beam_mask[open_index] != 8'd0);
+      if (flush_done && (flush_beam == open_index[BW-1:0])) begin
+        beam_open = 1'b0;
+      end
+      if (row_go && row_first && (row_spec_beam == open_index[BW-1:0])) begin
+        beam_open = (row_spec_index[2:0] != 3'd7);
+      end
+      any_open_next = any_open_next || beam_open;
+    end
+  end
+
+  // Idle: no open tile, no spectrum, and nothing in flight
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tree_row_ready <= 1'b0;
+      m_axi_awvalid <= 1'b0;
+      m_axi_wvalid <= 1'b0;
+      m_axi_bready <= 1'b0;
+      head_is_mark <= 1'b0;
+      turn_idle <= 1'b1;
+    end else begin
+      tree_row_ready <= open_q[0] && !flush_active_next && !row_spare_next;
+      // An address goes out only while its response has a place in the order queue, which only
+      // empties while it waits, so AWVALID never falls before AWREADY
+      m_axi_awvalid <= (aw_count_next != {(BEAT_W + 1) {1'b0}}) && (order_count_next < ORDER_FULL);
+      m_axi_wvalid <= (w_count_next != {(BEAT_W + 1) {1'b0}});
+      m_axi_bready <= open_q[0] && !mark_next;
+      head_is_mark <= mark_next;
+      turn_idle <= !any_open_next && !spec_open_next && !flush_active_next && !row_valid_next &&
+          !slot_read && !beat_s1 && (aw_count_next == {(BEAT_W + 1) {1'b0}}) &&
+          (w_count_next == {(BEAT_W + 1) {1'b0}}) && (order_count_next == {(ORDER_W + 1) {1'b0}}) &&
+          (entry_count_next == {(ENTRY_W + 1) {1'b0}});
+    end
+  end
 
 endmodule
