@@ -49,6 +49,17 @@ A valid and ready pair moves one item in the clock in which both are high, and a
 is taken. Event signals (``_valid`` without a ready) are one-clock pulses that the receiver must take. The
 descriptor signals belong to the channel they are listed with. Indices are 64 bits, beams ``FDMT_BEAM_W`` bits.
 
+Every output of ``mfb_fdmt_tree`` and ``mfb_fdmt_turn`` that is not a constant comes straight from a flop. In the large
+build their RAM macros make the clock tree deep, with several hundred picoseconds of latency at the flops, and a unit
+laid out alone has only what is left of the 868 ps output budget for the logic after the flop. Where a port is a decode
+of the unit's state (a queue word picked by the read pointer, a valid or ready from counts, an idle bit), the flop holds
+that decode of the next state, so the port shows the decoded value in the same clock. A queue keeps its head word in
+such a register, loaded from the entry at the next read pointer, and a word pushed into that entry in the same clock is
+passed straight through. For example, when the turn unit's W queue holds one beat and WREADY takes it in the clock in
+which the next beat is pushed, the register loads the pushed beat, and WDATA shows it in the next clock. A merge level
+of the tree registers the descriptor (beam, index, restart) of the half that will head its output queue. The halves are
+read out in turn, so the head passes to the other half as a spectrum's last row leaves.
+
 Channels from ``mfb_fdmt_in`` to ``mfb_fdmt_tree``, one channel value a clock in channel order:
 
 ======================= ========= ===================================================================================

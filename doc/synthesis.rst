@@ -1007,14 +1007,15 @@ half of their bits are unused.
 Unit layouts
 ------------
 
-Every unit of the three blocks was laid out again under the constraints above, with ``make pnr PNR_UNITS=...`` and
-the same with ``PNR_BUILD=large``, up to three units at a time with two threads each (``NUM_CORES=2`` and
+Every unit of the three blocks was laid out again under the constraints above, with ``make pnr PNR_UNITS=...`` and the
+same with ``PNR_BUILD=large``, up to three units at a time with two threads each (``NUM_CORES=2`` and
 ``SYNTH_THREADS=2``). Each unit is synthesized alone, placed and routed at both corners with the settings of
 ``syn/layout/config.mk``, which did not change for these runs, checked from the reports and, if those checks pass,
 proved equal to its RTL. The RTL column gives the commit that the run used. The two commits differ only in
 ``mfb_regs_ctrl``, ``mfb_topk``, ``mfb_time``, ``mfb_fdmt_in`` and a comment of the front end's scheduler, and those
-units ran on 48a27e8. Slacks are in picoseconds, DRC counts the router's violations, and a unit whose report check
-failed was not checked for equivalence.
+units ran on 48a27e8. ``mfb_fdmt_tree`` and ``mfb_fdmt_turn`` ran on the later commits c3f96be and 5e1121b, which drive
+every output of those two units from a flop and change no other unit. Slacks are in picoseconds, DRC counts the router's
+violations, and a unit whose report check failed was not checked for equivalence.
 
 ==============  =====  =======  ========  =======  =========  =========  ========  =======  =========  =========  ======  ===  =======
 unit            build  RTL      setup WC  hold WC  recov. WC  remov. WC  setup BC  hold BC  recov. BC  remov. BC  routed  DRC  equal
@@ -1063,10 +1064,10 @@ mfb_vrb_regs    small  29a95cb  469.23    37.50    1525.74    34.87      677.20 
 mfb_vrb_regs    large  29a95cb  485.21    38.93    1366.95    50.21      672.75    14.73    1547.46    62.61      yes     0    yes
 mfb_fdmt_in     small  48a27e8  200.24    26.50    1528.46    39.68      536.53    24.44    1626.08    59.86      yes     0    yes
 mfb_fdmt_in     large  48a27e8  67.96     51.18    1466.84    121.42     460.06    24.16    1606.63    86.49      yes     0    yes
-mfb_fdmt_tree   small  29a95cb  165.03    53.56    1392.35    98.83      488.88    18.71    1571.38    73.19      yes     0    yes
-mfb_fdmt_tree   large  48a27e8  -583.67   28.45    757.63     336.03     38.93     12.03    1293.97    156.29     yes     0    not run
-mfb_fdmt_turn   small  29a95cb  93.55     40.25    1496.67    71.31      491.73    21.34    1622.64    63.03      yes     0    yes
-mfb_fdmt_turn   large  48a27e8  -274.99   59.64    265.69     433.13     225.26    9.79     1024.20    224.71     yes     0    not run
+mfb_fdmt_tree   small  c3f96be  513.01    45.27    1474.91    148.64     671.41    19.16    1607.77    96.54      yes     0    yes
+mfb_fdmt_tree   large  c3f96be  -222.99   24.42    594.50     523.28     219.10    15.55    1193.63    231.13     yes     0    not run
+mfb_fdmt_turn   small  5e1121b  440.14    44.09    1610.13    70.70      664.74    19.93    1673.39    56.53      yes     0    yes
+mfb_fdmt_turn   large  5e1121b  13.70     65.87    633.43     358.70     466.29     10.67    1204.52    194.54     yes     0    yes
 mfb_fdmt_sum    small  48a27e8  -101.44   42.35    1283.66    145.89     357.20    17.59    1512.35    92.37      yes     0    not run
 mfb_fdmt_sum    large  48a27e8  -807.47   -27.88   519.98     383.71     21.54     -52.01   1187.29    167.00     yes     0    not run
 mfb_fdmt_out    small  29a95cb  444.58    53.63    1623.55    28.11      663.58    21.44    1660.63    61.35      yes     0    yes
@@ -1075,25 +1076,40 @@ mfb_fdmt_regs   small  29a95cb  405.20    35.08    1521.84    35.66      670.42 
 mfb_fdmt_regs   large  29a95cb  463.96    34.42    1451.06    33.53      683.98    13.75    1581.22    56.04      yes     0    yes
 ==============  =====  =======  ========  =======  =========  =========  ========  =======  =========  =========  ======  ===  =======
 
-Four of the failing rows miss setup at the slow corner on an output port. Each of those outputs comes through logic
-from a flop behind a clock tree that the unit's RAM macros make deep (the last column gives the clock's latency at
-the flop). An output must settle by 868 ps after the edge, because that is when the next unit's input is assumed to
-settle.
+Two of the failing rows miss setup at the slow corner on an output port that comes through logic from a flop behind a
+clock tree that the unit's RAM macros make deep (the last column gives the clock's latency at the flop). An output
+must settle by 868 ps after the edge, because that is when the next unit's input is assumed to settle.
 
 =================  =====  ===============================================================  =======  ==============
 unit               build  path                                                             slack    clock at start
 =================  =====  ===============================================================  =======  ==============
 ``mfb_fdmt_sum``   small  ``u_add.fifo_rd[0]`` to ``sum_valid``                            -101 ps  435 ps
 ``mfb_clus``       large  ``u_table.closing_q[63]`` to ``clus_idle``                       -26 ps   438 ps
-``mfb_fdmt_turn``  large  ``w_rd[1]`` to ``m_axi_wdata[95]``                               -275 ps  443 ps
-``mfb_fdmt_tree``  large  ``g_level[4].u_merge.u_out.head[0]`` to ``tree_spec_index[20]``  -584 ps  568 ps
 =================  =====  ===============================================================  =======  ==============
 
-The front end's ``sum_valid`` is decoded from the head of the adder's output FIFO, ``clus_idle`` is an AND over the
-table's closing flags and the FIFO state, and the other two outputs are read from a small FIFO or buffer by its read
-pointer. Each of them needs a register in front of the port, which the RTL does not have yet. In the small
-``mfb_clus`` the same output meets its budget with 28 ps to spare. ``mfb_fdmt_sum`` ran twice in the small build, on both
-commits, with the same figures.
+The front end's ``sum_valid`` is decoded from the head of the adder's output FIFO and ``clus_idle`` is an AND over the
+table's closing flags and the FIFO state. Each of them needs a register in front of the port, which the RTL does not
+have yet. In the small ``mfb_clus`` the same output meets its budget with 28 ps to spare. ``mfb_fdmt_sum`` ran twice in
+the small build, on 29a95cb and 48a27e8, with the same figures.
+
+The stage-1 tree and the corner turn drive every output from a flop that is loaded with the decode of the unit's next
+state (``doc/fdmt_design.rst``, Interfaces between units), so each port shows the decoded value in the same clock. Both
+units pass in the small build, and the turn passes in the large build too, where its thinnest margin is the input path
+from ``regs_base[12]`` into the AW queue (``aw_addr[0][54]``, 13.70 ps at the slow corner). The large tree still misses
+setup at the slow corner, by 222.99 ps (total negative slack 4,464.65 ps). Every output with a path misses, by 1 ps
+(``tree_spec_index[54]``) to 223 ps (``tree_idle``), and only buffers sit between each of those flops and its port. The
+clock reaches these flops about 750 ps after the edge (751 ps at ``tree_idle``, 759 ps at ``in_ch_ready``), later than
+the macros (450 to 560 ps), because the tree to the unit's 50,000 flops is deep. A flop with an asynchronous reset then
+needs 98 ps to its output, which leaves about 20 ps for the port buffer and the wire, so a register in the RTL cannot
+close this. The port flops need an earlier clock than the rest of the unit.
+
+The same run misses setup at 27 flop and macro pins, and the worst path into each of them starts at an input (such as
+``in_ch_valid``, ``in_ch_first`` or ``regs_plan_entry``). They miss by up to 142 ps from ``in_ch_valid`` into
+``u_init.c_value[6]``. Every path between two flops meets setup, the worst with 68 ps (``u_init.in_ch_ready`` into
+``u_init.c_value[6]``). The capturing flop of the worst input path sees the clock 628 ps after the edge while the input
+may change at 110 ps, so hold repair put chains of buffers on the path, 67 buffers and 2,237 ps at four points in
+series. A register on the channel and plan inputs, like the corner turn's on its rows, would give those chains the whole
+input budget, but it delays the channel handshake by a clock.
 
 The large ``mfb_fdmt_sum``, laid out here for the first time, fails setup and hold. Its 512 cache macros give the
 clock tree a latency of up to 994 ps with 450 ps of skew. Every bit of ``m_axi_rdata`` goes from the port straight to
