@@ -293,7 +293,7 @@ module mfb_fdmt_tree_init (
           init_spec_index, init_spec_restart} = out_rdata;
 
   // Ready and idle are registered from the stage's next state, so that both leave the unit from a
-  // flop. The ready is the old rule of plan, capture and emit stages, one clock ahead.
+  // flop. The ready applies the rule of the plan, capture and emit stages to their next state.
   wire out_pop = init_row_valid && init_row_ready;
   wire [2:0] out_count_next = out_count + {2'b00, emit} - {2'b00, out_pop};
   wire c_valid_next = take || (c_valid && !c_moves);
