@@ -665,8 +665,8 @@ module mfb_fdmt_turn #(
   // Port registers
   // Every output that is not a constant is a flop loaded from the unit's next state, so that the
   // ports behave clock for clock as the decode of the current state did. In the large build the
-  // clock reaches these flops late behind the macros' tree, and a read multiplexer or a compare
-  // after them missed the output budget of a unit laid out alone.
+  // clock reaches these flops late behind the macros' tree, which leaves no room in the output
+  // budget of a unit laid out alone for a read multiplexer or a compare after them.
   wire flush_active_next = flush_start || (flush_active && !(flush_go && flush_done));
   wire row_valid_next = row_free ? (row_spare_valid || row_take) : row_valid;
   wire row_spare_next = !row_free && (row_spare_valid || row_take);
@@ -739,7 +739,7 @@ module mfb_fdmt_turn #(
     end
   end
 
-  // Idle: no open tile, no spectrum, and nothing in flight
+  // Port flops
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tree_row_ready <= 1'b0;
@@ -756,6 +756,7 @@ module mfb_fdmt_turn #(
       m_axi_wvalid <= (w_count_next != {(BEAT_W + 1) {1'b0}});
       m_axi_bready <= open_q[0] && !mark_next;
       head_is_mark <= mark_next;
+      // Idle: no open tile, no spectrum, and nothing in flight
       turn_idle <= !any_open_next && !spec_open_next && !flush_active_next && !row_valid_next &&
           !slot_read && !beat_s1 && (aw_count_next == {(BEAT_W + 1) {1'b0}}) &&
           (w_count_next == {(BEAT_W + 1) {1'b0}}) && (order_count_next == {(ORDER_W + 1) {1'b0}}) &&
