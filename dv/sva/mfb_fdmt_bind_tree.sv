@@ -66,5 +66,8 @@ bind mfb_fdmt_tree_merge mfb_fdmt_tree_merge_checker #(
     .d_valid       (d_valid),
     .credit        (credit),
     .out_count     (out_count),
+    .merge_row_valid(merge_row_valid),
+    .out_half      (out_half),
+    .head_half     (head_half),
     .merge_plan_err(merge_plan_err)
 );

@@ -31,6 +31,9 @@ module mfb_fdmt_tree_merge_checker (
     d_valid,
     credit,
     out_count,
+    merge_row_valid,
+    out_half,
+    head_half,
     merge_plan_err
 );
 
@@ -74,6 +77,9 @@ module mfb_fdmt_tree_merge_checker (
   input logic d_valid;
   input logic [3:0] credit;
   input logic [3:0] out_count;
+  input logic merge_row_valid;
+  input logic out_half;
+  input logic head_half;
   input logic merge_plan_err;
 
   // Nothing is checked until a first reset has been seen
@@ -122,6 +128,10 @@ module mfb_fdmt_tree_merge_checker (
 
   assert property (int'(credit) + int'(c_valid) + int'(r_valid) + int'(d_valid) + int'(out_count) == OUT_DEPTH)
   else $error("level %0d credits %0d do not match the rows in flight", LEVEL, credit);
+
+  // The registered descriptor is read from the half that the head row belongs to
+  assert property (merge_row_valid |-> head_half == out_half)
+  else $error("level %0d head row of half %0d with the descriptor of half %0d", LEVEL, out_half, head_half);
 
   cover property (w_hold);
   cover property (w_pair_s1 && g_valid && !issue && credit != 0);
