@@ -1,7 +1,7 @@
 // Second stage of the FDMT front end. The scheduler picks the oldest block whose windows are all
 // written through, the fetch engine reads each sub-band's row windows into its double-buffered
 // cache ahead of use, and the trial sequencer and adder sum the sub-bands for every active trial,
-// one output sample a clock while the output takes them.
+// one output sample a clock while the output takes them. Every output port is driven by a flop.
 module mfb_fdmt_sum #(
     parameter AXI_ID_W = 4
 ) (
@@ -155,7 +155,7 @@ module mfb_fdmt_sum #(
   output wire sum_cnt_saturate;
   output wire sum_cnt_plan_err;
   output wire sum_cnt_rerr;
-  output wire sum_idle;
+  output reg sum_idle;
 
   // Plan tables
   wire [SW-1:0] ahead_subband;
@@ -241,6 +241,7 @@ module mfb_fdmt_sum #(
   // Windows
   wire fetch_stop;
   wire fetch_idle;
+  wire fetch_idle_next;
   wire [BUFS-1:0] buf_release;
   wire buf_clear;
   wire [BUFS-1:0] buf_done;
@@ -296,6 +297,7 @@ module mfb_fdmt_sum #(
       .m_axi_rvalid      (m_axi_rvalid),
       .m_axi_rready      (m_axi_rready),
       .fetch_idle        (fetch_idle),
+      .fetch_idle_next   (fetch_idle_next),
       .fetch_cnt_rerr    (sum_cnt_rerr)
   );
 
@@ -310,12 +312,13 @@ module mfb_fdmt_sum #(
   wire [DW-1:0] read_trial;
   wire add_room;
   wire add_empty;
+  wire add_empty_next;
   wire add_cut;
-  wire trial_cut;
+  wire trial_cut_next;
   wire [BW-1:0] blk_beam;
   wire [IW-1:0] blk_index;
   wire blk_restart;
-  wire trial_active;
+  wire trial_active_next;
   wire trial_cnt_drop_restart;
   wire trial_cnt_drop_error;
 
@@ -355,11 +358,11 @@ module mfb_fdmt_sum #(
       .add_room               (add_room),
       .add_empty              (add_empty),
       .add_cut                (add_cut),
-      .trial_cut              (trial_cut),
+      .trial_cut_next         (trial_cut_next),
       .blk_beam               (blk_beam),
       .blk_index              (blk_index),
       .blk_restart            (blk_restart),
-      .trial_active           (trial_active),
+      .trial_active_next      (trial_active_next),
       .trial_cnt_sets         (sum_cnt_sets),
       .trial_cnt_drop_restart (trial_cnt_drop_restart),
       .trial_cnt_drop_overtake(sum_cnt_drop_overtake),
@@ -401,9 +404,10 @@ module mfb_fdmt_sum #(
       .blk_index       (blk_index),
       .blk_restart     (blk_restart),
       .set_go          (set_go),
-      .trial_cut       (trial_cut),
+      .trial_cut_next  (trial_cut_next),
       .add_room        (add_room),
       .add_empty       (add_empty),
+      .add_empty_next  (add_empty_next),
       .add_cut         (add_cut),
       .sum_valid       (sum_valid),
       .sum_ready       (sum_ready),
@@ -441,6 +445,13 @@ module mfb_fdmt_sum #(
     end
   end
 
-  assign sum_idle = !trial_active && add_empty && fetch_idle;
+  // Idle, from the units' next state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_idle <= 1'b1;
+    end else begin
+      sum_idle <= !trial_active_next && add_empty_next && fetch_idle_next;
+    end
+  end
 
 endmodule

@@ -1,7 +1,8 @@
 // Adder of the second stage: the sample of every sub-band from its cache read, summed in a tree
 // with one level a clock, less the output offset, shifted and saturated to 16 bits, into an output
 // FIFO. A read is issued only when the FIFO has a place for it after everything in flight, so the
-// output's backpressure never stalls the pipeline.
+// output's backpressure never stalls the pipeline. The FIFO's head sits in registers that drive the
+// output port, loaded from the FIFO's next state.
 module mfb_fdmt_sum_add (
     clk,
     rst_n,
@@ -18,9 +19,10 @@ module mfb_fdmt_sum_add (
     blk_index,
     blk_restart,
     set_go,
-    trial_cut,
+    trial_cut_next,
     add_room,
     add_empty,
+    add_empty_next,
     add_cut,
     sum_valid,
     sum_ready,
@@ -72,13 +74,14 @@ module mfb_fdmt_sum_add (
   input wire blk_restart;
 
   input wire set_go;
-  input wire trial_cut;
+  input wire trial_cut_next;
 
   output wire add_room;
   output wire add_empty;
+  output wire add_empty_next;
   output reg add_cut;
 
-  output wire sum_valid;
+  output reg sum_valid;
   input wire sum_ready;
   output wire [OUT_W-1:0] sum_sample;
   output wire sum_first;
@@ -212,12 +215,33 @@ module mfb_fdmt_sum_add (
   reg [PTR_W:0] in_flight;
 
   // A cut set's samples from the first block not yet begun are dropped at the FIFO's head. A sample
-  // once offered stays offered until it is taken.
+  // once offered stays offered until it is taken. The sequencer's cut is taken a clock ahead, so
+  // the port's valid can be a flop, and a disable therefore reaches the head a clock after it
+  // takes effect.
   reg offer_held;
-  wire [TAG_W-1:1] head_tag = fifo_tag[fifo_rd];
+  reg cut_held;
+  reg [OUT_W-1:0] head_sample;
+  reg [TAG_W-1:1] head_tag;
   wire head_present = fifo_count != {(PTR_W + 1) {1'b0}};
-  wire head_cut = add_cut || (trial_cut && head_tag[1] && !offer_held);
+  wire head_cut = add_cut || (cut_held && head_tag[1] && !offer_held);
   wire fifo_pop = head_present && (head_cut || sum_ready);
+
+  // Head at the next clock: the entry behind the one taken, the sample entering an empty FIFO,
+  // or the same head
+  wire [PTR_W:0] fifo_count_next = fifo_count + {{PTR_W{1'b0}}, out_valid} -
+      {{PTR_W{1'b0}}, fifo_pop};
+  wire [PTR_W:0] in_flight_next = in_flight + {{PTR_W{1'b0}}, read_valid} -
+      {{PTR_W{1'b0}}, out_valid};
+  wire [PTR_W-1:0] fifo_rd_after = fifo_rd + 1'b1;
+  wire head_from_out = fifo_pop ? (fifo_count == {{PTR_W{1'b0}}, 1'b1}) : !head_present;
+  wire [OUT_W-1:0] head_sample_next = head_from_out ? out_sample :
+      (fifo_pop ? fifo_sample[fifo_rd_after] : head_sample);
+  wire [TAG_W-1:1] head_tag_next = head_from_out ? out_tag[TAG_W-1:1] :
+      (fifo_pop ? fifo_tag[fifo_rd_after] : head_tag);
+  wire add_cut_next = !set_go && (add_cut || (head_present && head_cut));
+  wire offer_held_next = sum_valid && !sum_ready;
+  wire head_cut_next = add_cut_next || (trial_cut_next && head_tag_next[1] && !offer_held_next);
+  wire sum_valid_next = (fifo_count_next != {(PTR_W + 1) {1'b0}}) && !head_cut_next;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -229,24 +253,29 @@ module mfb_fdmt_sum_add (
       add_cnt_plan_err <= 1'b0;
       add_cut <= 1'b0;
       offer_held <= 1'b0;
+      cut_held <= 1'b0;
+      sum_valid <= 1'b0;
     end else begin
-      offer_held <= sum_valid && !sum_ready;
-      if (set_go) begin
-        add_cut <= 1'b0;
-      end else if (head_present && head_cut) begin
-        add_cut <= 1'b1;
-      end
+      offer_held <= offer_held_next;
+      cut_held <= trial_cut_next;
+      sum_valid <= sum_valid_next;
+      add_cut <= add_cut_next;
       if (out_valid) begin
         fifo_wr <= fifo_wr + 1'b1;
       end
       if (fifo_pop) begin
-        fifo_rd <= fifo_rd + 1'b1;
+        fifo_rd <= fifo_rd_after;
       end
-      fifo_count <= fifo_count + {{PTR_W{1'b0}}, out_valid} - {{PTR_W{1'b0}}, fifo_pop};
-      in_flight <= in_flight + {{PTR_W{1'b0}}, read_valid} - {{PTR_W{1'b0}}, out_valid};
+      fifo_count <= fifo_count_next;
+      in_flight <= in_flight_next;
       add_cnt_saturate <= out_valid && out_saturated;
       add_cnt_plan_err <= out_valid && out_tag[0];
     end
+  end
+
+  always @(posedge clk) begin
+    head_sample <= head_sample_next;
+    head_tag <= head_tag_next;
   end
 
   always @(posedge clk) begin
@@ -258,9 +287,10 @@ module mfb_fdmt_sum_add (
 
   assign add_room = (fifo_count + in_flight) < FULL;
   assign add_empty = (fifo_count == {(PTR_W + 1) {1'b0}}) && (in_flight == {(PTR_W + 1) {1'b0}});
+  assign add_empty_next = (fifo_count_next == {(PTR_W + 1) {1'b0}}) &&
+      (in_flight_next == {(PTR_W + 1) {1'b0}});
 
-  assign sum_valid = head_present && !head_cut;
-  assign sum_sample = fifo_sample[fifo_rd];
+  assign sum_sample = head_sample;
   assign sum_first = head_tag[1];
   assign sum_last = head_tag[2];
   assign sum_trial = head_tag[TAG_W-1:3];

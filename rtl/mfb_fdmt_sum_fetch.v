@@ -4,7 +4,8 @@
 // bursts of up to 16 beats that stay inside a 256-byte line. A buffer is only fetched into once it is
 // free, so R is never stalled. When a window's last beat is in, the ring guard compares the beam's
 // newest admitted index with the window start plus the ring length, and a window that may have
-// been overwritten is marked, as is one with a read error.
+// been overwritten is marked, as is one with a read error. Every R beat is registered before it
+// is written into the cache, so no macro pin hangs off a port.
 module mfb_fdmt_sum_fetch #(
     parameter AXI_ID_W = 4
 ) (
@@ -48,6 +49,7 @@ module mfb_fdmt_sum_fetch #(
     m_axi_rvalid,
     m_axi_rready,
     fetch_idle,
+    fetch_idle_next,
     fetch_cnt_rerr
 );
 
@@ -150,6 +152,7 @@ module mfb_fdmt_sum_fetch #(
   output wire m_axi_rready;
 
   output wire fetch_idle;
+  output wire fetch_idle_next;
   output reg fetch_cnt_rerr;
 
   // Ports open two edges after reset
@@ -194,6 +197,8 @@ module mfb_fdmt_sum_fetch #(
   wire [CW-1:0] alloc_beats;
   wire r_go;
   wire [SW:0] r_buf;
+  reg beat_last;
+  reg beat_error;
   wire guard_go;
   wire [SW:0] guard_buf;
   wire guard_over;
@@ -224,7 +229,7 @@ module mfb_fdmt_sum_fetch #(
           end else if (buf_release[buffer]) begin
             state[buffer] <= BUF_FREE;
           end
-          if (r_go && r_buf == BUF_ID && m_axi_rresp[1]) begin
+          if (r_go && r_buf == BUF_ID && beat_error) begin
             error[buffer] <= 1'b1;
           end
           if (guard_go && guard_buf == BUF_ID) begin
@@ -494,7 +499,7 @@ module mfb_fdmt_sum_fetch #(
 
   // Bursts in flight, in order
   reg [AW-1:0] r_offset;
-  wire track_pop = r_go && m_axi_rlast;
+  wire track_pop = r_go && beat_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -526,9 +531,28 @@ module mfb_fdmt_sum_fetch #(
     end
   end
 
-  // R goes straight into the cache
+  // R beat register. The cache takes the beat a clock after the port, and the burst tracking, the
+  // error flags and the ring guard all run from this register, so a buffer is only done, and
+  // only read, after its last beat is written.
+  reg beat_valid;
+  reg [FDMT_AXI_DATA_W-1:0] beat_data;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_valid <= 1'b0;
+    end else begin
+      beat_valid <= m_axi_rvalid && m_axi_rready;
+    end
+  end
+
+  always @(posedge clk) begin
+    beat_last  <= m_axi_rlast;
+    beat_error <= m_axi_rresp[1];
+    beat_data  <= m_axi_rdata;
+  end
+
   assign m_axi_rready = open_q[1];
-  assign r_go = m_axi_rvalid && m_axi_rready;
+  assign r_go = beat_valid;
   assign r_buf = track_buf[track_rd];
 
   genvar lane;
@@ -539,7 +563,7 @@ module mfb_fdmt_sum_fetch #(
     end
   endgenerate
   assign cache_addr  = track_cache[track_rd] + r_offset;
-  assign cache_wdata = m_axi_rdata;
+  assign cache_wdata = beat_data;
 
   // Read errors count once per burst
   reg burst_error;
@@ -551,10 +575,10 @@ module mfb_fdmt_sum_fetch #(
     end else begin
       if (track_pop) begin
         burst_error <= 1'b0;
-      end else if (r_go && m_axi_rresp[1]) begin
+      end else if (r_go && beat_error) begin
         burst_error <= 1'b1;
       end
-      fetch_cnt_rerr <= track_pop && (burst_error || m_axi_rresp[1]);
+      fetch_cnt_rerr <= track_pop && (burst_error || beat_error);
     end
   end
 
@@ -608,5 +632,18 @@ module mfb_fdmt_sum_fetch #(
 
   assign fetch_idle = (walk == WALK_IDLE || walk == WALK_END) && !ar_active && !m_axi_arvalid &&
       (track_count == {(TRACK_W + 1) {1'b0}}) && !guard_s1 && !guard_s2 && !guard_s3;
+
+  // Idle at the next clock, for the unit's registered idle output
+  wire walk_rests_next = !set_go && ((fetch_stop && walk != WALK_IDLE) ||
+      ((walk == WALK_DECIDE) ? (walk_step && walk_last) :
+      (walk != WALK_LOAD && walk != WALK_CALC && walk != WALK_CHECK)));
+  wire ar_active_next = window_go || (!fetch_stop && (burst_go ? !burst_last : ar_active));
+  wire arvalid_next = burst_go || (m_axi_arvalid && !m_axi_arready);
+  wire [TRACK_W:0] track_count_next = track_count + {{TRACK_W{1'b0}}, burst_go} -
+      {{TRACK_W{1'b0}}, track_pop};
+
+  assign fetch_idle_next = walk_rests_next && !ar_active_next && !arvalid_next &&
+      (track_count_next == {(TRACK_W + 1) {1'b0}}) && !(track_pop && track_last[track_rd]) &&
+      !guard_s1 && !guard_s2;
 
 endmodule

@@ -40,11 +40,11 @@ module mfb_fdmt_sum_trial (
     add_room,
     add_empty,
     add_cut,
-    trial_cut,
+    trial_cut_next,
     blk_beam,
     blk_index,
     blk_restart,
-    trial_active,
+    trial_active_next,
     trial_cnt_sets,
     trial_cnt_drop_restart,
     trial_cnt_drop_overtake,
@@ -120,12 +120,12 @@ module mfb_fdmt_sum_trial (
   input wire add_room;
   input wire add_empty;
   input wire add_cut;
-  output wire trial_cut;
+  output wire trial_cut_next;
 
   output reg [BW-1:0] blk_beam;
   output reg [IW-1:0] blk_index;
   output reg blk_restart;
-  output wire trial_active;
+  output wire trial_active_next;
 
   output reg trial_cnt_sets;
   output reg trial_cnt_drop_restart;
@@ -142,14 +142,18 @@ module mfb_fdmt_sum_trial (
   reg end_overtaken;
   reg end_disable;
 
-  assign set_ready = (phase == SET_IDLE) && add_empty;
+  assign set_ready  = (phase == SET_IDLE) && add_empty;
   // A restart to a lower index stops the fetches at once, because the new run will write the rows
   // again long before the set would have read them
   assign fetch_stop = (phase == SET_END) || ((phase != SET_IDLE) && abort_pending);
-  assign trial_active = phase != SET_IDLE;
+  wire trial_active = phase != SET_IDLE;
+
   // A disable or a restart to a lower index also cuts the set at the next block the output has not
-  // begun, even if its samples are already summed
-  assign trial_cut = trial_active && (!regs_enable || abort_pending);
+  // begun, even if its samples are already summed. The adder takes the cut a clock ahead, with
+  // the enable as it is now. A set ends only with the adder empty, so the end needs no look-ahead.
+  wire abort_next = !set_go && (abort_pending ||
+      (sched_abort && (sched_abort_beam == blk_beam) && (phase != SET_IDLE)));
+  assign trial_cut_next = (trial_active || set_go) && (!regs_enable || abort_next);
 
   // ------------------------------------------------------------------
   // Next trial's rows and offsets
@@ -257,6 +261,9 @@ module mfb_fdmt_sum_trial (
       !any_error && !any_overtaken;
 
   assign walk_start = set_go || (trial_go && (trial + 1'b1 != regs_trials));
+
+  assign trial_active_next = (phase == SET_IDLE) ? set_go :
+      !((phase == SET_END) && fetch_idle && add_empty && !buf_clear);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
