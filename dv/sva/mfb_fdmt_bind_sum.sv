@@ -49,5 +49,16 @@ bind mfb_fdmt_sum mfb_fdmt_sum_checker #(
     .window_done_buf   (u_fetch.guard_buf_s1),
     .trial_go          (u_trial.trial_go),
     .use_buf           (u_trial.use_buf),
-    .track_count       (u_fetch.track_count)
+    .track_count       (u_fetch.track_count),
+    .cache_we          (cache_we),
+    .read_valid        (read_valid),
+    .read_buf          (read_buf),
+    .buf_done          (buf_done),
+    .head_present      (u_add.head_present),
+    .head_cut          (u_add.head_cut),
+    .head_sample       (u_add.fifo_sample[u_add.fifo_rd]),
+    .head_tag          (u_add.fifo_tag[u_add.fifo_rd]),
+    .trial_active      (u_trial.trial_active),
+    .add_empty         (add_empty),
+    .fetch_idle        (fetch_idle)
 );

@@ -1,4 +1,5 @@
-// Second-stage checks: read bursts and the R channel, the output's handshake and block framing, the
+// Second-stage checks: read bursts and the R channel, cache writes against reads, the registered
+// output ports against the state they stand for, the output's handshake and block framing, the
 // read-after-write rule against the turn unit's written-through index, and the ring guard (no trial
 // starts on a window whose ring positions were written again while it was fetched)
 module mfb_fdmt_sum_checker #(
@@ -51,7 +52,18 @@ module mfb_fdmt_sum_checker #(
     window_done_buf,
     trial_go,
     use_buf,
-    track_count
+    track_count,
+    cache_we,
+    read_valid,
+    read_buf,
+    buf_done,
+    head_present,
+    head_cut,
+    head_sample,
+    head_tag,
+    trial_active,
+    add_empty,
+    fetch_idle
 );
 
 `include "mfb_fdmt_defs.vh"
@@ -116,6 +128,17 @@ module mfb_fdmt_sum_checker #(
   input logic trial_go;
   input logic [S-1:0] use_buf;
   input logic [4:0] track_count;
+  input logic [BUFS-1:0] cache_we;
+  input logic read_valid;
+  input logic [S-1:0] read_buf;
+  input logic [BUFS-1:0] buf_done;
+  input logic head_present;
+  input logic head_cut;
+  input logic [FDMT_OUT_W-1:0] head_sample;
+  input logic [FDMT_ACTIVE_TRIALS_W+2:1] head_tag;
+  input logic trial_active;
+  input logic add_empty;
+  input logic fetch_idle;
 
   // The inputs may toggle at random before the first reset, so nothing is checked until
   // one has been seen.
@@ -165,6 +188,29 @@ module mfb_fdmt_sum_checker #(
 
   assert property (r_done |-> track_count != 0)
   else $error("read beat with no burst in flight");
+
+  // A registered R beat is written only into a buffer still loading, and never into the buffer that
+  // the adder reads in the same clock
+  generate
+    for (genvar buffer = 0; buffer < BUFS; buffer++) begin : g_cache
+      assert property (cache_we[buffer] |-> !buf_done[buffer])
+      else $error("cache write into done buffer %0d", buffer);
+
+      assert property (!(cache_we[buffer] && read_valid && read_buf[buffer/2] == 1'(buffer % 2)))
+      else $error("cache buffer %0d written and read in one clock", buffer);
+    end
+  endgenerate
+
+  // The output's flops hold what the FIFO head and the units' state give in the same clock
+  assert property (sum_valid == (head_present && !head_cut))
+  else $error("sum_valid differs from the FIFO head");
+
+  assert property (head_present |-> sum_sample == head_sample && sum_first == head_tag[1] &&
+                   sum_last == head_tag[2] && sum_trial == head_tag[FDMT_OH_TRIAL_W+2:3])
+  else $error("output sample differs from the FIFO head");
+
+  assert property (sum_idle == (!trial_active && add_empty && fetch_idle))
+  else $error("sum_idle differs from the units' state");
 
   // Blocks: T samples from first to last, trials in order within a set of one beam
   int unsigned in_block;
