@@ -6,7 +6,7 @@
 // starts at any block, the beam's newest index only rises (a restart to a lower index cuts the set
 // before any further trial, which the bound checker tests), and the adder releases only buffers that
 // are done and clears them only once the engine is idle. The memory answers with any timing, data
-// and response. The proof is bounded at 18 clocks, and the first window can be done at clock 13.
+// and response. The proof is bounded at 18 clocks, and the first window can be done at clock 14.
 module mfb_fdmt_sum_fetch_formal (
     clk,
     set_go,
