@@ -151,6 +151,19 @@ buffer is not full, so the first sample of a block already summed is offered as 
 last beat in the buffer.
 ``CNT_SETS`` counts when the set's last sample has been taken and no read is outstanding.
 
+Every output of ``mfb_fdmt_sum`` is driven by a flop, so that a unit laid out alone keeps its whole output budget for
+its clock tree and port buffer. The head of the adder's output FIFO (``sum_valid``, the sample and its tags) sits in
+registers loaded from the FIFO's next state, and ``sum_idle`` is loaded from the next state of the sequencer, the
+adder and the fetch engine. Both behave clock for clock as if they were decoded from the state. The enable is the one
+input that the head's cut needs a clock ahead, so the adder uses the enable of the clock before. A disable therefore
+reaches the FIFO's head a clock after it takes effect, and a block whose first sample reaches the head in that clock is
+sent whole.
+
+Read data from memory is registered before it is written into the caches. The beat register (valid, data, last beat
+and error bit) drives the cache write, the burst tracking, the error flags and the ring guard, so all of them move a
+clock later together. A buffer is written a clock after its beat is accepted and is marked done, and read, only after
+its last beat is written. ``m_axi_rready`` is unchanged, because the register takes a beat every clock.
+
 ``mfb_fdmt_regs`` drives the configuration (enable and its first clock, ``ACTIVE``, ``OUT_OFFSET``, ``OUT_SHIFT``,
 ``FILL``, ``BASE``), the plan write port (``plan_we``, ``plan_table`` of 4 bits, ``plan_entry`` of 16 bits,
 ``plan_data`` of 28 bits, to the tree and the sum unit, only while idle), the mask write port and the swap request to

@@ -1013,7 +1013,8 @@ the same with ``PNR_BUILD=large``, up to three units at a time with two threads 
 ``syn/layout/config.mk``, which did not change for these runs, checked from the reports and, if those checks pass,
 proved equal to its RTL. The RTL column gives the commit that the run used. The two commits differ only in
 ``mfb_regs_ctrl``, ``mfb_topk``, ``mfb_time``, ``mfb_fdmt_in`` and a comment of the front end's scheduler, and those
-units ran on 48a27e8. Slacks are in picoseconds, DRC counts the router's violations, and a unit whose report check
+units ran on 48a27e8. ``mfb_fdmt_sum`` ran again on a6d0ebb, which registers its outputs and its read data (see below).
+Slacks are in picoseconds, DRC counts the router's violations, and a unit whose report check
 failed was not checked for equivalence.
 
 ==============  =====  =======  ========  =======  =========  =========  ========  =======  =========  =========  ======  ===  =======
@@ -1067,40 +1068,45 @@ mfb_fdmt_tree   small  29a95cb  165.03    53.56    1392.35    98.83      488.88 
 mfb_fdmt_tree   large  48a27e8  -583.67   28.45    757.63     336.03     38.93     12.03    1293.97    156.29     yes     0    not run
 mfb_fdmt_turn   small  29a95cb  93.55     40.25    1496.67    71.31      491.73    21.34    1622.64    63.03      yes     0    yes
 mfb_fdmt_turn   large  48a27e8  -274.99   59.64    265.69     433.13     225.26    9.79     1024.20    224.71     yes     0    not run
-mfb_fdmt_sum    small  48a27e8  -101.44   42.35    1283.66    145.89     357.20    17.59    1512.35    92.37      yes     0    not run
-mfb_fdmt_sum    large  48a27e8  -807.47   -27.88   519.98     383.71     21.54     -52.01   1187.29    167.00     yes     0    not run
+mfb_fdmt_sum    small  a6d0ebb  418.03    46.26    1345.79    151.00     661.82    11.40    1535.73    104.76     yes     0    yes
+mfb_fdmt_sum    large  a6d0ebb  -263.79   42.76    246.01     570.61     176.17    17.09    1059.46    265.86     yes     0    not run
 mfb_fdmt_out    small  29a95cb  444.58    53.63    1623.55    28.11      663.58    21.44    1660.63    61.35      yes     0    yes
 mfb_fdmt_out    large  29a95cb  452.61    65.58    1617.37    39.06      665.28    18.28    1659.79    68.37      yes     0    yes
 mfb_fdmt_regs   small  29a95cb  405.20    35.08    1521.84    35.66      670.42    14.81    1613.74    59.47      yes     0    yes
 mfb_fdmt_regs   large  29a95cb  463.96    34.42    1451.06    33.53      683.98    13.75    1581.22    56.04      yes     0    yes
 ==============  =====  =======  ========  =======  =========  =========  ========  =======  =========  =========  ======  ===  =======
 
-Four of the failing rows miss setup at the slow corner on an output port. Each of those outputs comes through logic
-from a flop behind a clock tree that the unit's RAM macros make deep (the last column gives the clock's latency at
-the flop). An output must settle by 868 ps after the edge, because that is when the next unit's input is assumed to
+Four of the failing rows miss setup at the slow corner on an output port. Each of those outputs comes from a flop
+behind a clock tree that the unit's RAM macros make deep (the last column gives the clock's latency at the flop), in
+three of them through logic. An output must settle by 868 ps after the edge, because that is when the next unit's input is assumed to
 settle.
 
 =================  =====  ===============================================================  =======  ==============
 unit               build  path                                                             slack    clock at start
 =================  =====  ===============================================================  =======  ==============
-``mfb_fdmt_sum``   small  ``u_add.fifo_rd[0]`` to ``sum_valid``                            -101 ps  435 ps
 ``mfb_clus``       large  ``u_table.closing_q[63]`` to ``clus_idle``                       -26 ps   438 ps
+``mfb_fdmt_sum``   large  ``u_fetch.block_start[54]`` to ``sum_index[54]``                 -264 ps  613 ps
 ``mfb_fdmt_turn``  large  ``w_rd[1]`` to ``m_axi_wdata[95]``                               -275 ps  443 ps
 ``mfb_fdmt_tree``  large  ``g_level[4].u_merge.u_out.head[0]`` to ``tree_spec_index[20]``  -584 ps  568 ps
 =================  =====  ===============================================================  =======  ==============
 
-The front end's ``sum_valid`` is decoded from the head of the adder's output FIFO, ``clus_idle`` is an AND over the
-table's closing flags and the FIFO state, and the other two outputs are read from a small FIFO or buffer by its read
-pointer. Each of them needs a register in front of the port, which the RTL does not have yet. In the small
-``mfb_clus`` the same output meets its budget with 28 ps to spare. ``mfb_fdmt_sum`` ran twice in the small build, on both
-commits, with the same figures.
+``clus_idle`` is an AND over the table's closing flags and the FIFO state, and the other two outputs are read from a
+small FIFO or buffer by its read pointer. Each of them needs a register in front of the port, which the RTL does not
+have yet. In the small ``mfb_clus`` the same output meets its budget with 28 ps to spare.
 
-The large ``mfb_fdmt_sum``, laid out here for the first time, fails setup and hold. Its 512 cache macros give the
-clock tree a latency of up to 994 ps with 450 ps of skew. Every bit of ``m_axi_rdata`` goes from the port straight to
-the data pins of the macros, so hold at those pins is 52 ps short at the fast corner (28 ps at the slow one), and the
-hold chains that were added leave setup 807 ps short, from ``m_axi_rdata[62]`` into a buffer macro of subband 50.
-The large corner turn and stage-1 tree failed in the same way before the cuts. A register for the read data at
-the port, ahead of the fan-out to the macros, would give the chains a clock of their own.
+``mfb_fdmt_sum`` drives every output from a flop and registers each read data beat before it is written into the
+cache (``doc/fdmt_design.rst``, Interfaces between units). The small build now meets every check, and its
+latest output (``sum_trial[1]``) settles 467 ps early at the slow corner. In the large build ``m_axi_rdata`` ends at
+flops in front of the 512 cache macros, and hold is met at both corners. That layout still misses setup on outputs.
+Its clock tree, built for 24,362 sinks over a core of about 660 um square, reaches the flops 610 to 720 ps after the
+edge, which leaves only about 150 ps for a flop's clock-to-output and its route to the pin. Eight output groups miss,
+each driven straight from a flop: ``sum_index`` (15 of 64 bits, worst -264 ps), ``sum_trial`` (-65 ps),
+``m_axi_araddr`` (6 of 60 bits, -47 ps), ``sum_first``, ``m_axi_arvalid``, ``sum_valid``, ``sum_beam`` and
+``sum_last`` (-31 to -2 ps). Synthesis joins the flop of the worst bit with the fetch engine's copy of the block
+start, so the placer keeps it beside the fetch logic, and 350 ps of repeaters carry it to the pin.
+Copies kept for the ports alone would let those flops move to their pins, but the address bits already have flops
+of their own and still miss. The rest needs the unit's floorplan (pins beside their flops, or a shorter clock
+branch for the port flops). The run's report check failed, so its netlist was not checked for equivalence.
 
 The recovery and removal figures come from the synchronized reset. A unit's ``rst_n`` fans out through a buffer tree
 to every flop with an asynchronous clear or set, and hold repair adds delay at its root where the unit's clock tree
