@@ -1022,9 +1022,10 @@ same with ``PNR_BUILD=large``, up to three units at a time with two threads each
 ``syn/layout/config.mk``, which did not change for these runs, checked from the reports and, if those checks pass,
 proved equal to its RTL. The RTL column gives the commit that the run used. The two commits differ only in
 ``mfb_regs_ctrl``, ``mfb_topk``, ``mfb_time``, ``mfb_fdmt_in`` and a comment of the front end's scheduler, and those
-units ran on 48a27e8. ``mfb_fdmt_tree`` and ``mfb_fdmt_turn`` ran on the later commits c3f96be and 5e1121b, which drive
-every output of those two units from a flop and change no other unit. Slacks are in picoseconds, DRC counts the router's
-violations, and a unit whose report check failed was not checked for equivalence.
+units ran on 48a27e8. ``mfb_fdmt_tree``, ``mfb_fdmt_turn`` and ``mfb_fdmt_sum`` ran on the later commits c3f96be,
+5e1121b and a6d0ebb, which drive every output of those units from a flop, register the second stage's read data and
+change no other unit. Slacks are in picoseconds, DRC counts the router's violations, and a unit whose report check
+failed was not checked for equivalence.
 
 ==============  =====  =======  ========  =======  =========  =========  ========  =======  =========  =========  ======  ===  =======
 unit            build  RTL      setup WC  hold WC  recov. WC  remov. WC  setup BC  hold BC  recov. BC  remov. BC  routed  DRC  equal
@@ -1077,29 +1078,29 @@ mfb_fdmt_tree   small  c3f96be  513.01    45.27    1474.91    148.64     671.41 
 mfb_fdmt_tree   large  c3f96be  -222.99   24.42    594.50     523.28     219.10    15.55    1193.63    231.13     yes     0    not run
 mfb_fdmt_turn   small  5e1121b  440.14    44.09    1610.13    70.70      664.74    19.93    1673.39    56.53      yes     0    yes
 mfb_fdmt_turn   large  5e1121b  13.70     65.87    633.43     358.70     466.29     10.67    1204.52    194.54     yes     0    yes
-mfb_fdmt_sum    small  48a27e8  -101.44   42.35    1283.66    145.89     357.20    17.59    1512.35    92.37      yes     0    not run
-mfb_fdmt_sum    large  48a27e8  -807.47   -27.88   519.98     383.71     21.54     -52.01   1187.29    167.00     yes     0    not run
+mfb_fdmt_sum    small  a6d0ebb  418.03    46.26    1345.79    151.00     661.82    11.40    1535.73    104.76     yes     0    yes
+mfb_fdmt_sum    large  a6d0ebb  -263.79   42.76    246.01     570.61     176.17    17.09    1059.46    265.86     yes     0    not run
 mfb_fdmt_out    small  29a95cb  444.58    53.63    1623.55    28.11      663.58    21.44    1660.63    61.35      yes     0    yes
 mfb_fdmt_out    large  29a95cb  452.61    65.58    1617.37    39.06      665.28    18.28    1659.79    68.37      yes     0    yes
 mfb_fdmt_regs   small  29a95cb  405.20    35.08    1521.84    35.66      670.42    14.81    1613.74    59.47      yes     0    yes
 mfb_fdmt_regs   large  29a95cb  463.96    34.42    1451.06    33.53      683.98    13.75    1581.22    56.04      yes     0    yes
 ==============  =====  =======  ========  =======  =========  =========  ========  =======  =========  =========  ======  ===  =======
 
-Two of the failing rows miss setup at the slow corner on an output port that comes through logic from a flop behind a
-clock tree that the unit's RAM macros make deep (the last column gives the clock's latency at the flop). An output
-must settle by 868 ps after the edge, because that is when the next unit's input is assumed to settle.
+Three of the failing rows miss setup at the slow corner on an output port. Each of those outputs comes from a flop
+behind a clock tree that the unit's RAM macros make deep (the last column gives the clock's latency at the flop), and in
+``mfb_clus`` through logic. An output must settle by 868 ps after the edge, because that is when the next unit's input
+is assumed to settle.
 
 =================  =====  ===============================================================  =======  ==============
 unit               build  path                                                             slack    clock at start
 =================  =====  ===============================================================  =======  ==============
-``mfb_fdmt_sum``   small  ``u_add.fifo_rd[0]`` to ``sum_valid``                            -101 ps  435 ps
 ``mfb_clus``       large  ``u_table.closing_q[63]`` to ``clus_idle``                       -26 ps   438 ps
+``mfb_fdmt_sum``   large  ``u_fetch.block_start[54]`` to ``sum_index[54]``                 -264 ps  613 ps
+``mfb_fdmt_tree``  large  ``tree_idle`` to ``tree_idle``                                   -223 ps  751 ps
 =================  =====  ===============================================================  =======  ==============
 
-The front end's ``sum_valid`` is decoded from the head of the adder's output FIFO and ``clus_idle`` is an AND over the
-table's closing flags and the FIFO state. Each of them needs a register in front of the port, which the RTL does not
-have yet. In the small ``mfb_clus`` the same output meets its budget with 28 ps to spare. ``mfb_fdmt_sum`` ran twice in
-the small build, on 29a95cb and 48a27e8, with the same figures.
+``clus_idle`` is an AND over the table's closing flags and the FIFO state, and it needs a register in front of the
+port, which the RTL does not have yet. In the small ``mfb_clus`` the same output meets its budget with 28 ps to spare.
 
 The stage-1 tree and the corner turn drive every output from a flop that is loaded with the decode of the unit's next
 state (``doc/fdmt_design.rst``, Interfaces between units), so each port shows the decoded value in the same clock. Both
@@ -1120,12 +1121,19 @@ may change at 110 ps, so hold repair put chains of buffers on the path, 67 buffe
 series. A register on the channel and plan inputs, like the corner turn's on its rows, would give those chains the whole
 input budget, but it delays the channel handshake by a clock.
 
-The large ``mfb_fdmt_sum``, laid out here for the first time, fails setup and hold. Its 512 cache macros give the
-clock tree a latency of up to 994 ps with 450 ps of skew. Every bit of ``m_axi_rdata`` goes from the port straight to
-the data pins of the macros, so hold at those pins is 52 ps short at the fast corner (28 ps at the slow one), and the
-hold chains that were added leave setup 807 ps short, from ``m_axi_rdata[62]`` into a buffer macro of subband 50.
-The large corner turn and stage-1 tree failed in the same way before the cuts. A register for the read data at
-the port, ahead of the fan-out to the macros, would give the chains a clock of their own.
+``mfb_fdmt_sum`` drives every output from a flop and registers each read data beat before it is written into the
+cache (``doc/fdmt_design.rst``, Interfaces between units). The small build now meets every check, and its
+latest output (``sum_trial[1]``) settles 467 ps early at the slow corner. In the large build ``m_axi_rdata`` ends at
+flops in front of the 512 cache macros, and hold is met at both corners. That layout still misses setup on outputs.
+Its clock tree, built for 24,362 sinks over a core of about 660 um square, reaches the flops 610 to 720 ps after the
+edge, which leaves only about 150 ps for a flop's clock-to-output and its route to the pin. Eight output groups miss,
+each driven straight from a flop: ``sum_index`` (15 of 64 bits, worst -264 ps), ``sum_trial`` (-65 ps),
+``m_axi_araddr`` (6 of 60 bits, -47 ps), ``sum_first``, ``m_axi_arvalid``, ``sum_valid``, ``sum_beam`` and
+``sum_last`` (-31 to -2 ps). Synthesis joins the flop of the worst bit with the fetch engine's copy of the block
+start, so the placer keeps it beside the fetch logic, and 350 ps of repeaters carry it to the pin.
+Copies kept for the ports alone would let those flops move to their pins, but the address bits already have flops
+of their own and still miss. The rest needs the unit's floorplan (pins beside their flops, or a shorter clock
+branch for the port flops). The run's report check failed, so its netlist was not checked for equivalence.
 
 The recovery and removal figures come from the synchronized reset. A unit's ``rst_n`` fans out through a buffer tree
 to every flop with an asynchronous clear or set, and hold repair adds delay at its root where the unit's clock tree
