@@ -136,6 +136,7 @@ class BlockSink:
         self.driven = 0
         self.beats = 0
         self.blocks = []  # (first cycle, header, samples)
+        self.ends = []  # clock of each block's last beat
         self.current = None
         if not watch_only:
             self.tready.value = 0
@@ -192,6 +193,7 @@ class BlockSink:
             env.error(f"clock {cycle}: tlast {tlast} on data beat {len(samples) // 4} of {beats}")
         if done:
             self.blocks.append(self.current)
+            self.ends.append(cycle)
             self.current = None
 
 
@@ -420,6 +422,7 @@ class FdmtBench:
         self.model = None
         self.plan = None
         self.sent_spectra = {}
+        self.ended_by_header = set()
         self.beats_queued = 0
 
     @property
@@ -582,8 +585,9 @@ class FdmtBench:
         """Queue a spectrum. With overflow the test has arranged that the input FIFO has no room for it. With
         data_beats the spectrum stops after that many data beats without tlast, so the next header ends it short."""
         beats = spectrum_beats(beam, index, values, restart)
-        if data_beats is not None:
+        if data_beats is not None and data_beats < len(beats) - 1:
             beats = beats[:1 + data_beats]
+            self.ended_by_header.add((beam, index))
         self.source.queue.extend(beats)
         if overflow:
             self.model.overflow(beam, index)
@@ -641,16 +645,18 @@ class FdmtBench:
     def observed_sets(self):
         """Blocks grouped into sets: consecutive blocks of one beam and index with trials 0, 1, 2 and so on."""
         sets = []
-        for cycle, header, samples in self.sink.blocks:
+        for (cycle, header, samples), end in zip(self.sink.blocks, self.sink.ends):
             current = sets[-1] if sets else None
             if current and current["beam"] == header.beam and current["index"] == header.index \
                     and header.trial == len(current["blocks"]):
                 current["blocks"].append((cycle, header, samples))
+                current["end"] = end
                 continue
             if header.trial != 0:
                 self.error(f"clock {cycle}: block set of beam {header.beam} at {header.index} starts at trial "
                            f"{header.trial}")
-            sets.append({"beam": header.beam, "index": header.index, "blocks": [(cycle, header, samples)]})
+            sets.append({"beam": header.beam, "index": header.index, "blocks": [(cycle, header, samples)],
+                         "end": end})
         return sets
 
     def begun_sets(self, beam):
@@ -743,19 +749,40 @@ class FdmtBench:
             raise TestFailure(f"{len(self.misses)} misses, first: {self.misses[0]}")
 
     # figures
-    def latency_figures(self):
-        """Clocks from the acceptance of each sent set's closing spectrum to its first header."""
-        build = self.build
+    def completion_clock(self, beam, index):
+        """The clock at which a queued spectrum is complete: its last data beat, or the header that ends it short.
+        None while that beat has not gone in, or when no header follows a spectrum cut short."""
         accepted = self.source.accepted
-        latencies = []
-        for item in self.observed_sets():
-            block = item["index"] // build.block
-            closing = self.model.closing(block)
-            position = self.sent_spectra.get((item["beam"], closing))
-            if position is None or position > len(accepted):
+        position = self.sent_spectra.get((beam, index))
+        if position is None:
+            return None
+        if (beam, index) in self.ended_by_header:
+            if position >= len(accepted) or not accepted[position][2] & 1:
+                return None
+            return accepted[position][0]
+        if position > len(accepted):
+            return None
+        return accepted[position - 1][0]
+
+    def set_latencies(self):
+        """Each sent set with its closing spectrum's completion clock, the clocks from there to its first header,
+        and the clocks spent after that point sending the sets ahead of it."""
+        build = self.build
+        observed = self.observed_sets()
+        entries = []
+        for number, item in enumerate(observed):
+            complete = self.completion_clock(item["beam"], self.model.closing(item["index"] // build.block))
+            if complete is None:
                 continue
-            latencies.append(item["blocks"][0][0] - accepted[position - 1][0])
-        return latencies
+            ahead = [other for other in observed[:number] if other["end"] > complete]
+            entries.append({"item": item, "complete": complete, "latency": item["blocks"][0][0] - complete,
+                            "sets_ahead": len(ahead),
+                            "ahead": sum(other["end"] - max(other["blocks"][0][0], complete) for other in ahead)})
+        return entries
+
+    def latency_figures(self):
+        """Clocks from the completion of each sent set's closing spectrum to its first header."""
+        return [entry["latency"] for entry in self.set_latencies()]
 
     def latency_bound(self):
         build = self.build

@@ -146,7 +146,7 @@ async def test_latency_behind_a_short_spectrum(dut):
     latencies = bench.latency_figures()
     bound = bench.latency_bound()
     if latencies:
-        bench.figure(f"first header {max(latencies)} clocks after the closing spectrum's last beat, the "
+        bench.figure(f"first header {max(latencies)} clocks after the closing spectrum is complete, the "
                      f"specification's bound {bound} at F = {BAND_TOP} (PLAN_ROWS[0] {bench.plan.totals[0]}, L = 100)")
         if max(latencies) > bound:
             bench.miss(f"latency {max(latencies)} clocks above the bound of {bound}")
