@@ -237,7 +237,9 @@ case                                                test
 dispersed pulses at several trials, widest and      ``fdmt_traffic.test_pulses_widest_band``,
 narrowest supported band                            ``fdmt_traffic.test_pulses_narrowest_band``
 full-rate input, sets back to back, 100-cycle       ``fdmt_traffic.test_full_rate``
-latency, ``tready`` never low
+latency, ``tready`` never low, the latency bound
+for a set with none ahead and the bound plus the
+sending time of the sets ahead for the others
 short spectra ended by the next set's first         ``fdmt_input.test_short_spectra_at_set_boundaries``,
 header, with the next set 2 (``PLAN_ROWS[0]`` +     ``fdmt_input.test_short_spectrum_before_the_shortest_interval``
 64) + 300 clocks on or at the shortest absorbed

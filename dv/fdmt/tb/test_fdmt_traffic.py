@@ -107,15 +107,37 @@ async def test_full_rate(dut):
                  f"clock)")
     overflow = bench.model.counters["CNT_OVERFLOW"]
     bench.figure(f"CNT_OVERFLOW {overflow}, block sets sent {len(bench.observed_sets())}")
-    latencies = bench.latency_figures()
+    # latency, with the sending time of the sets ahead
+    entries = bench.set_latencies()
     bound = bench.latency_bound()
-    if latencies:
-        bench.figure(f"first header after the closing spectrum: {min(latencies)} to {max(latencies)} clocks, "
-                     f"bound {bound}")
+    alone = [entry for entry in entries if not entry["sets_ahead"]]
+    behind = [entry for entry in entries if entry["sets_ahead"]]
+    for entry in entries:
+        item = entry["item"]
+        if entry["latency"] > bound + entry["ahead"]:
+            bench.miss(f"block set {item['index'] // build.block} of beam {item['beam']}: first header "
+                       f"{entry['latency']} clocks after its closing spectrum, above the bound {bound} plus "
+                       f"{entry['ahead']} for {entry['sets_ahead']} sets ahead")
+    if alone:
+        latencies = [entry["latency"] for entry in alone]
+        bench.figure(f"first header after the closing spectrum, no set ahead: {min(latencies)} to "
+                     f"{max(latencies)} clocks over {len(alone)} sets, bound {bound}")
         if max(latencies) > bound:
-            bench.miss(f"latency {max(latencies)} clocks above the bound of {bound}")
+            bench.miss(f"latency {max(latencies)} clocks with no set ahead, above the bound of {bound}")
     else:
-        bench.miss("no latency measured")
+        bench.miss("no set without a set ahead of it to check the bound on")
+    # the allowance for sets ahead is the sending time, held to A (T + 4) a set
+    sending = [other["end"] - other["blocks"][0][0] + 1 for other in bench.observed_sets()]
+    budget = bench.trials * (build.block + 4)
+    if sending and max(sending) > budget:
+        bench.miss(f"a block set took {max(sending)} clocks to send, above A (T + 4) = {budget}")
+    if behind:
+        worst = max(behind, key=lambda entry: entry["latency"] - entry["ahead"])
+        bench.figure(f"first header behind other sets: {min(entry['latency'] for entry in behind)} to "
+                     f"{max(entry['latency'] for entry in behind)} clocks over {len(behind)} sets, at most "
+                     f"{worst['latency'] - worst['ahead']} after taking off the sending time of the sets ahead "
+                     f"({worst['ahead']} clocks for {worst['sets_ahead']}), bound {bound}; a set takes "
+                     f"{min(sending)} to {max(sending)} clocks to send, A (T + 4) = {budget}")
     if bench.source.not_ready:
         bench.miss(f"tready low on {bench.source.not_ready} beats")
     if not np.all([len(item["blocks"]) == bench.trials for item in bench.observed_sets()]):

@@ -271,7 +271,7 @@ its place beyond the beams.
 | every output sample equal to the model's integer FDMT with the loaded plan, small build | every sample | every block of every top-level case equal to the model, 128 blocks in each pulse case | `make test-fdmt_traffic` and the other `fdmt_*` tests |
 | input at full rate, small build: each index's spectra back to back at one beat a clock, sets `ACTIVE.beams * (PLAN_ROWS[0] + 64)` clocks apart, 100-cycle memory latency | `tready` never low, nothing dropped | 792 indices of 2 beams, sets 286 clocks apart, 14,256 beats, `tready` low on none, no overflow | `make test-fdmt_traffic` (`test_full_rate`) |
 | memory port share in that run | under 15% in the large build | 3.8% (4,554 write and 4,602 read beats in 238,314 clocks) | `make test-fdmt_traffic` (`test_full_rate`) |
-| latency from a block's last spectrum to its first output header, bank ready | the specification's bound, 6,074 clocks in that run | 705 to 5,182 clocks | `make test-fdmt_traffic` (`test_full_rate`) |
+| latency from the completion of a block's closing spectrum to its first output header, bank ready | the specification's bound, 6,074 clocks in that run, plus the sending time of the block sets ahead | 705 clocks for the 3 sets with none ahead; 5,182 clocks for the 3 sets behind one other beam's set, 1,087 after taking off the 4,095 clocks it was still being sent (a set takes 4,096 clocks, A (T + 4) = 4,160) | `make test-fdmt_traffic` (`test_full_rate`) |
 | latency behind a short spectrum, small build at F = 419: beam 1's spectrum before block 0's closing index ended short by the closing set's first header at the absorbed interval, so that it and both closing spectra fill the input FIFO, the set alone ready, 100-cycle memory latency | the specification's bound, 6,080 clocks | 852 clocks, nothing lost, the set equal to the model | `make test-fdmt_input` (`test_latency_behind_a_short_spectrum`) |
 | stage 1, large build, 8 beams at the widest band (F = 2,048) and at the most rows (F = 2,264) | each beam spectrum within its 3,072-clock share | 2,049 and 2,051 clocks a spectrum (the specification's bound `PLAN_ROWS[0] + 64` is 2,113 and 2,115) | `make test-unit_fdmt_tree_large` |
 | large build, short run at F = 2,264 with 4 trials, spectra one every 1,088 clocks | nothing dropped, output equal to the model | 1,036 spectra, `tready` low on none, no overflow, 4 blocks equal to the model | `make test-fdmt_large` |
