@@ -246,6 +246,9 @@ header, with the next set 2 (``PLAN_ROWS[0]`` +     ``fdmt_input.test_short_spec
 interval
 latency bound with a short spectrum and both        ``fdmt_input.test_latency_behind_a_short_spectrum``
 closing spectra of a block in the input FIFO
+latency bound counted from the header that ends a   ``fdmt_input.test_latency_from_the_ending_header``
+short closing spectrum, sent a bound after its
+last data beat
 gap leaving a partial tile, restart flag, restart   ``fdmt_restart`` (twelve cases)
 to a lower index, overflow, eight restarts to lower
 indices behind held write responses, two restarts

@@ -153,3 +153,80 @@ async def test_latency_behind_a_short_spectrum(dut):
     else:
         bench.miss("no latency measured")
     bench.report("latency behind a short spectrum")
+
+
+@cocotb.test()
+async def test_latency_from_the_ending_header(dut):
+    """Beam 1's closing spectrum of block 0 stops short, and beam 0's header of the next index ends it a latency
+    bound after its last data beat. The set can only become ready at that header, and its first header must come
+    within the bound of it. Beam 0 starts one index late and has no block 0, so the set is the only one ready."""
+    bench = FdmtBench(dut, seed=44, write_latency=100, read_latency=100)
+    build = await bench.start()
+    await bench.configure(top=BAND_TOP, beams=2, fill=FILL)
+    interval = bench.interval()
+    bound = bench.latency_bound()
+    last_beam = bench.beams - 1
+    closing = bench.model.closing(0)
+    count = closing + 1 + 8
+    spectra = Spectra(build, 44, count)
+
+    # every index at the absorbed interval, with a bound's wait after the short closing spectrum
+    for index in range(count):
+        beats = 0
+        for beam in range(bench.beams):
+            if index == 0 and beam != last_beam:
+                continue
+            kept = SHORT_BEATS if beam == last_beam and index == closing else None
+            bench.send(beam, index, spectra(beam, index), data_beats=kept)
+            beats += 1 + (build.data_beats if kept is None else kept)
+        bench.idle_clocks(bound if index == closing else interval - beats)
+    await bench.drain()
+    bench.compare()
+    await bench.check_counters()
+
+    # the stimulus as accepted
+    last_data = bench.source.accepted[bench.sent_spectra[(last_beam, closing)] - 1][0]
+    headers = {}
+    for cycle, tdata, tuser, _ in bench.source.accepted:
+        if tuser & 1:
+            headers[(tuser >> 1 & 0x7, tdata)] = cycle
+    ending = headers[(0, closing + 1)]
+    complete = bench.completion_clock(last_beam, closing)
+    bench.figure(f"beam {last_beam}'s closing spectrum {closing} has {SHORT_BEATS} data beats and is ended by beam "
+                 f"0's header {ending - last_data} clocks after its last data beat")
+    if complete != ending:
+        bench.miss(f"the closing spectrum counts as complete at clock {complete}, its ending header went in at "
+                   f"{ending}")
+    if ending - last_data <= bound:
+        bench.miss(f"the ending header came {ending - last_data} clocks after the last data beat, the stimulus "
+                   f"meant more than the bound of {bound}")
+
+    counters = {}
+    for register in ("CNT_SPECTRA", "CNT_SHORT", "CNT_OVERFLOW", "CNT_RESTART", "CNT_SETS"):
+        counters[register] = await bench.read(register)
+    bench.figure(", ".join(f"{key} {value}" for key, value in counters.items()))
+    if counters["CNT_OVERFLOW"] or counters["CNT_SPECTRA"] != bench.beams * count - 1:
+        bench.miss(f"{counters['CNT_SPECTRA']} of {bench.beams * count - 1} spectra admitted, "
+                   f"{counters['CNT_OVERFLOW']} lost to a full input FIFO")
+    if counters["CNT_SHORT"] != 1:
+        bench.miss(f"CNT_SHORT {counters['CNT_SHORT']} for one short spectrum")
+
+    sets = [(item["beam"], item["index"], len(item["blocks"])) for item in bench.observed_sets()]
+    if sets != [(last_beam, 0, bench.trials)]:
+        bench.miss(f"sent {sets}, expected beam {last_beam}'s block set 0 alone and whole")
+    entries = bench.set_latencies()
+    if entries:
+        entry = entries[0]
+        bench.figure(f"first header {entry['latency']} clocks after the ending header "
+                     f"({entry['item']['blocks'][0][0] - last_data} after the last data beat), the specification's "
+                     f"bound {bound} at F = {BAND_TOP} (PLAN_ROWS[0] {bench.plan.totals[0]}, L = 100)")
+        if entry["latency"] <= 0:
+            bench.miss(f"first header {-entry['latency']} clocks before the header that completes the closing "
+                       "spectrum")
+        if entry["latency"] > bound:
+            bench.miss(f"latency {entry['latency']} clocks above the bound of {bound}")
+        if entry["sets_ahead"]:
+            bench.miss(f"{entry['sets_ahead']} sets sent ahead of the one measured")
+    else:
+        bench.miss("no latency measured")
+    bench.report("latency from the header that ends the closing spectrum")

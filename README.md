@@ -273,6 +273,7 @@ its place beyond the beams.
 | memory port share in that run | under 15% in the large build | 3.8% (4,554 write and 4,602 read beats in 238,314 clocks) | `make test-fdmt_traffic` (`test_full_rate`) |
 | latency from the completion of a block's closing spectrum to its first output header, bank ready | the specification's bound, 6,074 clocks in that run, plus the sending time of the block sets ahead | 705 clocks for the 3 sets with none ahead; 5,182 clocks for the 3 sets behind one other beam's set, 1,087 after taking off the 4,095 clocks it was still being sent (a set takes 4,096 clocks, A (T + 4) = 4,160) | `make test-fdmt_traffic` (`test_full_rate`) |
 | latency behind a short spectrum, small build at F = 419: beam 1's spectrum before block 0's closing index ended short by the closing set's first header at the absorbed interval, so that it and both closing spectra fill the input FIFO, the set alone ready, 100-cycle memory latency | the specification's bound, 6,080 clocks | 852 clocks, nothing lost, the set equal to the model | `make test-fdmt_input` (`test_latency_behind_a_short_spectrum`) |
+| latency from the header that ends a short closing spectrum, small build at F = 419: beam 1's closing spectrum of block 0 stops after 3 data beats and beam 0's next header ends it 6,081 clocks later, the set alone ready, 100-cycle memory latency | the specification's bound, 6,080 clocks from that header | 708 clocks (6,789 from the last data beat), nothing lost, the set, counters, status and interrupt equal to the model | `make test-fdmt_input` (`test_latency_from_the_ending_header`) |
 | stage 1, large build, 8 beams at the widest band (F = 2,048) and at the most rows (F = 2,264) | each beam spectrum within its 3,072-clock share | 2,049 and 2,051 clocks a spectrum (the specification's bound `PLAN_ROWS[0] + 64` is 2,113 and 2,115) | `make test-unit_fdmt_tree_large` |
 | large build, short run at F = 2,264 with 4 trials, spectra one every 1,088 clocks | nothing dropped, output equal to the model | 1,036 spectra, `tready` low on none, no overflow, 4 blocks equal to the model | `make test-fdmt_large` |
 | input at full rate, large build: 8 beams of 1,024 channels with every trial at the band of the most rows (F = 2,264), one index set every 24,576 clocks (64 us), 24 indices, 100-cycle memory latency | `tready` never low, nothing dropped, rows in memory equal to the model | 24,768 beats, `tready` low on none, 192 of 192 spectra admitted, no overflow, 123,880 level-4 row samples in memory equal to the model (955 s) | `make measure-fdmt` (`fdmt_measure_large.test_full_rate_input`) |
