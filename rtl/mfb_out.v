@@ -105,7 +105,7 @@ module mfb_out #(
   output wire m_axi_ring_bready;
 
   // Trigger stream
-  output wire [63:0] m_axis_trig_tdata;
+  output reg [63:0] m_axis_trig_tdata;
   output wire m_axis_trig_tvalid;
   output wire m_axis_trig_tlast;
   input wire m_axis_trig_tready;
@@ -392,9 +392,19 @@ module mfb_out #(
   wire trig_push = trig_candidate && trig_room;
 
   assign m_axis_trig_tvalid = (trig_count != {(TRIG_PTR_W + 1) {1'b0}});
-  assign m_axis_trig_tdata = trig_beat ? trig_mem[trig_rd_ptr][127:64] :
-      trig_mem[trig_rd_ptr][63:0];
-  assign m_axis_trig_tlast = trig_beat;
+  assign m_axis_trig_tlast  = trig_beat;
+
+  // The data port is a register loaded with the half that the next read pointer and beat select,
+  // so that no read multiplexer sits after it. A push into that entry is forwarded.
+  wire trig_take = m_axis_trig_tvalid && m_axis_trig_tready;
+  wire [TRIG_PTR_W-1:0] trig_rd_ptr_next = trig_pop ? trig_rd_ptr + 1'b1 : trig_rd_ptr;
+  wire trig_beat_next = trig_take ? !trig_beat : trig_beat;
+  wire trig_forward = trig_push && (trig_wr_ptr == trig_rd_ptr_next);
+  wire [TRIG_W-1:0] trig_head_next = trig_forward ? trig_data : trig_mem[trig_rd_ptr_next];
+
+  always @(posedge clk) begin
+    m_axis_trig_tdata <= trig_beat_next ? trig_head_next[127:64] : trig_head_next[63:0];
+  end
 
   always @(posedge clk) begin
     if (trig_push) begin
@@ -418,7 +428,7 @@ module mfb_out #(
       if (trig_push) begin
         trig_wr_ptr <= trig_wr_ptr + 1'b1;
       end
-      if (m_axis_trig_tvalid && m_axis_trig_tready) begin
+      if (trig_take) begin
         trig_beat <= !trig_beat;
       end
       if (trig_pop) begin

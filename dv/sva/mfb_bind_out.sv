@@ -84,6 +84,7 @@ bind mfb_out mfb_out_checker u_out_checker (
     .trig_push         (trig_push),
     .trig_pop          (trig_pop),
     .trig_data         (trig_data),
+    .trig_head         (trig_mem[trig_rd_ptr]),
     .out_cnt_trig_veto (out_cnt_trig_veto)
 );
 

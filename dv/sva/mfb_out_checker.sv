@@ -34,6 +34,7 @@ module mfb_out_checker (
     trig_push,
     trig_pop,
     trig_data,
+    trig_head,
     out_cnt_trig_veto
 );
 
@@ -73,6 +74,7 @@ module mfb_out_checker (
   input logic trig_push;
   input logic trig_pop;
   input logic [MFB_TRIG_W-1:0] trig_data;
+  input logic [MFB_TRIG_W-1:0] trig_head;
   input logic out_cnt_trig_veto;
 
   localparam int INDEX_W = 20;
@@ -169,6 +171,12 @@ module mfb_out_checker (
 
   assert property (m_axis_trig_tvalid |-> m_axis_trig_tlast == trig_second_beat)
   else $error("trigger tlast not on the second beat of its entry");
+
+  // The data register is loaded a clock ahead, so it must show the head entry's current half
+  a_trig_data_head :
+  assert property (m_axis_trig_tvalid |->
+                   m_axis_trig_tdata == (trig_second_beat ? trig_head[127:64] : trig_head[63:0]))
+  else $error("trigger data is not the head entry's current beat");
 
   // Bursts: two 16-byte beats inside the ring and inside one 4 KB page
   assert property (m_axi_ring_awvalid |-> m_axi_ring_awlen == 8'd1 && m_axi_ring_awsize == 3'd4 &&
