@@ -47,7 +47,7 @@ module mfb_clus (
   output reg clus_cnt_early;
   output reg clus_cnt_carry_full;
   output reg clus_cnt_forced;
-  output wire clus_idle;
+  output reg clus_idle;
 
   localparam DW = MFB_ENTRY_WINDOW_LSB;
   localparam TW = MFB_CLUS_TIME_W;
@@ -77,17 +77,19 @@ module mfb_clus (
   wire head_pop;
   wire [MFB_EV_W-1:0] head;
   wire fifo_empty;
+  wire fifo_empty_next;
 
   mfb_clus_fifo u_fifo (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .fifo_in_valid (time_ev_valid),
-      .fifo_in_data  (time_ev_data),
-      .fifo_out_valid(head_valid),
-      .fifo_out_ready(head_pop),
-      .fifo_out_data (head),
-      .fifo_free     (clus_fifo_free),
-      .fifo_empty    (fifo_empty)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .fifo_in_valid  (time_ev_valid),
+      .fifo_in_data   (time_ev_data),
+      .fifo_out_valid (head_valid),
+      .fifo_out_ready (head_pop),
+      .fifo_out_data  (head),
+      .fifo_free      (clus_fifo_free),
+      .fifo_empty     (fifo_empty),
+      .fifo_empty_next(fifo_empty_next)
   );
 
   // bundle fields
@@ -103,6 +105,7 @@ module mfb_clus (
 
   // sequencer state
   reg [2:0] state;
+  reg [2:0] state_next;
   reg start_done;
   reg cand_done;
   reg [MFB_TRIAL_W-1:0] series_trial;
@@ -154,6 +157,7 @@ module mfb_clus (
   wire [MFB_OPEN_W-1:0] table_drain_index;
   wire table_drain_early;
   wire table_pipe_empty;
+  wire table_quiet_next;
   wire [MFB_CARRY_W-1:0] carry_rdata;
   wire record_clear;
   wire record_valid;
@@ -219,7 +223,8 @@ module mfb_clus (
       .table_drain_early (table_drain_early),
       .table_retire_valid(retire_valid),
       .table_retire_index(retire_index),
-      .table_pipe_empty  (table_pipe_empty)
+      .table_pipe_empty  (table_pipe_empty),
+      .table_quiet_next  (table_quiet_next)
   );
 
   always @(*) begin
@@ -420,7 +425,6 @@ module mfb_clus (
   assign table_sweep_valid = end_exec || start_close || (flush_begin && set_open) ||
       ((state == ST_CLOSE_SWEEP) && quiet);
   assign table_sweep_all = !end_exec;
-  assign clus_idle = run && fifo_empty && quiet && !clus_out_valid && !flush_req;
 
   wire open_done = (state == ST_OPEN) && !open_read && !open_pending;
   wire flush_scan_end = (state == ST_FLUSH_SCAN) && (flush_beam == MFB_BEAMS);
@@ -559,12 +563,7 @@ module mfb_clus (
         end
       end
 
-      if (start_join && trace_pending) begin
-        state <= ST_TRACE;
-      end
-      if ((state == ST_TRACE) && deliver_done) begin
-        state <= ST_RUN;
-      end
+      state <= state_next;
 
       if (start_exec) begin
         series_trial <= desc_trial;
@@ -588,39 +587,19 @@ module mfb_clus (
         set_forced <= 16'd0;
         set_carry_count <= carry_count[desc_beam[BEAM_ADDR_W-1:0]];
         open_issued <= {CW{1'b0}};
-        state <= ST_OPEN;
-      end
-
-      if (start_close) begin
-        state <= ST_CLOSE_WAIT;
-      end
-
-      if (end_exec && series_bset_end) begin
-        state <= ST_CLOSE_SWEEP;
       end
 
       if (flush_begin) begin
         flush_active <= 1'b1;
         no_carry <= 1'b1;
         flush_beam <= {(MFB_BEAM_W + 1) {1'b0}};
-        state <= set_open ? ST_CLOSE_WAIT : ST_FLUSH_SCAN;
       end
 
       // closing a set
-      if ((state == ST_CLOSE_SWEEP) && quiet) begin
-        state <= ST_CLOSE_WAIT;
-      end
-      if ((state == ST_CLOSE_WAIT) && drain_idle) begin
-        state <= ST_COPY;
-      end
-      if ((state == ST_COPY) && copy_done) begin
-        state <= ST_HEADER;
-      end
       if ((state == ST_HEADER) && out_free) begin
         set_open <= 1'b0;
         carry_index[set_slot] <= set_index;
         carry_bank[set_slot] <= set_bank;
-        state <= flush_active ? ST_FLUSH_SCAN : ST_RUN;
       end
 
       // reload of the beam's carried entries
@@ -632,7 +611,6 @@ module mfb_clus (
       if (open_done) begin
         carry_count[set_slot] <= {CW{1'b0}};
         set_carry_count <= {CW{1'b0}};
-        state <= flush_active ? ST_CLOSE_SWEEP : (trace_pending ? ST_TRACE : ST_RUN);
       end
 
       // flush lists, one per beam with carried entries
@@ -650,7 +628,6 @@ module mfb_clus (
           set_forced <= 16'd0;
           set_carry_count <= carry_count[scan_slot];
           open_issued <= {CW{1'b0}};
-          state <= ST_OPEN;
         end
       end
       if (flush_scan_end) begin
@@ -658,7 +635,6 @@ module mfb_clus (
         flush_active <= 1'b0;
         no_carry <= 1'b0;
         clus_flush_done <= 1'b1;
-        state <= ST_RUN;
       end
 
       // drained entries
@@ -691,6 +667,68 @@ module mfb_clus (
         clus_out_rec   <= header_record;
         clus_out_end   <= 1'b1;
       end
+    end
+  end
+
+  // Sequencer state, where a later step of the list overrides an earlier one
+  always @(*) begin
+    state_next = state;
+    if (start_join && trace_pending) begin
+      state_next = ST_TRACE;
+    end
+    if ((state == ST_TRACE) && deliver_done) begin
+      state_next = ST_RUN;
+    end
+    if (start_open) begin
+      state_next = ST_OPEN;
+    end
+    if (start_close) begin
+      state_next = ST_CLOSE_WAIT;
+    end
+    if (end_exec && series_bset_end) begin
+      state_next = ST_CLOSE_SWEEP;
+    end
+    if (flush_begin) begin
+      state_next = set_open ? ST_CLOSE_WAIT : ST_FLUSH_SCAN;
+    end
+    if ((state == ST_CLOSE_SWEEP) && quiet) begin
+      state_next = ST_CLOSE_WAIT;
+    end
+    if ((state == ST_CLOSE_WAIT) && drain_idle) begin
+      state_next = ST_COPY;
+    end
+    if ((state == ST_COPY) && copy_done) begin
+      state_next = ST_HEADER;
+    end
+    if ((state == ST_HEADER) && out_free) begin
+      state_next = flush_active ? ST_FLUSH_SCAN : ST_RUN;
+    end
+    if (open_done) begin
+      state_next = flush_active ? ST_CLOSE_SWEEP : (trace_pending ? ST_TRACE : ST_RUN);
+    end
+    if (scan_open) begin
+      state_next = ST_OPEN;
+    end
+    if (flush_scan_end) begin
+      state_next = ST_RUN;
+    end
+  end
+
+  // The idle port is a register loaded from the next value of each of its terms, because the
+  // closing flags and the FIFO state behind it left too little of the period at the port.
+  wire d1_valid_next = (table_drain_valid && table_drain_ready) || (d1_valid && !d1_advance);
+  wire d2_valid_next = d1_advance || (d2_valid && !d2_advance);
+  wire out_valid_next = (d2_advance && (d2_action != ACT_CARRY)) ||
+      ((state == ST_HEADER) && out_free) || (clus_out_valid && !clus_out_ready);
+  wire flush_req_next = !flush_scan_end && (flush_req || (regs_flush && !flush_seen));
+  wire idle_next = (state_next == ST_RUN) && fifo_empty_next && table_quiet_next &&
+      !d1_valid_next && !d2_valid_next && !out_valid_next && !flush_req_next;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clus_idle <= 1'b1;
+    end else begin
+      clus_idle <= idle_next;
     end
   end
 

@@ -8,7 +8,8 @@ module mfb_clus_fifo (
     fifo_out_ready,
     fifo_out_data,
     fifo_free,
-    fifo_empty
+    fifo_empty,
+    fifo_empty_next
 );
 
   `include "mfb_defs.vh"
@@ -20,8 +21,9 @@ module mfb_clus_fifo (
   output wire fifo_out_valid;
   input wire fifo_out_ready;
   output wire [MFB_EV_W-1:0] fifo_out_data;
-  output wire [6:0] fifo_free;
-  output wire fifo_empty;
+  output reg [6:0] fifo_free;
+  output reg fifo_empty;
+  output wire fifo_empty_next;
 
   localparam DEPTH = 64;
   localparam ADDR_W = 6;
@@ -43,13 +45,23 @@ module mfb_clus_fifo (
   wire pop = fifo_out_valid && fifo_out_ready;
   wire [2:0] out_claimed = {1'b0, out_count} + {2'b00, read_pending} - {2'b00, pop};
   wire read_issue = (ram_count != 0) && (out_claimed < 3'd2);
-  wire [COUNT_W:0] held = {1'b0, ram_count} + {{(COUNT_W - 1) {1'b0}}, out_count} +
-      {{COUNT_W{1'b0}}, read_pending};
 
   assign fifo_out_valid = (out_count != 2'd0);
-  assign fifo_out_data = out_head;
-  assign fifo_free = DEPTH[6:0] - held[6:0];
-  assign fifo_empty = (held == 0);
+  assign fifo_out_data  = out_head;
+
+  // Free count and empty flag are flops that follow the transfers, so both ports leave a register
+  wire [6:0] free_next = fifo_free - {6'd0, fifo_in_valid} + {6'd0, pop};
+  assign fifo_empty_next = (free_next == DEPTH[6:0]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fifo_free  <= DEPTH[6:0];
+      fifo_empty <= 1'b1;
+    end else begin
+      fifo_free  <= free_next;
+      fifo_empty <= fifo_empty_next;
+    end
+  end
 
   mfb_ram_1r1w #(
       .WIDTH (MAIN_W),

@@ -47,7 +47,8 @@ module mfb_clus_table (
     table_drain_early,
     table_retire_valid,
     table_retire_index,
-    table_pipe_empty
+    table_pipe_empty,
+    table_quiet_next
 );
 
   `include "mfb_defs.vh"
@@ -98,6 +99,7 @@ module mfb_clus_table (
   input wire table_retire_valid;
   input wire [MFB_OPEN_W-1:0] table_retire_index;
   output wire table_pipe_empty;
+  output wire table_quiet_next;
 
   localparam W = MFB_ENTRY_W;
   localparam EW = MFB_EXTENT_W;
@@ -256,11 +258,19 @@ module mfb_clus_table (
   wire [N-1:0] retire_clear = table_retire_valid ?
       ({{(N - 1) {1'b0}}, 1'b1} << table_retire_index) : {N{1'b0}};
 
-  assign table_drain_valid  = |closing_q;
-  assign table_drain_index  = encode(drain_onehot);
-  assign table_drain_early  = |(drain_onehot & early_q);
-  assign table_cand_ready   = !skid_valid;
-  assign table_pipe_empty   = !skid_valid && !cand_valid_s1 && !cand_valid_s2 && !trace_valid_q;
+  assign table_drain_valid = |closing_q;
+  assign table_drain_index = encode(drain_onehot);
+  assign table_drain_early = |(drain_onehot & early_q);
+  assign table_cand_ready  = !skid_valid;
+  assign table_pipe_empty  = !skid_valid && !cand_valid_s1 && !cand_valid_s2 && !trace_valid_q;
+
+  // Next state of the flags above, for the unit's idle register
+  wire skid_valid_next = !s1_free && (skid_valid || (table_cand_valid && table_cand_ready));
+  wire cand_valid_s1_next = s1_load || (cand_valid_s1 && !s1_advance);
+  wire cand_valid_s2_next = s1_advance || (cand_valid_s2 && !commit_s2);
+  wire [N-1:0] closing_next = (closing_q & ~drain_clear) | sweep_mask | evict_onehot;
+  assign table_quiet_next = !skid_valid_next && !cand_valid_s1_next && !cand_valid_s2_next &&
+      !table_trace_valid && !(|closing_next);
   assign table_record_count = record_count;
 
   // Match stage
@@ -524,7 +534,7 @@ module mfb_clus_table (
       early_q   <= {N{1'b0}};
     end else begin
       valid_q <= (valid_q & ~commit_free & ~sweep_mask & ~evict_onehot) | commit_target | load_onehot;
-      closing_q <= (closing_q & ~drain_clear) | sweep_mask | evict_onehot;
+      closing_q <= closing_next;
       parked_q <= (parked_q & ~retire_clear) | drain_clear;
       early_q <= (early_q & ~drain_clear) | evict_onehot;
     end
@@ -551,23 +561,9 @@ module mfb_clus_table (
       table_fold_valid <= 1'b0;
       table_drop_valid <= 1'b0;
     end else begin
-      if (table_cand_valid && table_cand_ready && !s1_free) begin
-        skid_valid <= 1'b1;
-      end else if (s1_free) begin
-        skid_valid <= 1'b0;
-      end
-
-      if (s1_load) begin
-        cand_valid_s1 <= 1'b1;
-      end else if (s1_advance) begin
-        cand_valid_s1 <= 1'b0;
-      end
-
-      if (s1_advance) begin
-        cand_valid_s2 <= 1'b1;
-      end else if (commit_s2) begin
-        cand_valid_s2 <= 1'b0;
-      end
+      skid_valid <= skid_valid_next;
+      cand_valid_s1 <= cand_valid_s1_next;
+      cand_valid_s2 <= cand_valid_s2_next;
 
       if (s1_advance) begin
         hold_s2 <= {HOLD_W{1'b0}};

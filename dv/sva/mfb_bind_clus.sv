@@ -66,5 +66,8 @@ bind mfb_clus mfb_clus_checker u_clus_checker (
     .table_rel_s1       (u_table.rel_s1),
     .table_level_copies (u_table.level_copies_s1),
     .table_rel_copies   (u_table.rel_copies_s1),
-    .table_pick_copies  (u_table.pick_copies_s2)
+    .table_pick_copies  (u_table.pick_copies_s2),
+    .seq_run            (run),
+    .seq_quiet          (quiet),
+    .seq_flush_req      (flush_req)
 );

@@ -66,7 +66,10 @@ module mfb_clus_checker (
     table_rel_s1,
     table_level_copies,
     table_rel_copies,
-    table_pick_copies
+    table_pick_copies,
+    seq_run,
+    seq_quiet,
+    seq_flush_req
 );
 
 `include "mfb_defs.vh"
@@ -142,6 +145,9 @@ module mfb_clus_checker (
   input logic [4*OPEN-1:0] table_pick_copies;
   input logic trace_resolve_root;
   input logic trace_copy_keep;
+  input logic seq_run;
+  input logic seq_quiet;
+  input logic seq_flush_req;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -362,6 +368,11 @@ module mfb_clus_checker (
   flush_done_pulse :
   assert property (clus_flush_done |=> !clus_flush_done)
   else $error("clus_flush_done lasted more than one clock");
+
+  // The idle port is registered ahead from the next state, so it must equal its terms now
+  idle_is_current :
+  assert property (clus_idle == (seq_run && held == 0 && seq_quiet && !clus_out_valid && !seq_flush_req))
+  else $error("clus_idle does not match the sequencer, FIFO and table state");
 
   idle_means_empty :
   assert property (clus_idle |-> held == 0 && table_closing == '0 && !clus_out_valid)
