@@ -137,16 +137,22 @@ module mfb_clus_table (
     end
   endfunction
 
+  // Each half is picked on its own and the upper half wins when it holds a bit, so that the
+  // fold's next pick has no carry through all N bits
   function [N-1:0] highest_bit;
     input [N-1:0] bits;
     reg [N-1:0] reversed;
+    reg [N/2-1:0] upper;
+    reg [N/2-1:0] lower;
     reg [N-1:0] picked;
     integer bit_index;
     begin
       for (bit_index = 0; bit_index < N; bit_index = bit_index + 1) begin
         reversed[bit_index] = bits[N-1-bit_index];
       end
-      picked = lowest_bit(reversed);
+      upper  = reversed[N/2-1:0] & (~reversed[N/2-1:0] + 1'b1);
+      lower  = reversed[N-1:N/2] & (~reversed[N-1:N/2] + 1'b1);
+      picked = (|bits[N-1:N/2]) ? {{(N / 2) {1'b0}}, upper} : {lower, {(N / 2) {1'b0}}};
       for (bit_index = 0; bit_index < N; bit_index = bit_index + 1) begin
         highest_bit[bit_index] = picked[N-1-bit_index];
       end
