@@ -267,8 +267,13 @@ The clustering table therefore still has less than the 100 ps that this release 
 fold's path from a copy of the pick through the entry multiplexer and the union's best-member compare (S/N, the 68-bit
 ToA, trial, level and template) into the target entry. Cutting it needs the picked entry a clock earlier, with the
 table's pending write forwarded into it, or a shorter best key, with the ToA kept as an offset from the set's index
-like the table's other times. Both change the fold and were not done. The fold's next pick is also a single ripple,
-so a change anywhere in the block can take it below zero at the timer again.
+like the table's other times. Both change the fold and were not done.
+
+The fold's next pick was a single ripple of 64 cells, and with the registered ports of Unit layouts below the timer
+found it 46 ps short (``u_table.fold_left_s2[63]`` into ``pick_copies_s2[0]``, ``make synth``). The highest set bit
+is now taken in each half of the table on its own, and the upper half's pick is used when it holds a bit. That is the
+same function built as two ripples of 32 cells side by side, so the fold picks the same entries in the same clocks. In
+the next run of the same target the path kept 349 ps at the timer.
 
 The worst paths move between runs, because any change of the text draws the cells anew, and slacks of the same path
 differ by up to about 100 ps from run to run.
@@ -1013,8 +1018,10 @@ the same with ``PNR_BUILD=large``, up to three units at a time with two threads 
 ``syn/layout/config.mk``, which did not change for these runs, checked from the reports and, if those checks pass,
 proved equal to its RTL. The RTL column gives the commit that the run used. The two commits differ only in
 ``mfb_regs_ctrl``, ``mfb_topk``, ``mfb_time``, ``mfb_fdmt_in`` and a comment of the front end's scheduler, and those
-units ran on 48a27e8. Slacks are in picoseconds, DRC counts the router's violations, and a unit whose report check
-failed was not checked for equivalence.
+units ran on 48a27e8. The rows of ``mfb_clus`` and ``mfb_out`` come from later runs with their output ports
+registered (see below), on 89ec783 (the large ``mfb_clus``) and 8adaa74, which differ only in the clustering table's
+fold pick. Slacks are in picoseconds, DRC counts the router's violations, and a unit whose report check failed was not
+checked for equivalence.
 
 ==============  =====  =======  ========  =======  =========  =========  ========  =======  =========  =========  ======  ===  =======
 unit            build  RTL      setup WC  hold WC  recov. WC  remov. WC  setup BC  hold BC  recov. BC  remov. BC  routed  DRC  equal
@@ -1035,14 +1042,14 @@ mfb_peak        small  29a95cb  519.14    30.74    1485.61    32.06      687.98 
 mfb_peak        large  29a95cb  323.40    37.95    1386.14    52.23      655.78    17.74    1564.99    51.15      yes     0    yes
 mfb_time        small  48a27e8  584.53    42.60    1540.89    68.60      722.18    18.02    1625.21    68.60      yes     0    yes
 mfb_time        large  48a27e8  584.11    38.43    1553.58    75.42      724.43    16.63    1632.82    78.74      yes     0    yes
-mfb_clus        small  29a95cb  28.00     46.81    624.70     378.11     419.48    16.95    1194.76    201.30     yes     0    yes
-mfb_clus        large  29a95cb  -26.45    50.97    289.02     345.14     372.64    39.27    1006.77    187.30     yes     0    not run
+mfb_clus        small  8adaa74  240.76    24.40    581.09     346.62     513.55    17.83    1158.63    187.18     yes     0    yes
+mfb_clus        large  89ec783  163.46    54.41    506.40     299.40     454.23    42.38    1156.88    159.70     yes     0    yes
 mfb_topk        small  48a27e8  510.88    25.68    1683.55    40.84      680.36    15.06    1696.93    53.42      yes     0    yes
 mfb_topk        large  48a27e8  384.74    23.50    1388.92    61.30      619.27    25.04    1555.19    72.25      yes     0    yes
 mfb_coin        small  48a27e8  218.61    43.16    1497.29    49.04      536.16    13.24    1613.87    56.24      yes     0    yes
 mfb_coin        large  48a27e8  198.72    45.72    1446.43    89.32      519.64    7.39     1594.59    62.08      yes     0    yes
-mfb_out         small  29a95cb  147.17    29.59    1499.99    28.81      508.89    19.67    1613.05    59.01      yes     0    yes
-mfb_out         large  29a95cb  147.17    29.59    1499.99    28.81      508.89    19.67    1613.05    59.01      yes     0    yes
+mfb_out         small  8adaa74  242.82    29.42    1455.39    48.52      597.27    20.21    1586.89    62.38      yes     0    yes
+mfb_out         large  8adaa74  242.82    29.42    1455.39    48.52      597.27    20.21    1586.89    62.38      yes     0    yes
 mfb_regs        small  29a95cb  150.05    33.35    1428.73    39.54      514.07    16.22    1569.70    61.52      yes     0    yes
 mfb_regs        large  29a95cb  90.48     32.94    1406.86    50.69      492.43    15.87    1559.64    69.16      yes     0    yes
 mfb_regs_ctrl   small  48a27e8  448.80    62.55    1543.98    72.69      663.97    19.33    1625.26    84.39      yes     0    yes
@@ -1075,7 +1082,7 @@ mfb_fdmt_regs   small  29a95cb  405.20    35.08    1521.84    35.66      670.42 
 mfb_fdmt_regs   large  29a95cb  463.96    34.42    1451.06    33.53      683.98    13.75    1581.22    56.04      yes     0    yes
 ==============  =====  =======  ========  =======  =========  =========  ========  =======  =========  =========  ======  ===  =======
 
-Four of the failing rows miss setup at the slow corner on an output port. Each of those outputs comes through logic
+Three of the failing rows miss setup at the slow corner on an output port. Each of those outputs comes through logic
 from a flop behind a clock tree that the unit's RAM macros make deep (the last column gives the clock's latency at
 the flop). An output must settle by 868 ps after the edge, because that is when the next unit's input is assumed to
 settle.
@@ -1084,16 +1091,42 @@ settle.
 unit               build  path                                                             slack    clock at start
 =================  =====  ===============================================================  =======  ==============
 ``mfb_fdmt_sum``   small  ``u_add.fifo_rd[0]`` to ``sum_valid``                            -101 ps  435 ps
-``mfb_clus``       large  ``u_table.closing_q[63]`` to ``clus_idle``                       -26 ps   438 ps
 ``mfb_fdmt_turn``  large  ``w_rd[1]`` to ``m_axi_wdata[95]``                               -275 ps  443 ps
 ``mfb_fdmt_tree``  large  ``g_level[4].u_merge.u_out.head[0]`` to ``tree_spec_index[20]``  -584 ps  568 ps
 =================  =====  ===============================================================  =======  ==============
 
-The front end's ``sum_valid`` is decoded from the head of the adder's output FIFO, ``clus_idle`` is an AND over the
-table's closing flags and the FIFO state, and the other two outputs are read from a small FIFO or buffer by its read
-pointer. Each of them needs a register in front of the port, which the RTL does not have yet. In the small
-``mfb_clus`` the same output meets its budget with 28 ps to spare. ``mfb_fdmt_sum`` ran twice in the small build, on both
-commits, with the same figures.
+The front end's ``sum_valid`` is decoded from the head of the adder's output FIFO, and the other two outputs are read
+from a small FIFO or buffer by its read pointer. Each of them needs a register in front of the port, which the RTL
+does not have yet. ``mfb_fdmt_sum`` ran twice in the small build, on both commits, with the same figures.
+
+The clustering unit's idle flag missed in the same way (-26.45 ps in the large build, from
+``u_table.closing_q[63]`` through an AND over the table's closing flags and the FIFO state, behind 438 ps of clock
+tree), and so did the bank's trigger data in the whole-block estimate (below). Both ports now leave a register that
+is loaded with the value the port will have one clock later, formed from the unit's next state, so both behave
+exactly as before. These are the ports that changed.
+
+=====================  ============  =====================================================================
+port                   unit          register loaded from
+=====================  ============  =====================================================================
+``clus_idle``          ``mfb_clus``  the sequencer's next state, the next valid flags of the table's
+                                     pipeline, the drain stages and the output register, the table's next
+                                     closing flags, the next flush request and the FIFO's next empty flag
+``clus_fifo_free``     ``mfb_clus``  its own value less the write and plus the read of the clock
+``m_axis_trig_tdata``  ``mfb_out``   the half of the entry that the next read pointer and beat select,
+                                     with a push into that entry forwarded
+=====================  ============  =====================================================================
+
+The FIFO's free count was a sum of its three counters and a subtraction in front of the port, and its empty flag a
+compare of the same sum. The free count is now a counter of its own, with the empty flag in a flop beside it. The
+bound checkers assert on every clock that ``clus_idle`` equals its terms and that the trigger data show the head
+entry's current half. Every other output of the two units leaves a flop or passes a few gates after one
+(``coin_lst_ready``, ``out_idle``, the ring's ``wvalid`` and ``wlast`` and ``m_axis_trig_tvalid``), except the ring's
+write data. ``m_axi_ring_wdata`` picks a half of the held record by the beat count, whose decode drives 128
+multiplexers. Its line is named by a row of the mutant table, so it was left as it is. The unit's layouts keep 242.82
+ps or more on every path (both builds give the same netlist), and the whole-block estimate keeps 12 ps on it (see
+below). In the new layouts of ``mfb_clus`` the worst setup path at the slow corner runs from a flop of the output
+record straight to its port (``clus_out_rec``), with 240.76 ps (small) and 163.46 ps (large) to spare, the large one
+behind 402 ps of clock tree.
 
 The large ``mfb_fdmt_sum``, laid out here for the first time, fails setup and hold. Its 512 cache macros give the
 clock tree a latency of up to 994 ps with 450 ps of skew. Every bit of ``m_axi_rdata`` goes from the port straight to
@@ -1109,7 +1142,7 @@ recovery and removal path of each corner, for example from ``rst_n`` to the set 
 1,544 ps) and to the clear pin of ``sets_open[0][3]`` (removal, 73 ps) at the slow corner in the small
 ``mfb_regs_ctrl``.
 
-Four whole-block syntheses ran again under these constraints. In each of them no path runs from an input to an
+Five whole-block syntheses ran under these constraints. In each of them no path runs from an input to an
 output and no path is timed from ``rst_n`` into the synchronizer. The output column gives the worst output port at
 the timer, whose clock is ideal, against the 868 ps by which an output must settle.
 
@@ -1119,18 +1152,30 @@ run                                                    synthesis summary       t
 ``make synth SYNTH_TOP=mfb_vrb``                       met, 17 ps              156 ps       267 ps (``m_axi_wdata``)
 ``make synth SYNTH_TOP=mfb_vrb SYNTH_BUILD=large``     met, 6 ps               79 ps        321 ps (``m_axi_wdata``)
 ``make synth SYNTH_TOP=mfb_fdmt``                      met, 25 ps              100 ps       325 ps (``m_axi_wdata``)
-``make synth``                                         missed by 1 ps          -17 ps       301 ps (``m_axis_trig_tdata``)
+``make synth``                                         met, 12 ps              70 ps        378 ps (``m_axi_ctx_wdata``)
+``make synth SYNTH_BUILD=large``                       met, 50 ps              61 ps        402 ps (``m_axi_ctx_wdata``)
 =====================================================  ======================  ===========  ==========================================
 
-The bank's summary misses the clock on the path from ``u_out.trig_rd_ptr[0]`` to ``m_axis_trig_tdata[29]``, where
-the trigger data are read from the output unit's FIFO by its read pointer, with the output's clock tree and port
-buffer estimated. Before the new output budget, an output had until 1,686 ps and this path was not the latest. The
-timer misses by 17 ps between two registers of ``mfb_clus``, from ``u_table.fold_left_s2[61]`` to
-``u_table.pick_copies_s2[64]``, a path that no constraint of a port touches. It had met the clock in the run of the
-tables above, so it is the run-to-run movement described in Timing cuts. The run stops before its tables when the
-summary misses.
-The bank's large build and the front end's large build were not synthesized again, so their tables above, and the
-bank's small table, are from the earlier constraints.
+The bank's two runs are on 8adaa74, with the registered ports above and the fold pick in halves (see Timing cuts).
+An earlier run of ``make synth``, on the tree before either, missed the clock by 1 ps in the summary on the path from
+``u_out.trig_rd_ptr[0]`` to ``m_axis_trig_tdata[29]``, and the timer missed it by 17 ps on the fold's next pick. With
+the trigger data registered the summary met the clock with 1 ps and the timer missed by 46 ps on the same pick, which
+the cut in halves then closed.
+
+In the small build the summary's latest path is now the ring's write data (``u_out.w_sent[1]`` to
+``m_axi_ring_wdata[80]``, 12 ps), where the estimate puts a clock tree of 272 ps in front of the beat count. The
+timer's worst path is in ``mfb_clus``, from the fold's rename ``u_table.table_fold_from[1]`` into the trace's
+``u_trace.life_first[17]`` (70 ps). The small build has 389,368 cells, 62,878 square microns, 92,724 flops and 21 RAM
+macros. The large build, run here for the first time under these constraints, has 612,583 cells, 144,074 square
+microns, 134,550 flops and 109 RAM macros. Its summary's latest path is the same port (``u_out.w_sent[0]`` to
+``m_axi_ring_wdata[78]``, 50 ps), and its timer's worst path is in ``mfb_topk``, from the merge's valid pipeline
+``u_merge.merge_valid_pipe[3]`` into ``u_merge.merge_work[287]`` (61 ps). The top-K unit did not change, so that
+margin is the run-to-run spread described in Timing cuts. The worst output ports at the timer are the context
+writeback's data and last flag, read in ``mfb_ctx`` by its writeback read pointer (378 and 381 ps in the small build,
+402 and 409 ps in the large one), which no unit layout has missed.
+
+The front end's large build was not synthesized again, and the per-unit tables of the bank above are from the
+earlier constraints.
 
 Gate level
 ----------
