@@ -808,50 +808,61 @@ The front end is synthesized whole in both builds, with ``make synth SYNTH_TOP=m
 SYNTH_TOP=mfb_fdmt SYNTH_BUILD=large``, at the same corner, clock and constraints as the bank. Its six units and the
 reset synchronizer stay modules, and the run writes its reports and ``tables.rst`` into
 ``build/synth/<build>/mfb_fdmt``. The slacks in the tables are the timer's. The layout estimate is reported for the
-whole block only.
+whole block only. The figures below are from one run of each under the current port and reset constraints, on the RTL
+of commit 20bcb2c, where every output of the tree, the corner turn and the second stage leaves from a flop.
 
-The tables are from runs under the earlier port delays, on the RTL before the input FIFO's extra place, and both
-builds miss the clock at the timer there. The small build misses it by 3 ps in
-the second stage's scheduler, from the event beam into a beam's count of drops owed (the visit that pays a drop off
-selects between the count's two sums), and its layout estimate meets it with 29 ps. The large build misses it by
-121 ps in the corner turn, from the row register into the entry table's last index, and its estimate meets it with
-25 ps. Both paths came with the last changes, and both had met the clock in earlier runs. With the timing cuts below
-and before the scheduler's drop count, the timer met the clock with 228 ps (small) and 94 ps (large). With the drop
-count it met it with 157 ps (small), while the large build missed it by 80 ps in the new count's subtractions, which
-were then split over two clocks. The corner turn's RTL did not change between the runs that gave 94 ps, -7 ps and
--121 ps there, so synthesis moves that path by more than 200 ps from run to run. The cuts that these two paths need
-(a registered visit for the drop payment, and the entry table's push a clock later) were not made, so the two misses
-are listed in the README's known issues.
-
-The small build has the following figures.
+The small build has 146,706 cells, 32,890 square microns, 38,868 flops and 32 RAM macros, and the run passes. The
+synthesis summary's estimate meets the clock with 26 ps to spare, from the enable register ``u_regs.regs_enable``
+into a beam's count of drops owed in the second stage's scheduler (``u_sum.u_sched.g_beam[0].owed[55]``). The timer
+meets it with 56 ps on the same count, from the event beam ``u_sum.u_sched.ev_beam_s2`` into ``owed[54]``.
 
 =============  =======  ==========  ======  ==========  ================  =============
 unit           cells    area (um2)  flops   RAM macros  worst slack (ps)  cells on path
 =============  =======  ==========  ======  ==========  ================  =============
 mfb_rst_sync   4        1           2       0           2414              1
-mfb_fdmt_in    7,696    1,172       2,062   0           455               41
-mfb_fdmt_tree  69,479   10,384      19,329  0           131               16
-mfb_fdmt_turn  31,345   4,750       8,799   0           273               37
-mfb_fdmt_sum   26,879   15,069      6,153   32          -3                42
-mfb_fdmt_out   804      121         212     0           1012              15
-mfb_fdmt_regs  4,989    739         986     0           337               15
-whole block    141,276  32,242      37,543  32          -3
+mfb_fdmt_in    10,077   1,515       2,714   0           348               44
+mfb_fdmt_tree  70,486   10,522      19,662  0           443               15
+mfb_fdmt_turn  33,062   4,859       8,977   0           314               45
+mfb_fdmt_sum   27,237   15,130      6,315   32          56                39
+mfb_fdmt_out   790      119         212     0           1402              7
+mfb_fdmt_regs  4,972    738         986     0           317               21
+whole block    146,706  32,890      38,868  32          56
 =============  =======  ==========  ======  ==========  ================  =============
 
-The large build has the following figures.
+The large build has 343,207 cells, 721,551 square microns, 83,396 flops and 697 RAM macros. The summary's estimate
+meets the clock with 2 ps, on the output unit's FIFO read from ``u_out.read_ptr`` to ``m_axis_tdata[36]``, which has
+no register in front of the port. Its four latest paths between registers are in the corner turn, from the row
+register ``u_turn.row_entry[67]`` into the entry table (``u_turn.entry_beam[1][1]``, 49 ps). The timer misses the
+clock, so the run fails.
 
 =============  =======  ==========  ======  ==========  ================  =============
 unit           cells    area (um2)  flops   RAM macros  worst slack (ps)  cells on path
 =============  =======  ==========  ======  ==========  ================  =============
 mfb_rst_sync   4        1           2       0           2412              1
-mfb_fdmt_in    16,060   6,212       3,793   16          248               40
-mfb_fdmt_tree  194,689  331,026     50,274  111         157               24
-mfb_fdmt_turn  13,715   189,979     3,692   56          -121              24
-mfb_fdmt_sum   108,886  192,499     23,519  512         177               32
-mfb_fdmt_out   805      121         216     0           1006              20
-mfb_fdmt_regs  5,212    766         1,010   0           452               43
-whole block    339,423  720,608     82,506  695         -121
+mfb_fdmt_in    16,770   6,745       3,876   18          380               40
+mfb_fdmt_tree  195,790  331,214     50,717  111         -70               23
+mfb_fdmt_turn  14,969   190,099     3,894   56          10                26
+mfb_fdmt_sum   109,719  192,613     23,681  512         218               35
+mfb_fdmt_out   825      123         216     0           1422              4
+mfb_fdmt_regs  5,078    753         1,010   0           580               40
+whole block    343,207  721,551     83,396  697         -49971
 =============  =======  ==========  ======  ==========  ================  =============
+
+The tree misses by 70 ps in the first merge level, from its write half ``u_tree.g_level[1].u_merge.w_half`` into the
+read register of half 0's current-spectrum buffer (``g_part[7]``, ``rdata_q[6]``). The write half picks the other
+half's index for the hold test, and the hold gives the row's ready and take. The take then steers the buffer's
+address between the write and the read, so the part's 128-word read multiplexer comes after it. All 90 endpoints that
+miss start at the same flop: 10 bits of that read register (28 to 70 ps) and 80 word bits of the 32-word part
+``g_part[5]`` (4 and 5 ps), whose write enable is decoded from the same address. Reads and writes never meet in one
+half, because a half is written only while it is not full and read only while it is, so the address could be steered
+by the registered read (``read_here``) and leave the take only on the enables. That cut has not been made.
+
+The whole block's figure in the table (-49,971 ps) is ``s_axis_spec_tready``. The input unit drives that port with
+its reset, so in the netlist the port is the synchronized reset net itself, with 13,780 loads in the large build. The
+per-unit timer keeps no buffers on such a net and puts the port at 50,839 ps. The synthesized design's timer gives it
+525 ps, and the estimate meets it. The small build has the same port on a reset net of 4,116 loads, whose slew
+``design_rules.txt`` gives as 31,374 ps. Its table does not show the port, because each unit's path is taken at the
+synthesized design's worst endpoint, which there is ``m_axis_tdata``.
 
 On-chip RAM
 ~~~~~~~~~~~
@@ -864,24 +875,24 @@ behind the wrapper are not counted.
 =============  ===========  ======================  ==========  ==========================
 unit           plan (bits)  RAM macros              macro bits  RAM arrays in flops (bits)
 =============  ===========  ======================  ==========  ==========================
-mfb_fdmt_in    1,288        none                    0           1,024
+mfb_fdmt_in    1,868        none                    0           1,536
 mfb_fdmt_tree  18,656       none                    0           19,376
 mfb_fdmt_turn  8,192        none                    0           7,168
 mfb_fdmt_sum   82,192       32 ``fakeram7_128x64``  262,144     0
-total          110,328                              262,144     27,568
+total          110,908                              262,144     28,080
 =============  ===========  ======================  ==========  ==========================
 
 =============  ===========  ===============================================  ==========  ==========================
 unit           plan (bits)  RAM macros                                       macro bits  RAM arrays in flops (bits)
 =============  ===========  ===============================================  ==========  ==========================
-mfb_fdmt_in    68,128       16 ``fakeregfile_64x64``                         65,536      0
+mfb_fdmt_in    76,388       18 ``fakeregfile_64x64``                         73,728      0
 mfb_fdmt_tree  5,838,080    88 ``fakeram7_2048x39``, 23 ``fakeram7_256x32``  7,217,152   45,952
 mfb_fdmt_turn  1,130,496    56 ``fakeram7_2048x39``                          4,472,832   0
 mfb_fdmt_sum   2,361,472    512 ``fakeram7_256x32``                          4,194,304   0
-total          9,398,176                                                     15,949,824  45,952
+total          9,406,436                                                     15,958,016  45,952
 =============  ===========  ===============================================  ==========  ==========================
 
-The large build places 695 macros holding 15.9 Mbit for the plan's 9.4 Mbit. Most of the difference comes from how
+The large build places 697 macros holding 16.0 Mbit for the plan's 9.4 Mbit. Most of the difference comes from how
 the wrapper tiles two arrays. A slot RAM of the turn unit holds 8,832 rows of 16 bits, and the wrapper rounds its depth to 16,384
 words and tiles it from ``fakeram7_2048x39``, so only 16 of 39 bits of 8 rows of macros are used (4.5 Mbit of macros
 for 1.1 Mbit). The delay rings of the tree use the same deep macro. A sub-band cache buffer of the second stage is 144
@@ -927,7 +938,7 @@ the large build falls short of the 100 ps that we aimed for (see the README's kn
 FDMT front end layout
 ---------------------
 
-The front end is past 40,000 cells (140,313 in the small build's synthesis), so ``make pnr`` lays it out unit by unit
+The front end is past 40,000 cells (146,706 in the small build's synthesis), so ``make pnr`` lays it out unit by unit
 at full size, like the bank and the controller, with the same ``syn/layout/config.mk``, the same ``syn/mfb.sdc`` and
 the same report checks and equivalence check. Its six units are part of ``make pnr``, and
 ``make pnr PNR_UNITS="mfb_fdmt_in mfb_fdmt_tree mfb_fdmt_turn mfb_fdmt_sum mfb_fdmt_out mfb_fdmt_regs"`` lays out
@@ -1142,16 +1153,18 @@ recovery and removal path of each corner, for example from ``rst_n`` to the set 
 1,544 ps) and to the clear pin of ``sets_open[0][3]`` (removal, 73 ps) at the slow corner in the small
 ``mfb_regs_ctrl``.
 
-Four whole-block syntheses ran again under these constraints. In each of them no path runs from an input to an
-output and no path is timed from ``rst_n`` into the synchronizer. The output column gives the worst output port at
-the timer, whose clock is ideal, against the 868 ps by which an output must settle.
+Five whole-block syntheses ran again under these constraints. In each of them no path runs from an input to an
+output and no path is timed from ``rst_n`` into the synchronizer. The timer column gives the worst path into a
+register. The output column gives the worst output port at the timer of the synthesized design, whose clock is ideal,
+against the 868 ps by which an output must settle.
 
 =====================================================  ======================  ===========  ==========================================
 run                                                    synthesis summary       timer        output
 =====================================================  ======================  ===========  ==========================================
 ``make synth SYNTH_TOP=mfb_vrb``                       met, 17 ps              156 ps       267 ps (``m_axi_wdata``)
 ``make synth SYNTH_TOP=mfb_vrb SYNTH_BUILD=large``     met, 6 ps               79 ps        321 ps (``m_axi_wdata``)
-``make synth SYNTH_TOP=mfb_fdmt``                      met, 25 ps              100 ps       325 ps (``m_axi_wdata``)
+``make synth SYNTH_TOP=mfb_fdmt``                      met, 26 ps              56 ps        507 ps (``m_axis_tdata``)
+``make synth SYNTH_TOP=mfb_fdmt SYNTH_BUILD=large``    met, 2 ps               -70 ps       525 ps (``s_axis_spec_tready``)
 ``make synth``                                         missed by 1 ps          -17 ps       301 ps (``m_axis_trig_tdata``)
 =====================================================  ======================  ===========  ==========================================
 
@@ -1162,8 +1175,8 @@ timer misses by 17 ps between two registers of ``mfb_clus``, from ``u_table.fold
 ``u_table.pick_copies_s2[64]``, a path that no constraint of a port touches. It had met the clock in the run of the
 tables above, so it is the run-to-run movement described in Timing cuts. The run stops before its tables when the
 summary misses.
-The bank's large build and the front end's large build were not synthesized again, so their tables above, and the
-bank's small table, are from the earlier constraints.
+The bank's large build was not synthesized again, so its table above, and the bank's small table, are from the
+earlier constraints. The front end's runs and their misses are described in FDMT front end above.
 
 Gate level
 ----------
@@ -1208,16 +1221,17 @@ run in the controller's table above. The large build's netlist was not run at ga
 
 The front end's targets are ``make gls-fdmt``, on the small build's netlist from ``make synth SYNTH_TOP=mfb_fdmt``.
 ``gls_fdmt_reset`` runs the same reset check on the front end's 13 control outputs (valid, ready and ``irq`` of each
-port). All 13 were unknown before reset and every one was known on each of the 200 clocks after it.
-``gls_fdmt_traffic`` runs the top-level case ``fdmt_traffic.test_single_pulse``, which was written for it and also
-runs on the RTL: one dispersed pulse at trial 8 in 280 spectra of one beam at the widest band, one block set of 16
+port). ``gls_fdmt_traffic`` runs the top-level case ``fdmt_traffic.test_single_pulse``, which was written for it and
+also runs on the RTL: one dispersed pulse at trial 8 in 280 spectra of one beam at the widest band, one block set of 16
 trials compared sample for sample with the model, and every counter, the status and the interrupt compared at the
-end. It passes, with the pulse peaking at trial 9 as on the RTL. The case lasts about 49,100 clocks, because a block of
-256 samples needs 271 spectra and each spectrum takes 143 clocks at the specification's input interval. In four
-states the front end's netlist ran at about a fifth of a CPU second a clock, which would be some three hours of CPU
-for this case, so ``gls_fdmt_traffic`` runs on a compiled two-state model of the same netlist and cell models,
-with every register starting from a random value. It took 13 minutes there, and about 2 minutes to build the
-model. Unknown values are not modelled in that run, which is why the reset check stays in four states. Both tests
-passed on the netlist of a ``make synth SYNTH_TOP=mfb_fdmt`` run on the RTL with the front end's timing cuts (140,313
-cells, the timer meeting the clock with 228 ps to spare), and both had passed before on the netlist of the RTL before
-the cuts.
+end. The case lasts 48,644 clocks, because a block of 256 samples needs 271 spectra and each spectrum takes 143
+clocks at the specification's input interval. In four states the front end's netlist ran at about a fifth of a CPU
+second a clock, which would be some three hours of CPU for this case, so ``gls_fdmt_traffic`` runs on a compiled
+two-state model of the same netlist and cell models, with every register starting from a random value. Unknown values
+are not modelled there, which is why the reset check stays in four states.
+
+Both tests pass on the netlist of the small run in the front end's table above (146,706 cells, commit 20bcb2c). All
+13 control outputs were unknown before reset and every one was known on each of the 200 clocks after it, in 23 s of
+wall time. The traffic case finds all 16 blocks equal to the model and the counters, status and interrupt as the model
+gives them, with the pulse peaking at trial 9 as on the RTL. Building the model took 16 s and the case 145 s. The large build's
+netlist was not run at gate level.
