@@ -254,12 +254,12 @@ registers add one clock to its latency path, so its latency rows name that RTL.
 | trigger latency with coincidence in the flag and drop modes, small build, with the ring's write channel stalled for 5,000 clocks in one case | at most 4,096 clocks | 625 clocks worst, 612 in the stalled case | `make test-top_coin` |
 | list latency with coincidence, from the close of the set that completes the judgement to the list's last ring write, small build | within one block period (6,291,456 clocks) | 803 clocks worst for lists judged by their rule, 4,406 for a list judged at the drain | `make test-top_coin` |
 | cross-beam coincidence, large build, eight beams, interference in several, `COIN_BEAMS` 3, flag with the veto, drop, and a stopped beam | lists, triggers and counters equal to the model | 3 of 3 cases equal to the model; trigger latency 645 clocks worst, list latency 786 clocks worst (one block period is 25,165,824) | `make test-top_coin_large` |
-| synthesis, small build, slow corner, 2,604 ps | no negative slack | under the current port and reset constraints, missed by 1 ps in the layout estimate (`u_out.trig_rd_ptr` to `m_axis_trig_tdata`, an output read from the trigger FIFO by its pointer, now due by 868 ps) and by 17 ps at the timer (`mfb_clus`, the fold into the pick copies, a register-to-register path that no port constraint touches); under the earlier port delays 384,396 cells, 62,578 um², 92,648 flops, met with 55 ps in the estimate and 102 ps at the timer | `make synth` |
-| synthesis, large build, slow corner, 2,604 ps | no negative slack | under the earlier port delays, not run again under the current ones: 609,649 cells, 143,857 um², 109 RAM macros; the layout estimate meets the clock with 67 ps to spare (`mfb_clus`, the fold's entry write) and the timer with 37 ps (`mfb_coin`, the pass's set-index window) | `make synth SYNTH_BUILD=large` |
-| layout estimate of the units changed since release 1.2 (`mfb_fir`, `mfb_sel`, `mfb_peak`, `mfb_time`, `mfb_clus`) and of `mfb_topk`, both builds | at least 100 ps (this release's target) | `mfb_clus` 55 ps (small) and 67 ps (large), missed; the others at least as much in the block. Alone, 13 ps in the large `mfb_topk` and 98 ps in the large `mfb_fir` between registers, missed, 7 ps in the large `mfb_peak` from an input port that a flop of `mfb_sel` drives in the block, and 122 ps or more in every other case | `make synth`, `make synth SYNTH_BUILD=large`, `make synth-mfb_fir` and the like for each unit alone |
-| `mfb_clus` and `mfb_topk` cells, small and large build | what their rates need | `mfb_clus` 166,302 and 176,021 (172,534 and 225,600 in release 1.2, before the owner forest and the saturation flag), `mfb_topk` 9,762 and 12,898 (9,814 and 12,932 in release 1.2) | `make synth`, `make synth SYNTH_BUILD=large` |
+| synthesis, small build, slow corner, 2,604 ps | no negative slack | 389,368 cells, 62,878 um², 92,724 flops, 21 RAM macros; met with 12 ps in the layout estimate (`u_out.w_sent[1]` to `m_axi_ring_wdata[80]`) and 70 ps at the timer (`mfb_clus`, the fold's rename into the trace); the first run under the current constraints, before the trigger data register and the fold pick in halves, missed by 1 ps in the estimate and 17 ps at the timer | `make synth` |
+| synthesis, large build, slow corner, 2,604 ps | no negative slack | 612,583 cells, 144,074 um², 134,550 flops, 109 RAM macros; met with 50 ps in the layout estimate (`u_out.w_sent[0]` to `m_axi_ring_wdata[78]`) and 61 ps at the timer (`mfb_topk`, the merge's valid pipeline into its work register) | `make synth SYNTH_BUILD=large` |
+| layout estimate of the units changed in release 1.3 (`mfb_fir`, `mfb_sel`, `mfb_peak`, `mfb_time`, `mfb_clus`) and of `mfb_topk`, both builds, in release 1.3's runs under the earlier port delays | at least 100 ps (release 1.3's target) | `mfb_clus` 55 ps (small) and 67 ps (large), missed; the others at least as much in the block. Alone, 13 ps in the large `mfb_topk` and 98 ps in the large `mfb_fir` between registers, missed, 7 ps in the large `mfb_peak` from an input port that a flop of `mfb_sel` drives in the block, and 122 ps or more in every other case | `make synth`, `make synth SYNTH_BUILD=large`, `make synth-mfb_fir` and the like for each unit alone |
+| `mfb_clus` and `mfb_topk` cells, small and large build, in release 1.3's runs | what their rates need | `mfb_clus` 166,302 and 176,021 (172,534 and 225,600 in release 1.2, before the owner forest and the saturation flag), `mfb_topk` 9,762 and 12,898 (9,814 and 12,932 in release 1.2) | `make synth`, `make synth SYNTH_BUILD=large` |
 | `mfb_coin` in the whole block, small and large build | no negative slack | 30,697 and 44,432 cells, 5,090 and 19,453 um², 6 and 56 RAM macros; worst path at the timer 257 ps (pass window subtract) and 58 ps (record store read address), in release 1.2 | `make synth`, `make synth SYNTH_BUILD=large` (release 1.2) |
-| layout of every unit alone under the current port and reset constraints, both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack | small: 15 of 15 pass (worst setup 28.00 ps in `mfb_clus`, hold 13.24 ps, removal 28.11 ps or more in every unit of the three blocks); large: 14 of 15 pass, `mfb_clus` misses setup by 26.45 ps on its `clus_idle` output, which has no register in front of the port, missed; every unit's figures and RTL commit in `doc/synthesis.rst` (Unit layouts) | `make pnr`, `make pnr PNR_BUILD=large` |
+| layout of every unit alone under the current port and reset constraints, both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack | small: 15 of 15 pass (worst setup 150.05 ps in `mfb_regs`, hold 13.24 ps in `mfb_coin`, removal 30.44 ps); large: 15 of 15 pass (worst setup 90.48 ps in `mfb_regs`, hold 7.39 ps in `mfb_coin`, removal 46.07 ps); every unit's figures and RTL commit in `doc/synthesis.rst` (Unit layouts) | `make pnr`, `make pnr PNR_BUILD=large` |
 | gate level, small build netlist started from unknowns | every control output known after reset | 16 of 16 control outputs unknown before reset and known on every one of the 200 clocks after it, on release 1.3's netlist | `make gls` (`gls_reset`) |
 | gate level, small build netlist, one top-level test | passes | not run to the end on release 1.3's netlist (stopped after 39 minutes to leave the cores to CI); the scattered-pulse case below passes there; release 1.2's netlist passed with 7 lists and 5 triggers equal to the model | `make gls` (`gls_traffic`) |
 | gate level, small build netlist, six scattered pulses on the tau grid | every pulse reported, lists, triggers and tau fields equal to the model | passes on a compiled two-state model of the netlist (registers from random values, not unknowns): 6 of 6 pulses with the model's tau fields, lists and triggers equal to the model, on release 1.3's netlist | `make gls` (`gls_tau`) |
@@ -304,7 +304,7 @@ registers add one clock to its latency path, so its latency rows name that RTL.
 | a third restart while the drops of a restart that found leftovers are counted | only open sets counted | set 0 cut after 1 block, `CNT_DROP_RESTART` 6, block 8 sent whole and equal to the model | `make test-fdmt_restart` (`test_third_restart_during_the_drain`) |
 | stage 2 held on the written-through index by 3,000-clock write responses | no read before its write's response | 6 block sets equal to the model, first header 3,542 to 7,957 clocks after the closing spectrum, no early read flagged by the memory model | `make test-fdmt_memory` (`test_long_write_latency`) |
 | synthesis of the small front end, slow corner, 2,604 ps | no negative slack | under the current port and reset constraints, met with 25 ps in the layout estimate and 100 ps at the timer; under the earlier port delays 141,276 cells, 32,242 um², 37,543 flops, 32 RAM macros; the layout estimate meets the clock with 29 ps, the timer misses it by 3 ps in the second stage's scheduler (the event beam into a beam's count of drops owed), missed; 228 ps and then 157 ps at the timer in the runs before the drop count's last changes | `make synth SYNTH_TOP=mfb_fdmt` |
-| layout of every unit alone (the front end is past 40,000 cells) under the current port and reset constraints, both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack | small: 5 of 6 pass, `mfb_fdmt_sum` misses setup by 101.44 ps on its `sum_valid` output; large: `mfb_fdmt_in`, `mfb_fdmt_out` and `mfb_fdmt_regs` pass, `mfb_fdmt_tree` misses setup by 583.67 ps (`tree_spec_index`), `mfb_fdmt_turn` by 274.99 ps (`m_axi_wdata`), and `mfb_fdmt_sum` by 807.47 ps and hold by 52.01 ps on its `m_axi_rdata` input into 512 cache macros; missed. Each failing output has no register in front of the port (`doc/synthesis.rst`, Unit layouts) | `make pnr`, `make pnr PNR_BUILD=large` (units named in `PNR_UNITS`) |
+| layout of every unit alone (the front end is past 40,000 cells) under the current port and reset constraints, both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack | small: 6 of 6 pass (worst setup 200.24 ps in `mfb_fdmt_in`, hold 11.40 ps in `mfb_fdmt_sum`, removal 28.11 ps); large: 4 of 6 pass (worst setup 13.70 ps in `mfb_fdmt_turn`), `mfb_fdmt_tree` misses setup by 222.99 ps and `mfb_fdmt_sum` by 263.79 ps on outputs that leave a flop, behind 610 to 760 ps of clock tree, missed after two attempts (`doc/synthesis.rst`, Unit layouts) | `make pnr`, `make pnr PNR_BUILD=large` (units named in `PNR_UNITS`) |
 | gate level, small build netlist started from unknowns | every control output known after reset | 13 of 13 control outputs unknown before reset and known on every one of the 200 clocks after it; on the netlist of the RTL before the drop count, the base register and the split | `make gls-fdmt` (`gls_fdmt_reset`) |
 | gate level, small build netlist, one top-level test | passes | `fdmt_traffic.test_single_pulse` passes on a compiled two-state model of the netlist (registers from random values, not unknowns): one block set of 16 trials and every counter equal to the model, the trial-8 pulse peaking at trial 9 as on the RTL; on the netlist of the RTL before the drop count, the base register and the split | `make gls-fdmt` (`gls_fdmt_traffic`) |
 | synthesis of the large front end, slow corner, 2,604 ps | no negative slack | under the earlier port delays, not run again under the current ones: 339,423 cells, 720,608 um², 82,506 flops, 695 RAM macros; the layout estimate meets the clock with 25 ps, the timer misses it by 121 ps in the corner turn (the row register into the entry table's last index), missed; 94 ps at the timer in a run on the same corner-turn RTL before the drop count | `make synth SYNTH_TOP=mfb_fdmt SYNTH_BUILD=large` |
@@ -466,8 +466,7 @@ Matched-filter bank:
   young in those periods, and ten periods later the same order stamps 98.8% of 1,500 pulses in the small build and
   95.8% of 1,440 in the large one (interval 94.6 to 96.7%). Charging a coarser member 2 S/N a level brings the small
   build to 97.2% but leaves the large one at 91.7%, and no order studied passes 92.4% there (`make arrival-study`), so
-  the order stays as specified. Large-build pulses injected at the top level are stamped within a quarter of a sample
-  for only 72.3%. At the ports of the large build, with lists equal to the model's, 36 of 40 pulses (90.0%) are
+  the order stays as specified. At the ports of the large build, with lists equal to the model's, 36 of 40 pulses (90.0%) are
   stamped within a quarter of a sample (`top_toa_large.test_arrival_target`).
 - The tau target is missed. The tau holder chooses the injected tau at S/N 15 to 20 for 86.1% of scattered pulses in
   the large build's reference model (372 of 432, `model.test_tau_study[large]`), and it sits at the line at S/N 20
@@ -505,7 +504,7 @@ Matched-filter bank:
   between the two copies. That proof holds for two copies that start from the same state, and m19's holds only under
   the selector's rule that its winning index names a template, which the formal job `mfb_sel_index` proves on the
   selector.
-- The filter's split multiply costs about 30% more cells in `mfb_fir` (51,373 small, 210,287 large).
+- The filter's split multiply costs about 30% more cells in `mfb_fir` (51,765 small, 210,476 large, in release 1.3's runs).
 - `mfb_clus` and `mfb_norm` hold far more logic than their rates need (figures in `doc/synthesis.rst`). The
   clustering's best member's 68-bit time could become an offset.
 - The member log's owners are a forest in RAM resolved at the close of a set, so the copy at the close of a set that
@@ -528,16 +527,11 @@ Matched-filter bank:
   same clock tree insertion (80 ps) at both corners, and no layout of a whole block checks the joins. A path straight
   from an input to an output of a unit laid out alone is not timed for setup there, and only the whole block's
   synthesis times it, from flop to flop.
-- Five unit layouts miss under the current constraints, each on a port (`doc/synthesis.rst`, Unit layouts): the
-  large `mfb_clus` by 26.45 ps on `clus_idle`, the small `mfb_fdmt_sum` by 101.44 ps on `sum_valid`, the large
-  `mfb_fdmt_tree` by 583.67 ps on `tree_spec_index` and the large `mfb_fdmt_turn` by 274.99 ps on `m_axi_wdata`, all
-  outputs with no register in front of the port, which must settle by 868 ps, and the large `mfb_fdmt_sum` by
-  807.47 ps in setup and 52.01 ps in hold from `m_axi_rdata` straight into its 512 cache macros. Each needs a register
-  at the port, which changes the unit's clocks at that port, and none has been tried yet.
-- The small bank's synthesis under the current constraints misses by 1 ps in the layout estimate (the trigger FIFO's
-  read into `m_axis_trig_tdata`) and by 17 ps at the timer (`mfb_clus`, the fold into the pick copies, a path that had
-  met the clock in earlier runs). The large bank and the large front end were not synthesized under these
-  constraints, so their synthesis figures are from the earlier port delays.
+- The bank's layout estimate keeps 12 ps (small) and 50 ps (large) on the ring's write data, which a 128-bit
+  multiplexer picks from the held record by the beat count after the last flop (`u_out.w_sent` into
+  `m_axi_ring_wdata`). A row of the mutant table names that line, so it was not registered. The unit's own layouts
+  keep 242.82 ps there. The context writeback's data and last flag are read by a pointer in `mfb_ctx` in the same way
+  and keep 378 ps or more at the timer.
 - The reseed cases run with coincidence off and the default banks. A read error is given on beat 1 of the record
   only, and the large build has one reseed case. The cases of `top_reseed_beams` and `top_reseed_large` run on the
   simulator alone, because their coverage has not been looked at.
@@ -549,16 +543,17 @@ Matched-filter bank:
   m32, m33, m43, m44, m45) set handshake or control flops, so control lines are more than half of the table.
 - The clustering unit testbench keeps a small clustering model of its own (`dv/unit/clus/clus_reference.py`) beside
   the block's reference model, and some unit testbenches read internal signals of their unit.
-- `mfb_clus` keeps 55 ps (small) and 67 ps (large) in the layout estimate, against the 100 ps that this release asks
-  of every changed unit, on the fold's path from the pick through the entry multiplexer and the union's best-member
-  compare into a table entry. Register copies and log-depth trees were tried (`doc/synthesis.rst`, Timing cuts), and a
-  real cut needs the picked entry a clock earlier or a shorter best key, which changes the fold. Synthesized alone,
-  the large `mfb_topk` keeps 13 ps in the estimate (its launch flop into the sorter's input) and the large `mfb_fir`
-  98 ps, although inside the block both keep at least 67 ps in the estimate and 125 ps or more at the timer.
-- The fold's next pick is a ripple of 64 cells that synthesis chose for `bits & (~bits + 1)`. It has 129 ps at the
-  timer in the final small run, but it came out 0.3 ps short in a run where only the filter had changed, so any change
-  of the bank can take the timer below zero there again. Synthesis moves worst paths by up to about 100 ps from run to
-  run.
+- In release 1.3's runs `mfb_clus` kept 55 ps (small) and 67 ps (large) in the layout estimate, against the 100 ps that
+  release asked of every unit it changed, on the fold's path from the pick through the entry multiplexer and the
+  union's best-member compare into a table entry. Register copies and log-depth trees were tried (`doc/synthesis.rst`,
+  Timing cuts), and a real cut needs the picked entry a clock earlier or a shorter best key, which changes the fold.
+  Synthesized alone, the large `mfb_topk` kept 13 ps in the estimate (its launch flop into the sorter's input) and the
+  large `mfb_fir` 98 ps, although inside the block both kept at least 67 ps in the estimate and 125 ps or more at the
+  timer. The current runs name only their four latest paths, all on the ring's write data, so the clustering unit's
+  own estimate margin is known only to be at least 12 ps (small) and 50 ps (large).
+- The bank's timer margins are 70 ps (small, `mfb_clus`) and 61 ps (large, `mfb_topk`, a unit that did not change),
+  and synthesis moves worst paths by up to about 100 ps from run to run, so any change of the bank can take the timer
+  below zero again. The fold's next pick, now taken from two halves of the table, keeps 349 ps in the small run.
 - The large build's coincidence record and mask stores are built 512 slots deep for 272 records, so that no read can
   pass their end, and 15 of the unit's 56 register file macros are never written. Their read address drives 40
   macros and is the unit's worst path at the timer (58 ps) until placement buffers it.
@@ -566,7 +561,6 @@ Matched-filter bank:
   mode off. The cases of `top_coin` simulate 55 to 224 us (72 to 85 us for the flag and drop cases), against 18 us for
   `test_single_series`, which takes 30 to 45 minutes on the small netlist, so one of them would take two hours or
   more there.
-
 - The coincidence stage works on the lists that top-K keeps (K per beam and set), so an interference storm that fills
   a beam's list hides that beam's weaker clusters from the comparison, as the specification says.
 - The coincidence stage holds one arriving list at a time. With the record store full of judged lists and the ring's
@@ -593,14 +587,15 @@ FDMT front end:
   94 ps at the timer), and the corner turn's RTL did not change between its runs of 94, -7 and -121 ps. The cuts they
   need (a registered visit for the drop payment, and the entry table's push a clock later) were not made after two
   attempts at the clock, and the large build's margins in every unit stay thin (`doc/synthesis.rst`, FDMT front end).
-- The large `mfb_fdmt_turn` and `mfb_fdmt_tree` did not pass layout on the RTL before the front end's timing cuts,
-  and were not laid out after them. Their 2048x39 RAM macros are over nine tenths of their area, the clock tree to
-  them has 430 to 880 ps of latency and up to 375 ps of skew, and the hold chains that every input then needs against
-  the 100 ps minimum input delay cost the input paths their setup time. The turn misses setup at the slow corner by
-  74.64 ps, and the tree stopped with hold 596.19 ps short after more than 52,000 hold buffers. A packed core (70%
-  utilization) made the turn worse (-321.36 ps). The corner turn's slot RAMs use 16 of each macro's 39 bits.
-  `doc/synthesis.rst` (FDMT front end layout) gives both attempts of each.
-- The large front end's `mfb_fdmt_sum`, with its 512 cache macros, was not laid out.
+- Two large unit layouts miss setup at the slow corner on outputs that leave a flop, after two attempts each
+  (`doc/synthesis.rst`, Unit layouts): `mfb_fdmt_tree` by 222.99 ps (`tree_idle`, and every other output with a
+  path by 1 ps or more) and `mfb_fdmt_sum` by 263.79 ps (`sum_index`, and seven more output groups). Their RAM macros
+  make the clock tree 610 to 760 ps deep at the port flops, which leaves no time for the clock-to-output and the route
+  to a pin that must settle by 868 ps, so no register in the RTL closes them. They need the unit's floorplan (pins
+  beside their flops, or a shorter clock branch for the port flops), which was not tried. The large tree also misses
+  at 27 pins on paths from inputs, where hold chains of up to 67 buffers take the input budget. Neither was checked
+  for equivalence, because their report checks failed. The large corner turn passes with 13.70 ps, on the input
+  `regs_base[12]`, and layouts move by up to about 100 ps between runs.
 - The front end's gate-level traffic test runs on a two-state model of the netlist, so it checks no unknown values
   after reset. Only the reset check runs in four states.
 - Some pulses of either build do not meet the sensitivity figure in the model (`fdmt_model.test_sensitivity_small`,
@@ -627,7 +622,7 @@ FDMT front end:
   (Restarts and block sets). It happens only while the second stage is behind, normally because the bank holds its
   input.
 - On-chip RAM comes to 9.4 Mbit in the large build against the plan's estimate of about 8, most of it the delay
-  rings (5.5 Mbit). Synthesis maps it to 695 RAM macros holding 15.9 Mbit, because the platform's macros round the
+  rings (5.5 Mbit). Synthesis maps it to 697 RAM macros holding 16.0 Mbit, because the platform's macros round the
   depth up and the corner turn's slots use 16 of each 2048x39 macro's 39 bits, and the second stage's caches take 512
   macros (64 sub-bands, two buffers each). No macro of the platform's list holds a cache buffer in fewer than four.
 - Mutant m55 is waived as equivalent, the front end's only waived row. The restart-marker count has six bits, so
@@ -699,8 +694,8 @@ Voltage ring-buffer controller:
   small as its own estimate allows, and during the cuts a unit's worst path at the timer moved by tens of picoseconds
   in runs that did not change that unit (the writer's landed frame went from 143 to 96 ps in the large build when
   only the reference unit changed), so a later change can take a margin below zero. The
-  `mfb_vrb_trig` layouts have 51 ps (large) and 67 ps (small) of setup slack at the slow corner, on a path from an
-  input port that a register drives in the whole controller.
+  `mfb_vrb_trig` layouts have 34.04 ps (large) and 74.91 ps (small) of setup slack at the slow corner, the least of
+  the controller's units.
 - The controller's timing cuts were made after its unit designs were finished and were checked by every unit and
   top-level test of the controller, its proofs, its synthesis and layouts and the equivalence checks, not by a
   separate review.
