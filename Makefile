@@ -67,7 +67,7 @@ endef
 # this order).
 CI_LONGEST := ci-model-$(TOP)-large ci-model-$(TOP)-small ci-model-$(FDMT_TOP)-% \
   sim-fdmt_large.% sim-top_toa_large.% sim-top_measure.test_tau_lists mutant-m58 sim-model sim-top_coin_large.% \
-  formal-mfb_fdmt_sum_raw sim-fdmt_system.% mutant-m56 \
+  formal-mfb_fdmt_sum_raw% sim-fdmt_system.% mutant-m56 \
   sim-top_measure.% sim-top_large.% formal-mfb_ctx_raw formal-mfb_vrb_rd_items% formal-mfb_vrb_rd_reuse% \
   formal-mfb_vrb_wr_tag formal-mfb_coin_% ci-model-% formal-mfb_oem_sort32 formal-mfb_peak_div sim-unit_fir_large \
   sim-top_% sim-fdmt_% sim-review_%

@@ -22,8 +22,10 @@ VRB_PROOFS := mfb_vrb_trig_items mfb_vrb_trig_order mfb_vrb_trig_cover mfb_vrb_r
 formal-vrb:
 	$(call run_checks,$(addprefix formal-,$(VRB_PROOFS)))
 
-# FDMT front end: read after write between the turn unit and the second stage, and the ring guard
-FDMT_PROOFS := mfb_fdmt_sum_raw mfb_fdmt_sum_guard
+# FDMT front end: read after write between the turn unit and the second stage, the cover jobs that
+# show its reads are reached, and the ring guard
+FDMT_PROOFS := mfb_fdmt_sum_raw mfb_fdmt_sum_raw_reads mfb_fdmt_sum_raw_kept mfb_fdmt_sum_raw_restart \
+  mfb_fdmt_sum_guard
 
 .PHONY: formal-fdmt
 formal-fdmt:

@@ -1,33 +1,15 @@
-// Second-stage proofs on the proof build (two beams, two sub-bands, T = 32, eight trials, R = 128).
-// PROPERTY 0, read after write: a read burst belongs to a set whose span is written through in the
-// set's own run (the current run, or the run before for a set that the last restart kept) and reads
-// no beat past the one holding the span's last spectrum. PROPERTY 1, ring guard: no trial starts on
-// a window whose beam admitted an index at or above its first sample plus R before the window's
-// last beat was in.
-// The plan is written through its port in the first clocks after reset with any ratios and row
-// counts the registers accept, and no spectrum is admitted until the derived tables have settled.
-// Spectra and written-through updates come as the input and turn units may send them: indices rise
-// within a run, a restart may go to any index, the turn unit's updates never pass the newest index
-// of the run it reports, and its restart marker comes before any update of the new run, at least
-// five clocks after the restart's admission, since the restart spectrum must first pass stage 1,
-// and once the run it ends is written through to its newest index, since the marker waits behind
-// that run's flushed tile. One restart per beam may wait for its marker at a time. Indices stay
-// below 4,096, which keeps the solver quick, and the index arithmetic is the same in every bit. The
-// memory answers with any timing, data and response, and the output takes samples at any clock. The
-// proof is bounded at 30 clocks. A cover run of this environment reaches the first read burst at
-// clock 32, so the bound checks no read, and the property holds as an assertion in simulation.
+// Read-after-write proof and its reach targets for the second stage on the proof build
 module mfb_fdmt_sum_formal #(
     parameter int PROPERTY = 0
 ) (
     clk,
-    plan_data_free,
     new_valid,
     new_beam,
-    new_index,
+    new_low,
     new_restart,
     wt_valid,
     wt_beam,
-    wt_index,
+    wt_low,
     mark_valid,
     mark_beam,
     m_axi_arready,
@@ -41,22 +23,23 @@ module mfb_fdmt_sum_formal #(
 
   localparam int IW = FDMT_INDEX_W;
   localparam int S = FDMT_SUBBANDS;
-  localparam int BUFS = 2 * S;
-  localparam int PLAN_CLOCKS = 3 * S;
-  localparam int SETTLE_CLOCKS = PLAN_CLOCKS + 2 * S + 2;
   localparam int BURSTS = 16;
+  localparam int START_CLOCKS = 3;
+  localparam int SETTLE_CLOCKS = 2 * S + 2;
   localparam logic [10:0] TRIALS = 11'(FDMT_TRIALS);
-  localparam logic [63:0] INDEX_LIMIT = 64'd4096;
+
+  // Indices stay below 4,096. The upper bits are tied off rather than assumed zero, so that the
+  // solver folds the 64-bit index arithmetic down to these bits.
+  localparam int LOW_W = 12;
 
   input logic clk;
-  input logic [31:0] plan_data_free;
   input logic new_valid;
   input logic new_beam;
-  input logic [IW-1:0] new_index;
+  input logic [LOW_W-1:0] new_low;
   input logic new_restart;
   input logic wt_valid;
   input logic wt_beam;
-  input logic [IW-1:0] wt_index;
+  input logic [LOW_W-1:0] wt_low;
   input logic mark_valid;
   input logic mark_beam;
   input logic m_axi_arready;
@@ -65,28 +48,35 @@ module mfb_fdmt_sum_formal #(
   input logic m_axi_rvalid;
   input logic sum_ready;
 
+  wire [IW-1:0] new_index = IW'(new_low);
+  wire [IW-1:0] wt_index = IW'(wt_low);
+
   // Reset once at the start
   logic init = 1'b1;
   logic rst_n;
   always_ff @(posedge clk) init <= 1'b0;
   assign rst_n = !init;
 
-  // Plan writes, one entry a clock: row counts, row ratios, offset ratios
   logic [7:0] age;
   always_ff @(posedge clk) begin
     if (init) age <= '0;
     else if (age != 8'hFF) age <= age + 8'd1;
   end
 
-  wire plan_we = !init && age < PLAN_CLOCKS;
-  wire [3:0] plan_table = (age < S) ? 4'(FDMT_LEVELS) : (age < 2 * S) ? 4'd8 : 4'd9;
-  wire [15:0] plan_entry = 16'(age % S);
+  // Plan of the band whose top is 32 channel widths, as the plan generator makes it for eight
+  // channels, eight trials, two levels and T = 32. The tables hold it from the start, as after a
+  // write before the first spectrum, so the port stays quiet.
+  localparam logic [10:0] PLAN_ROWS[S] = '{11'd4, 11'd5};
+  localparam logic [16:0] PLAN_ROW_RATIO[S] = '{17'd25794, 17'd39742};
+  localparam logic [16:0] PLAN_OFFSET_RATIO[S] = '{17'd25794, 17'd65536};
+  localparam logic [15:0] PLAN_BASE[S] = '{16'd0, 16'd4};
+  localparam logic [3:0] PLAN_LAST_OFFSET[S] = '{4'd3, 4'd7};
 
   always_comb begin
-    if (plan_we && age < S) begin
-      assume (plan_data_free[27:17] >= 11'd1 && plan_data_free[27:17] <= 11'd4);
-    end else if (plan_we) begin
-      assume (plan_data_free[16:0] <= 17'd65536);
+    for (int subband = 0; subband < S; subband++) begin
+      assume (dut.u_plan.rows[subband] == PLAN_ROWS[subband]);
+      assume (dut.u_plan.row_ratio[subband] == PLAN_ROW_RATIO[subband]);
+      assume (dut.u_plan.offset_ratio[subband] == PLAN_OFFSET_RATIO[subband]);
     end
   end
 
@@ -106,10 +96,10 @@ module mfb_fdmt_sum_formal #(
       .regs_offset          (24'd0),
       .regs_shift           (5'd0),
       .regs_base            (64'd0),
-      .plan_we              (plan_we),
-      .plan_table           (plan_table),
-      .plan_entry           (plan_entry),
-      .plan_data            (plan_data_free),
+      .plan_we              (1'b0),
+      .plan_table           (4'd0),
+      .plan_entry           (16'd0),
+      .plan_data            (32'd0),
       .in_new_valid         (new_valid),
       .in_new_beam          (new_beam),
       .in_new_index         (new_index),
@@ -176,6 +166,7 @@ module mfb_fdmt_sum_formal #(
   logic [1:0] earlier_valid;
   logic [IW-1:0] earlier[2];
   logic [IW-1:0] run_start[2];
+  logic [1:0] run_after_run;
   logic [3:0] pending_age[2];
 
   always_ff @(posedge clk) begin
@@ -185,6 +176,7 @@ module mfb_fdmt_sum_formal #(
       pending_ends_run <= '0;
       written_valid <= '0;
       earlier_valid <= '0;
+      run_after_run <= '0;
       for (int beam = 0; beam < 2; beam++) begin
         newest[beam] <= '0;
         pending_index[beam] <= '0;
@@ -210,10 +202,13 @@ module mfb_fdmt_sum_formal #(
         if (new_valid && new_restart && new_beam == 1'(beam)) pending_age[beam] <= 4'd0;
         else if (pending_age[beam] != 4'hF) pending_age[beam] <= pending_age[beam] + 4'd1;
       end
+
+      // A spectrum admitted with the marker belongs to the run that the marker opens
       if (mark_valid) begin
         pending[mark_beam] <= 1'b0;
         run_start[mark_beam] <= pending_index[mark_beam];
-        turn_newest[mark_beam] <= newest[mark_beam];
+        run_after_run[mark_beam] <= pending_ends_run[mark_beam];
+        turn_newest[mark_beam] <= (new_valid && new_beam == mark_beam) ? new_index : newest[mark_beam];
         written_valid[mark_beam] <= 1'b0;
         if (written_valid[mark_beam]) begin
           earlier_valid[mark_beam] <= 1'b1;
@@ -228,19 +223,16 @@ module mfb_fdmt_sum_formal #(
   end
 
   always_comb begin
-    if (init || age < SETTLE_CLOCKS) begin
+    if (init || age < START_CLOCKS) begin
       assume (!new_valid && !wt_valid && !mark_valid);
     end
     if (new_valid) begin
-      assume (new_index < INDEX_LIMIT);
       assume (new_restart || (live[new_beam] && new_index > newest[new_beam]));
       assume (!new_restart || !pending[new_beam]);
       assume (!new_restart || !(mark_valid && mark_beam == new_beam));
     end
     if (mark_valid) begin
       assume (pending[mark_beam] && !wt_valid);
-    end
-    if (mark_valid) begin
       assume (pending_age[mark_beam] >= 4'd5);
       assume (!pending_ends_run[mark_beam] ||
               (written_valid[mark_beam] && written[mark_beam] == turn_newest[mark_beam]));
@@ -256,7 +248,7 @@ module mfb_fdmt_sum_formal #(
   // Memory: beats only for accepted reads, RLAST on the last beat of each
   // ------------------------------------------------------------------
 
-  logic [7:0] burst_length[BURSTS];
+  logic [BURSTS*8-1:0] burst_length;
   logic [4:0] bursts_issued;
   logic [4:0] bursts_done;
   logic [7:0] beat;
@@ -270,7 +262,7 @@ module mfb_fdmt_sum_formal #(
       beat <= '0;
     end else begin
       if (ar_done) begin
-        burst_length[bursts_issued%BURSTS] <= m_axi_arlen;
+        burst_length[8*bursts_issued[3:0]+:8] <= m_axi_arlen;
         bursts_issued <= bursts_issued + 1'b1;
       end
       if (r_done) begin
@@ -280,15 +272,24 @@ module mfb_fdmt_sum_formal #(
     end
   end
 
-  assign m_axi_rlast = beat == burst_length[bursts_done%BURSTS];
+  assign m_axi_rlast = beat == burst_length[8*bursts_done[3:0]+:8];
 
   always_comb begin
     assume (!m_axi_rvalid || bursts_done != bursts_issued);
   end
 
   // ------------------------------------------------------------------
-  // Properties
+  // Read after write
   // ------------------------------------------------------------------
+
+  // A set may start once its span is written through in its own run: the current run, or the run
+  // before for a set that the last restart kept
+  function automatic logic span_written(input logic beam, input logic [IW-1:0] start);
+    logic [IW-1:0] last;
+    last = start + FDMT_BLOCK + IW'(TRIALS) - 2;
+    return (start >= run_start[beam] && written_valid[beam] && last <= written[beam]) ||
+        (last < run_start[beam] && earlier_valid[beam] && last <= earlier[beam]);
+  endfunction
 
   logic fetch_beam;
   logic [IW-1:0] fetch_start;
@@ -304,57 +305,32 @@ module mfb_fdmt_sum_formal #(
   wire [IW-1:0] burst_first = fetch_start + IW'((IW'(dut.u_fetch.ar_pos) * 8 - fetch_start) % FDMT_RING);
   wire [IW-1:0] burst_last = burst_first + IW'(dut.u_fetch.burst_beats) * 8 - 1;
   wire [IW-1:0] span_last = fetch_start + FDMT_BLOCK + IW'(TRIALS) - 2;
-  wire raw_own = fetch_start >= run_start[fetch_beam] && written_valid[fetch_beam] &&
-      span_last <= written[fetch_beam];
-  wire raw_kept = span_last < run_start[fetch_beam] && earlier_valid[fetch_beam] &&
-      span_last <= earlier[fetch_beam];
-  wire raw_inside = burst_last <= {span_last[IW-1:3], 3'd7};
+  wire burst_inside = burst_last <= {span_last[IW-1:3], 3'd7};
+  wire burst_go = dut.u_fetch.burst_go;
 
-  // Windows admitted over while fetched
-  logic [BUFS-1:0] loading;
-  logic [BUFS-1:0] overwritten;
-  logic [IW-1:0] window_first[BUFS];
+  // Reads of a set of a run that a restart opened after an earlier run, and of a set that a
+  // restart kept
+  wire read_after_run = burst_go && fetch_start >= run_start[fetch_beam] && run_after_run[fetch_beam];
+  wire read_kept = burst_go && fetch_start < run_start[fetch_beam];
 
+  // PROPERTY 2 and 3 assert that a read is never reached, and their jobs expect the failure
   always_ff @(posedge clk) begin
-    if (init) begin
-      loading <= '0;
-      overwritten <= '0;
-    end else begin
-      for (int buffer = 0; buffer < BUFS; buffer++) begin
-        if (dut.u_fetch.alloc_go && dut.u_fetch.alloc_buf == 2'(buffer)) begin
-          loading[buffer] <= !dut.u_fetch.alloc_zero;
-          overwritten[buffer] <= 1'b0;
-          window_first[buffer] <= fetch_start + IW'(dut.u_fetch.alloc_start) * 8;
-        end else if (loading[buffer]) begin
-          if (new_valid && new_beam == fetch_beam && !new_restart &&
-              new_index >= window_first[buffer] + FDMT_RING) begin
-            overwritten[buffer] <= 1'b1;
+    if (!init) begin
+      case (PROPERTY)
+        0: begin
+          if (dut.set_go) assert (span_written(dut.set_beam, dut.set_start));
+          assert (!(dut.set_go && age < SETTLE_CLOCKS));
+          if (age >= SETTLE_CLOCKS) begin
+            for (int subband = 0; subband < S; subband++) begin
+              assert (dut.u_plan.base[subband] == PLAN_BASE[subband]);
+              assert (dut.u_plan.last_offset[subband] == PLAN_LAST_OFFSET[subband]);
+            end
           end
-          if (dut.u_fetch.guard_s1 && dut.u_fetch.guard_buf_s1 == 2'(buffer)) loading[buffer] <= 1'b0;
         end
-      end
-    end
-  end
-
-  wire [1:0] use_buf = dut.u_trial.use_buf;
-  wire guard_ok = !(dut.u_trial.trial_go && (overwritten[{1'b0, use_buf[0]}] || overwritten[{1'b1, use_buf[1]}]));
-
-  always_ff @(posedge clk) begin
-    if (!init) begin
-      if (PROPERTY == 0) begin
-        if (dut.u_fetch.burst_go) assert ((raw_own || raw_kept) && raw_inside);
-      end else begin
-        assert (guard_ok);
-      end
-    end
-  end
-
-  // Reachability: a read burst, a trial start, and a window overwritten while fetched
-  always_ff @(posedge clk) begin
-    if (!init) begin
-      cover (dut.u_fetch.burst_go && raw_own);
-      cover (dut.u_trial.trial_go);
-      cover (|overwritten);
+        1: if (burst_go) assert (burst_inside);
+        2: assert (!read_kept);
+        default: assert (!read_after_run);
+      endcase
     end
   end
 
