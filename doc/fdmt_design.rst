@@ -309,8 +309,8 @@ Each unit has a testbench of its own (``dv/unit/fdmt_in``, ``fdmt_tree``, ``fdmt
 on its handshakes, FIFOs and invariants (``dv/sva/fdmt_sva.f``). The checker of stage 2 asserts the read-after-write
 rule and the ring guard in every simulation. At every read burst, the burst's set must have its whole span written
 through in its own run (the current run, or the run before for a set that a restart kept), and the burst must end at or
-below the beat holding the span's last spectrum. Note that this beat can hold the next run's first spectra as well. Two
-SymbiYosys jobs prove them at reduced size (``dv/formal/mfb_fdmt_sum_raw.sby``, read after write, bounded at 30 clocks
-with indices below 4,096, and ``mfb_fdmt_sum_guard.sby``, the ring guard, bounded at 18 clocks). The cover points of the
-corner cases above are in ``dv/coverage/mfb_fdmt_plan_cover.sv``, and the block's ten mutant rows (draw 7) are described
-in ``dv/mutants/README.rst``.
+below the beat holding the span's last spectrum. Note that this beat can hold the next run's first spectra as well.
+Bounded SymbiYosys jobs prove both at reduced size, and cover jobs show that their reads are reached
+(``verification.rst``, Formal proofs, FDMT front end). The cover points of the corner cases above are in
+``dv/coverage/mfb_fdmt_plan_cover.sv``, and the block's ten mutant rows (draw 7) are described in
+``dv/mutants/README.rst``.

@@ -606,6 +606,85 @@ the order queue holds 64 lists and the judgement rule uses the full set index.
 The context ordering was also model-checked in Murphi before its RTL was written (``ctx_model.rst``, ``make model``,
 outside CI).
 
+FDMT front end
+~~~~~~~~~~~~~~
+
+The second stage's read-after-write rule is proved on the proof build (``dv/formal/mfb_fdmt_sum_build.vh``): two
+beams, two sub-bands of four channels, T = 32, eight trials, R = 128 and caches of six beats. The harness
+(``dv/formal/mfb_fdmt_sum_formal.sv``) sends spectra, written-through updates and restart markers as the input and turn
+units may send them, the memory answers with any timing, data and response, and the output takes samples at any clock.
+We prove the rule in the two parts in which the specification states it, each in a job of its own. A block set starts
+only when its span is written through in its own run (the current run, or the run before for a set that the last
+restart kept), and every read burst ends at or below the beat holding the span's last spectrum. The bound checker
+asserts both parts at every read burst in every simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 15 15
+
+   * - job
+     - property or target
+     - kind
+     - time (wall, CPU)
+   * - ``mfb_fdmt_sum_raw``
+     - every set starts with its span written through in its own run, and the plan's derived tables are settled
+       before the first set starts
+     - bounded, depth 27 clocks
+     - 6 min 4 s, 338 s
+   * - ``mfb_fdmt_sum_raw_reads``
+     - every read burst ends at or below the beat holding its set's last spectrum
+     - bounded, depth 32 clocks
+     - 3 min 54 s, 220 s
+   * - ``mfb_fdmt_sum_raw_kept``
+     - reached: a read burst of a set that a restart kept, after the restart's marker
+     - reached at step 24
+     - 1 min 0 s, 56 s
+   * - ``mfb_fdmt_sum_raw_restart``
+     - reached: a read burst of a set of the run that a restart opened after an earlier run
+     - reached at step 30
+     - 2 min 32 s, 144 s
+   * - ``mfb_fdmt_sum_guard``
+     - the ring guard: no trial starts on a window whose beam admitted an index at or above its first sample plus R
+       before the window's last beat was in
+     - bounded, depth 18 clocks
+     - 40 s, 33 s
+
+The two reach jobs assert that their read never happens and expect that assertion to fail (``expect fail``), so a
+change to the harness or the RTL that takes either read out of its bound fails CI. The earliest set starts at step
+19 and its first read burst comes at step 24, which is also where the kept set is read. The set read at step 30 starts
+at step 25. Within their bounds the two proofs therefore see the start and the reads of a set of a first run, of a
+set kept by a restart and of a set of the run after a restart. The times were measured with ``make -j3 formal-fdmt`` on a
+machine of eight cores shared with other runs (a load average of 6 to 14), as wall time and as the job's CPU time on
+one core.
+
+The environment is narrowed as follows, and every narrowing is a legal setting of the RTL's parameters, registers and
+plan:
+
+- Both beams are active with all eight trials, and the disable, the mask swap and the turn unit's lost ranges are never
+  used.
+- Indices stay below 4,096. The harness drives 12-bit indices and ties the upper bits to zero.
+- The plan is the generator's for eight channels, eight trials, two levels and T = 32 with the band's top at 32 channel
+  widths (level-2 row counts 4 and 5, row ratios 25,794 and 39,742, offset ratios 25,794 and 65,536). The plan tables
+  hold it from reset, as after a write before the first spectrum, and the job asserts that the derived first rows (0
+  and 4) and last offsets (3 and 7) are settled by clock 6 and that no set starts before then.
+- Spectra arrive from clock 4, indices rise within a run, and a restart may go to any index. One restart per beam may
+  wait for its marker at a time. The marker comes at least five clocks after the restart's admission, before any update
+  of the new run, and, when the restart ends a run, only once that run is written through to its newest index. A
+  spectrum admitted in the marker's own clock belongs to the run that the marker opens.
+- The turn unit's updates rise within a run and never pass the newest index of the run it reports.
+
+Checking the written-through part at every read burst did not get past step 24 in five minutes with ``abc bmc3``, nor
+with boolector, yices or bitwuzla, while the same check at the set's start reaches step 26 in the time above. Between a
+set's start and its last burst the written-through index only rises within the set's run, and a restart that does not
+keep the set stops its fetch four clocks after the restart's admission, before its marker can come. The proofs therefore
+leave one link to simulation: that a set whose start met the rule still meets it at each of its bursts, which the
+checker asserts at every burst.
+
+As a check that the proofs can fail, two faults were planted in a copy of the RTL. In ``mfb_fdmt_sum_fetch.v``, a window
+that ends one beat later, so that a fetch reads one beat past the beat of the span's last spectrum, failed
+``mfb_fdmt_sum_raw_reads`` at step 24. In ``mfb_fdmt_sum_sched.v``, a block made ready one spectrum before its span is
+written through failed ``mfb_fdmt_sum_raw`` at step 19.
+
 Mutants
 -------
 

@@ -331,7 +331,7 @@ RTL.
 | --- | --- | --- | --- |
 | line and branch coverage of the RTL | 90% each | 98.8% of lines (2,408 of 2,437) and 98.2% of branches (4,754 of 4,842) over the three blocks; below 90% in single files only in `mfb_fdmt_regs_count.v` (12 of 14 lines), `mfb_fdmt_tree_skid.v` (8 of 12 branches) and the controller's `mfb_vrb_wr_addr.v` (8 of 10 branches) | `.ci/run` (`coverage-rtl`) |
 | test-plan cover points hit | every one | 68 of 68 (29 of the bank, 7 of its coincidence stage, 13 of the FDMT front end and 19 of the controller) | `.ci/run` (`coverage-covers`) |
-| formal proofs and cover jobs | all pass | 31 of 31, the selector's winning-index rule (`mfb_sel_index`) among them; the front end's read-after-write rule bounded at 30 clocks, which its environment's first read burst (step 32) does not reach, so that job checks no read, and its ring guard at 18, the context read-after-write proof at depth 30, the coincidence stage's list order and judgement at 36 steps (24 with the mode off) on a build with one kept cluster a list, the controller's reader items at 22 steps and slot reuse at 20 on reduced sizes, and the writer's tag order bounded at 19 clocks with 64 packets in flight and proved by induction with 4 | `.ci/run` (`make formal`) |
+| formal proofs and cover jobs | all pass | 31 of 31 in the last `.ci/run`, which had a single read-after-write job for the front end, the selector's winning-index rule (`mfb_sel_index`) among them; the front end's four read-after-write jobs pass when run alone (`make formal-fdmt`), with set starts bounded at 27 clocks and read bursts at 32, the first read at step 24, a kept set's read at step 24 and a read after a run-ending restart at step 30, and its ring guard at 18, the context read-after-write proof at depth 30, the coincidence stage's list order and judgement at 36 steps (24 with the mode off) on a build with one kept cluster a list, the controller's reader items at 22 steps and slot reuse at 20 on reduced sizes, and the writer's tag order bounded at 19 clocks with 64 packets in flight and proved by induction with 4 | `.ci/run` (`make formal`) |
 | mutants | every one killed or proved equivalent, at most two waived in each block | 58 rows, 51 killed, 6 proved (m19 and m22 by equivalence scripts, m31 and m54 by miters, m49 and m53 by k-induction), 1 waived (m55 of the front end, whose compare the six-bit marker count cannot reach), 0 known survivors, 0 failed; the bank 38 rows with none waived | `.ci/run` (`make mutants`) |
 | whole CI run on eight cores | at most 30 minutes | 1,712 passed and 0 failed in 62 minutes (3,722 s), with 8 known failures and waived mutants counted in neither, missed; its entries add up to 440 minutes of wall time, and other runs shared the machine for its first 40 minutes | `.ci/run` |
 | FDMT front end chained into the bank, small build, 44 dispersed pulses at F = 453 | front end: peak within one trial and at least 90% of the float S/N; bank: a candidate at the injected trial or a neighbour | front end 44 of 44; the bank's lists equal its model fed with the front end's model output, and it reports 3 of 4 single pulses within one trial, one two trials off, missed | `make test-fdmt_system` |
@@ -460,9 +460,9 @@ These ran outside CI, on this tree's RTL unless a commit is named:
 - `make synth` of the small bank, and `make synth SYNTH_TOP=mfb_vrb` and `make synth SYNTH_TOP=mfb_fdmt` (small and
   large controller, small front end), under the current constraints.
 - Unit synthesis of `mfb_time`, `mfb_topk`, `mfb_regs_ctrl` and `mfb_fdmt_in` in both builds after their mends.
-- `make arrival-study` in parts (its figures are in the known issues), and the formal job `mfb_fdmt_sum_raw` at
-  depth 34 with its own solver (stopped at step 32 after 50 minutes) and at depth 36 with two others (stopped at
-  step 32 after about nine minutes).
+- `make arrival-study` in parts (its figures are in the known issues).
+- The front end's read-after-write proofs, their reach jobs and the ring guard (`make formal-fdmt`), before and after
+  the registers on the second stage's ports. `doc/verification.rst` (Formal proofs, FDMT front end) gives their times.
 
 These were not run:
 
@@ -635,16 +635,17 @@ FDMT front end:
   `fdmt_model.test_sensitivity_large`, 192 of 200, the worst at 88.7%). Parts of some trials' paths sit a sample off
   the exact f^-2 curve. The RTL's pulse cases give the model's output, and 48 of 48 pulses meet the figure in the
   small build and 38 of 40 in the large one (`fdmt_measure_large.test_pulse_sensitivity`, the worst at 88.5%).
-- The read-after-write proof of the second stage (`make formal-mfb_fdmt_sum_raw`) did not finish within its 15
-  minutes in two runs on a heavily loaded machine after the timing cuts, and passed in 4.2 minutes in the final
-  `.ci/run`. It stays bounded at 30 clocks, and a cover run of its environment reaches the first read burst only at
-  step 32, so the proof checks no read. The property also runs as an assertion in every simulation.
+- The second stage's read-after-write rule is proved in its two parts: a set starts only with its span written
+  through in its own run (`mfb_fdmt_sum_raw`, bounded at 27 clocks), and every read burst ends at or below the beat of
+  the span's last spectrum (`mfb_fdmt_sum_raw_reads`, bounded at 32 clocks). That a set which met the first part at
+  its start still meets it at each of its bursts is checked only by the assertion in simulation, because the proof of
+  the rule at every burst did not get past the first read (step 24) in five minutes with any of four solvers. The
+  proofs use one plan, indices below 4,096, and neither the disable, the mask swap nor the lost ranges.
 - In the system test the bank reports one of the four single pulses (trial 14 at F = 453) at trial 12, two trials
   from the injected one (`fdmt_system.test_single_pulses_at_their_trial`). The bank's own model does the same when fed with the front end's model
   output, and the front end's own S/N peaks at trial 14, so this is the bank's trial choice. The system test uses one
   band only.
-- The proofs are bounded: read after write at 30 clocks with indices below 4,096, the ring guard at 18 clocks. Both
-  properties run as assertions in every simulation.
+- The ring guard's proof is bounded at 18 clocks. It also runs as an assertion in every simulation.
 - Where the RTL does more than the specification says: a merge operand beyond a level's buffer or ring capacity, or a
   split past the ring's length, reads as zero and counts a plan error; row counts that the plan port would refuse,
   which an unwritten table can hold after power-up, are clamped without a count; and level-K rows beyond the memory's
