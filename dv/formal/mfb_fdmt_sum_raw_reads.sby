@@ -1,6 +1,8 @@
 [options]
 mode bmc
 depth 32
+# The default solver of the trace replay stops with a broken pipe on this job's counterexamples
+aigsmt boolector
 
 [engines]
 abc bmc3
