@@ -85,6 +85,22 @@ async def test_short_spectrum_before_the_shortest_interval(dut):
     await short_spectra(dut, 42, "short spectrum before the shortest interval", True)
 
 
+# Counters and the one set sent
+async def check_one_short_set(bench, count, last_beam):
+    counters = {}
+    for register in ("CNT_SPECTRA", "CNT_SHORT", "CNT_OVERFLOW", "CNT_RESTART", "CNT_SETS"):
+        counters[register] = await bench.read(register)
+    bench.figure(", ".join(f"{key} {value}" for key, value in counters.items()))
+    if counters["CNT_OVERFLOW"] or counters["CNT_SPECTRA"] != bench.beams * count - 1:
+        bench.miss(f"{counters['CNT_SPECTRA']} of {bench.beams * count - 1} spectra admitted, "
+                   f"{counters['CNT_OVERFLOW']} lost to a full input FIFO")
+    if counters["CNT_SHORT"] != 1:
+        bench.miss(f"CNT_SHORT {counters['CNT_SHORT']} for one short spectrum")
+
+    sets = [(item["beam"], item["index"], len(item["blocks"])) for item in bench.observed_sets()]
+    if sets != [(last_beam, 0, bench.trials)]:
+        bench.miss(f"sent {sets}, expected beam {last_beam}'s block set 0 alone and whole")
+
 
 @cocotb.test()
 async def test_latency_behind_a_short_spectrum(dut):
@@ -130,19 +146,7 @@ async def test_latency_behind_a_short_spectrum(dut):
         bench.miss(f"the closing set came {ending - before} clocks after the set before it, the stimulus meant "
                    f"{interval}")
 
-    counters = {}
-    for register in ("CNT_SPECTRA", "CNT_SHORT", "CNT_OVERFLOW", "CNT_RESTART", "CNT_SETS"):
-        counters[register] = await bench.read(register)
-    bench.figure(", ".join(f"{key} {value}" for key, value in counters.items()))
-    if counters["CNT_OVERFLOW"] or counters["CNT_SPECTRA"] != bench.beams * count - 1:
-        bench.miss(f"{counters['CNT_SPECTRA']} of {bench.beams * count - 1} spectra admitted, "
-                   f"{counters['CNT_OVERFLOW']} lost to a full input FIFO")
-    if counters["CNT_SHORT"] != 1:
-        bench.miss(f"CNT_SHORT {counters['CNT_SHORT']} for one short spectrum")
-
-    sets = [(item["beam"], item["index"], len(item["blocks"])) for item in bench.observed_sets()]
-    if sets != [(last_beam, 0, bench.trials)]:
-        bench.miss(f"sent {sets}, expected beam {last_beam}'s block set 0 alone and whole")
+    await check_one_short_set(bench, count, last_beam)
     latencies = bench.latency_figures()
     bound = bench.latency_bound()
     if latencies:
@@ -201,19 +205,7 @@ async def test_latency_from_the_ending_header(dut):
         bench.miss(f"the ending header came {ending - last_data} clocks after the last data beat, the stimulus "
                    f"meant more than the bound of {bound}")
 
-    counters = {}
-    for register in ("CNT_SPECTRA", "CNT_SHORT", "CNT_OVERFLOW", "CNT_RESTART", "CNT_SETS"):
-        counters[register] = await bench.read(register)
-    bench.figure(", ".join(f"{key} {value}" for key, value in counters.items()))
-    if counters["CNT_OVERFLOW"] or counters["CNT_SPECTRA"] != bench.beams * count - 1:
-        bench.miss(f"{counters['CNT_SPECTRA']} of {bench.beams * count - 1} spectra admitted, "
-                   f"{counters['CNT_OVERFLOW']} lost to a full input FIFO")
-    if counters["CNT_SHORT"] != 1:
-        bench.miss(f"CNT_SHORT {counters['CNT_SHORT']} for one short spectrum")
-
-    sets = [(item["beam"], item["index"], len(item["blocks"])) for item in bench.observed_sets()]
-    if sets != [(last_beam, 0, bench.trials)]:
-        bench.miss(f"sent {sets}, expected beam {last_beam}'s block set 0 alone and whole")
+    await check_one_short_set(bench, count, last_beam)
     entries = bench.set_latencies()
     if entries:
         entry = entries[0]
