@@ -1040,9 +1040,8 @@ proved equal to its RTL. The RTL column gives the commit that the run used. The 
 ``mfb_regs_ctrl``, ``mfb_topk``, ``mfb_time``, ``mfb_fdmt_in`` and a comment of the front end's scheduler, and those
 units ran on 48a27e8. ``mfb_fdmt_tree``, ``mfb_fdmt_turn`` and ``mfb_fdmt_sum`` ran on the later commits c3f96be,
 5e1121b and a6d0ebb, which drive every output of those units from a flop, register the second stage's read data and
-change no other unit. The rows of ``mfb_clus`` and ``mfb_out`` come from later runs with their output ports
-registered (see below), on 89ec783 (the large ``mfb_clus``) and 8adaa74, which differ only in the clustering table's
-fold pick. Slacks are in picoseconds, DRC counts the router's violations, and a unit whose report check failed was not
+change no other unit. The rows of ``mfb_clus`` and ``mfb_out`` come from later runs on 8adaa74, with their output
+ports registered and the clustering table's fold pick taken in halves (see below). Slacks are in picoseconds, DRC counts the router's violations, and a unit whose report check failed was not
 checked for equivalence.
 
 ==============  =====  =======  ========  =======  =========  =========  ========  =======  =========  =========  ======  ===  =======
@@ -1065,7 +1064,7 @@ mfb_peak        large  29a95cb  323.40    37.95    1386.14    52.23      655.78 
 mfb_time        small  48a27e8  584.53    42.60    1540.89    68.60      722.18    18.02    1625.21    68.60      yes     0    yes
 mfb_time        large  48a27e8  584.11    38.43    1553.58    75.42      724.43    16.63    1632.82    78.74      yes     0    yes
 mfb_clus        small  8adaa74  240.76    24.40    581.09     346.62     513.55    17.83    1158.63    187.18     yes     0    yes
-mfb_clus        large  89ec783  163.46    54.41    506.40     299.40     454.23    42.38    1156.88    159.70     yes     0    yes
+mfb_clus        large  8adaa74  243.63    70.28    565.67     311.17     519.57    40.05    1075.84    176.26     yes     0    yes
 mfb_topk        small  48a27e8  510.88    25.68    1683.55    40.84      680.36    15.06    1696.93    53.42      yes     0    yes
 mfb_topk        large  48a27e8  384.74    23.50    1388.92    61.30      619.27    25.04    1555.19    72.25      yes     0    yes
 mfb_coin        small  48a27e8  218.61    43.16    1497.29    49.04      536.16    13.24    1613.87    56.24      yes     0    yes
@@ -1141,8 +1140,7 @@ write data. ``m_axi_ring_wdata`` picks a half of the held record by the beat cou
 multiplexers. Its line is named by a row of the mutant table, so it was left as it is. The unit's layouts keep 242.82
 ps or more on every path (both builds give the same netlist), and the whole-block estimate keeps 12 ps on it (see
 below). In the new layouts of ``mfb_clus`` the worst setup path at the slow corner runs from a flop of the output
-record straight to its port (``clus_out_rec``), with 240.76 ps (small) and 163.46 ps (large) to spare, the large one
-behind 402 ps of clock tree.
+record straight to its port (``clus_out_rec``), with 240.76 ps (small) and 243.63 ps (large) to spare.
 
 The stage-1 tree and the corner turn drive every output from a flop that is loaded with the decode of the unit's next
 state (``doc/fdmt_design.rst``, Interfaces between units), so each port shows the decoded value in the same clock. Both
