@@ -373,6 +373,16 @@ Release 1.5 repairs faults of the three blocks, their testbenches and their cons
   the lists compared with the model. It is missed (known issues).
 - The specification gives the controller's clock for a landing completed by a header (t - 6), and the controller's
   model follows it, and it closes seven gaps of the bank's and the controller's text.
+- Every port that a unit layout missed now leaves a flop. The clustering unit's idle flag and FIFO free count, the
+  output unit's trigger data, and every output of the front end's stage-1 tree, corner turn and second stage are
+  flops loaded from the unit's next state, so each behaves as before, clock for clock. The second stage registers each
+  read beat before its cache, and a disable reaches its output one clock later (FDMT section, Drops). The clustering
+  table's fold pick is taken from two halves, so the bank meets the clock at the timer again.
+- The front end's latency bound allows for the input FIFO's extra place and counts from the clock at which the
+  spectrum that closes the tile is complete (6,080 clocks in the small build at F = 419, 52,182 in the large one at
+  F = 2,264). Its tests count from that clock and add the sending time of the sets ahead, as the specification does.
+- The second stage's read-after-write rule is proved on real reads, in two bounded jobs with two reach jobs that fail
+  if the bound stops covering a read.
 
 | item | outcome | make target |
 | --- | --- | --- |
@@ -381,9 +391,11 @@ Release 1.5 repairs faults of the three blocks, their testbenches and their cons
 | short seed blocks interleaved over two beams, DECERR on their writeback, read errors on the next fetch, short blocks at a gap and on a continuous series, and two beams on the large build | 14 cases, each failing with a model that never sets the reseed bit or one that sets it after every short block, verdicts and reseed bits as specified, no candidate from white noise, every list, trigger, context writeback and counter equal to the model | `make test-top_reseed_beams`, `make test-top_reseed_large` |
 | short spectra ended by the next set's header, sets 2 (P + 64) + 300 clocks apart, and at the shortest absorbed interval | 159 short spectra, no overflow, every sample and counter equal to the model | `make test-fdmt_input` |
 | a kept block set whose last read beat holds spectra of the new run | no checker assertion, block 6 sent and equal to the model | `make test-fdmt_restart` |
+| a short spectrum of another beam ahead of the closing one, and a closing spectrum ended by a header after the bound | first header 852 and 708 clocks after the closing spectrum is complete, against 6,080; every sample, counter, STATUS and IRQ equal to the model | `make test-fdmt_input` |
+| the second stage's read-after-write rule on reads | set starts proved to 27 clocks and read bursts to 32, with the first read reached at step 24 and a read after a restart at step 30; a planted early read and a set made ready early are both found | `make formal` (`mfb_fdmt_sum_raw`, `mfb_fdmt_sum_raw_reads`, `mfb_fdmt_sum_raw_kept`, `mfb_fdmt_sum_raw_restart`) |
 | time of arrival, both builds | missed: 93.5% (small) and 90.8% (large) of 3,000 model pulses, lists at the ports equal to the model | `make test-model`, `make test-top_toa`, `make test-top_toa_large` |
-| layout of every unit of the three blocks alone under the current constraints, both builds | 49 of 54 pass; `mfb_clus` (large), `mfb_fdmt_sum` (both builds), `mfb_fdmt_tree` and `mfb_fdmt_turn` (large) miss on a port with no register in front of it, missed | `make pnr`, `make pnr PNR_BUILD=large` |
-| whole-block synthesis under the current constraints | controller both builds and small front end met; small bank missed by 1 ps (estimate) and 17 ps (timer); large bank and large front end not run | `make synth` and the like |
+| layout of every unit of the three blocks alone under the current constraints, both builds | 52 of 54 pass; the large `mfb_fdmt_tree` and `mfb_fdmt_sum` miss setup by 222.99 ps and 263.79 ps on outputs that leave a flop behind 610 to 760 ps of clock tree, missed after two attempts | `make pnr`, `make pnr PNR_BUILD=large` |
+| whole-block synthesis under the current constraints | bank met in both builds (timer 70 ps small, 61 ps large), controller met in both builds (156 ps and 79 ps); front end FDMT_SYNTH_RESULT | `make synth` and the like |
 
 ## Release 1.4
 
