@@ -1312,9 +1312,9 @@ its last begun block. A block has begun once stage 2 has offered its first sampl
 ``m_axis``, every block whose header beat has been offered has begun. Of the others, the first can have begun as
 well, once the output buffer holds the last beat of the block before it, which is when the bank has accepted every
 beat of that block but the last two. No later block can have begun. A disable cuts at the edge after the one at which
-it takes effect, and a restart within 8 clocks after the header beat of its spectrum is accepted. For example, when the bank stops after
-taking block 5 of a set up to its third-last beat, a restart to a lower index lets blocks 0 to 6 of the set out, and
-when the bank stops one beat earlier, blocks 0 to 5.
+it takes effect, and a restart within 8 clocks after the header beat of its spectrum is accepted. For example, when
+the bank stops after taking block 5 of a set up to its third-last beat, a restart to a lower index lets blocks 0 to 6
+of the set out, and when the bank stops one beat earlier, blocks 0 to 5.
 
 Disable, enable and idle
 ~~~~~~~~~~~~~~~~~~~~~~~~
