@@ -11,8 +11,13 @@ SIM_FLAGS ?= --timescale 1ns/1ps
 # Each test starts the design under test from a random two-state value in
 # every register, so nothing may rely on the initial state.
 # $(1) top module, $(2) module drawn at random, $(3) seed, $(4) sources
-sim_command = $(POPPY) sim $(SIM_FLAGS) -vpi $(COCOTB_VPI) --top $(1) \
+sim_command = $(POPPY) sim $(SIM_FLAGS) $(sim_stop) -vpi $(COCOTB_VPI) --top $(1) \
   --two-state=random:$(3) --two-state-module $(2) --seed $(3) $(4)
+
+# With SIM_FIRST_ERROR=1 the first failed assertion or $$error ends the run. The mutant runs
+# set it, so that a checker's kill does not wait for the rest of a long test.
+SIM_FIRST_ERROR ?= 0
+sim_stop = $(if $(filter 1,$(SIM_FIRST_ERROR)),--stop-after-errors 1)
 
 # Lines of a simulation log that report a failed assertion or $$error
 sim_errors = grep -E -A1 '^(ERROR|FATAL)' $(1) | head -40
