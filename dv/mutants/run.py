@@ -38,7 +38,7 @@ def judge(row, root, timeout):
     command = [
         "timeout", str(timeout + 60), "make", "--no-print-directory", "-C", str(root),
         f"sim-{row['test']}", "BUILD=build", "SUMMARY=build/summary",
-        f"TEST_TIMEOUT={timeout}",
+        f"TEST_TIMEOUT={timeout}", "SIM_FIRST_ERROR=1",
     ]
     log = root / "run.log"
     with open(log, "w") as handle:
