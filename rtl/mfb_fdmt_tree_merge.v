@@ -620,6 +620,8 @@ module mfb_fdmt_tree_merge (
       wire write_here = w_lower_we && (w_half == half);
       wire read_here = r_lower_ok && (r_half == half);
 
+      // The address is steered by the read, which comes from flops, because the take arrives late
+      // through the hold test. A half is written only while empty and read only while full.
       mfb_fdmt_tree_ram #(
           .WIDTH (RW),
           .DEPTH (LOWER_CAP),
@@ -628,7 +630,7 @@ module mfb_fdmt_tree_merge (
           .clk      (clk),
           .ram_en   (write_here || read_here),
           .ram_we   (write_here),
-          .ram_addr (write_here ? w_lower_at[LOWER_ADDR_W-1:0] : r_lower_addr),
+          .ram_addr (read_here ? r_lower_addr : w_lower_at[LOWER_ADDR_W-1:0]),
           .ram_wdata(src_row_value),
           .ram_rdata(lower_rdata[half])
       );

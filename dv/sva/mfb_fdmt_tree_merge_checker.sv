@@ -104,6 +104,8 @@ module mfb_fdmt_tree_merge_checker (
   assert property (r_valid |-> half_full[r_half])
   else $error("level %0d operand read from a half that is not full", LEVEL);
 
+  // The buffer address is picked by the read alone, so a write in the same clock would land at
+  // the read's address.
   assert property (!(w_lower_we && r_lower_ok && w_half == r_half))
   else $error("level %0d buffer half written and read in one clock", LEVEL);
 
