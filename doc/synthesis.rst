@@ -814,59 +814,62 @@ SYNTH_TOP=mfb_fdmt SYNTH_BUILD=large``, at the same corner, clock and constraint
 reset synchronizer stay modules, and the run writes its reports and ``tables.rst`` into
 ``build/synth/<build>/mfb_fdmt``. The slacks in the tables are the timer's. The layout estimate is reported for the
 whole block only. The figures below are from one run of each under the current port and reset constraints, on the RTL
-of commit 20bcb2c, where every output of the tree, the corner turn and the second stage leaves from a flop.
+of commit f9c9a1b. Every output of the tree, the corner turn and the second stage leaves from a flop, and the tree's
+current-spectrum buffer takes its address from the registered read (see below).
 
-The small build has 146,706 cells, 32,890 square microns, 38,868 flops and 32 RAM macros, and the run passes. The
-synthesis summary's estimate meets the clock with 26 ps to spare, from the enable register ``u_regs.regs_enable``
-into a beam's count of drops owed in the second stage's scheduler (``u_sum.u_sched.g_beam[0].owed[55]``). The timer
-meets it with 56 ps on the same count, from the event beam ``u_sum.u_sched.ev_beam_s2`` into ``owed[54]``.
+The small build has 146,582 cells, 32,886 square microns, 38,868 flops and 32 RAM macros. The synthesis summary's
+estimate meets the clock with 14 ps, from the plan walk ``u_sum.u_plan.walk[0]`` into a beam's count of drops owed in
+the second stage's scheduler (``u_sum.u_sched.g_beam[1].owed[55]``). The timer misses it by 3 ps on the same count,
+from the event beam ``u_sum.u_sched.ev_beam_s2``, so the run fails. That is the only endpoint that misses, and the next
+one (``owed[54]``) has 9 ps. The tree keeps 621 ps.
 
 =============  =======  ==========  ======  ==========  ================  =============
 unit           cells    area (um2)  flops   RAM macros  worst slack (ps)  cells on path
 =============  =======  ==========  ======  ==========  ================  =============
 mfb_rst_sync   4        1           2       0           2414              1
-mfb_fdmt_in    10,077   1,515       2,714   0           348               44
-mfb_fdmt_tree  70,486   10,522      19,662  0           443               15
-mfb_fdmt_turn  33,062   4,859       8,977   0           314               45
-mfb_fdmt_sum   27,237   15,130      6,315   32          56                39
-mfb_fdmt_out   790      119         212     0           1402              7
-mfb_fdmt_regs  4,972    738         986     0           317               21
-whole block    146,706  32,890      38,868  32          56
+mfb_fdmt_in    10,080   1,515       2,714   0           295               44
+mfb_fdmt_tree  70,402   10,522      19,662  0           621               22
+mfb_fdmt_turn  32,981   4,853       8,977   0           72                25
+mfb_fdmt_sum   27,252   15,132      6,315   32          -3                41
+mfb_fdmt_out   791      119         212     0           1267              8
+mfb_fdmt_regs  4,994    739         986     0           486               20
+whole block    146,582  32,886      38,868  32          -3
 =============  =======  ==========  ======  ==========  ================  =============
 
-The large build has 343,207 cells, 721,551 square microns, 83,396 flops and 697 RAM macros. The summary's estimate
-meets the clock with 2 ps, on the output unit's FIFO read from ``u_out.read_ptr`` to ``m_axis_tdata[36]``, which has
-no register in front of the port. Its four latest paths between registers are in the corner turn, from the row
-register ``u_turn.row_entry[67]`` into the entry table (``u_turn.entry_beam[1][1]``, 49 ps). The timer misses the
-clock, so the run fails.
+The large build has 342,442 cells, 721,519 square microns, 83,396 flops and 697 RAM macros. The summary's estimate
+meets the clock with 4 ps, on the output unit's FIFO read from ``u_out.read_ptr`` to ``m_axis_tuser[1]``, which has
+no register in front of the port. Its four latest paths between registers are the input unit's mask bank swap
+(``u_in.in_swap_pending`` to ``u_in.in_mask_bank``, 92 ps) and three from the corner turn's row register
+``u_turn.row_entry[65]`` into its entry table (96 to 99 ps). Every register endpoint meets the timer. The worst, with
+4 ps, runs from the base address register ``u_regs.base[12]`` through the corner turn's address adder into
+``u_turn.m_axi_awaddr[62]``. The tree keeps 114 ps, on the read walk's load from the lower plan queue
+(``u_tree.g_level[1].u_merge.u_plan_lower.queue_head[0]`` to ``g_upper_row[11]``). The run still fails, on the
+whole-block figure explained below.
 
 =============  =======  ==========  ======  ==========  ================  =============
 unit           cells    area (um2)  flops   RAM macros  worst slack (ps)  cells on path
 =============  =======  ==========  ======  ==========  ================  =============
 mfb_rst_sync   4        1           2       0           2412              1
-mfb_fdmt_in    16,770   6,745       3,876   18          380               40
-mfb_fdmt_tree  195,790  331,214     50,717  111         -70               23
-mfb_fdmt_turn  14,969   190,099     3,894   56          10                26
-mfb_fdmt_sum   109,719  192,613     23,681  512         218               35
-mfb_fdmt_out   825      123         216     0           1422              4
-mfb_fdmt_regs  5,078    753         1,010   0           580               40
-whole block    343,207  721,551     83,396  697         -49971
+mfb_fdmt_in    16,629   6,733       3,876   18          66                44
+mfb_fdmt_tree  195,472  331,214     50,717  111         114               16
+mfb_fdmt_turn  14,758   190,096     3,894   56          4                 41
+mfb_fdmt_sum   109,586  192,594     23,681  512         162               33
+mfb_fdmt_out   827      124         216     0           1421              4
+mfb_fdmt_regs  5,114    754         1,010   0           353               9
+whole block    342,442  721,519     83,396  697         -49971
 =============  =======  ==========  ======  ==========  ================  =============
 
-The tree misses by 70 ps in the first merge level, from its write half ``u_tree.g_level[1].u_merge.w_half`` into the
-read register of half 0's current-spectrum buffer (``g_part[7]``, ``rdata_q[6]``). The write half picks the other
-half's index for the hold test, and the hold gives the row's ready and take. The take then steers the buffer's
-address between the write and the read, so the part's 128-word read multiplexer comes after it. All 90 endpoints that
-miss start at the same flop: 10 bits of that read register (28 to 70 ps) and 80 word bits of the 32-word part
-``g_part[5]`` (4 and 5 ps), whose write enable is decoded from the same address. Reads and writes never meet in one
-half, because a half is written only while it is not full and read only while it is, so the address could be steered
-by the registered read (``read_here``) and leave the take only on the enables. That cut has not been made.
+Each merge level writes one half of its current-spectrum buffer and reads the other. The row's take depends on the
+hold test, which compares the incoming spectrum with the index held for the other half, so it arrives late in the
+clock. The buffer's address is therefore steered by the registered read (``read_here``), and the take reaches only
+the enables. This is safe because a half is written only while it is not full and read only while it is, so a read
+and a write never meet in one half. The tree's merge checker asserts it.
 
 The whole block's figure in the table (-49,971 ps) is ``s_axis_spec_tready``. The input unit drives that port with
 its reset, so in the netlist the port is the synchronized reset net itself, with 13,780 loads in the large build. The
 per-unit timer keeps no buffers on such a net and puts the port at 50,839 ps. The synthesized design's timer gives it
 525 ps, and the estimate meets it. The small build has the same port on a reset net of 4,116 loads, whose slew
-``design_rules.txt`` gives as 31,374 ps. Its table does not show the port, because each unit's path is taken at the
+``design_rules.txt`` gives as 31,380 ps. Its table does not show the port, because each unit's path is taken at the
 synthesized design's worst endpoint, which there is ``m_axis_tdata``.
 
 On-chip RAM
@@ -1040,10 +1043,11 @@ proved equal to its RTL. The RTL column gives the commit that the run used. The 
 ``mfb_regs_ctrl``, ``mfb_topk``, ``mfb_time``, ``mfb_fdmt_in`` and a comment of the front end's scheduler, and those
 units ran on 48a27e8. ``mfb_fdmt_tree``, ``mfb_fdmt_turn`` and ``mfb_fdmt_sum`` ran on the later commits c3f96be,
 5e1121b and a6d0ebb, which drive every output of those units from a flop, register the second stage's read data and
-change no other unit. The rows of ``mfb_clus`` and ``mfb_out`` come from later runs with their output ports
-registered (see below), on 89ec783 (the large ``mfb_clus``) and 8adaa74, which differ only in the clustering table's
-fold pick. Slacks are in picoseconds, DRC counts the router's violations, and a unit whose report check failed was not
-checked for equivalence.
+change no other unit. The small ``mfb_fdmt_tree`` row is from a later run on f9c9a1b, which steers the tree's buffer
+address by the registered read (see FDMT front end) and changes nothing else in the unit. The rows of ``mfb_clus`` and
+``mfb_out`` come from later runs with their output ports registered (see below), on 89ec783 (the large ``mfb_clus``)
+and 8adaa74, which differ only in the clustering table's fold pick. Slacks are in picoseconds, DRC counts the router's
+violations, and a unit whose report check failed was not checked for equivalence.
 
 ==============  =====  =======  ========  =======  =========  =========  ========  =======  =========  =========  ======  ===  =======
 unit            build  RTL      setup WC  hold WC  recov. WC  remov. WC  setup BC  hold BC  recov. BC  remov. BC  routed  DRC  equal
@@ -1092,7 +1096,7 @@ mfb_vrb_regs    small  29a95cb  469.23    37.50    1525.74    34.87      677.20 
 mfb_vrb_regs    large  29a95cb  485.21    38.93    1366.95    50.21      672.75    14.73    1547.46    62.61      yes     0    yes
 mfb_fdmt_in     small  48a27e8  200.24    26.50    1528.46    39.68      536.53    24.44    1626.08    59.86      yes     0    yes
 mfb_fdmt_in     large  48a27e8  67.96     51.18    1466.84    121.42     460.06    24.16    1606.63    86.49      yes     0    yes
-mfb_fdmt_tree   small  c3f96be  513.01    45.27    1474.91    148.64     671.41    19.16    1607.77    96.54      yes     0    yes
+mfb_fdmt_tree   small  f9c9a1b  503.04    53.40    1504.27    77.20      671.25    18.38    1616.49    69.81      yes     0    yes
 mfb_fdmt_tree   large  c3f96be  -222.99   24.42    594.50     523.28     219.10    15.55    1193.63    231.13     yes     0    not run
 mfb_fdmt_turn   small  5e1121b  440.14    44.09    1610.13    70.70      664.74    19.93    1673.39    56.53      yes     0    yes
 mfb_fdmt_turn   large  5e1121b  13.70     65.87    633.43     358.70     466.29     10.67    1204.52    194.54     yes     0    yes
@@ -1194,8 +1198,8 @@ run                                                    synthesis summary       t
 =====================================================  ======================  ===========  ==========================================
 ``make synth SYNTH_TOP=mfb_vrb``                       met, 17 ps              156 ps       267 ps (``m_axi_wdata``)
 ``make synth SYNTH_TOP=mfb_vrb SYNTH_BUILD=large``     met, 6 ps               79 ps        321 ps (``m_axi_wdata``)
-``make synth SYNTH_TOP=mfb_fdmt``                      met, 26 ps              56 ps        507 ps (``m_axis_tdata``)
-``make synth SYNTH_TOP=mfb_fdmt SYNTH_BUILD=large``    met, 2 ps               -70 ps       525 ps (``s_axis_spec_tready``)
+``make synth SYNTH_TOP=mfb_fdmt``                      met, 14 ps              -3 ps        537 ps (``m_axis_tdata``)
+``make synth SYNTH_TOP=mfb_fdmt SYNTH_BUILD=large``    met, 4 ps               4 ps         525 ps (``s_axis_spec_tready``)
 ``make synth``                                         met, 12 ps              70 ps        378 ps (``m_axi_ctx_wdata``)
 ``make synth SYNTH_BUILD=large``                       met, 50 ps              61 ps        402 ps (``m_axi_ctx_wdata``)
 =====================================================  ======================  ===========  ==========================================
@@ -1273,7 +1277,8 @@ second a clock, which would be some three hours of CPU for this case, so ``gls_f
 two-state model of the same netlist and cell models, with every register starting from a random value. Unknown values
 are not modelled there, which is why the reset check stays in four states.
 
-Both tests pass on the netlist of the small run in the front end's table above (146,706 cells, commit 20bcb2c). All
+Both tests pass on the netlist of an earlier small run on commit 20bcb2c (146,706 cells), whose front-end RTL differs
+from that of the table above only in the tree's buffer address. The netlist in that table was not run at gate level. All
 13 control outputs were unknown before reset and every one was known on each of the 200 clocks after it, in 23 s of
 wall time. The traffic case finds all 16 blocks equal to the model and the counters, status and interrupt as the model
 gives them, with the pulse peaking at trial 9 as on the RTL. Building the model took 16 s and the case 145 s. The large build's
