@@ -620,8 +620,9 @@ module mfb_fdmt_tree_merge (
       wire write_here = w_lower_we && (w_half == half);
       wire read_here = r_lower_ok && (r_half == half);
 
-      // The address is steered by the read, which comes from flops, because the take arrives late
-      // through the hold test. A half is written only while empty and read only while full.
+      // The address is steered by the read, which comes from flops, because the take arrives
+      // late through the hold test. A half is written only while it is not full and read only
+      // while it is full, so the two never meet.
       mfb_fdmt_tree_ram #(
           .WIDTH (RW),
           .DEPTH (LOWER_CAP),
