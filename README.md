@@ -260,9 +260,9 @@ registers add one clock to its latency path, so its latency rows name that RTL.
 | `mfb_clus` and `mfb_topk` cells, small and large build, in release 1.3's runs | what their rates need | `mfb_clus` 166,302 and 176,021 (172,534 and 225,600 in release 1.2, before the owner forest and the saturation flag), `mfb_topk` 9,762 and 12,898 (9,814 and 12,932 in release 1.2) | `make synth`, `make synth SYNTH_BUILD=large` |
 | `mfb_coin` in the whole block, small and large build | no negative slack | 30,697 and 44,432 cells, 5,090 and 19,453 um², 6 and 56 RAM macros; worst path at the timer 257 ps (pass window subtract) and 58 ps (record store read address), in release 1.2 | `make synth`, `make synth SYNTH_BUILD=large` (release 1.2) |
 | layout of every unit alone under the current port and reset constraints, both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack | small: 15 of 15 pass (worst setup 150.05 ps in `mfb_regs`, hold 13.24 ps in `mfb_coin`, removal 30.44 ps); large: 15 of 15 pass (worst setup 90.48 ps in `mfb_regs`, hold 7.39 ps in `mfb_coin`, removal 46.07 ps); every unit's figures and RTL commit in `doc/synthesis.rst` (Unit layouts) | `make pnr`, `make pnr PNR_BUILD=large` |
-| gate level, small build netlist started from unknowns | every control output known after reset | 16 of 16 control outputs unknown before reset and known on every one of the 200 clocks after it, on release 1.3's netlist | `make gls` (`gls_reset`) |
-| gate level, small build netlist, one top-level test | passes | not run to the end on release 1.3's netlist (stopped after 39 minutes to leave the cores to CI); the scattered-pulse case below passes there; release 1.2's netlist passed with 7 lists and 5 triggers equal to the model | `make gls` (`gls_traffic`) |
-| gate level, small build netlist, six scattered pulses on the tau grid | every pulse reported, lists, triggers and tau fields equal to the model | passes on a compiled two-state model of the netlist (registers from random values, not unknowns): 6 of 6 pulses with the model's tau fields, lists and triggers equal to the model, on release 1.3's netlist | `make gls` (`gls_tau`) |
+| gate level, small build netlist started from unknowns | every control output known after reset | 16 of 16 control outputs unknown before reset and known on every one of the 200 clocks after it, on the netlist of `make synth` on 8adaa74 (the bank's final RTL) | `make gls` (`gls_reset`) |
+| gate level, small build netlist, one top-level test | passes | `test_single_series` passes on the same netlist in four states: 7 lists and 5 triggers equal to the model, in 31 minutes | `make gls` (`gls_traffic`) |
+| gate level, small build netlist, six scattered pulses on the tau grid | every pulse reported, lists, triggers and tau fields equal to the model | passes on a compiled two-state model of the same netlist (registers from random values, not unknowns): 6 of 6 pulses with the model's tau fields, 8 lists and 6 triggers equal to the model | `make gls` (`gls_tau`) |
 | Murphi models of the context ordering | no error, no deadlock | 2 of 2 | `make model` |
 
 ### FDMT front end
@@ -303,11 +303,11 @@ registers add one clock to its latency path, so its latency rows name that RTL.
 | a restart flag on the spectrum after a restart that finds leftovers | nothing more dropped | `CNT_DROP_RESTART` 6, block 6 sent whole and equal to the model | `make test-fdmt_restart` (`test_restart_flag_after_a_restart_that_finds_leftovers`) |
 | a third restart while the drops of a restart that found leftovers are counted | only open sets counted | set 0 cut after 1 block, `CNT_DROP_RESTART` 6, block 8 sent whole and equal to the model | `make test-fdmt_restart` (`test_third_restart_during_the_drain`) |
 | stage 2 held on the written-through index by 3,000-clock write responses | no read before its write's response | 6 block sets equal to the model, first header 3,542 to 7,957 clocks after the closing spectrum, no early read flagged by the memory model | `make test-fdmt_memory` (`test_long_write_latency`) |
-| synthesis of the small front end, slow corner, 2,604 ps | no negative slack | under the current port and reset constraints, met with 25 ps in the layout estimate and 100 ps at the timer; under the earlier port delays 141,276 cells, 32,242 um², 37,543 flops, 32 RAM macros; the layout estimate meets the clock with 29 ps, the timer misses it by 3 ps in the second stage's scheduler (the event beam into a beam's count of drops owed), missed; 228 ps and then 157 ps at the timer in the runs before the drop count's last changes | `make synth SYNTH_TOP=mfb_fdmt` |
+| synthesis of the small front end, slow corner, 2,604 ps | no negative slack | 146,582 cells, 32,886 um², 38,868 flops, 32 RAM macros; the layout estimate meets the clock with 14 ps, the timer misses it by 3.21 ps on one path, the second stage's scheduler from the event beam into a beam's count of drops owed (`u_sum.u_sched.ev_beam_s2` to `g_beam[1].owed[55]`), missed after two attempts; the run before the tree's buffer-address cut (20bcb2c) met it with 56 ps on the same path | `make synth SYNTH_TOP=mfb_fdmt` |
 | layout of every unit alone (the front end is past 40,000 cells) under the current port and reset constraints, both corners, full size, routed netlist equal to the RTL | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack | small: 6 of 6 pass (worst setup 200.24 ps in `mfb_fdmt_in`, hold 11.40 ps in `mfb_fdmt_sum`, removal 28.11 ps); large: 4 of 6 pass (worst setup 13.70 ps in `mfb_fdmt_turn`), `mfb_fdmt_tree` misses setup by 222.99 ps and `mfb_fdmt_sum` by 263.79 ps on outputs that leave a flop, behind 610 to 760 ps of clock tree, missed after two attempts (`doc/synthesis.rst`, Unit layouts) | `make pnr`, `make pnr PNR_BUILD=large` (units named in `PNR_UNITS`) |
-| gate level, small build netlist started from unknowns | every control output known after reset | 13 of 13 control outputs unknown before reset and known on every one of the 200 clocks after it; on the netlist of the RTL before the drop count, the base register and the split | `make gls-fdmt` (`gls_fdmt_reset`) |
-| gate level, small build netlist, one top-level test | passes | `fdmt_traffic.test_single_pulse` passes on a compiled two-state model of the netlist (registers from random values, not unknowns): one block set of 16 trials and every counter equal to the model, the trial-8 pulse peaking at trial 9 as on the RTL; on the netlist of the RTL before the drop count, the base register and the split | `make gls-fdmt` (`gls_fdmt_traffic`) |
-| synthesis of the large front end, slow corner, 2,604 ps | no negative slack | under the earlier port delays, not run again under the current ones: 339,423 cells, 720,608 um², 82,506 flops, 695 RAM macros; the layout estimate meets the clock with 25 ps, the timer misses it by 121 ps in the corner turn (the row register into the entry table's last index), missed; 94 ps at the timer in a run on the same corner-turn RTL before the drop count | `make synth SYNTH_TOP=mfb_fdmt SYNTH_BUILD=large` |
+| gate level, small build netlist started from unknowns | every control output known after reset | 13 of 13 control outputs unknown before reset and known on every one of the 200 clocks after it, on the netlist of `make synth SYNTH_TOP=mfb_fdmt` on 20bcb2c, before the tree's buffer-address cut | `make gls-fdmt` (`gls_fdmt_reset`) |
+| gate level, small build netlist, one top-level test | passes | `fdmt_traffic.test_single_pulse` passes on a compiled two-state model of the same netlist (registers from random values, not unknowns): one block set of 16 trials and every counter equal to the model, the trial-8 pulse peaking at trial 9 as on the RTL, in 145 s | `make gls-fdmt` (`gls_fdmt_traffic`) |
+| synthesis of the large front end, slow corner, 2,604 ps | no negative slack | 342,442 cells, 721,519 um², 83,396 flops, 697 RAM macros; the layout estimate meets the clock with 4 ps and every path into a register meets it at the timer (worst 4 ps, `u_regs.base[12]` to `u_turn.m_axi_awaddr[62]`), but the timer puts `s_axis_spec_tready` at -49,971 ps, because that port is the synchronized reset net (13,780 loads), which synthesis does not buffer, so the make target fails, missed | `make synth SYNTH_TOP=mfb_fdmt SYNTH_BUILD=large` |
 
 ### Voltage ring-buffer controller
 
@@ -395,7 +395,8 @@ Release 1.5 repairs faults of the three blocks, their testbenches and their cons
 | the second stage's read-after-write rule on reads | set starts proved to 27 clocks and read bursts to 32, with the first read reached at step 24 and a read after a restart at step 30; a planted early read and a set made ready early are both found | `make formal` (`mfb_fdmt_sum_raw`, `mfb_fdmt_sum_raw_reads`, `mfb_fdmt_sum_raw_kept`, `mfb_fdmt_sum_raw_restart`) |
 | time of arrival, both builds | missed: 93.5% (small) and 90.8% (large) of 3,000 model pulses, lists at the ports equal to the model | `make test-model`, `make test-top_toa`, `make test-top_toa_large` |
 | layout of every unit of the three blocks alone under the current constraints, both builds | 52 of 54 pass; the large `mfb_fdmt_tree` and `mfb_fdmt_sum` miss setup by 222.99 ps and 263.79 ps on outputs that leave a flop behind 610 to 760 ps of clock tree, missed after two attempts | `make pnr`, `make pnr PNR_BUILD=large` |
-| whole-block synthesis under the current constraints | bank met in both builds (timer 70 ps small, 61 ps large), controller met in both builds (156 ps and 79 ps); front end FDMT_SYNTH_RESULT | `make synth` and the like |
+| whole-block synthesis under the current constraints | bank met in both builds (timer 70 ps small, 61 ps large), controller met in both builds (156 ps and 79 ps); front end: small missed by 3.21 ps at the timer after two attempts, large met on every path into a register but failed on the reset net at `s_axis_spec_tready` | `make synth` and the like |
+| gate level on the small netlists | bank (8adaa74): reset from unknowns, `test_single_series` in four states and the six scattered pulses pass; front end (20bcb2c, before the tree's buffer-address cut): reset and one dispersed pulse pass; controller (a53c639): reset and one dump pass | `make gls`, `make gls-fdmt`, `make gls-vrb` |
 
 ## Release 1.4
 
@@ -592,13 +593,28 @@ Matched-filter bank:
 
 FDMT front end:
 
-- Synthesis of the final RTL misses the clock at the timer in both builds: by 3 ps in the small build (the second
-  stage's scheduler, from the event beam into a beam's count of drops owed) and by 121 ps in the large build (the
-  corner turn, from the row register into the entry table's last index). Both layout estimates meet it (29 and
-  25 ps). Each path met the clock in an earlier run this release, before the scheduler's drop count was fixed (228 and
-  94 ps at the timer), and the corner turn's RTL did not change between its runs of 94, -7 and -121 ps. The cuts they
-  need (a registered visit for the drop payment, and the entry table's push a clock later) were not made after two
-  attempts at the clock, and the large build's margins in every unit stay thin (`doc/synthesis.rst`, FDMT front end).
+- Synthesis of the small front end misses the clock at the timer by 3.21 ps on the second stage's scheduler, from
+  the event beam into a beam's count of drops owed (`make synth SYNTH_TOP=mfb_fdmt`). The same path met it with
+  56 ps in the run before the tree's buffer-address cut, which changed no other unit, and missed by 3 ps in release
+  1.4, so it sits within the run-to-run spread of synthesis. The cut it needs (a registered visit for the drop
+  payment) was not made after two attempts. The large build meets the clock on every path into a register, but its
+  worst is 4 ps (the corner turn's address adder), and the layout estimate keeps 4 ps on `mfb_fdmt_out`'s FIFO read
+  onto `m_axis_tuser`.
+- The front end's `s_axis_spec_tready` is the synchronized reset net itself, as the specification's "high at every
+  clock outside reset and the two clocks after it" allows. Whole-block synthesis does not buffer that net (13,780
+  loads in the large build), so its timer puts the port at -49,971 ps and `make synth SYNTH_TOP=mfb_fdmt
+  SYNTH_BUILD=large` fails. The small build's net has 4,116 loads and misses in the same way, but its table does not
+  show it, because the path report times only the endpoint that the synthesis timer ranks worst. The unit layouts of
+  `mfb_fdmt_in` buffer the net and pass. A flop of its own would close it, but it moves `tready` a clock later after
+  reset, which changes the specification.
+- The latency bound is about seven times the latencies measured at the ports (852 and 708 clocks in the short
+  spectrum cases against 6,080), so its checks catch only a gross slowdown. The derivation takes PLAN_ROWS[0] + 64
+  clocks as a spectrum's whole stage-1 cost, which the specification does not state as a latency. The measure cases
+  count from a spectrum's last data beat, which is the specification's point only because they send whole spectra.
+- A disable cuts at the edge after the one at which it takes effect, since the second stage's output is registered.
+  The disable cases passed with the cut at either edge, so no test tells the two apart.
+- A mutant of the set-start copy of `subband <= {SW{1'b0}};` in the second stage's fetch engine, a line that is not a
+  row of the table, survived `fdmt_mutants` in a trial, which points to a weak test of that reset.
 - Two large unit layouts miss setup at the slow corner on outputs that leave a flop, after two attempts each
   (`doc/synthesis.rst`, Unit layouts): `mfb_fdmt_tree` by 222.99 ps (`tree_idle`, and every other output with a
   path by 1 ps or more) and `mfb_fdmt_sum` by 263.79 ps (`sum_index`, and seven more output groups). Their RAM macros
