@@ -81,6 +81,11 @@ def show_tail(log, count):
             print(f"    | {line}")
 
 
+def tests_started(log):
+    """Whether cocotb began running the test cases of a simulation."""
+    return bool(log) and Path(log).is_file() and "cocotb.regression" in Path(log).read_text(errors="replace")
+
+
 def command_check(args):
     known = read_known(args.known)
     outcomes = []
@@ -91,6 +96,10 @@ def command_check(args):
     # time-out or a checker's assertion is recorded against the run, and no entry covers it.
     if not results.is_file() and args.exit == 124:
         outcomes.append((run, False, "ran past the time limit", False))
+    elif not results.is_file() and args.exit == 1 and tests_started(args.log):
+        # A run told to end at its first failed assertion can stop before cocotb writes its results
+        outcomes.append((run, False, f"ended at a failed assertion before its results were written, see {args.log}",
+                         False))
     elif not results.is_file():
         outcomes.append((run, False, "no results file, so the simulation did not build or start", False))
     else:
