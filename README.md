@@ -190,7 +190,7 @@ The build is chosen by the file list: `rtl/mfb_vrb_large.f` or `rtl/mfb_vrb_smal
 
 The test command is `make ci`. For all three blocks it runs lint, every unit and top-level test on the simulator and
 the cases chosen for Verilator, the elaboration check, the 58 mutants (30 in the bank, 8 in its coincidence stage, 10
-in the FDMT front end and 10 in the controller), the 31
+in the FDMT front end and 10 in the controller), the 34
 formal jobs, and line, branch and cover-point coverage. It ends with a table of each entry's wall time, the mutant
 counts over the whole table and for each block, and a line `N passed, N failed`. Each Verilator model is built beside
 the other entries and its cases run as soon as it is ready. `.ci/run` installs the packages the checks use and then
@@ -332,11 +332,11 @@ registers add one clock to its latency path, so its latency rows name that RTL.
 
 | quantity | target | measured | make target |
 | --- | --- | --- | --- |
-| line and branch coverage of the RTL | 90% each | 98.9% of lines and 98.2% of branches over the three blocks; below 90% in single files only in `mfb_fdmt_regs_count.v` (12 of 14 lines), `mfb_fdmt_tree_skid.v` (8 of 12 branches) and the controller's `mfb_vrb_wr_addr.v` (8 of 10 branches) | `.ci/run` (`coverage-rtl`) |
+| line and branch coverage of the RTL | 90% each | 98.9% of lines (2,463 of 2,490) and 98.3% of branches (4,998 of 5,084) over the three blocks; per-file figures in the run's coverage report (`mfb_fdmt_tree_skid.v` has 11 of 16 branches) | `.ci/run` (`coverage-rtl`) |
 | test-plan cover points hit | every one | 68 of 68 (29 of the bank, 7 of its coincidence stage, 13 of the FDMT front end and 19 of the controller) | `.ci/run` (`coverage-covers`) |
-| formal proofs and cover jobs | all pass | 31 of 31 in the last `.ci/run`, which had a single read-after-write job for the front end, the selector's winning-index rule (`mfb_sel_index`) among them; the front end's four read-after-write jobs pass when run alone (`make formal-fdmt`), with set starts bounded at 27 clocks and read bursts at 32, the first read at step 24, a kept set's read at step 24 and a read after a run-ending restart at step 30, and its ring guard at 18, the context read-after-write proof at depth 30, the coincidence stage's list order and judgement at 36 steps (24 with the mode off) on a build with one kept cluster a list, the controller's reader items at 22 steps and slot reuse at 20 on reduced sizes, and the writer's tag order bounded at 19 clocks with 64 packets in flight and proved by induction with 4 | `.ci/run` (`make formal`) |
-| mutants | every one killed or proved equivalent, at most two waived in each block | 58 rows, 51 killed, 6 proved (m19 and m22 by equivalence scripts, m31 and m54 by miters, m49 and m53 by k-induction), 1 waived (m55 of the front end, whose compare the six-bit marker count cannot reach), 0 known survivors, 0 failed; the bank 38 rows with none waived | `.ci/run` (`make mutants`) |
-| whole CI run on eight cores | at most 30 minutes | 1,803 passed and 0 failed in about 26 minutes, with 11 known failures and waived mutants counted in neither | `.ci/run` |
+| formal proofs and cover jobs | all pass | 34 of 34, the selector's winning-index rule (`mfb_sel_index`) among them; the front end's four read-after-write jobs with set starts bounded at 27 clocks and read bursts at 32, the first read at step 24, a kept set's read at step 24 and a read after a run-ending restart at step 30, and its ring guard at 18, the context read-after-write proof at depth 30, the coincidence stage's list order and judgement at 36 steps (24 with the mode off) on a build with one kept cluster a list, the controller's reader items at 22 steps and slot reuse at 20 on reduced sizes, and the writer's tag order bounded at 19 clocks with 64 packets in flight and proved by induction with 4 | `.ci/run` (`make formal`) |
+| mutants | every one killed or proved equivalent, at most two waived in each block | 58 rows: 51 killed, 6 proved (m19 and m22 by equivalence scripts, m31 and m54 by miters, m49 and m53 by k-induction), 1 waived (m55 of the front end, whose compare the six-bit marker count cannot reach), 0 known survivors; in the final `.ci/run` m17 was recorded as failed to build and was killed by `make mutant-m17` after the results checker's change | `.ci/run` (`make mutants`), `make mutant-m17` |
+| whole CI run on eight cores | at most 30 minutes | 1,837 passed and 1 failed (mutant m17, taken for a build error, see Checks run on this tree) in 69 minutes, with 11 known failures and waived mutants counted in neither, missed | `.ci/run` |
 | FDMT front end chained into the bank, small build, 44 dispersed pulses at F = 453 | front end: peak within one trial and at least 90% of the float S/N; bank: a candidate at the injected trial or a neighbour | front end 44 of 44; the bank's lists equal its model fed with the front end's model output, and it reports 3 of 4 single pulses within one trial, one two trials off, missed | `make test-fdmt_system` |
 
 Every candidate's time of arrival, every list record, every trigger, every context record written and every counter
@@ -441,18 +441,31 @@ in both builds, and the known issues give the reasons.
 
 ## Checks run on this tree
 
-`.ci/run` ran once on the final tree, in a fresh clone with an empty HOME on eight cores: 1,803 passed and 0 failed in about 26 minutes, with 11 known failures and waived mutants counted in neither total. It runs lint
-and elaboration of the three blocks in both builds, every unit and top-level test on the simulator and the chosen
-cases on Verilator, the 58 mutants (`mutants: 58 rows, 51 killed, 6 proved, 1 waived, 0 known survivors, 0 failed`), the 31 formal jobs, and line, branch and cover-point coverage.
-Line and branch coverage reached 98.9% and 98.2%. Since that run only the README changed.
+`.ci/run` ran once on the tree of the merge of the final RTL (c280d80), in a fresh clone with an empty HOME on eight
+cores: 1,837 passed and 1 failed in 69 minutes, with 11 known failures and waived mutants counted in neither total. It
+runs lint and elaboration of the three blocks in both builds, every unit and top-level test on the simulator and the
+chosen cases on Verilator, the 58 mutants, the 34 formal jobs, and line, branch and cover-point coverage. Line and
+branch coverage reached 98.9% and 98.3%, and every formal job passed. The one failure was mutant m17, whose test
+stopped at the checker's first failed assertion before cocotb wrote its results, which the results checker took for a
+build error (`mutants: 58 rows, 50 killed, 6 proved, 1 waived, 0 known survivors, 1 failed`). After the run the
+results checker records such a stop as ended at a failed assertion, and `make mutant-m17 mutant-m58` then killed
+both rows. CI was not run again on the tree with that change, which touches only `dv/check_results.py` and the
+documents. The run missed the half hour that CI aims at, with other runs sharing the machine for its last minutes.
 
 These ran outside CI, on this tree's RTL unless a commit is named:
 
 - `make pnr` and `make pnr PNR_BUILD=large` of every unit of the three blocks under the current constraints. Each
-  unit ran on the commit that `doc/synthesis.rst` (Unit layouts) gives for it, and its RTL there is the same as on
-  this tree.
-- `make synth` of the small bank, and `make synth SYNTH_TOP=mfb_vrb` and `make synth SYNTH_TOP=mfb_fdmt` (small and
-  large controller, small front end), under the current constraints.
+  unit ran on the commit that `doc/synthesis.rst` (Unit layouts) gives for it, whose RTL is that of this tree but for
+  comments, except the large `mfb_fdmt_tree`, which ran before the tree's buffer-address cut.
+- `make synth` and `make synth SYNTH_BUILD=large` of the bank (8adaa74), `make synth SYNTH_TOP=mfb_fdmt` in both
+  builds (f9c9a1b) and `make synth SYNTH_TOP=mfb_vrb` in both builds (a53c639), each on RTL equal to this tree's
+  for its block, under the current constraints.
+- `make gls` on the bank's small netlist (8adaa74), `make gls-fdmt` on the front end's small netlist of 20bcb2c,
+  before the tree's buffer-address cut, and `make gls-vrb`.
+- `make measure`, `make measure-fdmt`, `make tau-study` and `make model` on a53c639, before the port registers of
+  the bank and the front end.
+- `make test-fdmt_system` and `make test-unit_fdmt_sum_large` on 20bcb2c, and the front end's and the bank's
+  affected top-level and unit cases on each branch before its merge.
 - Unit synthesis of `mfb_time`, `mfb_topk`, `mfb_regs_ctrl` and `mfb_fdmt_in` in both builds after their mends.
 - `make arrival-study` in parts (its figures are in the known issues).
 - The front end's read-after-write proofs, their reach jobs and the ring guard (`make formal-fdmt`), before and after
@@ -460,9 +473,9 @@ These ran outside CI, on this tree's RTL unless a commit is named:
 
 These were not run:
 
-- `make synth SYNTH_BUILD=large` and `make synth SYNTH_TOP=mfb_fdmt SYNTH_BUILD=large` under the current constraints.
-- `make measure`, `make measure-fdmt`, `make tau-study` and `make model`, and every gate-level target (`make gls`,
-  `make gls-vrb`, `make gls-fdmt`) on this tree's netlists.
+- The large `mfb_fdmt_tree` layout and `make gls-fdmt` on the RTL after the tree's buffer-address cut, and
+  `make measure` and `make measure-fdmt` on the RTL with the port registers.
+- `.ci/run` on the tree with the results checker's change.
 - Unbounded proofs of the bounded formal jobs (their depths are in the table of all blocks above).
 
 ## Known issues
