@@ -448,8 +448,8 @@ chosen cases on Verilator, the 58 mutants, the 34 formal jobs, and line, branch 
 branch coverage reached 98.9% and 98.3%, and every formal job passed. The one failure was mutant m17, whose test
 stopped at the checker's first failed assertion before cocotb wrote its results, which the results checker took for a
 build error (`mutants: 58 rows, 50 killed, 6 proved, 1 waived, 0 known survivors, 1 failed`). After the run the
-results checker records such a stop as ended at a failed assertion, and `make mutant-m17 mutant-m58` then killed
-both rows. CI was not run again on the tree with that change, which touches only `dv/check_results.py` and the
+results checker records such a stop as ended at a failed assertion, and `make mutants` on that tree gave
+`mutants: 58 rows, 51 killed, 6 proved, 1 waived, 0 known survivors, 0 failed`. CI was not run again on the tree with that change, which touches only `dv/check_results.py` and the
 documents. The run missed the half hour that CI aims at, with other runs sharing the machine for its last minutes.
 
 These ran outside CI, on this tree's RTL unless a commit is named:
@@ -514,6 +514,9 @@ Matched-filter bank:
   S/N edge where a sample first reaches the rail is given per template and level in the specification, in injected and
   reported S/N. Noise in the normalizer's sigma moves it by about 12%, so a few clusters just below S/N 128 are
   flagged, and the tau study leaves flagged clusters out of its target count.
+- The complete CI run took 69 minutes on eight cores against the half hour that CI aims at. Its longest entries are
+  the top-level simulations of the large builds and the chained front end and bank, and no check was dropped or
+  shortened to save time.
 - With one active series the large build takes 2,432.0 clocks per series-block (`make test-top_large`), because every
   fetch waits for the previous block's writeback response. The specification gives no figure for this case, and the
   2,100 of the requirements is for eight series.
